@@ -1,0 +1,789 @@
+Interface
+=========
+
+Mesolite-GNSS is seen from outside through its pins, an AXI4-Lite register
+port, an AXI4 write master that fills three record rings in system memory, and
+one interrupt. This document gives everything at those points that software or
+a testbench can observe. The arithmetic behind the records is in
+:doc:`numerics`.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - clock
+     - meaning
+   * - ``fe_clk_i``
+     - in
+     - 1
+     - 
+     - sample clock, up to 32 MHz; must keep running while ``fe_enable_o`` is low
+   * - ``fe_rst_ni``
+     - in
+     - 1
+     - async
+     - active-low reset of the sample-clock domain
+   * - ``fe_data_i``
+     - in
+     - 4
+     - fe
+     - I sign, I magnitude, Q sign, Q magnitude (bit 3 down to bit 0)
+   * - ``fe_valid_i``
+     - in
+     - 1
+     - fe
+     - ``fe_data_i`` holds a sample in this cycle
+   * - ``fe_blank_i``
+     - in
+     - 1
+     - fe
+     - blank this sample's pair, aligned with ``fe_data_i``
+   * - ``fe_enable_o``
+     - out
+     - 1
+     - core
+     - RF front-end power enable (``FE_CFG.FE_ENABLE``)
+   * - ``fe_rate_switch_o``
+     - out
+     - 1
+     - fe
+     - strobe with the last sample before a sample-rate switch (never asserted
+       while the rate switch is not built)
+   * - ``core_clk_i``
+     - in
+     - 1
+     - 
+     - core clock, 450 MHz
+   * - ``core_rst_ni``
+     - in
+     - 1
+     - async
+     - active-low reset of the core domain
+   * - ``test_mode_i``
+     - in
+     - 1
+     - static
+     - forces every clock gate open and bypasses reset synchronizers
+   * - ``s_axil_*``
+     - slave
+     - 
+     - core
+     - AXI4-Lite, 16-bit address, 32-bit data, full AW/W/B/AR/R channels with
+       ``awprot``/``arprot`` (ignored) and ``wstrb``
+   * - ``m_axi_*``
+     - master
+     - 
+     - core
+     - AXI4 write channels only (AW, W, B), 40-bit address, 64-bit data, 2-bit ID
+   * - ``irq_o``
+     - out
+     - 1
+     - core
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Both resets are asserted asynchronously and released synchronously inside the
+block. All outputs in the core domain are driven from flops.
+
+Samples
+-------
+
+A sample is taken on each rising edge of ``fe_clk_i`` with ``fe_valid_i`` high.
+The front-end port applies the format, swap and inversion of :doc:`numerics`,
+marks blanked pairs, and packs 16 samples into a ring word. Sample 0 of a word
+is the earliest. A pair is samples 2p and 2p+1 of a word.
+
+Pulse blanking
+~~~~~~~~~~~~~~
+
+A pair is blanked when ``FE_CFG.BLANK_PIN`` is set and ``fe_blank_i`` was high
+with either of its samples, or when ``FE_CFG.BLANK_DET`` is set and the
+detector fires on a window that holds the pair.
+
+The detector counts magnitude bits per pair (I and Q, both samples, 0 to 4)
+over a sliding window of W = ``FE_BLANK.WINDOW`` + 1 pairs (1 to 16). If the
+count over the window that ends at pair t reaches T = ``FE_BLANK.THRESHOLD``
+(1 to 64), every pair from t-W+1 to t is blanked. Pairs before the first pair
+after a FIFO clear count as zero. Samples pass through a 16-pair delay line
+before packing so that the whole window is blanked, including the pairs that
+arrived before the detector fired. A threshold of 0 disables the detector.
+
+Lost samples
+~~~~~~~~~~~~
+
+A sample that cannot enter the FIFO, because it is full or because either
+domain is in reset or clearing, is counted in ``FE_LOST`` and dropped. Packing
+restarts at sample 0 of a fresh word when the FIFO leaves its clear, so the
+partial word in the port at that time is dropped and counted too.
+
+AGC statistics
+~~~~~~~~~~~~~~
+
+The core side counts over windows of ``AGC_WINDOW`` ring words (1 to 65,535;
+0 stops counting). Over a window it counts set I magnitude bits, set Q
+magnitude bits, set I sign bits and set Q sign bits of samples in pairs that
+are not blanked, and blanked samples (two per blanked pair). At the end of each
+window the five counts are copied to ``AGC_I_MAG``, ``AGC_Q_MAG``,
+``AGC_I_NEG``, ``AGC_Q_NEG`` and ``AGC_BLANKED``, ``AGC_SEQ`` increments and
+``IRQ_STATUS.AGC`` is set. Counting starts with the first word after
+``AGC_WINDOW`` is written, and a write restarts the window.
+
+Time base and ring
+------------------
+
+The sample index counts every sample written into the ring since the core left
+reset, 16 per ring word. The ring holds 4,096 words, and word w of the stream
+goes to ring address ``w mod 4096``. Block b is samples 1,024b to 1,024b+1,023.
+
+When the sample FIFO leaves a clear (after a reset of either domain), the core
+rounds the sample index up to the next multiple of 1,024 before it writes the
+first new word, so the first sample after the clear starts a block. The
+skipped indices are never written, and any channel whose next block lies in
+that gap is stopped by the stream break that the clear raised.
+
+Block b is readable when the writer has written its last word and the writer's
+current block W satisfies ``W - b <= 62``. A channel whose next block has
+``W - b >= 63`` is overrun: it stops with cause ``OVERRUN``. A sample is never
+skipped or used twice within a channel.
+
+Latency from the last sample of a word at ``fe_data_i`` to that word being
+readable in the ring is at most 40 sample-clock cycles plus 10 core cycles,
+including the 16-pair blanking delay line.
+
+Stream break
+~~~~~~~~~~~~
+
+A stream break is raised when:
+
+- ``fe_rst_ni`` is asserted (the core keeps a sticky synchronized copy), or
+- the sample FIFO enters a clear for any other reason while the core is out of
+  reset, or
+- ``FE_STALL_LIMIT`` is not 0, ``FE_CFG.FE_ENABLE`` is set, and no ring word has
+  arrived for ``FE_STALL_LIMIT`` core cycles.
+
+A stream break sets ``FE_STATUS.STREAM_BREAK`` and ``IRQ_STATUS.STREAM_BREAK``
+and stops every channel that is not idle with cause ``STREAM_BREAK``. The flag
+stays set until the host clears it, and starts are refused while it is set.
+
+Minimum clock ratio
+~~~~~~~~~~~~~~~~~~~
+
+The core must run at least 1.5 times as fast as ``fe_clk_i`` (ratio of
+frequencies), so that the ring writer, which needs one core cycle per word,
+never backs up. At 32 MHz this leaves the core with a large margin, and the
+testbench runs ratios down to 1.5.
+
+Channels
+--------
+
+Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
+
+- A start (``CH_CMD`` = 1) of an idle channel advances its 2-bit generation
+  and makes it active. The channel's first block is ``CH_START_BLOCK``, at whose
+  first sample the code and carrier phases are the programmed ones. The start
+  block must not yet be overrun when the start reaches the scheduler, or the
+  channel stops at once with cause ``OVERRUN``.
+- A start of a channel that is not idle, a start while
+  ``FE_STATUS.STREAM_BREAK`` is set, or a start whose initial code increment and
+  spacing break the legality rule of :doc:`numerics`, is refused. The channel
+  keeps its state, ``CH_STATUS.REFUSED`` and ``IRQ_STATUS.REFUSED`` are set.
+- A stop (``CH_CMD`` = 2) of an active channel makes it ineligible at once and
+  moves it to stopping with cause ``HOST``. It becomes idle once its block in
+  flight or prefetched has been written back and its outstanding epoch record
+  has been acknowledged. A stop of an idle or stopping channel does nothing.
+- Overrun and stream break stop a channel in the same way with their own cause.
+  Every stop that is not a host stop sets the channel's bit in ``CH_STOPPED``
+  and ``IRQ_STATUS.CHAN_STOP``.
+
+Write-backs, records, acknowledgements and measurement slots carry the
+generation. Any of them with a generation other than the channel's current one
+is dropped, so nothing from before a restart reaches the new channel or the
+host.
+
+Idle and stopping channels are never scheduled and their contexts are not read.
+Sleeping is entered only through the duty-cycle sequencer, which is not yet
+built.
+
+Scheduling order is free and invisible: the records depend only on the samples,
+the configuration and the host's timing of commands relative to sample time.
+
+Measurements
+------------
+
+``MEAS_CTRL.ENABLE`` arms the latch. The first latch sample is
+``MEAS_FIRST``, and each later one adds ``MEAS_PERIOD`` (32 integer bits and 16
+fraction bits of samples; the latch sample is the integer part of the running
+sum). The period must be at least 131,072 samples. The default is
+32,000,000 samples, which is 1 s at 32 MHz.
+
+The latch advances to the next sample once the writer is 67,584 samples past
+it; by then every active channel has either passed it or been overrun. A
+latch is complete when it has advanced and every measurement record that it
+started has been written or dropped. Completion sets ``MEAS_STATUS`` and
+``IRQ_STATUS.MEAS_DONE``.
+
+Registers
+---------
+
+All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` must be all
+ones; a write with any other strobe is answered with SLVERR and changes
+nothing. A read or write of an address that holds no register is answered
+with SLVERR, reads returning 0. Reserved bits read as 0 and ignore writes.
+Access types are RO (read only, writes answered with SLVERR), RW, W1C (write
+one to clear) and WO (reads return 0).
+
+Registers that read a 64-bit quantity hold it in two words; reading the low
+word captures the high word, which the next read of the high word returns.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields and side effects
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4D534C31
+     - block identifier
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - major 15:8 of the high half, minor in the low half
+   * - 0x0010
+     - FE_CFG
+     - RW
+     - 0
+     - 1:0 FORMAT, 2 IQ_SWAP, 3 SPECTRAL_INV, 4 FE_ENABLE, 5 BLANK_PIN,
+       6 BLANK_DET. Crossed to the sample clock as quasi-static levels; change
+       1:0, 2, 3 only while no channel is active.
+   * - 0x0014
+     - FE_BLANK
+     - RW
+     - 0
+     - 3:0 WINDOW (W-1), 14:8 THRESHOLD (T). Change only while BLANK_DET is 0.
+   * - 0x0018
+     - FE_RATE_K
+     - RW
+     - 0x08000000
+     - 2^32/fs, UQ12.20 (the reset value is 32 MHz)
+   * - 0x001C
+     - FE_STALL_LIMIT
+     - RW
+     - 0
+     - stall detection limit in core cycles, 0 disables
+   * - 0x0020
+     - FE_STATUS
+     - W1C/RO
+     - 0
+     - 0 STREAM_BREAK (W1C), 1 FIFO_CLEARING (RO)
+   * - 0x0024
+     - FE_LOST
+     - RO
+     - 0
+     - samples lost at the front end, saturating. It is cleared by the
+       front-end reset only, so it survives a core reset.
+   * - 0x0028
+     - SAMPLE_INDEX_LO
+     - RO
+     - 0
+     - sample index of the next word to be written, low half
+   * - 0x002C
+     - SAMPLE_INDEX_HI
+     - RO
+     - 0
+     - high half captured by the last low read
+   * - 0x0030
+     - AGC_WINDOW
+     - RW
+     - 0
+     - 15:0 words per window; a write restarts the window
+   * - 0x0034
+     - AGC_SEQ
+     - RO
+     - 0
+     - completed windows
+   * - 0x0038
+     - AGC_I_MAG
+     - RO
+     - 0
+     - last window's count
+   * - 0x003C
+     - AGC_Q_MAG
+     - RO
+     - 0
+     - last window's count
+   * - 0x0040
+     - AGC_I_NEG
+     - RO
+     - 0
+     - last window's count
+   * - 0x0044
+     - AGC_Q_NEG
+     - RO
+     - 0
+     - last window's count
+   * - 0x0048
+     - AGC_BLANKED
+     - RO
+     - 0
+     - last window's count
+   * - 0x0060
+     - CODE_LFSR
+     - RW
+     - 0x0AAE9A04
+     - 9:0 TAPS1 (reset 0x204), 19:10 TAPS2 (reset 0x3A6), 23:20 STAGES1
+       (reset 10), 27:24 STAGES2 (reset 10). Change only while no channel is
+       active.
+   * - 0x0064
+     - CODE_LENGTH
+     - RW
+     - 1023
+     - 9:0 code length L (1 to 1,023). Change only while no channel is active.
+   * - 0x0080
+     - MEAS_CTRL
+     - RW
+     - 0
+     - 0 ENABLE. Setting it loads the latch sample from MEAS_FIRST.
+   * - 0x0084
+     - MEAS_PERIOD_INT
+     - RW
+     - 32,000,000
+     - integer samples per period
+   * - 0x0088
+     - MEAS_PERIOD_FRAC
+     - RW
+     - 0
+     - 15:0 fraction of a sample, in 2^-16
+   * - 0x008C
+     - MEAS_FIRST_LO
+     - RW
+     - 0
+     - first latch sample, low half
+   * - 0x0090
+     - MEAS_FIRST_HI
+     - RW
+     - 0
+     - first latch sample, high half
+   * - 0x0094
+     - MEAS_STATUS
+     - RO
+     - 0
+     - 15:0 sequence number of the last completed latch, 22:16 records written
+       for it
+   * - 0x0098
+     - MEAS_NEXT_LO
+     - RO
+     - 0
+     - current latch sample, low half
+   * - 0x009C
+     - MEAS_NEXT_HI
+     - RO
+     - 0
+     - high half captured by the last low read
+   * - 0x0100 + 0x20r
+     - RING_BASE_LO
+     - RW
+     - 0
+     - base address of ring r, 31:6 (5:0 ignored, records are 64-byte aligned)
+   * - 0x0104 + 0x20r
+     - RING_BASE_HI
+     - RW
+     - 0
+     - 7:0 address bits 39:32
+   * - 0x0108 + 0x20r
+     - RING_CFG
+     - RW
+     - 0
+     - 0 ENABLE, 12:8 SIZE_LOG2 (ring holds 2^SIZE_LOG2 records, 0 to 16).
+       Writing it with ENABLE set resets the write index to the read index.
+       Change base and size only while ENABLE is 0.
+   * - 0x010C + 0x20r
+     - RING_WRITE_INDEX
+     - RO
+     - 0
+     - free-running count of records whose write response was OKAY
+   * - 0x0110 + 0x20r
+     - RING_READ_INDEX
+     - RW
+     - 0
+     - free-running count of records the host has consumed
+   * - 0x0114 + 0x20r
+     - RING_DROPS
+     - W1C
+     - 0
+     - records dropped because the ring was full, disabled or halted
+       (saturating; any write clears it)
+   * - 0x0118 + 0x20r
+     - RING_STATUS
+     - W1C
+     - 0
+     - 0 HALTED (W1C restarts the ring), 2:1 the error response seen
+   * - 0x0180
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - one bit per event, see below
+   * - 0x0184
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits
+   * - 0x01A0
+     - CYCLES_LO
+     - RO
+     - 0
+     - core cycles since reset, low half
+   * - 0x01A4
+     - CYCLES_HI
+     - RO
+     - 0
+     - high half captured by the last low read
+   * - 0x01A8
+     - LANE_CYCLES_LO
+     - RO
+     - 0
+     - cycles with the correlator lane's clock enabled, low half
+   * - 0x01AC
+     - LANE_CYCLES_HI
+     - RO
+     - 0
+     - high half captured by the last low read
+   * - 0x01C0
+     - CH_ACTIVE_LO
+     - RO
+     - 0
+     - channels 31:0 that are active
+   * - 0x01C4
+     - CH_ACTIVE_HI
+     - RO
+     - 0
+     - channels 63:32 that are active
+   * - 0x01C8
+     - CH_STOPPED_LO
+     - W1C
+     - 0
+     - channels 31:0 stopped by overrun or stream break
+   * - 0x01CC
+     - CH_STOPPED_HI
+     - W1C
+     - 0
+     - channels 63:32 likewise
+
+The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
+bits). The blocks at 0x0200 to 0x02FF (loop-engine profiles), 0x0400 to 0x04FF
+(acquisition), 0x0500 to 0x05FF (power) and 0x0600 to 0x06FF (data extraction)
+are reserved for units not yet built and answer SLVERR.
+
+``CODE_LFSR`` resets to the GPS C/A generator.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - CHAN_STOP
+     - a channel stops for any cause other than a host stop
+   * - 1
+     - STREAM_BREAK
+     - a stream break is raised
+   * - 2
+     - MEAS_DONE
+     - a measurement latch completes
+   * - 3
+     - RING_FULL
+     - a record is dropped because its ring is full
+   * - 4
+     - RING_ERROR
+     - a ring halts on an error response
+   * - 5
+     - AGC
+     - an AGC window completes
+   * - 6
+     - ACQ_DONE
+     - reserved for acquisition
+   * - 7
+     - LOSS_OF_LOCK
+     - reserved for the loop filters
+   * - 8
+     - REFUSED
+     - a start is refused
+
+An event in the same cycle as a write of one to its bit leaves the bit set.
+
+Channel windows
+~~~~~~~~~~~~~~~
+
+Channel c has 64 bytes at ``0x1000 + 0x40 * c``. Fields marked static can only
+be written while the channel is idle; a write to a static field of a channel
+that is not idle is answered with SLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields and side effects
+   * - 0x00
+     - CH_CMD
+     - WO
+     - 1:0 command: 1 start, 2 stop, 0 and 3 do nothing
+   * - 0x04
+     - CH_STATUS
+     - RO
+     - 1:0 STATE, 3:2 GEN, 6:4 CAUSE of the last stop (0 none, 1 host,
+       2 overrun, 3 stream break), 7 REFUSED, 8 SPACING_REFUSED. Bits 7 and 8
+       clear at the next accepted start.
+   * - 0x08
+     - CH_CFG
+     - RW static
+     - 0 CODE_SOURCE (0 LFSR, 1 code memory), 4:1 CODE_SLOT, 5 OPEN_LOOP
+   * - 0x0C
+     - CH_TRACK
+     - RW
+     - 2:0 SPACING, 7:3 INT_LEN (milliseconds minus 1), 9:8 PROFILE. Read at
+       block start and applied at the next prompt boundary.
+   * - 0x10
+     - CH_SEEDS
+     - RW static
+     - 9:0 SEED1, 19:10 SEED2
+   * - 0x14
+     - CH_START_BLOCK
+     - RW static
+     - first block of the channel (low 32 bits of the block number)
+   * - 0x18
+     - CH_CODE_CHIP
+     - RW static
+     - 9:0 start chip index
+   * - 0x1C
+     - CH_CODE_FRAC
+     - RW static
+     - start chip fraction
+   * - 0x20
+     - CH_CARR_PHASE
+     - RW static
+     - start carrier phase
+   * - 0x24
+     - CH_CARR_FREQ
+     - RW static
+     - carrier frequency, signed, 1/256 Hz (IF plus Doppler)
+   * - 0x28
+     - CH_CODE_FREQ
+     - RW static
+     - code frequency, unsigned, 1/256 chip/s
+   * - 0x2C
+     - CH_OL_CODE_INC
+     - RW
+     - open-loop code increment
+   * - 0x30
+     - CH_OL_CARR_INC
+     - RW
+     - open-loop carrier increment
+   * - 0x34
+     - CH_OL_EPOCH
+     - RW
+     - 15:0 epoch from which the open-loop increments apply; a write arms
+       the update
+   * - 0x38
+     - CH_EPOCH
+     - RO
+     - 15:0 last acknowledged epoch
+
+The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
+low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half
+is held in a staging register, and a write of the high half writes the whole
+word. Reads return the stored word. Any access while a channel with
+``CODE_SOURCE`` = 1 is not idle is answered with SLVERR.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+- Host write and hardware update of one register in one cycle: the hardware
+  event wins for W1C status bits (the bit stays set). For ``RING_READ_INDEX``
+  only the host writes. For counters the host cannot write.
+- Start and stop of one channel arrive one at a time through ``CH_CMD``, so they
+  are ordered by the AXI4-Lite port. A stop in the same cycle as an overrun of
+  that channel gives cause ``OVERRUN``.
+- A host stop and a stream break in one cycle give cause ``STREAM_BREAK``.
+- The AXI4-Lite port handles one request at a time. Write and read
+  requests waiting together are taken alternately, starting with the write.
+
+Records
+-------
+
+Every record is 64 bytes, eight little-endian 64-bit beats. Beat 0 bits 7:0 is
+the record type. Unused bits are 0.
+
+Epoch record (ring 0, type 1)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - type = 1
+   * - 0
+     - 13:8
+     - channel
+   * - 0
+     - 17:16
+     - generation
+   * - 0
+     - 18
+     - CFG_CHANGED
+   * - 0
+     - 19
+     - LATCH_MARKER
+   * - 0
+     - 21:20
+     - loop mode (0 open loop, 1 FLL, 2 PLL)
+   * - 0
+     - 22
+     - lock
+   * - 0
+     - 47:32
+     - epoch number n
+   * - 0
+     - 63:48
+     - C/N0 estimate (0 while the loop filters are not built)
+   * - 1
+     - 31:0, 63:32
+     - early I, early Q (sign-extended 20-bit sums)
+   * - 2
+     - 31:0, 63:32
+     - prompt I, prompt Q
+   * - 3
+     - 31:0, 63:32
+     - late I, late Q
+   * - 4
+     - 2:0, 7:3, 9:8
+     - spacing, integration length, profile in force for this epoch's prompt tap
+   * - 5
+     - 31:0
+     - code increment in the rate table after this record
+   * - 5
+     - 63:32
+     - carrier increment in the rate table after this record
+   * - 6, 7
+     - 
+     - 0
+
+Measurement record (ring 1, type 2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - type = 2
+   * - 0
+     - 13:8
+     - channel
+   * - 0
+     - 17:16
+     - generation
+   * - 0
+     - 21:20
+     - loop mode of the marked record
+   * - 0
+     - 22
+     - lock of the marked record
+   * - 0
+     - 47:32
+     - latch sequence number (0 for the first latch after enable)
+   * - 0
+     - 63:48
+     - C/N0 of the marked record
+   * - 1
+     - 63:0
+     - latch sample index S
+   * - 2
+     - 9:0, 63:32
+     - code chip index and code fraction at S
+   * - 3
+     - 15:0
+     - prompt epoch index at S
+   * - 3
+     - 47:32
+     - epoch number of the marked record
+   * - 4
+     - 31:0, 63:32
+     - carrier phase and carrier cycles at S
+   * - 5
+     - 31:0, 63:32
+     - code increment and carrier increment in force at S
+   * - 6, 7
+     - 
+     - 0 (bit counter and time of week from data extraction, not yet built)
+
+Navigation-bit record (ring 2, type 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reserved for data extraction, which is not yet built. No record is written to
+ring 2.
+
+DMA writer
+----------
+
+Each record is written as one INCR burst of eight 64-bit beats (``awlen`` 7,
+``awsize`` 3, ``awburst`` 1, all strobes set, ``awcache`` 0b0011, ``awprot`` 0)
+to ``base + 64 * (write index mod size)``, which is 64-byte aligned and never
+crosses 4 KB. Up to four bursts are outstanding. ``awid`` is the ring number.
+Records of one ring are written and completed in order; rings are served
+round-robin.
+
+- A ring's write index advances when the write response of its record is OKAY.
+- A record for a ring that is disabled, halted, or full (write index plus
+  bursts in flight minus read index equal to the size) is dropped and counted,
+  and a full ring sets ``IRQ_STATUS.RING_FULL``.
+- A SLVERR or DECERR response halts the ring: ``RING_STATUS.HALTED`` and the
+  response code are set, ``IRQ_STATUS.RING_ERROR`` is set, the write index
+  does not advance for that record, and later records for the ring are dropped
+  until the host restarts it. Bursts already issued complete normally.
+
+Records come from a bounded buffer in front of the writer. When the buffer is
+full a new record is dropped and counted in the drops of its ring, so the
+tracking path never stalls.
+
+Resets
+------
+
+``core_rst_ni`` alone resets every core unit: all channels become idle, the
+sample index and counters return to zero, registers to their reset values, and
+the sample FIFO is held clear. No AXI port accepts or issues a transfer while
+the core is in reset or in the first cycle after it, and AXI outputs are low
+during reset. Outstanding DMA bursts are abandoned, and the interconnect must
+be reset with the core. The front-end port counts the samples it cannot pass
+as lost.
+
+``fe_rst_ni`` alone resets capture and, through a handshake between the two
+sides, clears the sample FIFO. The core side never sees the front-end reset
+asynchronously; it takes the clear synchronously, so the ring pointer and the
+sample index keep their relation. The core raises a stream break, which stops
+every channel. When both sides have acknowledged the clear and both resets
+have ended, the FIFO restarts with empty pointers on both sides, the front end
+starts packing a new word, and the core starts a new block (see the time base).

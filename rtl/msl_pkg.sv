@@ -1,0 +1,406 @@
+// Shared widths, payloads and states of the Mesolite-GNSS baseband
+package msl_pkg;
+
+  // Channels
+  localparam int unsigned NumChannels = 64;
+  localparam int unsigned ChanW = $clog2(NumChannels);
+  localparam int unsigned GenW = 2;
+  localparam int unsigned NumProfiles = 4;
+  localparam int unsigned ProfileW = $clog2(NumProfiles);
+
+  typedef logic [ChanW-1:0] chan_t;
+  typedef logic [GenW-1:0] gen_t;
+
+  // Samples and ring words
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned SamplesPerWord = 16;
+  localparam int unsigned PairsPerWord = SamplesPerWord / 2;
+  localparam int unsigned SampleBitsW = SlotW * SamplesPerWord;
+  localparam int unsigned RingWordW = SampleBitsW + PairsPerWord;
+  localparam int unsigned RingDepth = 4096;
+  localparam int unsigned RingAddrW = $clog2(RingDepth);
+  localparam int unsigned WordsPerBlock = 64;
+  localparam int unsigned WordInBlockW = $clog2(WordsPerBlock);
+  localparam int unsigned BlockSamples = SamplesPerWord * WordsPerBlock;
+  localparam int unsigned RingBlocks = RingDepth / WordsPerBlock;
+  localparam int unsigned SampleIndexW = 64;
+  localparam int unsigned BlockW = 32;
+  localparam int unsigned SampleInWordW = $clog2(SamplesPerWord);
+
+  typedef logic [SampleIndexW-1:0] sample_index_t;
+  typedef logic [BlockW-1:0] block_t;
+  typedef logic [RingAddrW-1:0] ring_addr_t;
+
+  // One sample slot: I sign, I magnitude, Q sign, Q magnitude. A set sign bit is negative.
+  typedef struct packed {
+    logic i_sign;
+    logic i_mag;
+    logic q_sign;
+    logic q_mag;
+  } sample_slot_t;
+
+  // Sample 0 of a word is the earliest and sits in slot[0]
+  typedef struct packed {
+    logic [PairsPerWord-1:0] blank;
+    sample_slot_t [SamplesPerWord-1:0] slot;
+  } ring_word_t;
+
+  typedef enum logic [1:0] {
+    FmtReal1 = 2'd0,
+    FmtReal2 = 2'd1,
+    FmtComplex2 = 2'd2
+  } sample_fmt_e;
+
+  // Code generator
+  localparam int unsigned ChipW = 10;
+  localparam int unsigned PhaseFracW = 32;
+  localparam int unsigned LfsrW = 10;
+  localparam int unsigned LfsrStagesW = 4;
+  localparam int unsigned CodeSlotW = 4;
+  localparam int unsigned SpacingW = 3;
+  localparam int unsigned CodeMemWords = 256;
+  localparam int unsigned CodeMemWordW = 64;
+  localparam int unsigned CodeMemAddrW = $clog2(CodeMemWords);
+
+  typedef logic [ChipW-1:0] chip_t;
+
+  typedef struct packed {
+    chip_t chip;
+    logic [PhaseFracW-1:0] frac;
+  } code_phase_t;
+
+  typedef enum logic {
+    CodeSrcLfsr = 1'b0,
+    CodeSrcMemory = 1'b1
+  } code_src_e;
+
+  // Per-channel static code selection, held in the host's channel window
+  typedef struct packed {
+    code_src_e source;
+    logic [CodeSlotW-1:0] slot;
+    logic [LfsrW-1:0] seed1;
+    logic [LfsrW-1:0] seed2;
+  } chan_code_cfg_t;
+
+  // Global code generator settings
+  typedef struct packed {
+    logic [LfsrW-1:0] taps1;
+    logic [LfsrW-1:0] taps2;
+    logic [LfsrStagesW-1:0] stages1;
+    logic [LfsrStagesW-1:0] stages2;
+    chip_t length;
+  } code_gen_cfg_t;
+
+  // Carrier and accumulation
+  localparam int unsigned NcoW = 32;
+  localparam int unsigned TrigW = 3;
+  localparam int unsigned AccW = 20;
+  localparam int unsigned EpochCountW = 16;
+  localparam int unsigned IntLenW = 5;
+
+  typedef logic signed [AccW-1:0] acc_t;
+
+  typedef enum logic [1:0] {
+    TapEarly = 2'd0,
+    TapPrompt = 2'd1,
+    TapLate = 2'd2
+  } tap_e;
+
+  typedef struct packed {
+    acc_t i;
+    acc_t q;
+  } iq_acc_t;
+
+  typedef struct packed {
+    iq_acc_t early;
+    iq_acc_t prompt;
+    iq_acc_t late;
+  } epl_acc_t;
+
+  // Tracking configuration read at block start and applied at a prompt epoch
+  typedef struct packed {
+    logic [SpacingW-1:0] spacing_m1;
+    logic [IntLenW-1:0] int_len_m1;
+    logic [ProfileW-1:0] profile;
+  } track_cfg_t;
+
+  // NCO rates, one rate-table entry
+  typedef struct packed {
+    logic [NcoW-1:0] code_inc;
+    logic [NcoW-1:0] carr_inc;
+  } rates_t;
+
+  // Channel context, stored in the context RAM (2 x 256 bits)
+  localparam int unsigned ContextW = 512;
+  localparam int unsigned ContextUsedW = ChipW + PhaseFracW + 4 * NcoW + 2 * LfsrW + 10 * AccW + 2
+    + EpochCountW + 1 + 2 * NcoW + 2 * (SpacingW + IntLenW + ProfileW) + 3;
+  localparam int unsigned ContextSpareW = ContextW - ContextUsedW;
+
+  typedef struct packed {
+    // NCO state at the first sample of next_block
+    code_phase_t code_phase;
+    logic [NcoW-1:0] code_inc;
+    logic [NcoW-1:0] carr_phase;
+    logic [NcoW-1:0] carr_inc;
+    logic [NcoW-1:0] carr_cycles;
+    // Code generator state at the chip given by code_phase.chip of the late tap
+    logic [LfsrW-1:0] lfsr1;
+    logic [LfsrW-1:0] lfsr2;
+    // Running sums of the epoch each tap is in, and dumps waiting for the late crossing
+    epl_acc_t acc;
+    iq_acc_t early_dump;
+    iq_acc_t prompt_dump;
+    logic early_dumped;
+    logic prompt_dumped;
+    logic [EpochCountW-1:0] epoch_count;
+    // Rate-table copy waiting for the first word boundary after the prompt epoch
+    logic rates_pending;
+    rates_t rates_next;
+    // Configuration in use and the one waiting for the next prompt epoch
+    track_cfg_t cfg;
+    logic cfg_pending;
+    track_cfg_t cfg_next;
+    logic cfg_changed;
+    // Measurement latch marker waiting for the first prompt epoch after the latch
+    logic latch_pending;
+    logic [ContextSpareW-1:0] spare;
+  } context_t;
+
+  // Channel state machine
+  typedef enum logic [1:0] {
+    ChIdle = 2'd0,
+    ChActive = 2'd1,
+    ChStopping = 2'd2,
+    ChSleeping = 2'd3
+  } chan_state_e;
+
+  // Why a channel stopped, reported in its status
+  typedef enum logic [2:0] {
+    StopNone = 3'd0,
+    StopHost = 3'd1,
+    StopOverrun = 3'd2,
+    StopStreamBreak = 3'd3
+  } stop_cause_e;
+
+  // Scheduler to lane: one block of one channel
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    block_t block;
+    context_t ctx;
+    track_cfg_t cfg_host;
+    chan_code_cfg_t code_cfg;
+    rates_t rates;
+  } lane_job_t;
+
+  // Lane to scheduler: context write-back after a block
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    context_t ctx;
+    // Next block holds a prompt epoch boundary, and its epoch number
+    logic next_has_epoch;
+    logic [EpochCountW-1:0] next_epoch;
+  } lane_writeback_t;
+
+  // Lane to loop-engine mailbox: one 1 ms epoch of one channel
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [EpochCountW-1:0] epoch;
+    epl_acc_t acc;
+    track_cfg_t cfg;
+    logic cfg_changed;
+    logic latch_marker;
+  } epoch_rec_t;
+
+  // Epoch acknowledgement, loop engine to scheduler
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [EpochCountW-1:0] epoch;
+  } epoch_ack_t;
+
+  // Commands into the scheduler's command port
+  typedef enum logic [1:0] {
+    SchedCmdInit = 2'd0,
+    SchedCmdAdvance = 2'd1
+  } sched_cmd_e;
+
+  // Init carries the channel's start; refuse marks a start the loop engine found illegal
+  typedef struct packed {
+    sched_cmd_e op;
+    chan_t chan;
+    logic refuse;
+    block_t start_block;
+    code_phase_t code_phase;
+    logic [NcoW-1:0] code_inc;
+    logic [NcoW-1:0] carr_phase;
+    logic [NcoW-1:0] carr_inc;
+    track_cfg_t cfg;
+  } sched_cmd_t;
+
+  // Scheduler status events
+  typedef struct packed {
+    chan_state_e state;
+    gen_t gen;
+    stop_cause_e cause;
+    logic refused;
+    logic spacing_refused;
+  } chan_status_t;
+
+  // Host start request, from the channel window
+  typedef struct packed {
+    chan_t chan;
+    block_t start_block;
+    code_phase_t code_phase;
+    logic [NcoW-1:0] carr_phase;
+    logic signed [31:0] carr_freq;
+    logic [31:0] code_freq;
+    track_cfg_t cfg;
+  } loop_start_t;
+
+  // Host open-loop rate update
+  typedef struct packed {
+    chan_t chan;
+    rates_t rates;
+    logic [EpochCountW-1:0] epoch;
+  } ol_update_t;
+
+  // Measurement latch slot, written by the lane at the latch sample
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [15:0] latch_seq;
+    code_phase_t code_phase;
+    logic [EpochCountW-1:0] epoch_count;
+    logic [NcoW-1:0] carr_phase;
+    logic [NcoW-1:0] carr_cycles;
+    logic [NcoW-1:0] code_inc;
+    logic [NcoW-1:0] carr_inc;
+  } meas_slot_t;
+
+  // Loop-engine outputs appended to an epoch record
+  typedef enum logic [1:0] {
+    LoopOpen = 2'd0,
+    LoopFll = 2'd1,
+    LoopPll = 2'd2
+  } loop_mode_e;
+
+  typedef struct packed {
+    loop_mode_e mode;
+    logic lock;
+    logic [15:0] cn0;
+    rates_t rates;
+  } loop_out_t;
+
+  // Epoch record with the loop engine's outputs appended
+  typedef struct packed {
+    epoch_rec_t rec;
+    loop_out_t loop;
+  } epoch_out_t;
+
+  // Front-end configuration, quasi-static levels crossed into the sample clock
+  localparam int unsigned BlankWindowW = 4;
+  localparam int unsigned BlankThresholdW = 7;
+
+  typedef struct packed {
+    sample_fmt_e format;
+    logic iq_swap;
+    logic spectral_inv;
+    logic blank_pin;
+    logic blank_det;
+    logic [BlankWindowW-1:0] blank_window_m1;
+    logic [BlankThresholdW-1:0] blank_threshold;
+  } fe_cfg_t;
+
+  // AGC statistics of one window
+  localparam int unsigned AgcCountW = 32;
+
+  typedef struct packed {
+    logic [AgcCountW-1:0] i_mag;
+    logic [AgcCountW-1:0] q_mag;
+    logic [AgcCountW-1:0] i_neg;
+    logic [AgcCountW-1:0] q_neg;
+    logic [AgcCountW-1:0] blanked;
+  } agc_stats_t;
+
+  // Measurement latch configuration
+  typedef struct packed {
+    logic enable;
+    logic [31:0] period_int;
+    logic [15:0] period_frac;
+    sample_index_t first;
+  } meas_cfg_t;
+
+  // Fixed read latency of the ring ports, request cycle to data
+  localparam int unsigned RingReadLatency = 2;
+
+  // Records to the DMA writer, 64 bytes each
+  localparam int unsigned RecordBeats = 8;
+  localparam int unsigned RecordBeatW = 64;
+  localparam int unsigned RecordW = RecordBeats * RecordBeatW;
+
+  typedef logic [RecordW-1:0] record_t;
+
+  typedef enum logic [7:0] {
+    RecEpoch = 8'd1,
+    RecMeas = 8'd2,
+    RecNav = 8'd3
+  } record_type_e;
+
+  typedef enum logic [1:0] {
+    RingEpoch = 2'd0,
+    RingMeas = 2'd1,
+    RingNav = 2'd2
+  } dma_ring_e;
+
+  localparam int unsigned NumDmaRings = 3;
+
+  // Epoch record image in memory, beat 0 in bits 63:0
+  function automatic record_t encode_epoch_record(epoch_out_t out);
+    record_t image;
+    image = '0;
+    image[7:0] = RecEpoch;
+    image[13:8] = out.rec.chan;
+    image[17:16] = out.rec.gen;
+    image[18] = out.rec.cfg_changed;
+    image[19] = out.rec.latch_marker;
+    image[21:20] = out.loop.mode;
+    image[22] = out.loop.lock;
+    image[47:32] = out.rec.epoch;
+    image[63:48] = out.loop.cn0;
+    image[64+:32] = 32'(signed'(out.rec.acc.early.i));
+    image[96+:32] = 32'(signed'(out.rec.acc.early.q));
+    image[128+:32] = 32'(signed'(out.rec.acc.prompt.i));
+    image[160+:32] = 32'(signed'(out.rec.acc.prompt.q));
+    image[192+:32] = 32'(signed'(out.rec.acc.late.i));
+    image[224+:32] = 32'(signed'(out.rec.acc.late.q));
+    image[256+:3] = out.rec.cfg.spacing_m1;
+    image[259+:5] = out.rec.cfg.int_len_m1;
+    image[264+:2] = out.rec.cfg.profile;
+    image[320+:32] = out.loop.rates.code_inc;
+    image[352+:32] = out.loop.rates.carr_inc;
+    return image;
+  endfunction
+
+  // AXI widths
+  localparam int unsigned AxilAddrW = 16;
+  localparam int unsigned AxilDataW = 32;
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 64;
+  localparam int unsigned AxiIdW = 2;
+
+  // Interrupt sources, bit positions of IRQ_STATUS
+  localparam int unsigned IrqChanStop = 0;
+  localparam int unsigned IrqStreamBreak = 1;
+  localparam int unsigned IrqMeasDone = 2;
+  localparam int unsigned IrqRingFull = 3;
+  localparam int unsigned IrqRingError = 4;
+  localparam int unsigned IrqAgc = 5;
+  localparam int unsigned IrqAcqDone = 6;
+  localparam int unsigned IrqLossOfLock = 7;
+  localparam int unsigned IrqRefused = 8;
+  localparam int unsigned NumIrq = 9;
+
+endpackage
