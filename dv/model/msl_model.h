@@ -1,0 +1,363 @@
+// Transaction-level reference model of the Mesolite-GNSS front end, channels and records
+#pragma once
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+namespace msl {
+namespace model {
+
+// Block geometry
+constexpr int kChannels = 64;
+constexpr int kSamplesPerWord = 16;
+constexpr int kPairsPerWord = 8;
+constexpr int kWordsPerBlock = 64;
+constexpr int kSamplesPerBlock = kSamplesPerWord * kWordsPerBlock;
+constexpr int kRingWords = 4096;
+constexpr int kBlankDelayPairs = 16;
+constexpr int kCodeMemoryWords = 256;
+constexpr int kCodeSlotChips = 1024;
+constexpr int kRecordBytes = 64;
+constexpr int kRecordBeats = 8;
+constexpr int kSumBits = 20;
+
+// Record types
+constexpr uint8_t kEpochRecordType = 1;
+constexpr uint8_t kMeasRecordType = 2;
+
+// Register reset values
+constexpr uint32_t kFeRateKReset = 0x08000000u;
+constexpr uint32_t kCodeLfsrReset = 0x0AAE9A04u;
+constexpr uint32_t kCodeLengthReset = 1023u;
+constexpr uint32_t kMeasPeriodIntReset = 32000000u;
+
+// Register fields
+enum Format : uint32_t { kFormatReal1 = 0, kFormatReal2 = 1, kFormatComplex2 = 2 };
+
+struct FeCfg {
+  uint32_t format = kFormatReal1;
+  bool iq_swap = false;
+  bool spectral_inv = false;
+  bool fe_enable = false;
+  bool blank_pin = false;
+  bool blank_det = false;
+  static FeCfg decode(uint32_t value);
+  uint32_t encode() const;
+};
+
+struct FeBlank {
+  uint32_t window = 0;     // W - 1
+  uint32_t threshold = 0;  // T, 0 disables
+  static FeBlank decode(uint32_t value);
+  uint32_t encode() const;
+};
+
+struct CodeLfsr {
+  uint32_t taps1 = 0x204;
+  uint32_t taps2 = 0x3A6;
+  uint32_t stages1 = 10;
+  uint32_t stages2 = 10;
+  static CodeLfsr decode(uint32_t value);
+  uint32_t encode() const;
+};
+
+struct ChTrack {
+  uint32_t spacing = 0;
+  uint32_t int_len = 0;
+  uint32_t profile = 0;
+  static ChTrack decode(uint32_t value);
+  uint32_t encode() const;
+  bool operator==(const ChTrack& other) const;
+  bool operator!=(const ChTrack& other) const { return !(*this == other); }
+};
+
+struct ChCfg {
+  uint32_t code_source = 0;  // 0 LFSR, 1 code memory
+  uint32_t code_slot = 0;
+  bool open_loop = false;
+  static ChCfg decode(uint32_t value);
+  uint32_t encode() const;
+};
+
+// One raw pin sample as it enters fe_data_i and fe_blank_i
+struct PinSample {
+  uint8_t data = 0;  // 3 I sign, 2 I magnitude, 1 Q sign, 0 Q magnitude
+  bool blank = false;
+};
+
+// 72-bit ring word: slot s at bits 4s+3:4s of slots, pair p blank at bit p of blank
+struct RingWord {
+  uint64_t index = 0;  // word number in the stream, sample index / 16
+  uint64_t slots = 0;
+  uint8_t blank = 0;
+  uint32_t ring_address() const { return static_cast<uint32_t>(index % kRingWords); }
+  uint8_t slot(int sample) const { return (slots >> (4 * sample)) & 0xF; }
+  bool blanked(int sample) const { return (blank >> (sample / 2)) & 1; }
+  bool operator==(const RingWord& other) const;
+};
+
+struct AgcWindow {
+  uint32_t seq = 0;       // AGC_SEQ after this window
+  uint64_t last_word = 0; // stream word number that closed the window
+  uint32_t i_mag = 0;
+  uint32_t q_mag = 0;
+  uint32_t i_neg = 0;
+  uint32_t q_neg = 0;
+  uint32_t blanked = 0;
+};
+
+// Global registers the model needs
+struct GlobalConfig {
+  uint32_t fe_cfg = 0;
+  uint32_t fe_blank = 0;
+  uint32_t fe_rate_k = kFeRateKReset;
+  uint32_t code_lfsr = kCodeLfsrReset;
+  uint32_t code_length = kCodeLengthReset;
+  uint32_t agc_window = 0;
+  uint64_t agc_start_word = 0;  // first stream word counted after the AGC_WINDOW write
+  std::array<uint64_t, kCodeMemoryWords> code_memory{};
+};
+
+struct MeasConfig {
+  bool enable = false;
+  uint64_t first = 0;
+  uint32_t period_int = kMeasPeriodIntReset;
+  uint32_t period_frac = 0;
+};
+
+// Host events of one channel run, positioned in sample time
+struct TrackWrite {
+  uint64_t block = 0;  // seen by the block-start reads of this block and later
+  uint32_t value = 0;  // CH_TRACK
+};
+
+struct OpenLoopUpdate {
+  uint16_t epoch = 0;  // CH_OL_EPOCH; lands when record epoch - 2 (mod 2^16) or later is acknowledged
+  uint32_t code_inc = 0;
+  uint32_t carr_inc = 0;
+};
+
+// One accepted or refused start of a channel, with the host's later writes
+struct ChannelRun {
+  int channel = 0;
+  uint32_t cfg = 0;     // CH_CFG
+  uint32_t track = 0;   // CH_TRACK at the start
+  uint32_t seeds = 0;   // CH_SEEDS
+  uint64_t start_block = 0;
+  uint32_t code_chip = 0;
+  uint32_t code_frac = 0;
+  uint32_t carr_phase = 0;
+  int32_t carr_freq = 0;   // 1/256 Hz
+  uint32_t code_freq = 0;  // 1/256 chip/s
+  uint64_t stop_block = UINT64_MAX;  // first block the channel no longer processes
+  bool stream_break_at_start = false;  // FE_STATUS.STREAM_BREAK was set when the start was written
+  std::vector<TrackWrite> track_writes;       // in block order
+  std::vector<OpenLoopUpdate> ol_updates;     // in write order, each written after the previous landed
+};
+
+struct RateEntry {
+  uint32_t code_inc = 0;
+  uint32_t carr_inc = 0;
+};
+
+struct LoopStatus {
+  uint32_t mode = 0;  // 0 open loop, 1 FLL, 2 PLL
+  bool lock = false;
+  uint16_t cn0 = 0;
+};
+
+// Epoch record (ring 0)
+struct EpochRecord {
+  uint32_t channel = 0;
+  uint32_t generation = 0;
+  bool cfg_changed = false;
+  bool latch_marker = false;
+  LoopStatus loop;
+  uint16_t epoch = 0;
+  int32_t early_i = 0;
+  int32_t early_q = 0;
+  int32_t prompt_i = 0;
+  int32_t prompt_q = 0;
+  int32_t late_i = 0;
+  int32_t late_q = 0;
+  uint32_t track = 0;  // CH_TRACK bits 9:0 in force for this epoch's prompt tap
+  RateEntry rates;     // rate-table entry after this record
+  uint64_t post_sample = 0;  // sample at which the late tap entered the next epoch (not encoded)
+  bool operator==(const EpochRecord& other) const;
+};
+
+// Measurement record (ring 1)
+struct MeasRecord {
+  uint32_t channel = 0;
+  uint32_t generation = 0;
+  LoopStatus loop;
+  uint16_t latch_seq = 0;
+  uint64_t sample = 0;  // S
+  uint32_t code_chip = 0;
+  uint32_t code_frac = 0;
+  uint16_t prompt_epoch = 0;
+  uint16_t marked_epoch = 0;
+  uint32_t carr_phase = 0;
+  uint32_t carr_cycles = 0;
+  RateEntry rates;
+  bool operator==(const MeasRecord& other) const;
+};
+
+using RecordImage = std::array<uint8_t, kRecordBytes>;
+
+RecordImage encode_epoch_record(const EpochRecord& record);
+RecordImage encode_meas_record(const MeasRecord& record);
+bool decode_epoch_record(const RecordImage& image, EpochRecord* record);
+bool decode_meas_record(const RecordImage& image, MeasRecord* record);
+uint64_t record_beat(const RecordImage& image, int beat);
+std::string describe(const EpochRecord& record);
+std::string describe(const MeasRecord& record);
+
+// Closed-loop hook, called as each record is acknowledged. It may change the
+// rate-table entry and sets the loop fields of the record. Without a hook a
+// closed-loop channel keeps its initial rates and reports mode 0, no lock, C/N0 0.
+using LoopEngine = std::function<void(const EpochRecord& record, RateEntry* entry, LoopStatus* status)>;
+
+// Arithmetic helpers
+uint32_t code_inc_from_freq(uint32_t code_freq, uint32_t fe_rate_k);
+uint32_t carr_inc_from_freq(int32_t carr_freq, uint32_t fe_rate_k);
+uint32_t fe_rate_k_from_rate(double sample_rate_hz);
+bool spacing_legal(uint32_t code_inc, uint32_t spacing);
+int cos_table(uint32_t octant);
+int sin_table(uint32_t octant);
+int32_t wrap_sum(int64_t sum);  // to 20-bit signed
+
+// Code generator
+uint32_t lfsr_step(uint32_t state, uint32_t taps, uint32_t stages);
+std::vector<uint8_t> lfsr_code(const CodeLfsr& lfsr, uint32_t seeds, uint32_t length);  // code bits 0/1
+std::vector<uint8_t> memory_code(const std::array<uint64_t, kCodeMemoryWords>& memory, uint32_t slot,
+                                 uint32_t length);
+int ca_g2_delay(int prn);          // IS-GPS-200 Table 3-Ia, PRN 1..32
+uint32_t ca_g2_seed(int prn);      // SEED2 for CH_SEEDS bits 19:10
+uint32_t ca_seeds(int prn);        // CH_SEEDS value with SEED1 all ones
+std::vector<uint8_t> ca_code_phase_selector(int prn);  // independent two-tap form, 1023 bits
+void store_code(std::array<uint64_t, kCodeMemoryWords>* memory, uint32_t slot, const std::vector<uint8_t>& bits);
+
+// Front end: format, swap, inversion, blanking, packing and AGC
+class FrontEnd {
+ public:
+  explicit FrontEnd(const GlobalConfig& config);
+  void push(const PinSample* samples, size_t count);
+  void clear();  // FIFO clear: drops words still in the port and rounds the index up to a block
+  void flush();  // end of input: words still waiting for detector look-ahead are emitted as if no pulse follows
+  const std::vector<RingWord>& words() const { return words_; }
+  const std::vector<AgcWindow>& agc_windows() const { return agc_; }
+  uint64_t next_sample_index() const;  // where the next word will start
+  std::vector<uint64_t> clear_words() const { return clear_words_; }  // first word index after each clear
+  uint8_t format_slot(uint8_t pins, uint64_t sample_index) const;
+
+ private:
+  void emit_ready(bool final);
+  void emit_word(uint64_t word);
+  GlobalConfig config_;
+  FeCfg fe_cfg_;
+  FeBlank fe_blank_;
+  uint64_t segment_start_ = 0;  // sample index of the first sample after the last clear
+  std::vector<uint8_t> slots_;        // slots of the current segment
+  std::vector<uint8_t> pin_blank_;    // per pair of the current segment
+  std::vector<uint8_t> det_blank_;    // per pair of the current segment
+  std::vector<uint8_t> mag_count_;    // per pair of the current segment
+  uint64_t emitted_ = 0;              // words of the current segment emitted
+  std::vector<RingWord> words_;
+  std::vector<AgcWindow> agc_;
+  std::vector<uint64_t> clear_words_;
+  AgcWindow agc_running_;
+  uint64_t agc_count_ = 0;
+};
+
+// Sample stream as the channels see it: ring words indexed by stream word
+class SampleStore {
+ public:
+  explicit SampleStore(const std::vector<RingWord>& words);
+  bool has(uint64_t sample) const;
+  uint8_t slot(uint64_t sample) const;
+  bool blanked(uint64_t sample) const;
+  uint64_t end_sample() const { return end_; }  // one past the last sample present
+  bool gap_between(uint64_t first_sample, uint64_t last_sample) const;  // true if a sample in range is missing
+
+ private:
+  uint64_t begin_ = 0;
+  uint64_t end_ = 0;
+  std::vector<uint64_t> slots_;
+  std::vector<uint8_t> blanks_;
+  std::vector<uint8_t> present_;
+};
+
+// Latch sample k
+uint64_t latch_sample(const MeasConfig& meas, uint64_t k);
+
+struct ChannelResult {
+  int run = 0;
+  int channel = 0;
+  bool refused = false;
+  bool spacing_refused = false;  // CH_STATUS.SPACING_REFUSED at the end
+  uint32_t generation = 0;
+  uint64_t end_sample = 0;       // one past the last sample processed
+  std::vector<EpochRecord> records;
+  std::vector<MeasRecord> meas_records;
+};
+
+// Per-sample trace of one channel, for debugging and for the double-precision comparison
+struct SampleTrace {
+  uint64_t sample = 0;
+  uint32_t code_chip = 0;
+  uint32_t code_frac = 0;
+  int64_t prompt_epoch = 0;
+  uint64_t carr = 0;  // {cycles, phase}
+  uint32_t octant = 0;
+  int wiped_i = 0;
+  int wiped_q = 0;
+  uint32_t chip_early = 0, chip_prompt = 0, chip_late = 0;
+  int64_t epoch_early = 0, epoch_prompt = 0, epoch_late = 0;
+};
+
+struct Scenario {
+  GlobalConfig global;
+  MeasConfig meas;
+  std::vector<ChannelRun> runs;  // in host order; a run of a channel with an earlier run lacking a stop is refused
+  LoopEngine loop;
+};
+
+struct Result {
+  std::vector<RingWord> words;
+  std::vector<AgcWindow> agc;
+  std::vector<ChannelResult> channels;  // one per run, same order
+  std::vector<uint64_t> latches;        // latch samples inside the stream
+  std::vector<RecordImage> epoch_images(int run) const;
+  std::vector<RecordImage> meas_images(int run) const;
+};
+
+// Runs the channels of a scenario over a finished front end
+Result run(const Scenario& scenario, const FrontEnd& front_end);
+
+// Convenience: front end and channels from a flat pin stream without clears
+Result run(const Scenario& scenario, const std::vector<PinSample>& samples);
+
+// Single channel with an optional per-sample trace callback
+ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& store, uint32_t generation,
+                          const std::function<void(const SampleTrace&)>& trace = nullptr);
+
+// Double-precision channel: same samples, code and rate rules, exact cos/sin and double phases
+struct DoubleEpoch {
+  uint32_t epoch = 0;
+  double early_i = 0, early_q = 0, prompt_i = 0, prompt_q = 0, late_i = 0, late_q = 0;
+  double code_phase_at_start = 0;  // prompt phase in chips at the boundary sample
+};
+
+struct DoubleResult {
+  std::vector<DoubleEpoch> epochs;
+};
+
+DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleStore& store);
+
+}  // namespace model
+}  // namespace msl
