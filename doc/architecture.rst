@@ -1,0 +1,142 @@
+Architecture
+============
+
+Mesolite-GNSS writes raw L1 samples once into a 2 ms ring in SRAM and lets a
+single correlator lane work through that ring one 1,024-sample block at a time.
+For each block the scheduler swaps in the context of the channel with the
+earliest deadline, so 64 channels share one lane. Every 1 ms code epoch the
+lane posts the channel's early, prompt and late sums to a shared loop engine,
+which acknowledges them and keeps the channel's NCO rates in a rate table that
+the lane reads at the next prompt epoch. Records leave through a DMA writer
+into rings in system memory. Everything after the sample capture runs on the
+core clock.
+
+::
+
+   fe_clk domain            core_clk domain (450 MHz)
+  +-----------+  async   +--------+  word/cycle  +-----------+  16 samples/cycle  +-------------+
+  | msl_fe_   |==FIFO===>| msl_   |=============>| msl_sched |====== job =======>| msl_corr_   |
+  | port      |  72-bit  | sample |              | contexts  |<=== write-back ===| lane        |
+  +-----------+  words   | _ring  |              +-----------+                   | code gen,   |
+   blanking,             +--------+                   ^  init, ack               | carrier NCO |
+   packing                 |  time base               |                          +------+------+
+                           v                   +------+--------+   epoch records        |
+                   +---------------+           | msl_loop_     |<-----------------------+
+                   | msl_fe_stats, |           | engine        |   latch slots  +----------+
+                   | stream monitor|           | rate table    |--------------->| msl_meas |
+                   +---------------+           +------+--------+   records      +----+-----+
+                                                      | epoch records               | meas records
+                                                      v                             v
+                            +---------------------------------------------------------------+
+                            | msl_host: AXI4-Lite registers, interrupts | msl_dma_writer: AXI4 |
+                            +---------------------------------------------------------------+
+
+Clocks and resets
+-----------------
+
+The sample clock only clocks capture, blanking, packing and the write side of
+the sample FIFO. Configuration reaches it as quasi-static levels through bit
+synchronizers, and the lost-sample count comes back the same way. Each clock
+domain has its own reset synchronizer. The FIFO is the only crossing that
+carries data, and its clear handshake is what lets either domain be reset
+alone (see :doc:`interface`).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``msl_fe_port``
+     - capture, format, swap and inversion, blanking detector and delay line,
+       packing, FIFO write side, lost-sample count
+   * - ``msl_sample_ring``
+     - ring RAM, write pointer and 64-bit sample index, port arbitration
+       (writer, then capture, then lane)
+   * - ``msl_fe_stats``, ``msl_stream_monitor``
+     - AGC windows, stream break from FIFO clears and stalls
+   * - ``msl_sched``
+     - channel states and generations, context RAM, earliest-deadline pick,
+       prefetch and forwarding, overrun
+   * - ``msl_corr_lane``
+     - code generator, carrier NCO, wipe-off, per-tap epoch split,
+       accumulation, rate and configuration carry, measurement latch
+   * - ``msl_loop_engine``
+     - mailboxes, round-robin grant, acknowledgements, rate table, start
+       arithmetic, open loop
+   * - ``msl_meas``
+     - latch sequence, per-channel slots, join with the marked record
+   * - ``msl_host``, ``msl_dma_writer``
+     - registers, interrupts, counters, record rings over AXI4
+
+Each unit has a design note in ``doc/design``.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - size
+     - macro (ASAP7)
+   * - sample ring
+     - 4,096 x 72
+     - 4 x fakeram7_2048x39
+   * - channel contexts
+     - 64 x 512
+     - 2 x fakeram7_64x256
+   * - loop-engine mailboxes
+     - 64 x 256
+     - 1 x fakeram7_64x256
+   * - measurement latch slots
+     - 64 x 256
+     - 1 x fakeram7_64x256
+   * - code memory
+     - 256 x 64
+     - 1 x fakeram_256x64
+
+Arrays of 4,096 bits or fewer (rate table, FIFOs, record buffers) are flops.
+Every RAM sits behind ``msl_ram_1p`` or ``msl_ram_1r1w``, which carry the
+behavioural model and the macro tiling.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - budget
+   * - lane, 64 channels at 32 MHz
+     - 2,000 blocks/ms x at most 72 cycles = 144,000 of 450,000 cycles/ms
+   * - lane enable, 12 channels at 8 MHz complex
+     - 93.75 blocks/ms x at most 72 = 6,750 cycles/ms, 1.5% (target 3%)
+   * - loop-engine grant
+     - at most 64 x 8 cycles plus latency, against 450,000 cycles per epoch
+   * - logic depth
+     - one 32-bit add per 2.22 ns stage, multipliers of 16 x 16 and wider over
+       two stages
+
+Rules for units not yet built
+-----------------------------
+
+The rate switch, the duty-cycle sequencer, propagation, acquisition, the loop
+filters and data extraction are not built. Their rules are fixed here so that
+the parts built now do not have to change.
+
+- Propagation across a duty-cycle gap and the rescale of a rate switch return,
+  with the chip and carrier advance, the number of code epochs skipped. The
+  lane discards the channel's partial sums and pending dumps, advances its
+  epoch number by that count, and the loop engine and data extraction derive
+  bit position from the epoch number carried in every record.
+- A rate switch armed while channels sleep is held until every channel has
+  woken and its propagation has been written back, and the next off interval
+  waits until every active channel has been rescaled.
+- The rescale converts the rate copy carried in the context as well as the
+  rate table and the increments in use.
+- The front end records the switch block B counted in core blocks. Because
+  packing restarts at every FIFO clear and the core starts a new block there,
+  the two sides agree on block boundaries after any reset.

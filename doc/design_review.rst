@@ -1,0 +1,200 @@
+Design review
+=============
+
+The plan was worked through by reviewers who had no part in it, with concrete
+cases that collide on shared state, fill queues, or reset in mid-operation.
+Each row below is a fault that they showed, the change made, and the test or
+run that covers it. A row whose test does not exist or does not pass yet says
+so, and the same item stands in the known-issues list of the README.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - sev.
+     - fix
+     - covered by
+   * - R1
+     - A channel stopped while its block is in the lane and restarted on a new
+       PRN. The old write-back overwrites the new context and the old mailbox
+       record seeds the new loop state.
+     - high
+     - Stopping state. A channel becomes idle only after its write-back and
+       mailbox acknowledgement, and a start of a channel that is not idle is
+       refused. A 2-bit generation tags contexts, records, acknowledgements and
+       slots, and stale ones are dropped.
+     - ``dv/unit/sched`` (stop and restart with a record pending);
+       top-level ``stop_restart``
+   * - R2
+     - Latch sample 19 cycles after record n is posted. The one-slot mailbox is
+       full, so the marker is lost or displaces record n.
+     - high
+     - The lane writes the latched NCO state into a per-channel slot in the
+       measurement unit, and the marker rides as a bit in an epoch record.
+     - top-level ``latch``
+   * - R3
+     - Sample-rate switch while record n is pending. The rescale races the
+       record and can scale a rate twice.
+     - high
+     - Switched bit per channel, and a rescale only when the next block is the
+       switch block and the mailbox is empty.
+     - not built yet (rate switch)
+   * - R4
+     - Latch sample in duty-cycle off time. No lane passes it, so the
+       measurement is missing or the unit waits for ever.
+     - high
+     - Off intervals end so that every latch falls at least one code period
+       into on time.
+     - not built yet (duty cycle)
+   * - R5
+     - Prompt epoch in a block's last word. The loop engine overwrites the rate
+       entry before the next block applies it, so results depend on scheduling.
+     - medium
+     - The rate-table entry is copied into the context at the start of the
+       block that holds the prompt boundary and carried across the block
+       boundary. The rate table is read nowhere else.
+     - ``dv/unit/lane`` (prompt boundary in word 63); top-level
+       ``epoch_offsets``
+   * - R6
+     - ``fe_rst_ni`` alone mid-traffic makes the write pointer jump, and a
+       short core reset reads stale words as new samples.
+     - high
+     - Each FIFO side is cleared by its own reset or through a clear handshake,
+       and both restart together. The stream break is the core's sticky copy.
+     - ``dv/unit/fifo``; ``formal/fifo``; top-level ``resets``
+   * - R7
+     - A stop or command races a record already granted in the loop engine, so
+       an update is lost or a stale record is acknowledged for a new channel.
+     - high
+     - Busy bit per channel from grant to write-back, commands wait behind the
+       channel's pending record, and generation tags.
+     - ``formal/loop`` (no two grants of one channel in flight);
+       ``dv/unit/loop``
+   * - R8
+     - The sample-rate switch had no hardware boundary and the clock mux's dead
+       time was never counted.
+     - high
+     - ``fe_rate_switch_o`` strobe at the boundary, the dead interval timed and
+       propagated, the latch distance rescaled.
+     - not built yet (rate switch)
+   * - R9
+     - Wake inside a block reads old words, and channels are flagged as overrun
+       at every wake.
+     - high
+     - On and off time in whole blocks, propagation to the first block written
+       after wake, and a channel sleeps until its own propagation is written
+       back.
+     - not built yet (duty cycle)
+   * - R10
+     - Spacing changed at an early or late epoch makes a tap cross its boundary
+       backwards. The lowest rate for each spacing was unstated.
+     - medium
+     - Configuration applies at the prompt boundary sample only. The legal
+       spacing per rate is tabulated, and an illegal setting is refused with
+       status.
+     - ``dv/unit/lane``; top-level ``spacing``
+   * - R11
+     - One 1 ms dwell at 40 dB-Hz finds the right cell a third of the time, so
+       95% is out of reach.
+     - high
+     - The 40-trial run uses 1 ms coherent and 20 non-coherent dwells.
+     - not built yet (acquisition)
+   * - R12
+     - Non-coherent sums overflow the per-phase table field, and the hypothesis
+       stores had no macro.
+     - medium
+     - Two 39-bit macros side by side, two hypothesis-store macros.
+     - not built yet (acquisition)
+   * - R13
+     - The duty-cycle power target fails if wake reuses the start-up FLL delay,
+       and a 1 s VCD is too long for the flow.
+     - medium
+     - Separate short FLL re-entry time, and power from short weighted VCD
+       windows.
+     - not built yet (loop filters, power run)
+   * - R14
+     - A front end whose clock stops freezes the sample count and the
+       sequencer never wakes.
+     - medium
+     - ``fe_clk_i`` must run while ``fe_enable_o`` is low, and a stalled sample
+       count while enabled is a stream break.
+     - top-level ``resets`` (stopped ``fe_clk_i`` with ``FE_STALL_LIMIT``)
+   * - R15
+     - The mailboxes exceed the flop limit.
+     - low
+     - Mailboxes in one 64 x 256 macro.
+     - ``make elab`` (memory map)
+   * - R16
+     - Capture behind a 64-channel lane burst overruns the acquisition budget.
+     - low
+     - Capture outranks the lane on the ring port, and the budget counts every
+       term.
+     - ring arbitration in ``dv/unit/ring``; the cycle count is not built yet
+       (acquisition)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - sev.
+     - fix
+     - covered by
+   * - S1
+     - Epochs skipped by a propagation are not counted, so bit timing and loop
+       windows resume a few milliseconds off the true bit edge, and partial
+       sums from before a gap are combined with samples after it.
+     - high
+     - Propagation and rescale return the number of skipped epochs with the
+       advance. The lane discards partial sums and pending dumps and advances
+       its epoch counter, and the loop engine and data extraction take bit
+       position from the epoch number in each record.
+     - not built yet (propagation). The rule is in the specification and the
+       case in the test plan.
+   * - S2
+     - A rate switch taken in duty-cycle off time is never applied to sleeping
+       channels.
+     - high
+     - An armed switch is held until every channel has woken and been
+       propagated, and the next off interval waits until every active channel
+       has been rescaled.
+     - not built yet (rate switch, duty cycle)
+   * - S3
+     - A rescale converts the rate table and the increments in use but not the
+       copy carried in the context, so old-rate increments return at block B.
+     - high
+     - The rescale also converts the carried rates whenever a copy is waiting.
+     - not built yet (rate switch)
+   * - S4
+     - Front-end and core block boundaries disagree unless both resets end
+       together, so a switch block mixes two rates.
+     - high
+     - Packing restarts when the FIFO leaves its clear, and the core rounds the
+       sample index up to a block boundary before the first new word, so
+       block boundaries agree after any reset.
+     - top-level ``resets`` (staggered releases, channels bit-exact after
+       restart)
+   * - S5
+     - A latch between the prompt and the late crossing of an epoch marks a
+       record whose fields belong to the epoch before the latch.
+     - medium
+     - The marker is held in the context until the first prompt boundary
+       strictly after the latch and set only in that epoch's record.
+     - top-level ``latch`` (latch between prompt and late crossings)
+   * - S6
+     - A front-end reset clears core-side FIFO state asynchronously, so the
+       time base and ring pointer can take a partial update.
+     - high
+     - The other domain's reset never reaches a side asynchronously. Each side
+       clears synchronously through a four-phase handshake, and both leave the
+       clear only after each has acknowledged it.
+     - ``dv/unit/fifo`` (random resets of either side); ``formal/fifo``
