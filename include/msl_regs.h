@@ -1,0 +1,296 @@
+/* Mesolite-GNSS register map */
+#ifndef MSL_REGS_H
+#define MSL_REGS_H
+
+/* Global registers */
+#define MSL_ID                     0x0000u
+#define MSL_VERSION                0x0004u
+#define MSL_FE_CFG                 0x0010u
+#define MSL_FE_BLANK               0x0014u
+#define MSL_FE_RATE_K              0x0018u
+#define MSL_FE_STALL_LIMIT         0x001Cu
+#define MSL_FE_STATUS              0x0020u
+#define MSL_FE_LOST                0x0024u
+#define MSL_SAMPLE_INDEX_LO        0x0028u
+#define MSL_SAMPLE_INDEX_HI        0x002Cu
+#define MSL_AGC_WINDOW             0x0030u
+#define MSL_AGC_SEQ                0x0034u
+#define MSL_AGC_I_MAG              0x0038u
+#define MSL_AGC_Q_MAG              0x003Cu
+#define MSL_AGC_I_NEG              0x0040u
+#define MSL_AGC_Q_NEG              0x0044u
+#define MSL_AGC_BLANKED            0x0048u
+#define MSL_CODE_LFSR              0x0060u
+#define MSL_CODE_LENGTH            0x0064u
+#define MSL_MEAS_CTRL              0x0080u
+#define MSL_MEAS_PERIOD_INT        0x0084u
+#define MSL_MEAS_PERIOD_FRAC       0x0088u
+#define MSL_MEAS_FIRST_LO          0x008Cu
+#define MSL_MEAS_FIRST_HI          0x0090u
+#define MSL_MEAS_STATUS            0x0094u
+#define MSL_MEAS_NEXT_LO           0x0098u
+#define MSL_MEAS_NEXT_HI           0x009Cu
+#define MSL_IRQ_STATUS             0x0180u
+#define MSL_IRQ_ENABLE             0x0184u
+#define MSL_CYCLES_LO              0x01A0u
+#define MSL_CYCLES_HI              0x01A4u
+#define MSL_LANE_CYCLES_LO         0x01A8u
+#define MSL_LANE_CYCLES_HI         0x01ACu
+#define MSL_CH_ACTIVE_LO           0x01C0u
+#define MSL_CH_ACTIVE_HI           0x01C4u
+#define MSL_CH_STOPPED_LO          0x01C8u
+#define MSL_CH_STOPPED_HI          0x01CCu
+
+/* Record rings */
+#define MSL_NUM_RINGS              3u
+#define MSL_RING_EPOCH             0u
+#define MSL_RING_MEAS              1u
+#define MSL_RING_NAV               2u
+#define MSL_RING_STRIDE            0x20u
+#define MSL_RING_BASE_LO(r)        (0x0100u + MSL_RING_STRIDE * (unsigned)(r))
+#define MSL_RING_BASE_HI(r)        (0x0104u + MSL_RING_STRIDE * (unsigned)(r))
+#define MSL_RING_CFG(r)            (0x0108u + MSL_RING_STRIDE * (unsigned)(r))
+#define MSL_RING_WRITE_INDEX(r)    (0x010Cu + MSL_RING_STRIDE * (unsigned)(r))
+#define MSL_RING_READ_INDEX(r)     (0x0110u + MSL_RING_STRIDE * (unsigned)(r))
+#define MSL_RING_DROPS(r)          (0x0114u + MSL_RING_STRIDE * (unsigned)(r))
+#define MSL_RING_STATUS(r)         (0x0118u + MSL_RING_STRIDE * (unsigned)(r))
+
+/* Channel windows */
+#define MSL_NUM_CHANNELS           64u
+#define MSL_CH_WINDOW              0x1000u
+#define MSL_CH_STRIDE              0x40u
+#define MSL_CH_BASE(c)             (MSL_CH_WINDOW + MSL_CH_STRIDE * (unsigned)(c))
+#define MSL_CH_CMD_OFFSET          0x00u
+#define MSL_CH_STATUS_OFFSET       0x04u
+#define MSL_CH_CFG_OFFSET          0x08u
+#define MSL_CH_TRACK_OFFSET        0x0Cu
+#define MSL_CH_SEEDS_OFFSET        0x10u
+#define MSL_CH_START_BLOCK_OFFSET  0x14u
+#define MSL_CH_CODE_CHIP_OFFSET    0x18u
+#define MSL_CH_CODE_FRAC_OFFSET    0x1Cu
+#define MSL_CH_CARR_PHASE_OFFSET   0x20u
+#define MSL_CH_CARR_FREQ_OFFSET    0x24u
+#define MSL_CH_CODE_FREQ_OFFSET    0x28u
+#define MSL_CH_OL_CODE_INC_OFFSET  0x2Cu
+#define MSL_CH_OL_CARR_INC_OFFSET  0x30u
+#define MSL_CH_OL_EPOCH_OFFSET     0x34u
+#define MSL_CH_EPOCH_OFFSET        0x38u
+#define MSL_CH_CMD(c)              (MSL_CH_BASE(c) + MSL_CH_CMD_OFFSET)
+#define MSL_CH_STATUS(c)           (MSL_CH_BASE(c) + MSL_CH_STATUS_OFFSET)
+#define MSL_CH_CFG(c)              (MSL_CH_BASE(c) + MSL_CH_CFG_OFFSET)
+#define MSL_CH_TRACK(c)            (MSL_CH_BASE(c) + MSL_CH_TRACK_OFFSET)
+#define MSL_CH_SEEDS(c)            (MSL_CH_BASE(c) + MSL_CH_SEEDS_OFFSET)
+#define MSL_CH_START_BLOCK(c)      (MSL_CH_BASE(c) + MSL_CH_START_BLOCK_OFFSET)
+#define MSL_CH_CODE_CHIP(c)        (MSL_CH_BASE(c) + MSL_CH_CODE_CHIP_OFFSET)
+#define MSL_CH_CODE_FRAC(c)        (MSL_CH_BASE(c) + MSL_CH_CODE_FRAC_OFFSET)
+#define MSL_CH_CARR_PHASE(c)       (MSL_CH_BASE(c) + MSL_CH_CARR_PHASE_OFFSET)
+#define MSL_CH_CARR_FREQ(c)        (MSL_CH_BASE(c) + MSL_CH_CARR_FREQ_OFFSET)
+#define MSL_CH_CODE_FREQ(c)        (MSL_CH_BASE(c) + MSL_CH_CODE_FREQ_OFFSET)
+#define MSL_CH_OL_CODE_INC(c)      (MSL_CH_BASE(c) + MSL_CH_OL_CODE_INC_OFFSET)
+#define MSL_CH_OL_CARR_INC(c)      (MSL_CH_BASE(c) + MSL_CH_OL_CARR_INC_OFFSET)
+#define MSL_CH_OL_EPOCH(c)         (MSL_CH_BASE(c) + MSL_CH_OL_EPOCH_OFFSET)
+#define MSL_CH_EPOCH(c)            (MSL_CH_BASE(c) + MSL_CH_EPOCH_OFFSET)
+
+/* Code memory window, 64-bit word w as low half at +8w and high half at +8w+4 */
+#define MSL_CODE_MEM_BASE          0x2000u
+#define MSL_CODE_MEM_END           0x27FFu
+#define MSL_CODE_MEM_WORDS         256u
+#define MSL_CODE_MEM_LO(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w))
+#define MSL_CODE_MEM_HI(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w) + 4u)
+
+/* Reserved unit blocks, answered with SLVERR */
+#define MSL_PROFILE_BLOCK_BASE     0x0200u
+#define MSL_PROFILE_BLOCK_END      0x02FFu
+#define MSL_ACQ_BLOCK_BASE         0x0400u
+#define MSL_ACQ_BLOCK_END          0x04FFu
+#define MSL_POWER_BLOCK_BASE       0x0500u
+#define MSL_POWER_BLOCK_END        0x05FFu
+#define MSL_NAV_BLOCK_BASE         0x0600u
+#define MSL_NAV_BLOCK_END          0x06FFu
+
+/* Reset values */
+#define MSL_ID_RESET               0x4D534C31u
+#define MSL_VERSION_RESET          0x00010000u
+#define MSL_FE_CFG_RESET           0x00000000u
+#define MSL_FE_BLANK_RESET         0x00000000u
+#define MSL_FE_RATE_K_RESET        0x08000000u
+#define MSL_FE_STALL_LIMIT_RESET   0x00000000u
+#define MSL_AGC_WINDOW_RESET       0x00000000u
+#define MSL_CODE_LFSR_RESET        0x0AAE9A04u
+#define MSL_CODE_LENGTH_RESET      1023u
+#define MSL_MEAS_CTRL_RESET        0x00000000u
+#define MSL_MEAS_PERIOD_INT_RESET  32000000u
+#define MSL_MEAS_PERIOD_FRAC_RESET 0x00000000u
+#define MSL_IRQ_ENABLE_RESET       0x00000000u
+
+/* VERSION */
+#define MSL_VERSION_MAJOR_SHIFT    24u
+#define MSL_VERSION_MAJOR_MASK     0xFF000000u
+#define MSL_VERSION_MINOR_SHIFT    0u
+#define MSL_VERSION_MINOR_MASK     0x0000FFFFu
+
+/* FE_CFG */
+#define MSL_FE_CFG_FORMAT_SHIFT        0u
+#define MSL_FE_CFG_FORMAT_MASK         0x00000003u
+#define MSL_FE_CFG_IQ_SWAP_SHIFT       2u
+#define MSL_FE_CFG_IQ_SWAP_MASK        0x00000004u
+#define MSL_FE_CFG_SPECTRAL_INV_SHIFT  3u
+#define MSL_FE_CFG_SPECTRAL_INV_MASK   0x00000008u
+#define MSL_FE_CFG_FE_ENABLE_SHIFT     4u
+#define MSL_FE_CFG_FE_ENABLE_MASK      0x00000010u
+#define MSL_FE_CFG_BLANK_PIN_SHIFT     5u
+#define MSL_FE_CFG_BLANK_PIN_MASK      0x00000020u
+#define MSL_FE_CFG_BLANK_DET_SHIFT     6u
+#define MSL_FE_CFG_BLANK_DET_MASK      0x00000040u
+#define MSL_FE_CFG_MASK                0x0000007Fu
+#define MSL_FE_FORMAT_REAL1            0u
+#define MSL_FE_FORMAT_REAL2            1u
+#define MSL_FE_FORMAT_COMPLEX2         2u
+
+/* FE_BLANK */
+#define MSL_FE_BLANK_WINDOW_SHIFT      0u
+#define MSL_FE_BLANK_WINDOW_MASK       0x0000000Fu
+#define MSL_FE_BLANK_THRESHOLD_SHIFT   8u
+#define MSL_FE_BLANK_THRESHOLD_MASK    0x00007F00u
+#define MSL_FE_BLANK_MASK              0x00007F0Fu
+
+/* FE_STATUS */
+#define MSL_FE_STATUS_STREAM_BREAK_SHIFT   0u
+#define MSL_FE_STATUS_STREAM_BREAK_MASK    0x00000001u
+#define MSL_FE_STATUS_FIFO_CLEARING_SHIFT  1u
+#define MSL_FE_STATUS_FIFO_CLEARING_MASK   0x00000002u
+
+/* AGC_WINDOW */
+#define MSL_AGC_WINDOW_SHIFT           0u
+#define MSL_AGC_WINDOW_MASK            0x0000FFFFu
+
+/* CODE_LFSR and CODE_LENGTH */
+#define MSL_CODE_LFSR_TAPS1_SHIFT      0u
+#define MSL_CODE_LFSR_TAPS1_MASK       0x000003FFu
+#define MSL_CODE_LFSR_TAPS2_SHIFT      10u
+#define MSL_CODE_LFSR_TAPS2_MASK       0x000FFC00u
+#define MSL_CODE_LFSR_STAGES1_SHIFT    20u
+#define MSL_CODE_LFSR_STAGES1_MASK     0x00F00000u
+#define MSL_CODE_LFSR_STAGES2_SHIFT    24u
+#define MSL_CODE_LFSR_STAGES2_MASK     0x0F000000u
+#define MSL_CODE_LFSR_MASK             0x0FFFFFFFu
+#define MSL_CODE_LFSR_TAPS1_RESET      0x204u
+#define MSL_CODE_LFSR_TAPS2_RESET      0x3A6u
+#define MSL_CODE_LFSR_STAGES1_RESET    10u
+#define MSL_CODE_LFSR_STAGES2_RESET    10u
+#define MSL_CODE_LENGTH_SHIFT          0u
+#define MSL_CODE_LENGTH_MASK           0x000003FFu
+
+/* MEAS */
+#define MSL_MEAS_CTRL_ENABLE_SHIFT         0u
+#define MSL_MEAS_CTRL_ENABLE_MASK          0x00000001u
+#define MSL_MEAS_PERIOD_FRAC_MASK          0x0000FFFFu
+#define MSL_MEAS_STATUS_SEQ_SHIFT          0u
+#define MSL_MEAS_STATUS_SEQ_MASK           0x0000FFFFu
+#define MSL_MEAS_STATUS_COUNT_SHIFT        16u
+#define MSL_MEAS_STATUS_COUNT_MASK         0x007F0000u
+#define MSL_MEAS_PERIOD_MIN                131072u
+
+/* RING_BASE_LO, RING_BASE_HI, RING_CFG, RING_STATUS */
+#define MSL_RING_BASE_LO_MASK              0xFFFFFFC0u
+#define MSL_RING_BASE_HI_MASK              0x000000FFu
+#define MSL_RING_CFG_ENABLE_SHIFT          0u
+#define MSL_RING_CFG_ENABLE_MASK           0x00000001u
+#define MSL_RING_CFG_SIZE_LOG2_SHIFT       8u
+#define MSL_RING_CFG_SIZE_LOG2_MASK        0x00001F00u
+#define MSL_RING_SIZE_LOG2_MAX             16u
+#define MSL_RING_STATUS_HALTED_SHIFT       0u
+#define MSL_RING_STATUS_HALTED_MASK        0x00000001u
+#define MSL_RING_STATUS_RESP_SHIFT         1u
+#define MSL_RING_STATUS_RESP_MASK          0x00000006u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define MSL_IRQ_CHAN_STOP_SHIFT            0u
+#define MSL_IRQ_STREAM_BREAK_SHIFT         1u
+#define MSL_IRQ_MEAS_DONE_SHIFT            2u
+#define MSL_IRQ_RING_FULL_SHIFT            3u
+#define MSL_IRQ_RING_ERROR_SHIFT           4u
+#define MSL_IRQ_AGC_SHIFT                  5u
+#define MSL_IRQ_ACQ_DONE_SHIFT             6u
+#define MSL_IRQ_LOSS_OF_LOCK_SHIFT         7u
+#define MSL_IRQ_REFUSED_SHIFT              8u
+#define MSL_IRQ_CHAN_STOP_MASK             0x00000001u
+#define MSL_IRQ_STREAM_BREAK_MASK          0x00000002u
+#define MSL_IRQ_MEAS_DONE_MASK             0x00000004u
+#define MSL_IRQ_RING_FULL_MASK             0x00000008u
+#define MSL_IRQ_RING_ERROR_MASK            0x00000010u
+#define MSL_IRQ_AGC_MASK                   0x00000020u
+#define MSL_IRQ_ACQ_DONE_MASK              0x00000040u
+#define MSL_IRQ_LOSS_OF_LOCK_MASK          0x00000080u
+#define MSL_IRQ_REFUSED_MASK               0x00000100u
+#define MSL_IRQ_MASK                       0x000001FFu
+
+/* CH_CMD */
+#define MSL_CH_CMD_SHIFT                   0u
+#define MSL_CH_CMD_MASK                    0x00000003u
+#define MSL_CH_CMD_NONE                    0u
+#define MSL_CH_CMD_START                   1u
+#define MSL_CH_CMD_STOP                    2u
+
+/* CH_STATUS */
+#define MSL_CH_STATUS_STATE_SHIFT          0u
+#define MSL_CH_STATUS_STATE_MASK           0x00000003u
+#define MSL_CH_STATUS_GEN_SHIFT            2u
+#define MSL_CH_STATUS_GEN_MASK             0x0000000Cu
+#define MSL_CH_STATUS_CAUSE_SHIFT          4u
+#define MSL_CH_STATUS_CAUSE_MASK           0x00000070u
+#define MSL_CH_STATUS_REFUSED_SHIFT        7u
+#define MSL_CH_STATUS_REFUSED_MASK         0x00000080u
+#define MSL_CH_STATUS_SPACING_REFUSED_SHIFT 8u
+#define MSL_CH_STATUS_SPACING_REFUSED_MASK 0x00000100u
+#define MSL_CH_STATE_IDLE                  0u
+#define MSL_CH_STATE_ACTIVE                1u
+#define MSL_CH_STATE_STOPPING              2u
+#define MSL_CH_STATE_SLEEPING              3u
+#define MSL_CH_CAUSE_NONE                  0u
+#define MSL_CH_CAUSE_HOST                  1u
+#define MSL_CH_CAUSE_OVERRUN               2u
+#define MSL_CH_CAUSE_STREAM_BREAK          3u
+
+/* CH_CFG */
+#define MSL_CH_CFG_CODE_SOURCE_SHIFT       0u
+#define MSL_CH_CFG_CODE_SOURCE_MASK        0x00000001u
+#define MSL_CH_CFG_CODE_SLOT_SHIFT         1u
+#define MSL_CH_CFG_CODE_SLOT_MASK          0x0000001Eu
+#define MSL_CH_CFG_OPEN_LOOP_SHIFT         5u
+#define MSL_CH_CFG_OPEN_LOOP_MASK          0x00000020u
+#define MSL_CH_CFG_MASK                    0x0000003Fu
+
+/* CH_TRACK */
+#define MSL_CH_TRACK_SPACING_SHIFT         0u
+#define MSL_CH_TRACK_SPACING_MASK          0x00000007u
+#define MSL_CH_TRACK_INT_LEN_SHIFT         3u
+#define MSL_CH_TRACK_INT_LEN_MASK          0x000000F8u
+#define MSL_CH_TRACK_PROFILE_SHIFT         8u
+#define MSL_CH_TRACK_PROFILE_MASK          0x00000300u
+#define MSL_CH_TRACK_MASK                  0x000003FFu
+
+/* CH_SEEDS, CH_CODE_CHIP, CH_OL_EPOCH, CH_EPOCH */
+#define MSL_CH_SEEDS_SEED1_SHIFT           0u
+#define MSL_CH_SEEDS_SEED1_MASK            0x000003FFu
+#define MSL_CH_SEEDS_SEED2_SHIFT           10u
+#define MSL_CH_SEEDS_SEED2_MASK            0x000FFC00u
+#define MSL_CH_SEEDS_MASK                  0x000FFFFFu
+#define MSL_CH_CODE_CHIP_MASK              0x000003FFu
+#define MSL_CH_OL_EPOCH_MASK               0x0000FFFFu
+#define MSL_CH_EPOCH_MASK                  0x0000FFFFu
+
+/* AXI responses */
+#define MSL_RESP_OKAY                      0u
+#define MSL_RESP_EXOKAY                    1u
+#define MSL_RESP_SLVERR                    2u
+#define MSL_RESP_DECERR                    3u
+
+/* Records */
+#define MSL_RECORD_BYTES                   64u
+#define MSL_RECORD_BEATS                   8u
+#define MSL_REC_TYPE_EPOCH                 1u
+#define MSL_REC_TYPE_MEAS                  2u
+#define MSL_REC_TYPE_NAV                   3u
+
+#endif /* MSL_REGS_H */
