@@ -132,8 +132,8 @@ package msl_pkg;
 
   // Channel context, stored in the context RAM (2 x 256 bits)
   localparam int unsigned ContextW = 512;
-  localparam int unsigned ContextUsedW = ChipW + PhaseFracW + 4 * NcoW + 2 * LfsrW + 10 * AccW + 2
-    + EpochCountW + 1 + 2 * NcoW + 2 * (SpacingW + IntLenW + ProfileW) + 3;
+  localparam int unsigned ContextUsedW = ChipW + PhaseFracW + 4 * NcoW + 2 * LfsrW + 1 + 10 * AccW
+    + 4 + EpochCountW + 1 + 2 * NcoW + 2 * (SpacingW + IntLenW + ProfileW) + 5;
   localparam int unsigned ContextSpareW = ContextW - ContextUsedW;
 
   typedef struct packed {
@@ -143,26 +143,35 @@ package msl_pkg;
     logic [NcoW-1:0] carr_phase;
     logic [NcoW-1:0] carr_inc;
     logic [NcoW-1:0] carr_cycles;
-    // Code generator state at the chip given by code_phase.chip of the late tap
+    // Code generator state at chip code_phase.chip - 1 (mod L). A fresh context
+    // holds no state here and the lane slews from the channel's seeds.
     logic [LfsrW-1:0] lfsr1;
     logic [LfsrW-1:0] lfsr2;
-    // Running sums of the epoch each tap is in, and dumps waiting for the late crossing
+    logic fresh;
+    // Running sum of the epoch each tap is in, and dumps waiting for the late crossing
     epl_acc_t acc;
     iq_acc_t early_dump;
     iq_acc_t prompt_dump;
-    logic early_dumped;
-    logic prompt_dumped;
+    // Epoch of each running sum relative to epoch_count, and late samples of epoch -1
+    logic early_ahead;
+    logic prompt_behind;
+    logic late_behind;
+    logic late_discard;
+    // Prompt epoch index of the first sample of next_block (a boundary when prompt_behind)
     logic [EpochCountW-1:0] epoch_count;
-    // Rate-table copy waiting for the first word boundary after the prompt epoch
+    // Rate-table copy waiting for the first word of next_block
     logic rates_pending;
     rates_t rates_next;
-    // Configuration in use and the one waiting for the next prompt epoch
+    // Configuration of the current prompt epoch and of the dumped one
     track_cfg_t cfg;
-    logic cfg_pending;
-    track_cfg_t cfg_next;
+    track_cfg_t dump_cfg;
     logic cfg_changed;
-    // Measurement latch marker waiting for the first prompt epoch after the latch
+    logic dump_cfg_changed;
+    // Measurement latch waiting for the next prompt boundary, and markers of the
+    // current and the dumped prompt epochs
     logic latch_pending;
+    logic latch_marker;
+    logic dump_latch_marker;
     logic [ContextSpareW-1:0] spare;
   } context_t;
 
@@ -239,6 +248,19 @@ package msl_pkg;
     logic [NcoW-1:0] carr_inc;
     track_cfg_t cfg;
   } sched_cmd_t;
+
+  // Context of a channel's first block: the programmed phases, fresh code state
+  function automatic context_t context_init(sched_cmd_t cmd);
+    context_t ctx;
+    ctx = '0;
+    ctx.code_phase = cmd.code_phase;
+    ctx.code_inc = cmd.code_inc;
+    ctx.carr_phase = cmd.carr_phase;
+    ctx.carr_inc = cmd.carr_inc;
+    ctx.fresh = 1'b1;
+    ctx.cfg = cmd.cfg;
+    return ctx;
+  endfunction
 
   // Scheduler status events
   typedef struct packed {
