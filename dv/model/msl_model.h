@@ -346,11 +346,14 @@ Result run(const Scenario& scenario, const std::vector<PinSample>& samples);
 ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& store, uint32_t generation,
                           const std::function<void(const SampleTrace&)>& trace = nullptr);
 
-// Double-precision channel: same samples, code and rate rules, exact cos/sin and double phases
+// Double-precision channel: the same samples, code, taps and rate rules, with the
+// replica taken from exact cos/sin of the full carrier phase and the sums kept in
+// double. Closed-loop channels keep their initial rates here, as the loop hook
+// only sees fixed-point records.
 struct DoubleEpoch {
   uint32_t epoch = 0;
   double early_i = 0, early_q = 0, prompt_i = 0, prompt_q = 0, late_i = 0, late_q = 0;
-  double code_phase_at_start = 0;  // prompt phase in chips at the boundary sample
+  uint32_t track = 0;
 };
 
 struct DoubleResult {

@@ -86,7 +86,7 @@ struct Config {
   bool invert_spectrum = false;  // conjugate the signal, as a front end with the high-side mixer would
   uint64_t seed = 1;
   std::vector<Satellite> satellites;
-  std::vector<Pulse> pulses;
+  std::vector<Pulse> pulses;  // in start order
 };
 
 struct Output {

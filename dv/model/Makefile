@@ -1,0 +1,29 @@
+# Reference model and synthesizer library, and the model self-test
+REPO ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD ?= $(REPO)/build/model
+CXX ?= g++
+CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
+
+SOURCES := $(wildcard $(REPO)/dv/model/*.cpp) $(wildcard $(REPO)/dv/synth/*.cpp)
+OBJECTS := $(patsubst $(REPO)/dv/%.cpp,$(BUILD)/%.o,$(SOURCES))
+INCLUDES := -I$(REPO)/dv/model -I$(REPO)/dv/synth
+
+.PHONY: all test clean
+all: $(BUILD)/libmsl_model.a $(BUILD)/model_test
+
+$(BUILD)/%.o: $(REPO)/dv/%.cpp $(REPO)/dv/model/msl_model.h $(REPO)/dv/synth/msl_synth.h
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXXFLAGS) $(INCLUDES) -c $< -o $@
+
+$(BUILD)/libmsl_model.a: $(OBJECTS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(BUILD)/model_test: $(REPO)/dv/unit/model/model_test.cpp $(BUILD)/libmsl_model.a
+	$(CXX) $(CXXFLAGS) $(INCLUDES) $< $(BUILD)/libmsl_model.a -o $@
+
+test: $(BUILD)/model_test
+	$(BUILD)/model_test
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,560 @@
+// Channel processing: code and carrier NCOs, taps, epoch records and measurement latches.
+// The same engine runs with the 3-bit cos/sin table and integer sums, or with exact
+// cos/sin and double sums for the precision comparison. Phases are integer in both,
+// because the increments are exact in 2^-32 units and the fixed-point phase is exact.
+#include <cmath>
+
+#include "msl_model.h"
+
+namespace msl {
+namespace model {
+
+namespace {
+
+constexpr int kTaps = 3;
+constexpr int kEarly = 0;
+constexpr int kPrompt = 1;
+constexpr int kLate = 2;
+constexpr int kEpochSlots = 4;
+constexpr uint64_t kFracOne = 1ull << 32;
+constexpr double kTwoPi = 6.283185307179586476925;
+
+struct FixedReplica {
+  using Sum = int64_t;
+  static void wipe(int i_value, int q_value, uint64_t carr, Sum* wiped_i, Sum* wiped_q, uint32_t* octant) {
+    *octant = static_cast<uint32_t>(carr >> 29) & 7;
+    const int cosine = cos_table(*octant);
+    const int sine = sin_table(*octant);
+    *wiped_i = i_value * cosine + q_value * sine;
+    *wiped_q = q_value * cosine - i_value * sine;
+  }
+};
+
+struct ExactReplica {
+  using Sum = double;
+  static void wipe(int i_value, int q_value, uint64_t carr, Sum* wiped_i, Sum* wiped_q, uint32_t* octant) {
+    *octant = static_cast<uint32_t>(carr >> 29) & 7;
+    const double angle = kTwoPi * std::ldexp(static_cast<double>(static_cast<uint32_t>(carr)), -32);
+    const double cosine = std::cos(angle);
+    const double sine = std::sin(angle);
+    *wiped_i = i_value * cosine + q_value * sine;
+    *wiped_q = q_value * cosine - i_value * sine;
+  }
+};
+
+void sample_values(uint8_t slot, uint32_t format, int* i_value, int* q_value) {
+  const int i_magnitude = (slot & 0x4) ? 3 : 1;
+  const int q_magnitude = (slot & 0x1) ? 3 : 1;
+  if (format == kFormatReal1) {
+    *i_value = (slot & 0x8) ? -1 : 1;
+    *q_value = 0;
+  } else if (format == kFormatReal2) {
+    *i_value = (slot & 0x8) ? -i_magnitude : i_magnitude;
+    *q_value = 0;
+  } else {
+    *i_value = (slot & 0x8) ? -i_magnitude : i_magnitude;
+    *q_value = (slot & 0x2) ? -q_magnitude : q_magnitude;
+  }
+}
+
+bool ol_update_lands(uint16_t update_epoch, uint64_t record_epoch) {
+  const uint16_t target = static_cast<uint16_t>(update_epoch - 2);
+  return static_cast<uint16_t>(static_cast<uint16_t>(record_epoch) - target) < 0x8000;
+}
+
+template <typename Sum>
+struct EpochSums {
+  int64_t epoch = INT64_MIN;
+  Sum i = 0;
+  Sum q = 0;
+};
+
+struct EpochInfo {
+  int64_t epoch = INT64_MIN;
+  ChTrack track;
+  bool cfg_changed = false;
+  bool marker = false;
+};
+
+struct PendingLatch {
+  MeasRecord record;
+  int64_t target = 0;
+};
+
+template <typename Sum>
+struct PostedEpoch {
+  int64_t epoch = 0;
+  uint64_t sample = 0;
+  EpochSums<Sum> sums[kTaps];
+  EpochInfo info;
+  RateEntry in_force;
+};
+
+template <typename Replica>
+class Engine {
+ public:
+  using Sum = typename Replica::Sum;
+
+  Engine(const Scenario& scenario, int run, const SampleStore& store, uint32_t generation)
+      : scenario_(scenario), run_(scenario.runs.at(run)), store_(store), generation_(generation) {
+    const ChCfg cfg = ChCfg::decode(run_.cfg);
+    format_ = FeCfg::decode(scenario.global.fe_cfg).format;
+    if (format_ == 3) format_ = kFormatComplex2;
+    open_loop_ = cfg.open_loop;
+    length_ = scenario.global.code_length & 0x3FF;
+
+    const std::vector<uint8_t> bits =
+        cfg.code_source ? memory_code(scenario.global.code_memory, cfg.code_slot, length_)
+                        : lfsr_code(CodeLfsr::decode(scenario.global.code_lfsr), run_.seeds, length_);
+    chips_.resize(bits.size());
+    for (size_t n = 0; n < bits.size(); ++n) chips_[n] = bits[n] ? -1 : 1;
+
+    table_.code_inc = code_inc_from_freq(run_.code_freq, scenario.global.fe_rate_k);
+    table_.carr_inc = carr_inc_from_freq(run_.carr_freq, scenario.global.fe_rate_k);
+    code_inc_ = table_.code_inc;
+    carr_inc_ = table_.carr_inc;
+    track_ = ChTrack::decode(run_.track);
+  }
+
+  bool legal_start() const { return length_ > 0 && spacing_legal(code_inc_, track_.spacing); }
+
+  template <typename OnEpoch>
+  void run(OnEpoch on_epoch, const std::function<void(const SampleTrace&)>& trace) {
+    chip_ = run_.code_chip & 0x3FF;
+    frac_ = run_.code_frac;
+    epoch_ = 0;
+    carr_ = run_.carr_phase;
+    boundary_next_ = false;
+
+    const uint64_t start = run_.start_block * kSamplesPerBlock;
+    end_sample_ = start;
+    info_[0].epoch = 0;
+    info_[0].track = track_;
+    setup_latches(start);
+    init_taps();
+
+    for (uint64_t block = run_.start_block; block < run_.stop_block; ++block) {
+      const uint64_t first = block * kSamplesPerBlock;
+      if (store_.gap_between(first, first + kSamplesPerBlock - 1)) break;
+
+      // Block-start reads
+      block_track_ = track_at(block);
+      block_entry_ = table_;
+      block_code_inc_ = code_inc_;
+
+      for (uint64_t sample = first; sample < first + kSamplesPerBlock; ++sample) {
+        step(sample, on_epoch, trace);
+      }
+      end_sample_ = first + kSamplesPerBlock;
+    }
+  }
+
+  uint64_t end_sample() const { return end_sample_; }
+  bool spacing_refused() const { return spacing_refused_; }
+  std::vector<MeasRecord>& meas_records() { return meas_records_; }
+  RateEntry* table() { return &table_; }
+  bool open_loop() const { return open_loop_; }
+
+  // Lands the open-loop updates due at the acknowledgement of this record
+  void land_open_loop(int64_t record_epoch) {
+    if (!open_loop_) return;
+    while (ol_next_ < run_.ol_updates.size() && ol_update_lands(run_.ol_updates[ol_next_].epoch, record_epoch)) {
+      table_.code_inc = run_.ol_updates[ol_next_].code_inc;
+      table_.carr_inc = run_.ol_updates[ol_next_].carr_inc;
+      ++ol_next_;
+    }
+  }
+
+  // Turns the latches marked on this epoch into measurement records
+  void complete_latches(int64_t epoch, const LoopStatus& loop) {
+    for (auto latch = latches_.begin(); latch != latches_.end();) {
+      if (latch->target == epoch) {
+        latch->record.loop = loop;
+        latch->record.marked_epoch = static_cast<uint16_t>(epoch);
+        meas_records_.push_back(latch->record);
+        latch = latches_.erase(latch);
+      } else {
+        ++latch;
+      }
+    }
+  }
+
+ private:
+  ChTrack track_at(uint64_t block) const {
+    ChTrack track = ChTrack::decode(run_.track);
+    for (const TrackWrite& write : run_.track_writes) {
+      if (write.block <= block) track = ChTrack::decode(write.value);
+    }
+    return track;
+  }
+
+  void setup_latches(uint64_t start) {
+    next_latch_ = UINT64_MAX;
+    if (!scenario_.meas.enable) return;
+    latch_count_ = 0;
+    while ((next_latch_ = latch_sample(scenario_.meas, latch_count_)) < start) ++latch_count_;
+  }
+
+  uint64_t spacing_frac() const { return (static_cast<uint64_t>(track_.spacing) + 1) << 28; }
+
+  void taps(uint32_t chip[kTaps], int64_t epoch[kTaps]) const {
+    const uint64_t spacing = spacing_frac();
+    chip[kPrompt] = chip_;
+    epoch[kPrompt] = epoch_;
+
+    chip[kEarly] = chip_;
+    epoch[kEarly] = epoch_;
+    if (frac_ + spacing >= kFracOne) {
+      if (++chip[kEarly] == length_) {
+        chip[kEarly] = 0;
+        ++epoch[kEarly];
+      }
+    }
+
+    chip[kLate] = chip_;
+    epoch[kLate] = epoch_;
+    if (frac_ < spacing) {
+      if (chip[kLate] == 0) {
+        chip[kLate] = length_ - 1;
+        --epoch[kLate];
+      } else {
+        --chip[kLate];
+      }
+    }
+  }
+
+  void init_taps() {
+    uint32_t chip[kTaps];
+    int64_t epoch[kTaps];
+    taps(chip, epoch);
+    for (int tap = 0; tap < kTaps; ++tap) {
+      tap_epoch_[tap] = epoch[tap];
+      tap_sums_[tap] = EpochSums<Sum>();
+      tap_sums_[tap].epoch = epoch[tap];
+    }
+  }
+
+  void boundary(uint64_t sample) {
+    EpochInfo info;
+    info.epoch = epoch_;
+    if (block_track_ != track_) {
+      if (spacing_legal(block_code_inc_, block_track_.spacing)) {
+        track_ = block_track_;
+        info.cfg_changed = true;
+      } else {
+        spacing_refused_ = true;
+      }
+    }
+    info.track = track_;
+    for (const PendingLatch& latch : latches_) {
+      if (latch.target == epoch_) info.marker = true;
+    }
+    info_[epoch_ & (kEpochSlots - 1)] = info;
+
+    pending_rates_ = block_entry_;
+    rates_at_ = (sample / kSamplesPerWord + 1) * kSamplesPerWord;
+  }
+
+  template <typename OnEpoch>
+  void step(uint64_t sample, OnEpoch& on_epoch, const std::function<void(const SampleTrace&)>& trace) {
+    // Events at this sample
+    if (boundary_next_) {
+      boundary(sample);
+      boundary_next_ = false;
+    }
+    if (sample == rates_at_) {
+      code_inc_ = pending_rates_.code_inc;
+      carr_inc_ = pending_rates_.carr_inc;
+      rates_at_ = UINT64_MAX;
+    }
+    if (sample == next_latch_) latch(sample);
+
+    // Taps and epoch changes
+    uint32_t chip[kTaps];
+    int64_t epoch[kTaps];
+    taps(chip, epoch);
+    for (int tap = 0; tap < kTaps; ++tap) {
+      if (epoch[tap] == tap_epoch_[tap]) continue;
+      finished_[tap][tap_epoch_[tap] & (kEpochSlots - 1)] = tap_sums_[tap];
+      if (tap == kLate && tap_epoch_[tap] >= 0) post(tap_epoch_[tap], sample, on_epoch);
+      tap_epoch_[tap] = epoch[tap];
+      tap_sums_[tap] = EpochSums<Sum>();
+      tap_sums_[tap].epoch = epoch[tap];
+    }
+
+    // Wipe-off and accumulation
+    int i_value = 0;
+    int q_value = 0;
+    sample_values(store_.slot(sample), format_, &i_value, &q_value);
+    Sum wiped_i = 0;
+    Sum wiped_q = 0;
+    uint32_t octant = 0;
+    Replica::wipe(i_value, q_value, carr_, &wiped_i, &wiped_q, &octant);
+    if (!store_.blanked(sample)) {
+      for (int tap = 0; tap < kTaps; ++tap) {
+        if (epoch[tap] < 0) continue;
+        const int chip_value = chips_[chip[tap]];
+        tap_sums_[tap].i += wiped_i * chip_value;
+        tap_sums_[tap].q += wiped_q * chip_value;
+      }
+    }
+
+    if (trace) {
+      SampleTrace row;
+      row.sample = sample;
+      row.code_chip = chip_;
+      row.code_frac = frac_;
+      row.prompt_epoch = epoch_;
+      row.carr = carr_;
+      row.octant = octant;
+      row.wiped_i = static_cast<int>(wiped_i);
+      row.wiped_q = static_cast<int>(wiped_q);
+      row.chip_early = chip[kEarly];
+      row.chip_prompt = chip[kPrompt];
+      row.chip_late = chip[kLate];
+      row.epoch_early = epoch[kEarly];
+      row.epoch_prompt = epoch[kPrompt];
+      row.epoch_late = epoch[kLate];
+      trace(row);
+    }
+
+    // Advance
+    carr_ += static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(carr_inc_)));
+    const uint64_t next_frac = static_cast<uint64_t>(frac_) + code_inc_;
+    frac_ = static_cast<uint32_t>(next_frac);
+    if (next_frac >= kFracOne) {
+      if (++chip_ >= length_) {
+        chip_ = 0;
+        ++epoch_;
+        boundary_next_ = true;
+      }
+    }
+  }
+
+  void latch(uint64_t sample) {
+    PendingLatch latch;
+    latch.record.channel = static_cast<uint32_t>(run_.channel);
+    latch.record.generation = generation_;
+    latch.record.latch_seq = static_cast<uint16_t>(latch_count_);
+    latch.record.sample = sample;
+    latch.record.code_chip = chip_;
+    latch.record.code_frac = frac_;
+    latch.record.prompt_epoch = static_cast<uint16_t>(epoch_);
+    latch.record.carr_phase = static_cast<uint32_t>(carr_);
+    latch.record.carr_cycles = static_cast<uint32_t>(carr_ >> 32);
+    latch.record.rates.code_inc = code_inc_;
+    latch.record.rates.carr_inc = carr_inc_;
+    latch.target = epoch_ + 1;
+    latches_.push_back(latch);
+
+    ++latch_count_;
+    next_latch_ = latch_sample(scenario_.meas, latch_count_);
+  }
+
+  template <typename OnEpoch>
+  void post(int64_t epoch, uint64_t sample, OnEpoch& on_epoch) {
+    PostedEpoch<Sum> posted;
+    posted.epoch = epoch;
+    posted.sample = sample;
+    for (int tap = 0; tap < kTaps; ++tap) {
+      const EpochSums<Sum>& sums = finished_[tap][epoch & (kEpochSlots - 1)];
+      if (sums.epoch == epoch) posted.sums[tap] = sums;
+    }
+    const EpochInfo& info = info_[epoch & (kEpochSlots - 1)];
+    if (info.epoch == epoch) posted.info = info;
+    posted.in_force.code_inc = code_inc_;
+    posted.in_force.carr_inc = carr_inc_;
+    on_epoch(posted);
+  }
+
+  const Scenario& scenario_;
+  const ChannelRun& run_;
+  const SampleStore& store_;
+  uint32_t generation_;
+  uint32_t format_ = 0;
+  bool open_loop_ = false;
+  uint32_t length_ = 0;
+  std::vector<int> chips_;
+
+  // NCOs
+  uint32_t chip_ = 0;
+  uint32_t frac_ = 0;
+  int64_t epoch_ = 0;
+  uint64_t carr_ = 0;
+  uint32_t code_inc_ = 0;
+  uint32_t carr_inc_ = 0;
+  bool boundary_next_ = false;
+
+  // Tracking configuration and rate table
+  ChTrack track_;
+  ChTrack block_track_;
+  RateEntry table_;
+  RateEntry block_entry_;
+  uint32_t block_code_inc_ = 0;
+  RateEntry pending_rates_;
+  uint64_t rates_at_ = UINT64_MAX;
+  size_t ol_next_ = 0;
+  bool spacing_refused_ = false;
+
+  // Accumulators
+  int64_t tap_epoch_[kTaps] = {};
+  EpochSums<Sum> tap_sums_[kTaps];
+  EpochSums<Sum> finished_[kTaps][kEpochSlots];
+  EpochInfo info_[kEpochSlots];
+
+  // Measurement latch
+  uint64_t next_latch_ = UINT64_MAX;
+  uint64_t latch_count_ = 0;
+  std::vector<PendingLatch> latches_;
+  std::vector<MeasRecord> meas_records_;
+
+  uint64_t end_sample_ = 0;
+};
+
+}  // namespace
+
+uint64_t latch_sample(const MeasConfig& meas, uint64_t k) {
+  const unsigned __int128 period = (static_cast<unsigned __int128>(meas.period_int) << 16) | (meas.period_frac & 0xFFFF);
+  const unsigned __int128 sum = (static_cast<unsigned __int128>(meas.first) << 16) + period * k;
+  return static_cast<uint64_t>(sum >> 16);
+}
+
+ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& store, uint32_t generation,
+                          const std::function<void(const SampleTrace&)>& trace) {
+  const ChannelRun& channel_run = scenario.runs.at(run);
+  ChannelResult result;
+  result.run = run;
+  result.channel = channel_run.channel;
+  result.generation = generation;
+
+  Engine<FixedReplica> engine(scenario, run, store, generation);
+  if (!engine.legal_start() || channel_run.stream_break_at_start) {
+    result.refused = true;
+    return result;
+  }
+
+  auto on_epoch = [&](const PostedEpoch<int64_t>& posted) {
+    EpochRecord record;
+    record.channel = static_cast<uint32_t>(channel_run.channel);
+    record.generation = generation;
+    record.cfg_changed = posted.info.cfg_changed;
+    record.latch_marker = posted.info.marker;
+    record.epoch = static_cast<uint16_t>(posted.epoch);
+    record.early_i = wrap_sum(posted.sums[0].i);
+    record.early_q = wrap_sum(posted.sums[0].q);
+    record.prompt_i = wrap_sum(posted.sums[1].i);
+    record.prompt_q = wrap_sum(posted.sums[1].q);
+    record.late_i = wrap_sum(posted.sums[2].i);
+    record.late_q = wrap_sum(posted.sums[2].q);
+    record.track = posted.info.track.encode();
+    record.post_sample = posted.sample;
+
+    // Acknowledgement by the loop engine
+    if (engine.open_loop()) {
+      engine.land_open_loop(posted.epoch);
+    } else if (scenario.loop) {
+      scenario.loop(record, engine.table(), &record.loop);
+    }
+    record.rates = *engine.table();
+    engine.complete_latches(posted.epoch, record.loop);
+    result.records.push_back(record);
+  };
+
+  engine.run(on_epoch, trace);
+  result.end_sample = engine.end_sample();
+  result.spacing_refused = engine.spacing_refused();
+  result.meas_records = engine.meas_records();
+  return result;
+}
+
+DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleStore& store) {
+  DoubleResult result;
+  Engine<ExactReplica> engine(scenario, run, store, 0);
+  if (!engine.legal_start() || scenario.runs.at(run).stream_break_at_start) return result;
+
+  auto on_epoch = [&](const PostedEpoch<double>& posted) {
+    DoubleEpoch epoch;
+    epoch.epoch = static_cast<uint32_t>(posted.epoch);
+    epoch.early_i = posted.sums[0].i;
+    epoch.early_q = posted.sums[0].q;
+    epoch.prompt_i = posted.sums[1].i;
+    epoch.prompt_q = posted.sums[1].q;
+    epoch.late_i = posted.sums[2].i;
+    epoch.late_q = posted.sums[2].q;
+    epoch.track = posted.info.track.encode();
+    result.epochs.push_back(epoch);
+    engine.land_open_loop(posted.epoch);
+  };
+  engine.run(on_epoch, nullptr);
+  return result;
+}
+
+Result run(const Scenario& input, const FrontEnd& front_end) {
+  // A FIFO clear raises a stream break, which stops every channel started before it
+  Scenario scenario = input;
+  for (ChannelRun& channel_run : scenario.runs) {
+    for (uint64_t word : front_end.clear_words()) {
+      const uint64_t block = word / kWordsPerBlock;
+      if (block > channel_run.start_block && block < channel_run.stop_block) channel_run.stop_block = block;
+    }
+  }
+
+  Result result;
+  result.words = front_end.words();
+  result.agc = front_end.agc_windows();
+  const SampleStore store(result.words);
+
+  if (scenario.meas.enable) {
+    for (uint64_t k = 0;; ++k) {
+      const uint64_t sample = latch_sample(scenario.meas, k);
+      if (sample >= store.end_sample()) break;
+      result.latches.push_back(sample);
+    }
+  }
+
+  // Generations and refusals in host order
+  std::vector<uint32_t> generation(kChannels, 0);
+  std::vector<bool> busy(kChannels, false);
+  for (size_t index = 0; index < scenario.runs.size(); ++index) {
+    const ChannelRun& channel_run = scenario.runs[index];
+    const int channel = channel_run.channel & (kChannels - 1);
+    ChannelResult channel_result;
+    if (busy[channel]) {
+      channel_result.run = static_cast<int>(index);
+      channel_result.channel = channel;
+      channel_result.refused = true;
+      channel_result.generation = generation[channel];
+    } else {
+      channel_result = run_channel(scenario, static_cast<int>(index), store, (generation[channel] + 1) & 3);
+      if (channel_result.refused) {
+        channel_result.generation = generation[channel];
+      } else {
+        generation[channel] = channel_result.generation;
+        busy[channel] = channel_run.stop_block == UINT64_MAX;
+      }
+    }
+    result.channels.push_back(channel_result);
+  }
+  return result;
+}
+
+Result run(const Scenario& scenario, const std::vector<PinSample>& samples) {
+  FrontEnd front_end(scenario.global);
+  front_end.push(samples.data(), samples.size());
+  return run(scenario, front_end);
+}
+
+std::vector<RecordImage> Result::epoch_images(int run) const {
+  std::vector<RecordImage> images;
+  for (const EpochRecord& record : channels.at(run).records) images.push_back(encode_epoch_record(record));
+  return images;
+}
+
+std::vector<RecordImage> Result::meas_images(int run) const {
+  std::vector<RecordImage> images;
+  for (const MeasRecord& record : channels.at(run).meas_records) images.push_back(encode_meas_record(record));
+  return images;
+}
+
+}  // namespace model
+}  // namespace msl

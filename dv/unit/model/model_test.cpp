@@ -1,0 +1,726 @@
+// Self-tests of the reference model and the signal synthesizer
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "msl_model.h"
+#include "msl_synth.h"
+
+using namespace msl;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", name.c_str());
+  }
+}
+
+std::string format(const char* pattern, long long a, long long b = 0, long long c = 0) {
+  char text[256];
+  std::snprintf(text, sizeof(text), pattern, a, b, c);
+  return text;
+}
+
+uint32_t sample_rate_k(double rate) { return model::fe_rate_k_from_rate(rate); }
+
+// Single-satellite scenario shared by several tests
+struct SingleSatellite {
+  double rate = 8e6;
+  double doppler = 1000;
+  double code_offset = 0;  // synthesizer code phase at sample 0, chips
+  uint32_t spacing = 7;
+  size_t samples = 8e6 * 0.006;
+  bool data = false;
+  bool noise = false;
+  synth::Format fe_format = synth::Format::kComplex2;
+
+  model::Scenario scenario() const {
+    model::Scenario out;
+    out.global.fe_cfg = static_cast<uint32_t>(fe_format);
+    out.global.fe_rate_k = sample_rate_k(rate);
+    model::ChannelRun run;
+    run.channel = 3;
+    run.seeds = model::ca_seeds(5);
+    run.track = spacing;
+    run.carr_freq = synth::carr_freq_word(0, doppler);
+    run.code_freq = synth::code_freq_word(doppler);
+    out.runs.push_back(run);
+    return out;
+  }
+
+  std::vector<model::PinSample> pins() const {
+    synth::Config config;
+    config.format = fe_format;
+    config.sample_rate_hz = rate;
+    config.noise = noise;
+    config.seed = 7;
+    synth::Satellite satellite;
+    satellite.prn = 5;
+    satellite.code_phase_chips = code_offset;
+    satellite.doppler_hz = doppler;
+    satellite.data = data;
+    satellite.cn0_dbhz = 50;
+    config.satellites.push_back(satellite);
+    const synth::Output output = synth::synthesize(config, samples);
+    std::vector<model::PinSample> pins(samples);
+    for (size_t n = 0; n < samples; ++n) pins[n] = {output.data[n], output.blank[n] != 0};
+    return pins;
+  }
+};
+
+double power(int32_t i, int32_t q) { return static_cast<double>(i) * i + static_cast<double>(q) * q; }
+
+// Codes
+
+void test_codes() {
+  // IS-GPS-200 Table 3-Ia, first 10 chips in octal
+  static const int kFirstChips[32] = {01440, 01620, 01710, 01744, 01133, 01455, 01131, 01454, 01626, 01504, 01642,
+                                      01750, 01764, 01772, 01775, 01776, 01156, 01467, 01633, 01715, 01746, 01763,
+                                      01063, 01706, 01743, 01761, 01770, 01774, 01127, 01453, 01625, 01712};
+  const model::CodeLfsr ca = model::CodeLfsr::decode(model::kCodeLfsrReset);
+  check(ca.taps1 == 0x204 && ca.taps2 == 0x3A6 && ca.stages1 == 10 && ca.stages2 == 10, "CODE_LFSR reset fields");
+
+  for (int prn = 1; prn <= 32; ++prn) {
+    const std::vector<uint8_t> code = model::lfsr_code(ca, model::ca_seeds(prn), 1023);
+    int first = 0;
+    for (int chip = 0; chip < 10; ++chip) first = (first << 1) | code[chip];
+    check(first == kFirstChips[prn - 1], format("PRN %lld first chips %llo", prn, first));
+    check(code == model::ca_code_phase_selector(prn), format("PRN %lld generic LFSR equals phase selector", prn));
+    check(code == synth::ca_code(prn), format("PRN %lld model equals synthesizer code", prn));
+
+    int ones = 0;
+    for (uint8_t bit : code) ones += bit;
+    check(ones == 512, format("PRN %lld balance %lld", prn, ones));
+  }
+
+  // Code memory layout
+  std::array<uint64_t, model::kCodeMemoryWords> memory{};
+  const std::vector<uint8_t> code = model::ca_code_phase_selector(9);
+  model::store_code(&memory, 3, code);
+  check(model::memory_code(memory, 3, 1023) == code, "code memory slot round trip");
+  check(((memory[3 * 16] >> 0) & 1) == code[0] && ((memory[3 * 16 + 1] >> 1) & 1) == code[65],
+        "code memory bit placement");
+}
+
+// Arithmetic
+
+void test_arithmetic() {
+  const uint32_t k = sample_rate_k(40e6 / 7);
+  check(k == 788129935u, format("FE_RATE_K at 40/7 MHz is %lld", k));
+  check(model::code_inc_from_freq(1023000u * 256u, k) == 768906520u, "code_inc at 40/7 MHz");
+
+  // Independent rounding with 128-bit floor division
+  synth::Random random(11);
+  bool code_ok = true;
+  bool carr_ok = true;
+  for (int trial = 0; trial < 20000; ++trial) {
+    const uint32_t code_freq = static_cast<uint32_t>(random.next());
+    const int32_t carr_freq = static_cast<int32_t>(random.next());
+    const uint32_t rate_k = static_cast<uint32_t>(random.next());
+    const __int128 code_value = (static_cast<__int128>(code_freq) * rate_k + (1 << 27)) / (static_cast<__int128>(1) << 28);
+    __int128 numerator = static_cast<__int128>(carr_freq) * rate_k + (1 << 27);
+    __int128 carr_value = numerator / (static_cast<__int128>(1) << 28);
+    if (numerator < 0 && carr_value * (static_cast<__int128>(1) << 28) != numerator) carr_value -= 1;
+    code_ok &= model::code_inc_from_freq(code_freq, rate_k) == static_cast<uint32_t>(code_value);
+    carr_ok &= model::carr_inc_from_freq(carr_freq, rate_k) == static_cast<uint32_t>(carr_value);
+  }
+  check(code_ok, "code_inc rounding");
+  check(carr_ok, "carr_inc rounding with arithmetic shift");
+
+  // Largest legal spacing per rate, from the numerics table
+  const struct {
+    double rate;
+    int largest;
+  } rows[] = {{4.092e6, 0}, {5.0e6, 6}, {40e6 / 7, 7}, {8e6, 7}, {32e6, 7}};
+  for (const auto& row : rows) {
+    const uint32_t inc = model::code_inc_from_freq(1023000u * 256u, sample_rate_k(row.rate));
+    int largest = -1;
+    for (uint32_t spacing = 0; spacing < 8; ++spacing) {
+      if (model::spacing_legal(inc, spacing)) largest = static_cast<int>(spacing);
+    }
+    check(largest == row.largest, format("largest spacing at %lld Hz is %lld", static_cast<long long>(row.rate), largest));
+  }
+
+  // Cos/sin table: octant centres scaled by two, no bias
+  int cos_total = 0;
+  int sin_total = 0;
+  for (uint32_t octant = 0; octant < 8; ++octant) {
+    const double angle = 6.283185307179586 * (octant + 0.5) / 8;
+    check(model::cos_table(octant) == std::lround(2 * std::cos(angle)), format("cos octant %lld", octant));
+    check(model::sin_table(octant) == std::lround(2 * std::sin(angle)), format("sin octant %lld", octant));
+    cos_total += model::cos_table(octant);
+    sin_total += model::sin_table(octant);
+  }
+  check(cos_total == 0 && sin_total == 0, "cos/sin table unbiased");
+
+  check(model::wrap_sum(524287) == 524287 && model::wrap_sum(524288) == -524288 && model::wrap_sum(-1) == -1,
+        "20-bit sum wrap");
+
+  // Latch sequence with a fractional period
+  model::MeasConfig meas;
+  meas.first = 1000;
+  meas.period_int = 131072;
+  meas.period_frac = 0x8000;
+  check(model::latch_sample(meas, 0) == 1000 && model::latch_sample(meas, 1) == 132072 &&
+            model::latch_sample(meas, 2) == 263145 && model::latch_sample(meas, 3) == 394217,
+        "latch samples with half-sample fraction");
+}
+
+// Records
+
+void test_records() {
+  model::EpochRecord record;
+  record.channel = 63;
+  record.generation = 3;
+  record.cfg_changed = true;
+  record.latch_marker = false;
+  record.loop.mode = 2;
+  record.loop.lock = true;
+  record.loop.cn0 = 0xBEEF;
+  record.epoch = 0x1234;
+  record.early_i = -5;
+  record.early_q = 524287;
+  record.prompt_i = -524288;
+  record.prompt_q = 17;
+  record.late_i = 0;
+  record.late_q = -1;
+  record.track = 0x2AB;
+  record.rates.code_inc = 0x89ABCDEF;
+  record.rates.carr_inc = 0x01234567;
+  const model::RecordImage image = model::encode_epoch_record(record);
+  const uint64_t beat0 = 1 | (63ull << 8) | (3ull << 16) | (1ull << 18) | (2ull << 20) | (1ull << 22) |
+                         (0x1234ull << 32) | (0xBEEFull << 48);
+  check(model::record_beat(image, 0) == beat0, "epoch record beat 0");
+  check(image[0] == 1 && image[8] == 0xFB && image[11] == 0xFF, "epoch record little-endian bytes");
+  check(model::record_beat(image, 1) == 0x0007FFFFFFFFFFFBull, "epoch record early sums sign-extended");
+  check(model::record_beat(image, 4) == 0x2AB && model::record_beat(image, 5) == 0x0123456789ABCDEFull,
+        "epoch record beats 4 and 5");
+  check(model::record_beat(image, 6) == 0 && model::record_beat(image, 7) == 0, "epoch record beats 6 and 7 zero");
+  model::EpochRecord decoded;
+  check(model::decode_epoch_record(image, &decoded) && decoded == record, "epoch record round trip");
+  model::RecordImage corrupt = image;
+  corrupt[3] = 0x80;
+  check(!model::decode_epoch_record(corrupt, &decoded), "epoch record unused bit rejected");
+
+  model::MeasRecord meas;
+  meas.channel = 17;
+  meas.generation = 1;
+  meas.loop.mode = 1;
+  meas.latch_seq = 9;
+  meas.sample = 0x0123456789ABCDEFull;
+  meas.code_chip = 1022;
+  meas.code_frac = 0xFFFFFFFF;
+  meas.prompt_epoch = 0xFFFE;
+  meas.marked_epoch = 0xFFFF;
+  meas.carr_phase = 0x11223344;
+  meas.carr_cycles = 0xFFFFFFF0;
+  meas.rates.code_inc = 5;
+  meas.rates.carr_inc = 0x80000000;
+  const model::RecordImage meas_image = model::encode_meas_record(meas);
+  check(model::record_beat(meas_image, 0) == (2 | (17ull << 8) | (1ull << 16) | (1ull << 20) | (9ull << 32)),
+        "measurement record beat 0");
+  check(model::record_beat(meas_image, 2) == (1022ull | (0xFFFFFFFFull << 32)), "measurement record beat 2");
+  check(model::record_beat(meas_image, 3) == (0xFFFEull | (0xFFFFull << 32)), "measurement record beat 3");
+  model::MeasRecord meas_decoded;
+  check(model::decode_meas_record(meas_image, &meas_decoded) && meas_decoded == meas, "measurement record round trip");
+
+  // Random round trips
+  synth::Random random(5);
+  bool ok = true;
+  for (int trial = 0; trial < 2000; ++trial) {
+    model::EpochRecord value;
+    value.channel = random.next() & 63;
+    value.generation = random.next() & 3;
+    value.cfg_changed = random.next() & 1;
+    value.latch_marker = random.next() & 1;
+    value.loop.mode = random.next() % 3;
+    value.loop.lock = random.next() & 1;
+    value.loop.cn0 = static_cast<uint16_t>(random.next());
+    value.epoch = static_cast<uint16_t>(random.next());
+    value.early_i = model::wrap_sum(static_cast<int64_t>(random.next()));
+    value.prompt_q = model::wrap_sum(static_cast<int64_t>(random.next()));
+    value.late_q = model::wrap_sum(static_cast<int64_t>(random.next()));
+    value.track = random.next() & 0x3FF;
+    value.rates.code_inc = static_cast<uint32_t>(random.next());
+    value.rates.carr_inc = static_cast<uint32_t>(random.next());
+    model::EpochRecord back;
+    ok &= model::decode_epoch_record(model::encode_epoch_record(value), &back) && back == value;
+  }
+  check(ok, "random epoch record round trips");
+}
+
+// Front end
+
+void test_front_end() {
+  // Packing, 2-bit complex with swap and inversion
+  model::GlobalConfig global;
+  model::FeCfg cfg;
+  cfg.format = model::kFormatComplex2;
+  cfg.iq_swap = true;
+  cfg.spectral_inv = true;
+  global.fe_cfg = cfg.encode();
+  model::FrontEnd complex_end(global);
+  std::vector<model::PinSample> pins(64);
+  for (size_t n = 0; n < pins.size(); ++n) pins[n].data = static_cast<uint8_t>(n & 0xF);
+  complex_end.push(pins.data(), pins.size());
+  complex_end.flush();
+  check(complex_end.words().size() == 4, "four words packed");
+  bool swap_ok = true;
+  for (int sample = 0; sample < 16; ++sample) {
+    const uint8_t raw = static_cast<uint8_t>(sample);
+    const uint8_t expected = static_cast<uint8_t>((((raw & 3) << 2) | (raw >> 2)) ^ 0x2);
+    swap_ok &= complex_end.words()[0].slot(sample) == expected;
+  }
+  check(swap_ok, "complex swap then Q sign inversion, sample 0 in slot 0");
+
+  // 1-bit real: magnitude cleared, odd samples inverted
+  model::FeCfg real_cfg;
+  real_cfg.format = model::kFormatReal1;
+  real_cfg.spectral_inv = true;
+  global.fe_cfg = real_cfg.encode();
+  model::FrontEnd real_end(global);
+  std::vector<model::PinSample> ones(32);
+  for (auto& pin : ones) pin.data = 0xC;
+  real_end.push(ones.data(), ones.size());
+  real_end.flush();
+  bool real_ok = real_end.words().size() == 2;
+  for (int sample = 0; sample < 16 && real_ok; ++sample) {
+    real_ok &= real_end.words()[0].slot(sample) == ((sample & 1) ? 0x0 : 0x8);
+  }
+  check(real_ok, "1-bit real magnitude cleared and odd samples inverted");
+
+  // Detector: W = 3, T = 4, one loud pair at pair 20 blanks pairs 18..22
+  model::FeCfg det_cfg;
+  det_cfg.format = model::kFormatComplex2;
+  det_cfg.blank_det = true;
+  model::FeBlank blank;
+  blank.window = 2;
+  blank.threshold = 4;
+  global.fe_cfg = det_cfg.encode();
+  global.fe_blank = blank.encode();
+  model::FrontEnd det_end(global);
+  std::vector<model::PinSample> quiet(160);
+  quiet[40].data = 0x5;
+  quiet[41].data = 0x5;
+  quiet[100].blank = true;
+  det_end.push(quiet.data(), quiet.size());
+  det_end.flush();
+  uint64_t mask = 0;
+  for (const model::RingWord& word : det_end.words()) mask |= static_cast<uint64_t>(word.blank) << (8 * word.index);
+  check(mask == (0x1Full << 18), format("detector window blanking mask 0x%llx", static_cast<long long>(mask)));
+
+  // Pin blanking on a pair with the option set
+  det_cfg.blank_det = false;
+  det_cfg.blank_pin = true;
+  global.fe_cfg = det_cfg.encode();
+  model::FrontEnd pin_end(global);
+  pin_end.push(quiet.data(), quiet.size());
+  pin_end.flush();
+  mask = 0;
+  for (const model::RingWord& word : pin_end.words()) mask |= static_cast<uint64_t>(word.blank) << (8 * word.index);
+  check(mask == (1ull << 50), "pin blanking of pair 50");
+
+  // Look-ahead: a word waits for the delay line
+  model::FrontEnd partial(global);
+  partial.push(quiet.data(), 47);
+  check(partial.words().empty(), "no word before the delay line fills");
+  partial.push(quiet.data() + 47, 1);
+  check(partial.words().size() == 1, "first word after 48 samples");
+
+  // Clear rounds the index up to a block
+  partial.clear();
+  check(partial.next_sample_index() == 1024, "clear rounds up to the next block");
+  partial.push(quiet.data(), 64);
+  check(partial.words().back().index == 64 + 1, "words after the clear start at block 1");
+
+  // AGC counts over a two-word window
+  model::GlobalConfig agc_global;
+  agc_global.fe_cfg = model::kFormatComplex2;
+  agc_global.agc_window = 2;
+  model::FrontEnd agc_end(agc_global);
+  std::vector<model::PinSample> agc_pins(80);
+  for (size_t n = 0; n < agc_pins.size(); ++n) agc_pins[n].data = (n % 4 == 0) ? 0xF : 0x4;
+  agc_end.push(agc_pins.data(), agc_pins.size());
+  agc_end.flush();
+  check(agc_end.agc_windows().size() == 2, "two AGC windows");
+  if (!agc_end.agc_windows().empty()) {
+    const model::AgcWindow& window = agc_end.agc_windows()[0];
+    check(window.i_mag == 32 && window.q_mag == 8 && window.i_neg == 8 && window.q_neg == 8 && window.blanked == 0,
+          "AGC counts of the first window");
+  }
+}
+
+// Correlation of a synthesized satellite
+
+void test_correlation() {
+  SingleSatellite setup;
+  const model::Result result = model::run(setup.scenario(), setup.pins());
+  const model::ChannelResult& channel = result.channels[0];
+  check(!channel.refused && channel.generation == 1, "channel accepted with generation 1");
+  check(channel.records.size() >= 4, format("records produced: %lld", channel.records.size()));
+
+  bool strong = true;
+  bool symmetric = true;
+  for (size_t n = 1; n < channel.records.size(); ++n) {
+    const model::EpochRecord& record = channel.records[n];
+    const double prompt = power(record.prompt_i, record.prompt_q);
+    const double early = power(record.early_i, record.early_q);
+    const double late = power(record.late_i, record.late_q);
+    strong &= prompt > 3 * early && prompt > 3 * late;
+    symmetric &= std::fabs(early - late) < 0.05 * (early + late);
+    check(record.epoch == n && record.channel == 3 && record.generation == 1 && record.track == 7,
+          format("record %lld identity", n));
+  }
+  check(strong, "prompt power far above early and late");
+  check(symmetric, "early and late symmetric at zero code error");
+
+  // Signal advanced by a quarter chip favours the early tap
+  setup.code_offset = 0.25;
+  const model::Result shifted = model::run(setup.scenario(), setup.pins());
+  bool early_wins = shifted.channels[0].records.size() >= 3;
+  for (size_t n = 1; n < shifted.channels[0].records.size(); ++n) {
+    const model::EpochRecord& record = shifted.channels[0].records[n];
+    early_wins &= power(record.early_i, record.early_q) > 2 * power(record.late_i, record.late_q);
+  }
+  check(early_wins, "code offset of +1/4 chip favours early");
+
+  // Double precision agrees in shape
+  setup.code_offset = 0;
+  const model::Scenario scenario = setup.scenario();
+  const model::Result fixed = model::run(scenario, setup.pins());
+  const model::SampleStore store(fixed.words);
+  const model::DoubleResult exact = model::run_channel_double(scenario, 0, store);
+  check(exact.epochs.size() == fixed.channels[0].records.size(), "double run gives the same epochs");
+  bool agree = !exact.epochs.empty();
+  for (size_t n = 1; n < exact.epochs.size() && n < fixed.channels[0].records.size(); ++n) {
+    const double exact_prompt = std::hypot(exact.epochs[n].prompt_i, exact.epochs[n].prompt_q);
+    const double fixed_prompt = std::sqrt(power(fixed.channels[0].records[n].prompt_i, fixed.channels[0].records[n].prompt_q));
+    // The table entries are scaled by two and have mean magnitude near 2.2 against 1 for exact
+    const double ratio = fixed_prompt / exact_prompt;
+    agree &= ratio > 1.9 && ratio < 2.5;
+  }
+  check(agree, "double-precision prompt magnitude matches the fixed-point gain");
+}
+
+// Epoch timing against the code-rate arithmetic
+
+void test_epoch_count() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.0105;
+  model::Scenario scenario = setup.scenario();
+  scenario.runs[0].code_chip = 700;
+  scenario.runs[0].code_frac = 0x12345678;
+  scenario.runs[0].start_block = 3;
+  const model::Result result = model::run(scenario, setup.pins());
+  const model::ChannelResult& channel = result.channels[0];
+
+  const uint32_t inc = model::code_inc_from_freq(scenario.runs[0].code_freq, scenario.global.fe_rate_k);
+  const __int128 start = (static_cast<__int128>(700) << 32) + 0x12345678;
+  const __int128 spacing = static_cast<__int128>(7 + 1) << 28;
+  const __int128 epoch_length = static_cast<__int128>(1023) << 32;
+  const uint64_t first = 3 * model::kSamplesPerBlock;
+  const uint64_t last = channel.end_sample - 1;
+  const __int128 late_last = start + static_cast<__int128>(last - first) * inc - spacing;
+  const long long expected = static_cast<long long>(late_last / epoch_length);
+  check(static_cast<long long>(channel.records.size()) == expected,
+        format("records %lld, code-rate arithmetic %lld", channel.records.size(), expected));
+  check(channel.end_sample == (setup.samples - 32) / 16 * 16 / 1024 * 1024, "channel ends at the last complete block");
+
+  bool posts_ok = true;
+  for (size_t n = 0; n < channel.records.size(); ++n) {
+    const __int128 target = (static_cast<__int128>(n) + 1) * epoch_length + spacing - start;
+    const uint64_t post = first + static_cast<uint64_t>((target + inc - 1) / inc);
+    posts_ok &= channel.records[n].post_sample == post;
+  }
+  check(posts_ok, "every record posted when the late tap enters the next epoch");
+}
+
+// Rate-table and configuration rules
+
+void test_rules() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.009;
+  model::Scenario scenario = setup.scenario();
+  model::ChCfg cfg;
+  cfg.open_loop = true;
+  scenario.runs[0].cfg = cfg.encode();
+  model::OpenLoopUpdate update;
+  update.epoch = 5;
+  update.code_inc = model::code_inc_from_freq(scenario.runs[0].code_freq, scenario.global.fe_rate_k) + 1000;
+  update.carr_inc = 0x00100000;
+  scenario.runs[0].ol_updates.push_back(update);
+  model::TrackWrite write;
+  write.block = 18;  // boundary 3 sits near sample 24,000, in block 23
+  write.value = 3 | (4 << 3) | (1 << 8);
+  scenario.runs[0].track_writes.push_back(write);
+
+  const std::vector<model::PinSample> pins = setup.pins();
+  model::FrontEnd front_end(scenario.global);
+  front_end.push(pins.data(), pins.size());
+  const model::SampleStore store(front_end.words());
+
+  std::vector<model::SampleTrace> trace;
+  const model::ChannelResult channel =
+      model::run_channel(scenario, 0, store, 1, [&](const model::SampleTrace& row) { trace.push_back(row); });
+  check(channel.records.size() >= 7, "open-loop run long enough");
+  if (channel.records.size() < 7) return;
+
+  // Rates in the records: new from record 3 (E - 2)
+  check(channel.records[2].rates.code_inc != update.code_inc && channel.records[3].rates.code_inc == update.code_inc &&
+            channel.records[3].rates.carr_inc == update.carr_inc,
+        "open-loop update lands at record E - 2");
+  check(channel.records[3].loop.mode == 0 && !channel.records[3].loop.lock && channel.records[3].loop.cn0 == 0,
+        "open-loop records carry mode 0");
+
+  // Increments switch at the word after the word holding boundary 5
+  uint64_t boundary = 0;
+  for (const model::SampleTrace& row : trace) {
+    if (row.prompt_epoch == 5) {
+      boundary = row.sample;
+      break;
+    }
+  }
+  const uint64_t switch_sample = (boundary / 16 + 1) * 16;
+  bool steps_ok = boundary != 0;
+  for (size_t n = 1; n < trace.size(); ++n) {
+    const uint64_t step = (static_cast<uint64_t>(trace[n].code_frac) - trace[n - 1].code_frac) & 0xFFFFFFFFull;
+    const uint32_t expected = trace[n - 1].sample >= switch_sample ? update.code_inc : update.code_inc - 1000;
+    steps_ok &= static_cast<uint32_t>(step) == expected;
+  }
+  check(steps_ok, "code increment switches at the word after boundary 5");
+
+  // Track change applied at the first boundary whose block reads it
+  size_t changed = 0;
+  for (size_t n = 0; n < channel.records.size(); ++n) {
+    if (channel.records[n].cfg_changed) changed = n;
+  }
+  uint64_t boundary_of_changed = 0;
+  for (const model::SampleTrace& row : trace) {
+    if (row.prompt_epoch == static_cast<int64_t>(changed)) {
+      boundary_of_changed = row.sample;
+      break;
+    }
+  }
+  uint64_t boundary_before = 0;
+  for (const model::SampleTrace& row : trace) {
+    if (row.prompt_epoch == static_cast<int64_t>(changed) - 1) {
+      boundary_before = row.sample;
+      break;
+    }
+  }
+  check(changed > 0 && boundary_of_changed / 1024 >= write.block && boundary_before / 1024 < write.block,
+        format("CFG_CHANGED on record %lld, the first boundary in block >= %lld", changed, write.block));
+  check(channel.records[changed].track == write.value && channel.records[changed - 1].track == 7,
+        "track field follows the boundary");
+  int changed_count = 0;
+  for (const model::EpochRecord& record : channel.records) changed_count += record.cfg_changed ? 1 : 0;
+  check(changed_count == 1, "CFG_CHANGED set once");
+
+  // Illegal spacing change is ignored at 4.092 MHz
+  SingleSatellite slow;
+  slow.rate = 4.092e6;
+  slow.spacing = 0;
+  slow.samples = 4.092e6 * 0.005;
+  model::Scenario slow_scenario = slow.scenario();
+  slow_scenario.runs[0].track_writes.push_back({4, 2});
+  const model::Result slow_result = model::run(slow_scenario, slow.pins());
+  bool no_flag = !slow_result.channels[0].records.empty();
+  for (const model::EpochRecord& record : slow_result.channels[0].records) no_flag &= !record.cfg_changed && record.track == 0;
+  check(no_flag && slow_result.channels[0].spacing_refused, "illegal spacing change ignored and flagged");
+
+  slow_scenario.runs[0].track = 1;
+  const model::Result refused = model::run(slow_scenario, slow.pins());
+  check(refused.channels[0].refused && refused.channels[0].records.empty() && refused.channels[0].generation == 0,
+        "illegal start refused without records");
+
+  // A second start without a stop is refused, after a stop it advances the generation
+  model::Scenario twice = setup.scenario();
+  twice.runs.push_back(twice.runs[0]);
+  twice.runs[0].stop_block = 20;
+  twice.runs.push_back(twice.runs[0]);
+  twice.runs[2].start_block = 30;
+  twice.runs[2].stop_block = UINT64_MAX;
+  const model::Result restarts = model::run(twice, pins);
+  check(!restarts.channels[0].refused && restarts.channels[0].generation == 1 && !restarts.channels[1].refused &&
+            restarts.channels[1].generation == 2 && restarts.channels[2].refused,
+        "restart after stop advances the generation, start while active is refused");
+}
+
+// Measurement latch
+
+void test_measurement() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.05;
+  model::Scenario scenario = setup.scenario();
+  scenario.meas.enable = true;
+  scenario.meas.first = 20000;
+  scenario.meas.period_int = 131072;
+  scenario.meas.period_frac = 0x4000;
+
+  const std::vector<model::PinSample> pins = setup.pins();
+  model::FrontEnd front_end(scenario.global);
+  front_end.push(pins.data(), pins.size());
+  const model::SampleStore store(front_end.words());
+  std::vector<model::SampleTrace> trace;
+  const model::ChannelResult channel =
+      model::run_channel(scenario, 0, store, 1, [&](const model::SampleTrace& row) { trace.push_back(row); });
+
+  check(channel.meas_records.size() == 3, format("measurement records %lld", channel.meas_records.size()));
+  bool fields_ok = true;
+  bool markers_ok = true;
+  for (const model::MeasRecord& meas : channel.meas_records) {
+    const model::SampleTrace& row = trace[meas.sample];
+    fields_ok &= meas.sample == model::latch_sample(scenario.meas, meas.latch_seq);
+    fields_ok &= meas.code_chip == row.code_chip && meas.code_frac == row.code_frac &&
+                 meas.prompt_epoch == static_cast<uint16_t>(row.prompt_epoch) &&
+                 meas.carr_phase == static_cast<uint32_t>(row.carr) && meas.carr_cycles == (row.carr >> 32);
+    fields_ok &= meas.marked_epoch == static_cast<uint16_t>(row.prompt_epoch + 1);
+    fields_ok &= meas.channel == 3 && meas.generation == 1;
+    markers_ok &= channel.records.at(meas.marked_epoch).latch_marker;
+  }
+  int markers = 0;
+  for (const model::EpochRecord& record : channel.records) markers += record.latch_marker ? 1 : 0;
+  check(fields_ok, "measurement fields equal the traced state at S");
+  check(markers_ok && markers == 3, "markers on the first boundary after each latch");
+}
+
+// Navigation data
+
+void test_navigation() {
+  synth::Random random(3);
+  bool detects = true;
+  for (int trial = 0; trial < 50; ++trial) {
+    const uint32_t data = static_cast<uint32_t>(random.next()) & 0xFFFFFF;
+    const int d29 = random.next() & 1;
+    const int d30 = random.next() & 1;
+    const uint32_t word = synth::gps_encode_word(data, d29, d30);
+    detects &= synth::gps_check_word(word, d29, d30);
+    for (int a = 0; a < 30; ++a) {
+      detects &= !synth::gps_check_word(word ^ (1u << a), d29, d30);
+      for (int b = a + 1; b < 30; ++b) {
+        detects &= !synth::gps_check_word(word ^ (1u << a) ^ (1u << b), d29, d30);
+        for (int c = b + 1; c < 30; ++c) {
+          detects &= !synth::gps_check_word(word ^ (1u << a) ^ (1u << b) ^ (1u << c), d29, d30);
+        }
+      }
+    }
+  }
+  check(detects, "parity detects every error of up to three bits");
+
+  synth::NavData nav(1000, 9);
+  bool frames_ok = true;
+  for (uint64_t number = 0; number < 6; ++number) {
+    const std::vector<uint8_t> bits = nav.subframe(number);
+    uint32_t words[10] = {};
+    for (int w = 0; w < 10; ++w) {
+      for (int b = 0; b < 30; ++b) words[w] = (words[w] << 1) | bits[w * 30 + b];
+    }
+    uint32_t data[10] = {};
+    int d29 = 0;
+    int d30 = 0;
+    for (int w = 0; w < 10; ++w) {
+      frames_ok &= synth::gps_check_word(words[w], d29, d30);
+      data[w] = ((d30 ? ~words[w] : words[w]) >> 6) & 0xFFFFFF;
+      d29 = (words[w] >> 1) & 1;
+      d30 = words[w] & 1;
+    }
+    frames_ok &= (data[0] >> 16) == 0x8B;
+    frames_ok &= (words[1] & 3) == 0 && (words[9] & 3) == 0;
+    frames_ok &= ((data[1] >> 7) & 0x1FFFF) == 1000 + number;
+    frames_ok &= ((data[1] >> 2) & 7) == number % 5 + 1;
+  }
+  check(frames_ok, "subframes carry preamble, TOW, ID and valid parity");
+}
+
+// Synthesizer levels
+
+void test_synth_levels() {
+  synth::Config config;
+  config.format = synth::Format::kReal2;
+  config.sample_rate_hz = 8e6;
+  config.seed = 2;
+  synth::Pulse pulse;
+  pulse.start = 5000;
+  pulse.length = 40;
+  pulse.pin = true;
+  config.pulses.push_back(pulse);
+  const synth::Output output = synth::synthesize(config, 100000);
+  int magnitude = 0;
+  int negative = 0;
+  int pulse_magnitude = 0;
+  int blanks = 0;
+  for (size_t n = 0; n < output.data.size(); ++n) {
+    magnitude += (output.data[n] >> 2) & 1;
+    negative += (output.data[n] >> 3) & 1;
+    blanks += output.blank[n];
+    if (n >= 5000 && n < 5040) pulse_magnitude += (output.data[n] >> 2) & 1;
+    if (output.data[n] & 3) magnitude = -1000000;
+  }
+  // With a one-sigma threshold 31.7 % of Gaussian samples have the magnitude bit
+  check(std::fabs(magnitude / 100000.0 - 0.3173) < 0.01, format("magnitude fraction %lld per 100000", magnitude));
+  check(std::fabs(negative / 100000.0 - 0.5) < 0.01, "sign balance");
+  check(pulse_magnitude == 40 && blanks == 40, "pulse sets magnitude and the blank pin");
+}
+
+// Throughput: 64 channels at 32 MHz
+
+void test_performance() {
+  const double rate = 32e6;
+  const size_t samples = static_cast<size_t>(rate * 0.003);
+  synth::Config config;
+  config.format = synth::Format::kComplex2;
+  config.sample_rate_hz = rate;
+  config.seed = 4;
+  const synth::Output output = synth::synthesize(config, samples);
+  std::vector<model::PinSample> pins(samples);
+  for (size_t n = 0; n < samples; ++n) pins[n] = {output.data[n], false};
+
+  model::Scenario scenario;
+  scenario.global.fe_cfg = model::kFormatComplex2;
+  scenario.global.fe_rate_k = sample_rate_k(rate);
+  for (int channel = 0; channel < model::kChannels; ++channel) {
+    model::ChannelRun run;
+    run.channel = channel;
+    run.seeds = model::ca_seeds(channel % 32 + 1);
+    run.track = 7;
+    run.code_freq = synth::code_freq_word(0);
+    run.carr_freq = synth::carr_freq_word(0, channel * 100.0 - 3000);
+    scenario.runs.push_back(run);
+  }
+  const auto begin = std::chrono::steady_clock::now();
+  const model::Result result = model::run(scenario, pins);
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  size_t records = 0;
+  for (const model::ChannelResult& channel : result.channels) records += channel.records.size();
+  std::printf("64 channels, 3 ms at 32 MHz: %zu records in %.2f s\n", records, seconds);
+  check(records == 64 * 2, format("records from 64 channels: %lld", records));
+  check(seconds < 10, "64 channels at 32 MHz run in seconds");
+}
+
+}  // namespace
+
+int main() {
+  test_codes();
+  test_arithmetic();
+  test_records();
+  test_front_end();
+  test_correlation();
+  test_epoch_count();
+  test_rules();
+  test_measurement();
+  test_navigation();
+  test_synth_levels();
+  test_performance();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
