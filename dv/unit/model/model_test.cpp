@@ -556,6 +556,72 @@ void test_rules() {
         "restart after stop advances the generation, start while active is refused");
 }
 
+// Taps and sums recomputed from the traced NCO state
+
+void test_taps_and_sums() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.006;
+  setup.noise = true;
+  setup.data = true;
+  model::Scenario scenario = setup.scenario();
+  scenario.runs[0].code_chip = 1022;
+  scenario.runs[0].code_frac = 0x80000000u;  // the early tap starts exactly on chip 0 of epoch 1
+  scenario.runs[0].start_block = 1;
+  model::FeCfg cfg = model::FeCfg::decode(scenario.global.fe_cfg);
+  cfg.blank_pin = true;
+  scenario.global.fe_cfg = cfg.encode();
+
+  std::vector<model::PinSample> pins = setup.pins();
+  for (size_t n = 3000; n < pins.size(); n += 5003) pins[n].blank = true;
+  model::FrontEnd front_end(scenario.global);
+  front_end.push(pins.data(), pins.size());
+  const model::SampleStore store(front_end.words());
+  std::vector<model::SampleTrace> trace;
+  const model::ChannelResult channel =
+      model::run_channel(scenario, 0, store, 1, [&](const model::SampleTrace& row) { trace.push_back(row); });
+
+  const std::vector<uint8_t> code = model::ca_code_phase_selector(5);
+  const __int128 length = static_cast<__int128>(1023) << 32;
+  const __int128 spacing = static_cast<__int128>(8) << 28;
+  bool taps_ok = !trace.empty();
+  std::vector<std::array<int64_t, 6>> sums(channel.records.size() + 2, std::array<int64_t, 6>{});
+  for (const model::SampleTrace& row : trace) {
+    const __int128 unwrapped = row.prompt_epoch * length + (static_cast<__int128>(row.code_chip) << 32) + row.code_frac;
+    const __int128 phases[3] = {unwrapped + spacing, unwrapped, unwrapped - spacing};
+    const uint32_t chips[3] = {row.chip_early, row.chip_prompt, row.chip_late};
+    const int64_t epochs[3] = {row.epoch_early, row.epoch_prompt, row.epoch_late};
+    for (int tap = 0; tap < 3; ++tap) {
+      __int128 epoch = phases[tap] / length;
+      if (phases[tap] < 0) epoch -= 1;
+      const __int128 chip = (phases[tap] - epoch * length) >> 32;
+      taps_ok &= epochs[tap] == epoch && chips[tap] == chip;
+      if (epoch < 0 || epoch >= static_cast<__int128>(sums.size()) || store.blanked(row.sample)) continue;
+
+      const uint8_t slot = store.slot(row.sample);
+      const int i_value = ((slot & 8) ? -1 : 1) * ((slot & 4) ? 3 : 1);
+      const int q_value = ((slot & 2) ? -1 : 1) * ((slot & 1) ? 3 : 1);
+      const uint32_t octant = static_cast<uint32_t>(row.carr >> 29) & 7;
+      const int wiped_i = i_value * model::cos_table(octant) + q_value * model::sin_table(octant);
+      const int wiped_q = q_value * model::cos_table(octant) - i_value * model::sin_table(octant);
+      const int chip_value = code[static_cast<size_t>(chip)] ? -1 : 1;
+      sums[static_cast<size_t>(epoch)][2 * tap] += wiped_i * chip_value;
+      sums[static_cast<size_t>(epoch)][2 * tap + 1] += wiped_q * chip_value;
+    }
+  }
+  check(taps_ok, "tap chip and epoch indices equal floor arithmetic on the unwrapped phase");
+  check(trace.front().epoch_early == 1 && trace.front().epoch_late == 0, "early tap starts in epoch 1");
+
+  bool sums_ok = channel.records.size() >= 3;
+  for (size_t n = 0; n < channel.records.size(); ++n) {
+    const model::EpochRecord& record = channel.records[n];
+    sums_ok &= record.early_i == sums[n][0] && record.early_q == sums[n][1] && record.prompt_i == sums[n][2] &&
+               record.prompt_q == sums[n][3] && record.late_i == sums[n][4] && record.late_q == sums[n][5];
+  }
+  check(sums_ok, "record sums equal sums recomputed from the trace and the phase-selector code");
+  check(channel.records.size() >= 1 && channel.records[0].early_i == 0 && channel.records[0].early_q == 0,
+        "record 0 early sums empty when the early tap starts in epoch 1");
+}
+
 // Measurement latch
 
 void test_measurement() {
@@ -717,6 +783,7 @@ int main() {
   test_correlation();
   test_epoch_count();
   test_rules();
+  test_taps_and_sums();
   test_measurement();
   test_navigation();
   test_synth_levels();
