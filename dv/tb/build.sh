@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Builds the top-level testbench: build.sh [build-dir] [top-source-override]
+set -euo pipefail
+
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-$repo/build/tb/top}
+top_override=${2:-}
+mkdir -p "$out"
+
+# RTL sources, package first
+if [[ -n "$top_override" ]]; then
+  rtl=("$repo/rtl/msl_pkg.sv" "$top_override")
+elif [[ -f "$repo/rtl/msl_top.f" ]]; then
+  rtl=(-f "$repo/rtl/msl_top.f")
+else
+  mapfile -t rest < <(find "$repo/rtl" -name '*.sv' ! -name msl_pkg.sv | sort)
+  rtl=("$repo/rtl/msl_pkg.sv" "${rest[@]}")
+fi
+
+# Model, synthesizer and tests are compiled into one executable
+mapfile -t sources < <(ls "$repo"/dv/tb/*.cpp "$repo"/dv/tests/*.cpp "$repo"/dv/model/*.cpp "$repo"/dv/synth/*.cpp 2>/dev/null | grep -v -e '/main_.*\.cpp$' || true)
+
+verilator --cc --exe --build -j 8 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  --top-module msl_top -Mdir "$out" -o msl_tb \
+  -I"$repo/rtl/include" -I"$repo/rtl" \
+  -CFLAGS "-std=c++17 -O1 -I$repo/dv/tb -I$repo/dv/model -I$repo/dv/synth -I$repo/include" \
+  "${rtl[@]}" "${sources[@]}" > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+echo "built $out/msl_tb"

@@ -1,0 +1,37 @@
+// AXI outputs must be low in core reset and no transfer may happen in the first cycle after it
+#pragma once
+
+#include "tb.h"
+
+namespace tb {
+
+class ResetMonitor : public Agent {
+ public:
+  explicit ResetMonitor(Tb& tb) { tb.add_core_agent(this); }
+
+  void before_edge(Tb& tb) override {
+    Vmsl_top* top = tb.top();
+    bool in_reset = tb.core_in_reset();
+    if (in_reset) {
+      if (top->s_axil_awready || top->s_axil_wready || top->s_axil_bvalid || top->s_axil_arready ||
+          top->s_axil_rvalid || top->m_axi_awvalid || top->m_axi_wvalid || top->m_axi_bready)
+        tb.error("AXI handshake output high during core reset");
+      if (top->irq_o) tb.error("irq_o high during core reset");
+    } else if (was_in_reset_) {
+      // First rising edge after the release
+      if ((top->s_axil_awvalid && top->s_axil_awready) || (top->s_axil_wvalid && top->s_axil_wready) ||
+          (top->s_axil_arvalid && top->s_axil_arready) || top->m_axi_awvalid || top->m_axi_wvalid)
+        tb.error("AXI transfer in the first cycle after core reset");
+      first_cycles_checked_++;
+    }
+    was_in_reset_ = in_reset;
+  }
+
+  uint64_t first_cycles_checked() const { return first_cycles_checked_; }
+
+ private:
+  bool was_in_reset_ = true;
+  uint64_t first_cycles_checked_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,169 @@
+// Shared flow of the tracking tests: synthesize, model, stream and compare records
+#pragma once
+
+#include <cmath>
+#include <vector>
+
+#include "host.h"
+#include "msl_model.h"
+#include "msl_synth.h"
+
+namespace tests {
+
+struct TrackPlan {
+  msl::synth::Config synth;
+  size_t samples = 0;
+  std::vector<msl::model::PinSample> pins;  // used as is when not empty
+  uint32_t fe_cfg = MSL_FE_FORMAT_COMPLEX2;  // FE_ENABLE is added
+  uint32_t fe_blank = 0;
+  uint32_t agc_window = 0;
+  std::vector<tb::ChannelSetup> channels;
+  double aw_ready = 0.5;
+  double w_ready = 0.6;
+  double b_valid = 0.4;
+  double gap = 0.1;
+  unsigned ring_size_log2 = 6;
+  uint64_t ring_base = 0x12'3456'0000ull;
+  size_t min_records_per_channel = 1;
+};
+
+struct TrackOutcome {
+  msl::model::Result result;
+  msl::model::Scenario scenario;
+};
+
+inline double code_chips_at(const msl::synth::Satellite& satellite, double sample_rate_hz, uint64_t sample) {
+  double chips_per_sample = msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / sample_rate_hz;
+  return std::fmod(satellite.code_phase_chips + chips_per_sample * static_cast<double>(sample), 1023.0);
+}
+
+// Channel aligned to a synthesized satellite at the first sample of its start block
+inline tb::ChannelSetup channel_for(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
+                                    uint64_t start_block, uint32_t track = 0) {
+  tb::ChannelSetup setup;
+  setup.channel = channel;
+  setup.seeds = msl::model::ca_seeds(satellite.prn);
+  setup.start_block = start_block;
+  setup.track = track;
+  double chips = code_chips_at(satellite, synth.sample_rate_hz, start_block * msl::model::kSamplesPerBlock);
+  setup.code_chip = static_cast<uint32_t>(std::floor(chips));
+  setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
+  setup.carr_freq = msl::synth::carr_freq_word(synth.if_hz, satellite.doppler_hz);
+  setup.code_freq = msl::synth::code_freq_word(satellite.doppler_hz);
+  return setup;
+}
+
+inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
+  tb::Tb& tb = env.tb;
+  TrackOutcome outcome;
+
+  // Stimulus
+  if (plan.pins.empty()) {
+    msl::synth::Output output = msl::synth::synthesize(plan.synth, plan.samples);
+    plan.pins.resize(output.data.size());
+    for (size_t index = 0; index < output.data.size(); index++) {
+      plan.pins[index].data = output.data[index];
+      plan.pins[index].blank = output.blank[index];
+    }
+  }
+
+  // Expected records
+  msl::model::Scenario& scenario = outcome.scenario;
+  scenario.global.fe_cfg = plan.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK;
+  scenario.global.fe_blank = plan.fe_blank;
+  scenario.global.fe_rate_k = msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz);
+  scenario.global.agc_window = plan.agc_window;
+  for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
+  outcome.result = msl::model::run(scenario, plan.pins);
+
+  // Host setup before any sample arrives
+  env.bring_up();
+  env.clear_status();
+  env.memory.set_backpressure(plan.aw_ready, plan.w_ready, plan.b_valid);
+  env.axil.write_ok(MSL_FE_RATE_K, scenario.global.fe_rate_k);
+  env.axil.write_ok(MSL_FE_BLANK, plan.fe_blank);
+  env.axil.write_ok(MSL_FE_CFG, scenario.global.fe_cfg);
+  if (plan.agc_window) env.axil.write_ok(MSL_AGC_WINDOW, plan.agc_window);
+  tb::RecordChecker checker(tb, "epoch", tb::kEpochFields, 8);
+  tb::RingReader ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(plan.ring_base, plan.ring_size_log2);
+  ring.on_record = [&](const msl::model::RecordImage& image) { checker.seen(image); };
+
+  // The last blocks may still be in the delay line or in flight when the stimulus ends
+  uint64_t complete_samples = (plan.pins.size() - 64) / msl::model::kSamplesPerBlock * msl::model::kSamplesPerBlock;
+  for (size_t run = 0; run < plan.channels.size(); run++) {
+    const msl::model::ChannelResult& channel = outcome.result.channels[run];
+    size_t required = 0;
+    for (const msl::model::EpochRecord& record : channel.records) {
+      bool needed = record.post_sample + msl::model::kSamplesPerBlock <= complete_samples;
+      required += needed;
+      checker.expect(channel.channel, msl::model::encode_epoch_record(record), needed);
+    }
+    if (required < plan.min_records_per_channel)
+      tb.fail("model gives only " + std::to_string(required) + " records for channel " + std::to_string(channel.channel));
+  }
+
+  // Starts
+  for (size_t run = 0; run < plan.channels.size(); run++) {
+    uint32_t status = env.start_channel(plan.channels[run]);
+    bool refused = outcome.result.channels[run].refused;
+    tb.check(((status & MSL_CH_STATUS_REFUSED_MASK) != 0) == refused,
+             "channel " + std::to_string(plan.channels[run].channel) + " start gave CH_STATUS " + tb::hex(status) +
+                 (refused ? ", model refuses it" : ", model accepts it"));
+  }
+
+  // Stream and collect
+  env.fe.load(plan.pins);
+  env.fe.set_gap_probability(plan.gap);
+  env.stream_all({&ring});
+  uint64_t timeout = tb.core_cycles() + 200000;
+  while (!checker.all_required_seen() && tb.core_cycles() < timeout) env.run_polling(2000, {&ring});
+  checker.finish();
+  tb.check(checker.matched() > 0, "no record matched");
+
+  // Nothing lost on the way
+  uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+  tb.check(drops == 0, "RING_DROPS(0) = " + std::to_string(drops));
+  uint32_t ring_status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
+  tb.check(ring_status == 0, "RING_STATUS(0) = " + tb::hex(ring_status));
+  uint32_t lost = env.axil.read_ok(MSL_FE_LOST);
+  tb.check(lost == 0, "FE_LOST = " + std::to_string(lost));
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check((irq & (MSL_IRQ_CHAN_STOP_MASK | MSL_IRQ_STREAM_BREAK_MASK | MSL_IRQ_RING_ERROR_MASK)) == 0,
+           "IRQ_STATUS = " + tb::hex(irq));
+  std::printf("%llu epoch records matched over %zu channel runs\n", static_cast<unsigned long long>(checker.matched()),
+              plan.channels.size());
+
+  // AGC windows against the model
+  if (plan.agc_window) {
+    const std::vector<msl::model::AgcWindow>& windows = outcome.result.agc;
+    uint32_t seq = env.axil.read_ok(MSL_AGC_SEQ);
+    tb.check(seq + 2 >= windows.size() && seq <= windows.size() && seq > 0,
+             "AGC_SEQ " + std::to_string(seq) + " with " + std::to_string(windows.size()) + " model windows");
+    if (seq > 0 && seq <= windows.size()) {
+      const msl::model::AgcWindow& window = windows[seq - 1];
+      const std::pair<uint32_t, uint32_t> counts[] = {{MSL_AGC_I_MAG, window.i_mag}, {MSL_AGC_Q_MAG, window.q_mag},
+                                                      {MSL_AGC_I_NEG, window.i_neg}, {MSL_AGC_Q_NEG, window.q_neg},
+                                                      {MSL_AGC_BLANKED, window.blanked}};
+      const char* names[] = {"AGC_I_MAG", "AGC_Q_MAG", "AGC_I_NEG", "AGC_Q_NEG", "AGC_BLANKED"};
+      for (int index = 0; index < 5; index++) {
+        uint32_t seen = env.axil.read_ok(counts[index].first);
+        tb.check(seen == counts[index].second, std::string(names[index]) + " of window " + std::to_string(seq) +
+                                                   ": expected " + std::to_string(counts[index].second) + " seen " +
+                                                   std::to_string(seen));
+      }
+    }
+  }
+
+  // Host stops, every channel returns to idle
+  for (const tb::ChannelSetup& setup : plan.channels) env.stop_channel(setup.channel);
+  env.run_polling(20000, {&ring});
+  for (const tb::ChannelSetup& setup : plan.channels) {
+    uint32_t status = env.channel_status(setup.channel);
+    tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE,
+             "channel " + std::to_string(setup.channel) + " not idle after stop: " + tb::hex(status));
+  }
+  return outcome;
+}
+
+}  // namespace tests
