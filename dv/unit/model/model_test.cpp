@@ -412,6 +412,73 @@ void test_correlation() {
   check(agree, "double-precision prompt magnitude matches the fixed-point gain");
 }
 
+// Real IF samples through the front-end inversion, and a stream break
+
+void test_real_format() {
+  const double rate = 8e6;
+  const double intermediate = 1.5e6;
+  synth::Config config;
+  config.format = synth::Format::kReal2;
+  config.sample_rate_hz = rate;
+  config.if_hz = intermediate;
+  config.invert_spectrum = true;
+  config.seed = 9;
+  synth::Satellite satellite;
+  satellite.prn = 12;
+  satellite.doppler_hz = -2200;
+  satellite.cn0_dbhz = 48;
+  satellite.data = false;
+  config.satellites.push_back(satellite);
+  const size_t count = static_cast<size_t>(rate * 0.006);
+  const synth::Output output = synth::synthesize(config, count);
+  std::vector<model::PinSample> pins(count);
+  for (size_t n = 0; n < count; ++n) pins[n] = {output.data[n], false};
+
+  model::Scenario scenario;
+  model::FeCfg cfg;
+  cfg.format = model::kFormatReal2;
+  cfg.spectral_inv = true;
+  scenario.global.fe_cfg = cfg.encode();
+  scenario.global.fe_rate_k = sample_rate_k(rate);
+  model::ChannelRun run;
+  run.seeds = model::ca_seeds(12);
+  run.track = 7;
+  run.carr_freq = synth::carr_freq_word(intermediate, satellite.doppler_hz);
+  run.code_freq = synth::code_freq_word(satellite.doppler_hz);
+  scenario.runs.push_back(run);
+
+  auto prompt_to_late = [&](const model::Scenario& input) {
+    const model::Result result = model::run(input, pins);
+    double prompt = 0;
+    double late = 0;
+    for (const model::EpochRecord& record : result.channels[0].records) {
+      prompt += power(record.prompt_i, record.prompt_q);
+      late += power(record.late_i, record.late_q);
+    }
+    return prompt / (late + 1);
+  };
+  const double inverted = prompt_to_late(scenario);
+  cfg.spectral_inv = false;
+  scenario.global.fe_cfg = cfg.encode();
+  const double plain = prompt_to_late(scenario);
+  check(inverted > 2.5 && plain < 2,
+        format("real IF signal found only with the matching inversion: ratios %lld and %lld per 100", inverted * 100, plain * 100));
+
+  // A clear stops the channel at the block after the break
+  cfg.spectral_inv = true;
+  scenario.global.fe_cfg = cfg.encode();
+  model::FrontEnd front_end(scenario.global);
+  front_end.push(pins.data(), 20000);
+  front_end.clear();
+  front_end.push(pins.data() + 20000, pins.size() - 20000);
+  const model::Result broken = model::run(scenario, front_end);
+  check(front_end.clear_words().size() == 1 && front_end.clear_words()[0] == 20 * model::kWordsPerBlock,
+        "clear after sample 20,000 restarts at block 20");
+  check(broken.channels[0].end_sample <= 19 * 1024 && broken.channels[0].records.size() == 2,
+        format("stream break stops the channel: end %lld, records %lld", broken.channels[0].end_sample,
+               broken.channels[0].records.size()));
+}
+
 // Epoch timing against the code-rate arithmetic
 
 void test_epoch_count() {
@@ -781,6 +848,7 @@ int main() {
   test_records();
   test_front_end();
   test_correlation();
+  test_real_format();
   test_epoch_count();
   test_rules();
   test_taps_and_sums();
