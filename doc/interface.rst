@@ -117,8 +117,9 @@ Lost samples
 
 A sample that cannot enter the FIFO, because it is full or because either
 domain is in reset or clearing, is counted in ``FE_LOST`` and dropped. Packing
-restarts at sample 0 of a fresh word when the FIFO leaves its clear, so the
-partial word in the port at that time is dropped and counted too.
+restarts at sample 0 of a fresh word when the FIFO leaves its clear, so every
+sample that has not yet entered the FIFO in a word at that time (the partial
+word and the blanking delay line) is dropped and counted too.
 
 AGC statistics
 ~~~~~~~~~~~~~~
@@ -217,7 +218,8 @@ Measurements
 ``MEAS_CTRL.ENABLE`` arms the latch. The first latch sample is
 ``MEAS_FIRST``, and each later one adds ``MEAS_PERIOD`` (32 integer bits and 16
 fraction bits of samples; the latch sample is the integer part of the running
-sum). The period must be at least 131,072 samples. The default is
+sum, which is kept as 64 integer and 16 fraction bits). The period must be at
+least 131,072 samples. The default is
 32,000,000 samples, which is 1 s at 32 MHz.
 
 The latch advances to the next sample once the writer is 67,584 samples past
@@ -275,7 +277,7 @@ Global registers
    * - 0x0018
      - FE_RATE_K
      - RW
-     - 0x08000000
+     - 0x08637BD0
      - 2^32/fs, UQ12.20 (the reset value is 32 MHz)
    * - 0x001C
      - FE_STALL_LIMIT

@@ -29,7 +29,9 @@ from the most significant bit down. A set sign bit means a negative value.
      - ±1 or ±3 as for 2-bit real
      - ±1 or ±3 from the Q bits
 
-Format 3 is reserved and behaves as format 2.
+Format 3 is reserved and behaves as format 2. In the real formats the Q bits
+of the slot are stored as 0, so neither the blanking detector nor the AGC
+counts see them.
 
 The front-end port applies two transforms before packing, both on the slot bits:
 
@@ -113,6 +115,10 @@ code phase is U modulo L. The spacing d is ``(SPACING + 1) / 16`` chip, with
 The early tap therefore enters each epoch first and the late tap last. The chip
 value is +1 for a code bit of 0 and -1 for a code bit of 1.
 
+An increment that takes effect at a sample is used for that sample's own
+advance, so the sample itself still uses the phase reached with the old
+increment.
+
 A channel starts with U equal to the programmed start phase, which lies in
 [0, L), so its prompt epoch index is 0. At that point the early tap may already
 be in epoch 1 and the late tap may still be in epoch -1. Late-tap samples of
@@ -189,7 +195,7 @@ things happen around it:
   profile) read at the start of the block that contains boundary m takes effect
   at boundary m itself. Samples from m on use the new spacing for all three
   taps. The record of epoch m carries the flag ``CFG_CHANGED`` when the setting
-  differs from the one before. Applying the spacing exactly at the prompt
+  differs from the one before (record 0 never carries it). Applying the spacing exactly at the prompt
   boundary is what keeps every tap's epoch index from going backwards.
 - The code and carrier increments of the channel's rate-table entry, read at the
   start of the block that contains boundary m, take effect from the first
@@ -199,8 +205,9 @@ things happen around it:
   have acknowledged record m-2. This is what makes each loop update land one
   code period after the epoch it was computed from, whatever the scheduling.
 
-A configuration that is not legal at the start of the block is ignored as
-described above, and the record carries no flag.
+Legality is checked with the code increment in force at the start of the
+block. A ``CH_TRACK`` setting that is not legal is ignored whole (spacing,
+integration length and profile), and the record carries no flag.
 
 Measurement latch
 -----------------
