@@ -29,6 +29,7 @@ uint8_t FrontEnd::format_slot(uint8_t pins, uint64_t sample_index) const {
   uint8_t slot = pins & 0xF;
 
   if (format == kFormatReal1) slot &= static_cast<uint8_t>(~kIMag);
+  if (format != kFormatComplex2) slot &= static_cast<uint8_t>(kISign | kIMag);
 
   if (format == kFormatComplex2 && fe_cfg_.iq_swap) slot = static_cast<uint8_t>(((slot << 2) | (slot >> 2)) & 0xF);
 
