@@ -1,0 +1,31 @@
+# Unit tests of msl_host and msl_dma_writer
+ROOT ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/host
+SEED ?= 1
+VFLAGS = --cc --exe --build --assert -Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+	-O2 -CFLAGS "-O1 -std=c++17 -I$(ROOT)/include -I$(CURDIR)" \
+	-I$(ROOT)/rtl/include $(ROOT)/lint/verilator.vlt
+DMA_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/common/msl_ram_1r1w.sv \
+	$(ROOT)/rtl/host/msl_host_pkg.sv $(ROOT)/rtl/host/msl_dma_writer.sv
+HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
+	$(wildcard $(ROOT)/rtl/host/msl_host_regs.sv) $(ROOT)/rtl/host/msl_host_chan.sv \
+	$(ROOT)/rtl/host/msl_host.sv
+
+.PHONY: test dma host clean
+
+test: dma host
+
+dma: $(BUILD)/dma/Vmsl_dma_writer
+	$< +seed=$(SEED)
+
+host: $(BUILD)/host/Vmsl_host
+	$< +seed=$(SEED)
+
+$(BUILD)/dma/Vmsl_dma_writer: tb_dma_writer.cpp tb_bits.h $(DMA_SOURCES)
+	verilator $(VFLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/dma $(DMA_SOURCES) $(CURDIR)/tb_dma_writer.cpp
+
+$(BUILD)/host/Vmsl_host: tb_host.cpp tb_bits.h $(HOST_SOURCES)
+	verilator $(VFLAGS) --top-module msl_host -Mdir $(BUILD)/host $(HOST_SOURCES) $(CURDIR)/tb_host.cpp
+
+clean:
+	rm -rf $(BUILD)/dma $(BUILD)/host

@@ -1,0 +1,468 @@
+// AXI4 write master that places epoch and measurement records into their rings.
+// Each source feeds its own record FIFO. An arbiter visits the rings round-robin
+// and, for the record at the head, either reserves a ring slot and issues one
+// 8-beat burst or drops the record (ring disabled, halted or full). W beats follow
+// AW order, and write responses move the ring's write index or halt the ring.
+`include "msl_assert.svh"
+
+module msl_dma_writer
+  import msl_pkg::*;
+  import msl_host_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 8
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // record sources
+    input  logic                                          epoch_valid_i,
+    input  record_t                                       epoch_rec_i,
+    input  logic                                          meas_valid_i,
+    input  record_t                                       meas_rec_i,
+    // ring registers
+    input  logic       [   NumDmaRings-1:0]               ring_enable_i,
+    input  logic       [   NumDmaRings-1:0][AxiAddrW-1:0] ring_base_i,
+    input  logic  [NumDmaRings-1:0][RingSizeLog2W-1:0]    ring_size_log2_i,
+    input  logic       [   NumDmaRings-1:0][      31:0]   ring_read_index_i,
+    input  logic       [   NumDmaRings-1:0]               ring_sync_i,
+    input  logic       [   NumDmaRings-1:0]               ring_restart_i,
+    input  logic       [   NumDmaRings-1:0]               ring_drops_clear_i,
+    output logic       [   NumDmaRings-1:0][      31:0]   ring_write_index_o,
+    output logic       [   NumDmaRings-1:0][      31:0]   ring_drops_o,
+    output logic       [   NumDmaRings-1:0]               ring_halted_o,
+    output logic       [   NumDmaRings-1:0][       1:0]   ring_resp_o,
+    output logic                                          ring_full_o,
+    output logic                                          ring_error_o,
+    // AXI4 write master
+    output logic       [        AxiIdW-1:0]               m_axi_awid_o,
+    output logic       [      AxiAddrW-1:0]               m_axi_awaddr_o,
+    output logic       [               7:0]               m_axi_awlen_o,
+    output logic       [               2:0]               m_axi_awsize_o,
+    output logic       [               1:0]               m_axi_awburst_o,
+    output logic                                          m_axi_awlock_o,
+    output logic       [               3:0]               m_axi_awcache_o,
+    output logic       [               2:0]               m_axi_awprot_o,
+    output logic                                          m_axi_awvalid_o,
+    input  logic                                          m_axi_awready_i,
+    output logic       [      AxiDataW-1:0]               m_axi_wdata_o,
+    output logic       [    AxiDataW/8-1:0]               m_axi_wstrb_o,
+    output logic                                          m_axi_wlast_o,
+    output logic                                          m_axi_wvalid_o,
+    input  logic                                          m_axi_wready_i,
+    input  logic       [        AxiIdW-1:0]               m_axi_bid_i,
+    input  logic       [               1:0]               m_axi_bresp_i,
+    input  logic                                          m_axi_bvalid_i,
+    output logic                                          m_axi_bready_o
+);
+
+  localparam int unsigned NumSources = 2;
+  localparam int unsigned SourceW = 1;
+  localparam int unsigned FifoAddrW = $clog2(FIFO_DEPTH);
+  localparam int unsigned PtrW = FifoAddrW + 1;
+  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned OrderAddrW = $clog2(MaxOutstanding);
+  localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam logic [BeatW-1:0] LastBeat = BeatW'(RecordBeats - 1);
+  localparam logic [7:0] BurstLen = 8'(RecordBeats - 1);
+  localparam logic [2:0] BurstSize = 3'($clog2(AxiDataW / 8));
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheModifiableBufferable = 4'b0011;
+  localparam int unsigned RingSlotW = RingSizeLog2Max;
+  localparam int unsigned PageW = 12;
+
+  typedef logic [PtrW-1:0] ptr_t;
+
+  logic armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
+  // Record FIFOs
+  logic [NumSources-1:0] src_valid;
+  record_t [NumSources-1:0] src_rec;
+  ptr_t [NumSources-1:0] wr_ptr_q;
+  ptr_t [NumSources-1:0] aw_ptr_q;
+  ptr_t [NumSources-1:0] rd_ptr_q;
+  logic [NumSources-1:0] fifo_full;
+  logic [NumSources-1:0] fifo_push;
+  logic [NumSources-1:0] fifo_overflow;
+  logic [NumSources-1:0] fifo_re;
+  record_t [NumSources-1:0] fifo_rdata;
+  logic w_fetch;
+  logic [SourceW-1:0] order_head;
+
+  assign src_valid = {meas_valid_i, epoch_valid_i};
+  assign src_rec   = {meas_rec_i, epoch_rec_i};
+
+  for (genvar s = 0; s < NumSources; s++) begin : gen_fifo
+    assign fifo_full[s]     = (wr_ptr_q[s] - rd_ptr_q[s]) == ptr_t'(FIFO_DEPTH);
+    assign fifo_push[s]     = src_valid[s] && !fifo_full[s];
+    assign fifo_overflow[s] = src_valid[s] && fifo_full[s];
+    assign fifo_re[s]       = w_fetch && (order_head == SourceW'(s));
+
+    msl_ram_1r1w #(
+        .DEPTH(FIFO_DEPTH),
+        .WIDTH(RecordW)
+    ) u_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (fifo_push[s]),
+        .waddr_i(wr_ptr_q[s][FifoAddrW-1:0]),
+        .wdata_i(src_rec[s]),
+        .re_i   (fifo_re[s]),
+        .raddr_i(rd_ptr_q[s][FifoAddrW-1:0]),
+        .rdata_o(fifo_rdata[s])
+    );
+  end
+
+  // Ring occupancy
+  // Occupancy is pipelined over two cycles (one add each). Only our own issue
+  // makes a ring fuller, and the next decision waits for the AW channel to
+  // drain, by which time both stages include it.
+  logic [NumDmaRings-1:0][31:0] write_index_q;
+  logic [NumDmaRings-1:0][OutstandingW-1:0] inflight_q;
+  logic [NumDmaRings-1:0][31:0] pending_q;
+  logic [NumDmaRings-1:0][31:0] used_q;
+  logic [NumDmaRings-1:0][31:0] ring_size;
+  logic [NumDmaRings-1:0][RingSlotW-1:0] slot_mask;
+
+  always_comb begin
+    for (int r = 0; r < NumDmaRings; r++) begin
+      if (32'(ring_size_log2_i[r]) > RingSizeLog2Max) begin
+        ring_size[r] = 32'(1) << RingSizeLog2Max;
+      end else begin
+        ring_size[r] = 32'(1) << ring_size_log2_i[r];
+      end
+      slot_mask[r] = RingSlotW'(ring_size[r] - 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      used_q    <= '0;
+    end else begin
+      for (int r = 0; r < NumDmaRings; r++) begin
+        pending_q[r] <= write_index_q[r] + 32'(inflight_q[r]);
+        used_q[r]    <= pending_q[r] - ring_read_index_i[r];
+      end
+    end
+  end
+
+  // Arbitration
+  logic [OutstandingW-1:0] outstanding_q;
+  logic [NumDmaRings-1:0] halted_q;
+  logic aw_busy_q;
+  logic [SourceW-1:0] last_src_q;
+  logic [NumSources-1:0] has_record;
+  logic [NumSources-1:0] must_drop;
+  logic [NumSources-1:0] eligible;
+  logic pick_valid;
+  logic [SourceW-1:0] pick;
+  logic issue;
+  logic drop;
+  logic drop_full;
+  logic [AxiIdW-1:0] pick_ring;
+
+  always_comb begin
+    for (int s = 0; s < NumSources; s++) begin
+      has_record[s] = (aw_ptr_q[s] != wr_ptr_q[s]);
+      must_drop[s]  = !ring_enable_i[s] || halted_q[s] || (used_q[s] == ring_size[s]);
+      eligible[s]   = has_record[s] && (must_drop[s] ? (aw_ptr_q[s] == rd_ptr_q[s]) :
+          (32'(outstanding_q) < MaxOutstanding));
+    end
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int k = NumSources; k >= 1; k--) begin
+      if (eligible[(32'(last_src_q) + k) % NumSources]) begin
+        pick_valid = 1'b1;
+        pick       = SourceW'((32'(last_src_q) + k) % NumSources);
+      end
+    end
+  end
+
+  assign issue     = armed_q && !aw_busy_q && pick_valid && !must_drop[pick];
+  assign drop      = armed_q && !aw_busy_q && pick_valid && must_drop[pick];
+  assign pick_ring = AxiIdW'(pick);
+  assign drop_full = drop && ring_enable_i[pick_ring] && !halted_q[pick_ring];
+
+  // AW pipeline
+  localparam int unsigned AwStageW = 2;
+  localparam logic [AwStageW-1:0] AwSlot = 2'd1;
+  localparam logic [AwStageW-1:0] AwLow = 2'd2;
+  localparam logic [AwStageW-1:0] AwOut = 2'd3;
+
+  logic [AwStageW-1:0] aw_stage_q;
+  logic [SourceW-1:0] aw_src_q;
+  logic [RingSlotW-1:0] aw_slot_q;
+  logic [32:0] aw_low_q;
+  logic [AxiAddrW-1:0] awaddr_q;
+  logic awvalid_q;
+  logic aw_done;
+  logic [31:0] slot_offset;
+  logic [AxiIdW-1:0] aw_ring;
+
+  assign aw_done     = awvalid_q && m_axi_awready_i;
+  assign slot_offset = 32'(aw_slot_q) << RecordOffsetW;
+  assign aw_ring     = AxiIdW'(aw_src_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_busy_q  <= 1'b0;
+      aw_stage_q <= '0;
+      aw_src_q   <= '0;
+      aw_slot_q  <= '0;
+      aw_low_q   <= '0;
+      awaddr_q   <= '0;
+      awvalid_q  <= 1'b0;
+      last_src_q <= '0;
+    end else begin
+      if (issue || drop) begin
+        last_src_q <= pick;
+      end
+      if (issue) begin
+        aw_busy_q  <= 1'b1;
+        aw_stage_q <= AwSlot;
+        aw_src_q   <= pick;
+        aw_slot_q  <= pending_q[pick_ring][RingSlotW-1:0] & slot_mask[pick_ring];
+      end
+      unique case (aw_stage_q)
+        AwSlot: begin
+          aw_low_q   <= {1'b0, ring_base_i[aw_ring][31:0]} + {1'b0, slot_offset};
+          aw_stage_q <= AwLow;
+        end
+        AwLow: begin
+          awaddr_q   <= {ring_base_i[aw_ring][AxiAddrW-1:32] + 8'(aw_low_q[32]), aw_low_q[31:0]};
+          awvalid_q  <= 1'b1;
+          aw_stage_q <= AwOut;
+        end
+        AwOut: begin
+          if (aw_done) begin
+            awvalid_q  <= 1'b0;
+            aw_busy_q  <= 1'b0;
+            aw_stage_q <= '0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // W order queue
+  logic [MaxOutstanding-1:0][SourceW-1:0] order_q;
+  logic [OrderAddrW:0] order_wr_q;
+  logic [OrderAddrW:0] order_rd_q;
+  logic order_empty;
+  logic order_pop;
+
+  assign order_empty = (order_wr_q == order_rd_q);
+  assign order_head  = order_q[order_rd_q[OrderAddrW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q    <= '0;
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else begin
+      if (aw_done) begin
+        order_q[order_wr_q[OrderAddrW-1:0]] <= aw_src_q;
+        order_wr_q                          <= order_wr_q + 1'b1;
+      end
+      if (order_pop) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // W beats
+  localparam int unsigned WStateW = 2;
+  localparam logic [WStateW-1:0] WIdle = 2'd0;
+  localparam logic [WStateW-1:0] WLoad = 2'd1;
+  localparam logic [WStateW-1:0] WSend = 2'd2;
+
+  logic [WStateW-1:0] w_state_q;
+  logic [SourceW-1:0] w_src_q;
+  logic [BeatW-1:0] beat_q;
+  logic [AxiDataW-1:0] wdata_q;
+  logic wvalid_q;
+  logic wlast_q;
+  record_t w_record;
+  logic [BeatW-1:0] next_beat;
+
+  assign w_fetch   = (w_state_q == WIdle) && !order_empty;
+  assign w_record  = fifo_rdata[w_src_q];
+  assign next_beat = beat_q + 1'b1;
+  assign order_pop = wvalid_q && m_axi_wready_i && wlast_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_state_q <= WIdle;
+      w_src_q   <= '0;
+      beat_q    <= '0;
+      wdata_q   <= '0;
+      wvalid_q  <= 1'b0;
+      wlast_q   <= 1'b0;
+    end else begin
+      unique case (w_state_q)
+        WIdle: begin
+          if (w_fetch) begin
+            w_src_q   <= order_head;
+            w_state_q <= WLoad;
+          end
+        end
+        WLoad: begin
+          wdata_q   <= w_record[0+:AxiDataW];
+          beat_q    <= '0;
+          wvalid_q  <= 1'b1;
+          wlast_q   <= 1'b0;
+          w_state_q <= WSend;
+        end
+        WSend: begin
+          if (m_axi_wready_i) begin
+            if (wlast_q) begin
+              wvalid_q  <= 1'b0;
+              wlast_q   <= 1'b0;
+              w_state_q <= WIdle;
+            end else begin
+              beat_q  <= next_beat;
+              wdata_q <= w_record[32'(next_beat)*AxiDataW+:AxiDataW];
+              wlast_q <= (next_beat == LastBeat);
+            end
+          end
+        end
+        default: w_state_q <= WIdle;
+      endcase
+    end
+  end
+
+  // FIFO pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      aw_ptr_q <= '0;
+      rd_ptr_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSources; s++) begin
+        if (fifo_push[s]) begin
+          wr_ptr_q[s] <= wr_ptr_q[s] + 1'b1;
+        end
+        if ((issue || drop) && (pick == SourceW'(s))) begin
+          aw_ptr_q[s] <= aw_ptr_q[s] + 1'b1;
+        end
+        if ((drop && (pick == SourceW'(s))) || (order_pop && (w_src_q == SourceW'(s)))) begin
+          rd_ptr_q[s] <= rd_ptr_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write responses and ring state
+  logic bready_q;
+  logic b_done;
+  logic b_error;
+  logic [NumDmaRings-1:0][1:0] resp_q;
+  logic [NumDmaRings-1:0][31:0] drops_q;
+  logic ring_full_q;
+  logic ring_error_q;
+
+  assign b_done  = m_axi_bvalid_i && bready_q;
+  assign b_error = b_done && m_axi_bresp_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q      <= 1'b0;
+      outstanding_q <= '0;
+      write_index_q <= '0;
+      inflight_q    <= '0;
+      halted_q      <= '0;
+      resp_q        <= '0;
+      drops_q       <= '0;
+      ring_full_q   <= 1'b0;
+      ring_error_q  <= 1'b0;
+    end else begin
+      bready_q      <= 1'b1;
+      outstanding_q <= outstanding_q + OutstandingW'(issue) - OutstandingW'(b_done);
+      ring_full_q   <= drop_full;
+      ring_error_q  <= b_error;
+      for (int r = 0; r < NumDmaRings; r++) begin
+        logic issue_here;
+        logic b_here;
+        logic [1:0] drop_count;
+        issue_here = issue && (32'(pick) == r);
+        b_here     = b_done && (32'(m_axi_bid_i) == r);
+        drop_count = 2'(r < NumSources && fifo_overflow[r % NumSources]) +
+            2'(drop && (32'(pick) == r));
+
+        inflight_q[r] <= inflight_q[r] + OutstandingW'(issue_here) - OutstandingW'(b_here);
+
+        if (ring_sync_i[r]) begin
+          write_index_q[r] <= ring_read_index_i[r];
+        end else if (b_here && !m_axi_bresp_i[1]) begin
+          write_index_q[r] <= write_index_q[r] + 1'b1;
+        end
+
+        if (b_here && m_axi_bresp_i[1]) begin
+          halted_q[r] <= 1'b1;
+          resp_q[r]   <= m_axi_bresp_i;
+        end else if (ring_restart_i[r]) begin
+          halted_q[r] <= 1'b0;
+          resp_q[r]   <= '0;
+        end
+
+        // Saturating drop count
+        if (ring_drops_clear_i[r]) begin
+          drops_q[r] <= 32'(drop_count);
+        end else if (drops_q[r] > ~32'(drop_count)) begin
+          drops_q[r] <= '1;
+        end else begin
+          drops_q[r] <= drops_q[r] + 32'(drop_count);
+        end
+      end
+    end
+  end
+
+  // Outputs
+  assign ring_write_index_o = write_index_q;
+  assign ring_drops_o       = drops_q;
+  assign ring_halted_o      = halted_q;
+  assign ring_resp_o        = resp_q;
+  assign ring_full_o        = ring_full_q;
+  assign ring_error_o       = ring_error_q;
+  assign m_axi_awid_o       = aw_ring;
+  assign m_axi_awaddr_o     = awaddr_q;
+  assign m_axi_awlen_o      = BurstLen;
+  assign m_axi_awsize_o     = BurstSize;
+  assign m_axi_awburst_o    = BurstIncr;
+  assign m_axi_awlock_o     = 1'b0;
+  assign m_axi_awcache_o    = CacheModifiableBufferable;
+  assign m_axi_awprot_o     = 3'b000;
+  assign m_axi_awvalid_o    = awvalid_q;
+  assign m_axi_wdata_o      = wdata_q;
+  assign m_axi_wstrb_o      = '1;
+  assign m_axi_wlast_o      = wlast_q;
+  assign m_axi_wvalid_o     = wvalid_q;
+  assign m_axi_bready_o     = bready_q;
+
+  // AXI protocol
+  `MSL_ASSERT_HANDSHAKE(AwChannel, awvalid_q, m_axi_awready_i, {m_axi_awid_o, awaddr_q}, clk_i,
+                        rst_ni)
+  `MSL_ASSERT_HANDSHAKE(WChannel, wvalid_q, m_axi_wready_i, {wdata_q, wlast_q}, clk_i, rst_ni)
+  `MSL_ASSERT(LastOnEighthBeat, wvalid_q |-> (wlast_q == (beat_q == LastBeat)), clk_i, rst_ni)
+  `MSL_ASSERT(OutstandingLimit, 32'(outstanding_q) <= MaxOutstanding, clk_i, rst_ni)
+  `MSL_ASSERT(NoPageCrossing, awvalid_q |-> (32'(awaddr_q[PageW-1:0]) + RecordBeats * AxiDataW / 8
+                                             <= (1 << PageW)), clk_i, rst_ni)
+  `MSL_ASSERT(RecordAligned, awvalid_q |-> awaddr_q[RecordOffsetW-1:0] == '0, clk_i, rst_ni)
+  `MSL_ASSERT(ResponseExpected, m_axi_bvalid_i |-> (32'(m_axi_bid_i) < NumDmaRings) &&
+                                (inflight_q[m_axi_bid_i] != '0), clk_i, rst_ni)
+  `MSL_ASSERT(OrderQueueBound, (order_wr_q - order_rd_q) <= (OrderAddrW + 1)'(MaxOutstanding),
+              clk_i, rst_ni)
+  `MSL_ASSERT(NoTransferAfterReset, !armed_q |-> !awvalid_q && !wvalid_q && !bready_q, clk_i,
+              rst_ni)
+  `MSL_ASSERT_KNOWN(StrobesKnown, {epoch_valid_i, meas_valid_i, m_axi_bvalid_i}, clk_i, rst_ni)
+
+endmodule

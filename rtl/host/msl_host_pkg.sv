@@ -1,0 +1,106 @@
+// Register offsets and field positions shared by the host port units
+package msl_host_pkg;
+
+  import msl_pkg::*;
+
+  // Address map
+  localparam int unsigned RegAddrW = 7;
+  localparam logic [AxilAddrW-1:0] RingBlockBase = 16'h0100;
+  localparam logic [AxilAddrW-1:0] ChanWindowBase = 16'h1000;
+  localparam logic [AxilAddrW-1:0] CodeMemBase = 16'h2000;
+  localparam int unsigned RingStrideW = 5;
+  localparam int unsigned ChanStrideW = 6;
+  localparam int unsigned CodeMemWindowW = 11;
+
+  // Global register offsets
+  localparam logic [AxilAddrW-1:0] AddrId = 16'h0000;
+  localparam logic [AxilAddrW-1:0] AddrVersion = 16'h0004;
+  localparam logic [AxilAddrW-1:0] AddrFeCfg = 16'h0010;
+  localparam logic [AxilAddrW-1:0] AddrFeBlank = 16'h0014;
+  localparam logic [AxilAddrW-1:0] AddrFeRateK = 16'h0018;
+  localparam logic [AxilAddrW-1:0] AddrFeStallLimit = 16'h001C;
+  localparam logic [AxilAddrW-1:0] AddrFeStatus = 16'h0020;
+  localparam logic [AxilAddrW-1:0] AddrFeLost = 16'h0024;
+  localparam logic [AxilAddrW-1:0] AddrSampleIndexLo = 16'h0028;
+  localparam logic [AxilAddrW-1:0] AddrSampleIndexHi = 16'h002C;
+  localparam logic [AxilAddrW-1:0] AddrAgcWindow = 16'h0030;
+  localparam logic [AxilAddrW-1:0] AddrAgcSeq = 16'h0034;
+  localparam logic [AxilAddrW-1:0] AddrAgcIMag = 16'h0038;
+  localparam logic [AxilAddrW-1:0] AddrAgcQMag = 16'h003C;
+  localparam logic [AxilAddrW-1:0] AddrAgcINeg = 16'h0040;
+  localparam logic [AxilAddrW-1:0] AddrAgcQNeg = 16'h0044;
+  localparam logic [AxilAddrW-1:0] AddrAgcBlanked = 16'h0048;
+  localparam logic [AxilAddrW-1:0] AddrCodeLfsr = 16'h0060;
+  localparam logic [AxilAddrW-1:0] AddrCodeLength = 16'h0064;
+  localparam logic [AxilAddrW-1:0] AddrMeasCtrl = 16'h0080;
+  localparam logic [AxilAddrW-1:0] AddrMeasPeriodInt = 16'h0084;
+  localparam logic [AxilAddrW-1:0] AddrMeasPeriodFrac = 16'h0088;
+  localparam logic [AxilAddrW-1:0] AddrMeasFirstLo = 16'h008C;
+  localparam logic [AxilAddrW-1:0] AddrMeasFirstHi = 16'h0090;
+  localparam logic [AxilAddrW-1:0] AddrMeasStatus = 16'h0094;
+  localparam logic [AxilAddrW-1:0] AddrMeasNextLo = 16'h0098;
+  localparam logic [AxilAddrW-1:0] AddrMeasNextHi = 16'h009C;
+  localparam logic [AxilAddrW-1:0] AddrIrqStatus = 16'h0180;
+  localparam logic [AxilAddrW-1:0] AddrIrqEnable = 16'h0184;
+  localparam logic [AxilAddrW-1:0] AddrCyclesLo = 16'h01A0;
+  localparam logic [AxilAddrW-1:0] AddrCyclesHi = 16'h01A4;
+  localparam logic [AxilAddrW-1:0] AddrLaneCyclesLo = 16'h01A8;
+  localparam logic [AxilAddrW-1:0] AddrLaneCyclesHi = 16'h01AC;
+  localparam logic [AxilAddrW-1:0] AddrChActiveLo = 16'h01C0;
+  localparam logic [AxilAddrW-1:0] AddrChActiveHi = 16'h01C4;
+  localparam logic [AxilAddrW-1:0] AddrChStoppedLo = 16'h01C8;
+  localparam logic [AxilAddrW-1:0] AddrChStoppedHi = 16'h01CC;
+
+  // Register word offsets inside a ring block
+  localparam int unsigned RingRegW = 3;
+  localparam logic [RingRegW-1:0] RingBaseLo = 3'd0;
+  localparam logic [RingRegW-1:0] RingBaseHi = 3'd1;
+  localparam logic [RingRegW-1:0] RingCfg = 3'd2;
+  localparam logic [RingRegW-1:0] RingWriteIndex = 3'd3;
+  localparam logic [RingRegW-1:0] RingReadIndex = 3'd4;
+  localparam logic [RingRegW-1:0] RingDrops = 3'd5;
+  localparam logic [RingRegW-1:0] RingStatus = 3'd6;
+
+  // Register word offsets inside a channel window
+  localparam int unsigned ChanFieldW = 4;
+  typedef logic [ChanFieldW-1:0] chan_field_t;
+  localparam chan_field_t ChCmd = 4'd0;
+  localparam chan_field_t ChStatus = 4'd1;
+  localparam chan_field_t ChCfg = 4'd2;
+  localparam chan_field_t ChTrack = 4'd3;
+  localparam chan_field_t ChSeeds = 4'd4;
+  localparam chan_field_t ChStartBlock = 4'd5;
+  localparam chan_field_t ChCodeChip = 4'd6;
+  localparam chan_field_t ChCodeFrac = 4'd7;
+  localparam chan_field_t ChCarrPhase = 4'd8;
+  localparam chan_field_t ChCarrFreq = 4'd9;
+  localparam chan_field_t ChCodeFreq = 4'd10;
+  localparam chan_field_t ChOlCodeInc = 4'd11;
+  localparam chan_field_t ChOlCarrInc = 4'd12;
+  localparam chan_field_t ChOlEpoch = 4'd13;
+  localparam chan_field_t ChEpoch = 4'd14;
+
+  // Fixed values
+  localparam logic [AxilDataW-1:0] IdValue = 32'h4D53_4C31;
+  localparam logic [AxilDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [AxilDataW-1:0] RateKReset = 32'h0800_0000;
+  localparam logic [LfsrW-1:0] Taps1Reset = 10'h204;
+  localparam logic [LfsrW-1:0] Taps2Reset = 10'h3A6;
+  localparam logic [LfsrStagesW-1:0] StagesReset = 4'd10;
+  localparam chip_t CodeLengthReset = 10'd1023;
+  localparam logic [AxilDataW-1:0] MeasPeriodReset = 32'd32_000_000;
+
+  // Record rings
+  localparam int unsigned RingSizeLog2W = 5;
+  localparam int unsigned RingSizeLog2Max = 16;
+  localparam int unsigned RecordOffsetW = 6;
+
+  // AXI responses
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  // Command values of CH_CMD
+  localparam logic [1:0] CmdStart = 2'd1;
+  localparam logic [1:0] CmdStop = 2'd2;
+
+endpackage
