@@ -1,6 +1,7 @@
 // Host emulation and record checking
 #include "host.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace tb {
@@ -70,8 +71,19 @@ void RecordChecker::seen(const RecordImage& image) {
     tb_.error(where + ": not expected (gen " + std::to_string(record_bits(image, 0, 16, 2)) + ")");
     return;
   }
-  Expected want = found->second.front();
-  found->second.pop_front();
+  std::deque<Expected>& queue = found->second;
+  if (allow_missing) {
+    auto match = std::find_if(queue.begin(), queue.end(), [&](const Expected& entry) { return entry.image == image; });
+    if (match != queue.end()) {
+      bool skipped_required = std::any_of(queue.begin(), match, [](const Expected& entry) { return entry.required; });
+      if (skipped_required) tb_.error(where + ": arrived after a required record was skipped");
+      queue.erase(queue.begin(), match + 1);
+      matched_++;
+      return;
+    }
+  }
+  Expected want = queue.front();
+  queue.pop_front();
   if (compare_record(tb_, fields_, want.image, image, where)) matched_++;
 }
 

@@ -53,6 +53,8 @@ class RecordChecker {
   uint64_t matched() const { return matched_; }
   uint64_t seen_count() const { return seen_; }
   bool all_required_seen() const;
+  // Optional records ahead of the one seen are taken as dropped
+  bool allow_missing = false;
 
  private:
   struct Expected {
@@ -116,6 +118,7 @@ class Env {
   AxilDriver axil;
   AxiMemory memory;
   FeDriver fe;
+  RingReader* epoch_ring = nullptr;  // the epoch ring the running test reads, if any
 
   // Resets released (front end first), FIFO out of clear, status clean
   void bring_up();

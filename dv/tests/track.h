@@ -1,7 +1,9 @@
 // Shared flow of the tracking tests: synthesize, model, stream and compare records
 #pragma once
 
+#include <algorithm>
 #include <cmath>
+#include <functional>
 #include <vector>
 
 #include "host.h"
@@ -25,6 +27,15 @@ struct TrackPlan {
   unsigned ring_size_log2 = 6;
   uint64_t ring_base = 0x12'3456'0000ull;
   size_t min_records_per_channel = 1;
+
+  // Host actions at a sample count; the stimulus pauses there and the core drains first
+  struct Action {
+    uint64_t sample;
+    std::function<void(tb::Env&)> action;
+  };
+  std::vector<Action> actions;
+  std::vector<int> skip_start;  // runs started by an action instead of at the beginning
+  bool allow_missing = false;   // records may be dropped, compare the ones that arrive
 };
 
 struct TrackOutcome {
@@ -53,7 +64,10 @@ inline tb::ChannelSetup channel_for(int channel, const msl::synth::Config& synth
   return setup;
 }
 
-inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
+inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& outcome, tb::RingReader& ring);
+
+inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
+                              const std::function<void(msl::model::Scenario&)>& adjust = nullptr) {
   tb::Tb& tb = env.tb;
   TrackOutcome outcome;
 
@@ -74,6 +88,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
   scenario.global.fe_rate_k = msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz);
   scenario.global.agc_window = plan.agc_window;
   for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
+  if (adjust) adjust(scenario);
   outcome.result = msl::model::run(scenario, plan.pins);
 
   // Host setup before any sample arrives
@@ -85,9 +100,11 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
   env.axil.write_ok(MSL_FE_CFG, scenario.global.fe_cfg);
   if (plan.agc_window) env.axil.write_ok(MSL_AGC_WINDOW, plan.agc_window);
   tb::RecordChecker checker(tb, "epoch", tb::kEpochFields, 8);
+  checker.allow_missing = plan.allow_missing;
   tb::RingReader ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
   ring.configure(plan.ring_base, plan.ring_size_log2);
   ring.on_record = [&](const msl::model::RecordImage& image) { checker.seen(image); };
+  env.epoch_ring = &ring;
 
   // The last blocks may still be in the delay line or in flight when the stimulus ends
   uint64_t complete_samples = (plan.pins.size() - 64) / msl::model::kSamplesPerBlock * msl::model::kSamplesPerBlock;
@@ -97,7 +114,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
     for (const msl::model::EpochRecord& record : channel.records) {
       bool needed = record.post_sample + msl::model::kSamplesPerBlock <= complete_samples;
       required += needed;
-      checker.expect(channel.channel, msl::model::encode_epoch_record(record), needed);
+      checker.expect(channel.channel, msl::model::encode_epoch_record(record), needed && !plan.allow_missing);
     }
     if (required < plan.min_records_per_channel)
       tb.fail("model gives only " + std::to_string(required) + " records for channel " + std::to_string(channel.channel));
@@ -105,6 +122,8 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
 
   // Starts
   for (size_t run = 0; run < plan.channels.size(); run++) {
+    if (std::find(plan.skip_start.begin(), plan.skip_start.end(), static_cast<int>(run)) != plan.skip_start.end())
+      continue;
     uint32_t status = env.start_channel(plan.channels[run]);
     bool refused = outcome.result.channels[run].refused;
     tb.check(((status & MSL_CH_STATUS_REFUSED_MASK) != 0) == refused,
@@ -115,6 +134,12 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
   // Stream and collect
   env.fe.load(plan.pins);
   env.fe.set_gap_probability(plan.gap);
+  for (const TrackPlan::Action& step : plan.actions) {
+    env.fe.run_to(step.sample);
+    while (env.fe.taken() < step.sample) env.run_polling(2000, {&ring});
+    env.run_polling(20000, {&ring});
+    step.action(env);
+  }
   env.stream_all({&ring});
   uint64_t timeout = tb.core_cycles() + 200000;
   while (!checker.all_required_seen() && tb.core_cycles() < timeout) env.run_polling(2000, {&ring});
@@ -122,6 +147,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
   tb.check(checker.matched() > 0, "no record matched");
 
   // Nothing lost on the way
+  if (plan.allow_missing) return finish_track(env, plan, outcome, ring);
   uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
   tb.check(drops == 0, "RING_DROPS(0) = " + std::to_string(drops));
   uint32_t ring_status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
@@ -155,6 +181,12 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
     }
   }
 
+  return finish_track(env, plan, outcome, ring);
+}
+
+inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& outcome, tb::RingReader& ring) {
+  tb::Tb& tb = env.tb;
+
   // Host stops, every channel returns to idle
   for (const tb::ChannelSetup& setup : plan.channels) env.stop_channel(setup.channel);
   env.run_polling(20000, {&ring});
@@ -163,6 +195,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan) {
     tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE,
              "channel " + std::to_string(setup.channel) + " not idle after stop: " + tb::hex(status));
   }
+  env.epoch_ring = nullptr;
   return outcome;
 }
 
