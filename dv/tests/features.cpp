@@ -235,3 +235,24 @@ MSL_TEST(lane_duty, 125000, 2222) {
   plan.min_records_per_channel = 2;
   tests::run_track(env, plan);
 }
+
+// Prompt boundaries at offsets 1008 to 1023 of a block, so every offset inside a word, with every spacing
+MSL_TEST(epoch_offsets, 125000, 31250) {
+  tests::TrackPlan plan = plan_8mhz(env, 5);
+  uint32_t rate_k = msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz);
+  uint32_t code_freq = msl::synth::code_freq_word(0.0);
+  uint64_t increment = msl::model::code_inc_from_freq(code_freq, rate_k);
+  for (int offset = 0; offset < 16; offset++) {
+    // Phase such that sample n of the channel is the first one at or past the end of the code
+    uint64_t first = 1008 + static_cast<uint64_t>(offset);
+    uint64_t phase = (uint64_t{1023} << 32) - first * increment + increment / 2;
+    tb::ChannelSetup setup = tests::channel_for(offset, plan.synth, plan.synth.satellites[offset % 2], 1 + offset % 3,
+                                                static_cast<uint32_t>(offset % 8));
+    setup.code_freq = code_freq;
+    setup.code_chip = static_cast<uint32_t>(phase >> 32);
+    setup.code_frac = static_cast<uint32_t>(phase);
+    plan.channels.push_back(setup);
+  }
+  plan.min_records_per_channel = 3;
+  tests::run_track(env, plan);
+}
