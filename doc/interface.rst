@@ -108,9 +108,11 @@ The detector counts magnitude bits per pair (I and Q, both samples, 0 to 4)
 over a sliding window of W = ``FE_BLANK.WINDOW`` + 1 pairs (1 to 16). If the
 count over the window that ends at pair t reaches T = ``FE_BLANK.THRESHOLD``
 (1 to 64), every pair from t-W+1 to t is blanked. Pairs before the first pair
-after a FIFO clear count as zero. Samples pass through a 16-pair delay line
+after a FIFO clear count as zero. Samples pass through a delay line of 16 pairs
 before packing so that the whole window is blanked, including the pairs that
-arrived before the detector fired. A threshold of 0 disables the detector.
+arrived before the detector fired. The line advances with samples, not clock
+cycles, so the last 32 samples stay in it until more samples arrive. A
+threshold of 0 disables the detector.
 
 Lost samples
 ~~~~~~~~~~~~
@@ -231,7 +233,8 @@ started has been written or dropped. Completion sets ``MEAS_STATUS`` and
 Registers
 ---------
 
-All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` must be all
+All registers are 32 bits at 4-byte aligned addresses, and address bits 1:0
+are ignored. ``wstrb`` must be all
 ones; a write with any other strobe is answered with SLVERR and changes
 nothing. A read or write of an address that holds no register is answered
 with SLVERR, reads returning 0. Reserved bits read as 0 and ignore writes.
@@ -559,8 +562,9 @@ that is not idle is answered with SLVERR and changes nothing.
    * - 0x0C
      - CH_TRACK
      - RW
-     - 2:0 SPACING, 7:3 INT_LEN (milliseconds minus 1), 9:8 PROFILE. Read at
-       block start and applied at the next prompt boundary.
+     - 2:0 SPACING, 7:3 INT_LEN (milliseconds minus 1), 9:8 PROFILE. Read
+       when the scheduler picks a block, which is after all the block's
+       samples are written, and applied at the next prompt boundary.
    * - 0x10
      - CH_SEEDS
      - RW static
@@ -777,8 +781,8 @@ Resets
 ``core_rst_ni`` alone resets every core unit: all channels become idle, the
 sample index and counters return to zero, registers to their reset values, and
 the sample FIFO is held clear. No AXI port accepts or issues a transfer while
-the core is in reset or in the first cycle after it, and AXI outputs are low
-during reset. Outstanding DMA bursts are abandoned, and the interconnect must
+the core is in reset or in the first cycle after it, and every AXI valid and
+ready output is low during reset. Outstanding DMA bursts are abandoned, and the interconnect must
 be reset with the core. The front-end port counts the samples it cannot pass
 as lost.
 
