@@ -1,0 +1,144 @@
+Correlator lane
+===============
+
+The lane (``msl_corr_lane``) correlates one block of one channel per job: 64 ring
+words of 16 samples, read through the ring port, for early, prompt and late taps
+at once. It takes the channel context from the scheduler with the job and writes
+it back when the block is done, together with the flags the scheduler needs for
+the next block. With immediate ring grants a block takes 69 cycles from one job
+acceptance to the next, because the next job is taken while the last words of the
+current one are still in the pipeline.
+
+Pipeline
+--------
+
+Every stage moves one ring word per cycle and never stalls. A word enters when its
+ring data arrive, so gaps in the grants simply leave bubbles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - prep, load
+     - increments in force (a carried rate copy wins), 3x and 15x multiples,
+       legality of ``cfg_host``, latch hit, load of the sequencer, NCO and code
+       generator
+   * - S0 (sequencer)
+     - code phase plus 16 increments modulo L, prompt boundary in the word,
+       rate switch, chip advance for the code generator, carrier word phase
+   * - S1
+     - fraction plus 0 to 3 increments, chips left to the end of the code, code
+       window of the word
+   * - S2
+     - 16 sample phases (plus 0, 4, 8 or 12 increments), carrier octants
+   * - S3
+     - boundary sample, spacing per sample, window offset of every tap, wipe-off,
+       latch slot
+   * - S4
+     - tap epoch of every sample, chips, products and the before/after split
+   * - S5
+     - split sums, then the accumulators (``msl_lane_accum``) and records
+   * - write-back
+     - context image, ``next_has_epoch`` and ``next_epoch``
+
+The sequencer recurrence is a 32-bit fraction add with carry-select on the 10-bit
+chip, so it stays one add deep. The carrier carries into ``carr_cycles`` one word
+late for the same reason.
+
+Code window
+-----------
+
+``msl_code_gen`` keeps its state at chip ``floor(p) - 1``, where p is the prompt
+phase at the first sample of the word, and presents six consecutive chips from
+there (the slot after chip L-1 is chip 0 again). Every tap of the word falls in
+this window whenever the legality rule holds, even across a spacing change, and
+the window base only moves forward, by at most five chips a word. The LFSRs are
+reloaded from the seeds when the base passes L-1. A memory code is read through
+a two-word buffer and a copy of the slot's first word, so only one RAM read per
+64 chips is needed.
+
+A fresh context (``fresh`` set by ``context_init``) carries no LFSR state. The
+lane loads the seeds and steps to the start chip at five chips per cycle before
+it requests the first word, so the first block of a channel can take up to about
+200 extra cycles.
+
+Tap epochs and the split
+------------------------
+
+For sample k of a word the lane forms ``x = frac + k * inc`` and adds one chip
+plus or minus the spacing d for each tap, all in sixteenths of a chip. The integer
+part is the offset into the window. Comparing it with the chips left to the end
+of the code gives the tap's epoch relative to the word's prompt epoch (-1, 0 or
++1), so no per-sample compare against L is needed.
+
+Each tap keeps the epoch of its running sum relative to the prompt epoch. Samples
+in that epoch go to the "before" sum and later samples to the "after" sum. For
+example with d = 4/16 chip the early tap can cross at sample 3, the prompt at
+sample 7 and the late tap at sample 11 of the same word. At a crossing the before
+sum completes the dump and the after sum starts the next epoch. Each running sum
+is a 10-bit adder with a 10-bit up/down counter above it that moves only on a
+carry or borrow. When the late tap crosses, the record is posted with the early
+and prompt dumps. A late crossing out of epoch -1 posts nothing.
+
+Configuration, rates and the latch
+----------------------------------
+
+The configuration read with the job is applied at the boundary sample for all
+three taps. It is checked against the increment in force at block start, and a
+refused change strobes ``spacing_refused_o`` at the boundary. The configuration,
+its changed flag and the latch marker of each prompt epoch move into the dump at
+the next boundary and go out with the record.
+
+The job's rates switch at the word after the boundary word. When the boundary is
+in word 63 they are written back as ``rates_next`` with ``rates_pending`` and
+take effect at the next block's first sample.
+
+When the latch sample lies in the block, the slot is written from S3 with the
+prompt phase, prompt epoch, carrier phase and cycles and both increments of that
+sample. The marker goes to the first boundary strictly after it.
+
+Context fields
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``code_phase``, ``epoch_count``
+     - prompt phase and epoch at the first sample of the next block
+   * - ``prompt_behind``
+     - that first sample is itself a prompt boundary
+   * - ``early_ahead``, ``late_behind``
+     - epoch of the early and late running sums relative to ``epoch_count``
+   * - ``late_discard``
+     - the late tap is still in epoch -1
+   * - ``lfsr1``, ``lfsr2``, ``fresh``
+     - LFSR state at chip ``code_phase.chip - 1``, or none yet
+   * - ``cfg``, ``cfg_changed``, ``latch_marker``
+     - flags of the current prompt epoch
+   * - ``dump_cfg``, ``dump_cfg_changed``, ``dump_latch_marker``
+     - flags of the dumped prompt epoch, waiting for the late crossing
+
+Limits
+------
+
+The lane assumes at most one prompt boundary per block and a code long enough
+that no tap crosses twice in a word (L of a few tens of chips or more at the
+usual rates). An assertion checks the first.
+
+``next_has_epoch`` is exact. It is set when the next block's first sample is a
+boundary or when the prompt phase plus 1,023 increments reaches L.
+
+Testbench
+---------
+
+``dv/unit/lane`` drives several channels round robin through ``tb_lane_top`` with
+random ring grant gaps and compares every record with a per-sample computation
+written in the testbench from the numerics rules. The cases cover the three formats, blanking,
+every spacing and run-time spacing changes, a refused spacing, rate changes with
+the boundary in word 63, memory and short LFSR codes, the latch slot and marker,
+and throughput with immediate grants. The testbench also checks that every tap
+crosses at every sample of a word somewhere in the run. Run it with
+``dv/unit/lane/run.sh``.

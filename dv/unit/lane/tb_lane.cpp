@@ -1,0 +1,644 @@
+// Lane unit testbench: random ring grants, round-robin jobs, per-sample reference
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "Vtb_lane_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kWordsPerBlock = 64;
+constexpr int kSamplesPerBlock = 1024;
+constexpr int kRingWords = 4096;
+constexpr int kReadLatency = 2;
+
+struct Cfg {
+  uint32_t spacing = 0, int_len = 0, profile = 0;
+  uint32_t pack() const { return (spacing << 7) | (int_len << 2) | profile; }
+};
+
+struct Record {
+  uint32_t epoch = 0;
+  int32_t sums[6] = {0, 0, 0, 0, 0, 0};
+  uint32_t cfg = 0;
+  bool changed = false, marker = false;
+};
+
+struct Slot {
+  uint32_t chip = 0, frac = 0, epoch = 0, carr_phase = 0, carr_cycles = 0, code_inc = 0, carr_inc = 0;
+};
+
+struct Channel {
+  uint32_t chip = 0, frac = 0, code_inc = 0, carr_phase = 0, carr_inc = 0;
+  Cfg cfg;
+  bool memory = false;
+  uint32_t slot = 0, seed1 = 0, seed2 = 0;
+  std::vector<Cfg> cfg_host;         // per block of the run
+  std::vector<uint32_t> rate_code;   // per block
+  std::vector<uint32_t> rate_carr;   // per block
+};
+
+struct Global {
+  uint32_t format = 0, length = 1023, taps1 = 0x204, taps2 = 0x3A6, stages1 = 10, stages2 = 10;
+  uint64_t first_block = 100;
+  int blocks = 8;
+  std::vector<uint64_t> slots;  // per stream word
+  std::vector<uint8_t> blank;
+  std::vector<uint64_t> memory = std::vector<uint64_t>(256);
+  bool latch = false;
+  uint64_t latch_sample = 0;
+};
+
+int32_t wrap20(int64_t value) {
+  int64_t masked = value & 0xFFFFF;
+  return masked >= 0x80000 ? static_cast<int32_t>(masked - 0x100000) : static_cast<int32_t>(masked);
+}
+
+uint32_t lfsr_step(uint32_t state, uint32_t taps, uint32_t stages) {
+  uint32_t mask = (1u << stages) - 1;
+  uint32_t feedback = __builtin_parity(state & taps & mask);
+  return ((state << 1) | feedback) & mask;
+}
+
+std::vector<uint8_t> make_code(const Global& g, const Channel& ch) {
+  std::vector<uint8_t> bits(g.length);
+  uint32_t s1 = ch.seed1 & ((1u << g.stages1) - 1), s2 = ch.seed2 & ((1u << g.stages2) - 1);
+  for (uint32_t n = 0; n < g.length; n++) {
+    if (ch.memory) {
+      uint32_t bit = ch.slot * 1024 + n;
+      bits[n] = (g.memory[bit / 64] >> (bit % 64)) & 1;
+    } else {
+      bits[n] = ((s1 >> (g.stages1 - 1)) ^ (s2 >> (g.stages2 - 1))) & 1;
+      s1 = lfsr_step(s1, g.taps1, g.stages1);
+      s2 = lfsr_step(s2, g.taps2, g.stages2);
+    }
+  }
+  return bits;
+}
+
+bool legal(uint32_t code_inc, uint32_t spacing) {
+  return 15ull * code_inc + (uint64_t(spacing + 1) << 29) < (1ull << 34);
+}
+
+int sample_value(bool sign, bool mag, uint32_t format) {
+  int v = (mag && format != 0) ? 3 : 1;
+  return sign ? -v : v;
+}
+
+const int kCos[8] = {2, 1, -1, -2, -2, -1, 1, 2};
+const int kSin[8] = {1, 2, 2, 1, -1, -2, -2, -1};
+
+struct RefResult {
+  std::vector<Record> records;
+  std::vector<int> has_boundary;  // per block
+  std::vector<int> boundary_word;  // per block, -1 when none
+  int refused = 0;
+  bool slot_valid = false;
+  Slot slot;
+  int crossings[3][16] = {};
+};
+
+// Per-sample channel straight from the numerics rules
+RefResult reference(const Global& g, const Channel& ch) {
+  RefResult out;
+  const auto code = make_code(g, ch);
+  const int64_t L = g.length;
+  const int64_t unit = int64_t(1) << 32;
+  int64_t epoch = 0;
+  int64_t pos = int64_t(ch.chip) * unit + ch.frac;  // prompt phase within the epoch
+  uint64_t carr = ch.carr_phase;
+  uint32_t inc = ch.code_inc, cinc = ch.carr_inc;
+  Cfg cfg = ch.cfg;
+  bool pending = false;
+  uint32_t pending_code = 0, pending_carr = 0;
+  int64_t acc[3][2] = {}, tap_epoch[3] = {};
+  int64_t dump[2][2] = {};
+  uint32_t cur_cfg = cfg.pack(), dump_cfg = 0;
+  bool cur_changed = false, dump_changed = false, cur_marker = false, dump_marker = false;
+  bool latch_pending = false;
+  bool first = true;
+  int64_t prev_epoch = 0;
+  for (int b = 0; b < g.blocks; b++) {
+    if (pending) {
+      inc = pending_code;
+      cinc = pending_carr;
+      pending = false;
+    }
+    const Cfg host = ch.cfg_host[b];
+    const bool host_legal = legal(inc, host.spacing);
+    bool armed = true;
+    int apply_word = -1;
+    out.has_boundary.push_back(0);
+    out.boundary_word.push_back(-1);
+    for (int j = 0; j < kSamplesPerBlock; j++) {
+      const int w = j / 16;
+      if (j % 16 == 0 && w == apply_word) {
+        inc = ch.rate_code[b];
+        cinc = ch.rate_carr[b];
+      }
+      const uint64_t sample = (g.first_block + b) * kSamplesPerBlock + j;
+      const bool boundary = !first && epoch > prev_epoch;
+      bool marker_now = latch_pending;
+      if (boundary) {
+        out.has_boundary[b] = 1;
+        out.boundary_word[b] = w;
+        bool differs = host.pack() != cfg.pack();
+        if (host_legal) {
+          cfg = host;
+        } else if (differs) {
+          out.refused++;
+        }
+        if (armed) {
+          armed = false;
+          if (w == kWordsPerBlock - 1) {
+            pending = true;
+            pending_code = ch.rate_code[b];
+            pending_carr = ch.rate_carr[b];
+          } else {
+            apply_word = w + 1;
+          }
+        }
+        // Prompt crossing flags
+        dump_cfg = cur_cfg;
+        dump_changed = cur_changed;
+        dump_marker = cur_marker;
+        cur_cfg = cfg.pack();
+        cur_changed = host_legal && differs;
+        cur_marker = marker_now;
+        latch_pending = false;
+      }
+      if (g.latch && sample == g.latch_sample) {
+        out.slot_valid = true;
+        out.slot.chip = uint32_t(pos / unit);
+        out.slot.frac = uint32_t(pos % unit);
+        out.slot.epoch = uint32_t(epoch) & 0xFFFF;
+        out.slot.carr_phase = uint32_t(carr);
+        out.slot.carr_cycles = uint32_t(carr >> 32);
+        out.slot.code_inc = inc;
+        out.slot.carr_inc = cinc;
+        latch_pending = true;
+      }
+      const int64_t d = int64_t(cfg.spacing + 1) << 28;
+      const int64_t tap_pos[3] = {pos + d, pos, pos - d};
+      // Wiped sample
+      const uint64_t word = (sample / 16) - g.first_block * kWordsPerBlock;
+      const int k = int(sample % 16);
+      const uint32_t bits = (g.slots[word] >> (4 * k)) & 0xF;
+      const bool blanked = (g.blank[word] >> (k / 2)) & 1;
+      int vi = sample_value(bits & 8, bits & 4, g.format);
+      int vq = g.format >= 2 ? sample_value(bits & 2, bits & 1, g.format) : 0;
+      const uint32_t octant = uint32_t(carr >> 29) & 7;
+      const int wi = vi * kCos[octant] + vq * kSin[octant];
+      const int wq = vq * kCos[octant] - vi * kSin[octant];
+      for (int t = 0; t < 3; t++) {
+        int64_t e = epoch, p = tap_pos[t];
+        if (p >= L * unit) { e++; p -= L * unit; }
+        if (p < 0) { e--; p += L * unit; }
+        const int chip = code[p / unit] ? -1 : 1;
+        if (first) {
+          tap_epoch[t] = e;
+        } else if (e > tap_epoch[t]) {
+          out.crossings[t][k] = 1;
+          if (t < 2) {
+            dump[t][0] = acc[t][0];
+            dump[t][1] = acc[t][1];
+          } else if (tap_epoch[t] >= 0) {
+            Record r;
+            r.epoch = uint32_t(tap_epoch[t]) & 0xFFFF;
+            r.sums[0] = wrap20(dump[0][0]);
+            r.sums[1] = wrap20(dump[0][1]);
+            r.sums[2] = wrap20(dump[1][0]);
+            r.sums[3] = wrap20(dump[1][1]);
+            r.sums[4] = wrap20(acc[2][0]);
+            r.sums[5] = wrap20(acc[2][1]);
+            r.cfg = dump_cfg;
+            r.changed = dump_changed;
+            r.marker = dump_marker;
+            out.records.push_back(r);
+          }
+          acc[t][0] = acc[t][1] = 0;
+          tap_epoch[t] = e;
+        }
+        if (!blanked) {
+          acc[t][0] += wi * chip;
+          acc[t][1] += wq * chip;
+        }
+      }
+      first = false;
+      prev_epoch = epoch;
+      pos += inc;
+      if (pos >= L * unit) { pos -= L * unit; epoch++; }
+      carr += uint64_t(int64_t(int32_t(cinc)));
+    }
+  }
+  return out;
+}
+
+struct RtlChannel {
+  std::vector<Record> records;
+  std::vector<std::pair<int, uint32_t>> wbs;  // has_epoch, epoch
+  int refused = 0;
+  bool slot_valid = false;
+  Slot slot;
+};
+
+struct Bench {
+  Vtb_lane_top* top;
+  std::mt19937_64 rng;
+  uint64_t cycles = 0;
+  void tick() {
+    top->clk_i = 0;
+    top->eval();
+    top->clk_i = 1;
+    top->eval();
+    cycles++;
+  }
+};
+
+int g_passed = 0, g_failed = 0;
+int g_crossings[3][16] = {};
+int g_word63_carry = 0;
+
+void check(bool ok, const char* name, const char* what) {
+  if (ok) {
+    g_passed++;
+  } else {
+    g_failed++;
+    std::printf("FAIL %s: %s\n", name, what);
+  }
+}
+
+// Runs one scenario with several channels sharing the lane, round robin per block
+void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t seed, double grant_prob,
+              int max_block_cycles = 0) {
+  Vtb_lane_top top;
+  Bench bench{&top, std::mt19937_64(seed)};
+  std::uniform_real_distribution<double> uni(0, 1);
+  const int nch = int(chans.size());
+
+  top.rst_ni = 0;
+  top.format_i = g.format;
+  top.taps1_i = g.taps1;
+  top.taps2_i = g.taps2;
+  top.stages1_i = g.stages1;
+  top.stages2_i = g.stages2;
+  top.length_i = g.length;
+  top.latch_valid_i = g.latch;
+  top.latch_sample_i = g.latch_sample;
+  top.latch_seq_i = 0x1234;
+  for (int i = 0; i < 4; i++) bench.tick();
+  top.rst_ni = 1;
+  bench.tick();
+
+  // Code memory through the host window
+  for (int a = 0; a < 256; a++) {
+    top.cm_req_i = 1;
+    top.cm_we_i = 1;
+    top.cm_addr_i = a;
+    top.cm_wdata_i = g.memory[a];
+    int guard = 0;
+    do { bench.tick(); } while (!top.cm_ack_o && ++guard < 10);
+    top.cm_req_i = 0;
+    bench.tick();
+  }
+  bool readback_ok = true;
+  for (int a = 0; a < 256; a += 37) {
+    top.cm_req_i = 1;
+    top.cm_we_i = 0;
+    top.cm_addr_i = a;
+    int guard = 0;
+    do { bench.tick(); } while (!top.cm_ack_o && ++guard < 10);
+    if (top.cm_rdata_o != g.memory[a]) readback_ok = false;
+    top.cm_req_i = 0;
+    bench.tick();
+  }
+  check(readback_ok, name, "code memory readback");
+
+  std::vector<uint64_t> ring(kRingWords);
+  std::vector<uint8_t> ring_blank(kRingWords);
+  for (size_t w = 0; w < g.slots.size(); w++) {
+    uint64_t stream_word = g.first_block * kWordsPerBlock + w;
+    ring[stream_word % kRingWords] = g.slots[w];
+    ring_blank[stream_word % kRingWords] = g.blank[w];
+  }
+
+  std::vector<RtlChannel> rtl(nch);
+  std::deque<std::pair<int, uint32_t>> returns;  // cycle due, address
+  int job_index = 0;
+  const int total_jobs = nch * g.blocks;
+  int wbs = 0;
+  uint64_t last_take = 0;
+  int max_gap = 0;
+  uint64_t guard = 0;
+  while (wbs < total_jobs && guard++ < 400000) {
+    // Job driver
+    const int b = job_index / nch, c = job_index % nch;
+    if (job_index < total_jobs) {
+      const Channel& ch = chans[c];
+      top.job_valid_i = 1;
+      top.job_fresh_i = (b == 0);
+      top.job_chan_i = c;
+      top.job_block_i = uint32_t(g.first_block + b);
+      top.start_chip_i = ch.chip;
+      top.start_frac_i = ch.frac;
+      top.start_code_inc_i = ch.code_inc;
+      top.start_carr_phase_i = ch.carr_phase;
+      top.start_carr_inc_i = ch.carr_inc;
+      top.start_cfg_i = ch.cfg.pack();
+      top.cfg_host_i = ch.cfg_host[b].pack();
+      top.rate_code_inc_i = ch.rate_code[b];
+      top.rate_carr_inc_i = ch.rate_carr[b];
+      top.code_source_i = ch.memory;
+      top.code_slot_i = ch.slot;
+      top.seed1_i = ch.seed1;
+      top.seed2_i = ch.seed2;
+    } else {
+      top.job_valid_i = 0;
+    }
+    // Ring port
+    top.ring_gnt_i = top.ring_req_o && uni(bench.rng) < grant_prob;
+    top.ring_valid_i = 0;
+    if (!returns.empty() && returns.front().first <= int(bench.cycles)) {
+      top.ring_valid_i = 1;
+      top.ring_slots_i = ring[returns.front().second];
+      top.ring_blank_i = ring_blank[returns.front().second];
+      returns.pop_front();
+    }
+    top.clk_i = 0;
+    top.eval();
+    const bool take = top.job_valid_i && top.job_ready_o;
+    const bool grant = top.ring_req_o && top.ring_gnt_i;
+    const uint32_t addr = top.ring_addr_o;
+    bench.tick();
+    if (grant) returns.push_back({int(bench.cycles) + kReadLatency - 1, addr});
+    if (take) {
+      if (job_index > nch) max_gap = std::max(max_gap, int(bench.cycles - last_take));
+      last_take = bench.cycles;
+      job_index++;
+    }
+    // Outputs after the edge
+    if (top.rec_valid_o) {
+      Record r;
+      r.epoch = top.rec_epoch_o;
+      const uint32_t raw[6] = {top.rec_ei_o, top.rec_eq_o, top.rec_pi_o, top.rec_pq_o, top.rec_li_o, top.rec_lq_o};
+      for (int i = 0; i < 6; i++) r.sums[i] = wrap20(raw[i]);
+      r.cfg = top.rec_cfg_o;
+      r.changed = top.rec_changed_o;
+      r.marker = top.rec_marker_o;
+      rtl[top.rec_chan_o].records.push_back(r);
+    }
+    if (top.wb_valid_o) {
+      rtl[top.wb_chan_o].wbs.push_back({top.wb_has_epoch_o, top.wb_epoch_o});
+      wbs++;
+    }
+    if (top.refused_o) rtl[job_index % nch].refused++;
+    if (top.slot_valid_o) {
+      RtlChannel& r = rtl[top.slot_chan_o];
+      r.slot_valid = true;
+      r.slot = {top.slot_chip_o, top.slot_frac_o, top.slot_epoch_o, top.slot_carr_phase_o,
+                top.slot_carr_cycles_o, top.slot_code_inc_o, top.slot_carr_inc_o};
+    }
+  }
+  for (int i = 0; i < 4; i++) bench.tick();
+  check(wbs == total_jobs, name, "all jobs written back");
+  check(!top.busy_o && !top.rec_valid_o && !top.wb_valid_o, name, "idle at the end");
+  if (max_block_cycles > 0) {
+    char msg[96];
+    std::snprintf(msg, sizeof msg, "cycles between jobs %d within %d", max_gap, max_block_cycles);
+    check(max_gap <= max_block_cycles, name, msg);
+  }
+
+  for (int c = 0; c < nch; c++) {
+    const RefResult ref = reference(g, chans[c]);
+    const RtlChannel& got = rtl[c];
+    for (int t = 0; t < 3; t++)
+      for (int k = 0; k < 16; k++) g_crossings[t][k] |= ref.crossings[t][k];
+    for (size_t b = 0; b + 1 < ref.boundary_word.size(); b++) g_word63_carry += ref.boundary_word[b] == 63;
+    char msg[256];
+    bool count_ok = got.records.size() == ref.records.size();
+    std::snprintf(msg, sizeof msg, "channel %d record count rtl %zu ref %zu", c, got.records.size(),
+                  ref.records.size());
+    check(count_ok, name, msg);
+    int bad = 0;
+    for (size_t i = 0; i < std::min(got.records.size(), ref.records.size()); i++) {
+      const Record& a = got.records[i];
+      const Record& e = ref.records[i];
+      bool same = a.epoch == e.epoch && a.cfg == e.cfg && a.changed == e.changed && a.marker == e.marker;
+      for (int s = 0; s < 6; s++) same = same && a.sums[s] == e.sums[s];
+      if (!same && bad++ < 3) {
+        std::printf("  ch %d rec %zu rtl ep %u E %d %d P %d %d L %d %d cfg %x ch %d mk %d\n", c, i, a.epoch,
+                    a.sums[0], a.sums[1], a.sums[2], a.sums[3], a.sums[4], a.sums[5], a.cfg, a.changed, a.marker);
+        std::printf("  ch %d rec %zu ref ep %u E %d %d P %d %d L %d %d cfg %x ch %d mk %d\n", c, i, e.epoch,
+                    e.sums[0], e.sums[1], e.sums[2], e.sums[3], e.sums[4], e.sums[5], e.cfg, e.changed, e.marker);
+      }
+    }
+    std::snprintf(msg, sizeof msg, "channel %d records match (%d differ)", c, bad);
+    check(bad == 0 && !ref.records.empty(), name, msg);
+    // Boundary flags of the next block
+    int wb_bad = 0;
+    for (size_t b = 0; b + 1 < ref.has_boundary.size() && b < got.wbs.size(); b++) {
+      if (got.wbs[b].first != ref.has_boundary[b + 1]) wb_bad++;
+    }
+    std::snprintf(msg, sizeof msg, "channel %d next_has_epoch (%d differ)", c, wb_bad);
+    check(wb_bad == 0, name, msg);
+    std::snprintf(msg, sizeof msg, "channel %d spacing refusals rtl %d ref %d", c, got.refused, ref.refused);
+    check(got.refused == ref.refused, name, msg);
+    if (g.latch) {
+      bool slot_ok = got.slot_valid == ref.slot_valid;
+      if (slot_ok && ref.slot_valid) {
+        const Slot& a = got.slot;
+        const Slot& e = ref.slot;
+        slot_ok = a.chip == e.chip && a.frac == e.frac && a.epoch == e.epoch && a.carr_phase == e.carr_phase &&
+                  a.carr_cycles == e.carr_cycles && a.code_inc == e.code_inc && a.carr_inc == e.carr_inc;
+        if (!slot_ok)
+          std::printf("  slot rtl %u.%08x ep %u carr %08x:%08x | ref %u.%08x ep %u carr %08x:%08x\n", a.chip,
+                      a.frac, a.epoch, a.carr_cycles, a.carr_phase, e.chip, e.frac, e.epoch, e.carr_cycles,
+                      e.carr_phase);
+      }
+      std::snprintf(msg, sizeof msg, "channel %d latch slot", c);
+      check(slot_ok, name, msg);
+    }
+  }
+}
+
+uint32_t inc_for(double chips_per_sample) { return uint32_t(chips_per_sample * 4294967296.0); }
+
+Global make_global(std::mt19937_64& rng, uint32_t format, int blocks, double blank_prob) {
+  Global g;
+  g.format = format;
+  g.blocks = blocks;
+  std::uniform_real_distribution<double> uni(0, 1);
+  for (int w = 0; w < blocks * kWordsPerBlock; w++) {
+    g.slots.push_back(rng());
+    uint8_t blank = 0;
+    for (int p = 0; p < 8; p++) blank |= (uni(rng) < blank_prob ? 1 : 0) << p;
+    g.blank.push_back(blank);
+  }
+  for (auto& word : g.memory) word = rng();
+  return g;
+}
+
+Channel make_channel(std::mt19937_64& rng, const Global& g, double chips_per_sample, uint32_t spacing) {
+  Channel ch;
+  ch.chip = uint32_t(rng() % g.length);
+  ch.frac = uint32_t(rng());
+  ch.code_inc = inc_for(chips_per_sample) + uint32_t(rng() % 4096);
+  ch.carr_phase = uint32_t(rng());
+  ch.carr_inc = uint32_t(int32_t(rng() % 200000000) - 100000000);
+  ch.cfg.spacing = spacing;
+  ch.cfg.int_len = uint32_t(rng() % 32);
+  ch.cfg.profile = uint32_t(rng() % 4);
+  ch.seed1 = 0x3FF;
+  ch.seed2 = uint32_t(rng() % 1023) + 1;
+  for (int b = 0; b < g.blocks; b++) {
+    ch.cfg_host.push_back(ch.cfg);
+    ch.rate_code.push_back(ch.code_inc);
+    ch.rate_carr.push_back(ch.carr_inc);
+  }
+  return ch;
+}
+
+// Start phase that puts the prompt boundary of epoch 1 at a given sample of the run
+void place_boundary(Channel& ch, const Global& g, uint64_t sample) {
+  const uint64_t span = (uint64_t(g.length) << 32);
+  const uint64_t travel = uint64_t(ch.code_inc) * sample;
+  const uint64_t start = (span - (travel % span)) % span;
+  ch.chip = uint32_t(start >> 32);
+  ch.frac = uint32_t(start);
+  // Nudge so the crossing falls on the sample itself
+  if (ch.frac == 0 && ch.chip == 0) ch.frac = 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::mt19937_64 rng(20240611);
+
+  // Basic: three formats, C/A length, 4 and 5.7 samples per chip, random grants
+  for (uint32_t format = 0; format < 3; format++) {
+    Global g = make_global(rng, format, 10, 0.0);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 4; c++) chans.push_back(make_channel(rng, g, c % 2 ? 1.023 / 4.092 : 0.179, 0));
+    char name[32];
+    std::snprintf(name, sizeof name, "format%u", format);
+    run_case(name, g, chans, rng(), 0.7);
+  }
+
+  // Throughput with immediate grants
+  {
+    Global g = make_global(rng, 2, 8, 0.05);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 4; c++) chans.push_back(make_channel(rng, g, 0.179, 3));
+    run_case("throughput", g, chans, rng(), 1.0, 72);
+  }
+
+  // Blanking
+  {
+    Global g = make_global(rng, 2, 8, 0.3);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 3; c++) chans.push_back(make_channel(rng, g, 0.2, c));
+    run_case("blanking", g, chans, rng(), 0.8);
+  }
+
+  // Every spacing, changed at run time, with a slow code
+  {
+    Global g = make_global(rng, 1, 12, 0.0);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 8; c++) {
+      Channel ch = make_channel(rng, g, 0.128, uint32_t(c));
+      for (int b = 3; b < g.blocks; b++) ch.cfg_host[b].spacing = uint32_t((c + 3) % 8);
+      for (int b = 7; b < g.blocks; b++) ch.cfg_host[b].int_len = (ch.cfg.int_len + 1) % 32;
+      chans.push_back(ch);
+    }
+    run_case("spacings", g, chans, rng(), 0.75);
+  }
+
+  // Illegal spacing change at 4.092 MHz is refused
+  {
+    Global g = make_global(rng, 0, 10, 0.0);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 3; c++) {
+      Channel ch = make_channel(rng, g, 1.023 / 4.092, 0);
+      ch.code_inc = inc_for(1.023 / 4.092);
+      for (int b = 0; b < g.blocks; b++) ch.rate_code[b] = ch.code_inc;
+      for (int b = 2; b < g.blocks; b++) ch.cfg_host[b].spacing = 5;
+      chans.push_back(ch);
+    }
+    run_case("refused", g, chans, rng(), 0.9);
+  }
+
+  // Rate changes, with the boundary in word 63 so the rates carry into the next block
+  {
+    Global g = make_global(rng, 2, 12, 0.0);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 4; c++) {
+      Channel ch = make_channel(rng, g, 0.25, 1);
+      place_boundary(ch, g, uint64_t(2) * kSamplesPerBlock + 63 * 16 + 3 + c * 4);
+      for (int b = 0; b < g.blocks; b++) {
+        ch.rate_code[b] = ch.code_inc + uint32_t(b * 1000003);
+        ch.rate_carr[b] = ch.carr_inc + uint32_t(b * 7777777);
+      }
+      chans.push_back(ch);
+    }
+    run_case("rates_word63", g, chans, rng(), 0.7);
+  }
+
+  // Code memory source with a short code
+  {
+    Global g = make_global(rng, 2, 10, 0.0);
+    g.length = 511;
+    std::vector<Channel> chans;
+    for (int c = 0; c < 4; c++) {
+      Channel ch = make_channel(rng, g, 0.12, uint32_t(c * 2));
+      ch.memory = true;
+      ch.slot = uint32_t(c * 3 + 1);
+      chans.push_back(ch);
+    }
+    run_case("memory", g, chans, rng(), 0.7);
+  }
+
+  // Programmable LFSRs with a short code
+  {
+    Global g = make_global(rng, 1, 10, 0.0);
+    g.length = 127;
+    g.taps1 = 0x41;
+    g.stages1 = 7;
+    g.taps2 = 0x48;
+    g.stages2 = 7;
+    std::vector<Channel> chans;
+    for (int c = 0; c < 3; c++) {
+      Channel ch = make_channel(rng, g, 0.06, uint32_t(c));
+      ch.seed2 = uint32_t(c + 5);
+      chans.push_back(ch);
+    }
+    run_case("short_lfsr", g, chans, rng(), 0.7);
+  }
+
+  // Measurement latch
+  for (int t = 0; t < 3; t++) {
+    Global g = make_global(rng, 2, 8, 0.0);
+    g.latch = true;
+    g.latch_sample = g.first_block * kSamplesPerBlock + 2500 + uint64_t(rng() % 3000);
+    std::vector<Channel> chans;
+    for (int c = 0; c < 3; c++) chans.push_back(make_channel(rng, g, 0.2 + 0.02 * c, 2));
+    char name[32];
+    std::snprintf(name, sizeof name, "latch%d", t);
+    run_case(name, g, chans, rng(), 0.8);
+  }
+
+  // Coverage: every tap crossed at every sample of a word, and a boundary in word 63
+  int covered = 0;
+  for (int t = 0; t < 3; t++)
+    for (int k = 0; k < 16; k++) covered += g_crossings[t][k];
+  char msg[64];
+  std::snprintf(msg, sizeof msg, "tap crossing offsets covered %d of 48", covered);
+  check(covered == 48, "coverage", msg);
+  check(g_word63_carry > 0, "coverage", "prompt boundary in word 63");
+  std::printf("%d passed, %d failed\n", g_passed, g_failed);
+  return g_failed == 0 ? 0 : 1;
+}
