@@ -11,47 +11,47 @@ module msl_dma_writer
 #(
     parameter int unsigned FIFO_DEPTH = 8
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // record sources
-    input  logic                                          epoch_valid_i,
-    input  record_t                                       epoch_rec_i,
-    input  logic                                          meas_valid_i,
-    input  record_t                                       meas_rec_i,
+    input  logic                                         epoch_valid_i,
+    input  record_t                                      epoch_rec_i,
+    input  logic                                         meas_valid_i,
+    input  record_t                                      meas_rec_i,
     // ring registers
-    input  logic       [   NumDmaRings-1:0]               ring_enable_i,
-    input  logic       [   NumDmaRings-1:0][AxiAddrW-1:0] ring_base_i,
-    input  logic  [NumDmaRings-1:0][RingSizeLog2W-1:0]    ring_size_log2_i,
-    input  logic       [   NumDmaRings-1:0][      31:0]   ring_read_index_i,
-    input  logic       [   NumDmaRings-1:0]               ring_sync_i,
-    input  logic       [   NumDmaRings-1:0]               ring_restart_i,
-    input  logic       [   NumDmaRings-1:0]               ring_drops_clear_i,
-    output logic       [   NumDmaRings-1:0][      31:0]   ring_write_index_o,
-    output logic       [   NumDmaRings-1:0][      31:0]   ring_drops_o,
-    output logic       [   NumDmaRings-1:0]               ring_halted_o,
-    output logic       [   NumDmaRings-1:0][       1:0]   ring_resp_o,
-    output logic                                          ring_full_o,
-    output logic                                          ring_error_o,
+    input  logic    [NumDmaRings-1:0]                    ring_enable_i,
+    input  logic    [NumDmaRings-1:0][     AxiAddrW-1:0] ring_base_i,
+    input  logic    [NumDmaRings-1:0][RingSizeLog2W-1:0] ring_size_log2_i,
+    input  logic    [NumDmaRings-1:0][             31:0] ring_read_index_i,
+    input  logic    [NumDmaRings-1:0]                    ring_sync_i,
+    input  logic    [NumDmaRings-1:0]                    ring_restart_i,
+    input  logic    [NumDmaRings-1:0]                    ring_drops_clear_i,
+    output logic    [NumDmaRings-1:0][             31:0] ring_write_index_o,
+    output logic    [NumDmaRings-1:0][             31:0] ring_drops_o,
+    output logic    [NumDmaRings-1:0]                    ring_halted_o,
+    output logic    [NumDmaRings-1:0][              1:0] ring_resp_o,
+    output logic                                         ring_full_o,
+    output logic                                         ring_error_o,
     // AXI4 write master
-    output logic       [        AxiIdW-1:0]               m_axi_awid_o,
-    output logic       [      AxiAddrW-1:0]               m_axi_awaddr_o,
-    output logic       [               7:0]               m_axi_awlen_o,
-    output logic       [               2:0]               m_axi_awsize_o,
-    output logic       [               1:0]               m_axi_awburst_o,
-    output logic                                          m_axi_awlock_o,
-    output logic       [               3:0]               m_axi_awcache_o,
-    output logic       [               2:0]               m_axi_awprot_o,
-    output logic                                          m_axi_awvalid_o,
-    input  logic                                          m_axi_awready_i,
-    output logic       [      AxiDataW-1:0]               m_axi_wdata_o,
-    output logic       [    AxiDataW/8-1:0]               m_axi_wstrb_o,
-    output logic                                          m_axi_wlast_o,
-    output logic                                          m_axi_wvalid_o,
-    input  logic                                          m_axi_wready_i,
-    input  logic       [        AxiIdW-1:0]               m_axi_bid_i,
-    input  logic       [               1:0]               m_axi_bresp_i,
-    input  logic                                          m_axi_bvalid_i,
-    output logic                                          m_axi_bready_o
+    output logic    [     AxiIdW-1:0]                    m_axi_awid_o,
+    output logic    [   AxiAddrW-1:0]                    m_axi_awaddr_o,
+    output logic    [            7:0]                    m_axi_awlen_o,
+    output logic    [            2:0]                    m_axi_awsize_o,
+    output logic    [            1:0]                    m_axi_awburst_o,
+    output logic                                         m_axi_awlock_o,
+    output logic    [            3:0]                    m_axi_awcache_o,
+    output logic    [            2:0]                    m_axi_awprot_o,
+    output logic                                         m_axi_awvalid_o,
+    input  logic                                         m_axi_awready_i,
+    output logic    [   AxiDataW-1:0]                    m_axi_wdata_o,
+    output logic    [ AxiDataW/8-1:0]                    m_axi_wstrb_o,
+    output logic                                         m_axi_wlast_o,
+    output logic                                         m_axi_wvalid_o,
+    input  logic                                         m_axi_wready_i,
+    input  logic    [     AxiIdW-1:0]                    m_axi_bid_i,
+    input  logic    [            1:0]                    m_axi_bresp_i,
+    input  logic                                         m_axi_bvalid_i,
+    output logic                                         m_axi_bready_o
 );
 
   localparam int unsigned NumSources = 2;
@@ -83,18 +83,18 @@ module msl_dma_writer
   end
 
   // Record FIFOs
-  logic [NumSources-1:0] src_valid;
+  logic    [NumSources-1:0] src_valid;
   record_t [NumSources-1:0] src_rec;
-  ptr_t [NumSources-1:0] wr_ptr_q;
-  ptr_t [NumSources-1:0] aw_ptr_q;
-  ptr_t [NumSources-1:0] rd_ptr_q;
-  logic [NumSources-1:0] fifo_full;
-  logic [NumSources-1:0] fifo_push;
-  logic [NumSources-1:0] fifo_overflow;
-  logic [NumSources-1:0] fifo_re;
+  ptr_t    [NumSources-1:0] wr_ptr_q;
+  ptr_t    [NumSources-1:0] aw_ptr_q;
+  ptr_t    [NumSources-1:0] rd_ptr_q;
+  logic    [NumSources-1:0] fifo_full;
+  logic    [NumSources-1:0] fifo_push;
+  logic    [NumSources-1:0] fifo_overflow;
+  logic    [NumSources-1:0] fifo_re;
   record_t [NumSources-1:0] fifo_rdata;
-  logic w_fetch;
-  logic [SourceW-1:0] order_head;
+  logic                     w_fetch;
+  logic    [   SourceW-1:0] order_head;
 
   assign src_valid = {meas_valid_i, epoch_valid_i};
   assign src_rec   = {meas_rec_i, epoch_rec_i};
@@ -124,12 +124,12 @@ module msl_dma_writer
   // Occupancy is pipelined over two cycles (one add each). Only our own issue
   // makes a ring fuller, and the next decision waits for the AW channel to
   // drain, by which time both stages include it.
-  logic [NumDmaRings-1:0][31:0] write_index_q;
+  logic [NumDmaRings-1:0][            31:0] write_index_q;
   logic [NumDmaRings-1:0][OutstandingW-1:0] inflight_q;
-  logic [NumDmaRings-1:0][31:0] pending_q;
-  logic [NumDmaRings-1:0][31:0] used_q;
-  logic [NumDmaRings-1:0][31:0] ring_size;
-  logic [NumDmaRings-1:0][RingSlotW-1:0] slot_mask;
+  logic [NumDmaRings-1:0][            31:0] pending_q;
+  logic [NumDmaRings-1:0][            31:0] used_q;
+  logic [NumDmaRings-1:0][            31:0] ring_size;
+  logic [NumDmaRings-1:0][   RingSlotW-1:0] slot_mask;
 
   always_comb begin
     for (int r = 0; r < NumDmaRings; r++) begin
@@ -156,30 +156,30 @@ module msl_dma_writer
 
   // Arbitration
   logic [OutstandingW-1:0] outstanding_q;
-  logic [NumDmaRings-1:0] halted_q;
-  logic aw_busy_q;
-  logic [SourceW-1:0] last_src_q;
-  logic [NumSources-1:0] has_record;
-  logic [NumSources-1:0] must_drop;
-  logic [NumSources-1:0] eligible;
-  logic pick_valid;
-  logic [SourceW-1:0] pick;
-  logic issue;
-  logic drop;
-  logic drop_full;
-  logic [AxiIdW-1:0] pick_ring;
+  logic [ NumDmaRings-1:0] halted_q;
+  logic                    aw_busy_q;
+  logic [     SourceW-1:0] last_src_q;
+  logic [  NumSources-1:0] has_record;
+  logic [  NumSources-1:0] must_drop;
+  logic [  NumSources-1:0] eligible;
+  logic                    pick_valid;
+  logic [     SourceW-1:0] pick;
+  logic                    issue;
+  logic                    drop;
+  logic                    drop_full;
+  logic [      AxiIdW-1:0] pick_ring;
 
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
       has_record[s] = (aw_ptr_q[s] != wr_ptr_q[s]);
-      must_drop[s]  = !ring_enable_i[s] || halted_q[s] || (used_q[s] == ring_size[s]);
+      must_drop[s] = !ring_enable_i[s] || halted_q[s] || (used_q[s] == ring_size[s]);
       eligible[s]   = has_record[s] && (must_drop[s] ? (aw_ptr_q[s] == rd_ptr_q[s]) :
           (32'(outstanding_q) < MaxOutstanding));
     end
     pick_valid = 1'b0;
     pick       = '0;
     for (int k = NumSources; k >= 1; k--) begin
-      if (eligible[(32'(last_src_q) + k) % NumSources]) begin
+      if (eligible[(32'(last_src_q)+k)%NumSources]) begin
         pick_valid = 1'b1;
         pick       = SourceW'((32'(last_src_q) + k) % NumSources);
       end
@@ -197,15 +197,15 @@ module msl_dma_writer
   localparam logic [AwStageW-1:0] AwLow = 2'd2;
   localparam logic [AwStageW-1:0] AwOut = 2'd3;
 
-  logic [AwStageW-1:0] aw_stage_q;
-  logic [SourceW-1:0] aw_src_q;
+  logic [ AwStageW-1:0] aw_stage_q;
+  logic [  SourceW-1:0] aw_src_q;
   logic [RingSlotW-1:0] aw_slot_q;
-  logic [32:0] aw_low_q;
-  logic [AxiAddrW-1:0] awaddr_q;
-  logic awvalid_q;
-  logic aw_done;
-  logic [31:0] slot_offset;
-  logic [AxiIdW-1:0] aw_ring;
+  logic [         32:0] aw_low_q;
+  logic [ AxiAddrW-1:0] awaddr_q;
+  logic                 awvalid_q;
+  logic                 aw_done;
+  logic [         31:0] slot_offset;
+  logic [   AxiIdW-1:0] aw_ring;
 
   assign aw_done     = awvalid_q && m_axi_awready_i;
   assign slot_offset = 32'(aw_slot_q) << RecordOffsetW;
@@ -255,10 +255,10 @@ module msl_dma_writer
 
   // W order queue
   logic [MaxOutstanding-1:0][SourceW-1:0] order_q;
-  logic [OrderAddrW:0] order_wr_q;
-  logic [OrderAddrW:0] order_rd_q;
-  logic order_empty;
-  logic order_pop;
+  logic [      OrderAddrW:0]              order_wr_q;
+  logic [      OrderAddrW:0]              order_rd_q;
+  logic                                   order_empty;
+  logic                                   order_pop;
 
   assign order_empty = (order_wr_q == order_rd_q);
   assign order_head  = order_q[order_rd_q[OrderAddrW-1:0]];
@@ -285,14 +285,14 @@ module msl_dma_writer
   localparam logic [WStateW-1:0] WLoad = 2'd1;
   localparam logic [WStateW-1:0] WSend = 2'd2;
 
-  logic [WStateW-1:0] w_state_q;
-  logic [SourceW-1:0] w_src_q;
-  logic [BeatW-1:0] beat_q;
-  logic [AxiDataW-1:0] wdata_q;
-  logic wvalid_q;
-  logic wlast_q;
-  record_t w_record;
-  logic [BeatW-1:0] next_beat;
+  logic    [ WStateW-1:0] w_state_q;
+  logic    [ SourceW-1:0] w_src_q;
+  logic    [   BeatW-1:0] beat_q;
+  logic    [AxiDataW-1:0] wdata_q;
+  logic                   wvalid_q;
+  logic                   wlast_q;
+  record_t                w_record;
+  logic    [   BeatW-1:0] next_beat;
 
   assign w_fetch   = (w_state_q == WIdle) && !order_empty;
   assign w_record  = fifo_rdata[w_src_q];
@@ -362,13 +362,13 @@ module msl_dma_writer
   end
 
   // Write responses and ring state
-  logic bready_q;
-  logic b_done;
-  logic b_error;
-  logic [NumDmaRings-1:0][1:0] resp_q;
+  logic                         bready_q;
+  logic                         b_done;
+  logic                         b_error;
+  logic [NumDmaRings-1:0][ 1:0] resp_q;
   logic [NumDmaRings-1:0][31:0] drops_q;
-  logic ring_full_q;
-  logic ring_error_q;
+  logic                         ring_full_q;
+  logic                         ring_error_q;
 
   assign b_done  = m_axi_bvalid_i && bready_q;
   assign b_error = b_done && m_axi_bresp_i[1];
@@ -390,11 +390,11 @@ module msl_dma_writer
       ring_full_q   <= drop_full;
       ring_error_q  <= b_error;
       for (int r = 0; r < NumDmaRings; r++) begin
-        logic issue_here;
-        logic b_here;
+        logic       issue_here;
+        logic       b_here;
         logic [1:0] drop_count;
         issue_here = issue && (32'(pick) == r);
-        b_here     = b_done && (32'(m_axi_bid_i) == r);
+        b_here = b_done && (32'(m_axi_bid_i) == r);
         drop_count = 2'(r < NumSources && fifo_overflow[r % NumSources]) +
             2'(drop && (32'(pick) == r));
 
@@ -454,11 +454,14 @@ module msl_dma_writer
   `MSL_ASSERT_HANDSHAKE(WChannel, wvalid_q, m_axi_wready_i, {wdata_q, wlast_q}, clk_i, rst_ni)
   `MSL_ASSERT(LastOnEighthBeat, wvalid_q |-> (wlast_q == (beat_q == LastBeat)), clk_i, rst_ni)
   `MSL_ASSERT(OutstandingLimit, 32'(outstanding_q) <= MaxOutstanding, clk_i, rst_ni)
-  `MSL_ASSERT(NoPageCrossing, awvalid_q |-> (32'(awaddr_q[PageW-1:0]) + RecordBeats * AxiDataW / 8
-                                             <= (1 << PageW)), clk_i, rst_ni)
+  `MSL_ASSERT(NoPageCrossing,
+              awvalid_q |-> (32'(awaddr_q[PageW-1:0]) + RecordBeats * AxiDataW / 8 <= (1 << PageW)),
+              clk_i, rst_ni)
   `MSL_ASSERT(RecordAligned, awvalid_q |-> awaddr_q[RecordOffsetW-1:0] == '0, clk_i, rst_ni)
-  `MSL_ASSERT(ResponseExpected, m_axi_bvalid_i |-> (32'(m_axi_bid_i) < NumDmaRings) &&
-                                (inflight_q[m_axi_bid_i] != '0), clk_i, rst_ni)
+  `MSL_ASSERT(
+      ResponseExpected,
+      m_axi_bvalid_i |-> (32'(m_axi_bid_i) < NumDmaRings) && (inflight_q[m_axi_bid_i] != '0),
+      clk_i, rst_ni)
   `MSL_ASSERT(OrderQueueBound, (order_wr_q - order_rd_q) <= (OrderAddrW + 1)'(MaxOutstanding),
               clk_i, rst_ni)
   `MSL_ASSERT(NoTransferAfterReset, !armed_q |-> !awvalid_q && !wvalid_q && !bready_q, clk_i,

@@ -103,4 +103,25 @@ package msl_host_pkg;
   localparam logic [1:0] CmdStart = 2'd1;
   localparam logic [1:0] CmdStop = 2'd2;
 
+  // CH_TRACK image: 2:0 spacing, 7:3 integration length, 9:8 profile
+  localparam int unsigned TrackIntLenLsb = SpacingW;
+  localparam int unsigned TrackProfileLsb = SpacingW + IntLenW;
+
+  function automatic track_cfg_t track_from_word(logic [AxilDataW-1:0] word);
+    track_cfg_t cfg;
+    cfg.spacing_m1 = word[0+:SpacingW];
+    cfg.int_len_m1 = word[TrackIntLenLsb+:IntLenW];
+    cfg.profile    = word[TrackProfileLsb+:ProfileW];
+    return cfg;
+  endfunction
+
+  function automatic logic [AxilDataW-1:0] track_to_word(track_cfg_t cfg);
+    logic [AxilDataW-1:0] word;
+    word                            = '0;
+    word[0+:SpacingW]               = cfg.spacing_m1;
+    word[TrackIntLenLsb+:IntLenW]   = cfg.int_len_m1;
+    word[TrackProfileLsb+:ProfileW] = cfg.profile;
+    return word;
+  endfunction
+
 endpackage

@@ -1,0 +1,8 @@
+#!/bin/sh
+# Host port and DMA writer unit tests over a few seeds
+set -e
+repo=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${TEST_BUILD:-$repo/build/host}
+for seed in ${HOST_SEEDS:-1 2 3}; do
+  make -s -C "$repo/dv/unit/host" ROOT="$repo" BUILD="$build" SEED="$seed" test
+done

@@ -1,0 +1,644 @@
+// AXI4-Lite register port of the baseband.
+// One request is handled at a time: the address is captured, decoded in the next
+// cycle, and then applied or read through a registered mux. Channel commands read
+// the channel window through the same pipelined mux before the start or open-loop
+// update goes out, and code memory accesses wait for the lane's acknowledge.
+`include "msl_assert.svh"
+
+module msl_host
+  import msl_pkg::*;
+  import msl_host_pkg::*;
+(
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    // AXI4-Lite slave
+    input  logic           [   AxilAddrW-1:0]                    s_axil_awaddr_i,
+    input  logic           [             2:0]                    s_axil_awprot_i,
+    input  logic                                                 s_axil_awvalid_i,
+    output logic                                                 s_axil_awready_o,
+    input  logic           [   AxilDataW-1:0]                    s_axil_wdata_i,
+    input  logic           [ AxilDataW/8-1:0]                    s_axil_wstrb_i,
+    input  logic                                                 s_axil_wvalid_i,
+    output logic                                                 s_axil_wready_o,
+    output logic           [             1:0]                    s_axil_bresp_o,
+    output logic                                                 s_axil_bvalid_o,
+    input  logic                                                 s_axil_bready_i,
+    input  logic           [   AxilAddrW-1:0]                    s_axil_araddr_i,
+    input  logic           [             2:0]                    s_axil_arprot_i,
+    input  logic                                                 s_axil_arvalid_i,
+    output logic                                                 s_axil_arready_o,
+    output logic           [   AxilDataW-1:0]                    s_axil_rdata_o,
+    output logic           [             1:0]                    s_axil_rresp_o,
+    output logic                                                 s_axil_rvalid_o,
+    input  logic                                                 s_axil_rready_i,
+    output logic                                                 irq_o,
+    // front end, stream monitor and AGC
+    output fe_cfg_t                                              fe_cfg_o,
+    output logic                                                 fe_enable_o,
+    output logic           [            31:0]                    rate_k_o,
+    output logic           [            31:0]                    stall_limit_o,
+    output logic           [            15:0]                    agc_window_o,
+    output logic                                                 agc_restart_o,
+    output logic                                                 stream_clear_o,
+    input  logic                                                 stream_break_i,
+    input  logic                                                 break_i,
+    input  logic                                                 clearing_i,
+    input  logic           [            31:0]                    lost_count_i,
+    input  sample_index_t                                        sample_index_i,
+    input  agc_stats_t                                           agc_stats_i,
+    input  logic           [            31:0]                    agc_seq_i,
+    input  logic                                                 agc_done_i,
+    // code generator and channels
+    output code_gen_cfg_t                                        code_gen_cfg_o,
+    output track_cfg_t     [ NumChannels-1:0]                    track_cfg_o,
+    output chan_code_cfg_t [ NumChannels-1:0]                    code_cfg_o,
+    output logic           [ NumChannels-1:0]                    open_loop_o,
+    output logic                                                 start_valid_o,
+    input  logic                                                 start_ready_i,
+    output loop_start_t                                          start_o,
+    output logic                                                 stop_valid_o,
+    output chan_t                                                stop_chan_o,
+    output logic                                                 ol_valid_o,
+    output ol_update_t                                           ol_o,
+    input  chan_status_t   [ NumChannels-1:0]                    chan_status_i,
+    input  logic           [ NumChannels-1:0]                    chan_active_i,
+    input  logic           [ NumChannels-1:0]                    chan_stopped_i,
+    input  logic                                                 refused_i,
+    input  logic                                                 ack_valid_i,
+    input  epoch_ack_t                                           ack_i,
+    input  logic                                                 lane_enable_i,
+    // measurements
+    output meas_cfg_t                                            meas_cfg_o,
+    output logic                                                 meas_enable_set_o,
+    input  sample_index_t                                        meas_next_i,
+    input  logic           [            15:0]                    meas_done_seq_i,
+    input  logic           [             6:0]                    meas_done_count_i,
+    input  logic                                                 meas_done_i,
+    // code memory window
+    output logic                                                 cm_req_o,
+    output logic                                                 cm_we_o,
+    output logic           [CodeMemAddrW-1:0]                    cm_addr_o,
+    output logic           [CodeMemWordW-1:0]                    cm_wdata_o,
+    input  logic                                                 cm_ack_i,
+    input  logic           [CodeMemWordW-1:0]                    cm_rdata_i,
+    // record rings
+    output logic           [ NumDmaRings-1:0]                    ring_enable_o,
+    output logic           [ NumDmaRings-1:0][     AxiAddrW-1:0] ring_base_o,
+    output logic           [ NumDmaRings-1:0][RingSizeLog2W-1:0] ring_size_log2_o,
+    output logic           [ NumDmaRings-1:0][             31:0] ring_read_index_o,
+    output logic           [ NumDmaRings-1:0]                    ring_sync_o,
+    output logic           [ NumDmaRings-1:0]                    ring_restart_o,
+    output logic           [ NumDmaRings-1:0]                    ring_drops_clear_o,
+    input  logic           [ NumDmaRings-1:0][             31:0] ring_write_index_i,
+    input  logic           [ NumDmaRings-1:0][             31:0] ring_drops_i,
+    input  logic           [ NumDmaRings-1:0]                    ring_halted_i,
+    input  logic           [ NumDmaRings-1:0][              1:0] ring_resp_i,
+    input  logic                                                 ring_full_i,
+    input  logic                                                 ring_error_i
+);
+
+  localparam int unsigned StateW = 4;
+  localparam logic [StateW-1:0] StIdle = 4'd0;
+  localparam logic [StateW-1:0] StAcceptWrite = 4'd1;
+  localparam logic [StateW-1:0] StAcceptRead = 4'd2;
+  localparam logic [StateW-1:0] StDecode = 4'd3;
+  localparam logic [StateW-1:0] StApply = 4'd4;
+  localparam logic [StateW-1:0] StGather = 4'd5;
+  localparam logic [StateW-1:0] StStart = 4'd6;
+  localparam logic [StateW-1:0] StCodeMem = 4'd7;
+  localparam logic [StateW-1:0] StReadLaunch = 4'd8;
+  localparam logic [StateW-1:0] StReadWait = 4'd9;
+  localparam logic [StateW-1:0] StReadOut = 4'd10;
+  localparam logic [StateW-1:0] StWriteResp = 4'd11;
+  localparam logic [StateW-1:0] StReadResp = 4'd12;
+
+  localparam int unsigned KindW = 3;
+  localparam logic [KindW-1:0] KindNone = 3'd0;
+  localparam logic [KindW-1:0] KindGlobal = 3'd1;
+  localparam logic [KindW-1:0] KindRing = 3'd2;
+  localparam logic [KindW-1:0] KindChan = 3'd3;
+  localparam logic [KindW-1:0] KindCodeMem = 3'd4;
+
+  localparam int unsigned StartFields = 7;
+  localparam int unsigned OlFields = 2;
+  localparam int unsigned GatherIndexW = 3;
+  localparam logic [AxilDataW/8-1:0] FullStrobe = '1;
+  localparam int unsigned RingIndexW = $clog2(NumDmaRings + 1);
+
+  logic        [      StateW-1:0] state_q;
+  logic                           armed_q;
+  logic                           last_write_q;
+  logic                           awready_q;
+  logic                           wready_q;
+  logic                           arready_q;
+  logic                           bvalid_q;
+  logic                           rvalid_q;
+  logic        [             1:0] bresp_q;
+  logic        [             1:0] rresp_q;
+  logic        [   AxilDataW-1:0] rdata_q;
+
+  // Captured request
+  logic        [   AxilAddrW-1:0] addr_q;
+  logic        [   AxilDataW-1:0] wdata_q;
+  logic        [ AxilDataW/8-1:0] wstrb_q;
+  logic                           is_write_q;
+
+  // Address fields
+  chan_t                          addr_chan;
+  chan_field_t                    addr_field;
+  logic        [  RingIndexW-1:0] addr_ring;
+  logic        [    RingRegW-1:0] addr_ring_reg;
+  logic        [CodeMemAddrW-1:0] addr_word;
+  logic                           addr_high_half;
+
+  assign addr_chan      = addr_q[ChanStrideW+:ChanW];
+  assign addr_field     = addr_q[2+:ChanFieldW];
+  assign addr_ring      = addr_q[RingStrideW+:RingIndexW];
+  assign addr_ring_reg  = addr_q[2+:RingRegW];
+  assign addr_word      = addr_q[3+:CodeMemAddrW];
+  assign addr_high_half = addr_q[2];
+
+  // Address decode
+  logic [KindW-1:0] dec_kind;
+  logic             dec_read_only;
+  logic             dec_static;
+
+  always_comb begin
+    dec_kind      = KindNone;
+    dec_read_only = 1'b0;
+    dec_static    = 1'b0;
+    if (addr_q[1:0] == 2'b00) begin
+      if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
+          RingBlockBase[AxilAddrW-1:RingStrideW+RingIndexW]) begin
+        if ((32'(addr_ring) < NumDmaRings) && (addr_ring_reg <= RingStatus)) begin
+          dec_kind      = KindRing;
+          dec_read_only = (addr_ring_reg == RingWriteIndex);
+        end
+      end else if (addr_q[AxilAddrW-1:ChanStrideW+ChanW] ==
+                   ChanWindowBase[AxilAddrW-1:ChanStrideW+ChanW]) begin
+        if (addr_field <= ChEpoch) begin
+          dec_kind      = KindChan;
+          dec_read_only = addr_field inside {ChStatus, ChEpoch};
+          dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
+        end
+      end else if (addr_q[AxilAddrW-1:CodeMemWindowW] ==
+                   CodeMemBase[AxilAddrW-1:CodeMemWindowW]) begin
+        dec_kind = KindCodeMem;
+      end else begin
+        unique case (addr_q)
+          AddrId, AddrVersion, AddrFeLost, AddrSampleIndexLo, AddrSampleIndexHi, AddrAgcSeq,
+          AddrAgcIMag, AddrAgcQMag, AddrAgcINeg, AddrAgcQNeg, AddrAgcBlanked, AddrMeasStatus,
+          AddrMeasNextLo, AddrMeasNextHi, AddrCyclesLo, AddrCyclesHi, AddrLaneCyclesLo,
+          AddrLaneCyclesHi, AddrChActiveLo, AddrChActiveHi: begin
+            dec_kind      = KindGlobal;
+            dec_read_only = 1'b1;
+          end
+          AddrFeCfg, AddrFeBlank, AddrFeRateK, AddrFeStallLimit, AddrFeStatus, AddrAgcWindow,
+          AddrCodeLfsr, AddrCodeLength, AddrMeasCtrl, AddrMeasPeriodInt, AddrMeasPeriodFrac,
+          AddrMeasFirstLo, AddrMeasFirstHi, AddrIrqStatus, AddrIrqEnable, AddrChStoppedLo,
+          AddrChStoppedHi: begin
+            dec_kind = KindGlobal;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Decoded request
+  logic [KindW-1:0] kind_q;
+  logic             read_only_q;
+  logic             static_q;
+  logic             chan_idle_q;
+  logic             code_mem_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q          <= KindNone;
+      read_only_q     <= 1'b0;
+      static_q        <= 1'b0;
+      chan_idle_q     <= 1'b0;
+      code_mem_busy_q <= 1'b0;
+    end else begin
+      if (state_q == StDecode) begin
+        kind_q      <= dec_kind;
+        read_only_q <= dec_read_only;
+        static_q    <= dec_static;
+        chan_idle_q <= (chan_status_i[addr_chan].state == ChIdle);
+      end
+      code_mem_busy_q <= 1'b0;
+      for (int c = 0; c < NumChannels; c++) begin
+        if ((code_cfg_o[c].source == CodeSrcMemory) && (chan_status_i[c].state != ChIdle)) begin
+          code_mem_busy_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Response checks
+  logic write_error;
+  logic read_error;
+
+  assign write_error = (kind_q == KindNone) || read_only_q || (wstrb_q != FullStrobe) ||
+      (static_q && !chan_idle_q) || ((kind_q == KindCodeMem) && code_mem_busy_q);
+  assign read_error = (kind_q == KindNone) || ((kind_q == KindCodeMem) && code_mem_busy_q);
+
+  // Applied writes
+  logic       apply_ok;
+  logic       global_we;
+  logic       chan_we;
+  logic [1:0] cmd;
+
+  assign apply_ok  = (state_q == StApply) && !write_error;
+  assign global_we = apply_ok && ((kind_q == KindGlobal) || (kind_q == KindRing));
+  assign chan_we   = apply_ok && (kind_q == KindChan) && (addr_field != ChCmd);
+  assign cmd       = wdata_q[1:0];
+
+  // Channel windows
+  chan_field_t                 rd_field_q;
+  logic        [AxilDataW-1:0] chan_rd_data;
+
+  msl_host_chan u_chan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_valid_i (chan_we),
+      .wr_chan_i  (addr_chan),
+      .wr_field_i (addr_field),
+      .wr_data_i  (wdata_q),
+      .rd_chan_i  (addr_chan),
+      .rd_field_i (rd_field_q),
+      .rd_data_o  (chan_rd_data),
+      .status_i   (chan_status_i),
+      .ack_valid_i(ack_valid_i),
+      .ack_i      (ack_i),
+      .track_cfg_o(track_cfg_o),
+      .code_cfg_o (code_cfg_o),
+      .open_loop_o(open_loop_o)
+  );
+
+  // Gather list
+  // A start reads seven fields and an open-loop update two, one per cycle, through
+  // the same two-stage mux that serves host reads.
+  function automatic chan_field_t gather_field(logic open_loop, logic [GatherIndexW-1:0] index);
+    chan_field_t field;
+    if (open_loop) begin
+      field = (index == 0) ? ChOlCodeInc : ChOlCarrInc;
+    end else begin
+      unique case (index)
+        3'd0:    field = ChStartBlock;
+        3'd1:    field = ChCodeChip;
+        3'd2:    field = ChCodeFrac;
+        3'd3:    field = ChCarrPhase;
+        3'd4:    field = ChCarrFreq;
+        3'd5:    field = ChCodeFreq;
+        default: field = ChTrack;
+      endcase
+    end
+    return field;
+  endfunction
+
+  logic                           gather_ol_q;
+  logic                           gather_issue_q;
+  logic        [GatherIndexW-1:0] gather_index_q;
+  logic        [             1:0] tag_valid_q;
+  chan_field_t [             1:0] tag_field_q;
+  logic                           gather_last;
+  logic                           gather_done;
+
+  assign gather_last = gather_ol_q ? (32'(gather_index_q) == OlFields) :
+      (32'(gather_index_q) == StartFields);
+  assign gather_done = !gather_issue_q && (tag_valid_q == '0);
+
+  // Main sequence
+  logic                        start_valid_q;
+  loop_start_t                 start_q;
+  logic                        stop_valid_q;
+  logic                        ol_valid_q;
+  ol_update_t                  ol_q;
+  logic                        cm_req_q;
+  logic                        cm_we_q;
+  logic        [AxilDataW-1:0] staging_q;
+  logic        [AxilDataW-1:0] global_rdata_q;
+  logic        [AxilDataW-1:0] code_half;
+
+  assign code_half = addr_high_half ? cm_rdata_i[CodeMemWordW-1:AxilDataW] :
+      cm_rdata_i[AxilDataW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      armed_q        <= 1'b0;
+      last_write_q   <= 1'b0;
+      awready_q      <= 1'b0;
+      wready_q       <= 1'b0;
+      arready_q      <= 1'b0;
+      bvalid_q       <= 1'b0;
+      rvalid_q       <= 1'b0;
+      bresp_q        <= RespOkay;
+      rresp_q        <= RespOkay;
+      rdata_q        <= '0;
+      addr_q         <= '0;
+      wdata_q        <= '0;
+      wstrb_q        <= '0;
+      is_write_q     <= 1'b0;
+      rd_field_q     <= ChCmd;
+      gather_ol_q    <= 1'b0;
+      gather_issue_q <= 1'b0;
+      gather_index_q <= '0;
+      tag_valid_q    <= '0;
+      tag_field_q    <= '0;
+      start_valid_q  <= 1'b0;
+      start_q        <= '0;
+      stop_valid_q   <= 1'b0;
+      ol_valid_q     <= 1'b0;
+      ol_q           <= '0;
+      cm_req_q       <= 1'b0;
+      cm_we_q        <= 1'b0;
+      staging_q      <= '0;
+    end else begin
+      armed_q      <= 1'b1;
+      stop_valid_q <= 1'b0;
+      ol_valid_q   <= 1'b0;
+
+      // Gather pipeline
+      tag_valid_q  <= {tag_valid_q[0], gather_issue_q};
+      tag_field_q  <= {tag_field_q[0], rd_field_q};
+      if (tag_valid_q[1]) begin
+        unique case (tag_field_q[1])
+          ChStartBlock: start_q.start_block <= chan_rd_data;
+          ChCodeChip:   start_q.code_phase.chip <= chan_rd_data[ChipW-1:0];
+          ChCodeFrac:   start_q.code_phase.frac <= chan_rd_data;
+          ChCarrPhase:  start_q.carr_phase <= chan_rd_data;
+          ChCarrFreq:   start_q.carr_freq <= chan_rd_data;
+          ChCodeFreq:   start_q.code_freq <= chan_rd_data;
+          ChTrack:      start_q.cfg <= track_from_word(chan_rd_data);
+          ChOlCodeInc:  ol_q.rates.code_inc <= chan_rd_data;
+          ChOlCarrInc:  ol_q.rates.carr_inc <= chan_rd_data;
+          default:      ;
+        endcase
+      end
+
+      unique case (state_q)
+        StIdle: begin
+          if (armed_q) begin
+            if (s_axil_awvalid_i && s_axil_wvalid_i && (!s_axil_arvalid_i || !last_write_q)) begin
+              awready_q <= 1'b1;
+              wready_q  <= 1'b1;
+              state_q   <= StAcceptWrite;
+            end else if (s_axil_arvalid_i) begin
+              arready_q <= 1'b1;
+              state_q   <= StAcceptRead;
+            end
+            if (s_axil_awvalid_i && s_axil_wvalid_i && s_axil_arvalid_i) begin
+              last_write_q <= !last_write_q;
+            end
+          end
+        end
+
+        StAcceptWrite: begin
+          awready_q  <= 1'b0;
+          wready_q   <= 1'b0;
+          addr_q     <= s_axil_awaddr_i;
+          wdata_q    <= s_axil_wdata_i;
+          wstrb_q    <= s_axil_wstrb_i;
+          is_write_q <= 1'b1;
+          state_q    <= StDecode;
+        end
+
+        StAcceptRead: begin
+          arready_q  <= 1'b0;
+          addr_q     <= s_axil_araddr_i;
+          is_write_q <= 1'b0;
+          state_q    <= StDecode;
+        end
+
+        StDecode: begin
+          rd_field_q <= addr_field;
+          state_q    <= is_write_q ? StApply : StReadLaunch;
+        end
+
+        StApply: begin
+          bresp_q  <= write_error ? RespSlvErr : RespOkay;
+          bvalid_q <= 1'b1;
+          state_q  <= StWriteResp;
+          if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) && (cmd == CmdStart)) begin
+            start_q.chan   <= addr_chan;
+            gather_ol_q    <= 1'b0;
+            gather_issue_q <= 1'b1;
+            gather_index_q <= GatherIndexW'(1);
+            rd_field_q     <= gather_field(1'b0, '0);
+            bvalid_q       <= 1'b0;
+            state_q        <= StGather;
+          end else if (!write_error && (kind_q == KindChan) && (addr_field == ChOlEpoch)) begin
+            ol_q.chan      <= addr_chan;
+            ol_q.epoch     <= wdata_q[EpochCountW-1:0];
+            gather_ol_q    <= 1'b1;
+            gather_issue_q <= 1'b1;
+            gather_index_q <= GatherIndexW'(1);
+            rd_field_q     <= gather_field(1'b1, '0);
+            bvalid_q       <= 1'b0;
+            state_q        <= StGather;
+          end else if (!write_error && (kind_q == KindCodeMem) && addr_high_half) begin
+            cm_req_q <= 1'b1;
+            cm_we_q  <= 1'b1;
+            bvalid_q <= 1'b0;
+            state_q  <= StCodeMem;
+          end else if (!write_error && (kind_q == KindCodeMem)) begin
+            staging_q <= wdata_q;
+          end else if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) &&
+                       (cmd == CmdStop)) begin
+            stop_valid_q <= 1'b1;
+          end
+        end
+
+        StGather: begin
+          if (gather_issue_q) begin
+            if (gather_last) begin
+              gather_issue_q <= 1'b0;
+            end else begin
+              rd_field_q     <= gather_field(gather_ol_q, gather_index_q);
+              gather_index_q <= gather_index_q + 1'b1;
+            end
+          end
+          if (gather_done) begin
+            if (gather_ol_q) begin
+              ol_valid_q <= 1'b1;
+              bvalid_q   <= 1'b1;
+              state_q    <= StWriteResp;
+            end else begin
+              start_valid_q <= 1'b1;
+              state_q       <= StStart;
+            end
+          end
+        end
+
+        StStart: begin
+          if (start_ready_i) begin
+            start_valid_q <= 1'b0;
+            bvalid_q      <= 1'b1;
+            state_q       <= StWriteResp;
+          end
+        end
+
+        StCodeMem: begin
+          if (cm_ack_i) begin
+            cm_req_q <= 1'b0;
+            cm_we_q  <= 1'b0;
+            if (is_write_q) begin
+              bvalid_q <= 1'b1;
+              state_q  <= StWriteResp;
+            end else begin
+              rdata_q  <= code_half;
+              rresp_q  <= RespOkay;
+              rvalid_q <= 1'b1;
+              state_q  <= StReadResp;
+            end
+          end
+        end
+
+        StReadLaunch: begin
+          if ((kind_q == KindCodeMem) && !read_error) begin
+            cm_req_q <= 1'b1;
+            state_q  <= StCodeMem;
+          end else begin
+            state_q <= StReadWait;
+          end
+        end
+
+        StReadWait: begin
+          state_q <= StReadOut;
+        end
+
+        StReadOut: begin
+          if (read_error) begin
+            rdata_q <= '0;
+            rresp_q <= RespSlvErr;
+          end else begin
+            rdata_q <= (kind_q == KindChan) ? chan_rd_data : global_rdata_q;
+            rresp_q <= RespOkay;
+          end
+          rvalid_q <= 1'b1;
+          state_q  <= StReadResp;
+        end
+
+        StWriteResp: begin
+          if (s_axil_bready_i) begin
+            bvalid_q <= 1'b0;
+            state_q  <= StIdle;
+          end
+        end
+
+        StReadResp: begin
+          if (s_axil_rready_i) begin
+            rvalid_q <= 1'b0;
+            state_q  <= StIdle;
+          end
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign s_axil_awready_o = awready_q;
+  assign s_axil_wready_o  = wready_q;
+  assign s_axil_arready_o = arready_q;
+  assign s_axil_bvalid_o  = bvalid_q;
+  assign s_axil_bresp_o   = bresp_q;
+  assign s_axil_rvalid_o  = rvalid_q;
+  assign s_axil_rresp_o   = rresp_q;
+  assign s_axil_rdata_o   = rdata_q;
+  assign start_valid_o    = start_valid_q;
+  assign start_o          = start_q;
+  assign stop_valid_o     = stop_valid_q;
+  assign ol_valid_o       = ol_valid_q;
+  assign ol_o             = ol_q;
+  assign cm_req_o         = cm_req_q;
+  assign cm_we_o          = cm_we_q;
+  assign cm_addr_o        = addr_word;
+  assign cm_wdata_o       = {wdata_q, staging_q};
+
+  // Stop channel follows the captured address
+  chan_t stop_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_chan_q <= '0;
+    end else if (apply_ok) begin
+      stop_chan_q <= addr_chan;
+    end
+  end
+
+  assign stop_chan_o = stop_chan_q;
+
+  // Global and ring registers
+  logic regs_we;
+  logic regs_re;
+
+  assign regs_we = global_we;
+  assign regs_re = (state_q == StReadLaunch) && (kind_q inside {KindGlobal, KindRing});
+
+  msl_host_regs u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .we_i              (regs_we),
+      .re_i              (regs_re),
+      .addr_i            (addr_q),
+      .wdata_i           (wdata_q),
+      .rdata_o           (global_rdata_q),
+      .irq_o             (irq_o),
+      .fe_cfg_o          (fe_cfg_o),
+      .fe_enable_o       (fe_enable_o),
+      .rate_k_o          (rate_k_o),
+      .stall_limit_o     (stall_limit_o),
+      .agc_window_o      (agc_window_o),
+      .agc_restart_o     (agc_restart_o),
+      .stream_clear_o    (stream_clear_o),
+      .stream_break_i    (stream_break_i),
+      .break_i           (break_i),
+      .clearing_i        (clearing_i),
+      .lost_count_i      (lost_count_i),
+      .sample_index_i    (sample_index_i),
+      .agc_stats_i       (agc_stats_i),
+      .agc_seq_i         (agc_seq_i),
+      .agc_done_i        (agc_done_i),
+      .code_gen_cfg_o    (code_gen_cfg_o),
+      .chan_active_i     (chan_active_i),
+      .chan_stopped_i    (chan_stopped_i),
+      .refused_i         (refused_i),
+      .lane_enable_i     (lane_enable_i),
+      .meas_cfg_o        (meas_cfg_o),
+      .meas_enable_set_o (meas_enable_set_o),
+      .meas_next_i       (meas_next_i),
+      .meas_done_seq_i   (meas_done_seq_i),
+      .meas_done_count_i (meas_done_count_i),
+      .meas_done_i       (meas_done_i),
+      .ring_enable_o     (ring_enable_o),
+      .ring_base_o       (ring_base_o),
+      .ring_size_log2_o  (ring_size_log2_o),
+      .ring_read_index_o (ring_read_index_o),
+      .ring_sync_o       (ring_sync_o),
+      .ring_restart_o    (ring_restart_o),
+      .ring_drops_clear_o(ring_drops_clear_o),
+      .ring_write_index_i(ring_write_index_i),
+      .ring_drops_i      (ring_drops_i),
+      .ring_halted_i     (ring_halted_i),
+      .ring_resp_i       (ring_resp_i),
+      .ring_full_i       (ring_full_i),
+      .ring_error_i      (ring_error_i)
+  );
+
+  // AXI4-Lite handshakes
+  `MSL_ASSERT(WriteAddressHeld, awready_q |-> s_axil_awvalid_i && s_axil_wvalid_i, clk_i, rst_ni)
+  `MSL_ASSERT(ReadAddressHeld, arready_q |-> s_axil_arvalid_i, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(BResp, bvalid_q, s_axil_bready_i, bresp_q, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(RResp, rvalid_q, s_axil_rready_i, {rresp_q, rdata_q}, clk_i, rst_ni)
+  `MSL_ASSERT(OneRequest, $onehot0({awready_q, arready_q, bvalid_q, rvalid_q}), clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(Start, start_valid_q, start_ready_i, start_q, clk_i, rst_ni)
+  `MSL_ASSERT(CodeMemHeld, cm_req_q && !cm_ack_i |=> cm_req_q && $stable({cm_we_q, cm_addr_o}),
+              clk_i, rst_ni)
+  `MSL_ASSERT(AckOnlyOnRequest, cm_ack_i |-> cm_req_q, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(HandshakeKnown, {s_axil_awvalid_i, s_axil_wvalid_i, s_axil_arvalid_i,
+                                     s_axil_bready_i, s_axil_rready_i}, clk_i, rst_ni)
+
+endmodule
