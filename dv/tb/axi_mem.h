@@ -112,17 +112,17 @@ inline void AxiMemory::reset() {
 
 inline void AxiMemory::check_address(Tb& tb) {
   Vmsl_top* top = tb.top();
-  uint64_t address = top->m_axi_awaddr;
-  std::string where = "AW " + hex(address, 10) + " id " + std::to_string(top->m_axi_awid) + ": ";
-  if (top->m_axi_awlen != kBeats - 1) tb.error(where + "awlen " + std::to_string(top->m_axi_awlen));
-  if (top->m_axi_awsize != 3) tb.error(where + "awsize " + std::to_string(top->m_axi_awsize));
-  if (top->m_axi_awburst != 1) tb.error(where + "awburst " + std::to_string(top->m_axi_awburst));
-  if (top->m_axi_awcache != 3) tb.error(where + "awcache " + std::to_string(top->m_axi_awcache));
-  if (top->m_axi_awprot != 0) tb.error(where + "awprot " + std::to_string(top->m_axi_awprot));
-  if (top->m_axi_awlock != 0) tb.error(where + "awlock set");
+  uint64_t address = top->m_axi_awaddr_o;
+  std::string where = "AW " + hex(address, 10) + " id " + std::to_string(top->m_axi_awid_o) + ": ";
+  if (top->m_axi_awlen_o != kBeats - 1) tb.error(where + "awlen " + std::to_string(top->m_axi_awlen_o));
+  if (top->m_axi_awsize_o != 3) tb.error(where + "awsize " + std::to_string(top->m_axi_awsize_o));
+  if (top->m_axi_awburst_o != 1) tb.error(where + "awburst " + std::to_string(top->m_axi_awburst_o));
+  if (top->m_axi_awcache_o != 3) tb.error(where + "awcache " + std::to_string(top->m_axi_awcache_o));
+  if (top->m_axi_awprot_o != 0) tb.error(where + "awprot " + std::to_string(top->m_axi_awprot_o));
+  if (top->m_axi_awlock_o != 0) tb.error(where + "awlock set");
   if (address % 64 != 0) tb.error(where + "not 64-byte aligned");
   if ((address & 0xFFF) + kBeats * 8 > 0x1000) tb.error(where + "crosses 4 KB");
-  if (top->m_axi_awid > 1) tb.error(where + "awid of a ring that never writes");
+  if (top->m_axi_awid_o > 1) tb.error(where + "awid of a ring that never writes");
   if (outstanding_ >= kMaxOutstanding) tb.error(where + "more than four bursts outstanding");
 }
 
@@ -135,27 +135,27 @@ inline void AxiMemory::before_edge(Tb& tb) {
 
   // Payload stability while waiting
   if (aw_waiting_) {
-    if (!top->m_axi_awvalid) tb.error("m_axi_awvalid dropped before awready");
-    else if (top->m_axi_awaddr != aw_payload_[0] || top->m_axi_awid != aw_payload_[1] ||
-             top->m_axi_awlen != aw_payload_[2])
+    if (!top->m_axi_awvalid_o) tb.error("m_axi_awvalid_o dropped before awready");
+    else if (top->m_axi_awaddr_o != aw_payload_[0] || top->m_axi_awid_o != aw_payload_[1] ||
+             top->m_axi_awlen_o != aw_payload_[2])
       tb.error("m_axi AW payload changed while waiting for awready");
   }
   if (w_waiting_) {
-    if (!top->m_axi_wvalid) tb.error("m_axi_wvalid dropped before wready");
-    else if (top->m_axi_wdata != w_payload_[0] || top->m_axi_wstrb != w_payload_[1] || top->m_axi_wlast != w_payload_[2])
+    if (!top->m_axi_wvalid_o) tb.error("m_axi_wvalid_o dropped before wready");
+    else if (top->m_axi_wdata_o != w_payload_[0] || top->m_axi_wstrb_o != w_payload_[1] || top->m_axi_wlast_o != w_payload_[2])
       tb.error("m_axi W payload changed while waiting for wready");
   }
-  aw_waiting_ = top->m_axi_awvalid && !top->m_axi_awready;
-  w_waiting_ = top->m_axi_wvalid && !top->m_axi_wready;
-  aw_payload_[0] = top->m_axi_awaddr;
-  aw_payload_[1] = top->m_axi_awid;
-  aw_payload_[2] = top->m_axi_awlen;
-  w_payload_[0] = top->m_axi_wdata;
-  w_payload_[1] = top->m_axi_wstrb;
-  w_payload_[2] = top->m_axi_wlast;
+  aw_waiting_ = top->m_axi_awvalid_o && !top->m_axi_awready_i;
+  w_waiting_ = top->m_axi_wvalid_o && !top->m_axi_wready_i;
+  aw_payload_[0] = top->m_axi_awaddr_o;
+  aw_payload_[1] = top->m_axi_awid_o;
+  aw_payload_[2] = top->m_axi_awlen_o;
+  w_payload_[0] = top->m_axi_wdata_o;
+  w_payload_[1] = top->m_axi_wstrb_o;
+  w_payload_[2] = top->m_axi_wlast_o;
 
   // Write response
-  if (top->m_axi_bvalid && top->m_axi_bready && b_presented_ >= 0) {
+  if (top->m_axi_bvalid_i && top->m_axi_bready_o && b_presented_ >= 0) {
     AxiBurst burst = responses_[b_presented_].front();
     responses_[b_presented_].pop_front();
     burst.b_cycle = tb.core_cycles();
@@ -167,20 +167,20 @@ inline void AxiMemory::before_edge(Tb& tb) {
   }
 
   // Write address
-  if (top->m_axi_awvalid && top->m_axi_awready) {
+  if (top->m_axi_awvalid_o && top->m_axi_awready_i) {
     check_address(tb);
-    uint32_t id = top->m_axi_awid & 3;
-    addresses_.push_back({id, top->m_axi_awaddr, bursts_++, id_bursts_[id]++, tb.core_cycles()});
+    uint32_t id = top->m_axi_awid_o & 3;
+    addresses_.push_back({id, top->m_axi_awaddr_o, bursts_++, id_bursts_[id]++, tb.core_cycles()});
     outstanding_++;
   }
 
   // Write data, matched to addresses in order
-  if (top->m_axi_wvalid && top->m_axi_wready) {
-    if (top->m_axi_wstrb != 0xFF) tb.error("m_axi_wstrb " + hex(top->m_axi_wstrb, 2) + " is not all ones");
-    beats_.push_back(top->m_axi_wdata);
+  if (top->m_axi_wvalid_o && top->m_axi_wready_i) {
+    if (top->m_axi_wstrb_o != 0xFF) tb.error("m_axi_wstrb_o " + hex(top->m_axi_wstrb_o, 2) + " is not all ones");
+    beats_.push_back(top->m_axi_wdata_o);
     bool last = beats_.size() == kBeats;
-    if (top->m_axi_wlast != last)
-      tb.error("m_axi_wlast " + std::to_string(top->m_axi_wlast) + " on beat " + std::to_string(beats_.size() - 1));
+    if (top->m_axi_wlast_o != last)
+      tb.error("m_axi_wlast_o " + std::to_string(top->m_axi_wlast_o) + " on beat " + std::to_string(beats_.size() - 1));
     if (last) {
       std::array<uint64_t, kBeats> data{};
       for (unsigned beat = 0; beat < kBeats; beat++) data[beat] = beats_[beat];
@@ -213,13 +213,13 @@ inline void AxiMemory::before_edge(Tb& tb) {
 inline void AxiMemory::after_edge(Tb& tb) {
   Vmsl_top* top = tb.top();
   if (tb.core_in_reset()) {
-    top->m_axi_awready = 0;
-    top->m_axi_wready = 0;
-    top->m_axi_bvalid = 0;
+    top->m_axi_awready_i = 0;
+    top->m_axi_wready_i = 0;
+    top->m_axi_bvalid_i = 0;
     return;
   }
-  top->m_axi_awready = tb.rng().chance(aw_probability_);
-  top->m_axi_wready = tb.rng().chance(w_probability_);
+  top->m_axi_awready_i = tb.rng().chance(aw_probability_);
+  top->m_axi_wready_i = tb.rng().chance(w_probability_);
 
   // A presented response stays until taken
   if (b_presented_ < 0 && tb.rng().chance(b_probability_)) {
@@ -236,9 +236,9 @@ inline void AxiMemory::after_edge(Tb& tb) {
         }
     }
   }
-  top->m_axi_bvalid = b_presented_ >= 0;
-  top->m_axi_bid = b_presented_ >= 0 ? b_presented_ : 0;
-  top->m_axi_bresp = b_presented_ >= 0 ? responses_[b_presented_].front().response : 0;
+  top->m_axi_bvalid_i = b_presented_ >= 0;
+  top->m_axi_bid_i = b_presented_ >= 0 ? b_presented_ : 0;
+  top->m_axi_bresp_i = b_presented_ >= 0 ? responses_[b_presented_].front().response : 0;
 }
 
 }  // namespace tb

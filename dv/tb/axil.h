@@ -147,38 +147,38 @@ inline void AxilDriver::before_edge(Tb& tb) {
   }
 
   // Response payload must hold while valid waits for ready
-  if (b_pending_ && top->s_axil_bvalid && top->s_axil_bresp != b_seen_)
-    tb.error("s_axil_bresp changed while bvalid waited for bready");
-  if (r_pending_ && top->s_axil_rvalid && (top->s_axil_rresp != r_seen_resp_ || top->s_axil_rdata != r_seen_data_))
-    tb.error("s_axil_rdata/rresp changed while rvalid waited for rready");
-  if (b_pending_ && !top->s_axil_bvalid) tb.error("s_axil_bvalid dropped before bready");
-  if (r_pending_ && !top->s_axil_rvalid) tb.error("s_axil_rvalid dropped before rready");
-  b_pending_ = top->s_axil_bvalid && !top->s_axil_bready;
-  r_pending_ = top->s_axil_rvalid && !top->s_axil_rready;
-  b_seen_ = top->s_axil_bresp;
-  r_seen_resp_ = top->s_axil_rresp;
-  r_seen_data_ = top->s_axil_rdata;
+  if (b_pending_ && top->s_axil_bvalid_o && top->s_axil_bresp_o != b_seen_)
+    tb.error("s_axil_bresp_o changed while bvalid waited for bready");
+  if (r_pending_ && top->s_axil_rvalid_o && (top->s_axil_rresp_o != r_seen_resp_ || top->s_axil_rdata_o != r_seen_data_))
+    tb.error("s_axil_rdata_o/rresp changed while rvalid waited for rready");
+  if (b_pending_ && !top->s_axil_bvalid_o) tb.error("s_axil_bvalid_o dropped before bready");
+  if (r_pending_ && !top->s_axil_rvalid_o) tb.error("s_axil_rvalid_o dropped before rready");
+  b_pending_ = top->s_axil_bvalid_o && !top->s_axil_bready_i;
+  r_pending_ = top->s_axil_rvalid_o && !top->s_axil_rready_i;
+  b_seen_ = top->s_axil_bresp_o;
+  r_seen_resp_ = top->s_axil_rresp_o;
+  r_seen_data_ = top->s_axil_rdata_o;
 
   // Handshakes at this edge
   bool expect_b = access_.active && access_.write && access_.address_done && access_.data_done;
   bool expect_r = access_.active && !access_.write && access_.address_done;
-  if (top->s_axil_bvalid && !expect_b) tb.error("s_axil_bvalid without an accepted write");
-  if (top->s_axil_rvalid && !expect_r) tb.error("s_axil_rvalid without an accepted read");
+  if (top->s_axil_bvalid_o && !expect_b) tb.error("s_axil_bvalid_o without an accepted write");
+  if (top->s_axil_rvalid_o && !expect_r) tb.error("s_axil_rvalid_o without an accepted read");
   if (!access_.active) return;
   if (access_.write) {
-    if (top->s_axil_bvalid && top->s_axil_bready && expect_b) {
-      access_.response = top->s_axil_bresp;
+    if (top->s_axil_bvalid_o && top->s_axil_bready_i && expect_b) {
+      access_.response = top->s_axil_bresp_o;
       access_.done = true;
     }
-    if (top->s_axil_awvalid && top->s_axil_awready) access_.address_done = true;
-    if (top->s_axil_wvalid && top->s_axil_wready) access_.data_done = true;
+    if (top->s_axil_awvalid_i && top->s_axil_awready_o) access_.address_done = true;
+    if (top->s_axil_wvalid_i && top->s_axil_wready_o) access_.data_done = true;
   } else {
-    if (top->s_axil_rvalid && top->s_axil_rready && expect_r) {
-      access_.response = top->s_axil_rresp;
-      access_.read_data = top->s_axil_rdata;
+    if (top->s_axil_rvalid_o && top->s_axil_rready_i && expect_r) {
+      access_.response = top->s_axil_rresp_o;
+      access_.read_data = top->s_axil_rdata_o;
       access_.done = true;
     }
-    if (top->s_axil_arvalid && top->s_axil_arready) access_.address_done = true;
+    if (top->s_axil_arvalid_i && top->s_axil_arready_o) access_.address_done = true;
   }
   if (access_.done) {
     access_.active = false;
@@ -196,17 +196,17 @@ inline void AxilDriver::drive() {
   Vmsl_top* top = tb_.top();
   bool write = access_.active && access_.write;
   bool read = access_.active && !access_.write;
-  top->s_axil_awvalid = write && !access_.address_done;
-  top->s_axil_awaddr = access_.address;
-  top->s_axil_awprot = 0;
-  top->s_axil_wvalid = write && !access_.data_done;
-  top->s_axil_wdata = access_.data;
-  top->s_axil_wstrb = access_.strobe;
-  top->s_axil_bready = bready_;
-  top->s_axil_arvalid = read && !access_.address_done;
-  top->s_axil_araddr = access_.address;
-  top->s_axil_arprot = 0;
-  top->s_axil_rready = rready_;
+  top->s_axil_awvalid_i = write && !access_.address_done;
+  top->s_axil_awaddr_i = access_.address;
+  top->s_axil_awprot_i = 0;
+  top->s_axil_wvalid_i = write && !access_.data_done;
+  top->s_axil_wdata_i = access_.data;
+  top->s_axil_wstrb_i = access_.strobe;
+  top->s_axil_bready_i = bready_;
+  top->s_axil_arvalid_i = read && !access_.address_done;
+  top->s_axil_araddr_i = access_.address;
+  top->s_axil_arprot_i = 0;
+  top->s_axil_rready_i = rready_;
 }
 
 }  // namespace tb

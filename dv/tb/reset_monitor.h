@@ -13,14 +13,14 @@ class ResetMonitor : public Agent {
     Vmsl_top* top = tb.top();
     bool in_reset = tb.core_in_reset();
     if (in_reset) {
-      if (top->s_axil_awready || top->s_axil_wready || top->s_axil_bvalid || top->s_axil_arready ||
-          top->s_axil_rvalid || top->m_axi_awvalid || top->m_axi_wvalid || top->m_axi_bready)
+      if (top->s_axil_awready_o || top->s_axil_wready_o || top->s_axil_bvalid_o || top->s_axil_arready_o ||
+          top->s_axil_rvalid_o || top->m_axi_awvalid_o || top->m_axi_wvalid_o || top->m_axi_bready_o)
         tb.error("AXI handshake output high during core reset");
       if (top->irq_o) tb.error("irq_o high during core reset");
     } else if (was_in_reset_) {
       // First rising edge after the release
-      if ((top->s_axil_awvalid && top->s_axil_awready) || (top->s_axil_wvalid && top->s_axil_wready) ||
-          (top->s_axil_arvalid && top->s_axil_arready) || top->m_axi_awvalid || top->m_axi_wvalid)
+      if ((top->s_axil_awvalid_i && top->s_axil_awready_o) || (top->s_axil_wvalid_i && top->s_axil_wready_o) ||
+          (top->s_axil_arvalid_i && top->s_axil_arready_o) || top->m_axi_awvalid_o || top->m_axi_wvalid_o)
         tb.error("AXI transfer in the first cycle after core reset");
       first_cycles_checked_++;
     }

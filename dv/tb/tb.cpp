@@ -24,14 +24,14 @@ Tb::Tb(VerilatedContext* context, const Options& options)
   top_->fe_data_i = 0;
   top_->fe_valid_i = 0;
   top_->fe_blank_i = 0;
-  top_->s_axil_awvalid = 0;
-  top_->s_axil_wvalid = 0;
-  top_->s_axil_bready = 0;
-  top_->s_axil_arvalid = 0;
-  top_->s_axil_rready = 0;
-  top_->m_axi_awready = 0;
-  top_->m_axi_wready = 0;
-  top_->m_axi_bvalid = 0;
+  top_->s_axil_awvalid_i = 0;
+  top_->s_axil_wvalid_i = 0;
+  top_->s_axil_bready_i = 0;
+  top_->s_axil_arvalid_i = 0;
+  top_->s_axil_rready_i = 0;
+  top_->m_axi_awready_i = 0;
+  top_->m_axi_wready_i = 0;
+  top_->m_axi_bvalid_i = 0;
   set_periods(options.core_period_ps, options.fe_period_ps ? options.fe_period_ps : 8 * options.core_period_ps);
   eval();
 

@@ -1,0 +1,30 @@
++incdir+rtl/include
+rtl/msl_pkg.sv
+rtl/host/msl_host_pkg.sv
+rtl/common/msl_sync_bit.sv
+rtl/common/msl_sync_reset.sv
+rtl/common/msl_sync_pulse.sv
+rtl/common/msl_clock_gate.sv
+rtl/common/msl_ram_1p.sv
+rtl/common/msl_ram_1r1w.sv
+rtl/common/msl_async_fifo.sv
+rtl/fe/msl_fe_port.sv
+rtl/fe/msl_fe_stats.sv
+rtl/fe/msl_stream_monitor.sv
+rtl/ring/msl_sample_ring.sv
+rtl/sched/msl_sched_pick.sv
+rtl/sched/msl_sched.sv
+rtl/lane/msl_code_mem.sv
+rtl/lane/msl_code_gen.sv
+rtl/lane/msl_carrier_nco.sv
+rtl/lane/msl_lane_accum.sv
+rtl/lane/msl_corr_lane.sv
+rtl/loop/msl_loop_rate_mul.sv
+rtl/loop/msl_loop_arbiter.sv
+rtl/loop/msl_loop_engine.sv
+rtl/meas/msl_meas.sv
+rtl/host/msl_host_chan.sv
+rtl/host/msl_host_regs.sv
+rtl/host/msl_host.sv
+rtl/host/msl_dma_writer.sv
+rtl/msl_top.sv

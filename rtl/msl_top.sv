@@ -1,0 +1,515 @@
+`include "msl_assert.svh"
+
+// Mesolite-GNSS baseband top level
+//
+// Samples enter on the sample clock, cross the asynchronous FIFO into the ring, and a
+// single gated correlator lane works through the ring one block at a time for the channel
+// the scheduler picks. The loop engine acknowledges epoch records and owns the rate
+// table, and records leave through the DMA writer.
+module msl_top
+  import msl_pkg::*;
+(
+    // Front end
+    input  logic                  fe_clk_i,
+    input  logic                  fe_rst_ni,
+    input  logic [     SlotW-1:0] fe_data_i,
+    input  logic                  fe_valid_i,
+    input  logic                  fe_blank_i,
+    output logic                  fe_enable_o,
+    output logic                  fe_rate_switch_o,
+    // Core
+    input  logic                  core_clk_i,
+    input  logic                  core_rst_ni,
+    input  logic                  test_mode_i,
+    output logic                  irq_o,
+    // AXI4-Lite slave
+    input  logic [ AxilAddrW-1:0] s_axil_awaddr_i,
+    input  logic [           2:0] s_axil_awprot_i,
+    input  logic                  s_axil_awvalid_i,
+    output logic                  s_axil_awready_o,
+    input  logic [ AxilDataW-1:0] s_axil_wdata_i,
+    input  logic [AxilDataW/8-1:0] s_axil_wstrb_i,
+    input  logic                  s_axil_wvalid_i,
+    output logic                  s_axil_wready_o,
+    output logic [           1:0] s_axil_bresp_o,
+    output logic                  s_axil_bvalid_o,
+    input  logic                  s_axil_bready_i,
+    input  logic [ AxilAddrW-1:0] s_axil_araddr_i,
+    input  logic [           2:0] s_axil_arprot_i,
+    input  logic                  s_axil_arvalid_i,
+    output logic                  s_axil_arready_o,
+    output logic [ AxilDataW-1:0] s_axil_rdata_o,
+    output logic [           1:0] s_axil_rresp_o,
+    output logic                  s_axil_rvalid_o,
+    input  logic                  s_axil_rready_i,
+    // AXI4 write master
+    output logic [    AxiIdW-1:0] m_axi_awid_o,
+    output logic [  AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [           7:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
+    output logic                  m_axi_awlock_o,
+    output logic [           3:0] m_axi_awcache_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic [           3:0] m_axi_awqos_o,
+    output logic                  m_axi_awvalid_o,
+    input  logic                  m_axi_awready_i,
+    output logic [  AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiDataW/8-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
+    input  logic [    AxiIdW-1:0] m_axi_bid_i,
+    input  logic [           1:0] m_axi_bresp_i,
+    input  logic                  m_axi_bvalid_i,
+    output logic                  m_axi_bready_o
+);
+
+  // Core reset
+  logic core_rst_n;
+
+  msl_sync_reset u_core_reset_sync (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (core_rst_n)
+  );
+
+  // Register outputs
+  fe_cfg_t fe_cfg;
+  logic [31:0] rate_k;
+  logic [31:0] stall_limit;
+  logic [15:0] agc_window;
+  logic agc_restart;
+  logic stream_clear;
+  code_gen_cfg_t code_gen_cfg;
+  track_cfg_t [NumChannels-1:0] track_cfg;
+  chan_code_cfg_t [NumChannels-1:0] code_cfg;
+  logic [NumChannels-1:0] open_loop;
+  logic start_valid;
+  logic start_ready;
+  loop_start_t start;
+  logic stop_valid;
+  chan_t stop_chan;
+  logic ol_valid;
+  ol_update_t ol_update;
+  meas_cfg_t meas_cfg;
+  logic meas_enable_set;
+  logic cm_req;
+  logic cm_we;
+  logic [CodeMemAddrW-1:0] cm_addr;
+  logic [CodeMemWordW-1:0] cm_wdata;
+  logic cm_ack;
+  logic [CodeMemWordW-1:0] cm_rdata;
+  logic [NumDmaRings-1:0] ring_enable;
+  logic [NumDmaRings-1:0][AxiAddrW-1:0] ring_base;
+  logic [NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
+  logic [NumDmaRings-1:0][31:0] ring_read_index;
+  logic [NumDmaRings-1:0] ring_sync;
+  logic [NumDmaRings-1:0] ring_restart;
+  logic [NumDmaRings-1:0] ring_drops_clear;
+  logic [NumDmaRings-1:0][31:0] ring_write_index;
+  logic [NumDmaRings-1:0][31:0] ring_drops;
+  logic [NumDmaRings-1:0] ring_halted;
+  logic [NumDmaRings-1:0][1:0] ring_resp;
+  logic ring_full;
+  logic ring_error;
+
+  // Front end and ring
+  logic fe_word_valid;
+  ring_word_t fe_word;
+  logic fifo_clearing;
+  logic fifo_clear_start;
+  logic [31:0] lost_count;
+  sample_index_t sample_index;
+  block_t write_block;
+  logic word_strobe;
+  ring_word_t word_written;
+  logic stream_break;
+  logic stream_break_pulse;
+  agc_stats_t agc_stats;
+  logic [31:0] agc_seq;
+  logic agc_done;
+
+  msl_fe_port u_fe_port (
+      .fe_clk_i        (fe_clk_i),
+      .fe_rst_ni       (fe_rst_ni),
+      .fe_data_i       (fe_data_i),
+      .fe_valid_i      (fe_valid_i),
+      .fe_blank_i      (fe_blank_i),
+      .fe_rate_switch_o(fe_rate_switch_o),
+      .clk_i           (core_clk_i),
+      .rst_ni          (core_rst_n),
+      .test_mode_i     (test_mode_i),
+      .cfg_i           (fe_cfg),
+      .word_valid_o    (fe_word_valid),
+      .word_o          (fe_word),
+      .clearing_o      (fifo_clearing),
+      .clear_start_o   (fifo_clear_start),
+      .lost_count_o    (lost_count)
+  );
+
+  // Capture port, unused until acquisition is built
+  logic cap_gnt_unused;
+  logic cap_valid_unused;
+  ring_word_t cap_data_unused;
+
+  // Lane ring port
+  logic lane_ring_req;
+  ring_addr_t lane_ring_addr;
+  logic lane_ring_gnt;
+  logic lane_ring_valid;
+  ring_word_t lane_ring_data;
+
+  msl_sample_ring u_sample_ring (
+      .clk_i         (core_clk_i),
+      .rst_ni        (core_rst_n),
+      .sleep_i       (1'b0),
+      .write_enable_i(1'b1),
+      .word_valid_i  (fe_word_valid),
+      .word_i        (fe_word),
+      .clearing_i    (fifo_clearing),
+      .sample_index_o(sample_index),
+      .write_block_o (write_block),
+      .word_strobe_o (word_strobe),
+      .word_written_o(word_written),
+      .cap_req_i     (1'b0),
+      .cap_addr_i    ('0),
+      .cap_gnt_o     (cap_gnt_unused),
+      .cap_valid_o   (cap_valid_unused),
+      .cap_data_o    (cap_data_unused),
+      .lane_req_i    (lane_ring_req),
+      .lane_addr_i   (lane_ring_addr),
+      .lane_gnt_o    (lane_ring_gnt),
+      .lane_valid_o  (lane_ring_valid),
+      .lane_data_o   (lane_ring_data)
+  );
+
+  msl_fe_stats u_fe_stats (
+      .clk_i        (core_clk_i),
+      .rst_ni       (core_rst_n),
+      .word_strobe_i(word_strobe),
+      .word_i       (word_written),
+      .window_i     (agc_window),
+      .restart_i    (agc_restart),
+      .stats_o      (agc_stats),
+      .seq_o        (agc_seq),
+      .done_o       (agc_done)
+  );
+
+  msl_stream_monitor u_stream_monitor (
+      .clk_i        (core_clk_i),
+      .rst_ni       (core_rst_n),
+      .clear_start_i(fifo_clear_start),
+      .word_strobe_i(word_strobe),
+      .fe_enable_i  (fe_enable_o),
+      .stall_limit_i(stall_limit),
+      .host_clear_i (stream_clear),
+      .stream_break_o(stream_break),
+      .break_o      (stream_break_pulse)
+  );
+
+  // Scheduler, lane and loop engine
+  logic sched_cmd_valid;
+  logic sched_cmd_ready;
+  sched_cmd_t sched_cmd;
+  chan_t rate_rd_chan;
+  rates_t rate_rd_data;
+  logic job_valid;
+  logic job_ready;
+  lane_job_t job;
+  logic wb_valid;
+  lane_writeback_t wb;
+  logic rec_valid;
+  epoch_rec_t rec;
+  logic spacing_refused;
+  chan_t spacing_refused_chan;
+  logic ack_valid;
+  epoch_ack_t ack;
+  chan_status_t [NumChannels-1:0] chan_status;
+  logic [NumChannels-1:0] chan_active;
+  logic [NumChannels-1:0] chan_stopped;
+  logic start_refused;
+  logic latch_valid;
+  sample_index_t latch_sample;
+  logic [15:0] latch_seq;
+  logic slot_valid;
+  meas_slot_t slot;
+  logic lane_busy;
+  logic out_valid;
+  epoch_out_t out;
+
+  msl_sched u_sched (
+      .clk_i                 (core_clk_i),
+      .rst_ni                (core_rst_n),
+      .write_block_i         (write_block),
+      .stream_break_i        (stream_break),
+      .break_i               (stream_break_pulse),
+      .code_length_i         (code_gen_cfg.length),
+      .cmd_valid_i           (sched_cmd_valid),
+      .cmd_ready_o           (sched_cmd_ready),
+      .cmd_i                 (sched_cmd),
+      .stop_valid_i          (stop_valid),
+      .stop_chan_i           (stop_chan),
+      .track_cfg_i           (track_cfg),
+      .code_cfg_i            (code_cfg),
+      .rate_rd_chan_o        (rate_rd_chan),
+      .rate_rd_data_i        (rate_rd_data),
+      .job_valid_o           (job_valid),
+      .job_ready_i           (job_ready),
+      .job_o                 (job),
+      .wb_valid_i            (wb_valid),
+      .wb_i                  (wb),
+      .rec_valid_i           (rec_valid),
+      .rec_i                 (rec),
+      .spacing_refused_i     (spacing_refused),
+      .spacing_refused_chan_i(spacing_refused_chan),
+      .ack_valid_i           (ack_valid),
+      .ack_i                 (ack),
+      .status_o              (chan_status),
+      .active_o              (chan_active),
+      .stopped_o             (chan_stopped),
+      .refused_o             (start_refused)
+  );
+
+  // The lane clock runs only while a job is offered or in flight, or the host reaches the
+  // code memory through it
+  logic lane_clk_en;
+  logic lane_clk;
+
+  assign lane_clk_en = job_valid | lane_busy | cm_req;
+
+  msl_clock_gate u_lane_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (lane_clk_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (lane_clk)
+  );
+
+  msl_corr_lane u_corr_lane (
+      .clk_i                 (lane_clk),
+      .rst_ni                (core_rst_n),
+      .format_i              (fe_cfg.format),
+      .code_gen_cfg_i        (code_gen_cfg),
+      .job_valid_i           (job_valid),
+      .job_ready_o           (job_ready),
+      .job_i                 (job),
+      .ring_req_o            (lane_ring_req),
+      .ring_addr_o           (lane_ring_addr),
+      .ring_gnt_i            (lane_ring_gnt),
+      .ring_valid_i          (lane_ring_valid),
+      .ring_data_i           (lane_ring_data),
+      .wb_valid_o            (wb_valid),
+      .wb_o                  (wb),
+      .rec_valid_o           (rec_valid),
+      .rec_o                 (rec),
+      .latch_valid_i         (latch_valid),
+      .latch_sample_i        (latch_sample),
+      .latch_seq_i           (latch_seq),
+      .slot_valid_o          (slot_valid),
+      .slot_o                (slot),
+      .spacing_refused_o     (spacing_refused),
+      .spacing_refused_chan_o(spacing_refused_chan),
+      .busy_o                (lane_busy),
+      .cm_req_i              (cm_req),
+      .cm_we_i               (cm_we),
+      .cm_addr_i             (cm_addr),
+      .cm_wdata_i            (cm_wdata),
+      .cm_ack_o              (cm_ack),
+      .cm_rdata_o            (cm_rdata)
+  );
+
+  msl_loop_engine u_loop_engine (
+      .clk_i         (core_clk_i),
+      .rst_ni        (core_rst_n),
+      .rate_k_i      (rate_k),
+      .code_gen_cfg_i(code_gen_cfg),
+      .start_valid_i (start_valid),
+      .start_ready_o (start_ready),
+      .start_i       (start),
+      .ol_valid_i    (ol_valid),
+      .ol_i          (ol_update),
+      .open_loop_i   (open_loop),
+      .rec_valid_i   (rec_valid),
+      .rec_i         (rec),
+      .status_i      (chan_status),
+      .cmd_valid_o   (sched_cmd_valid),
+      .cmd_ready_i   (sched_cmd_ready),
+      .cmd_o         (sched_cmd),
+      .ack_valid_o   (ack_valid),
+      .ack_o         (ack),
+      .rate_rd_chan_i(rate_rd_chan),
+      .rate_rd_data_o(rate_rd_data),
+      .out_valid_o   (out_valid),
+      .out_o         (out)
+  );
+
+  // Measurements
+  logic meas_rec_valid;
+  record_t meas_rec;
+  logic [15:0] meas_done_seq;
+  logic [6:0] meas_done_count;
+  logic meas_done;
+
+  msl_meas u_meas (
+      .clk_i         (core_clk_i),
+      .rst_ni        (core_rst_n),
+      .cfg_i         (meas_cfg),
+      .enable_set_i  (meas_enable_set),
+      .sample_index_i(sample_index),
+      .latch_valid_o (latch_valid),
+      .latch_sample_o(latch_sample),
+      .latch_seq_o   (latch_seq),
+      .slot_valid_i  (slot_valid),
+      .slot_i        (slot),
+      .out_valid_i   (out_valid),
+      .out_i         (out),
+      .status_i      (chan_status),
+      .rec_valid_o   (meas_rec_valid),
+      .rec_o         (meas_rec),
+      .done_seq_o    (meas_done_seq),
+      .done_count_o  (meas_done_count),
+      .done_o        (meas_done)
+  );
+
+  // Host port
+  msl_host u_host (
+      .clk_i             (core_clk_i),
+      .rst_ni            (core_rst_n),
+      .s_axil_awaddr_i   (s_axil_awaddr_i),
+      .s_axil_awprot_i   (s_axil_awprot_i),
+      .s_axil_awvalid_i  (s_axil_awvalid_i),
+      .s_axil_awready_o  (s_axil_awready_o),
+      .s_axil_wdata_i    (s_axil_wdata_i),
+      .s_axil_wstrb_i    (s_axil_wstrb_i),
+      .s_axil_wvalid_i   (s_axil_wvalid_i),
+      .s_axil_wready_o   (s_axil_wready_o),
+      .s_axil_bresp_o    (s_axil_bresp_o),
+      .s_axil_bvalid_o   (s_axil_bvalid_o),
+      .s_axil_bready_i   (s_axil_bready_i),
+      .s_axil_araddr_i   (s_axil_araddr_i),
+      .s_axil_arprot_i   (s_axil_arprot_i),
+      .s_axil_arvalid_i  (s_axil_arvalid_i),
+      .s_axil_arready_o  (s_axil_arready_o),
+      .s_axil_rdata_o    (s_axil_rdata_o),
+      .s_axil_rresp_o    (s_axil_rresp_o),
+      .s_axil_rvalid_o   (s_axil_rvalid_o),
+      .s_axil_rready_i   (s_axil_rready_i),
+      .irq_o             (irq_o),
+      .fe_cfg_o          (fe_cfg),
+      .fe_enable_o       (fe_enable_o),
+      .rate_k_o          (rate_k),
+      .stall_limit_o     (stall_limit),
+      .agc_window_o      (agc_window),
+      .agc_restart_o     (agc_restart),
+      .stream_clear_o    (stream_clear),
+      .stream_break_i    (stream_break),
+      .break_i           (stream_break_pulse),
+      .clearing_i        (fifo_clearing),
+      .lost_count_i      (lost_count),
+      .sample_index_i    (sample_index),
+      .agc_stats_i       (agc_stats),
+      .agc_seq_i         (agc_seq),
+      .agc_done_i        (agc_done),
+      .code_gen_cfg_o    (code_gen_cfg),
+      .track_cfg_o       (track_cfg),
+      .code_cfg_o        (code_cfg),
+      .open_loop_o       (open_loop),
+      .start_valid_o     (start_valid),
+      .start_ready_i     (start_ready),
+      .start_o           (start),
+      .stop_valid_o      (stop_valid),
+      .stop_chan_o       (stop_chan),
+      .ol_valid_o        (ol_valid),
+      .ol_o              (ol_update),
+      .chan_status_i     (chan_status),
+      .chan_active_i     (chan_active),
+      .chan_stopped_i    (chan_stopped),
+      .refused_i         (start_refused),
+      .ack_valid_i       (ack_valid),
+      .ack_i             (ack),
+      .lane_enable_i     (lane_clk_en),
+      .meas_cfg_o        (meas_cfg),
+      .meas_enable_set_o (meas_enable_set),
+      .meas_next_i       (latch_sample),
+      .meas_done_seq_i   (meas_done_seq),
+      .meas_done_count_i (meas_done_count),
+      .meas_done_i       (meas_done),
+      .cm_req_o          (cm_req),
+      .cm_we_o           (cm_we),
+      .cm_addr_o         (cm_addr),
+      .cm_wdata_o        (cm_wdata),
+      .cm_ack_i          (cm_ack),
+      .cm_rdata_i        (cm_rdata),
+      .ring_enable_o     (ring_enable),
+      .ring_base_o       (ring_base),
+      .ring_size_log2_o  (ring_size_log2),
+      .ring_read_index_o (ring_read_index),
+      .ring_sync_o       (ring_sync),
+      .ring_restart_o    (ring_restart),
+      .ring_drops_clear_o(ring_drops_clear),
+      .ring_write_index_i(ring_write_index),
+      .ring_drops_i      (ring_drops),
+      .ring_halted_i     (ring_halted),
+      .ring_resp_i       (ring_resp),
+      .ring_full_i       (ring_full),
+      .ring_error_i      (ring_error)
+  );
+
+  // Record rings
+  record_t epoch_image;
+
+  assign epoch_image = encode_epoch_record(out);
+
+  msl_dma_writer u_dma_writer (
+      .clk_i             (core_clk_i),
+      .rst_ni            (core_rst_n),
+      .epoch_valid_i     (out_valid),
+      .epoch_rec_i       (epoch_image),
+      .meas_valid_i      (meas_rec_valid),
+      .meas_rec_i        (meas_rec),
+      .ring_enable_i     (ring_enable),
+      .ring_base_i       (ring_base),
+      .ring_size_log2_i  (ring_size_log2),
+      .ring_read_index_i (ring_read_index),
+      .ring_sync_i       (ring_sync),
+      .ring_restart_i    (ring_restart),
+      .ring_drops_clear_i(ring_drops_clear),
+      .ring_write_index_o(ring_write_index),
+      .ring_drops_o      (ring_drops),
+      .ring_halted_o     (ring_halted),
+      .ring_resp_o       (ring_resp),
+      .ring_full_o       (ring_full),
+      .ring_error_o      (ring_error),
+      .m_axi_awid_o      (m_axi_awid_o),
+      .m_axi_awaddr_o    (m_axi_awaddr_o),
+      .m_axi_awlen_o     (m_axi_awlen_o),
+      .m_axi_awsize_o    (m_axi_awsize_o),
+      .m_axi_awburst_o   (m_axi_awburst_o),
+      .m_axi_awlock_o    (m_axi_awlock_o),
+      .m_axi_awcache_o   (m_axi_awcache_o),
+      .m_axi_awprot_o    (m_axi_awprot_o),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_wdata_o     (m_axi_wdata_o),
+      .m_axi_wstrb_o     (m_axi_wstrb_o),
+      .m_axi_wlast_o     (m_axi_wlast_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_bid_i       (m_axi_bid_i),
+      .m_axi_bresp_i     (m_axi_bresp_i),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o)
+  );
+
+  assign m_axi_awqos_o = '0;
+
+  // Unused until acquisition is built
+  logic unused_capture;
+
+  assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
+
+  `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
+              core_clk_i, core_rst_n)
+
+endmodule
