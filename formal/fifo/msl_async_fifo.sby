@@ -1,0 +1,21 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 60
+multiclock on
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo_formal -I include sync_bit.sv sync_reset.sv async_fifo.sv formal.sv
+prep -top msl_async_fifo_formal
+
+[files]
+include/msl_assert.svh ../../rtl/include/msl_assert.svh
+sync_bit.sv ../../rtl/common/msl_sync_bit.sv
+sync_reset.sv ../../rtl/common/msl_sync_reset.sv
+async_fifo.sv ../../rtl/common/msl_async_fifo.sv
+formal.sv msl_async_fifo_formal.sv

@@ -1,0 +1,2 @@
+-f rtl/common.f
+lint/msl_common_lint_top.sv
