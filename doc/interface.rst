@@ -202,6 +202,9 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
   Every stop that is not a host stop sets the channel's bit in ``CH_STOPPED``
   and ``IRQ_STATUS.CHAN_STOP``.
 
+The write response of a start is returned once the start has been taken or
+refused, so a read of ``CH_STATUS`` after it shows the outcome.
+
 Write-backs, records, acknowledgements and measurement slots carry the
 generation. Any of them with a generation other than the channel's current one
 is dropped, so nothing from before a restart reaches the new channel or the

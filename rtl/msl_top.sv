@@ -372,6 +372,11 @@ module msl_top
       .done_o        (meas_done)
   );
 
+  // A start is done when the scheduler takes or refuses its Init command
+  logic start_done;
+
+  assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
+
   // Host port
   msl_host u_host (
       .clk_i             (core_clk_i),
@@ -417,6 +422,7 @@ module msl_top
       .open_loop_o       (open_loop),
       .start_valid_o     (start_valid),
       .start_ready_i     (start_ready),
+      .start_done_i      (start_done),
       .start_o           (start),
       .stop_valid_o      (stop_valid),
       .stop_chan_o       (stop_chan),

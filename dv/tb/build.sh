@@ -20,7 +20,13 @@ fi
 # Model, synthesizer and tests are compiled into one executable
 mapfile -t sources < <(ls "$repo"/dv/tb/*.cpp "$repo"/dv/tests/*.cpp "$repo"/dv/model/*.cpp "$repo"/dv/synth/*.cpp 2>/dev/null | grep -v -e '/main_.*\.cpp$' || true)
 
-verilator --cc --exe --build -j 8 --assert --x-assign unique --x-initial unique \
+# MSL_TB_TRACE=1 writes trace.fst in the run folder
+trace=()
+if [[ -n "${MSL_TB_TRACE:-}" ]]; then
+  trace=(--trace-fst -CFLAGS -DMSL_TB_TRACE)
+fi
+
+verilator --cc --exe --build -j 8 --assert "${trace[@]}" --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module msl_top -Mdir "$out" -o msl_tb \
   -I"$repo/rtl/include" -I"$repo/rtl" \

@@ -12,6 +12,16 @@ class ResetMonitor : public Agent {
   void before_edge(Tb& tb) override {
     Vmsl_top* top = tb.top();
     bool in_reset = tb.core_in_reset();
+
+    // Verilator models an asynchronous reset only at its edge, so a flop whose random initial
+    // reset net already reads 0 holds its random value until the first clock edge in reset.
+    // Silicon holds it reset at once; we start checking after that first edge of power-on.
+    if (in_reset && !power_on_edge_seen_) {
+      power_on_edge_seen_ = true;
+      was_in_reset_ = true;
+      return;
+    }
+
     if (in_reset) {
       if (top->s_axil_awready_o || top->s_axil_wready_o || top->s_axil_bvalid_o || top->s_axil_arready_o ||
           top->s_axil_rvalid_o || top->m_axi_awvalid_o || top->m_axi_wvalid_o || top->m_axi_bready_o)
@@ -31,6 +41,7 @@ class ResetMonitor : public Agent {
 
  private:
   bool was_in_reset_ = true;
+  bool power_on_edge_seen_ = false;
   uint64_t first_cycles_checked_ = 0;
 };
 

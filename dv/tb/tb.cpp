@@ -5,6 +5,10 @@
 #include <limits>
 #include <sstream>
 
+#ifdef MSL_TB_TRACE
+#include "verilated_fst_c.h"
+#endif
+
 namespace tb {
 
 std::string hex(uint64_t value, int digits) {
@@ -41,7 +45,12 @@ Tb::Tb(VerilatedContext* context, const Options& options)
   eval();
 }
 
-Tb::~Tb() { top_->final(); }
+Tb::~Tb() {
+  top_->final();
+#ifdef MSL_TB_TRACE
+  if (trace_) trace_->close();
+#endif
+}
 
 void Tb::set_periods(uint64_t core_ps, uint64_t fe_ps) {
   core_.period_ps = core_ps;
@@ -76,6 +85,15 @@ void Tb::set_fe_reset(bool asserted) {
 
 void Tb::eval() {
   top_->eval();
+#ifdef MSL_TB_TRACE
+  if (!trace_) {
+    context_->traceEverOn(true);
+    trace_ = new VerilatedFstC;
+    top_->trace(trace_, 99);
+    trace_->open("trace.fst");
+  }
+  trace_->dump(now_ps_);
+#endif
   if (context_->gotError()) {
     context_->gotError(false);
     fail("assertion or $error in the design at " + std::to_string(now_ps_) + " ps");

@@ -13,6 +13,8 @@
 #include "Vmsl_top.h"
 #include "verilated.h"
 
+class VerilatedFstC;
+
 namespace tb {
 
 struct TestFailure : std::runtime_error {
@@ -127,6 +129,7 @@ class Tb {
   uint64_t watchdog_;
   int errors_ = 0;
   std::string first_error_;
+  class VerilatedFstC* trace_ = nullptr;
 };
 
 std::string hex(uint64_t value, int digits = 8);

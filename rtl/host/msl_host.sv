@@ -55,6 +55,7 @@ module msl_host
     output logic           [ NumChannels-1:0]                    open_loop_o,
     output logic                                                 start_valid_o,
     input  logic                                                 start_ready_i,
+    input  logic                                                 start_done_i,
     output loop_start_t                                          start_o,
     output logic                                                 stop_valid_o,
     output chan_t                                                stop_chan_o,
@@ -111,6 +112,7 @@ module msl_host
   localparam logic [StateW-1:0] StReadOut = 4'd10;
   localparam logic [StateW-1:0] StWriteResp = 4'd11;
   localparam logic [StateW-1:0] StReadResp = 4'd12;
+  localparam logic [StateW-1:0] StStartWait = 4'd13;
 
   localparam int unsigned KindW = 3;
   localparam logic [KindW-1:0] KindNone = 3'd0;
@@ -475,8 +477,15 @@ module msl_host
         StStart: begin
           if (start_ready_i) begin
             start_valid_q <= 1'b0;
-            bvalid_q      <= 1'b1;
-            state_q       <= StWriteResp;
+            state_q       <= StStartWait;
+          end
+        end
+
+        // Respond once the scheduler has taken or refused the start, so CH_STATUS shows it
+        StStartWait: begin
+          if (start_done_i) begin
+            bvalid_q <= 1'b1;
+            state_q  <= StWriteResp;
           end
         end
 

@@ -157,8 +157,10 @@ class Bench {
         cm_wait_ = 0;
       }
     }
-    // start acceptance
+    // start acceptance, then the scheduler's decision a few cycles later
     dut_->start_ready_i = 0;
+    dut_->start_done_i = 0;
+    if (start_done_delay_ > 0 && --start_done_delay_ == 0) dut_->start_done_i = 1;
     if (dut_->start_valid_o) {
       starts_seen_cycles++;
       if (++start_wait_ > start_ready_delay) {
@@ -168,6 +170,7 @@ class Bench {
         start_word_hi = getf(dut_->start_o, 128, 58);
         starts_taken++;
         start_wait_ = 0;
+        start_done_delay_ = 5;
       }
     }
     if (dut_->stop_valid_o) {
@@ -181,7 +184,8 @@ class Bench {
       ol_code = getf(dut_->ol_o, 48, 32);
       ol_chan = getf(dut_->ol_o, 80, 6);
     }
-    if (dut_->s_axil_bvalid_o && dut_->start_valid_o) check(false, "write response waits for start");
+    if (dut_->s_axil_bvalid_o && (dut_->start_valid_o || start_done_delay_ > 0))
+      check(false, "write response waits for the start decision");
     if (each_cycle) each_cycle();
     dut_->eval();
     tick();
@@ -203,6 +207,7 @@ class Bench {
   uint64_t cycle_ = 0;
   int cm_wait_ = 0;
   int start_wait_ = 0;
+  int start_done_delay_ = 0;
 
   void tick() {
     dut_->clk_i = 1;
