@@ -1,0 +1,171 @@
+Front end and sample ring
+=========================
+
+The front end takes samples on ``fe_clk_i``, packs them into 72-bit ring words
+and hands them to the core through the asynchronous FIFO. In the core the ring
+writer stores one word per cycle in a 4,096-word RAM and keeps the sample index,
+which is the time base for every channel. The AGC statistics and the stream
+monitor watch the words as they are written.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - clock
+     - job
+   * - ``msl_fe_port``
+     - sample and core
+     - capture, format, blanking, packing, FIFO write side, lost-sample count
+   * - ``msl_sample_ring``
+     - core
+     - ring RAM, write pointer, sample index, port arbitration
+   * - ``msl_fe_stats``
+     - core
+     - AGC window counts
+   * - ``msl_stream_monitor``
+     - core
+     - sticky stream-break flag and the break strobe
+
+Sample pipeline
+---------------
+
+Each sample goes through these stages in the sample clock:
+
+1. The pins are registered (``capture_*_q``).
+2. The slot is formatted. The 1-bit real format stores the I magnitude as 0,
+   both real formats store the Q bits as 0, then the I/Q swap (complex only)
+   and the spectral inversion are applied. In the real formats we negate the
+   second sample of every pair, which is the odd sample because pairing
+   restarts after every clear.
+3. The first sample of a pair waits in ``half_slot_q``. When the second one
+   arrives the pair enters the blanking delay line.
+4. A pair that leaves the delay line is packed. The eighth pair of a word
+   completes it, and the word is offered to the FIFO in the next cycle.
+
+A sample arriving while the FIFO write side is clearing is counted as lost and
+dropped. The whole pipeline is flushed on every clear, so packing, the odd
+sample count and the detector history restart with the first sample after the
+clear.
+
+Blanking delay line
+-------------------
+
+The delay line holds the 16 newest pairs, with entry 0 the newest. Each entry
+carries both slots, a blank mark and the pair's magnitude count (set I and Q
+magnitude bits of both samples, 0 to 4). It shifts only when a pair completes,
+so its length is 16 pairs and not a fixed number of cycles.
+
+When a pair enters, the detector adds the counts of entries 0 to W-1 after the
+shift. If the sum reaches T, the blank mark is set on all of those W entries.
+Because W is at most 16, every pair of a firing window is still in the line, so
+the pairs that arrived before the detector fired are blanked as well. The pin
+mark (``fe_blank_i`` with either sample, while ``BLANK_PIN`` is set) is stored
+when the pair enters. Entries are zeroed on a clear, so pairs from before the
+clear count as zero.
+
+For example, with W = 4 and T = 6, pairs with counts 0, 2, 1, 3 fire on the
+fourth pair (sum 6), and all four pairs are blanked, although the first two
+entered the line before the fourth arrived.
+
+Lost samples
+------------
+
+``in_flight_q`` counts the accepted samples that have not yet been offered to
+the FIFO (half pair, delay line, packer and the finished word). On the first
+cycle of a clear this count and the sample being judged are added to the lost
+counter, and every later sample in the clear adds one. A finished word that
+finds the FIFO full adds 16. The counter saturates at 2^32-1 and is cleared
+only by the front-end reset.
+
+The count crosses to the core as a snapshot with a toggle handshake, because a
+clear can add up to 64 in one cycle, which a Gray-coded counter cannot carry.
+After a core reset ``lost_count_o`` reads 0 for about four core cycles until
+the next snapshot arrives.
+
+Clear and stream break
+----------------------
+
+The FIFO's read side requests a clear on a core reset or when it sees the write
+side clearing after a front-end reset. ``clear_start_o`` pulses one cycle after
+the rising edge of the core side's ``clearing_o``. The flop that holds the
+previous value resets to 1, so the clear that a core reset starts never shows
+an edge and raises no stream break. A front-end reset, or any other clear while
+the core runs, raises one.
+
+Ring writer and time base
+-------------------------
+
+The ring registers the FIFO output and writes it in the next cycle at
+``pointer_q``. The sample index advances by 16 per word. While ``clearing_i``
+is high the writer remembers that a clear happened, and in the first cycle
+after it rounds the index and the pointer up to the next multiple of 1,024
+samples (64 words). Nothing changes when they are already aligned. The pointer
+always equals bits 15:4 of the index, and an assertion checks it.
+
+With ``write_enable_i`` low a word still advances the index and pulses
+``word_strobe_o``, but nothing is written and the RAM port stays free.
+
+The RAM port is given to a word write first, then to capture, then to the lane.
+Grants are combinational in the request cycle. Read data comes back exactly
+``RingReadLatency`` (2) cycles after the grant from an output register that
+both read ports share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency
+   * - pin to delay line
+     - 2 sample cycles for the pair's last sample
+   * - delay line
+     - 16 pairs (32 samples)
+   * - packer to FIFO
+     - 1 sample cycle
+   * - FIFO crossing
+     - 3 core cycles (pointer synchronizer)
+   * - ring input register to RAM
+     - 1 core cycle, then readable
+
+AGC statistics
+--------------
+
+``msl_fe_stats`` reduces each written word to five counts in one stage and adds
+them to the window totals in the next. Blanked pairs add two to the blanked
+count and nothing else. A write of ``AGC_WINDOW`` (``restart_i``) clears the
+totals and drops a word that is still in the first stage, so counting starts
+with the first word after the write. A window of 0 holds counting.
+
+Stream monitor
+--------------
+
+The flag is set by ``clear_start_i`` or by a stall, which is
+``stall_limit_i`` consecutive cycles without ``word_strobe_i`` while
+``fe_enable_i`` is set and the limit is not 0. A stall fires once per gap.
+``host_clear_i`` clears the flag unless an event arrives in the same cycle.
+``break_o`` pulses one cycle after every event, also when the flag is already
+set.
+
+Verification
+------------
+
+``dv/unit/ring/run.sh`` runs the port, ring, AGC and monitor together over
+eight seeds. The testbench formats and blanks the pin samples itself from the
+specification and checks every written word, every lane and capture read, the
+sample index, the AGC windows, the monitor outputs and the lost count. Each
+seed draws a clock ratio between 1.5 and 3.5 (every third seed runs at 1.5) and
+resets one or both domains in mid-traffic between phases.
+
+``formal/ring`` proves, at 16 words in blocks of 4, that a reader following the
+readiness rule reads only words that are written and not overwritten, and that
+each read returns the word it asked for.
+
+Known limits
+------------
+
+A start block that lies before the first block written after a clear passes
+the readiness rule but reads words from before the clear, because the words
+skipped by the round-up are never written. The host must start channels at or
+after the block in ``SAMPLE_INDEX`` once the stream break is cleared.

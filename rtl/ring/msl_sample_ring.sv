@@ -1,0 +1,237 @@
+// Sample ring: ring RAM, writer pointer, time base and read arbitration
+//
+// Words from the front-end FIFO are registered and written at the write pointer, which is
+// always the word part of the sample index modulo the ring depth. When the FIFO leaves a
+// clear we round the index and the pointer up to the next block before the first new
+// word. The single RAM port goes to a write first, then to capture, then to the lane, and
+// read data come back RingReadLatency cycles after the grant from an output register.
+`include "msl_assert.svh"
+
+module msl_sample_ring
+  import msl_pkg::*;
+#(
+    parameter int unsigned DEPTH           = RingDepth,
+    parameter int unsigned WORDS_PER_BLOCK = WordsPerBlock,
+    parameter string       MACRO           = "fakeram7_2048x39",
+    // Narrower than the sample index only for the formal proof, where it wraps early
+    parameter int unsigned INDEX_W         = SampleIndexW
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          sleep_i,
+    input  logic          write_enable_i,
+    input  logic          word_valid_i,
+    input  ring_word_t    word_i,
+    input  logic          clearing_i,
+    output sample_index_t sample_index_o,
+    output block_t        write_block_o,
+    output logic          word_strobe_o,
+    output ring_word_t    word_written_o,
+    input  logic          cap_req_i,
+    input  ring_addr_t    cap_addr_i,
+    output logic          cap_gnt_o,
+    output logic          cap_valid_o,
+    output ring_word_t    cap_data_o,
+    input  logic          lane_req_i,
+    input  ring_addr_t    lane_addr_i,
+    output logic          lane_gnt_o,
+    output logic          lane_valid_o,
+    output ring_word_t    lane_data_o
+);
+
+  localparam int unsigned AddrW = $clog2(DEPTH);
+  localparam int unsigned WordInBlockBits = $clog2(WORDS_PER_BLOCK);
+  localparam int unsigned BlockOfRingW = AddrW - WordInBlockBits;
+  localparam int unsigned WordShift = SampleInWordW;
+  localparam int unsigned BlockShift = WordShift + WordInBlockBits;
+  localparam int unsigned UpperW = INDEX_W - BlockShift;
+  localparam int unsigned WordIndexW = INDEX_W - WordShift;
+
+  typedef logic [INDEX_W-1:0] index_t;
+  localparam int unsigned WordW = $bits(ring_word_t);
+
+  // Parameter checks
+  if ((DEPTH != (1 << AddrW)) || (AddrW > RingAddrW) || (INDEX_W > SampleIndexW) ||
+      (INDEX_W < BlockShift + AddrW)) begin : gen_depth_check
+    $error("msl_sample_ring needs a power-of-two DEPTH that fits ring_addr_t");
+  end
+  if ((WORDS_PER_BLOCK != (1 << WordInBlockBits)) || (WORDS_PER_BLOCK > DEPTH / 2))
+  begin : gen_block_check
+    $error("msl_sample_ring needs a power-of-two block of at most half the ring");
+  end
+
+  // Incoming word
+  logic       word_valid_q;
+  ring_word_t word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+      word_q       <= '0;
+    end else begin
+      word_valid_q <= word_valid_i;
+      if (word_valid_i) begin
+        word_q <= word_i;
+      end
+    end
+  end
+
+  // Time base
+  index_t             index_q;
+  index_t             index_d;
+  index_t             index_base;
+  index_t             index_rounded;
+  logic   [AddrW-1:0] pointer_q;
+  logic   [AddrW-1:0] pointer_d;
+  logic   [AddrW-1:0] pointer_base;
+  logic   [AddrW-1:0] pointer_rounded;
+  logic               round_pending_q;
+  logic               leave_clear;
+  logic               mid_block;
+
+  // The pointer and the index agree on the word within the block, so the pointer alone
+  // tells whether rounding is needed.
+  assign mid_block   = pointer_q[WordInBlockBits-1:0] != '0;
+  assign leave_clear = round_pending_q && !clearing_i;
+
+  always_comb begin
+    index_rounded   = index_q;
+    pointer_rounded = pointer_q;
+    if (mid_block) begin
+      index_rounded = {index_q[INDEX_W-1:BlockShift] + UpperW'(1), BlockShift'(0)};
+      pointer_rounded = {
+        pointer_q[AddrW-1:WordInBlockBits] + BlockOfRingW'(1), WordInBlockBits'(0)
+      };
+    end
+  end
+
+  assign index_base   = leave_clear ? index_rounded : index_q;
+  assign pointer_base = leave_clear ? pointer_rounded : pointer_q;
+
+  always_comb begin
+    index_d   = index_base;
+    pointer_d = pointer_base;
+    if (word_valid_q) begin
+      index_d   = {index_base[INDEX_W-1:WordShift] + WordIndexW'(1), WordShift'(0)};
+      pointer_d = pointer_base + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q         <= '0;
+      pointer_q       <= '0;
+      round_pending_q <= 1'b0;
+    end else begin
+      index_q         <= index_d;
+      pointer_q       <= pointer_d;
+      round_pending_q <= clearing_i;
+    end
+  end
+
+  assign sample_index_o = sample_index_t'(index_q);
+  assign write_block_o  = BlockW'(index_q >> BlockShift);
+  assign word_strobe_o  = word_valid_q;
+  assign word_written_o = word_q;
+
+  // Port arbitration
+  logic             ram_write;
+  logic             ram_access;
+  logic [AddrW-1:0] ram_addr;
+  logic [WordW-1:0] ram_rdata;
+
+  // A word with write_enable_i low still advances the pointer but leaves the port free.
+  assign ram_write  = word_valid_q && write_enable_i && !sleep_i;
+  assign cap_gnt_o  = cap_req_i && !ram_write && !sleep_i;
+  assign lane_gnt_o = lane_req_i && !ram_write && !cap_req_i && !sleep_i;
+  assign ram_access = ram_write || cap_gnt_o || lane_gnt_o;
+
+  always_comb begin
+    if (ram_write) begin
+      ram_addr = pointer_base;
+    end else if (cap_req_i) begin
+      ram_addr = cap_addr_i[AddrW-1:0];
+    end else begin
+      ram_addr = lane_addr_i[AddrW-1:0];
+    end
+  end
+
+  msl_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(WordW),
+      .MACRO(MACRO)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
+      .ce_i   (ram_access),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(word_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // Read return
+  logic       cap_read_q;
+  logic       lane_read_q;
+  logic       cap_valid_q;
+  logic       lane_valid_q;
+  ring_word_t read_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_read_q   <= 1'b0;
+      lane_read_q  <= 1'b0;
+      cap_valid_q  <= 1'b0;
+      lane_valid_q <= 1'b0;
+      read_data_q  <= '0;
+    end else begin
+      cap_read_q   <= cap_gnt_o;
+      lane_read_q  <= lane_gnt_o;
+      cap_valid_q  <= cap_read_q;
+      lane_valid_q <= lane_read_q;
+      if (cap_read_q || lane_read_q) begin
+        read_data_q <= ram_rdata;
+      end
+    end
+  end
+
+  assign cap_valid_o  = cap_valid_q;
+  assign cap_data_o   = read_data_q;
+  assign lane_valid_o = lane_valid_q;
+  assign lane_data_o  = read_data_q;
+
+  // Time base checks
+  `MSL_ASSERT(PointerFollowsIndex, pointer_q == index_q[WordShift+:AddrW], clk_i, rst_ni)
+  `MSL_ASSERT(IndexWordAligned, index_q[WordShift-1:0] == '0, clk_i, rst_ni)
+  `MSL_ASSERT(NoWordWhileClearing, word_valid_i |-> !clearing_i, clk_i, rst_ni)
+  `MSL_ASSERT(RoundedOnLeave, leave_clear |=> index_q[BlockShift-1:0] == '0, clk_i, rst_ni)
+  `MSL_ASSERT(IndexSteps, index_q != $past(index_q) |-> $past(word_valid_q || leave_clear), clk_i,
+              rst_ni)
+
+  // Arbitration checks
+  `MSL_ASSERT(NoReadGrantOnWrite, ram_write |-> !cap_gnt_o && !lane_gnt_o, clk_i, rst_ni)
+  `MSL_ASSERT(CapGrantNeedsRequest, cap_gnt_o |-> cap_req_i, clk_i, rst_ni)
+  `MSL_ASSERT(LaneGrantNeedsRequest, lane_gnt_o |-> lane_req_i, clk_i, rst_ni)
+  `MSL_ASSERT(CapOutranksLane, cap_req_i |-> !lane_gnt_o, clk_i, rst_ni)
+  `MSL_ASSERT(CapValidAfterGrant, cap_gnt_o |-> ##RingReadLatency cap_valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(LaneValidAfterGrant, lane_gnt_o |-> ##RingReadLatency lane_valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(CapValidFromGrant, cap_valid_o |-> $past(cap_gnt_o, RingReadLatency), clk_i, rst_ni)
+  `MSL_ASSERT(LaneValidFromGrant, lane_valid_o |-> $past(lane_gnt_o, RingReadLatency), clk_i,
+              rst_ni)
+  `MSL_ASSERT_KNOWN(GrantsKnown, {cap_gnt_o, lane_gnt_o, word_strobe_o}, clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (pointer_q == index_q[WordShift+:AddrW]);
+      assert (index_q[WordShift-1:0] == '0);
+      assert (!(ram_write && (cap_gnt_o || lane_gnt_o)));
+      assert (!cap_gnt_o || cap_req_i);
+      assert (!lane_gnt_o || lane_req_i);
+      assert (!(cap_gnt_o && lane_gnt_o));
+    end
+  end
+`endif
+
+endmodule
