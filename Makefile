@@ -4,7 +4,7 @@ SHELL := /bin/bash
 
 # Shipped builds as <file list>:<top module>. Add the full design here next to the wrappers,
 # for example rtl/msl_top.f:msl_top
-BUILDS := lint/common.f:msl_common_lint_top
+BUILDS := lint/common.f:msl_common_lint_top rtl/msl_top.f:msl_top
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include lint/verilator.vlt
 BUILD := build
@@ -46,3 +46,36 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and place and route on ASAP7 (ORFS), outputs under build/syn/<unit>
+#   make synth [UNIT=<top module>]   netlist, WC timing report and per-clock summary
+#   make pnr [UNIT=msl_corr_lane]    full flow to route, DRC count and slack at WC and BC
+
+FLOW_HOME ?= /opt/orfs/flow
+UNIT ?= msl_top
+SYN_CORES ?= 2
+SYN_DIR = $(CURDIR)/$(BUILD)/syn/$(UNIT)
+SYN_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSL_ROOT=$(CURDIR) UNIT=$(UNIT) \
+  WORK_HOME=$(SYN_DIR)/orfs FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth pnr
+
+# Yosys abc hangs when TMPDIR is a long path, so it is pinned to /tmp
+synth:
+	@mkdir -p $(SYN_DIR)
+	@echo "synth $(UNIT): ORFS log in $(SYN_DIR)/orfs_synth.log"
+	@TMPDIR=/tmp $(SYN_ORFS) synth > $(SYN_DIR)/orfs_synth.log 2>&1 || \
+	  { tail -30 $(SYN_DIR)/orfs_synth.log; exit 1; }
+	@syn/sta.sh $(UNIT) $(SYN_DIR) "$(SYN_ORFS)"
+
+pnr:
+	@mkdir -p $(SYN_DIR)
+	@echo "pnr $(UNIT): ORFS log in $(SYN_DIR)/orfs_pnr.log"
+	@TMPDIR=/tmp $(SYN_ORFS) route > $(SYN_DIR)/orfs_pnr.log 2>&1 || \
+	  { tail -30 $(SYN_DIR)/orfs_pnr.log; exit 1; }
+	@test -s $(SYN_DIR)/orfs/results/asap7/$(UNIT)/base/5_route.odb
+	@$(SYN_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=msl_pnr_report \
+	  > $(SYN_DIR)/pnr_report.log 2>&1
+	@grep '^PNR' $(SYN_DIR)/pnr_report.log | sed 's/^PNR /$(UNIT) /' | grep . || \
+	  { tail -20 $(SYN_DIR)/pnr_report.log; exit 1; }
