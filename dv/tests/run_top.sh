@@ -5,7 +5,8 @@ set -euo pipefail
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 test=$1
 shift
-out=$repo/build/tb/top
+# MSL_TB_BUILD picks another build folder
+out=${MSL_TB_BUILD:-$repo/build/tb/top}
 binary=$out/msl_tb
 
 if [[ ! -f "$repo/rtl/msl_top.sv" ]]; then
