@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Scheduler unit test over fixed seeds
+set -euo pipefail
+
+root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
+build=${TEST_BUILD:-$root/build/sched}
+seeds=${SCHED_SEEDS:-"1 2 3 4"}
+mkdir -p "$build"
+cd "$root"
+
+verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+  -j "$(nproc)" -Irtl/include -f rtl/common.f rtl/msl_pkg.sv -f rtl/sched.f lint/verilator.vlt \
+  dv/unit/sched/tb_msl_sched.sv dv/unit/sched/tb_rng.cpp --top-module tb_msl_sched \
+  --Mdir "$build/obj" -o tb >"$build/build.log" 2>&1 || {
+  tail -40 "$build/build.log"
+  exit 1
+}
+
+failed=0
+for seed in $seeds; do
+  log="$build/seed_$seed.log"
+  if "$build/obj/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1 &&
+    grep -q "^PASS seed $seed\$" "$log" && ! grep -q -E "%Error|ERROR" "$log"; then
+    grep -E "^seed $seed:|passed" "$log"
+  else
+    echo "seed $seed failed, see $log"
+    grep -m 8 -E "%Error|ERROR|FAIL|passed" "$log" || tail -5 "$log"
+    failed=1
+  fi
+done
+exit "$failed"

@@ -1,0 +1,884 @@
+// Unit testbench for msl_sched with lane and loop-engine models
+`timescale 1ns / 1ps
+
+module tb_msl_sched;
+  import msl_pkg::*;
+
+  import "DPI-C" function void tb_rng_seed(input int unsigned seed);
+  import "DPI-C" function int unsigned tb_rng_below(input int unsigned bound);
+  import "DPI-C" function int unsigned tb_rng_word();
+
+  localparam int ReadyLimit = 62;
+  localparam int OverrunAge = 63;
+  localparam int LaneWords = 64;
+  localparam int LaneExtra = 6;
+  localparam int SwapBudget = 8;
+  localparam int StateSettle = 200;
+  localparam int StarveLimit = 8000;
+  localparam int OverrunGrace = 120;
+  localparam int BreakWindow = 4;
+  localparam int QuietCycles = 3000;
+  localparam chip_t CodeLength = 10'd1023;
+
+  typedef enum int {
+    TbIdle,
+    TbActive,
+    TbStopping
+  } tb_state_e;
+
+  typedef struct {
+    chan_t chan;
+    gen_t gen;
+    logic [EpochCountW-1:0] epoch;
+    int due;
+  } pending_ack_t;
+
+  // DUT connections
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  block_t                            write_block;
+  logic                              stream_break;
+  logic                              brk;
+  logic                              cmd_valid;
+  logic                              cmd_ready;
+  sched_cmd_t                        cmd;
+  logic                              stop_valid;
+  chan_t                             stop_chan;
+  track_cfg_t      [NumChannels-1:0] track_cfg;
+  chan_code_cfg_t  [NumChannels-1:0] code_cfg;
+  chan_t                             rate_rd_chan;
+  rates_t                            rate_rd_data;
+  logic                              job_valid;
+  logic                              job_ready;
+  lane_job_t                         job;
+  logic                              wb_valid;
+  lane_writeback_t                   wb;
+  logic                              rec_valid;
+  epoch_rec_t                        rec;
+  logic                              spacing_refused;
+  chan_t                             spacing_refused_chan;
+  logic                              ack_valid;
+  epoch_ack_t                        ack;
+  chan_status_t    [NumChannels-1:0] status;
+  logic            [NumChannels-1:0] active;
+  logic            [NumChannels-1:0] stopped;
+  logic                              refused;
+
+  always #1 clk = ~clk;
+
+  msl_sched u_dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .write_block_i         (write_block),
+      .stream_break_i        (stream_break),
+      .break_i               (brk),
+      .code_length_i         (CodeLength),
+      .cmd_valid_i           (cmd_valid),
+      .cmd_ready_o           (cmd_ready),
+      .cmd_i                 (cmd),
+      .stop_valid_i          (stop_valid),
+      .stop_chan_i           (stop_chan),
+      .track_cfg_i           (track_cfg),
+      .code_cfg_i            (code_cfg),
+      .rate_rd_chan_o        (rate_rd_chan),
+      .rate_rd_data_i        (rate_rd_data),
+      .job_valid_o           (job_valid),
+      .job_ready_i           (job_ready),
+      .job_o                 (job),
+      .wb_valid_i            (wb_valid),
+      .wb_i                  (wb),
+      .rec_valid_i           (rec_valid),
+      .rec_i                 (rec),
+      .spacing_refused_i     (spacing_refused),
+      .spacing_refused_chan_i(spacing_refused_chan),
+      .ack_valid_i           (ack_valid),
+      .ack_i                 (ack),
+      .status_o              (status),
+      .active_o              (active),
+      .stopped_o             (stopped),
+      .refused_o             (refused)
+  );
+
+  // Rate table, one version per acknowledgement
+  int unsigned rate_version[NumChannels];
+
+  function automatic rates_t rate_value(int chan, int unsigned version);
+    rates_t rates;
+    rates.code_inc = 32'h1000_0000 ^ (32'(chan) << 20) ^ version;
+    rates.carr_inc = (version * 32'h9E37_79B9) ^ 32'(chan);
+    return rates;
+  endfunction
+
+  always_comb rate_rd_data = rate_value(int'(rate_rd_chan), rate_version[rate_rd_chan]);
+
+  // Reference state of every channel
+  tb_state_e                        m_state             [NumChannels];
+  gen_t                             m_gen               [NumChannels];
+  block_t                           m_next              [NumChannels];
+  bit                               m_has_epoch         [NumChannels];
+  bit                               m_outstanding       [NumChannels];
+  bit                               m_in_flight         [NumChannels];
+  bit                               m_pending           [NumChannels];
+  bit                               m_first             [NumChannels];
+  bit                               m_refused           [NumChannels];
+  bit                               m_break_expect      [NumChannels];
+  stop_cause_e                      m_cause             [NumChannels];
+  context_t                         m_ctx               [NumChannels];
+  sched_cmd_t                       m_init              [NumChannels];
+  int                               m_elig_since        [NumChannels];
+  int                               m_last_active       [NumChannels];
+  int                               m_state_since       [NumChannels];
+  int                               m_late_since        [NumChannels];
+  logic           [EpochCountW-1:0] m_epoch             [NumChannels];
+  int unsigned                      ack_delay_max       [NumChannels];
+
+  // Slot snapshots taken when the lane accepts a job
+  track_cfg_t                       cfg_snap            [NumChannels];
+  chan_code_cfg_t                   code_snap           [NumChannels];
+  int unsigned                      version_snap        [NumChannels];
+
+  // Lane model
+  bit                               lane_busy;
+  lane_job_t                        lane_job;
+  bit                               lane_boundary;
+  int                               lane_end;
+  int                               lane_rec_at;
+  int                               lane_ready_at;
+  int                               lane_gap_max;
+  bit                               job_checked;
+  bit                               job_boundary;
+  int                               job_elig_since;
+  int                               last_job_chan;
+
+  // Loop-engine model
+  pending_ack_t                     ack_queue           [          $];
+  int                               last_due;
+
+  // Host requests applied in the next cycle
+  sched_cmd_t                       cmd_queue           [          $];
+  int                               stop_request;
+  int                               cfg_request;
+  bit                               break_request;
+  bit                               clear_break_request;
+  int                               last_cmd_cycle;
+
+  // Stale events of an old generation, injected on free cycles
+  bit                               stale_wb_request;
+  bit                               stale_rec_request;
+  bit                               stale_ack_request;
+  chan_t                            stale_chan;
+  gen_t                             stale_gen;
+
+  // Run settings
+  int unsigned                      seed;
+  int                               cyc;
+  int                               w_period;
+  int                               w_count;
+  int                               epoch_pct;
+  bit                               overrun_allowed;
+  bit                               measure_gap;
+  int                               break_deadline;
+  int                               t_accept;
+  int                               lane_ready_cycle;
+
+  // Results
+  int                               passed;
+  int                               failed;
+  int                               jobs;
+  int                               back_to_back;
+  int                               overrun_stops;
+  int                               break_stops;
+  int                               refusals_expected;
+  int                               refusals_seen;
+  int                               max_gap;
+  int                               restart_jobs;
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL cycle %0d: %s", cyc, message);
+    end
+  endfunction
+
+  function automatic int age_of(block_t block);
+    return int'(signed'(write_block - block));
+  endfunction
+
+  function automatic bit boundary_of(sched_cmd_t command);
+    longint phase_end;
+    phase_end = longint'(command.code_phase) + (longint'(command.code_inc) << 10);
+    return phase_end >= (longint'(CodeLength) << 32);
+  endfunction
+
+  function automatic void set_state(int chan, tb_state_e state);
+    if (m_state[chan] != state) m_state_since[chan] = cyc;
+    m_state[chan] = state;
+  endfunction
+
+  // Start command with a random context
+  function automatic sched_cmd_t make_start(int chan, int age, bit boundary, bit refuse);
+    sched_cmd_t command;
+    command                 = '0;
+    command.op              = SchedCmdInit;
+    command.chan            = chan_t'(chan);
+    command.refuse          = refuse;
+    command.start_block     = write_block - block_t'(age);
+    command.code_phase.chip = chip_t'(tb_rng_below(32'(CodeLength)));
+    command.code_phase.frac = tb_rng_word();
+    command.code_inc        = 32'h0800_0000 + tb_rng_below(32'h0100_0000);
+    if (boundary) command.code_phase.chip = CodeLength - chip_t'(1);
+    else if (command.code_phase.chip > 10'd900) command.code_phase.chip = 10'd5;
+    command.carr_phase = tb_rng_word();
+    command.carr_inc   = tb_rng_word();
+    command.cfg        = track_cfg_t'(tb_rng_word());
+    return command;
+  endfunction
+
+  // Observe the DUT outputs of this cycle
+  function automatic void observe();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (stopped[chan]) begin
+        if (m_break_expect[chan]) begin
+          m_break_expect[chan] = 1'b0;
+          break_stops++;
+          check(1'b1, "break stop");
+        end else begin
+          check(m_state[chan] == TbActive && age_of(m_next[chan]) >= OverrunAge, $sformatf(
+                "unexpected stop strobe on channel %0d", chan));
+          check(overrun_allowed, $sformatf("overrun of channel %0d under a feasible load", chan));
+          set_state(chan, TbStopping);
+          m_cause[chan]      = StopOverrun;
+          m_late_since[chan] = -1;
+          overrun_stops++;
+        end
+      end
+    end
+    if (cyc == break_deadline) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        check(!m_break_expect[chan], $sformatf("no break strobe on channel %0d", chan));
+        m_break_expect[chan] = 1'b0;
+      end
+    end
+    if (refused) refusals_seen++;
+
+    // Periodic status comparison once the reference has been steady
+    if (cyc % 64 == 0) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (cyc - m_state_since[chan] >= StateSettle) begin
+          chan_state_e expected;
+          expected = (m_state[chan] == TbIdle) ? ChIdle :
+              ((m_state[chan] == TbActive) ? ChActive : ChStopping);
+          check(
+              status[chan].state == expected && status[chan].gen == m_gen[chan]
+                && status[chan].cause == m_cause[chan]
+                && status[chan].refused == m_refused[chan]
+                && active[chan] == (expected != ChIdle),
+              $sformatf(
+              "status of channel %0d: state %0d gen %0d cause %0d, expected %0d %0d %0d",
+              chan,
+              status[chan].state,
+              status[chan].gen,
+              status[chan].cause,
+              expected,
+              m_gen[chan],
+              m_cause[chan]
+              ));
+        end
+      end
+    end
+  endfunction
+
+  // A job shown for the first time
+  function automatic void check_job();
+    int chan;
+    int age;
+    bit rates_ok;
+    chan = int'(job.chan);
+    age  = age_of(job.block);
+    jobs++;
+    check(job.gen == m_gen[chan], $sformatf("job gen %0d for channel %0d", job.gen, chan));
+    check(job.block == m_next[chan], $sformatf(
+          "job block %0h for channel %0d, expected %0h", job.block, chan, m_next[chan]));
+    check(m_last_active[chan] >= t_accept, $sformatf("job for inactive channel %0d", chan));
+    check(age >= 1 && age <= OverrunAge, $sformatf("job block of channel %0d has age %0d", chan, age
+          ));
+    check(!(m_has_epoch[chan] && m_outstanding[chan]), $sformatf(
+          "channel %0d picked with its record outstanding", chan));
+    if (m_first[chan]) begin
+      check(
+          job.ctx.code_phase == m_init[chan].code_phase
+            && job.ctx.code_inc == m_init[chan].code_inc
+            && job.ctx.carr_phase == m_init[chan].carr_phase
+            && job.ctx.carr_inc == m_init[chan].carr_inc && job.ctx.cfg == m_init[chan].cfg,
+          $sformatf("first context of channel %0d", chan));
+    end else begin
+      check(job.ctx == m_ctx[chan], $sformatf("context of channel %0d", chan));
+    end
+    check(job.cfg_host == track_cfg[chan] || job.cfg_host == cfg_snap[chan], $sformatf(
+          "host config of channel %0d", chan));
+    check(job.code_cfg == code_cfg[chan] || job.code_cfg == code_snap[chan], $sformatf(
+          "code config of channel %0d", chan));
+    rates_ok = 1'b0;
+    for (int unsigned version = version_snap[chan]; version <= rate_version[chan]; version++) begin
+      if (job.rates == rate_value(chan, version)) rates_ok = 1'b1;
+    end
+    check(rates_ok, $sformatf("rates of channel %0d", chan));
+
+    // Earliest deadline among channels eligible for the whole slot
+    for (int other = 0; other < NumChannels; other++) begin
+      if (other != chan && m_elig_since[other] >= 0 && m_elig_since[other] <= t_accept) begin
+        int lead;
+        lead = int'(signed'(m_next[other] - job.block));
+        check(!(lead < 0 || (lead == 0 && other < chan)), $sformatf(
+              "picked channel %0d block %0h over older channel %0d block %0h",
+              chan,
+              job.block,
+              other,
+              m_next[other]
+              ));
+      end
+    end
+
+    if (chan == last_job_chan) back_to_back++;
+    last_job_chan = chan;
+    if (m_first[chan] && m_gen[chan] != stale_gen && chan_t'(chan) == stale_chan) restart_jobs++;
+    job_boundary    = m_has_epoch[chan];
+    job_elig_since  = m_elig_since[chan];
+    m_first[chan]   = 1'b0;
+    m_pending[chan] = 1'b1;
+    m_next[chan]    = job.block + block_t'(1);
+    if (m_state[chan] == TbIdle) set_state(chan, TbStopping);
+  endfunction
+
+  // One cycle: observe, then drive the inputs sampled at the next rising edge
+  function automatic void cycle();
+    cyc++;
+    wb_valid        = 1'b0;
+    rec_valid       = 1'b0;
+    ack_valid       = 1'b0;
+    stop_valid      = 1'b0;
+    brk             = 1'b0;
+    spacing_refused = 1'b0;
+
+    observe();
+
+    // Sample time
+    if (++w_count >= w_period) begin
+      w_count     = 0;
+      write_block = write_block + block_t'(1);
+    end
+
+    // Host commands, taken at the next edge when ready is already high
+    cmd_valid = (cmd_queue.size() != 0);
+    if (cmd_valid) cmd = cmd_queue[0];
+    if (cmd_valid && cmd_ready) begin
+      sched_cmd_t command;
+      int         chan;
+      command        = cmd_queue.pop_front();
+      chan           = int'(command.chan);
+      last_cmd_cycle = cyc;
+      if (command.refuse || m_state[chan] != TbIdle || stream_break) begin
+        m_refused[chan] = 1'b1;
+        refusals_expected++;
+      end else begin
+        m_gen[chan] = m_gen[chan] + gen_t'(1);
+        set_state(chan, TbActive);
+        m_next[chan]        = command.start_block;
+        m_has_epoch[chan]   = boundary_of(command);
+        m_outstanding[chan] = 1'b0;
+        m_first[chan]       = 1'b1;
+        m_init[chan]        = command;
+        m_refused[chan]     = 1'b0;
+        m_epoch[chan]       = '0;
+      end
+    end
+
+    if (stop_request >= 0) begin
+      stop_valid = 1'b1;
+      stop_chan  = chan_t'(stop_request);
+      if (m_state[stop_request] == TbActive) begin
+        set_state(stop_request, TbStopping);
+        m_cause[stop_request] = StopHost;
+      end
+      stop_request = -1;
+    end
+
+    if (clear_break_request) begin
+      stream_break        = 1'b0;
+      clear_break_request = 1'b0;
+    end
+    if (cfg_request >= 0) begin
+      track_cfg[cfg_request] = track_cfg_t'(tb_rng_word());
+      code_cfg[cfg_request]  = chan_code_cfg_t'(tb_rng_word());
+      cfg_request            = -1;
+    end
+
+    if (break_request) begin
+      brk            = 1'b1;
+      stream_break   = 1'b1;
+      break_request  = 1'b0;
+      break_deadline = cyc + BreakWindow;
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (m_state[chan] != TbIdle) begin
+          set_state(chan, TbStopping);
+          m_cause[chan]        = StopStreamBreak;
+          m_break_expect[chan] = 1'b1;
+          m_late_since[chan]   = -1;
+        end
+      end
+    end
+
+    // New job shown by the scheduler
+    if (job_valid && !job_checked) begin
+      check_job();
+      job_checked = 1'b1;
+    end
+
+    // Lane: take a job
+    job_ready = !lane_busy && (cyc >= lane_ready_at);
+    if (job_valid && job_ready) begin
+      int chan;
+      chan = int'(job.chan);
+      // Swap time counts only when the channel was ready before the lane was
+      if (measure_gap && job_elig_since >= 0 && job_elig_since <= lane_ready_cycle) begin
+        max_gap = (cyc - lane_ready_cycle > max_gap) ? cyc - lane_ready_cycle : max_gap;
+      end
+      lane_busy         = 1'b1;
+      lane_job          = job;
+      lane_boundary     = job_boundary;
+      lane_end          = cyc + LaneWords + int'(tb_rng_below(LaneExtra + 1));
+      lane_rec_at       = lane_boundary ? cyc + 1 + int'(tb_rng_below(LaneWords)) : -1;
+      m_in_flight[chan] = 1'b1;
+      m_pending[chan]   = 1'b0;
+      job_checked       = 1'b0;
+      t_accept          = cyc;
+      for (int other = 0; other < NumChannels; other++) begin
+        cfg_snap[other]     = track_cfg[other];
+        code_snap[other]    = code_cfg[other];
+        version_snap[other] = rate_version[other];
+      end
+    end
+
+    // Lane: record and write-back
+    if (lane_busy && cyc == lane_rec_at) begin
+      int chan;
+      chan = int'(lane_job.chan);
+      rec_valid = 1'b1;
+      rec = epoch_rec_t'({
+        tb_rng_word(), tb_rng_word(), tb_rng_word(), tb_rng_word(), tb_rng_word()
+      });
+      rec.chan = lane_job.chan;
+      rec.gen = lane_job.gen;
+      rec.epoch = m_epoch[chan];
+      m_epoch[chan]++;
+      if (lane_job.gen == m_gen[chan] && m_state[chan] != TbIdle) m_outstanding[chan] = 1'b1;
+      last_due = (cyc + 1 + int'(tb_rng_below(ack_delay_max[chan])) > last_due + 1) ?
+          cyc + 1 + int'(tb_rng_below(ack_delay_max[chan])) : last_due + 1;
+      ack_queue.push_back('{lane_job.chan, lane_job.gen, rec.epoch, last_due});
+    end
+    if (lane_busy && cyc == lane_end) begin
+      int       chan;
+      context_t next_ctx;
+      chan                     = int'(lane_job.chan);
+      next_ctx                 = lane_job.ctx;
+      next_ctx.code_phase.frac = next_ctx.code_phase.frac + tb_rng_word();
+      next_ctx.carr_cycles     = tb_rng_word();
+      next_ctx.spare           = ContextSpareW'({tb_rng_word(), tb_rng_word(), tb_rng_word()});
+      next_ctx.fresh           = 1'b0;
+      wb_valid                 = 1'b1;
+      wb                       = '0;
+      wb.chan                  = lane_job.chan;
+      wb.gen                   = lane_job.gen;
+      wb.ctx                   = next_ctx;
+      wb.next_has_epoch        = (tb_rng_below(100) < 32'(epoch_pct));
+      wb.next_epoch            = m_epoch[chan];
+      m_in_flight[chan]        = 1'b0;
+      m_has_epoch[chan]        = wb.next_has_epoch;
+      m_ctx[chan]              = next_ctx;
+      lane_busy                = 1'b0;
+      lane_ready_at            = cyc + 1 + int'(tb_rng_below(lane_gap_max + 1));
+      lane_ready_cycle         = lane_ready_at;
+      if (tb_rng_below(50) == 0) begin
+        spacing_refused      = 1'b1;
+        spacing_refused_chan = lane_job.chan;
+      end
+    end
+
+    // Loop engine: acknowledge in order after a random delay
+    if (ack_queue.size() != 0 && ack_queue[0].due <= cyc) begin
+      pending_ack_t entry;
+      int           chan;
+      entry     = ack_queue.pop_front();
+      chan      = int'(entry.chan);
+      ack_valid = 1'b1;
+      ack.chan  = entry.chan;
+      ack.gen   = entry.gen;
+      ack.epoch = entry.epoch;
+      rate_version[chan]++;
+      if (entry.gen == m_gen[chan] && m_state[chan] != TbIdle) m_outstanding[chan] = 1'b0;
+    end
+
+    // Stale events on free cycles
+    if (stale_wb_request && !wb_valid) begin
+      wb_valid          = 1'b1;
+      wb                = lane_writeback_t'({16{tb_rng_word()}});
+      wb.chan           = stale_chan;
+      wb.gen            = stale_gen;
+      wb.next_has_epoch = 1'b0;
+      stale_wb_request  = 1'b0;
+    end
+    if (stale_rec_request && !rec_valid) begin
+      rec_valid         = 1'b1;
+      rec               = '0;
+      rec.chan          = stale_chan;
+      rec.gen           = stale_gen;
+      stale_rec_request = 1'b0;
+    end
+    if (stale_ack_request && !ack_valid) begin
+      ack_valid         = 1'b1;
+      ack               = '0;
+      ack.chan          = stale_chan;
+      ack.gen           = stale_gen;
+      stale_ack_request = 1'b0;
+    end
+
+    // Reference transitions and eligibility
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      int age;
+      bit eligible;
+      age = age_of(m_next[chan]);
+      if (m_state[chan] == TbStopping && !m_in_flight[chan] && !m_pending[chan]
+          && !m_outstanding[chan]) begin
+        set_state(chan, TbIdle);
+      end
+      if (m_state[chan] == TbActive) begin
+        m_last_active[chan] = cyc;
+        if (age >= OverrunAge) begin
+          if (m_late_since[chan] < 0) m_late_since[chan] = cyc;
+          else if (cyc - m_late_since[chan] > OverrunGrace) begin
+            check(1'b0, $sformatf("overrun of channel %0d not reported", chan));
+            set_state(chan, TbStopping);
+            m_cause[chan]      = StopOverrun;
+            m_late_since[chan] = -1;
+          end
+        end else begin
+          m_late_since[chan] = -1;
+        end
+      end
+      eligible = m_state[chan] == TbActive && !m_in_flight[chan] && !m_pending[chan]
+          && age >= 1 && age <= ReadyLimit && !(m_has_epoch[chan] && m_outstanding[chan]);
+      if (!eligible) begin
+        m_elig_since[chan] = -1;
+      end else if (m_elig_since[chan] < 0) begin
+        m_elig_since[chan] = cyc;
+      end else if (cyc - m_elig_since[chan] > StarveLimit) begin
+        check(1'b0, $sformatf("channel %0d starved", chan));
+        m_elig_since[chan] = cyc;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) cycle();
+  end
+
+  // Phase code runs after the rising edge and leaves requests for the next cycle
+  task automatic step();
+    @(posedge clk);
+    #0.5;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // Host helpers
+  task automatic start(int chan, int age, bit boundary = 1'b0, bit refuse = 1'b0);
+    cmd_queue.push_back(make_start(chan, age, boundary, refuse));
+    wait_commands();
+  endtask
+
+  task automatic wait_commands();
+    while (cmd_queue.size() != 0 || cmd_valid) step();
+    run(4);
+  endtask
+
+  task automatic stop(int chan);
+    stop_request = chan;
+    step();
+  endtask
+
+  task automatic stop_all();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (m_state[chan] == TbActive) stop(chan);
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited;
+    bit busy;
+    waited = 0;
+    do begin
+      step();
+      waited++;
+      busy = 1'b0;
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (m_state[chan] != TbIdle || status[chan].state != ChIdle) busy = 1'b1;
+      end
+    end while (busy && waited < limit);
+    check(!busy, "channels did not drain to idle");
+    run(StateSettle + 64);
+  endtask
+
+  function automatic int idle_channel();
+    for (int tries = 0; tries < 200; tries++) begin
+      int chan;
+      chan = int'(tb_rng_below(NumChannels));
+      if (m_state[chan] == TbIdle && status[chan].state == ChIdle) return chan;
+    end
+    return -1;
+  endfunction
+
+  function automatic int active_channel();
+    for (int tries = 0; tries < 200; tries++) begin
+      int chan;
+      chan = int'(tb_rng_below(NumChannels));
+      if (m_state[chan] == TbActive && cyc - m_state_since[chan] > 10) return chan;
+    end
+    return -1;
+  endfunction
+
+  // Phases
+  task automatic phase_steady(int channels, int cycles);
+    overrun_allowed = 1'b0;
+    w_period        = 1500;
+    epoch_pct       = 30;
+    lane_gap_max    = 2;
+    for (int chan = 0; chan < NumChannels; chan++) ack_delay_max[chan] = 300;
+    for (int count = 0; count < channels; count++) begin
+      int chan;
+      chan = idle_channel();
+      if (chan >= 0) start(chan, (count % 5 == 4) ? -1 : 1 + int'(tb_rng_below(20)));
+    end
+    for (int slice = 0; slice < cycles / 2000; slice++) begin
+      int chan;
+      run(2000);
+      case (tb_rng_below(
+          4
+      ))
+        0: begin
+          chan = active_channel();
+          if (chan >= 0) stop(chan);
+        end
+        1: begin
+          chan = idle_channel();
+          if (chan >= 0) start(chan, 1 + int'(tb_rng_below(10)));
+        end
+        2: begin
+          chan = active_channel();
+          if (chan >= 0) start(chan, 3);
+        end
+        default: begin
+          chan = idle_channel();
+          if (chan >= 0) start(chan, 3, 1'b0, 1'b1);
+          cfg_request = int'(tb_rng_below(NumChannels));
+        end
+      endcase
+    end
+  endtask
+
+  task automatic phase_back_to_back();
+    int first_b2b;
+    stop_all();
+    wait_idle(20000);
+    w_period     = 1_000_000;
+    epoch_pct    = 0;
+    lane_gap_max = 0;
+    first_b2b    = back_to_back;
+    measure_gap  = 1'b1;
+    max_gap      = 0;
+    start(idle_channel(), 60);
+    run(60 * (LaneWords + LaneExtra + SwapBudget));
+    for (int count = 0; count < 3; count++) start(idle_channel(), 40);
+    run(120 * (LaneWords + LaneExtra + SwapBudget));
+    measure_gap = 1'b0;
+    check(back_to_back - first_b2b >= 50, $sformatf(
+          "only %0d back-to-back jobs", back_to_back - first_b2b));
+    check(max_gap <= SwapBudget - LaneExtra, $sformatf("lane waited %0d cycles for a job", max_gap
+          ));
+    stop_all();
+    wait_idle(20000);
+  endtask
+
+  task automatic phase_overrun();
+    int first_overruns;
+    int chan;
+    overrun_allowed = 1'b1;
+    first_overruns  = overrun_stops;
+    w_period        = 200;
+    epoch_pct       = 30;
+    lane_gap_max    = 2;
+    for (int count = 0; count < 16; count++) begin
+      chan = idle_channel();
+      if (chan >= 0) start(chan, 1 + int'(tb_rng_below(5)));
+    end
+    chan = idle_channel();
+    start(chan, 70);
+    run(20000);
+    check(overrun_stops - first_overruns >= 10, $sformatf(
+          "only %0d overrun stops", overrun_stops - first_overruns));
+    stop_all();
+    wait_idle(40000);
+
+    // A channel held back by its unacknowledged record
+    first_overruns      = overrun_stops;
+    w_period            = 400;
+    epoch_pct           = 100;
+    chan                = idle_channel();
+    ack_delay_max[chan] = 200_000;
+    start(chan, 2);
+    run(70 * 400);
+    check(overrun_stops - first_overruns == 1, "record stall did not end in an overrun");
+    ack_delay_max[chan] = 300;
+    ack_queue.delete();
+    last_due            = 0;
+    m_outstanding[chan] = 1'b0;
+    stale_chan          = chan_t'(chan);
+    stale_gen           = m_gen[chan];
+    stale_ack_request   = 1'b1;
+    run(10);
+    wait_idle(40000);
+    overrun_allowed = 1'b0;
+  endtask
+
+  task automatic phase_restart();
+    int chan;
+    int first_restart;
+    int waited;
+    w_period            = 1500;
+    epoch_pct           = 100;
+    lane_gap_max        = 2;
+    chan                = idle_channel();
+    ack_delay_max[chan] = 3000;
+    start(chan, 20, 1'b1);
+    waited = 0;
+    while (!(m_outstanding[chan] && m_in_flight[chan]) && waited < 20000) begin
+      step();
+      waited++;
+    end
+    check(m_outstanding[chan] && m_in_flight[chan], "no record pending for the restart");
+    stop(chan);
+    waited = 0;
+    while (!(m_state[chan] == TbIdle && status[chan].state == ChIdle) && waited < 20000) begin
+      step();
+      waited++;
+    end
+    stale_chan    = chan_t'(chan);
+    stale_gen     = m_gen[chan];
+    first_restart = restart_jobs;
+    cmd_queue.push_back(make_start(chan, 20, 1'b1, 1'b0));
+    stale_wb_request  = 1'b1;
+    stale_rec_request = 1'b1;
+    stale_ack_request = 1'b1;
+    wait_commands();
+    check(status[chan].gen == m_gen[chan] && m_gen[chan] != stale_gen, "restart generation");
+    run(3000);
+    check(restart_jobs > first_restart, "restarted channel never ran");
+    ack_delay_max[chan] = 300;
+    stop(chan);
+    wait_idle(20000);
+  endtask
+
+  task automatic phase_break();
+    int chan;
+    int first_breaks;
+    int non_idle;
+    phase_steady(10, 6000);
+    wait_commands();
+    run(20);
+    non_idle = 0;
+    for (int other = 0; other < NumChannels; other++) non_idle += (m_state[other] != TbIdle);
+    first_breaks  = break_stops;
+    break_request = 1'b1;
+    run(10);
+    check(break_stops - first_breaks == non_idle, $sformatf(
+          "%0d break stops for %0d channels", break_stops - first_breaks, non_idle));
+    chan = idle_channel();
+    start(chan, 2);
+    check(m_refused[chan], "start during a stream break was accepted");
+    wait_idle(40000);
+    clear_break_request = 1'b1;
+    run(4);
+    start(idle_channel(), 2);
+    run(3000);
+    stop_all();
+    wait_idle(20000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_rng_seed(seed);
+    cyc                  = 0;
+    write_block          = 32'hFFFF_FF00 + tb_rng_below(256);
+    stream_break         = 1'b0;
+    brk                  = 1'b0;
+    cmd_valid            = 1'b0;
+    cmd                  = '0;
+    stop_valid           = 1'b0;
+    stop_chan            = '0;
+    job_ready            = 1'b0;
+    wb_valid             = 1'b0;
+    wb                   = '0;
+    rec_valid            = 1'b0;
+    rec                  = '0;
+    ack_valid            = 1'b0;
+    ack                  = '0;
+    spacing_refused      = 1'b0;
+    spacing_refused_chan = '0;
+    stop_request         = -1;
+    cfg_request          = -1;
+    break_request        = 1'b0;
+    clear_break_request  = 1'b0;
+    break_deadline       = -1;
+    last_job_chan        = -1;
+    last_due             = 0;
+    t_accept             = 0;
+    w_count              = 0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      track_cfg[chan]     = track_cfg_t'(tb_rng_word());
+      code_cfg[chan]      = chan_code_cfg_t'(tb_rng_word());
+      rate_version[chan]  = 0;
+      m_state[chan]       = TbIdle;
+      m_gen[chan]         = '0;
+      m_cause[chan]       = StopNone;
+      m_elig_since[chan]  = -1;
+      m_late_since[chan]  = -1;
+      m_last_active[chan] = -1;
+      m_state_since[chan] = 0;
+      ack_delay_max[chan] = 300;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    phase_steady(12, 60000);
+    stop_all();
+    wait_idle(40000);
+    phase_back_to_back();
+    phase_overrun();
+    phase_restart();
+    phase_break();
+    run(QuietCycles);
+
+    check(refusals_seen == refusals_expected, $sformatf(
+          "%0d refusals seen, %0d expected", refusals_seen, refusals_expected));
+    $display(
+        "seed %0d: %0d jobs, %0d back-to-back, %0d overrun stops, %0d break stops, max gap %0d",
+        seed, jobs, back_to_back, overrun_stops, break_stops, max_gap);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) $display("PASS seed %0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sched/msl_sched_pick.sv
+rtl/sched/msl_sched.sv

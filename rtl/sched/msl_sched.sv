@@ -1,0 +1,530 @@
+// Scheduler and context store of the 64 channels
+//
+// We keep every channel's control state in flops and its 512-bit context in two 64 x 256
+// RAMs. The pick tree continuously finds the eligible channel with the oldest next block,
+// and once the lane has taken a job the winner is loaded into the job register with its
+// context read from RAM. The channel in the lane stays a candidate, and when it wins we wait
+// for its write-back and hand that context straight back instead of reading the RAM.
+`include "msl_assert.svh"
+
+module msl_sched
+  import msl_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  block_t                            write_block_i,
+    input  logic                              stream_break_i,
+    input  logic                              break_i,
+    input  chip_t                             code_length_i,
+    input  logic                              cmd_valid_i,
+    output logic                              cmd_ready_o,
+    input  sched_cmd_t                        cmd_i,
+    input  logic                              stop_valid_i,
+    input  chan_t                             stop_chan_i,
+    input  track_cfg_t      [NumChannels-1:0] track_cfg_i,
+    input  chan_code_cfg_t  [NumChannels-1:0] code_cfg_i,
+    output chan_t                             rate_rd_chan_o,
+    input  rates_t                            rate_rd_data_i,
+    output logic                              job_valid_o,
+    input  logic                              job_ready_i,
+    output lane_job_t                         job_o,
+    input  logic                              wb_valid_i,
+    input  lane_writeback_t                   wb_i,
+    input  logic                              rec_valid_i,
+    input  epoch_rec_t                        rec_i,
+    input  logic                              spacing_refused_i,
+    input  chan_t                             spacing_refused_chan_i,
+    input  logic                              ack_valid_i,
+    input  epoch_ack_t                        ack_i,
+    output chan_status_t    [NumChannels-1:0] status_o,
+    output logic            [NumChannels-1:0] active_o,
+    output logic            [NumChannels-1:0] stopped_o,
+    output logic                              refused_o
+);
+
+  // Ages are write_block - next_block. 1 to ReadyLimit is schedulable, OverrunAge and above
+  // is overrun, and zero or negative means the block is not complete yet.
+  localparam int unsigned AgeW = 6;
+  localparam int unsigned ReadyLimit = 62;
+  localparam int unsigned OverrunAge = 63;
+  localparam int unsigned HalfW = ContextW / 2;
+  localparam int unsigned BlockShift = $clog2(BlockSamples);
+  localparam int unsigned PhaseW = ChipW + PhaseFracW;
+  localparam int unsigned SettleCycles = 8;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+  // Job register states
+  localparam logic [1:0] JobEmpty = 2'd0;
+  localparam logic [1:0] JobRead = 2'd1;
+  localparam logic [1:0] JobWait = 2'd2;
+  localparam logic [1:0] JobFull = 2'd3;
+
+  // Per-channel state
+  chan_state_e                             state_q           [NumChannels];
+  chan_state_e                             state_d           [NumChannels];
+  gen_t                                    gen_q             [NumChannels];
+  gen_t                                    gen_d             [NumChannels];
+  block_t                                  next_block_q      [NumChannels];
+  block_t                                  next_block_d      [NumChannels];
+  stop_cause_e                             cause_q           [NumChannels];
+  stop_cause_e                             cause_d           [NumChannels];
+  logic        [NumChannels-1:0]           has_epoch_q;
+  logic        [NumChannels-1:0]           has_epoch_d;
+  logic        [NumChannels-1:0]           outstanding_q;
+  logic        [NumChannels-1:0]           outstanding_d;
+  logic        [NumChannels-1:0]           refused_q;
+  logic        [NumChannels-1:0]           refused_d;
+  logic        [NumChannels-1:0]           spacing_refused_q;
+  logic        [NumChannels-1:0]           spacing_refused_d;
+  logic        [NumChannels-1:0]           in_flight_q;
+  logic        [NumChannels-1:0]           in_flight_d;
+  logic        [NumChannels-1:0]           prefetched_q;
+  logic        [NumChannels-1:0]           prefetched_d;
+  logic        [NumChannels-1:0]           stopped_d;
+  logic        [NumChannels-1:0]           stopped_q;
+
+  // Candidates and pick
+  logic        [NumChannels-1:0]           eligible_d;
+  logic        [NumChannels-1:0]           eligible_q;
+  logic        [NumChannels-1:0]           overrun_d;
+  logic        [NumChannels-1:0][AgeW-1:0] age_d;
+  logic        [NumChannels-1:0]           overrun_q;
+  logic        [NumChannels-1:0][AgeW-1:0] age_q;
+  logic                                    pick_valid;
+  chan_t                                   pick_chan;
+  logic        [       AgeW-1:0]           pick_age;
+  logic                                    pick_live;
+  logic                                    can_pick;
+  logic                                    commit_read;
+  logic                                    commit_wait;
+  logic                                    forward_hit;
+  logic        [    SettleW-1:0]           settle_q;
+
+  // Job register
+  logic        [            1:0]           job_state_q;
+  lane_job_t                               job_q;
+  logic                                    job_take;
+  logic                                    wait_done;
+  logic                                    wait_ok;
+  logic                                    abort;
+
+  // Events after the generation check
+  logic                                    wb_accept;
+  logic                                    rec_accept;
+  logic                                    ack_accept;
+  logic                                    host_stop;
+  logic                                    spacing_accept;
+
+  // Context write buffer and command stage
+  logic                                    wb_pending_q;
+  chan_t                                   wb_pending_chan_q;
+  context_t                                wb_pending_ctx_q;
+  logic                                    cmd_pending_q;
+  sched_cmd_t                              cmd_q;
+  logic                                    cmd_apply;
+  logic                                    cmd_is_init;
+  logic                                    init_accept;
+  logic                                    init_refuse;
+  logic                                    init_has_epoch;
+  context_t                                init_ctx;
+
+  // Context RAM port
+  logic                                    ram_read;
+  logic                                    ram_write_wb;
+  logic                                    ram_ce;
+  logic                                    ram_we;
+  chan_t                                   ram_addr;
+  context_t                                ram_wdata;
+  context_t                                ram_rdata;
+
+  // Event decode
+  assign wb_accept = wb_valid_i && in_flight_q[wb_i.chan] && (wb_i.gen == gen_q[wb_i.chan]);
+  assign rec_accept = rec_valid_i && (state_q[rec_i.chan] != ChIdle)
+      && (rec_i.gen == gen_q[rec_i.chan]);
+  assign ack_accept = ack_valid_i && (state_q[ack_i.chan] != ChIdle)
+      && (ack_i.gen == gen_q[ack_i.chan]);
+  assign host_stop = stop_valid_i && (state_q[stop_chan_i] == ChActive);
+  assign spacing_accept = spacing_refused_i && (state_q[spacing_refused_chan_i] != ChIdle);
+  assign job_take = job_valid_o && job_ready_i;
+
+  // Candidate ages and eligibility
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      block_t age;
+      logic   ready;
+      logic   late;
+      logic   active;
+      age = write_block_i - next_block_q[chan];
+      ready = (age[BlockW-1:AgeW] == '0) && (age[AgeW-1:0] != '0)
+          && (age[AgeW-1:0] <= AgeW'(ReadyLimit));
+      late = !age[BlockW-1] && (age >= BlockW'(OverrunAge));
+      active = (state_q[chan] == ChActive);
+      // The record rule of a channel in the lane is settled when its write-back arrives
+      eligible_d[chan] = active && ready && !prefetched_q[chan]
+          && (in_flight_q[chan] || !(has_epoch_q[chan] && outstanding_q[chan]));
+      overrun_d[chan] = active && late;
+      age_d[chan] = age[AgeW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+      overrun_q  <= '0;
+      age_q      <= '0;
+    end else begin
+      eligible_q <= eligible_d;
+      overrun_q  <= overrun_d;
+      age_q      <= age_d;
+    end
+  end
+
+  msl_sched_pick #(
+      .AgeW(AgeW)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(eligible_q),
+      .age_i  (age_q),
+      .valid_o(pick_valid),
+      .chan_o (pick_chan),
+      .age_o  (pick_age)
+  );
+
+  // Live check of the tree's winner
+  always_comb begin
+    logic outstanding_now;
+    outstanding_now = outstanding_q[pick_chan] || (rec_accept && (rec_i.chan == pick_chan));
+    pick_live = pick_valid && eligible_q[pick_chan] && !overrun_q[pick_chan]
+        && (state_q[pick_chan] == ChActive) && !prefetched_q[pick_chan] && !break_i
+        && !(stop_valid_i && (stop_chan_i == pick_chan));
+    if (in_flight_q[pick_chan]) begin
+      // A write-back in this cycle would be missed by the wait state
+      pick_live = pick_live && !(wb_valid_i && (wb_i.chan == pick_chan));
+    end else begin
+      pick_live = pick_live && !(has_epoch_q[pick_chan] && outstanding_now);
+    end
+  end
+
+  assign can_pick    = (job_state_q == JobEmpty) && (settle_q == '0) && pick_live;
+  assign commit_wait = can_pick && in_flight_q[pick_chan];
+  assign forward_hit = wb_pending_q && (wb_pending_chan_q == pick_chan);
+  assign commit_read = can_pick && !in_flight_q[pick_chan];
+
+  // Write-back of the channel we are waiting for
+  always_comb begin
+    logic  outstanding_now;
+    chan_t chan;
+    chan = job_q.chan;
+    outstanding_now = outstanding_q[chan] || (rec_accept && (rec_i.chan == chan_t'(chan)));
+    wait_done = (job_state_q == JobWait) && wb_accept && (wb_i.chan == chan);
+    wait_ok = (state_q[chan] == ChActive) && !overrun_q[chan] && !break_i
+        && !(stop_valid_i && (stop_chan_i == chan_t'(chan)))
+        && !(wb_i.next_has_epoch && outstanding_now);
+  end
+
+  assign abort          = wait_done && !wait_ok;
+  assign rate_rd_chan_o = (job_state_q == JobWait) ? job_q.chan : pick_chan;
+
+  // Job register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_state_q <= JobEmpty;
+      job_q       <= '0;
+      settle_q    <= '0;
+    end else begin
+      if (job_take || abort) begin
+        settle_q <= SettleW'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - SettleW'(1);
+      end
+
+      case (job_state_q)
+        JobEmpty: begin
+          if (can_pick) begin
+            job_q.chan     <= pick_chan;
+            job_q.gen      <= gen_q[pick_chan];
+            job_q.block    <= next_block_q[pick_chan];
+            job_q.cfg_host <= track_cfg_i[pick_chan];
+            job_q.code_cfg <= code_cfg_i[pick_chan];
+            job_q.rates    <= rate_rd_data_i;
+            if (commit_wait) begin
+              job_state_q <= JobWait;
+            end else if (forward_hit) begin
+              job_q.ctx   <= wb_pending_ctx_q;
+              job_state_q <= JobFull;
+            end else begin
+              job_state_q <= JobRead;
+            end
+          end
+        end
+        JobRead: begin
+          job_q.ctx   <= ram_rdata;
+          job_state_q <= JobFull;
+        end
+        JobWait: begin
+          if (wait_done) begin
+            if (wait_ok) begin
+              job_q.ctx      <= wb_i.ctx;
+              job_q.cfg_host <= track_cfg_i[job_q.chan];
+              job_q.code_cfg <= code_cfg_i[job_q.chan];
+              job_q.rates    <= rate_rd_data_i;
+              job_state_q    <= JobFull;
+            end else begin
+              job_state_q <= JobEmpty;
+            end
+          end
+        end
+        default: begin
+          if (job_ready_i) begin
+            job_state_q <= JobEmpty;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign job_valid_o = (job_state_q == JobFull);
+  assign job_o = job_q;
+
+  // Command stage
+  assign cmd_ready_o = !cmd_pending_q;
+  assign cmd_apply = cmd_pending_q && !ram_read && !wb_pending_q;
+  assign cmd_is_init = (cmd_q.op == SchedCmdInit);
+  assign init_refuse = cmd_apply && cmd_is_init && (cmd_q.refuse
+      || (state_q[cmd_q.chan] != ChIdle) || stream_break_i || break_i);
+  assign init_accept = cmd_apply && cmd_is_init && !init_refuse;
+  assign init_ctx = context_init(cmd_q);
+
+  // First block holds a boundary when the phase after 1024 samples reaches L chips
+  always_comb begin
+    logic [PhaseW:0] phase_end;
+    logic [PhaseW:0] code_end;
+    phase_end      = {1'b0, cmd_q.code_phase} + ((PhaseW + 1)'(cmd_q.code_inc) << BlockShift);
+    code_end       = {1'b0, code_length_i, PhaseFracW'(0)};
+    init_has_epoch = (phase_end >= code_end);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_pending_q <= 1'b0;
+      cmd_q         <= '0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      cmd_pending_q <= 1'b1;
+      cmd_q         <= cmd_i;
+    end else if (cmd_apply) begin
+      cmd_pending_q <= 1'b0;
+    end
+  end
+
+  // Write-back buffer, drained whenever the pick leaves the RAM port free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pending_q      <= 1'b0;
+      wb_pending_chan_q <= '0;
+      wb_pending_ctx_q  <= '0;
+    end else if (wb_accept) begin
+      wb_pending_q      <= 1'b1;
+      wb_pending_chan_q <= wb_i.chan;
+      wb_pending_ctx_q  <= wb_i.ctx;
+    end else if (ram_write_wb) begin
+      wb_pending_q <= 1'b0;
+    end
+  end
+
+  // Context RAM port: pick read, then write-back, then Init
+  assign ram_read     = commit_read && !forward_hit;
+  assign ram_write_wb = wb_pending_q && !ram_read;
+  assign ram_ce       = ram_read || ram_write_wb || init_accept;
+  assign ram_we       = !ram_read;
+  assign ram_addr     = ram_read ? pick_chan : (ram_write_wb ? wb_pending_chan_q : cmd_q.chan);
+  assign ram_wdata    = ram_write_wb ? wb_pending_ctx_q : init_ctx;
+
+  msl_ram_1p #(
+      .DEPTH(NumChannels),
+      .WIDTH(HalfW),
+      .MACRO("fakeram7_64x256")
+  ) u_ctx_low (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(1'b0),
+      .ce_i   (ram_ce),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata[HalfW-1:0]),
+      .rdata_o(ram_rdata[HalfW-1:0])
+  );
+
+  msl_ram_1p #(
+      .DEPTH(NumChannels),
+      .WIDTH(HalfW),
+      .MACRO("fakeram7_64x256")
+  ) u_ctx_high (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(1'b0),
+      .ce_i   (ram_ce),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata[ContextW-1:HalfW]),
+      .rdata_o(ram_rdata[ContextW-1:HalfW])
+  );
+
+  // Channel state updates
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      state_d[chan]           = state_q[chan];
+      gen_d[chan]             = gen_q[chan];
+      next_block_d[chan]      = next_block_q[chan];
+      cause_d[chan]           = cause_q[chan];
+      has_epoch_d[chan]       = has_epoch_q[chan];
+      outstanding_d[chan]     = outstanding_q[chan];
+      refused_d[chan]         = refused_q[chan];
+      spacing_refused_d[chan] = spacing_refused_q[chan];
+      in_flight_d[chan]       = in_flight_q[chan];
+      prefetched_d[chan]      = prefetched_q[chan];
+      stopped_d[chan]         = 1'b0;
+
+      // Start
+      if (init_accept && (cmd_q.chan == chan_t'(chan))) begin
+        state_d[chan]           = ChActive;
+        gen_d[chan]             = gen_q[chan] + GenW'(1);
+        next_block_d[chan]      = cmd_q.start_block;
+        has_epoch_d[chan]       = init_has_epoch;
+        outstanding_d[chan]     = 1'b0;
+        refused_d[chan]         = 1'b0;
+        spacing_refused_d[chan] = 1'b0;
+      end
+      if (init_refuse && (cmd_q.chan == chan_t'(chan))) begin
+        refused_d[chan] = 1'b1;
+      end
+
+      // Job register and lane
+      if (can_pick && (pick_chan == chan_t'(chan))) begin
+        prefetched_d[chan] = 1'b1;
+        next_block_d[chan] = next_block_q[chan] + BlockW'(1);
+      end
+      if (abort && (job_q.chan == chan_t'(chan))) begin
+        prefetched_d[chan] = 1'b0;
+        next_block_d[chan] = job_q.block;
+      end
+      if (job_take && (job_q.chan == chan_t'(chan))) begin
+        prefetched_d[chan] = 1'b0;
+        in_flight_d[chan]  = 1'b1;
+      end
+      if (wb_accept && (wb_i.chan == chan_t'(chan))) begin
+        in_flight_d[chan] = 1'b0;
+        has_epoch_d[chan] = wb_i.next_has_epoch;
+      end
+
+      // Records and acknowledgements
+      if (ack_accept && (ack_i.chan == chan_t'(chan))) begin
+        outstanding_d[chan] = 1'b0;
+      end
+      if (rec_accept && (rec_i.chan == chan_t'(chan))) begin
+        outstanding_d[chan] = 1'b1;
+      end
+      if (spacing_accept && (spacing_refused_chan_i == chan_t'(chan))) begin
+        spacing_refused_d[chan] = 1'b1;
+      end
+
+      // Stops, stream break first, then overrun, then host
+      if (break_i && (state_q[chan] != ChIdle)) begin
+        state_d[chan]   = ChStopping;
+        cause_d[chan]   = StopStreamBreak;
+        stopped_d[chan] = 1'b1;
+      end else if ((state_q[chan] == ChActive) && overrun_q[chan]) begin
+        state_d[chan]   = ChStopping;
+        cause_d[chan]   = StopOverrun;
+        stopped_d[chan] = 1'b1;
+      end else if (host_stop && (stop_chan_i == chan_t'(chan))) begin
+        state_d[chan] = ChStopping;
+        cause_d[chan] = StopHost;
+      end else if ((state_q[chan] == ChStopping) && !in_flight_q[chan] && !prefetched_q[chan]
+          && !outstanding_q[chan]) begin
+        state_d[chan] = ChIdle;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        state_q[chan]      <= ChIdle;
+        gen_q[chan]        <= '0;
+        next_block_q[chan] <= '0;
+        cause_q[chan]      <= StopNone;
+      end
+      has_epoch_q       <= '0;
+      outstanding_q     <= '0;
+      refused_q         <= '0;
+      spacing_refused_q <= '0;
+      in_flight_q       <= '0;
+      prefetched_q      <= '0;
+      stopped_q         <= '0;
+      refused_o         <= 1'b0;
+    end else begin
+      state_q           <= state_d;
+      gen_q             <= gen_d;
+      next_block_q      <= next_block_d;
+      cause_q           <= cause_d;
+      has_epoch_q       <= has_epoch_d;
+      outstanding_q     <= outstanding_d;
+      refused_q         <= refused_d;
+      spacing_refused_q <= spacing_refused_d;
+      in_flight_q       <= in_flight_d;
+      prefetched_q      <= prefetched_d;
+      stopped_q         <= stopped_d;
+      refused_o         <= init_refuse;
+    end
+  end
+
+  // Status
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      status_o[chan].state           = state_q[chan];
+      status_o[chan].gen             = gen_q[chan];
+      status_o[chan].cause           = cause_q[chan];
+      status_o[chan].refused         = refused_q[chan];
+      status_o[chan].spacing_refused = spacing_refused_q[chan];
+      active_o[chan]                 = (state_q[chan] != ChIdle);
+    end
+  end
+
+  assign stopped_o = stopped_q;
+
+  // Assertions
+  `MSL_ASSERT_HANDSHAKE(JobHandshake, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(CmdHandshake, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
+  `MSL_ASSERT(PickOnlyActive, can_pick |-> (state_q[pick_chan] == ChActive), clk_i, rst_ni)
+  `MSL_ASSERT(NeverPickStopping, can_pick |-> (state_d[pick_chan] != ChStopping), clk_i, rst_ni)
+  `MSL_ASSERT(OneJobPerChannel, job_take |-> !in_flight_q[job_q.chan], clk_i, rst_ni)
+  `MSL_ASSERT(NoDoubleCommit, can_pick |-> !prefetched_q[pick_chan], clk_i, rst_ni)
+  `MSL_ASSERT(WriteBufferDrained, wb_accept |-> !wb_pending_q || ram_write_wb, clk_i, rst_ni)
+  `MSL_ASSERT(
+      CurrentWriteBack,
+      wb_valid_i && (state_q[wb_i.chan] != ChIdle) && (wb_i.gen == gen_q[wb_i.chan]) |-> in_flight_q[wb_i.chan],
+      clk_i, rst_ni)
+  `MSL_ASSERT_ONEHOT0(RamPortOnce, {init_accept, ram_read, ram_write_wb}, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(JobValidKnown, job_valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(PickAgeReady, pick_valid |-> (pick_age != '0) && (pick_age <= AgeW'(ReadyLimit)),
+              clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Shadow of the RAM contents including buffered writes. A job must carry exactly what
+  // a read after every pending write would return, whether forwarded or read.
+  context_t shadow_q[NumChannels];
+
+  always_ff @(posedge clk_i) begin
+    if (wb_accept) begin
+      shadow_q[wb_i.chan] <= wb_i.ctx;
+    end
+    if (init_accept) begin
+      shadow_q[cmd_q.chan] <= init_ctx;
+    end
+  end
+
+  `MSL_ASSERT(ForwardMatchesRam, job_valid_o |-> (job_o.ctx == shadow_q[job_o.chan]), clk_i, rst_ni)
+`endif
+
+endmodule
