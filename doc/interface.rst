@@ -471,12 +471,12 @@ Global registers
      - CH_ACTIVE_LO
      - RO
      - 0
-     - channels 31:0 that are active
+     - channels 31:0 that are not idle (active, stopping or sleeping)
    * - 0x01C4
      - CH_ACTIVE_HI
      - RO
      - 0
-     - channels 63:32 that are active
+     - channels 63:32 that are not idle
    * - 0x01C8
      - CH_STOPPED_LO
      - W1C
@@ -629,7 +629,9 @@ Where requests meet
 - Start and stop of one channel arrive one at a time through ``CH_CMD``, so they
   are ordered by the AXI4-Lite port. A stop in the same cycle as an overrun of
   that channel gives cause ``OVERRUN``.
-- A host stop and a stream break in one cycle give cause ``STREAM_BREAK``.
+- A host stop and a stream break in one cycle give cause ``STREAM_BREAK``, and
+  so do an overrun and a stream break in one cycle.
+- ``CH_STATUS.CAUSE`` keeps the cause of the last stop until the next stop.
 - The AXI4-Lite port handles one request at a time. Write and read
   requests waiting together are taken alternately, starting with the write.
 
