@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Print the absolute source list for one unit top, package and common wrappers first
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+unit=${1:?usage: files.sh <top module>}
+
+case "$unit" in
+  msl_top) lists="rtl/msl_top.f" ;;
+  msl_corr_lane) lists="rtl/lane.f" ;;
+  msl_sched) lists="rtl/sched.f" ;;
+  msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
+  msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
+  msl_host | msl_dma_writer) lists="rtl/host.f" ;;
+  *)
+    echo "files.sh: no file list known for $unit" >&2
+    exit 1
+    ;;
+esac
+
+# Nested -f lists are followed, +incdir lines are left to VERILOG_INCLUDE_DIRS
+expand() {
+  local list=$1
+  [[ -f "$root/$list" ]] || { echo "files.sh: missing $list" >&2; exit 1; }
+  while read -r line; do
+    line=${line%%//*}
+    line=$(echo "$line" | xargs)
+    case "$line" in
+      "" | +incdir+*) ;;
+      -f\ *) expand "${line#-f }" ;;
+      *) echo "$root/$line" ;;
+    esac
+  done < "$root/$list"
+}
+
+{
+  echo "$root/rtl/msl_pkg.sv"
+  expand rtl/common.f
+  for list in $lists; do
+    expand "$list"
+  done
+} | awk '!seen[$0]++'

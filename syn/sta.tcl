@@ -1,0 +1,63 @@
+# Worst-corner timing of a synthesized Mesolite netlist
+
+set top $::env(MSL_TOP)
+set report $::env(MSL_TIMING_RPT)
+
+foreach lib $::env(MSL_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(MSL_NETLIST)
+link_design $top
+read_sdc $::env(MSL_SDC)
+
+# Recovery and removal are left out because the reset nets are still unbuffered
+set sta_recovery_removal_checks_enabled 0
+
+# The ORFS netlist is flat, so every instance is a library cell
+set cell_count [llength [get_cells *]]
+
+# Full report
+set out [open $report w]
+puts $out "Design $top, WC corner, $cell_count cells"
+close $out
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
+  -digits 1 >> $report
+report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
+report_check_types -max_slew -max_capacitance -max_fanout -violators >> $report
+
+# One line per clock
+foreach clock [get_clocks *] {
+  set name [get_name $clock]
+  set paths [find_timing_paths -path_delay max -path_group $name -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts "SUMMARY $top clock $name: no constrained path, cells $cell_count"
+    continue
+  }
+  set worst [get_property [lindex $paths 0] slack]
+  set failing [find_timing_paths -path_delay max -path_group $name \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001]
+  # Port budgets are guesses until the top is closed, so the internal figure is kept apart
+  set internal [find_timing_paths -path_delay max -path_group $name -group_path_count 1 \
+    -from [all_registers -clock $name -clock_pins] -to [all_registers -clock $name -data_pins]]
+  set reg_worst [expr {[llength $internal] > 0 ? [format "%.1f ps" [get_property [lindex $internal 0] slack]] : "none"}]
+  puts [format "SUMMARY %s clock %s: worst setup slack %.1f ps, failing endpoints %d, reg-to-reg %s, cells %d" \
+    $top $name $worst [llength $failing] $reg_worst $cell_count]
+}
+
+# Worst paths with logic depth
+set deep [open $::env(MSL_PATHS_RPT) w]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
+  set points [get_property $path_end points]
+  set start [get_full_name [get_property [lindex $points 0] pin]]
+  set end [get_full_name [get_property [lindex $points end] pin]]
+  # Logic depth counts the cell outputs after the launching register
+  set depth -1
+  foreach point $points {
+    if {[get_property [get_property $point pin] direction] == "output"} {
+      incr depth
+    }
+  }
+  puts $deep [format "%.1f\t%d\t%s\t%s" [get_property $path_end slack] $depth $start $end]
+}
+close $deep
+exit 0
