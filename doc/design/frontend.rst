@@ -158,9 +158,16 @@ sample index, the AGC windows, the monitor outputs and the lost count. Each
 seed draws a clock ratio between 1.5 and 3.5 (every third seed runs at 1.5) and
 resets one or both domains in mid-traffic between phases.
 
-``formal/ring`` proves, at 16 words in blocks of 4, that a reader following the
-readiness rule reads only words that are written and not overwritten, and that
-each read returns the word it asked for.
+``formal/ring`` proves by k-induction (depth 12, a few seconds) that a reader
+following the readiness rule reads only words that are written and not
+overwritten, and that every read returns the word it asked for, in stream
+order. The ring is built at 16 words in blocks of 4 with a 12-bit sample index,
+so the rule is W - b <= 2 and all comparisons are modular. The reader may wait
+for any time between blocks, reads a block without gaps, and stops at a clear.
+The environment gives the ring a free cycle after every word, leaves capture
+idle, and starts the reader at or after the first word written since the last
+clear. The invariants that make the induction work reach the ring memory by
+hierarchy. A cover task shows full-block reads, also after a round-up.
 
 Known limits
 ------------

@@ -1,16 +1,15 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-prove: depth 40
-bmc: mode bmc
-bmc: depth 40
+prove: depth 12
+cover: mode cover
+cover: depth 40
 
 [engines]
-prove: abc pdr
-bmc: smtbmc boolector
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top msl_sample_ring_formal -I include pkg.sv ram_1p.sv sample_ring.sv formal.sv

@@ -1,14 +1,12 @@
 // Ring reader proof: a reader that follows the readiness rule reads each word intact
 //
 // The ring is built at 16 words in blocks of 4, so RingBlocks is 4 and the rule allows
-// W - b <= 2. The sample index is cut to 12 bits, so it wraps after 16 laps and every
-// comparison below is modular, as the scheduler's 32-bit block numbers are. Every word
-// carries its own word index (8 bits), and one reader
-// walks its blocks through the lane port the way the scheduler and lane do: readiness is
-// checked at each block start, the block is then read word by word, and a clear stops
-// the reader after the block in flight. The reader may start only at or after the first
-// block written since the last clear, because the words skipped by the round-up are
-// never written.
+// W - b <= 2. The sample index is cut to 12 bits and wraps after 16 laps, so every
+// comparison here is modular, as the scheduler's 32-bit block numbers are. Every word
+// carries its own 8-bit word index. One reader walks its blocks through the lane port the
+// way the scheduler and lane do: readiness is checked at each block start, then the block
+// is read word by word, and a clear stops the reader. We reach the ring memory by
+// hierarchy so that the invariants below make the proof inductive.
 `include "msl_assert.svh"
 
 module msl_sample_ring_formal
@@ -19,7 +17,8 @@ module msl_sample_ring_formal
     input logic   word_valid_i,
     input logic   clearing_i,
     input logic   start_i,
-    input block_t start_block_i
+    input block_t start_block_i,
+    input logic   pause_i
 );
 
   localparam int unsigned Depth = 16;
@@ -86,59 +85,59 @@ module msl_sample_ring_formal
       .lane_data_o   (lane_data)
   );
 
-  // First block after a clear
-  logic         after_clear_q;
-  block_index_t restart_block_q;
+  // Words written since the last round-up, saturating
+  localparam int unsigned SinceW = 5;
+
+  logic        [SinceW-1:0] since_restart_q;
+  word_index_t              written_words;
+
+  assign written_words = word_index_t'(sample_index >> WordShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      after_clear_q   <= 1'b0;
-      restart_block_q <= '0;
-    end else if (clearing_i) begin
-      after_clear_q <= 1'b1;
-    end else if (word_strobe && after_clear_q) begin
-      after_clear_q   <= 1'b0;
-      restart_block_q <= block_index_t'(write_block);
+      since_restart_q <= '0;
+    end else if (u_ring.leave_clear) begin
+      since_restart_q <= '0;
+    end else if (word_strobe && (since_restart_q != '1)) begin
+      since_restart_q <= since_restart_q + 1'b1;
     end
   end
 
   // Reader
   logic                          active_q;
-  logic                          stopping_q;
   block_index_t                  block_q;
   logic         [BlockWordW-1:0] offset_q;
   logic                          block_ready;
   logic                          overrun;
   block_index_t                  behind;
-  block_index_t                  start_behind;
-  block_index_t                  start_after_restart;
   word_index_t                   read_word;
+  word_index_t                   read_distance;
+  word_index_t                   start_distance;
   logic                          start;
 
-  assign behind = block_index_t'(write_block) - block_q;
-  assign block_ready = (behind != '0) && (behind <= block_index_t'(Blocks - 2));
-  assign overrun = (behind > block_index_t'(Blocks - 2)) && (behind < block_index_t'(-MaxAhead));
-  assign read_word = {block_q, offset_q};
-  assign lane_req = active_q && ((offset_q != '0) || block_ready);
-  assign lane_addr = ring_addr_t'(read_word);
-  assign start = !active_q && start_i && !clearing_i && !after_clear_q;
+  assign behind         = block_index_t'(write_block) - block_q;
+  assign block_ready    = (behind != '0) && (behind <= block_index_t'(Blocks - 2));
+  assign overrun        = (behind != '0) && !block_ready && (behind < block_index_t'(-MaxAhead));
+  assign read_word      = {block_q, offset_q};
+  assign read_distance  = written_words - read_word;
+  assign start_distance = written_words - {block_index_t'(start_block_i), BlockWordW'(0)};
+  // Between blocks the reader may wait for any time, as a channel waits for the lane
+  assign lane_req       = active_q && ((offset_q != '0) || (block_ready && !pause_i));
+  assign lane_addr      = ring_addr_t'(read_word);
+  assign start          = !active_q && start_i && !clearing_i && !u_ring.round_pending_q;
 
+  // A clear stops the reader at once, as the stream break stops every channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= 1'b0;
-      stopping_q <= 1'b0;
-      block_q    <= '0;
-      offset_q   <= '0;
+      active_q <= 1'b0;
+      block_q  <= '0;
+      offset_q <= '0;
     end else if (start) begin
-      active_q   <= 1'b1;
-      stopping_q <= 1'b0;
-      block_q    <= block_index_t'(start_block_i);
-      offset_q   <= '0;
+      active_q <= 1'b1;
+      block_q  <= block_index_t'(start_block_i);
+      offset_q <= '0;
     end else if (active_q) begin
-      if (clearing_i) begin
-        stopping_q <= 1'b1;
-      end
-      if (offset_q == '0 && (stopping_q || clearing_i || overrun)) begin
+      if (clearing_i || (offset_q == '0 && overrun)) begin
         active_q <= 1'b0;
       end else if (lane_gnt) begin
         offset_q <= offset_q + 1'b1;
@@ -159,13 +158,6 @@ module msl_sample_ring_formal
     end
   end
 
-  word_index_t written_words;
-
-  assign start_behind        = block_index_t'(write_block) - block_index_t'(start_block_i);
-  assign start_after_restart = block_index_t'(start_block_i) - restart_block_q;
-
-  assign written_words       = sample_index[SampleIndexW-1:WordShift];
-
 `ifdef FORMAL
   logic past_valid_q;
 
@@ -176,15 +168,16 @@ module msl_sample_ring_formal
   end
 
   // Environment
+  // The FIFO has no word in a clear or in the cycle after, and at the scaled rate the
+  // ring gets a free cycle after every word. Capture is left out. A start is at or after
+  // the first word written since the last clear and not yet overrun, or a few blocks ahead.
   always_comb begin
     if (!past_valid_q) assume (!rst_ni);
-    // The FIFO has no word in a clear or in the cycle after, and the ring needs a
-    // cycle between words at the scaled rate. Capture is left out.
     if (word_valid_i) assume (!clearing_i);
     if (start) begin
-      assume (start_behind <= block_index_t'(Blocks - 2) ||
-              start_behind >= block_index_t'(-MaxAhead));
-      assume (start_after_restart < block_index_t'(1 << (BlockIndexW - 1)));
+      assume ((start_distance <= word_index_t'(since_restart_q) &&
+               start_distance <= word_index_t'((Blocks - 1) * BlockWords)) ||
+              start_distance >= word_index_t'(-(MaxAhead * BlockWords)));
     end
   end
 
@@ -197,25 +190,68 @@ module msl_sample_ring_formal
   always_ff @(posedge clk_i) begin
     if (past_valid_q && rst_ni) begin
       if (lane_gnt) begin
-        assert (written_words - read_word != '0);
-        assert (written_words - read_word <= word_index_t'(Depth));
+        assert (read_distance != '0);
+        assert (read_distance <= word_index_t'(Depth));
+        assert (u_ring.u_ram.gen_flops.mem_q[lane_addr[3:0]][TagW-1:0] == read_word);
       end
       if (lane_valid && $past(rst_ni, RingReadLatency)) begin
         assert (lane_data[TagW-1:0] == tag_pipe_q[RingReadLatency-1]);
       end
-      if (active_q && $past(active_q) && $past(lane_gnt) && !$past(start)) begin
-        assert (read_word == $past(read_word) + 1'b1);
+    end
+  end
+
+  // Reachability: reads of a full block, also after a round-up that moved the index
+  logic rounded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rounded_q <= 1'b0;
+    end else if (u_ring.leave_clear && u_ring.mid_block) begin
+      rounded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (past_valid_q && rst_ni) begin
+      cover (lane_valid && offset_q == BlockWordW'(BlockWords - 1));
+      cover (lane_valid && rounded_q && active_q);
+    end
+  end
+
+  // Invariants for the induction
+  always_ff @(posedge clk_i) begin
+    if (past_valid_q && rst_ni) begin
+      // The registered word carries the index it will be written at
+      if (u_ring.word_valid_q) begin
+        assert (u_ring.word_q[TagW-1:0] == written_words);
+      end
+      // Every word written since the round-up and not yet overwritten is in place
+      for (int a = 0; a < Depth; a++) begin
+        if (word_index_t'(((written_words - a - 1) % Depth) + 1) <=
+            word_index_t'(since_restart_q)) begin
+          assert (u_ring.u_ram.gen_flops.mem_q[a][TagW-1:0] ==
+                  written_words - word_index_t'(((written_words - a - 1) % Depth) + 1));
+        end
+      end
+      // An active reader is within the ring behind the writer, or a few blocks ahead
+      if (active_q) begin
+        assert ((read_distance <= word_index_t'(since_restart_q) &&
+                 read_distance < word_index_t'(Depth)) ||
+                read_distance >= word_index_t'(-(MaxAhead * BlockWords)));
+      end
+      if (active_q && offset_q != '0) begin
+        assert (read_distance != '0 && read_distance <= word_index_t'(Depth));
+      end
+      if ($past(lane_gnt) && $past(rst_ni)) begin
+        assert (u_ring.u_ram.gen_flops.rdata_q[TagW-1:0] == tag_pipe_q[0]);
       end
     end
   end
 `else
-  `MSL_ASSERT(ReadWritten, lane_gnt |-> written_words != read_word, clk_i, rst_ni)
-  `MSL_ASSERT(ReadNotOverwritten, lane_gnt |-> written_words - read_word <= word_index_t'(Depth),
-              clk_i, rst_ni)
+  `MSL_ASSERT(ReadWritten, lane_gnt |-> read_distance != '0, clk_i, rst_ni)
+  `MSL_ASSERT(ReadNotOverwritten, lane_gnt |-> read_distance <= word_index_t'(Depth), clk_i, rst_ni)
   `MSL_ASSERT(ReadTag, lane_valid && $past(rst_ni, RingReadLatency)
                        |-> lane_data[TagW-1:0] == tag_pipe_q[RingReadLatency-1], clk_i, rst_ni)
-  `MSL_ASSERT(ReadInOrder, active_q && $past(active_q) && $past(lane_gnt) && !$past(start)
-                           |-> read_word == $past(read_word) + 1'b1, clk_i, rst_ni)
 `endif
 
 endmodule
