@@ -164,7 +164,8 @@ A stream break is raised when:
 
 - ``fe_rst_ni`` is asserted (the core keeps a sticky synchronized copy), or
 - the sample FIFO enters a clear for any other reason while the core is out of
-  reset, or
+  reset (a clear that began during a core reset raises none, even when the
+  front-end reset outlasts the core's), or
 - ``FE_STALL_LIMIT`` is not 0, ``FE_CFG.FE_ENABLE`` is set, and no ring word has
   arrived for ``FE_STALL_LIMIT`` core cycles.
 

@@ -30,7 +30,7 @@ constexpr uint8_t kEpochRecordType = 1;
 constexpr uint8_t kMeasRecordType = 2;
 
 // Register reset values
-constexpr uint32_t kFeRateKReset = 0x08000000u;
+constexpr uint32_t kFeRateKReset = 0x08637BD0u;
 constexpr uint32_t kCodeLfsrReset = 0x0AAE9A04u;
 constexpr uint32_t kCodeLengthReset = 1023u;
 constexpr uint32_t kMeasPeriodIntReset = 32000000u;

@@ -477,9 +477,9 @@ void ResetBench::staggered(bool fe_first) {
                                                                            tb::hex(access.read_data));
   env_.wait_fifo_ready();
 
-  // Only in the second order is fe_rst_ni still asserted once the core is out of reset, which is a stream break
+  // The clear began while the core was in reset, so neither order raises a stream break
   uint32_t fe_status = env_.axil.read_ok(MSL_FE_STATUS);
-  uint32_t wanted = fe_first ? 0 : MSL_FE_STATUS_STREAM_BREAK_MASK;
+  uint32_t wanted = 0;
   tb_.check(fe_status == wanted, where + ": FE_STATUS " + tb::hex(fe_status) + ", expected " + tb::hex(wanted));
   env_.clear_status();
   lost_base_ = env_.axil.read_ok(MSL_FE_LOST);
