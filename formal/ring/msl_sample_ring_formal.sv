@@ -1,12 +1,4 @@
-// Ring reader proof: a reader that follows the readiness rule reads each word intact
-//
-// The ring is built at 16 words in blocks of 4, so RingBlocks is 4 and the rule allows
-// W - b <= 2. The sample index is cut to 12 bits and wraps after 16 laps, so every
-// comparison here is modular, as the scheduler's 32-bit block numbers are. Every word
-// carries its own 8-bit word index. One reader walks its blocks through the lane port the
-// way the scheduler and lane do: readiness is checked at each block start, then the block
-// is read word by word, and a clear stops the reader. We reach the ring memory by
-// hierarchy so that the invariants below make the proof inductive.
+// Ring reader proof at 16 words in blocks of 4, with a 12-bit index and modular compares
 `include "msl_assert.svh"
 
 module msl_sample_ring_formal
