@@ -150,7 +150,9 @@ that gap is stopped by the stream break that the clear raised.
 
 Block b is readable when the writer has written its last word and the writer's
 current block W satisfies ``W - b <= 62``. A channel whose next block has
-``W - b >= 63`` is overrun: it stops with cause ``OVERRUN``. A sample is never
+``W - b >= 63``, or whose next block was written before the last FIFO clear
+(it lies before the block at which the index was rounded up), is overrun: it
+stops with cause ``OVERRUN``. A sample is never
 skipped or used twice within a channel.
 
 Latency from the last sample of a word at ``fe_data_i`` to that word being

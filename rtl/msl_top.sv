@@ -123,6 +123,7 @@ module msl_top
   logic [31:0] lost_count;
   sample_index_t sample_index;
   block_t write_block;
+  block_t stream_start_block;
   logic word_strobe;
   ring_word_t word_written;
   logic stream_break;
@@ -171,6 +172,7 @@ module msl_top
       .clearing_i    (fifo_clearing),
       .sample_index_o(sample_index),
       .write_block_o (write_block),
+      .stream_start_block_o(stream_start_block),
       .word_strobe_o (word_strobe),
       .word_written_o(word_written),
       .cap_req_i     (1'b0),
@@ -243,6 +245,7 @@ module msl_top
       .clk_i                 (core_clk_i),
       .rst_ni                (core_rst_n),
       .write_block_i         (write_block),
+      .stream_start_block_i  (stream_start_block),
       .stream_break_i        (stream_break),
       .break_i               (stream_break_pulse),
       .code_length_i         (code_gen_cfg.length),

@@ -63,6 +63,7 @@ module msl_sample_ring_formal
       .clearing_i    (clearing_i),
       .sample_index_o(sample_index),
       .write_block_o (write_block),
+      .stream_start_block_o(),
       .word_strobe_o (word_strobe),
       .word_written_o(word_written),
       .cap_req_i     (1'b0),

@@ -25,6 +25,7 @@ module msl_sample_ring
     input  logic          clearing_i,
     output sample_index_t sample_index_o,
     output block_t        write_block_o,
+    output block_t        stream_start_block_o,
     output logic          word_strobe_o,
     output ring_word_t    word_written_o,
     input  logic          cap_req_i,
@@ -86,6 +87,7 @@ module msl_sample_ring
   logic   [AddrW-1:0] pointer_base;
   logic   [AddrW-1:0] pointer_rounded;
   logic               round_pending_q;
+  block_t             stream_start_q;
   logic               leave_clear;
   logic               mid_block;
 
@@ -122,12 +124,19 @@ module msl_sample_ring
       index_q         <= '0;
       pointer_q       <= '0;
       round_pending_q <= 1'b0;
+      stream_start_q  <= '0;
     end else begin
       index_q         <= index_d;
       pointer_q       <= pointer_d;
       round_pending_q <= clearing_i;
+      if (leave_clear) begin
+        stream_start_q <= BlockW'(index_base >> BlockShift);
+      end
     end
   end
+
+  // First block of the stream since the last clear; older blocks hold words of another stream
+  assign stream_start_block_o = stream_start_q;
 
   assign sample_index_o = sample_index_t'(index_q);
   assign write_block_o  = BlockW'(index_q >> BlockShift);

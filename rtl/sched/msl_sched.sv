@@ -13,6 +13,7 @@ module msl_sched
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  block_t                            write_block_i,
+    input  block_t                            stream_start_block_i,
     input  logic                              stream_break_i,
     input  logic                              break_i,
     input  chip_t                             code_length_i,
@@ -147,6 +148,14 @@ module msl_sched
   assign spacing_accept = spacing_refused_i && (state_q[spacing_refused_chan_i] != ChIdle);
   assign job_take = job_valid_o && job_ready_i;
 
+  // Blocks older than the stream start were written before the last FIFO clear. A channel
+  // whose next block is one of them is overrun, so the age limit saturates at the ring.
+  block_t            stream_age;
+  logic   [AgeW-1:0] stream_age_limit;
+
+  assign stream_age = write_block_i - stream_start_block_i;
+  assign stream_age_limit = (stream_age[BlockW-1:AgeW] == '0) ? stream_age[AgeW-1:0] : '1;
+
   // Candidate ages and eligibility
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -157,7 +166,8 @@ module msl_sched
       age = write_block_i - next_block_q[chan];
       ready = (age[BlockW-1:AgeW] == '0) && (age[AgeW-1:0] != '0)
           && (age[AgeW-1:0] <= AgeW'(ReadyLimit));
-      late = !age[BlockW-1] && (age >= BlockW'(OverrunAge));
+      late = !age[BlockW-1] && ((age >= BlockW'(OverrunAge))
+          || ((age[BlockW-1:AgeW] == '0) && (age[AgeW-1:0] > stream_age_limit)));
       active = (state_q[chan] == ChActive);
       // The record rule of a channel in the lane is settled when its write-back arrives
       eligible_d[chan] = active && ready && !prefetched_q[chan]

@@ -119,6 +119,7 @@ module tb_msl_fe_ring;
       .clearing_i    (clearing),
       .sample_index_o(sample_index),
       .write_block_o (write_block),
+      .stream_start_block_o(),
       .word_strobe_o (word_strobe),
       .word_written_o(word_written),
       .cap_req_i     (cap_req),
