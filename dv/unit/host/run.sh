@@ -3,6 +3,7 @@
 set -e
 repo=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${TEST_BUILD:-$repo/build/host}
+mkdir -p "$build"
 for seed in ${HOST_SEEDS:-1 2 3}; do
   make -s -C "$repo/dv/unit/host" ROOT="$repo" BUILD="$build" SEED="$seed" test
 done
