@@ -1,13 +1,14 @@
+# Unbounded proof by PDR. The harness lets either clock run up to three times faster than
+# the other and lets either reset pin drop at any step for any length.
 [tasks]
-bmc
+prove
 
 [options]
-bmc: mode bmc
-bmc: depth 60
+prove: mode prove
 multiclock on
 
 [engines]
-smtbmc boolector
+abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo_formal -I include sync_bit.sv sync_reset.sv async_fifo.sv formal.sv

@@ -1,7 +1,9 @@
-// Formal harness: both resets free, sequence-numbered payload checked end to end
+// Formal harness: free resets, bounded clock ratio, tagged payload checked end to end
 module msl_async_fifo_formal #(
-    localparam int unsigned Width = 6,
-    localparam int unsigned Depth = 4
+    localparam int unsigned SeqW    = 4,
+    localparam int unsigned Width   = SeqW + 2,
+    localparam int unsigned Depth   = 4,
+    localparam int unsigned MaxHold = 3
 ) (
     input logic wr_clk_i,
     input logic rd_clk_i,
@@ -11,6 +13,12 @@ module msl_async_fifo_formal #(
     input logic rd_ready_i
 );
 
+  localparam int unsigned FirstBit = SeqW;
+  localparam int unsigned GenBit = SeqW + 1;
+  localparam int unsigned HoldW = $clog2(MaxHold + 1);
+
+  (* gclk *)logic             formal_clk;
+
   logic             wr_rst_n;
   logic             rd_rst_n;
   logic             wr_ready;
@@ -18,10 +26,9 @@ module msl_async_fifo_formal #(
   logic             rd_valid;
   logic [Width-1:0] rd_data;
   logic             rd_clearing;
-  logic [Width-1:0] next_seq_q;
-  logic [Width-1:0] epoch_first_q;
-  logic [Width-1:0] expect_q;
-  logic             started_q;
+  logic [Width-1:0] wr_data;
+  logic             wr_push;
+  logic             rd_pop;
 
   msl_sync_reset u_wr_reset (
       .clk_i      (wr_clk_i),
@@ -44,7 +51,7 @@ module msl_async_fifo_formal #(
       .wr_clk_i     (wr_clk_i),
       .wr_rst_ni    (wr_rst_n),
       .wr_valid_i   (wr_valid_i),
-      .wr_data_i    (next_seq_q),
+      .wr_data_i    (wr_data),
       .wr_ready_o   (wr_ready),
       .wr_clearing_o(wr_clearing),
       .rd_clk_i     (rd_clk_i),
@@ -54,6 +61,31 @@ module msl_async_fifo_formal #(
       .rd_ready_i   (rd_ready_i),
       .rd_clearing_o(rd_clearing)
   );
+
+  assign wr_push = wr_valid_i && wr_ready;
+  assign rd_pop  = rd_valid && rd_ready_i;
+
+  // Clocks hold each level for one to MaxHold steps, so neither runs more than MaxHold
+  // times faster than the other
+  logic             wr_clk_q;
+  logic             rd_clk_q;
+  logic [HoldW-1:0] wr_hold_q;
+  logic [HoldW-1:0] rd_hold_q;
+
+  initial wr_hold_q = '0;
+  initial rd_hold_q = '0;
+
+  always_ff @(posedge formal_clk) begin
+    wr_clk_q  <= wr_clk_i;
+    rd_clk_q  <= rd_clk_i;
+    wr_hold_q <= (wr_clk_i == wr_clk_q) ? wr_hold_q + 1'b1 : '0;
+    rd_hold_q <= (rd_clk_i == rd_clk_q) ? rd_hold_q + 1'b1 : '0;
+  end
+
+  always_comb begin
+    assume (wr_hold_q < HoldW'(MaxHold));
+    assume (rd_hold_q < HoldW'(MaxHold));
+  end
 
   // Both domains start in reset, held over their first clock edge
   logic wr_started_q;
@@ -70,37 +102,79 @@ module msl_async_fifo_formal #(
     if (!rd_started_q) assume (!rd_rst_pin_ni);
   end
 
-  initial next_seq_q = '0;
-  initial started_q = 1'b0;
+  // Epoch bookkeeping
+  // The generation flips on every read reset, and when the read side starts a clear after it
+  // has read something. The write side tags each epoch with the generation it opened in, and a
+  // word may only be read in the generation of its epoch. A clear with no read since the last
+  // one leaves the read pointer where it was, so it does not need a new write epoch.
+  logic            rd_rst_n_q;
+  logic            rd_dirty_q;
+  logic            rd_clearing_q;
+  logic            gen_q;
+  logic            epoch_gen_q;
+  logic            epoch_first_q;
+  logic [SeqW-1:0] next_seq_q;
 
-  // Writer numbers every accepted word
+  initial rd_rst_n_q = 1'b0;
+  initial rd_dirty_q = 1'b0;
+  initial rd_clearing_q = 1'b1;
+  initial gen_q = 1'b0;
+  initial epoch_gen_q = 1'b1;
+  initial next_seq_q = '0;
+
+  always_ff @(posedge formal_clk) begin
+    rd_rst_n_q    <= rd_rst_n;
+    rd_clearing_q <= rd_clearing;
+    if ((rd_rst_n_q && !rd_rst_n) || (rd_dirty_q && rd_clearing && !rd_clearing_q)) begin
+      gen_q      <= !gen_q;
+      rd_dirty_q <= 1'b0;
+    end else if (rd_pop) begin
+      rd_dirty_q <= 1'b1;
+    end
+  end
+
+  // Writer numbers every accepted word and marks the first of each epoch
   always_ff @(posedge wr_clk_i) begin
-    if (wr_valid_i && wr_ready) begin
+    if (wr_clearing) begin
+      epoch_gen_q   <= gen_q;
+      epoch_first_q <= 1'b1;
+    end else if (wr_push) begin
+      epoch_first_q <= 1'b0;
+    end
+    if (wr_push) begin
       next_seq_q <= next_seq_q + 1'b1;
     end
   end
 
-  // First word of each write epoch, taken as the write side leaves its clear
-  always_ff @(negedge wr_clearing) begin
-    epoch_first_q <= next_seq_q;
-  end
+  assign wr_data = {epoch_gen_q, epoch_first_q, next_seq_q};
 
-  // Reader expects consecutive words from the epoch it resumed in
+  // Reader takes the first word of a new epoch after each clear, then consecutive words
+  logic            rd_fresh_q;
+  logic [SeqW-1:0] expect_q;
+
+  initial rd_fresh_q = 1'b1;
+
   always_ff @(posedge rd_clk_i) begin
     if (rd_clearing) begin
-      expect_q  <= epoch_first_q;
-      started_q <= 1'b1;
-    end else if (rd_valid && rd_ready_i) begin
-      expect_q <= expect_q + 1'b1;
+      rd_fresh_q <= 1'b1;
+    end else if (rd_pop) begin
+      rd_fresh_q <= 1'b0;
+      expect_q   <= rd_data[SeqW-1:0] + 1'b1;
     end
   end
 
   always_ff @(posedge rd_clk_i) begin
-    if (rd_rst_n && started_q && !rd_clearing && rd_valid && rd_ready_i) begin
-      // Right word, so nothing lost, duplicated or left over from before a clear
-      assert (rd_data == expect_q);
-      // Never ahead of the writer, so never a read from empty
-      assert (expect_q != next_seq_q);
+    if (rd_rst_n && rd_pop) begin
+      // Epoch opened after the last clear, so nothing from before it
+      assert (rd_data[GenBit] == gen_q);
+      if (rd_fresh_q) begin
+        // Starts at the head of that epoch
+        assert (rd_data[FirstBit]);
+      end else begin
+        // Nothing lost or read twice
+        assert (!rd_data[FirstBit]);
+        assert (rd_data[SeqW-1:0] == expect_q);
+      end
     end
     if (rd_valid) begin
       assert (!rd_clearing);

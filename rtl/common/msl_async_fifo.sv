@@ -1,11 +1,10 @@
-// Dual-clock sample FIFO with Gray pointers and a clear handshake between the domains
+// Dual-clock sample FIFO with Gray pointers and a numbered clear handshake
 //
-// Words are stored in a flop array and the pointers cross in Gray code. A reset of either
-// side alone flushes the whole FIFO through a four-phase handshake of synchronized levels.
-// The read side owns it: it raises its request after its own reset or when it sees the
-// write side clearing, the write side zeros its pointer and acknowledges, and neither side moves
-// again until the request and the acknowledge have both dropped, so the pointers restart at
-// zero as a pair and no word from before the clear is read after it.
+// Words sit in a flop array and the pointers cross in Gray code. A reset of either side
+// flushes both, because the read side then asks for a new 2-bit Gray request number and
+// reads again only once the write side has zeroed its pointer and echoed that number back.
+// The write side also publishes whether it is open and how often it has served, so the read
+// side sees every zeroing even when the write side reopens within one read cycle.
 `include "msl_assert.svh"
 
 module msl_async_fifo #(
@@ -31,26 +30,31 @@ module msl_async_fifo #(
 
   localparam int unsigned AddrW = $clog2(DEPTH);
   localparam int unsigned PtrW = AddrW + 1;
-  localparam int unsigned StateSyncStages = 2;
-  // The pointers take one stage more than the write state. An asynchronous reset zeros
-  // the write pointer and changes the write state together, and the read side must see
-  // the state first so that it never compares against a half-reset pointer.
-  localparam int unsigned PtrSyncStages = StateSyncStages + 1;
+  localparam int unsigned SeqW = 2;
+  localparam int unsigned SyncStages = 2;
+  // The pointers take one stage more than the handshake, so that the read side sees the
+  // write side close (and stops reading) before a zeroed write pointer can reach it.
+  localparam int unsigned PtrSyncStages = SyncStages + 1;
+  // Cycles the read side waits with a matching acknowledge before it reads again. The zeroed
+  // write pointer is one stage behind the acknowledge and may be caught half-way, so it needs
+  // two more samples. The wait also outlasts any close of the write side that a slower write
+  // clock could still make for a request number left in its synchronizer.
+  localparam int unsigned SettleCycles = SyncStages + 2;
+  localparam int unsigned CountW = $clog2(SettleCycles + 1);
 
-  // Write-side states in Gray order Run, Clear, Ack, Leave
+  // Write-side states
   localparam int unsigned WrStateW = 2;
-  localparam logic [WrStateW-1:0] WrRun = 2'b00;
-  localparam logic [WrStateW-1:0] WrClear = 2'b01;
-  localparam logic [WrStateW-1:0] WrAck = 2'b11;
-  localparam logic [WrStateW-1:0] WrLeave = 2'b10;
+  localparam logic [WrStateW-1:0] WrBoot = 2'd0;
+  localparam logic [WrStateW-1:0] WrFresh = 2'd1;
+  localparam logic [WrStateW-1:0] WrHold = 2'd2;
+  localparam logic [WrStateW-1:0] WrOpen = 2'd3;
 
-  // Read-side states, with the request as its own state bit
-  localparam int unsigned RdStateW = 3;
-  localparam int unsigned ReqBit = 0;
-  localparam logic [RdStateW-1:0] RdRun = 3'b000;
-  localparam logic [RdStateW-1:0] RdStart = 3'b010;
-  localparam logic [RdStateW-1:0] RdRequest = 3'b001;
-  localparam logic [RdStateW-1:0] RdWait = 3'b100;
+  // Read-side states
+  localparam int unsigned RdStateW = 2;
+  localparam logic [RdStateW-1:0] RdBoot = 2'd0;
+  localparam logic [RdStateW-1:0] RdWait = 2'd1;
+  localparam logic [RdStateW-1:0] RdSettle = 2'd2;
+  localparam logic [RdStateW-1:0] RdRun = 2'd3;
 
   // Parameter checks
   if ((DEPTH < 4) || (DEPTH != (1 << AddrW))) begin : gen_depth_check
@@ -61,39 +65,72 @@ module msl_async_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  logic [   WIDTH-1:0] mem_q             [DEPTH];
+  // One Gray step forward (00, 01, 11, 10)
+  function automatic logic [SeqW-1:0] seq_next(logic [SeqW-1:0] seq);
+    return {seq[0], ~seq[1]};
+  endfunction
+
+  // One Gray step back
+  function automatic logic [SeqW-1:0] seq_prev(logic [SeqW-1:0] seq);
+    return {~seq[0], seq[1]};
+  endfunction
+
+  // Two Gray steps, which for two bits is the complement
+  function automatic logic [SeqW-1:0] seq_skip(logic [SeqW-1:0] seq);
+    return ~seq;
+  endfunction
+
+  logic [   WIDTH-1:0] mem_q               [DEPTH];
 
   logic [WrStateW-1:0] wr_state_q;
   logic [WrStateW-1:0] wr_state_d;
+  logic [  CountW-1:0] wr_count_q;
+  logic [  CountW-1:0] wr_count_d;
+  logic [    SeqW-1:0] ack_q;
+  logic [    SeqW-1:0] ack_d;
+  logic [    SeqW-1:0] serve_count_q;
+  logic                wr_open;
   logic [    PtrW-1:0] wr_bin_q;
   logic [    PtrW-1:0] wr_bin_d;
   logic [    PtrW-1:0] wr_gray_q;
   logic [    PtrW-1:0] rd_gray_wr_sync;
-  logic                clear_req_wr_sync;
+  logic [    SeqW-1:0] req_wr_sync;
   logic                wr_full;
   logic                wr_push;
 
   logic [RdStateW-1:0] rd_state_q;
   logic [RdStateW-1:0] rd_state_d;
+  logic [  CountW-1:0] rd_count_q;
+  logic [  CountW-1:0] rd_count_d;
+  logic [    SeqW-1:0] req_q;
+  logic [    SeqW-1:0] req_d;
+  logic [    SeqW-1:0] base_q;
+  logic [    SeqW-1:0] base_d;
+  logic [    SeqW-1:0] ack_rd_sync;
+  logic                open_rd_sync;
+  logic [    SeqW-1:0] serve_count_rd_sync;
+  logic [    SeqW-1:0] serve_base_q;
+  logic [    SeqW-1:0] serve_base_d;
+  logic                rd_served;
+  logic                rd_stale;
   logic [    PtrW-1:0] rd_bin_q;
   logic [    PtrW-1:0] rd_bin_d;
   logic [    PtrW-1:0] rd_gray_q;
   logic [    PtrW-1:0] wr_gray_rd_sync;
-  logic [WrStateW-1:0] wr_state_rd_sync;
   logic                rd_active;
   logic                rd_empty;
   logic                rd_pop;
 
   // Crossings into the write domain
   msl_sync_bit #(
-      .WIDTH      (1),
-      .STAGES     (StateSyncStages),
-      .RESET_VALUE(1'b0)
-  ) u_sync_clear_req (
+      .WIDTH      (SeqW),
+      .STAGES     (SyncStages),
+      .RESET_VALUE('0)
+  ) u_sync_req (
       .clk_i (wr_clk_i),
       .rst_ni(wr_rst_ni),
-      .d_i   (rd_state_q[ReqBit]),
-      .q_o   (clear_req_wr_sync)
+      .d_i   (req_q),
+      .q_o   (req_wr_sync)
   );
 
   msl_sync_bit #(
@@ -108,24 +145,79 @@ module msl_async_fifo #(
   );
 
   // Write clear handshake
+  // We only serve a request two steps past our own acknowledge, which is how the read side
+  // makes every request. Anything else is an older number still in the synchronizer, and
+  // serving it after the read side has matched would zero the pointer behind its back.
+  // After our own reset we cannot tell whether the request we see was made before it, so we
+  // publish one step past it and stay closed until the request moves. The read side only
+  // moves it once it has seen us closed.
   always_comb begin
     wr_state_d = wr_state_q;
+    wr_count_d = wr_count_q;
+    ack_d      = ack_q;
     unique case (wr_state_q)
-      WrRun:   if (clear_req_wr_sync) wr_state_d = WrClear;
-      WrClear: if (clear_req_wr_sync) wr_state_d = WrAck;
-      WrAck:   if (!clear_req_wr_sync) wr_state_d = WrLeave;
-      default: wr_state_d = WrRun;
+      WrBoot: begin
+        wr_count_d = wr_count_q + 1'b1;
+        if (wr_count_q == CountW'(SyncStages)) begin
+          ack_d      = seq_next(req_wr_sync);
+          wr_state_d = WrFresh;
+        end
+      end
+      WrFresh: begin
+        if (req_wr_sync != seq_prev(ack_q)) begin
+          ack_d      = req_wr_sync;
+          wr_state_d = WrHold;
+        end
+      end
+      WrHold: begin
+        if (req_wr_sync == ack_q) begin
+          wr_state_d = WrOpen;
+        end else if (req_wr_sync == seq_skip(ack_q)) begin
+          ack_d = req_wr_sync;
+        end
+      end
+      default: begin
+        if (req_wr_sync == seq_skip(ack_q)) begin
+          ack_d      = req_wr_sync;
+          wr_state_d = WrHold;
+        end
+      end
     endcase
   end
 
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      wr_state_q <= WrBoot;
+      wr_count_q <= '0;
+      ack_q      <= '0;
+    end else begin
+      wr_state_q <= wr_state_d;
+      wr_count_q <= wr_count_d;
+      ack_q      <= ack_d;
+    end
+  end
+
+  // Serve count
+  // A stale number served while the read side settles closes us for only two write cycles,
+  // which a slower read clock can miss. Each serve steps this Gray count, so the read side
+  // still sees that we zeroed unless four serves fit between two of its samples.
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      serve_count_q <= '0;
+    end else if ((wr_state_q != WrBoot) && (ack_d != ack_q)) begin
+      serve_count_q <= seq_next(serve_count_q);
+    end
+  end
+
   // Write pointer
+  assign wr_open       = wr_state_q == WrOpen;
   assign wr_full       = wr_gray_q == {~rd_gray_wr_sync[PtrW-1-:2], rd_gray_wr_sync[PtrW-3:0]};
-  assign wr_ready_o    = (wr_state_q == WrRun) && !clear_req_wr_sync && !wr_full;
+  assign wr_ready_o    = wr_open && (req_wr_sync == ack_q) && !wr_full;
   assign wr_push       = wr_valid_i && wr_ready_o;
-  assign wr_clearing_o = wr_state_q != WrRun;
+  assign wr_clearing_o = !wr_open;
 
   always_comb begin
-    if (wr_state_d != WrRun) begin
+    if (wr_state_d != WrOpen) begin
       wr_bin_d = '0;
     end else begin
       wr_bin_d = wr_bin_q + PtrW'(wr_push);
@@ -134,13 +226,11 @@ module msl_async_fifo #(
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
     if (!wr_rst_ni) begin
-      wr_state_q <= WrClear;
-      wr_bin_q   <= '0;
-      wr_gray_q  <= '0;
+      wr_bin_q  <= '0;
+      wr_gray_q <= '0;
     end else begin
-      wr_state_q <= wr_state_d;
-      wr_bin_q   <= wr_bin_d;
-      wr_gray_q  <= bin_to_gray(wr_bin_d);
+      wr_bin_q  <= wr_bin_d;
+      wr_gray_q <= bin_to_gray(wr_bin_d);
     end
   end
 
@@ -153,14 +243,14 @@ module msl_async_fifo #(
 
   // Crossings into the read domain
   msl_sync_bit #(
-      .WIDTH      (WrStateW),
-      .STAGES     (StateSyncStages),
-      .RESET_VALUE(WrAck)
-  ) u_sync_wr_state (
+      .WIDTH      (2 * SeqW + 1),
+      .STAGES     (SyncStages),
+      .RESET_VALUE('0)
+  ) u_sync_ack (
       .clk_i (rd_clk_i),
       .rst_ni(rd_rst_ni),
-      .d_i   (wr_state_q),
-      .q_o   (wr_state_rd_sync)
+      .d_i   ({serve_count_q, wr_open, ack_q}),
+      .q_o   ({serve_count_rd_sync, open_rd_sync, ack_rd_sync})
   );
 
   msl_sync_bit #(
@@ -175,28 +265,76 @@ module msl_async_fifo #(
   );
 
   // Read clear handshake
-  // A request is raised only after a state other than Ack has been seen, because an Ack
-  // still in flight from the previous handshake must not be taken for the answer. Clear
-  // seen from Wait means the write side was reset after acknowledging and lost the request.
+  // Every request is two steps past the acknowledge seen when it is made. After our reset we
+  // take that value only once the synchronizer has refilled, so it dates from after the
+  // reset, and a later acknowledge equal to the request can only come from a serve after it.
+  // If the acknowledge moves to anything but the request, the write side was reset or served
+  // a number we no longer want, and we ask again from what we see now.
+  assign rd_served = open_rd_sync && (ack_rd_sync == req_q) &&
+      ((rd_state_q == RdWait) || (serve_count_rd_sync == serve_base_q));
+  assign rd_stale = (ack_rd_sync != base_q) && (ack_rd_sync != req_q);
+
   always_comb begin
-    rd_state_d = rd_state_q;
+    rd_state_d   = rd_state_q;
+    rd_count_d   = '0;
+    req_d        = req_q;
+    base_d       = base_q;
+    serve_base_d = serve_base_q;
     unique case (rd_state_q)
-      RdRun:     if (wr_state_rd_sync != WrRun) rd_state_d = RdStart;
-      RdStart:   if (wr_state_rd_sync != WrAck) rd_state_d = RdRequest;
-      RdRequest: if (wr_state_rd_sync == WrAck) rd_state_d = RdWait;
-      RdWait: begin
-        if (wr_state_rd_sync == WrRun) begin
-          rd_state_d = RdRun;
-        end else if (wr_state_rd_sync == WrClear) begin
-          rd_state_d = RdRequest;
+      // The synchronizers restart with our reset, so wait until they show the write side
+      RdBoot: begin
+        rd_count_d = rd_count_q + 1'b1;
+        if (rd_count_q == CountW'(SyncStages)) begin
+          base_d     = ack_rd_sync;
+          req_d      = seq_skip(ack_rd_sync);
+          rd_state_d = RdWait;
         end
       end
-      default:   rd_state_d = RdStart;
+      RdWait: begin
+        if (rd_served) begin
+          serve_base_d = serve_count_rd_sync;
+          rd_state_d   = RdSettle;
+        end else if (rd_stale) begin
+          base_d = ack_rd_sync;
+          req_d  = seq_skip(ack_rd_sync);
+        end
+      end
+      RdSettle: begin
+        rd_count_d = rd_count_q + 1'b1;
+        if (!rd_served) begin
+          rd_state_d = RdWait;
+        end else if (rd_count_q == CountW'(SettleCycles - 1)) begin
+          rd_state_d = RdRun;
+        end
+      end
+      default: begin
+        if (!rd_served) begin
+          base_d     = ack_rd_sync;
+          req_d      = seq_skip(ack_rd_sync);
+          rd_state_d = RdWait;
+        end
+      end
     endcase
   end
 
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      rd_state_q   <= RdBoot;
+      rd_count_q   <= '0;
+      req_q        <= '0;
+      base_q       <= '0;
+      serve_base_q <= '0;
+    end else begin
+      rd_state_q   <= rd_state_d;
+      rd_count_q   <= rd_count_d;
+      req_q        <= req_d;
+      base_q       <= base_d;
+      serve_base_q <= serve_base_d;
+    end
+  end
+
   // Read pointer
-  assign rd_active     = (rd_state_q == RdRun) && (wr_state_rd_sync == WrRun);
+  assign rd_active     = (rd_state_q == RdRun) && rd_served;
   assign rd_empty      = rd_gray_q == wr_gray_rd_sync;
   assign rd_valid_o    = rd_active && !rd_empty;
   assign rd_pop        = rd_valid_o && rd_ready_i;
@@ -213,13 +351,11 @@ module msl_async_fifo #(
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
-      rd_state_q <= RdStart;
-      rd_bin_q   <= '0;
-      rd_gray_q  <= '0;
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
     end else begin
-      rd_state_q <= rd_state_d;
-      rd_bin_q   <= rd_bin_d;
-      rd_gray_q  <= bin_to_gray(rd_bin_d);
+      rd_bin_q  <= rd_bin_d;
+      rd_gray_q <= bin_to_gray(rd_bin_d);
     end
   end
 
@@ -231,7 +367,10 @@ module msl_async_fifo #(
   `MSL_ASSERT(WrGrayOneBit, !wr_clearing_o |-> $onehot0(wr_gray_q ^ $past(wr_gray_q)), wr_clk_i,
               wr_rst_ni)
   `MSL_ASSERT(WrGrayMatchesBin, wr_gray_q == bin_to_gray(wr_bin_q), wr_clk_i, wr_rst_ni)
-  `MSL_ASSERT_KNOWN(WrControlKnown, {wr_valid_i, wr_ready_o, wr_state_q}, wr_clk_i, wr_rst_ni)
+  `MSL_ASSERT(WrOpenOnlyWhenServed, $rose(wr_open) |-> $past(req_wr_sync) == ack_q, wr_clk_i,
+              wr_rst_ni)
+  `MSL_ASSERT_KNOWN(WrControlKnown, {wr_valid_i, wr_ready_o, wr_state_q, ack_q}, wr_clk_i,
+                    wr_rst_ni)
 
   // Read-side checks
   `MSL_ASSERT(RdNoPopWhenEmpty, rd_valid_o |-> !rd_empty, rd_clk_i, rd_rst_ni)
@@ -243,8 +382,9 @@ module msl_async_fifo #(
               rd_rst_ni)
   `MSL_ASSERT(RdDataHold, rd_valid_o && !rd_ready_i |=> $stable(rd_data_o) || rd_clearing_o,
               rd_clk_i, rd_rst_ni)
-  `MSL_ASSERT(RdStateLegal, rd_state_q inside {RdRun, RdStart, RdRequest, RdWait}, rd_clk_i,
-              rd_rst_ni)
+  `MSL_ASSERT(RdRequestSkipsAck, rd_state_q inside {RdWait, RdSettle} |-> req_q == seq_skip(base_q),
+              rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(RdRunOnlyWhenServed, rd_state_q == RdRun |-> $past(rd_served), rd_clk_i, rd_rst_ni)
   `MSL_ASSERT_KNOWN(RdValidKnown, rd_valid_o, rd_clk_i, rd_rst_ni)
 
 `ifdef FORMAL
@@ -276,9 +416,13 @@ module msl_async_fifo #(
     if (wr_rst_ni) begin
       if (wr_clearing_o) begin
         assert (wr_bin_q == '0 && wr_gray_q == '0);
+        assert (!wr_ready_o);
       end
       if (!wr_clearing_o) begin
         assert (((wr_gray_q ^ $past(wr_gray_q)) & ((wr_gray_q ^ $past(wr_gray_q)) - 1'b1)) == '0);
+      end
+      if (wr_push) begin
+        assert (!wr_full);
       end
       if (wr_push && wr_fresh_q) begin
         assert (wr_bin_q == '0);
@@ -290,6 +434,9 @@ module msl_async_fifo #(
     if (rd_rst_ni) begin
       if (rd_state_q != RdRun) begin
         assert (rd_bin_q == '0 && rd_gray_q == '0);
+      end
+      if (rd_state_q inside {RdWait, RdSettle}) begin
+        assert (req_q == seq_skip(base_q));
       end
       if (rd_pop && rd_fresh_q) begin
         assert (rd_bin_q == '0);
