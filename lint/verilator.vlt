@@ -4,3 +4,10 @@
 // synchronous use of a net that also resets flops asynchronously. No RTL flop uses a
 // reset synchronously, and elab checks the synthesized design without the assertions.
 lint_off -rule SYNCASYNCNET -file "*"
+
+// Shared package constants; not every build uses each one
+lint_off -rule UNUSEDPARAM -file "*rtl/msl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/host/msl_host_pkg.sv"
+
+// context_init takes the whole command and reads only the fields of a channel start
+lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_pkg.sv" -match "*'cmd'*"

@@ -373,7 +373,7 @@ module msl_host
           ChCarrPhase:  start_q.carr_phase <= chan_rd_data;
           ChCarrFreq:   start_q.carr_freq <= chan_rd_data;
           ChCodeFreq:   start_q.code_freq <= chan_rd_data;
-          ChTrack:      start_q.cfg <= track_from_word(chan_rd_data);
+          ChTrack:      start_q.cfg <= track_from_word(chan_rd_data[TrackW-1:0]);
           ChOlCodeInc:  ol_q.rates.code_inc <= chan_rd_data;
           ChOlCarrInc:  ol_q.rates.carr_inc <= chan_rd_data;
           default:      ;
@@ -636,6 +636,10 @@ module msl_host
       .ring_full_i       (ring_full_i),
       .ring_error_i      (ring_error_i)
   );
+
+  // Protection bits are ignored
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
   // AXI4-Lite handshakes
   `MSL_ASSERT(WriteAddressHeld, awready_q |-> s_axil_awvalid_i && s_axil_wvalid_i, clk_i, rst_ni)

@@ -75,7 +75,7 @@ module msl_host_chan
           slot_q[wr_chan_i]      <= wr_data_i[1+:CodeSlotW];
           open_loop_q[wr_chan_i] <= wr_data_i[1+CodeSlotW];
         end
-        ChTrack:      track_q[wr_chan_i] <= track_from_word(wr_data_i);
+        ChTrack:      track_q[wr_chan_i] <= track_from_word(wr_data_i[TrackW-1:0]);
         ChSeeds: begin
           seed1_q[wr_chan_i] <= wr_data_i[0+:LfsrW];
           seed2_q[wr_chan_i] <= wr_data_i[LfsrW+:LfsrW];

@@ -106,8 +106,9 @@ package msl_host_pkg;
   // CH_TRACK image: 2:0 spacing, 7:3 integration length, 9:8 profile
   localparam int unsigned TrackIntLenLsb = SpacingW;
   localparam int unsigned TrackProfileLsb = SpacingW + IntLenW;
+  localparam int unsigned TrackW = TrackProfileLsb + ProfileW;
 
-  function automatic track_cfg_t track_from_word(logic [AxilDataW-1:0] word);
+  function automatic track_cfg_t track_from_word(logic [TrackW-1:0] word);
     track_cfg_t cfg;
     cfg.spacing_m1 = word[0+:SpacingW];
     cfg.int_len_m1 = word[TrackIntLenLsb+:IntLenW];

@@ -1,5 +1,5 @@
 // Code chip window for the lane: six consecutive chips from two LFSRs or the code memory.
-// The window starts at chip index base_o and moves forward by up to five chips per word.
+// The window starts at the base chip and moves forward by up to five chips per word.
 // Both LFSRs are reloaded from the seeds whenever the window passes chip L-1, and a
 // memory code is read through a two-word buffer plus a copy of the slot's first word.
 // A fresh channel is slewed from the seeds to its start chip at five chips per cycle.
@@ -27,7 +27,6 @@ module msl_code_gen
     input  logic                              advance_i,
     input  logic           [    AdvanceW-1:0] advance_chips_i,
     output logic           [ WindowChips-1:0] window_o,
-    output chip_t                             base_o,
     output logic           [       LfsrW-1:0] lfsr1_o,
     output logic           [       LfsrW-1:0] lfsr2_o,
     // code memory
@@ -38,6 +37,7 @@ module msl_code_gen
 
   localparam int unsigned WordChipW = $clog2(CodeMemWordW);
   localparam int unsigned SlotWordW = ChipW - WordChipW;
+  localparam int unsigned SeedIndexW = $clog2(MaxAdvance);
 
   typedef enum logic [1:0] {
     GenIdle,
@@ -126,31 +126,32 @@ module msl_code_gen
 
   always_comb begin
     for (int j = 0; j < WindowChips; j++) begin
-      logic [WordChipW:0] bit_index;
+      logic [  WordChipW:0] bit_index;
+      logic [WordChipW-1:0] past_end;
       bit_index      = {1'b0, base_q[WordChipW-1:0]} + (WordChipW + 1)'(j);
+      past_end       = WordChipW'((ChipW + 1)'(j) - to_end);
       lfsr_window[j] = run_chips[j];
       mem_window[j]  = mem_pair[bit_index];
       if ((ChipW + 1)'(j) >= to_end) begin
-        lfsr_window[j] = seed_chips[(ChipW+1)'(j)-to_end];
-        mem_window[j]  = word_zero_q[(ChipW+1)'(j)-to_end];
+        lfsr_window[j] = seed_chips[past_end[SeedIndexW-1:0]];
+        mem_window[j]  = word_zero_q[past_end[WordChipW-1:0]];
       end
     end
   end
 
   assign window_o = (source_q == CodeSrcMemory) ? mem_window : lfsr_window;
-  assign base_o   = base_q;
   assign lfsr1_o  = lfsr1_q;
   assign lfsr2_o  = lfsr2_q;
   assign ready_o  = (state_q == GenRun);
 
   // Advance by a number of chips
-  logic [AdvanceW-1:0] step_chips;
-  logic [     ChipW:0] base_sum;
-  logic [     ChipW:0] base_wrapped;
-  logic                wraps;
-  logic [   LfsrW-1:0] next1;
-  logic [   LfsrW-1:0] next2;
-  logic [     ChipW:0] slew_left;
+  logic  [AdvanceW-1:0] step_chips;
+  logic  [     ChipW:0] base_sum;
+  chip_t                base_wrapped;
+  logic                 wraps;
+  logic  [   LfsrW-1:0] next1;
+  logic  [   LfsrW-1:0] next2;
+  logic  [     ChipW:0] slew_left;
 
   assign slew_left = {1'b0, slew_target_q} - {1'b0, base_q};
 
@@ -165,7 +166,7 @@ module msl_code_gen
   end
 
   assign base_sum     = {1'b0, base_q} + (ChipW + 1)'(step_chips);
-  assign base_wrapped = base_sum - {1'b0, cfg_i.length};
+  assign base_wrapped = ChipW'(base_sum - {1'b0, cfg_i.length});
   assign wraps        = (base_sum >= {1'b0, cfg_i.length});
 
   always_comb begin
@@ -178,8 +179,8 @@ module msl_code_gen
       end
     end
     if (wraps) begin
-      next1 = seed_run1[base_wrapped[AdvanceW-1:0]];
-      next2 = seed_run2[base_wrapped[AdvanceW-1:0]];
+      next1 = seed_run1[base_wrapped[SeedIndexW-1:0]];
+      next2 = seed_run2[base_wrapped[SeedIndexW-1:0]];
     end
   end
 
@@ -275,7 +276,7 @@ module msl_code_gen
           end
           GenRun: begin
             if (advance_i) begin
-              base_q  <= wraps ? base_wrapped[ChipW-1:0] : base_sum[ChipW-1:0];
+              base_q  <= wraps ? base_wrapped : base_sum[ChipW-1:0];
               lfsr1_q <= next1;
               lfsr2_q <= next2;
               if (word_move) begin

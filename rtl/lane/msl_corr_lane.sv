@@ -54,6 +54,9 @@ module msl_corr_lane
   localparam int unsigned LegalLimitBit = 34;
   localparam int unsigned SpacingShift = 29;
   localparam int unsigned ChipSixteenths = 16;
+  localparam int unsigned SixteenthShift = $clog2(ChipSixteenths);
+  localparam int unsigned BlockShift = $clog2(BlockSamples);
+  localparam int unsigned ReachW = ChipW + PhaseFracW + 2;
 
   typedef enum logic [2:0] {
     FrontIdle,
@@ -76,16 +79,23 @@ module msl_corr_lane
   assign job_take    = job_valid_i && job_ready_o;
 
   // Prep: increments in force, multiples and the latch hit
-  logic [         NcoW-1:0] inc_start;
-  logic [         NcoW-1:0] carr_inc_start;
-  logic [         NcoW-1:0] prep_inc_q          [2];
-  logic [         NcoW-1:0] prep_carr_inc_q     [2];
-  logic [       Inc15W-1:0] prep_inc15_q        [2];
-  logic [        Inc3W-1:0] prep_inc3_q         [2];
-  logic                     prep_latch_q;
-  logic [ WordInBlockW-1:0] prep_latch_word_q;
-  logic [SampleInWordW-1:0] prep_latch_sample_q;
-  logic [             15:0] latch_seq_q;
+  logic   [         NcoW-1:0] inc_start;
+  logic   [         NcoW-1:0] carr_inc_start;
+  logic   [         NcoW-1:0] prep_inc_q              [2];
+  logic   [         NcoW-1:0] prep_carr_inc_q         [2];
+  logic   [       Inc15W-1:0] prep_inc15_q            [2];
+  logic   [        Inc3W-1:0] prep_inc3_q             [2];
+  logic                       prep_latch_q;
+  logic   [ WordInBlockW-1:0] prep_latch_word_q;
+  logic   [SampleInWordW-1:0] prep_latch_sample_q;
+  logic   [             15:0] latch_seq_q;
+  block_t                     latch_block;
+  logic                       unused_latch_block_high;
+
+  // Only the low 32 bits of the block number are compared, the width the scheduler keeps.
+  // A latch sample set 2^42 or more samples away from the stream would alias.
+  assign latch_block = latch_sample_i[BlockShift+:BlockW];
+  assign unused_latch_block_high = ^latch_sample_i[SampleIndexW-1:BlockShift+BlockW];
 
   assign inc_start = job_q.ctx.rates_pending ? job_q.ctx.rates_next.code_inc : job_q.ctx.code_inc;
   assign carr_inc_start = job_q.ctx.rates_pending ? job_q.ctx.rates_next.carr_inc
@@ -107,24 +117,25 @@ module msl_corr_lane
         job_q <= job_i;
       end
       if (front_q == FrontPrep) begin
-        prep_inc_q[0] <= inc_start;
-        prep_inc_q[1] <= job_q.rates.code_inc;
-        prep_carr_inc_q[0] <= carr_inc_start;
-        prep_carr_inc_q[1] <= job_q.rates.carr_inc;
-        prep_inc15_q[0] <= {inc_start, 4'b0} - Inc15W'(inc_start);
-        prep_inc15_q[1] <= {job_q.rates.code_inc, 4'b0} - Inc15W'(job_q.rates.code_inc);
-        prep_inc3_q[0] <= {inc_start, 1'b0} + Inc3W'(inc_start);
-        prep_inc3_q[1] <= {job_q.rates.code_inc, 1'b0} + Inc3W'(job_q.rates.code_inc);
-        prep_latch_q        <= latch_valid_i && (latch_sample_i[SampleIndexW-1:BlockW+10] == '0)
-            && (latch_sample_i[BlockW+9:10] == job_q.block);
-        prep_latch_word_q <= latch_sample_i[9:SampleInWordW];
+        prep_inc_q[0]       <= inc_start;
+        prep_inc_q[1]       <= job_q.rates.code_inc;
+        prep_carr_inc_q[0]  <= carr_inc_start;
+        prep_carr_inc_q[1]  <= job_q.rates.carr_inc;
+        prep_inc15_q[0]     <= {inc_start, 4'b0} - Inc15W'(inc_start);
+        prep_inc15_q[1]     <= {job_q.rates.code_inc, 4'b0} - Inc15W'(job_q.rates.code_inc);
+        prep_inc3_q[0]      <= {inc_start, 1'b0} + Inc3W'(inc_start);
+        prep_inc3_q[1]      <= {job_q.rates.code_inc, 1'b0} + Inc3W'(job_q.rates.code_inc);
+        prep_latch_q        <= latch_valid_i && (latch_block == job_q.block);
+        prep_latch_word_q   <= latch_sample_i[BlockShift-1:SampleInWordW];
         prep_latch_sample_q <= latch_sample_i[SampleInWordW-1:0];
-        latch_seq_q <= latch_seq_i;
+        latch_seq_q         <= latch_seq_i;
       end
     end
   end
 
   // Legality of the host configuration against the increment at block start
+  localparam logic [LegalLimitBit+2:0] LegalLimit = (LegalLimitBit + 3)'(1) << LegalLimitBit;
+
   logic       [LegalLimitBit+2:0] legal_sum;
   logic                           cfg_legal;
   track_cfg_t                     cfg_new;
@@ -132,7 +143,7 @@ module msl_corr_lane
 
   assign legal_sum = (LegalLimitBit + 3)'(prep_inc15_q[0])
       + ((LegalLimitBit + 3)'(job_q.cfg_host.spacing_m1) + 1'b1 << SpacingShift);
-  assign cfg_legal = (legal_sum[LegalLimitBit+2:LegalLimitBit] == '0);
+  assign cfg_legal = (legal_sum < LegalLimit);
   assign cfg_differs = (job_q.cfg_host != job_q.ctx.cfg);
   assign cfg_new = cfg_legal ? job_q.cfg_host : job_q.ctx.cfg;
 
@@ -263,7 +274,6 @@ module msl_corr_lane
 
   // Code generator and memory
   logic  [ WindowChips-1:0] window;
-  chip_t                    gen_base;
   logic  [       LfsrW-1:0] gen_lfsr1;
   logic  [       LfsrW-1:0] gen_lfsr2;
   logic                     mem_req;
@@ -290,7 +300,6 @@ module msl_corr_lane
       .advance_i      (gen_advance),
       .advance_chips_i(advance_q),
       .window_o       (window),
-      .base_o         (gen_base),
       .lfsr1_o        (gen_lfsr1),
       .lfsr2_o        (gen_lfsr2),
       .mem_req_o      (mem_req),
@@ -349,15 +358,12 @@ module msl_corr_lane
     ring_word_t data;
     logic first;
     logic last;
-    logic [WordInBlockW-1:0] index;
-    logic [PhaseFracW-1:0] frac;
     chip_t chip;
     logic [EpochCountW-1:0] epoch;
     logic bstart;
     logic boundary;
     logic wrap16;
     logic [NcoW-1:0] inc;
-    logic [Inc3W-1:0] inc3;
     logic [3:0] spacing_before;
     logic [3:0] spacing_after;
     track_cfg_t cfg_after;
@@ -369,28 +375,41 @@ module msl_corr_lane
     logic [15:0] latch_seq;
   } word_info_t;
 
-  logic       s1_valid_q;
-  word_info_t s1_q;
+  // Fields of a word that the accumulators still need
+  typedef struct packed {
+    logic first;
+    logic last;
+    track_cfg_t cfg_after;
+    logic cfg_changed;
+    chan_t chan;
+    gen_t gen;
+  } word_tag_t;
+
+  logic                        s1_valid_q;
+  word_info_t                  s1_q;
+  logic       [PhaseFracW-1:0] s1_frac_q;
+  logic       [     Inc3W-1:0] s1_inc3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_q       <= '0;
+      s1_frac_q  <= '0;
+      s1_inc3_q  <= '0;
     end else begin
       s1_valid_q <= word_in;
       if (word_in) begin
         s1_q.data <= ring_data_i;
         s1_q.first <= (word_count_q == '0);
         s1_q.last <= last_word;
-        s1_q.index <= word_count_q[WordInBlockW-1:0];
-        s1_q.frac <= frac_q;
+        s1_frac_q <= frac_q;
         s1_q.chip <= chip_q;
         s1_q.epoch <= epoch_q;
         s1_q.bstart <= bstart_q;
         s1_q.boundary <= has_boundary;
         s1_q.wrap16 <= wrap16;
         s1_q.inc <= inc_word;
-        s1_q.inc3 <= prep_inc3_q[use_new_q];
+        s1_inc3_q <= prep_inc3_q[use_new_q];
         s1_q.spacing_before <= spacing_before;
         s1_q.spacing_after <= spacing_after;
         s1_q.cfg_after <= has_boundary ? cfg_new : cfg_word;
@@ -407,6 +426,7 @@ module msl_corr_lane
   // Stage 2: fraction plus 0..3 increments, distance to the end of the code
   logic                         s2_valid_q;
   word_info_t                   s2_q;
+  logic       [      Inc3W-1:0] s2_inc3_q;
   logic       [ SampleSumW-1:0] s2_low_q    [4];
   logic       [        ChipW:0] s2_to_end_q;
   logic       [WindowChips-1:0] s2_window_q;
@@ -415,6 +435,7 @@ module msl_corr_lane
     if (!rst_ni) begin
       s2_valid_q  <= 1'b0;
       s2_q        <= '0;
+      s2_inc3_q   <= '0;
       s2_low_q    <= '{default: '0};
       s2_to_end_q <= '0;
       s2_window_q <= '0;
@@ -422,10 +443,11 @@ module msl_corr_lane
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_q        <= s1_q;
-        s2_low_q[0] <= SampleSumW'(s1_q.frac);
-        s2_low_q[1] <= SampleSumW'(s1_q.frac) + SampleSumW'(s1_q.inc);
-        s2_low_q[2] <= SampleSumW'(s1_q.frac) + SampleSumW'({s1_q.inc, 1'b0});
-        s2_low_q[3] <= SampleSumW'(s1_q.frac) + SampleSumW'(s1_q.inc3);
+        s2_inc3_q   <= s1_inc3_q;
+        s2_low_q[0] <= SampleSumW'(s1_frac_q);
+        s2_low_q[1] <= SampleSumW'(s1_frac_q) + SampleSumW'(s1_q.inc);
+        s2_low_q[2] <= SampleSumW'(s1_frac_q) + SampleSumW'({s1_q.inc, 1'b0});
+        s2_low_q[3] <= SampleSumW'(s1_frac_q) + SampleSumW'(s1_inc3_q);
         s2_to_end_q <= length - {1'b0, s1_q.chip};
         s2_window_q <= window;
       end
@@ -449,7 +471,7 @@ module msl_corr_lane
     quad[0] = '0;
     quad[1] = SampleSumW'({s2_q.inc, 2'b0});
     quad[2] = SampleSumW'({s2_q.inc, 3'b0});
-    quad[3] = SampleSumW'({s2_q.inc3, 2'b0});
+    quad[3] = SampleSumW'({s2_inc3_q, 2'b0});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -516,7 +538,6 @@ module msl_corr_lane
   always_comb begin
     for (int k = 0; k < SamplesPerWord; k++) begin
       logic        [SixteenthW-1:0] sixteenths;
-      logic        [SixteenthW-1:0] tap_pos;
       logic        [           3:0] spacing;
       logic signed [           2:0] value_i;
       logic signed [           2:0] value_q;
@@ -524,15 +545,14 @@ module msl_corr_lane
       logic signed [           2:0] sin_value;
       logic                         blanked;
 
-      prompt_wrap[k] = ({1'b0, s3_phase_q[k][SampleSumW-1:PhaseFracW]} >= s3_to_end_q[ChipW:0]);
+      prompt_wrap[k] = ((ChipW + 1)'(s3_phase_q[k][SampleSumW-1:PhaseFracW]) >= s3_to_end_q);
       after_boundary[k] = s3_q.bstart || (s3_q.boundary && prompt_wrap[k]);
       spacing = after_boundary[k] ? s3_q.spacing_after : s3_q.spacing_before;
-      sixteenths = s3_phase_q[k][SampleSumW-1:PhaseFracW-4] + SixteenthW'(ChipSixteenths);
-      tap_pos = sixteenths + SixteenthW'(spacing);
-      offset[TapEarly][k] = tap_pos[SixteenthW-1:4];
-      offset[TapPrompt][k] = sixteenths[SixteenthW-1:4];
-      tap_pos = sixteenths - SixteenthW'(spacing);
-      offset[TapLate][k] = tap_pos[SixteenthW-1:4];
+      sixteenths = s3_phase_q[k][SampleSumW-1:PhaseFracW-SixteenthShift]
+          + SixteenthW'(ChipSixteenths);
+      offset[TapEarly][k] = OffsetW'((sixteenths + SixteenthW'(spacing)) >> SixteenthShift);
+      offset[TapPrompt][k] = OffsetW'(sixteenths >> SixteenthShift);
+      offset[TapLate][k] = OffsetW'((sixteenths - SixteenthW'(spacing)) >> SixteenthShift);
 
       // Wipe-off: I' = I cos + Q sin, Q' = Q cos - I sin
       value_i = sample_value(s3_q.data.slot[k].i_sign, s3_q.data.slot[k].i_mag, format_i);
@@ -595,7 +615,10 @@ module msl_corr_lane
 
   // Stage 4 registers
   logic                          s4_valid_q;
-  word_info_t                    s4_q;
+  word_tag_t                     s4_q;
+  chip_t                         s4_chip_q;
+  logic        [EpochCountW-1:0] s4_epoch_q;
+  logic                          s4_wrap16_q;
   logic        [    OffsetW-1:0] s4_offset_q       [       NumTaps][SamplesPerWord];
   logic signed [      WipeW-1:0] s4_wiped_q        [SamplesPerWord][             2];
   logic        [        ChipW:0] s4_to_end_q;
@@ -607,6 +630,9 @@ module msl_corr_lane
     if (!rst_ni) begin
       s4_valid_q        <= 1'b0;
       s4_q              <= '0;
+      s4_chip_q         <= '0;
+      s4_epoch_q        <= '0;
+      s4_wrap16_q       <= 1'b0;
       s4_offset_q       <= '{default: '{default: '0}};
       s4_wiped_q        <= '{default: '{default: '0}};
       s4_to_end_q       <= '0;
@@ -616,7 +642,15 @@ module msl_corr_lane
     end else begin
       s4_valid_q <= s3_valid_q;
       if (s3_valid_q) begin
-        s4_q              <= s3_q;
+        s4_q.first        <= s3_q.first;
+        s4_q.last         <= s3_q.last;
+        s4_q.cfg_after    <= s3_q.cfg_after;
+        s4_q.cfg_changed  <= s3_q.cfg_changed;
+        s4_q.chan         <= s3_q.chan;
+        s4_q.gen          <= s3_q.gen;
+        s4_chip_q         <= s3_q.chip;
+        s4_epoch_q        <= s3_q.epoch;
+        s4_wrap16_q       <= s3_q.wrap16;
         s4_offset_q       <= offset;
         s4_wiped_q        <= wiped;
         s4_to_end_q       <= s3_to_end_q;
@@ -645,7 +679,7 @@ module msl_corr_lane
         if ({1'b0, s4_offset_q[t][k]} > (OffsetW + 1)'(s4_to_end_q)
             && s4_to_end_q < (ChipW + 1)'(WindowChips)) begin
           rel[t][k] = 2'sd1;
-        end else if (s4_q.chip == '0 && s4_offset_q[t][k] == '0) begin
+        end else if (s4_chip_q == '0 && s4_offset_q[t][k] == '0) begin
           rel[t][k] = -2'sd1;
         end
         chip_bit         = s4_window_q[s4_offset_q[t][k]];
@@ -685,7 +719,7 @@ module msl_corr_lane
       discard_q <= 1'b0;
     end else if (s4_valid_q) begin
       for (int t = 0; t < NumTaps; t++) begin
-        acc_rel_q[t] <= rel[t][SamplesPerWord-1] - rel_t'(s4_q.wrap16);
+        acc_rel_q[t] <= rel[t][SamplesPerWord-1] - rel_t'(s4_wrap16_q);
       end
       discard_q <= discard && !(|after_mask[TapLate]);
     end
@@ -693,7 +727,7 @@ module msl_corr_lane
 
   // Stage 5 registers: split sums
   logic                                             s5_valid_q;
-  word_info_t                                       s5_q;
+  word_tag_t                                        s5_q;
   logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s5_before_q;
   logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s5_after_q;
   logic        [    NumTaps-1:0]                    s5_cross_q;
@@ -724,7 +758,7 @@ module msl_corr_lane
       if (s4_valid_q) begin
         s5_q              <= s4_q;
         s5_discard_q      <= discard;
-        s5_rec_epoch_q    <= s4_q.epoch + EpochCountW'(signed'(acc_rel[TapLate]));
+        s5_rec_epoch_q    <= s4_epoch_q + EpochCountW'(signed'(acc_rel[TapLate]));
         s5_latch_q        <= s4_latch_q;
         s5_latch_before_q <= s4_latch_before_q;
         for (int t = 0; t < NumTaps; t++) begin
@@ -743,8 +777,8 @@ module msl_corr_lane
           end
         end
         // Tap epochs for the write-back, relative to the next block's first sample
-        s5_ctx_early_ahead_q <= (rel[TapEarly][SamplesPerWord-1] - rel_t'(s4_q.wrap16)) == 2'sd1;
-        s5_ctx_late_behind_q <= (rel[TapLate][SamplesPerWord-1] - rel_t'(s4_q.wrap16)) == -2'sd1;
+        s5_ctx_early_ahead_q <= (rel[TapEarly][SamplesPerWord-1] - rel_t'(s4_wrap16_q)) == 2'sd1;
+        s5_ctx_late_behind_q <= (rel[TapLate][SamplesPerWord-1] - rel_t'(s4_wrap16_q)) == -2'sd1;
         s5_ctx_discard_q     <= discard && !(|after_mask[TapLate]);
       end
     end
@@ -776,11 +810,25 @@ module msl_corr_lane
   );
 
   // Front state of the next block, taken when the sequencer has passed word 63
-  context_t                        front_state_q;
-  logic                            front_snap_q;
-  logic     [  ChipW+PhaseFracW:0] span_q;
-  logic     [ChipW+PhaseFracW+1:0] reach;
-  logic     [            NcoW-1:0] next_inc;
+  typedef struct packed {
+    code_phase_t code_phase;
+    logic [NcoW-1:0] code_inc;
+    logic [NcoW-1:0] carr_phase;
+    logic [NcoW-1:0] carr_inc;
+    logic [NcoW-1:0] carr_cycles;
+    logic [LfsrW-1:0] lfsr1;
+    logic [LfsrW-1:0] lfsr2;
+    logic prompt_behind;
+    logic [EpochCountW-1:0] epoch_count;
+    logic rates_pending;
+    rates_t rates_next;
+  } front_state_t;
+
+  front_state_t                      front_state_q;
+  logic                              front_snap_q;
+  logic         [ChipW+PhaseFracW:0] span_q;
+  logic         [        ReachW-1:0] reach;
+  logic         [          NcoW-1:0] next_inc;
 
   assign next_inc = front_state_q.rates_pending ? front_state_q.rates_next.code_inc
       : front_state_q.code_inc;
@@ -858,8 +906,8 @@ module msl_corr_lane
         wb_o.ctx.epoch_count <= front_state_q.epoch_count;
         wb_o.ctx.rates_pending <= front_state_q.rates_pending;
         wb_o.ctx.rates_next <= front_state_q.rates_next;
-        wb_o.next_has_epoch         <= front_state_q.prompt_behind
-            || (reach[ChipW+PhaseFracW+1:PhaseFracW] >= (ChipW + 2)'(length));
+        wb_o.next_has_epoch <= front_state_q.prompt_behind
+            || (reach >= ReachW'({length, PhaseFracW'(0)}));
         wb_o.next_epoch <= front_state_q.epoch_count + EpochCountW'(!front_state_q.prompt_behind);
       end
     end
@@ -898,5 +946,6 @@ module msl_corr_lane
   `MSL_ASSERT(StrobesNeedBusy, (wb_valid_o || rec_valid_o || slot_valid_o) |-> busy_o, clk_i,
               rst_ni)
   `MSL_ASSERT_KNOWN(JobReadyKnown, job_ready_o, clk_i, rst_ni)
+  `MSL_ASSERT(CarrierInStep, carr_valid == s2_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -138,6 +138,11 @@ module msl_sched
   context_t                                ram_wdata;
   context_t                                ram_rdata;
 
+  // Event fields the scheduler does not read
+  logic                                    unused_events;
+  assign unused_events = ^{wb_i.next_epoch, rec_i.epoch, rec_i.acc, rec_i.cfg, rec_i.cfg_changed,
+                           rec_i.latch_marker, ack_i.epoch};
+
   // Event decode
   assign wb_accept = wb_valid_i && in_flight_q[wb_i.chan] && (wb_i.gen == gen_q[wb_i.chan]);
   assign rec_accept = rec_valid_i && (state_q[rec_i.chan] != ChIdle)
@@ -153,7 +158,7 @@ module msl_sched
   block_t            stream_age;
   logic   [AgeW-1:0] stream_age_limit;
 
-  assign stream_age = write_block_i - stream_start_block_i;
+  assign stream_age       = write_block_i - stream_start_block_i;
   assign stream_age_limit = (stream_age[BlockW-1:AgeW] == '0) ? stream_age[AgeW-1:0] : '1;
 
   // Candidate ages and eligibility
