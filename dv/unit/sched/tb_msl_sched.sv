@@ -70,7 +70,7 @@ module tb_msl_sched;
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .write_block_i         (write_block),
-      .stream_start_block_i  ('0),
+      .stream_start_block_i  (write_block - block_t'(RingBlocks - 1)),
       .stream_break_i        (stream_break),
       .break_i               (brk),
       .code_length_i         (CodeLength),
