@@ -97,7 +97,8 @@ Plan review
      - Configuration applies at the prompt boundary sample only. The legal
        spacing per rate is tabulated, and an illegal setting is refused with
        status.
-     - ``dv/unit/lane``; top-level ``spacing``
+     - ``dv/unit/lane``; top-level ``spacing``, ``spacing_refused`` and
+       ``track_cfg``
    * - R11
      - One 1 ms dwell at 40 dB-Hz finds the right cell a third of the time, so
        95% is out of reach.
@@ -198,3 +199,39 @@ Second review
        clears synchronously through a four-phase handshake, and both leave the
        clear only after each has acknowledged it.
      - ``dv/unit/fifo`` (random resets of either side); ``formal/fifo``
+
+Found during design
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - sev.
+     - fix
+     - covered by
+   * - D1
+     - A channel started on a block written before the last FIFO clear reads
+       words of the old stream across the sample-index gap.
+     - medium
+     - The ring reports the first block of the current stream, and the
+       scheduler treats any older block as overrun.
+     - top-level ``stream_gap``
+   * - D2
+     - A read-side reset in the middle of a FIFO clear handshake takes an
+       acknowledge still in flight for the answer to its new request, and the
+       write side's short clear is missed (found by the FIFO proof).
+     - high
+     - Requests and acknowledges carry 2-bit Gray numbers, a new request is
+       two steps past the acknowledge it was made from, and the write side
+       publishes a serve count and an open flag.
+     - ``formal/fifo``; ``dv/unit/fifo``
+   * - D3
+     - The latch compare included the block number's upper bits, so no latch
+       would hit after 2^42 samples (about 38 hours at 32 MHz).
+     - medium
+     - The lane compares the low 32 bits of the block number, which cannot
+       alias within the ring's reach.
+     - not covered by a test (needs a 38-hour sample index)

@@ -1,0 +1,147 @@
+Test plan
+=========
+
+The block is checked at three levels. The hardest units have testbenches of
+their own, the top level is driven through its pins against the C++ reference
+model, and the properties that simulation reaches least easily are proved with
+SymbiYosys. Every test is listed in ``dv/tests.list`` and run by ``make test``
+with a fixed seed, ``+verilator+rand+reset+2`` and assertions on.
+
+Reference model
+---------------
+
+``dv/model`` is a transaction-level model written from :doc:`interface` and
+:doc:`numerics` alone. It takes the register settings and the pin samples and
+produces the ring words, AGC counts, epoch records and measurement records bit
+for bit. A double-precision mode replaces the 3-bit carrier table and integer
+sums with exact arithmetic. ``dv/synth`` synthesizes front-end samples with a
+chosen code phase, Doppler, code Doppler, navigation data, C/N0, quantization
+and pulses. ``dv/unit/model`` checks the model against independent
+computations (the C/A code table, the phase-selector form of the code, the
+start arithmetic example, a per-sample recomputation of the sums).
+
+Top-level tests
+---------------
+
+The harness in ``dv/tb`` runs both clocks at any ratio, drives each reset alone
+at any phase, answers the DMA master from a memory model with random
+backpressure and injected SLVERR and DECERR, and reads the record rings as
+software would. Each record is compared field for field with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``smoke``
+     - reset values, SLVERR cases, W1C, static-field lock, refused starts,
+       code-memory staging, an access in the first cycle after reset
+   * - ``track_1ch``, ``track_4ch``, ``track_64ch``
+     - open-loop tracking with code Doppler, bit-exact epoch records under AXI
+       backpressure, 64 channels at 32 MHz without overrun
+   * - ``formats``
+     - every sample format, I/Q swap and spectral inversion, AGC counts
+   * - ``spacing``, ``spacing_refused``
+     - every spacing, a spacing change on one channel, the legality rule
+   * - ``track_cfg``
+     - spacing, integration length and profile changed on one channel while
+       the others stay bit-exact, ``CFG_CHANGED``
+   * - ``epoch_offsets``
+     - prompt boundaries at block offsets 1,008 to 1,023 with every spacing
+   * - ``latch``
+     - latch samples 0 to 40 samples after a prompt boundary and after a late
+       crossing, between the two, and on a block boundary during a context
+       swap, with measurement records and markers
+   * - ``stop_restart``
+     - stop and restart in the same block slot with a record pending
+   * - ``overrun``
+     - one channel overrun while the others stay bit-exact
+   * - ``stream_gap``
+     - a start block written before the last FIFO clear is overrun
+   * - ``resets``
+     - each reset alone in mid-traffic from one core cycle to three sample
+       periods, staggered releases, an access in the first cycle after each
+       reset, stream break, stopped sample clock
+   * - ``ratios``
+     - core-to-sample clock ratios from 1.5 up, with no lost sample
+   * - ``irq``
+     - an interrupt event in the same cycle as its clear, enable masking
+   * - ``dma``
+     - full rings with drops, SLVERR and DECERR halting a ring, restart
+   * - ``code_memory``
+     - channels on code-memory codes next to LFSR channels, window refusal
+   * - ``prn_sweep``
+     - all 32 C/A PRNs from seed settings
+   * - ``lane_duty``
+     - lane-enable share for 12 channels at 8 MHz complex
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - what it covers
+   * - ``dv/unit/fifo``
+     - sample FIFO under random resets of either side, backpressure and clock
+       ratios, with a scoreboard that rejects stale, lost or repeated words
+   * - ``dv/unit/ring``
+     - front-end port, ring and AGC against a front-end model written in the
+       testbench, read back through the lane and capture ports
+   * - ``dv/unit/lane``
+     - every tap crossing at every offset in a word, rate carry across a block,
+       refused spacing, latch slots, code memory, against a per-sample
+       reference in the testbench
+   * - ``dv/unit/sched``
+     - earliest-deadline order, forwarding, record rule, overrun, stream break,
+       stop and restart with stale events
+   * - ``dv/unit/loop``
+     - grant bound, acknowledgements, start arithmetic, open-loop epochs,
+       latch sequence and record join
+   * - ``dv/unit/host``
+     - register access rules and the DMA writer against an AXI slave model
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - property
+   * - ``formal/fifo``
+     - after a reset of either side, no word written before the clear is read,
+       and words are read in order without loss or repetition
+   * - ``formal/ring``
+     - a reader that follows the readiness rule never reads a word that is
+       overwritten or not yet written, and reads its stream in order
+   * - ``formal/loop``
+     - every pending channel is granted within 4N + 4 cycles at N = 4, and no
+       channel has two grants in flight
+
+Each property also runs as a concurrent assertion in simulation.
+
+Cases for units not yet built
+-----------------------------
+
+These cases are fixed in :doc:`architecture` and get their tests with the
+units. Each must run against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test to add
+   * - propagation across a duty-cycle gap skips epochs
+     - 8 MHz, bit sync found, off time of 500 blocks; epoch numbers in records
+       after the wake advance by the skipped count and 20 ms sums start on the
+       true bit edge
+   * - rate switch armed during off time
+     - channels asleep across a switch from 8 to 12 MHz; every channel rescaled
+       and bit-exact after wake
+   * - rate copy carried across the switch block
+     - prompt boundary in the last word of block B-1 of a switch; the carried
+       rate is converted
+   * - latch in off time, rescale racing a record
+     - as in the design review rows R3, R4 and R8
