@@ -19,6 +19,8 @@ module tb_msl_sched;
   localparam int BreakWindow = 4;
   localparam int QuietCycles = 3000;
   localparam chip_t CodeLength = 10'd1023;
+  localparam int RaceLeads = 10;
+  localparam int AckHold = 40;
 
   typedef enum int {
     TbIdle,
@@ -193,6 +195,7 @@ module tb_msl_sched;
   int                               refusals_seen;
   int                               max_gap;
   int                               restart_jobs;
+  int                               record_races;
 
   function automatic void check(bit condition, string message);
     if (condition) begin
@@ -579,6 +582,14 @@ module tb_msl_sched;
         m_elig_since[chan] = cyc;
       end
     end
+
+    // Pick of a channel in the lane that meets its own write-back with the record open
+    if (u_dut.job_state_q == 2'd0 && u_dut.settle_q == '0 && u_dut.pick_valid
+        && u_dut.in_flight_q[u_dut.pick_chan] && u_dut.outstanding_q[u_dut.pick_chan]
+        && wb_valid && wb.chan == u_dut.pick_chan && wb.gen == m_gen[wb.chan]
+        && wb.next_has_epoch) begin
+      record_races++;
+    end
   endfunction
 
   always @(negedge clk) begin
@@ -792,6 +803,58 @@ module tb_msl_sched;
     wait_idle(20000);
   endtask
 
+  task automatic wait_for(ref bit flag[NumChannels], input int chan, input bit value,
+                          input int limit, input string what);
+    int waited;
+    waited = 0;
+    while (flag[chan] != value && waited < limit) begin
+      step();
+      waited++;
+    end
+    check(flag[chan] == value, $sformatf("channel %0d: %s", chan, what));
+  endtask
+
+  // The next block of a channel in the lane becomes ready just before its write-back, which
+  // brings a new epoch while the last record is still unacknowledged. We sweep the moment
+  // the block completes so that one pass meets the pick tree exactly at the write-back.
+  task automatic phase_record_race();
+    int first_races;
+    w_period     = 1_000_000;
+    w_count      = 0;
+    epoch_pct    = 100;
+    lane_gap_max = 0;
+    first_races  = record_races;
+    for (int lead = 0; lead < RaceLeads; lead++) begin
+      int chan;
+      int hold_until;
+      chan = idle_channel();
+      // Step singly so the lane overrides below land before its own record time
+      cmd_queue.push_back(make_start(chan, 1, 1'b1, 1'b0));
+      wait_for(m_in_flight, chan, 1'b1, 2000, "first job not taken");
+      check(t_accept == cyc, "job start not seen in its own cycle");
+
+      // Record early, acknowledgement well after the write-back
+      lane_rec_at = cyc + 4;
+      lane_end    = cyc + LaneWords;
+      while (cyc < lane_rec_at) step();
+      hold_until = lane_end + AckHold;
+      check(ack_queue.size() == 1 && ack_queue[0].chan == chan_t'(chan), "record not queued");
+      if (ack_queue.size() == 1) ack_queue[0].due = hold_until;
+      last_due = hold_until;
+
+      // Complete the next block lead cycles before the write-back
+      while (cyc < lane_end - lead - 1) step();
+      write_block = write_block + block_t'(1);
+
+      // A job shown before the acknowledgement fails in check_job
+      wait_for(m_outstanding, chan, 1'b0, 2 * AckHold + LaneWords, "record never acknowledged");
+      wait_for(m_in_flight, chan, 1'b1, 200, "no job after the acknowledgement");
+      stop(chan);
+      wait_idle(20000);
+    end
+    check(record_races > first_races, "no pick met the write-back of its own channel");
+  endtask
+
   task automatic phase_break();
     int chan;
     int first_breaks;
@@ -870,6 +933,7 @@ module tb_msl_sched;
     phase_overrun();
     phase_restart();
     phase_break();
+    phase_record_race();
     run(QuietCycles);
 
     check(refusals_seen == refusals_expected, $sformatf(
@@ -877,6 +941,7 @@ module tb_msl_sched;
     $display(
         "seed %0d: %0d jobs, %0d back-to-back, %0d overrun stops, %0d break stops, max gap %0d",
         seed, jobs, back_to_back, overrun_stops, break_stops, max_gap);
+    $display("seed %0d: %0d write-back races", seed, record_races);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
