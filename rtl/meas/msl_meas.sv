@@ -167,7 +167,48 @@ module msl_meas
     end
   end
 
-  assign latch_valid_o  = enabled_q;
+  // Nearness of the latch. The lane matches only the low 32 bits of the block number, so a
+  // latch is offered only while its block lies between NearBehind blocks behind the writer and
+  // 2^NearAheadW blocks ahead, far inside the 2^32-block alias distance. The block difference is
+  // taken over two cycles in halves, and it restarts whenever the latch moves.
+  localparam int unsigned BlockShift = 10;
+  localparam int unsigned BlockNumW = SampleIndexW - BlockShift;
+  localparam int unsigned HalfW = BlockNumW / 2;
+  localparam int unsigned NearAheadW = 26;
+  localparam int unsigned NearBehind = 128;
+
+  logic [            HalfW:0] near_low_q;
+  logic [BlockNumW-HalfW-1:0] near_high_latch_q;
+  logic [BlockNumW-HalfW-1:0] near_high_index_q;
+  logic [BlockNumW-HalfW-1:0] near_high;
+  logic                       near_stage_q;
+  logic                       near_q;
+
+  assign near_high = near_high_latch_q - near_high_index_q - (BlockNumW - HalfW)'(near_low_q[HalfW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_low_q        <= '0;
+      near_high_latch_q <= '0;
+      near_high_index_q <= '0;
+      near_stage_q      <= 1'b0;
+      near_q            <= 1'b0;
+    end else if (enable_set_i || advance) begin
+      near_stage_q <= 1'b0;
+      near_q       <= 1'b0;
+    end else begin
+      near_low_q <= {1'b0, latch_q[BlockShift+:HalfW]} - {1'b0, sample_index_i[BlockShift+:HalfW]};
+      near_high_latch_q <= latch_q[SampleIndexW-1:BlockShift+HalfW];
+      near_high_index_q <= sample_index_i[SampleIndexW-1:BlockShift+HalfW];
+      near_stage_q <= 1'b1;
+      if (near_stage_q) begin
+        near_q <= ((near_high == '0) && (near_low_q[HalfW-1:NearAheadW] == '0))
+            || ((near_high == '1) && (near_low_q[HalfW-1:0] >= HalfW'(2 ** HalfW - NearBehind)));
+      end
+    end
+  end
+
+  assign latch_valid_o  = enabled_q && near_q;
   assign latch_sample_o = latch_q;
   assign latch_seq_o    = seq_q;
 
