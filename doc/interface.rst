@@ -243,7 +243,7 @@ All registers are 32 bits at 4-byte aligned addresses, and address bits 1:0
 are ignored. ``wstrb`` must be all
 ones; a write with any other strobe is answered with SLVERR and changes
 nothing. A read or write of an address that holds no register is answered
-with SLVERR, reads returning 0. Reserved bits read as 0 and ignore writes.
+with SLVERR. Every read answered with SLVERR returns 0. Reserved bits read as 0 and ignore writes.
 Access types are RO (read only, writes answered with SLVERR), RW, W1C (write
 one to clear) and WO (reads return 0).
 
@@ -620,7 +620,8 @@ that is not idle is answered with SLVERR and changes nothing.
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half
 is held in a staging register, and a write of the high half writes the whole
-word. Reads return the stored word. Any access while a channel with
+word with the last accepted low half. A refused low-half write leaves the
+staging register as it was. Reads return the stored word. Any access while a channel with
 ``CODE_SOURCE`` = 1 is not idle is answered with SLVERR.
 
 Where requests meet
