@@ -50,9 +50,9 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoi
   set points [get_property $path_end points]
   set start [get_full_name [get_property [lindex $points 0] pin]]
   set end [get_full_name [get_property [lindex $points end] pin]]
-  # Logic depth counts the cell outputs after the launching register
-  set depth -1
-  foreach point $points {
+  # Logic depth counts cell outputs, leaving out the Q pin of a launching register
+  set depth [expr {[llength [get_ports -quiet $start]] > 0 ? 0 : -1}]
+  foreach point [lrange $points 1 end] {
     if {[get_property [get_property $point pin] direction] == "output"} {
       incr depth
     }
