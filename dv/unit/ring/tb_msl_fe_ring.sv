@@ -110,28 +110,28 @@ module tb_msl_fe_ring;
   );
 
   msl_sample_ring u_ring (
-      .clk_i         (core_clk),
-      .rst_ni        (core_rst_n),
-      .sleep_i       (1'b0),
-      .write_enable_i(1'b1),
-      .word_valid_i  (word_valid),
-      .word_i        (word),
-      .clearing_i    (clearing),
-      .sample_index_o(sample_index),
-      .write_block_o (write_block),
+      .clk_i               (core_clk),
+      .rst_ni              (core_rst_n),
+      .sleep_i             (1'b0),
+      .write_enable_i      (1'b1),
+      .word_valid_i        (word_valid),
+      .word_i              (word),
+      .clearing_i          (clearing),
+      .sample_index_o      (sample_index),
+      .write_block_o       (write_block),
       .stream_start_block_o(),
-      .word_strobe_o (word_strobe),
-      .word_written_o(word_written),
-      .cap_req_i     (cap_req),
-      .cap_addr_i    (cap_addr),
-      .cap_gnt_o     (cap_gnt),
-      .cap_valid_o   (cap_valid),
-      .cap_data_o    (cap_data),
-      .lane_req_i    (lane_req),
-      .lane_addr_i   (lane_addr),
-      .lane_gnt_o    (lane_gnt),
-      .lane_valid_o  (lane_valid),
-      .lane_data_o   (lane_data)
+      .word_strobe_o       (word_strobe),
+      .word_written_o      (word_written),
+      .cap_req_i           (cap_req),
+      .cap_addr_i          (cap_addr),
+      .cap_gnt_o           (cap_gnt),
+      .cap_valid_o         (cap_valid),
+      .cap_data_o          (cap_data),
+      .lane_req_i          (lane_req),
+      .lane_addr_i         (lane_addr),
+      .lane_gnt_o          (lane_gnt),
+      .lane_valid_o        (lane_valid),
+      .lane_data_o         (lane_data)
   );
 
   msl_fe_stats u_stats (
@@ -257,6 +257,7 @@ module tb_msl_fe_ring;
   int unsigned     lost_expected;
   int unsigned     accepted_in_segment;
   int unsigned     accepted_at_clear;
+  int unsigned     words_refused;
   longint unsigned fe_cycles;
 
   always @(posedge fe_clk) begin
@@ -267,7 +268,16 @@ module tb_msl_fe_ring;
     clear_now = u_fe.wr_clearing;
 
     if (!rst_now) lost_expected = 0;
-    if (clear_now && !fe_clearing_seen) accepted_at_clear = accepted_in_segment;
+    // A segment shorter than the first word has pushed nothing, so the clear drops exactly
+    // what it accepted. This happens when the write side opens for a request the read side
+    // has already replaced.
+    if (clear_now && !fe_clearing_seen) begin
+      if (accepted_in_segment < SamplesPerWord * (1 + PipelineWords)) begin
+        lost_expected += accepted_in_segment;
+      end else begin
+        accepted_at_clear = accepted_in_segment;
+      end
+    end
     if (fe_clearing_seen && !clear_now && rst_now) begin
       fe_segments++;
       seg_first_sample.push_back(ref_slot.size());
@@ -276,6 +286,16 @@ module tb_msl_fe_ring;
       accepted_in_segment = 0;
     end
     fe_clearing_seen = clear_now || !rst_now;
+
+    // Refused words
+    // After a core reset the write side stays open but not ready until it sees the new
+    // request, and a word offered then is dropped whole. Only a read side that is down may
+    // cause this.
+    if (rst_now && u_fe.wr_valid && !u_fe.wr_ready) begin
+      check(clearing, "sample FIFO refused a word while the core side was reading");
+      lost_expected += SamplesPerWord;
+      words_refused++;
+    end
 
     // The sample captured at the last edge is judged against this cycle's clearing
     if (stage_two.valid && stage_two.reset_clear && rst_now) begin
@@ -335,6 +355,7 @@ module tb_msl_fe_ring;
   int unsigned     agc_seq;
   int unsigned     core_segments;
   int unsigned     seg_delivered      [$];
+  int              seg_source         [$];
   longint unsigned model_index;
   longint unsigned core_cycles;
   longint unsigned words_total;
@@ -374,9 +395,12 @@ module tb_msl_fe_ring;
       agc_strobed_word = '0;
 
       // Segment starts and the time base
+      // A core segment reads the newest front-end segment. Around a reset the write side can
+      // open for a request that the read side then replaces, and that segment never reaches us.
       if (core_clearing_seen && !clearing) begin
         core_segments++;
         seg_delivered.push_back(0);
+        seg_source.push_back(int'(fe_segments) - 1);
         model_index = (model_index + BlockSamples - 1) / BlockSamples * BlockSamples;
       end
       check(clear_start == expect_clear_start, "clear_start_o");
@@ -385,14 +409,16 @@ module tb_msl_fe_ring;
 
       if (word_strobe) begin
         int unsigned s, k;
+        int         source;
         ring_word_t expected;
         read_t      entry;
-        s = core_segments - 1;
-        k = seg_delivered[s];
-        if (s >= fe_segments || (k + 1 + PipelineWords) * PairsPerWord > seg_pairs(s)) begin
+        s      = core_segments - 1;
+        k      = seg_delivered[s];
+        source = seg_source[s];
+        if (source < 0 || (k + 1 + PipelineWords) * PairsPerWord > seg_pairs(source)) begin
           fail($sformatf("word %0d of segment %0d written before its samples arrived", k, s));
         end else begin
-          expected = expected_word(s, k);
+          expected = expected_word(source, k);
           check(word_written == expected, $sformatf(
                 "segment %0d word %0d: got %h expected %h", s, k, word_written, expected));
           check(sample_index == model_index, $sformatf(
@@ -657,7 +683,7 @@ module tb_msl_fe_ring;
               lost_before - lost_after >= lost_expected - lost_expected_before &&
                     flushed <= MaxInFlight && flushed % 16 == accepted_before % 16,
               $sformatf(
-              "core reset: lost %0d -> %0d, %0d while clearing, %0d accepted",
+              "core reset: lost %0d -> %0d, %0d known, %0d accepted",
               lost_after,
               lost_before,
               lost_expected - lost_expected_before,
@@ -714,6 +740,7 @@ module tb_msl_fe_ring;
     check(fe_rate_switch == 1'b0, "rate switch");
     $display("seed %0d: %0d words, %0d segments, %0d straddles, %0d detector pairs, %0d breaks",
              seed, words_total, core_segments, straddles, det_blanks, breaks);
+    $display("seed %0d: %0d words refused by the FIFO", seed, words_refused);
     $display("%0d passed, %0d failed", passes, errors);
     if (errors == 0) $display("PASS seed %0d", seed);
     $finish;
