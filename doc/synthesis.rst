@@ -236,31 +236,39 @@ the eight unit tops was synthesized on its own with ``syn/config.mk`` and
 timing at 450 MHz) and met timing with ideal clocks. The full top
 (``rtl/msl_top.f``) was synthesized flat the same way and also met timing.
 Only the lane has been
-taken further, and it has not yet been routed. None of these figures
+taken further, through CTS and global routing, and it has not been detail
+routed. None of these figures
 is sign-off timing, and nothing was run at the typical corner.
 
 Lane place and route
 ~~~~~~~~~~~~~~~~~~~~
 
-One run of ``make pnr UNIT=msl_corr_lane`` has been started and had reached
-global routing when this page was written. The figures below are from the ORFS
-stage reports (``orfs/reports/asap7/msl_corr_lane/base``) of that run, at WC
-with parasitics estimated from placement.
+One run of ``make pnr UNIT=msl_corr_lane`` was taken as far as the timing
+repair after global routing and then stopped. Running the target again resumes
+after the last finished stage (CTS). The figures below are from the ORFS stage
+reports and logs (``orfs/reports`` and ``orfs/logs`` under
+``build/syn/msl_corr_lane``) of that run, at WC. Parasitics are estimated
+from placement before global routing and from the global routes after it.
+The repair rows give the endpoint TNS that ``repair_timing`` prints, and the
+last row is where the repair stood after 200 iterations.
 
-==========================  ================  ================  ===================
-Stage                       Setup WNS (ps)    Setup TNS (ps)    Worst setup path
-==========================  ================  ================  ===================
-Detailed placement          -17.8             -47.9             ``s4_q`` to
-                                                                ``s5_before_q``
-After CTS and repair        -4.9              -7.4              ``s4_q`` to
-                                                                ``s5_before_q``
-==========================  ================  ================  ===================
+=============================  ==============  ==============  =====================
+Stage                          Setup WNS (ps)  Setup TNS (ps)  Worst setup endpoint
+=============================  ==============  ==============  =====================
+Detailed placement             -17.8           -47.9           ``s5_before_q``
+After CTS and repair           -4.9            -7.4            ``s5_before_q``
+Global route, before repair    -127.6          -8949.5         ``u_code_gen.lfsr2_o``
+Global route, partly repaired  -57.8           -1523.7         ``s5_before_q``
+=============================  ==============  ==============  =====================
 
-The worst setup path is still the stage 5 split sum, which misses by about
-5 ps once the clock tree is in. The worst hold path after CTS is
--242 ps, from ``cm_wdata_i`` into the code memory macro. CTS gives the macro
-clock pin about 380 ps of insertion delay, while the port has a zero minimum
-input delay against an ideal clock. That figure comes from the unit
-constraints rather than the design, and it should be judged again in the top
-floorplan. Routed DRC counts and the slack at both corners are not available
-yet.
+Global routing finished with no overflow on any layer, using 12.8 % of the
+routing resources (373,447 µm of wire). With routed wire loads 130 endpoints
+fail setup, and after repair the stage 5 split sum is again the worst, about
+57 ps short. The fix suggested above is needed before the lane can close.
+
+The worst hold path after CTS is -242 ps, from ``cm_wdata_i`` into the code
+memory macro. CTS gives the macro clock pin about 380 ps of insertion delay,
+while the port has a zero minimum input delay against an ideal clock. That
+figure comes from the unit constraints rather than the design, and it should
+be judged again in the top floorplan. Detailed routing was not run, so there
+is no DRC count and no routed slack at either corner yet.
