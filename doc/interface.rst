@@ -492,9 +492,179 @@ Global registers
      - channels 63:32 likewise
 
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
-bits). The blocks at 0x0200 to 0x02FF (loop-engine profiles), 0x0400 to 0x04FF
-(acquisition), 0x0500 to 0x05FF (power) and 0x0600 to 0x06FF (data extraction)
-are reserved for units not yet built and answer SLVERR.
+bits).
+
+Registers of units not yet built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rate switch, the loop filters, acquisition, power control and data
+extraction have their addresses fixed below so that the header and the top
+level do not change when they land. Until a unit is built, every access to its
+registers is answered with SLVERR. Field encodings and arithmetic are
+specified with each unit before its RTL lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - meaning
+   * - 0x00C0
+     - RS_CTRL
+     - RW
+     - 0 ARM (write 1 to arm), 1 ARMED (RO), 2 DONE (W1C)
+   * - 0x00C4
+     - RS_RATE_K
+     - RW
+     - 2^32/fs of the new rate, UQ12.20
+   * - 0x00C8
+     - RS_RATIO
+     - RW
+     - new-to-old sample-rate ratio, UQ8.24
+   * - 0x00CC
+     - RS_PERIOD_INT
+     - RW
+     - measurement period at the new rate, integer samples
+   * - 0x00D0
+     - RS_PERIOD_FRAC
+     - RW
+     - 15:0 its fraction
+   * - 0x00D4
+     - RS_CORE_RATIO
+     - RW
+     - core cycles per new-rate sample, UQ8.24
+   * - 0x00D8
+     - RS_BLOCK
+     - RO
+     - switch block B, low 32 bits
+   * - 0x00DC
+     - RS_DEAD
+     - RO
+     - dead interval in new-rate samples, UQ24.8
+   * - 0x0200 + 0x40p
+     - LOOP_DLL_GAIN
+     - RW
+     - DLL gain of profile p (p = 0 to 3)
+   * - 0x0204 + 0x40p
+     - LOOP_PLL_K1
+     - RW
+     - PLL first gain
+   * - 0x0208 + 0x40p
+     - LOOP_PLL_K2
+     - RW
+     - PLL second gain
+   * - 0x020C + 0x40p
+     - LOOP_FLL_GAIN
+     - RW
+     - FLL gain
+   * - 0x0210 + 0x40p
+     - LOOP_HANDOFF_MS
+     - RW
+     - 15:0 FLL time before the PLL after a start, 31:16 after a wake
+   * - 0x0214 + 0x40p
+     - LOOP_LOCK
+     - RW
+     - lock detector threshold and count
+   * - 0x0218 + 0x40p
+     - LOOP_CN0
+     - RW
+     - C/N0 estimator window
+   * - 0x0400
+     - ACQ_CTRL
+     - RW
+     - 0 START (write 1), 1 BUSY (RO), 2 ASSIST, 3 HANDOFF
+   * - 0x0404
+     - ACQ_CODE
+     - RW
+     - 9:0 SEED1, 19:10 SEED2, 20 CODE_SOURCE, 24:21 CODE_SLOT
+   * - 0x0408
+     - ACQ_CENTER_FREQ
+     - RW
+     - carrier frequency of the search centre, signed, 1/256 Hz
+   * - 0x040C
+     - ACQ_BIN_STEP
+     - RW
+     - bin spacing, 1/256 Hz
+   * - 0x0410
+     - ACQ_SEARCH
+     - RW
+     - 6:0 bins (1 to 64), 12:8 coherent ms (1 to 20), 20:16 dwells (1 to 20)
+   * - 0x0414
+     - ACQ_SNAPSHOT_LO
+     - RW
+     - snapshot start sample, low half (0 starts at the next block)
+   * - 0x0418
+     - ACQ_SNAPSHOT_HI
+     - RW
+     - snapshot start sample, high half
+   * - 0x041C
+     - ACQ_THRESHOLD
+     - RW
+     - peak-to-second-peak threshold
+   * - 0x0420
+     - ACQ_HANDOFF_CHAN
+     - RW
+     - 5:0 channel started on success when HANDOFF is set
+   * - 0x0430
+     - ACQ_PEAK_LO
+     - RO
+     - peak value, low half
+   * - 0x0434
+     - ACQ_PEAK_HI
+     - RO
+     - peak value, high half
+   * - 0x0438
+     - ACQ_PEAK_PHASE
+     - RO
+     - 11:0 code phase of the peak in half chips
+   * - 0x043C
+     - ACQ_PEAK_BIN
+     - RO
+     - 5:0 bin of the peak
+   * - 0x0440
+     - ACQ_SECOND_LO
+     - RO
+     - second peak value, low half
+   * - 0x0444
+     - ACQ_SECOND_HI
+     - RO
+     - second peak value, high half
+   * - 0x0448
+     - ACQ_STATUS
+     - RO
+     - 0 DONE, 1 FOUND (over threshold), 2 HANDED_OFF
+   * - 0x044C
+     - ACQ_CYCLES
+     - RO
+     - core cycles of the last search
+   * - 0x0500
+     - PWR_CTRL
+     - RW
+     - 0 DUTY_ENABLE, 1 FORCE_CLOCKS
+   * - 0x0504
+     - PWR_ON_BLOCKS
+     - RW
+     - on time in blocks
+   * - 0x0508
+     - PWR_OFF_BLOCKS
+     - RW
+     - off time in blocks
+   * - 0x050C
+     - PWR_STATUS
+     - RO
+     - 1:0 state (on, off, waking)
+   * - 0x0600
+     - DE_CTRL
+     - RW
+     - 0 ENABLE
+   * - 0x0604
+     - DE_BIT_SYNC
+     - RW
+     - histogram count and margin for bit sync
+
+Channel c's data-extraction status is ``CH_DATA`` at offset 0x3C of its window
+(RO): 0 BIT_SYNC, 5:1 bit edge position in ms, 6 FRAME_SYNC, 7 INVERTED.
 
 ``CODE_LFSR`` resets to the GPS C/A generator.
 
@@ -758,8 +928,48 @@ Measurement record (ring 1, type 2)
 Navigation-bit record (ring 2, type 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Reserved for data extraction, which is not yet built. No record is written to
-ring 2.
+Data extraction is not yet built, so no record is written to ring 2. The
+format is fixed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - type = 3
+   * - 0
+     - 13:8
+     - channel
+   * - 0
+     - 17:16
+     - generation
+   * - 0
+     - 18
+     - bit sync
+   * - 0
+     - 19
+     - frame sync
+   * - 0
+     - 20
+     - inverted polarity
+   * - 0
+     - 30:24
+     - number of bits in beat 1 (1 to 64)
+   * - 0
+     - 47:32
+     - epoch number of the first bit's first epoch
+   * - 1
+     - 63:0
+     - navigation bits, the earliest in bit 0, polarity already corrected
+   * - 2
+     - 16:0
+     - HOW time-of-week count of the last frame sync
+   * - 3 to 7
+     - 
+     - 0
 
 DMA writer
 ----------

@@ -280,6 +280,49 @@
 #define MSL_CH_OL_EPOCH_MASK               0x0000FFFFu
 #define MSL_CH_EPOCH_MASK                  0x0000FFFFu
 
+/* Units not yet built: fixed addresses, every access answered with SLVERR until they land */
+#define MSL_RS_CTRL                0x00C0u
+#define MSL_RS_RATE_K              0x00C4u
+#define MSL_RS_RATIO               0x00C8u
+#define MSL_RS_PERIOD_INT          0x00CCu
+#define MSL_RS_PERIOD_FRAC         0x00D0u
+#define MSL_RS_CORE_RATIO          0x00D4u
+#define MSL_RS_BLOCK               0x00D8u
+#define MSL_RS_DEAD                0x00DCu
+#define MSL_LOOP_PROFILE_BASE(p)   (0x0200u + 0x40u * (unsigned)(p))
+#define MSL_LOOP_DLL_GAIN(p)       (MSL_LOOP_PROFILE_BASE(p) + 0x00u)
+#define MSL_LOOP_PLL_K1(p)         (MSL_LOOP_PROFILE_BASE(p) + 0x04u)
+#define MSL_LOOP_PLL_K2(p)         (MSL_LOOP_PROFILE_BASE(p) + 0x08u)
+#define MSL_LOOP_FLL_GAIN(p)       (MSL_LOOP_PROFILE_BASE(p) + 0x0Cu)
+#define MSL_LOOP_HANDOFF_MS(p)     (MSL_LOOP_PROFILE_BASE(p) + 0x10u)
+#define MSL_LOOP_LOCK(p)           (MSL_LOOP_PROFILE_BASE(p) + 0x14u)
+#define MSL_LOOP_CN0(p)            (MSL_LOOP_PROFILE_BASE(p) + 0x18u)
+#define MSL_ACQ_CTRL               0x0400u
+#define MSL_ACQ_CODE               0x0404u
+#define MSL_ACQ_CENTER_FREQ        0x0408u
+#define MSL_ACQ_BIN_STEP           0x040Cu
+#define MSL_ACQ_SEARCH             0x0410u
+#define MSL_ACQ_SNAPSHOT_LO        0x0414u
+#define MSL_ACQ_SNAPSHOT_HI        0x0418u
+#define MSL_ACQ_THRESHOLD          0x041Cu
+#define MSL_ACQ_HANDOFF_CHAN       0x0420u
+#define MSL_ACQ_PEAK_LO            0x0430u
+#define MSL_ACQ_PEAK_HI            0x0434u
+#define MSL_ACQ_PEAK_PHASE         0x0438u
+#define MSL_ACQ_PEAK_BIN           0x043Cu
+#define MSL_ACQ_SECOND_LO          0x0440u
+#define MSL_ACQ_SECOND_HI          0x0444u
+#define MSL_ACQ_STATUS             0x0448u
+#define MSL_ACQ_CYCLES             0x044Cu
+#define MSL_PWR_CTRL               0x0500u
+#define MSL_PWR_ON_BLOCKS          0x0504u
+#define MSL_PWR_OFF_BLOCKS         0x0508u
+#define MSL_PWR_STATUS             0x050Cu
+#define MSL_DE_CTRL                0x0600u
+#define MSL_DE_BIT_SYNC            0x0604u
+#define MSL_CH_DATA_OFFSET         0x3Cu
+#define MSL_CH_DATA(c)             (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+
 /* AXI responses */
 #define MSL_RESP_OKAY                      0u
 #define MSL_RESP_EXOKAY                    1u
