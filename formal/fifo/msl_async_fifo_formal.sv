@@ -1,10 +1,5 @@
-// Formal harness: free resets, bounded clock ratio, tagged payload checked end to end
-module msl_async_fifo_formal #(
-    localparam int unsigned SeqW    = 4,
-    localparam int unsigned Width   = SeqW + 2,
-    localparam int unsigned Depth   = 4,
-    localparam int unsigned MaxHold = 3
-) (
+// Sample FIFO harness with free resets, a bounded clock ratio and tagged words
+module msl_async_fifo_formal (
     input logic wr_clk_i,
     input logic rd_clk_i,
     input logic wr_rst_pin_ni,
@@ -13,22 +8,30 @@ module msl_async_fifo_formal #(
     input logic rd_ready_i
 );
 
-  localparam int unsigned FirstBit = SeqW;
-  localparam int unsigned GenBit = SeqW + 1;
-  localparam int unsigned HoldW = $clog2(MaxHold + 1);
+  localparam integer SeqW = 4;
+  localparam integer GenW = 8;
+  localparam integer Width = GenW + 1 + SeqW;
+  localparam integer MaxHold = 3;
+  localparam integer HoldW = $clog2(MaxHold + 1);
 
-  (* gclk *)logic             formal_clk;
+  // Word fields
+  localparam integer FirstBit = SeqW;
+  localparam integer GenLsb = SeqW + 1;
 
-  logic             wr_rst_n;
-  logic             rd_rst_n;
-  logic             wr_ready;
-  logic             wr_clearing;
-  logic             rd_valid;
+  // This file must be read with read_verilog -formal. The slang reader drops the gclk attribute
+  // and leaves every flop on formal_clk without a clock.
+  (* gclk *) reg formal_clk;
+
+  logic  wr_rst_n;
+  logic  rd_rst_n;
+  logic  wr_ready;
+  logic  wr_clearing;
+  logic  rd_valid;
   logic [Width-1:0] rd_data;
-  logic             rd_clearing;
+  logic  rd_clearing;
   logic [Width-1:0] wr_data;
-  logic             wr_push;
-  logic             rd_pop;
+  logic  wr_push;
+  logic  rd_pop;
 
   msl_sync_reset u_wr_reset (
       .clk_i      (wr_clk_i),
@@ -44,10 +47,8 @@ module msl_async_fifo_formal #(
       .rst_no     (rd_rst_n)
   );
 
-  msl_async_fifo #(
-      .WIDTH(Width),
-      .DEPTH(Depth)
-  ) u_dut (
+  // The sby script elaborates the FIFO with WIDTH equal to Width and DEPTH 4
+  msl_async_fifo u_dut (
       .wr_clk_i     (wr_clk_i),
       .wr_rst_ni    (wr_rst_n),
       .wr_valid_i   (wr_valid_i),
@@ -65,29 +66,48 @@ module msl_async_fifo_formal #(
   assign wr_push = wr_valid_i && wr_ready;
   assign rd_pop  = rd_valid && rd_ready_i;
 
-  // Clocks hold each level for one to MaxHold steps, so neither runs more than MaxHold
-  // times faster than the other
+  // Clock shaping
+  // Each clock holds a level for one to MaxHold steps, so neither runs more than MaxHold times
+  // faster than the other.
+  logic             past_valid_q;
   logic             wr_clk_q;
   logic             rd_clk_q;
   logic [HoldW-1:0] wr_hold_q;
   logic [HoldW-1:0] rd_hold_q;
+  logic             wr_edge;
+  logic             rd_edge;
 
+  initial past_valid_q = 1'b0;
   initial wr_hold_q = '0;
   initial rd_hold_q = '0;
 
   always_ff @(posedge formal_clk) begin
-    wr_clk_q  <= wr_clk_i;
-    rd_clk_q  <= rd_clk_i;
-    wr_hold_q <= (wr_clk_i == wr_clk_q) ? wr_hold_q + 1'b1 : '0;
-    rd_hold_q <= (rd_clk_i == rd_clk_q) ? rd_hold_q + 1'b1 : '0;
+    past_valid_q <= 1'b1;
+    wr_clk_q     <= wr_clk_i;
+    rd_clk_q     <= rd_clk_i;
+    wr_hold_q    <= (wr_clk_i == wr_clk_q) ? wr_hold_q + 1'b1 : '0;
+    rd_hold_q    <= (rd_clk_i == rd_clk_q) ? rd_hold_q + 1'b1 : '0;
   end
+
+  assign wr_edge = past_valid_q && wr_clk_i && !wr_clk_q;
+  assign rd_edge = past_valid_q && rd_clk_i && !rd_clk_q;
 
   always_comb begin
     assume (wr_hold_q < HoldW'(MaxHold));
     assume (rd_hold_q < HoldW'(MaxHold));
   end
 
-  // Both domains start in reset, held over their first clock edge
+`ifdef SLOW_CLOCKS
+  // Both clocks at their slowest, used to size the bmc depth
+  always_comb begin
+    if (past_valid_q) begin
+      assume ((wr_clk_i != wr_clk_q) == (wr_hold_q == HoldW'(MaxHold - 1)));
+      assume ((rd_clk_i != rd_clk_q) == (rd_hold_q == HoldW'(MaxHold - 1)));
+    end
+  end
+`endif
+
+  // Start in reset
   logic wr_started_q;
   logic rd_started_q;
 
@@ -102,89 +122,156 @@ module msl_async_fifo_formal #(
     if (!rd_started_q) assume (!rd_rst_pin_ni);
   end
 
-  // Epoch bookkeeping
-  // The generation flips on every read reset, and when the read side starts a clear after it
-  // has read something. The write side tags each epoch with the generation it opened in, and a
-  // word may only be read in the generation of its epoch. A clear with no read since the last
-  // one leaves the read pointer where it was, so it does not need a new write epoch.
+  // Clear generations
+  // Every clear of either side, and every reset, starts a new generation. A word carries the
+  // generation it was written in, and the reader takes nothing older than the generation its
+  // own latest clear began in. The count cannot wrap within the bmc depth, because there is
+  // at most one new generation per step.
+  logic            wr_rst_n_q;
   logic            rd_rst_n_q;
-  logic            rd_dirty_q;
+  logic            wr_clearing_q;
   logic            rd_clearing_q;
-  logic            gen_q;
-  logic            epoch_gen_q;
-  logic            epoch_first_q;
-  logic [SeqW-1:0] next_seq_q;
+  logic            wr_clear_start;
+  logic            rd_clear_start;
+  logic [GenW-1:0] gen_q;
+  logic [GenW-1:0] gen;
 
+  initial wr_rst_n_q = 1'b0;
   initial rd_rst_n_q = 1'b0;
-  initial rd_dirty_q = 1'b0;
+  initial wr_clearing_q = 1'b1;
   initial rd_clearing_q = 1'b1;
-  initial gen_q = 1'b0;
-  initial epoch_gen_q = 1'b1;
-  initial next_seq_q = '0;
+  initial gen_q = '0;
+
+  assign wr_clear_start = (wr_rst_n_q && !wr_rst_n) || (wr_clearing && !wr_clearing_q);
+  assign rd_clear_start = (rd_rst_n_q && !rd_rst_n) || (rd_clearing && !rd_clearing_q);
+  assign gen = gen_q + GenW'(wr_clear_start || rd_clear_start);
 
   always_ff @(posedge formal_clk) begin
+    wr_rst_n_q    <= wr_rst_n;
     rd_rst_n_q    <= rd_rst_n;
+    wr_clearing_q <= wr_clearing;
     rd_clearing_q <= rd_clearing;
-    if ((rd_rst_n_q && !rd_rst_n) || (rd_dirty_q && rd_clearing && !rd_clearing_q)) begin
-      gen_q      <= !gen_q;
-      rd_dirty_q <= 1'b0;
-    end else if (rd_pop) begin
-      rd_dirty_q <= 1'b1;
+    gen_q         <= gen;
+  end
+
+  // Writer
+  // A write lands on the clock edge with the inputs of the step before it, so the word tag
+  // and the push are sampled one step ahead of the edge.
+  logic            wr_push_q;
+  logic            wr_first_q;
+  logic [SeqW-1:0] wr_seq_q;
+
+  initial wr_push_q = 1'b0;
+  initial wr_first_q = 1'b1;
+  initial wr_seq_q = '0;
+
+  assign wr_data = {gen, wr_first_q, wr_seq_q};
+
+  always_ff @(posedge formal_clk) begin
+    wr_push_q <= wr_push;
+    if (wr_edge && wr_push_q) begin
+      wr_seq_q   <= wr_seq_q + 1'b1;
+      wr_first_q <= 1'b0;
+    end
+    if (wr_clear_start) begin
+      wr_first_q <= 1'b1;
     end
   end
 
-  // Writer numbers every accepted word and marks the first of each epoch
-  always_ff @(posedge wr_clk_i) begin
-    if (wr_clearing) begin
-      epoch_gen_q   <= gen_q;
-      epoch_first_q <= 1'b1;
-    end else if (wr_push) begin
-      epoch_first_q <= 1'b0;
-    end
-    if (wr_push) begin
-      next_seq_q <= next_seq_q + 1'b1;
-    end
-  end
-
-  assign wr_data = {epoch_gen_q, epoch_first_q, next_seq_q};
-
-  // Reader takes the first word of a new epoch after each clear, then consecutive words
+  // Reader
+  // After its own clear the reader must take the first word of a write epoch that began no
+  // earlier than that clear. Until the next read clear every word must follow on in the same
+  // epoch. Words written before a later write clear may still drain, because the read side
+  // only learns of that clear through the synchronizers.
+  logic            rd_pop_q;
+  logic [Width-1:0] rd_word_q;
+  logic [ GenW-1:0] rd_word_gen;
+  logic             rd_word_first;
+  logic [ SeqW-1:0] rd_word_seq;
+  logic [GenW-1:0] rd_gen_q;
+  logic            rd_take;
   logic            rd_fresh_q;
-  logic [SeqW-1:0] expect_q;
+  logic [GenW-1:0] rd_floor_q;
+  logic [GenW-1:0] rd_last_gen_q;
+  logic [SeqW-1:0] rd_expect_q;
 
+  initial rd_pop_q = 1'b0;
   initial rd_fresh_q = 1'b1;
+  initial rd_floor_q = '0;
 
-  always_ff @(posedge rd_clk_i) begin
-    if (rd_clearing) begin
+  assign rd_take       = rd_edge && rd_pop_q && rd_rst_n;
+  assign rd_word_gen   = rd_word_q[Width-1:GenLsb];
+  assign rd_word_first = rd_word_q[FirstBit];
+  assign rd_word_seq   = rd_word_q[SeqW-1:0];
+
+  always_ff @(posedge formal_clk) begin
+    rd_pop_q  <= rd_pop;
+    rd_word_q <= rd_data;
+    rd_gen_q  <= gen;
+    if (rd_take) begin
+      rd_fresh_q    <= 1'b0;
+      rd_last_gen_q <= rd_word_gen;
+      rd_expect_q   <= rd_word_seq + 1'b1;
+    end
+    if (rd_clear_start) begin
       rd_fresh_q <= 1'b1;
-    end else if (rd_pop) begin
-      rd_fresh_q <= 1'b0;
-      expect_q   <= rd_data[SeqW-1:0] + 1'b1;
+      rd_floor_q <= gen;
     end
   end
 
-  always_ff @(posedge rd_clk_i) begin
-    if (rd_rst_n && rd_pop) begin
-      // Epoch opened after the last clear, so nothing from before it
-      assert (rd_data[GenBit] == gen_q);
+  always_comb begin
+    if (rd_take) begin
       if (rd_fresh_q) begin
-        // Starts at the head of that epoch
-        assert (rd_data[FirstBit]);
+        assert (rd_word_first);
+        assert (GenW'(rd_word_gen - rd_floor_q) <= GenW'(rd_gen_q - rd_floor_q));
       end else begin
-        // Nothing lost or read twice
-        assert (!rd_data[FirstBit]);
-        assert (rd_data[SeqW-1:0] == expect_q);
+        assert (!rd_word_first);
+        assert (rd_word_seq == rd_expect_q);
+        assert (rd_word_gen == rd_last_gen_q);
       end
     end
-    if (rd_valid) begin
-      assert (!rd_clearing);
+  end
+
+  // Port rules
+  always_comb begin
+    if (rd_valid) assert (!rd_clearing);
+    if (wr_clearing) assert (!wr_ready);
+  end
+
+  // Handshakes completed after each kind of reset
+  logic ran_q;
+  logic wr_reset_seen_q;
+  logic rd_reset_seen_q;
+  logic mid_reset_seen_q;
+
+  initial ran_q = 1'b0;
+  initial wr_reset_seen_q = 1'b0;
+  initial rd_reset_seen_q = 1'b0;
+  initial mid_reset_seen_q = 1'b0;
+
+  always_ff @(posedge formal_clk) begin
+    if (rd_take) begin
+      ran_q <= 1'b1;
+    end
+    if (wr_rst_n_q && !wr_rst_n && ran_q) begin
+      wr_reset_seen_q <= 1'b1;
+    end
+    if (rd_rst_n_q && !rd_rst_n && ran_q) begin
+      rd_reset_seen_q <= 1'b1;
+    end
+
+    // Write reset while both sides clear, or read reset once the write side has reopened
+    if ((wr_rst_n_q && !wr_rst_n && wr_clearing_q && rd_rst_n && rd_clearing) ||
+        (rd_rst_n_q && !rd_rst_n && wr_rst_n && !wr_clearing && rd_clearing_q)) begin
+      mid_reset_seen_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge wr_clk_i) begin
-    if (wr_clearing) begin
-      assert (!wr_ready);
-    end
+  always_comb begin
+    cover (rd_take);
+    cover (rd_take && rd_fresh_q && wr_reset_seen_q && !rd_reset_seen_q);
+    cover (rd_take && rd_fresh_q && rd_reset_seen_q && !wr_reset_seen_q);
+    cover (rd_take && rd_fresh_q && mid_reset_seen_q);
   end
 
 endmodule
