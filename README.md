@@ -53,19 +53,22 @@ software is `include/msl_regs.h`.
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools and
-runs `make lint elab test formal`.
+runs `make lint elab test formal mutants`. On an eight-core machine the whole
+run takes about 20 minutes, most of it in `make test` and `make mutants`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the wrapper build and the full top, waivers in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model |
-| `make formal` | SymbiYosys proofs under `formal/` |
-| `make mutants` | the mutation table in `mutants/`, outside CI |
-| `make synth` | ASAP7 synthesis and timing of a unit, outside CI |
+| `make formal` | SymbiYosys proofs under `formal/`: the sample FIFO (bounded), the ring reader and the loop-engine grant |
+| `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
+| `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
+| `make pnr` | the OpenROAD flow for one unit, outside CI |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and a
-C++17 compiler. The testbench takes `+seed=N`; every registered test runs with
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
+C++17 compiler and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
+platform in `$FLOW_HOME`. The testbench takes `+seed=N`; every registered test runs with
 a fixed seed and `+verilator+rand+reset+2`.
 
 ## Measured results
@@ -91,4 +94,56 @@ sync, and duty-cycled power below 40% of continuous.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a feature not yet built, a target not met or not measured, or a
+weakness found by a test, a proof or by reading the design.
+
+- Acquisition, the loop discriminators and filters (DLL, FLL, PLL, lock
+  detectors, C/N0), data extraction, power control beyond the lane clock gate
+  (per-unit clock enables, SRAM sleep, duty-cycle sequencer), the sample-rate
+  switch and the propagation and rescale commands are not built. Their
+  registers answer SLVERR, `fe_rate_switch_o` is never asserted, no
+  navigation-bit record is written, and epoch records carry loop mode 0, lock
+  0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
+  their cases in `doc/test_plan.rst`.
+- Not measured, since those units are missing: PLL lock for two seconds at
+  35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
+  model, cold acquisition in 560,000 cycles, 95% of 40 acquisition trials,
+  navigation bits and frame sync in both polarities, and duty-cycled power
+  below 40% of continuous.
+- The lane misses 450 MHz after placement and global routing by 57.8 ps at the
+  slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
+  global routes). The worst path is the stage that splits the 16 masked
+  products at each tap's epoch. No unit has been detail routed, so there is no
+  DRC count and no routed setup or hold figure at either corner.
+- `make pnr` has not been run to the end for any unit, the power run from VCD
+  windows does not exist, and the synthesized netlist has not been simulated
+  from unknown state in Icarus.
+- Line and branch coverage is not measured. The coverage target joins CI when
+  every unit runs at the top level.
+- The sample-FIFO proof is bounded at depth 48. It covers the first clear
+  handshake and a reset in the middle of a handshake at fast clock ratios, but
+  not a complete handshake started by a reset of one side, nor any complete
+  handshake with both clocks at their slowest. A full proof was not reached.
+- The loop-engine grant bound is proved at 4 channels only. At 64 channels the
+  bound rests on the argument in `doc/design/loop.rst` and on simulation, which
+  saw at most 136 cycles from record to acknowledgement.
+- The scheduler's earliest-deadline pick has simulation assertions but no
+  proof.
+- 25 of the 30 mutants are drawn. Five are kept for the units not yet built.
+  Control and data labels come from signal names, so some are rough. M01 is
+  waived as equivalent on a Yosys `equiv_induct` proof whose script is not
+  committed.
+- When the core leaves reset before the front end, the FIFO clear handshake
+  takes two rounds, and a few samples are counted as lost at power-up and
+  after resets. No sample is delivered out of its stream.
+- The static-field and code-memory checks of the host port are registered, so
+  a channel that has only just become idle can be refused once.
+- The reference model does not model overrun or the host's command timing.
+  Top-level tests pause the samples and drain before each host action, so host
+  writes racing the lane are not stressed at the top level.
+- The lane matches the latch sample on the low 32 bits of the block number,
+  and the measurement unit offers a latch only while it lies within 2^26
+  blocks ahead of the writer. No test reaches a 38-hour sample index to show
+  the aliasing cannot happen.
+- The `prn_sweep` check that a present PRN has eight times the prompt power of
+  an absent one has only about 1.5 times of headroom on the seeds tried.
