@@ -36,15 +36,26 @@ ring data arrive, so gaps in the grants simply leave bubbles.
      - boundary sample, spacing per sample, window offset of every tap, wipe-off,
        latch slot
    * - S4
-     - tap epoch of every sample, chips, products and the before/after split
+     - tap epoch of every sample, before and after masks, chips and products
    * - S5
-     - split sums, then the accumulators (``msl_lane_accum``) and records
+     - split sums, each a balanced tree of 16 masked products
+   * - S6
+     - accumulators (``msl_lane_accum``) and records
    * - write-back
      - context image, ``next_has_epoch`` and ``next_epoch``
 
 The sequencer recurrence is a 32-bit fraction add with carry-select on the 10-bit
 chip, so it stays one add deep. The carrier carries into ``carr_cycles`` one word
 late for the same reason.
+
+The masks and the sums sit in separate stages because together they form a
+path of about 40 cells that fails setup once the lane is routed. S4 registers
+the masks and products (``s5_*``), and S5 adds them up in trees of depth four
+(``s6_before_q`` and ``s6_after_q``). The side-band fields of a word (tag,
+crossing flags, discard, record epoch, latch flags and the write-back tap
+epochs) move along with it. The write-back fires one cycle after the last word
+leaves S5. That extra cycle does not lengthen the block, because the next job
+is taken while those words drain.
 
 Code window
 -----------
@@ -54,7 +65,12 @@ phase at the first sample of the word, and presents six consecutive chips from
 there (the slot after chip L-1 is chip 0 again). Every tap of the word falls in
 this window whenever the legality rule holds, even across a spacing change, and
 the window base only moves forward, by at most five chips a word. The LFSRs are
-reloaded from the seeds when the base passes L-1. A memory code is read through
+reloaded from the seeds when the base passes L-1.
+
+The next base and LFSR state are formed for every step count from 0 to 5 in
+parallel, each with its own wrap test against L. The step count (``advance_q``
+from the sequencer, or the slew step) only drives the final select, so it never
+sits in series with the five chained LFSR steps. A memory code is read through
 a two-word buffer and a copy of the slot's first word, so only one RAM read per
 64 chips is needed.
 

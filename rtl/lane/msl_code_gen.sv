@@ -144,43 +144,58 @@ module msl_code_gen
   assign lfsr2_o  = lfsr2_q;
   assign ready_o  = (state_q == GenRun);
 
-  // Advance by a number of chips
+  // Next state for every step count
+  // The LFSR chains and the wrap compares hang off registers only. The step count then
+  // drives just the last select, so no chain waits for a compare.
+  chip_t                base_step  [MaxAdvance+1];
+  logic  [MaxAdvance:0] wraps_step;
+  logic  [MaxAdvance:0] move_step;
+  logic  [   LfsrW-1:0] step1      [MaxAdvance+1];
+  logic  [   LfsrW-1:0] step2      [MaxAdvance+1];
+
+  always_comb begin
+    for (int j = 0; j <= MaxAdvance; j++) begin
+      logic [  ChipW-1:0] past_end;
+      logic [WordChipW:0] low_sum;
+      past_end      = ChipW'((ChipW + 1)'(j) - to_end);
+      low_sum       = {1'b0, base_q[WordChipW-1:0]} + (WordChipW + 1)'(j);
+      wraps_step[j] = ((ChipW + 1)'(j) >= to_end);
+      move_step[j]  = wraps_step[j] || low_sum[WordChipW];
+      base_step[j]  = wraps_step[j] ? past_end : base_q + ChipW'(j);
+      step1[j]      = wraps_step[j] ? seed_run1[past_end[SeedIndexW-1:0]] : run1[j];
+      step2[j]      = wraps_step[j] ? seed_run2[past_end[SeedIndexW-1:0]] : run2[j];
+    end
+  end
+
+  // Step count and the final select
   logic  [AdvanceW-1:0] step_chips;
-  logic  [     ChipW:0] base_sum;
-  chip_t                base_wrapped;
+  logic  [AdvanceW-1:0] slew_chips;
+  chip_t                base_next;
   logic                 wraps;
+  logic                 moves;
   logic  [   LfsrW-1:0] next1;
   logic  [   LfsrW-1:0] next2;
   logic  [     ChipW:0] slew_left;
 
   assign slew_left = {1'b0, slew_target_q} - {1'b0, base_q};
+  assign slew_chips = (slew_left > (ChipW + 1)'(MaxAdvance)) ? AdvanceW'(MaxAdvance)
+      : AdvanceW'(slew_left);
+  assign step_chips = (state_q == GenSlew) ? slew_chips : advance_chips_i;
 
   always_comb begin
-    step_chips = '0;
-    if (state_q == GenSlew) begin
-      step_chips = (slew_left > (ChipW + 1)'(MaxAdvance)) ? AdvanceW'(MaxAdvance)
-          : AdvanceW'(slew_left);
-    end else if (state_q == GenRun && advance_i) begin
-      step_chips = advance_chips_i;
-    end
-  end
-
-  assign base_sum     = {1'b0, base_q} + (ChipW + 1)'(step_chips);
-  assign base_wrapped = ChipW'(base_sum - {1'b0, cfg_i.length});
-  assign wraps        = (base_sum >= {1'b0, cfg_i.length});
-
-  always_comb begin
-    next1 = run1[0];
-    next2 = run2[0];
-    for (int j = 1; j <= MaxAdvance; j++) begin
+    base_next = base_q;
+    wraps     = 1'b0;
+    moves     = 1'b0;
+    next1     = lfsr1_q;
+    next2     = lfsr2_q;
+    for (int j = 0; j <= MaxAdvance; j++) begin
       if (step_chips == AdvanceW'(j)) begin
-        next1 = run1[j];
-        next2 = run2[j];
+        base_next = base_step[j];
+        wraps     = wraps_step[j];
+        moves     = move_step[j];
+        next1     = step1[j];
+        next2     = step2[j];
       end
-    end
-    if (wraps) begin
-      next1 = seed_run1[base_wrapped[SeedIndexW-1:0]];
-      next2 = seed_run2[base_wrapped[SeedIndexW-1:0]];
     end
   end
 
@@ -188,9 +203,8 @@ module msl_code_gen
   logic                 word_move;
   logic [SlotWordW-1:0] new_word;
 
-  assign new_word = wraps ? '0 : base_sum[ChipW-1:WordChipW];
-  assign word_move = (state_q == GenRun) && advance_i
-      && (wraps || (base_sum[ChipW-1:WordChipW] != base_q[ChipW-1:WordChipW]));
+  assign new_word  = wraps ? '0 : base_next[ChipW-1:WordChipW];
+  assign word_move = (state_q == GenRun) && advance_i && moves;
 
   always_comb begin
     mem_req_o  = 1'b0;
@@ -261,7 +275,7 @@ module msl_code_gen
       end else begin
         unique case (state_q)
           GenSlew: begin
-            base_q  <= base_sum[ChipW-1:0];
+            base_q  <= base_next;
             lfsr1_q <= next1;
             lfsr2_q <= next2;
             if (slew_left <= (ChipW + 1)'(MaxAdvance)) begin
@@ -276,7 +290,7 @@ module msl_code_gen
           end
           GenRun: begin
             if (advance_i) begin
-              base_q  <= wraps ? base_wrapped : base_sum[ChipW-1:0];
+              base_q  <= base_next;
               lfsr1_q <= next1;
               lfsr2_q <= next2;
               if (word_move) begin

@@ -661,7 +661,7 @@ module msl_corr_lane
     end
   end
 
-  // Stage 5: tap epochs, chips and the split of every product
+  // Stage 5: tap epochs, before and after masks, products
   rel_t                                          rel         [NumTaps] [SamplesPerWord];
   rel_t                                          acc_rel_q   [NumTaps];
   rel_t                                          acc_rel     [NumTaps];
@@ -725,26 +725,28 @@ module msl_corr_lane
     end
   end
 
-  // Stage 5 registers: split sums
-  logic                                             s5_valid_q;
-  word_tag_t                                        s5_q;
-  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s5_before_q;
-  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s5_after_q;
-  logic        [    NumTaps-1:0]                    s5_cross_q;
-  logic                                             s5_discard_q;
-  logic        [EpochCountW-1:0]                    s5_rec_epoch_q;
-  logic                                             s5_latch_q;
-  logic                                             s5_latch_before_q;
-  logic                                             s5_ctx_early_ahead_q;
-  logic                                             s5_ctx_late_behind_q;
-  logic                                             s5_ctx_discard_q;
+  // Stage 5 registers: masks and products
+  logic s5_valid_q;
+  word_tag_t s5_q;
+  logic [NumTaps-1:0][SamplesPerWord-1:0] s5_before_mask_q;
+  logic [NumTaps-1:0][SamplesPerWord-1:0] s5_after_mask_q;
+  logic signed [WipeW-1:0] s5_product_q[NumTaps][SamplesPerWord][2];
+  logic [NumTaps-1:0] s5_cross_q;
+  logic s5_discard_q;
+  logic [EpochCountW-1:0] s5_rec_epoch_q;
+  logic s5_latch_q;
+  logic s5_latch_before_q;
+  logic s5_ctx_early_ahead_q;
+  logic s5_ctx_late_behind_q;
+  logic s5_ctx_discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_valid_q           <= 1'b0;
       s5_q                 <= '0;
-      s5_before_q          <= '0;
-      s5_after_q           <= '0;
+      s5_before_mask_q     <= '0;
+      s5_after_mask_q      <= '0;
+      s5_product_q         <= '{default: '0};
       s5_cross_q           <= '0;
       s5_discard_q         <= 1'b0;
       s5_rec_epoch_q       <= '0;
@@ -757,24 +759,15 @@ module msl_corr_lane
       s5_valid_q <= s4_valid_q;
       if (s4_valid_q) begin
         s5_q              <= s4_q;
+        s5_before_mask_q  <= before_mask;
+        s5_after_mask_q   <= after_mask;
+        s5_product_q      <= product;
         s5_discard_q      <= discard;
         s5_rec_epoch_q    <= s4_epoch_q + EpochCountW'(signed'(acc_rel[TapLate]));
         s5_latch_q        <= s4_latch_q;
         s5_latch_before_q <= s4_latch_before_q;
         for (int t = 0; t < NumTaps; t++) begin
           s5_cross_q[t] <= |after_mask[t];
-          for (int c = 0; c < 2; c++) begin
-            logic signed [WordSumW-1:0] sum_before;
-            logic signed [WordSumW-1:0] sum_after;
-            sum_before = '0;
-            sum_after  = '0;
-            for (int k = 0; k < SamplesPerWord; k++) begin
-              if (before_mask[t][k]) sum_before = sum_before + WordSumW'(product[t][k][c]);
-              if (after_mask[t][k]) sum_after = sum_after + WordSumW'(product[t][k][c]);
-            end
-            s5_before_q[t][c] <= sum_before;
-            s5_after_q[t][c]  <= sum_after;
-          end
         end
         // Tap epochs for the write-back, relative to the next block's first sample
         s5_ctx_early_ahead_q <= (rel[TapEarly][SamplesPerWord-1] - rel_t'(s4_wrap16_q)) == 2'sd1;
@@ -784,26 +777,115 @@ module msl_corr_lane
     end
   end
 
-  // Stage 6: accumulators and records
+  // Stage 6: split sums
+  // Each sum is written as a balanced tree. A plain loop of adds synthesizes to a
+  // chain of 16 adders in series that uses most of the cycle.
+  localparam int unsigned PairW = WipeW + 1;
+  localparam int unsigned QuadW = WipeW + 2;
+  localparam int unsigned OctetW = WipeW + 3;
+
+  function automatic logic signed [WordSumW-1:0] masked_sum(
+      logic [SamplesPerWord-1:0] mask, logic signed [WipeW-1:0] terms[SamplesPerWord]);
+    logic signed [ WipeW-1:0] term     [  SamplesPerWord];
+    logic signed [ PairW-1:0] pair_sum [SamplesPerWord/2];
+    logic signed [ QuadW-1:0] quad_sum [SamplesPerWord/4];
+    logic signed [OctetW-1:0] octet_sum[               2];
+    for (int k = 0; k < SamplesPerWord; k++) begin
+      term[k] = mask[k] ? terms[k] : WipeW'(0);
+    end
+    for (int k = 0; k < SamplesPerWord / 2; k++) begin
+      pair_sum[k] = PairW'(term[2*k]) + PairW'(term[2*k+1]);
+    end
+    for (int k = 0; k < SamplesPerWord / 4; k++) begin
+      quad_sum[k] = QuadW'(pair_sum[2*k]) + QuadW'(pair_sum[2*k+1]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      octet_sum[k] = OctetW'(quad_sum[2*k]) + OctetW'(quad_sum[2*k+1]);
+    end
+    return WordSumW'(octet_sum[0]) + WordSumW'(octet_sum[1]);
+  endfunction
+
+  logic signed [NumTaps-1:0][1:0][WordSumW-1:0] sum_before;
+  logic signed [NumTaps-1:0][1:0][WordSumW-1:0] sum_after;
+
+  always_comb begin
+    for (int t = 0; t < NumTaps; t++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [WipeW-1:0] terms[SamplesPerWord];
+        for (int k = 0; k < SamplesPerWord; k++) begin
+          terms[k] = s5_product_q[t][k][c];
+        end
+        sum_before[t][c] = masked_sum(s5_before_mask_q[t], terms);
+        sum_after[t][c]  = masked_sum(s5_after_mask_q[t], terms);
+      end
+    end
+  end
+
+  logic                                             s6_valid_q;
+  word_tag_t                                        s6_q;
+  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s6_before_q;
+  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s6_after_q;
+  logic        [    NumTaps-1:0]                    s6_cross_q;
+  logic                                             s6_discard_q;
+  logic        [EpochCountW-1:0]                    s6_rec_epoch_q;
+  logic                                             s6_latch_q;
+  logic                                             s6_latch_before_q;
+  logic                                             s6_ctx_early_ahead_q;
+  logic                                             s6_ctx_late_behind_q;
+  logic                                             s6_ctx_discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q           <= 1'b0;
+      s6_q                 <= '0;
+      s6_before_q          <= '0;
+      s6_after_q           <= '0;
+      s6_cross_q           <= '0;
+      s6_discard_q         <= 1'b0;
+      s6_rec_epoch_q       <= '0;
+      s6_latch_q           <= 1'b0;
+      s6_latch_before_q    <= 1'b0;
+      s6_ctx_early_ahead_q <= 1'b0;
+      s6_ctx_late_behind_q <= 1'b0;
+      s6_ctx_discard_q     <= 1'b0;
+    end else begin
+      s6_valid_q <= s5_valid_q;
+      if (s5_valid_q) begin
+        s6_q                 <= s5_q;
+        s6_before_q          <= sum_before;
+        s6_after_q           <= sum_after;
+        s6_cross_q           <= s5_cross_q;
+        s6_discard_q         <= s5_discard_q;
+        s6_rec_epoch_q       <= s5_rec_epoch_q;
+        s6_latch_q           <= s5_latch_q;
+        s6_latch_before_q    <= s5_latch_before_q;
+        s6_ctx_early_ahead_q <= s5_ctx_early_ahead_q;
+        s6_ctx_late_behind_q <= s5_ctx_late_behind_q;
+        s6_ctx_discard_q     <= s5_ctx_discard_q;
+      end
+    end
+  end
+
+  // Stage 7: accumulators and records
   context_t accum_state;
 
   msl_lane_accum u_accum (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .valid_i                (s5_valid_q),
-      .first_i                (s5_valid_q && s5_q.first),
+      .valid_i                (s6_valid_q),
+      .first_i                (s6_valid_q && s6_q.first),
       .ctx_i                  (job_q.ctx),
-      .before_i               (s5_before_q),
-      .after_i                (s5_after_q),
-      .cross_i                (s5_cross_q),
-      .discard_i              (s5_discard_q),
-      .rec_epoch_i            (s5_rec_epoch_q),
-      .cfg_after_i            (s5_q.cfg_after),
-      .cfg_changed_i          (s5_q.cfg_changed),
-      .latch_here_i           (s5_latch_q),
-      .latch_before_boundary_i(s5_latch_before_q),
-      .chan_i                 (s5_q.chan),
-      .gen_i                  (s5_q.gen),
+      .before_i               (s6_before_q),
+      .after_i                (s6_after_q),
+      .cross_i                (s6_cross_q),
+      .discard_i              (s6_discard_q),
+      .rec_epoch_i            (s6_rec_epoch_q),
+      .cfg_after_i            (s6_q.cfg_after),
+      .cfg_changed_i          (s6_q.cfg_changed),
+      .latch_here_i           (s6_latch_q),
+      .latch_before_boundary_i(s6_latch_before_q),
+      .chan_i                 (s6_q.chan),
+      .gen_i                  (s6_q.gen),
       .rec_valid_o            (rec_valid_o),
       .rec_o                  (rec_o),
       .state_o                (accum_state)
@@ -868,8 +950,8 @@ module msl_corr_lane
 
   // Write-back when the last word leaves the accumulators
   logic  last_accumulated_q;
-  chan_t s6_chan_q;
-  gen_t  s6_gen_q;
+  chan_t s7_chan_q;
+  gen_t  s7_gen_q;
 
   assign wb_fire = last_accumulated_q;
 
@@ -878,18 +960,18 @@ module msl_corr_lane
       last_accumulated_q <= 1'b0;
       wb_valid_o         <= 1'b0;
       wb_o               <= '0;
-      s6_chan_q          <= '0;
-      s6_gen_q           <= '0;
+      s7_chan_q          <= '0;
+      s7_gen_q           <= '0;
     end else begin
-      last_accumulated_q <= s5_valid_q && s5_q.last;
+      last_accumulated_q <= s6_valid_q && s6_q.last;
       wb_valid_o         <= wb_fire;
-      if (s5_valid_q && s5_q.last) begin
-        s6_chan_q <= s5_q.chan;
-        s6_gen_q  <= s5_q.gen;
+      if (s6_valid_q && s6_q.last) begin
+        s7_chan_q <= s6_q.chan;
+        s7_gen_q  <= s6_q.gen;
       end
       if (wb_fire) begin
-        wb_o.chan <= s6_chan_q;
-        wb_o.gen <= s6_gen_q;
+        wb_o.chan <= s7_chan_q;
+        wb_o.gen <= s7_gen_q;
         wb_o.ctx <= accum_state;
         wb_o.ctx.code_phase <= front_state_q.code_phase;
         wb_o.ctx.code_inc <= front_state_q.code_inc;
@@ -899,10 +981,10 @@ module msl_corr_lane
         wb_o.ctx.lfsr1 <= front_state_q.lfsr1;
         wb_o.ctx.lfsr2 <= front_state_q.lfsr2;
         wb_o.ctx.fresh <= 1'b0;
-        wb_o.ctx.early_ahead <= s5_ctx_early_ahead_q;
+        wb_o.ctx.early_ahead <= s6_ctx_early_ahead_q;
         wb_o.ctx.prompt_behind <= front_state_q.prompt_behind;
-        wb_o.ctx.late_behind <= s5_ctx_late_behind_q;
-        wb_o.ctx.late_discard <= s5_ctx_discard_q;
+        wb_o.ctx.late_behind <= s6_ctx_late_behind_q;
+        wb_o.ctx.late_discard <= s6_ctx_discard_q;
         wb_o.ctx.epoch_count <= front_state_q.epoch_count;
         wb_o.ctx.rates_pending <= front_state_q.rates_pending;
         wb_o.ctx.rates_next <= front_state_q.rates_next;
@@ -947,5 +1029,8 @@ module msl_corr_lane
               rst_ni)
   `MSL_ASSERT_KNOWN(JobReadyKnown, job_ready_o, clk_i, rst_ni)
   `MSL_ASSERT(CarrierInStep, carr_valid == s2_valid_q, clk_i, rst_ni)
+  `MSL_ASSERT(SumStageInStep, s5_valid_q |=> s6_valid_q && s6_q == $past(s5_q), clk_i, rst_ni)
+  `MSL_ASSERT(NoSumWithoutMasks, s6_valid_q |-> $past(s5_valid_q), clk_i, rst_ni)
+  `MSL_ASSERT(WriteBackAfterLastSum, s6_valid_q && s6_q.last |=> wb_fire, clk_i, rst_ni)
 
 endmodule
