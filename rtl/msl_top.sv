@@ -276,11 +276,13 @@ module msl_top
   );
 
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
-  // code memory through it
+  // code memory through it. It also runs during reset so that the lane's checkers see the
+  // reset at a clock edge; Verilator does not abort a pending |=> attempt at a disable that
+  // comes and goes between two edges of a stopped clock.
   logic lane_clk_en;
   logic lane_clk;
 
-  assign lane_clk_en = job_valid | lane_busy | cm_req;
+  assign lane_clk_en = job_valid | lane_busy | cm_req | !core_rst_n;
 
   msl_clock_gate u_lane_clock_gate (
       .clk_i      (core_clk_i),
