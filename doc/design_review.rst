@@ -74,7 +74,7 @@ Plan review
      - Busy bit per channel from grant to write-back, commands wait behind the
        channel's pending record, and generation tags.
      - ``formal/loop`` (no two grants of one channel in flight);
-       ``dv/unit/loop``
+       ``dv/unit/loop`` (commands the cycle after a record posts)
    * - R8
      - The sample-rate switch had no hardware boundary and the clock mux's dead
        time was never counted.

@@ -62,6 +62,12 @@ software would. Each record is compared field for field with the model.
      - each reset alone in mid-traffic from one core cycle to three sample
        periods, staggered releases, an access in the first cycle after each
        reset, stream break, stopped sample clock
+   * - ``reset_dma``
+     - a core reset with DMA bursts in flight on every AXI channel, reset
+       values after it, rings and channels restarted bit-exact
+   * - ``blanking``
+     - pin and detector blanking with pulses across pair, word and block
+       boundaries, AGC counts
    * - ``ratios``
      - core-to-sample clock ratios from 1.5 up, with no lost sample
    * - ``irq``
@@ -98,7 +104,8 @@ Unit testbenches
        stop and restart with stale events
    * - ``dv/unit/loop``
      - grant bound, acknowledgements, start arithmetic, open-loop epochs,
-       latch sequence and record join
+       latch sequence and record join, and an open-loop update, a start and a
+       stale record arriving the cycle after a record posts
    * - ``dv/unit/host``
      - register access rules and the DMA writer against an AXI slave model
 
