@@ -39,6 +39,10 @@ test:
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
+.PHONY: coverage
+coverage:
+	@scripts/coverage.sh $(BUILD)/cov
+
 mutants:
 	@test -f mutants/table.tsv || { echo "mutants: no mutants/table.tsv"; exit 1; }
 	@test -f scripts/mutants.py || { echo "mutants: scripts/mutants.py is not written"; exit 1; }
