@@ -65,6 +65,7 @@ run takes about 20 minutes, most of it in `make test` and `make mutants`.
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
 | `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
 | `make pnr` | the OpenROAD flow for one unit, outside CI |
+| `make coverage` | line and branch coverage from the top-level tests, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
 C++17 compiler and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
@@ -85,6 +86,7 @@ repository. Targets are the requirements' figures.
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit and the flat top meet after synthesis with ideal clocks, worst slack 41 ps in the lane; the lane placed and globally routed misses by 57.8 ps | `make synth`, `make pnr UNIT=msl_corr_lane` |
+| line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
 
 Not measured, because the units are not built: PLL lock at 35 dB-Hz and the
@@ -118,8 +120,10 @@ weakness found by a test, a proof or by reading the design.
 - `make pnr` has not been run to the end for any unit, the power run from VCD
   windows does not exist, and the synthesized netlist has not been simulated
   from unknown state in Icarus.
-- Line and branch coverage is not measured. The coverage target joins CI when
-  every unit runs at the top level.
+- Coverage is measured from the top-level tests only, by `make coverage`,
+  which is not yet part of CI. It joins CI when every unit runs at the top
+  level. The cover point for a same-address read and write of the flop RAM is
+  never hit.
 - The sample-FIFO proof is bounded at depth 48. It covers the first clear
   handshake and a reset in the middle of a handshake at fast clock ratios, but
   not a complete handshake started by a reset of one side, nor any complete
