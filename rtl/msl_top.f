@@ -14,10 +14,13 @@ rtl/fe/msl_stream_monitor.sv
 rtl/ring/msl_sample_ring.sv
 rtl/sched/msl_sched_pick.sv
 rtl/sched/msl_sched.sv
+rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv
 rtl/lane/msl_code_gen.sv
 rtl/lane/msl_carrier_nco.sv
 rtl/lane/msl_lane_accum.sv
+rtl/lane/msl_lane_front.sv
+rtl/lane/msl_lane_datapath.sv
 rtl/lane/msl_corr_lane.sv
 rtl/loop/msl_loop_rate_mul.sv
 rtl/loop/msl_loop_arbiter.sv

@@ -9,6 +9,31 @@ the next block. With immediate ring grants a block takes 69 cycles from one job
 acceptance to the next, because the next job is taken while the last words of the
 current one are still in the pipeline.
 
+Modules
+-------
+
+The lane is split at the S0 output registers (``s1_*``). The front runs the job
+and the word sequencer, and the datapath turns each registered word into tap sums,
+records and the latch slot. ``msl_corr_lane`` keeps the lane ports and only
+connects the two, and the types that cross between them are in ``msl_lane_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``msl_lane_front``
+     - job intake, prep and load, ring requests, S0 and its registers, code
+       generator and memory, carrier NCO, write-back, spacing refusal, ``busy_o``
+   * - ``msl_lane_datapath``
+     - S1 to S5, the latch slot, and the accumulators of S6
+   * - ``msl_lane_accum``
+     - tap accumulators and records
+   * - ``msl_code_gen``, ``msl_code_mem``
+     - code window and code memory
+   * - ``msl_carrier_nco``
+     - carrier phase and octants
+
 Pipeline
 --------
 
