@@ -147,10 +147,10 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - Failing endpoints
    * - ``msl_corr_lane``
      - ``make synth UNIT=msl_corr_lane``
-     - 53,187
-     - 7,721
-     - 56.4
-     - 56.4
+     - 51,738
+     - not recorded
+     - 397.1
+     - 892.1
      - 0
    * - ``msl_sched``
      - ``make synth UNIT=msl_sched``
@@ -209,7 +209,12 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 41.0 (core), 29432.8 (fe)
      - 0
 
-Every unit and the flat top meet 450 MHz at synthesis. The top contains the
+The lane row is from the RTL after its stage-5 split (masks and products
+registered ahead of tree-shaped sums, code-generator step selected last). Its
+worst path now runs from the ``code_gen_cfg_i`` port to the code-memory
+address. Before that change the lane had 56.4 ps (53,187 cells), and the
+``msl_top`` row and the place-and-route figures below were measured on that
+earlier lane. Every unit and the flat top meet 450 MHz at synthesis. The top contains the
 nine macros and the lane clock gate (``ICGx1_ASAP7_75t_R``). Its ten worst
 paths are all inside the lane.
 

@@ -85,7 +85,7 @@ repository. Targets are the requirements' figures.
 | lane cycles per block, next job overlapped | at most 72 | 69 with the ring always granting (`dv/unit/lane`) | `make test` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | every unit and the flat top meet after synthesis with ideal clocks, worst slack 41 ps in the lane; the lane placed and globally routed misses by 57.8 ps | `make synth`, `make pnr UNIT=msl_corr_lane` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
 
@@ -112,11 +112,12 @@ weakness found by a test, a proof or by reading the design.
   model, cold acquisition in 560,000 cycles, 95% of 40 acquisition trials,
   navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
-- The lane misses 450 MHz after placement and global routing by 57.8 ps at the
+- The lane missed 450 MHz after placement and global routing by 57.8 ps at the
   slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
-  global routes). The worst path is the stage that splits the 16 masked
-  products at each tap's epoch. No unit has been detail routed, so there is no
-  DRC count and no routed setup or hold figure at either corner.
+  global routes). Its sum stage has since been split, which raised its
+  synthesis slack from 56 ps to 397 ps, but placement has not been run again.
+  No unit has been detail routed, so there is no DRC count and no routed setup
+  or hold figure at either corner.
 - `make pnr` has not been run to the end for any unit, the power run from VCD
   windows does not exist, and the synthesized netlist has not been simulated
   from unknown state in Icarus.
