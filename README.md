@@ -82,7 +82,7 @@ repository. Targets are the requirements' figures.
 | epoch and measurement records against the reference model | bit-exact | every record of every top-level test bit-exact | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`) | `make test` |
 | lane enable, 12 channels at 8 MHz complex | at most 3% of core cycles | 1.28% (16,700 of 1,302,846 cycles, `lane_duty`) | `make test` |
-| lane cycles per block, next job overlapped | at most 72 | 69 with the ring always granting (`dv/unit/lane`) | `make test` |
+| lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
