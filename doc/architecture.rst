@@ -31,6 +31,29 @@ core clock.
                             | msl_host: AXI4-Lite registers, interrupts | msl_dma_writer: AXI4 |
                             +---------------------------------------------------------------+
 
+Background
+----------
+
+Several ideas come from the dissertation *Exploiting Asynchrony in GPS Receiver
+Systems to Enable Ultra-Low-Power Operation* (B. Z. X. Tang, Cornell
+University, 2014), rebuilt here as synchronous, clock-enabled logic:
+
+- Each accumulator adds small products in a narrow adder and keeps its upper
+  bits in an up/down counter that moves only on a carry or borrow (section
+  4.2, Adder and Increment-Decrement Accumulators).
+- One loop engine serves every channel, and the rates computed from epoch n
+  are applied one code period later, which is what lets the engine be slow,
+  shared and scheduling-independent (section 4.5, Optimized Tracking Loops).
+- Units run only as often as their data demands (section 4.1, Natural
+  Frequency Operation of All Sub-systems). Here that becomes per-unit clock
+  enables, with the lane enabled only while a block is in flight.
+- Assisted acquisition, FLL-to-PLL handoff, and bit and frame sync on the
+  preamble follow sections 3.1 to 3.3 (Acquisition, Tracking, Data
+  Extraction). These units are not built yet.
+
+The asynchronous circuits, the channel count and the process figures of the
+dissertation are not used.
+
 Clocks and resets
 -----------------
 
