@@ -150,5 +150,7 @@ weakness found by a test, a proof or by reading the design.
   and the measurement unit offers a latch only while it lies within 2^26
   blocks ahead of the writer. No test reaches a 38-hour sample index to show
   the aliasing cannot happen.
+- The specified latency from a sample to its ring word (at most 40 sample
+  clocks plus 10 core clocks with samples flowing) is not checked by any test.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
