@@ -5,9 +5,20 @@
 #include <vector>
 
 #include "msl_model.h"
+#include "msl_synth.h"
 #include "tb.h"
 
 namespace tb {
+
+// Pin samples of a synthesized stream
+inline std::vector<msl::model::PinSample> pins_from(const msl::synth::Output& output) {
+  std::vector<msl::model::PinSample> pins(output.data.size());
+  for (size_t index = 0; index < pins.size(); index++) {
+    pins[index].data = output.data[index];
+    pins[index].blank = output.blank[index];
+  }
+  return pins;
+}
 
 class FeDriver : public Agent {
  public:

@@ -115,11 +115,7 @@ void run_phase(tb::Env& env, const Phase& phase, int number) {
 
   // Stimulus built here so the model front end can be asked about any prefix of it
   msl::synth::Output output = msl::synth::synthesize(plan.synth, plan.samples);
-  plan.pins.resize(output.data.size());
-  for (size_t index = 0; index < output.data.size(); index++) {
-    plan.pins[index].data = output.data[index];
-    plan.pins[index].blank = output.blank[index];
-  }
+  plan.pins = tb::pins_from(output);
   auto global = std::make_shared<msl::model::GlobalConfig>();
   global->fe_cfg = plan.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK;
   global->fe_blank = plan.fe_blank;

@@ -115,11 +115,7 @@ MSL_TEST(latch, 31250, 6250) {
 
   // Expected records, computed here as well so the actions can check each latch
   msl::synth::Output output = msl::synth::synthesize(plan.synth, plan.samples);
-  plan.pins.resize(output.data.size());
-  for (size_t index = 0; index < output.data.size(); index++) {
-    plan.pins[index].data = output.data[index];
-    plan.pins[index].blank = output.blank[index];
-  }
+  plan.pins = tb::pins_from(output);
   msl::model::Scenario scenario;
   scenario.global.fe_cfg = plan.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK;
   scenario.global.fe_rate_k = rate_k;

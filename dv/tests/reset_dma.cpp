@@ -105,11 +105,7 @@ void DmaResetBench::prepare() {
     synth_.satellites.push_back(satellite);
   }
   msl::synth::Output output = msl::synth::synthesize(synth_, 4 * kSegmentSamples + 40000);
-  pins_.resize(output.data.size());
-  for (size_t index = 0; index < output.data.size(); index++) {
-    pins_[index].data = output.data[index];
-    pins_[index].blank = output.blank[index];
-  }
+  pins_ = tb::pins_from(output);
   global_.fe_cfg = MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK;
   global_.fe_rate_k = msl::model::fe_rate_k_from_rate(synth_.sample_rate_hz);
 

@@ -97,11 +97,7 @@ void ResetBench::prepare(size_t samples) {
     synth_.satellites.push_back(satellite);
   }
   msl::synth::Output output = msl::synth::synthesize(synth_, samples);
-  pins_.resize(output.data.size());
-  for (size_t index = 0; index < output.data.size(); index++) {
-    pins_[index].data = output.data[index];
-    pins_[index].blank = output.blank[index];
-  }
+  pins_ = tb::pins_from(output);
   global_.fe_cfg = MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK;
   global_.fe_rate_k = msl::model::fe_rate_k_from_rate(synth_.sample_rate_hz);
   for (int channel : channels_) (channel < 32 ? stopped_low_ : stopped_high_) |= 1u << (channel % 32);

@@ -61,11 +61,7 @@ MSL_TEST(stream_gap, 125000, 31250) {
   synth.seed = tb.options().seed + 21;
   synth.satellites = {satellite(8, 140.5, -1200.0), satellite(15, 901.25, 2200.0), satellite(27, 333.0, 600.0)};
   msl::synth::Output output = msl::synth::synthesize(synth, 8000 * 11);
-  std::vector<msl::model::PinSample> pins(output.data.size());
-  for (size_t index = 0; index < pins.size(); index++) {
-    pins[index].data = output.data[index];
-    pins[index].blank = output.blank[index];
-  }
+  std::vector<msl::model::PinSample> pins = tb::pins_from(output);
   msl::model::GlobalConfig global;
   global.fe_cfg = MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK;
   global.fe_rate_k = msl::model::fe_rate_k_from_rate(synth.sample_rate_hz);

@@ -74,11 +74,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   // Stimulus
   if (plan.pins.empty()) {
     msl::synth::Output output = msl::synth::synthesize(plan.synth, plan.samples);
-    plan.pins.resize(output.data.size());
-    for (size_t index = 0; index < output.data.size(); index++) {
-      plan.pins[index].data = output.data[index];
-      plan.pins[index].blank = output.blank[index];
-    }
+    plan.pins = tb::pins_from(output);
   }
 
   // Expected records
