@@ -413,6 +413,92 @@ package msl_pkg;
   localparam int unsigned AxiDataW = 64;
   localparam int unsigned AxiIdW = 2;
 
+  // Unit register ports
+  // The host forwards an access in a unit's address range as one request strobe, and the unit
+  // answers with exactly one response strobe, one to 15 cycles later. A hole in the range is
+  // answered with error set and rdata 0.
+  typedef enum logic [2:0] {
+    UnitNone = 3'd0,
+    UnitRateSwitch = 3'd1,
+    UnitLoop = 3'd2,
+    UnitAcq = 3'd3,
+    UnitPower = 3'd4,
+    UnitData = 3'd5
+  } reg_unit_e;
+
+  localparam int unsigned NumRegUnits = 6;
+  localparam int unsigned RegUnitTimeout = 15;
+
+  typedef struct packed {
+    logic write;
+    logic [AxilAddrW-1:0] addr;
+    logic [AxilDataW-1:0] wdata;
+  } unit_reg_req_t;
+
+  typedef struct packed {
+    logic error;
+    logic [AxilDataW-1:0] rdata;
+  } unit_reg_rsp_t;
+
+  // 0x00C0-0x00FF rate switch, 0x0200-0x03FF loop filters, 0x0400-0x04FF acquisition,
+  // 0x0500-0x05FF power, 0x0600-0x06FF data extraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic reg_unit_e reg_unit_of(logic [AxilAddrW-1:0] addr);
+    reg_unit_e unit;
+    unit = UnitNone;
+    if (addr[AxilAddrW-1:6] == 10'h003) begin
+      unit = UnitRateSwitch;
+    end else if (addr[AxilAddrW-1:9] == 7'h01) begin
+      unit = UnitLoop;
+    end else if (addr[AxilAddrW-1:8] == 8'h04) begin
+      unit = UnitAcq;
+    end else if (addr[AxilAddrW-1:8] == 8'h05) begin
+      unit = UnitPower;
+    end else if (addr[AxilAddrW-1:8] == 8'h06) begin
+      unit = UnitData;
+    end
+    return unit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Data extraction to the loop engine: bit edge found for a channel. Epoch is the record that
+  // completed bit sync and edge is the epoch number of a bit's first epoch, modulo 20.
+  localparam int unsigned BitEpochs = 20;
+  localparam int unsigned BitEdgeW = $clog2(BitEpochs);
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [EpochCountW-1:0] epoch;
+    logic [BitEdgeW-1:0] edge_pos;
+  } bit_sync_t;
+
+  // Data-extraction fields appended to an epoch record on its way to the record writer and the
+  // measurement join
+  typedef struct packed {
+    logic bit_sync;
+    logic frame_sync;
+    logic inverted;
+    logic [15:0] bit_count;
+    logic [16:0] tow;
+  } data_status_t;
+
+  typedef struct packed {
+    epoch_out_t epoch;
+    data_status_t data;
+  } data_out_t;
+
+  // Acquisition hand-off: the host writes these into the channel's window and starts it as a
+  // CH_CMD start would, with carrier phase 0 and the channel's own CH_TRACK
+  typedef struct packed {
+    chan_t chan;
+    chan_code_cfg_t code_cfg;
+    block_t start_block;
+    code_phase_t code_phase;
+    logic signed [31:0] carr_freq;
+    logic [31:0] code_freq;
+  } acq_handoff_t;
+
   // Interrupt sources, bit positions of IRQ_STATUS
   localparam int unsigned IrqChanStop = 0;
   localparam int unsigned IrqStreamBreak = 1;
