@@ -98,9 +98,11 @@
 #define MSL_CODE_MEM_LO(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w))
 #define MSL_CODE_MEM_HI(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w) + 4u)
 
-/* Reserved unit blocks, answered with SLVERR */
+/* Unit register blocks, forwarded by the host to their units */
+#define MSL_RATE_SWITCH_BLOCK_BASE 0x00C0u
+#define MSL_RATE_SWITCH_BLOCK_END  0x00FFu
 #define MSL_PROFILE_BLOCK_BASE     0x0200u
-#define MSL_PROFILE_BLOCK_END      0x02FFu
+#define MSL_PROFILE_BLOCK_END      0x03FFu
 #define MSL_ACQ_BLOCK_BASE         0x0400u
 #define MSL_ACQ_BLOCK_END          0x04FFu
 #define MSL_POWER_BLOCK_BASE       0x0500u
@@ -214,6 +216,8 @@
 #define MSL_IRQ_ACQ_DONE_SHIFT             6u
 #define MSL_IRQ_LOSS_OF_LOCK_SHIFT         7u
 #define MSL_IRQ_REFUSED_SHIFT              8u
+#define MSL_IRQ_FRAME_SYNC_SHIFT           9u
+#define MSL_IRQ_FRAME_LOSS_SHIFT           10u
 #define MSL_IRQ_CHAN_STOP_MASK             0x00000001u
 #define MSL_IRQ_STREAM_BREAK_MASK          0x00000002u
 #define MSL_IRQ_MEAS_DONE_MASK             0x00000004u
@@ -223,7 +227,9 @@
 #define MSL_IRQ_ACQ_DONE_MASK              0x00000040u
 #define MSL_IRQ_LOSS_OF_LOCK_MASK          0x00000080u
 #define MSL_IRQ_REFUSED_MASK               0x00000100u
-#define MSL_IRQ_MASK                       0x000001FFu
+#define MSL_IRQ_FRAME_SYNC_MASK            0x00000200u
+#define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
+#define MSL_IRQ_MASK                       0x000007FFu
 
 /* CH_CMD */
 #define MSL_CH_CMD_SHIFT                   0u
@@ -280,7 +286,7 @@
 #define MSL_CH_OL_EPOCH_MASK               0x0000FFFFu
 #define MSL_CH_EPOCH_MASK                  0x0000FFFFu
 
-/* Units not yet built: fixed addresses, every access answered with SLVERR until they land */
+/* Unit registers: fixed addresses, every access answered with SLVERR until the unit lands */
 #define MSL_RS_CTRL                0x00C0u
 #define MSL_RS_RATE_K              0x00C4u
 #define MSL_RS_RATIO               0x00C8u
@@ -322,6 +328,12 @@
 #define MSL_DE_BIT_SYNC            0x0604u
 #define MSL_CH_DATA_OFFSET         0x3Cu
 #define MSL_CH_DATA(c)             (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+#define MSL_CH_DATA_BIT_SYNC_MASK          0x00000001u
+#define MSL_CH_DATA_EDGE_SHIFT             1u
+#define MSL_CH_DATA_EDGE_MASK              0x0000003Eu
+#define MSL_CH_DATA_FRAME_SYNC_MASK        0x00000040u
+#define MSL_CH_DATA_INVERTED_MASK          0x00000080u
+#define MSL_CH_DATA_MASK                   0x000000FFu
 
 /* AXI responses */
 #define MSL_RESP_OKAY                      0u

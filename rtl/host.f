@@ -2,5 +2,6 @@
 rtl/host/msl_host_pkg.sv
 rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
+rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv

@@ -509,6 +509,8 @@ package msl_pkg;
   localparam int unsigned IrqAcqDone = 6;
   localparam int unsigned IrqLossOfLock = 7;
   localparam int unsigned IrqRefused = 8;
-  localparam int unsigned NumIrq = 9;
+  localparam int unsigned IrqFrameSync = 9;
+  localparam int unsigned IrqFrameLoss = 10;
+  localparam int unsigned NumIrq = 11;
 
 endpackage

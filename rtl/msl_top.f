@@ -28,6 +28,7 @@ rtl/loop/msl_loop_engine.sv
 rtl/meas/msl_meas.sv
 rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
+rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
 rtl/msl_top.sv

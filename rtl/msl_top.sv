@@ -382,6 +382,87 @@ module msl_top
 
   assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
 
+  // Unit events and per-channel data status, held at zero until their units land
+  logic acq_done;
+  logic loss_of_lock;
+  logic frame_sync;
+  logic frame_loss;
+  logic [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+
+  assign acq_done     = 1'b0;
+  assign loss_of_lock = 1'b0;
+  assign frame_sync   = 1'b0;
+  assign frame_loss   = 1'b0;
+  assign chan_data    = '0;
+
+  // Acquisition hand-off, idle until acquisition lands
+  logic acq_handoff_valid;
+  logic acq_handoff_ready;
+  acq_handoff_t acq_handoff;
+  logic acq_handoff_done;
+  logic acq_handoff_refused;
+
+  assign acq_handoff_valid = 1'b0;
+  assign acq_handoff       = '0;
+
+  // Unit register ports
+  logic [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t unit_req;
+  logic [NumRegUnits-1:0] unit_rsp_valid;
+  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
+
+  assign unit_rsp_valid[UnitNone] = 1'b0;
+  assign unit_rsp[UnitNone]       = '0;
+
+  // Rate switch and power control are not built and answer every access with SLVERR
+  msl_reg_unit_absent u_rate_switch_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitRateSwitch]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitRateSwitch]),
+      .rsp_o      (unit_rsp[UnitRateSwitch])
+  );
+
+  msl_reg_unit_absent u_power_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitPower]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitPower]),
+      .rsp_o      (unit_rsp[UnitPower])
+  );
+
+  // Replaced by the loop engine's register port
+  msl_reg_unit_absent u_loop_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitLoop]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitLoop]),
+      .rsp_o      (unit_rsp[UnitLoop])
+  );
+
+  // Replaced by the acquisition engine's register port
+  msl_reg_unit_absent u_acq_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitAcq]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitAcq]),
+      .rsp_o      (unit_rsp[UnitAcq])
+  );
+
+  // Replaced by data extraction's register port
+  msl_reg_unit_absent u_data_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitData]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitData]),
+      .rsp_o      (unit_rsp[UnitData])
+  );
+
   // Host port
   msl_host u_host (
       .clk_i             (core_clk_i),
@@ -440,6 +521,20 @@ module msl_top
       .ack_valid_i       (ack_valid),
       .ack_i             (ack),
       .lane_enable_i     (lane_clk_en),
+      .chan_data_i       (chan_data),
+      .acq_done_i        (acq_done),
+      .loss_of_lock_i    (loss_of_lock),
+      .frame_sync_i      (frame_sync),
+      .frame_loss_i      (frame_loss),
+      .acq_handoff_valid_i(acq_handoff_valid),
+      .acq_handoff_ready_o(acq_handoff_ready),
+      .acq_handoff_i     (acq_handoff),
+      .acq_handoff_done_o(acq_handoff_done),
+      .acq_handoff_refused_o(acq_handoff_refused),
+      .unit_req_valid_o  (unit_req_valid),
+      .unit_req_o        (unit_req),
+      .unit_rsp_valid_i  (unit_rsp_valid),
+      .unit_rsp_i        (unit_rsp),
       .meas_cfg_o        (meas_cfg),
       .meas_enable_set_o (meas_enable_set),
       .meas_next_i       (latch_sample),
@@ -519,6 +614,13 @@ module msl_top
   logic unused_capture;
 
   assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
+
+  // Unused until acquisition is built, and the empty unit slot
+  logic unused_handoff;
+  logic unused_unit_slot;
+
+  assign unused_handoff   = ^{acq_handoff_ready, acq_handoff_done, acq_handoff_refused};
+  assign unused_unit_slot = unit_req_valid[UnitNone];
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
               core_clk_i, core_rst_n)

@@ -2,7 +2,9 @@
 // One request is handled at a time: the address is captured, decoded in the next
 // cycle, and then applied or read through a registered mux. Channel commands read
 // the channel window through the same pipelined mux before the start or open-loop
-// update goes out, and code memory accesses wait for the lane's acknowledge.
+// update goes out, code memory accesses wait for the lane's acknowledge, and unit
+// accesses wait for the unit's response strobe. An acquisition hand-off is taken
+// between requests and runs the CH_CMD start sequence on the window it wrote.
 `include "msl_assert.svh"
 
 module msl_host
@@ -68,6 +70,23 @@ module msl_host
     input  logic                                                 ack_valid_i,
     input  epoch_ack_t                                           ack_i,
     input  logic                                                 lane_enable_i,
+    input  logic           [ NumChannels-1:0][    ChanDataW-1:0] chan_data_i,
+    // unit events
+    input  logic                                                 acq_done_i,
+    input  logic                                                 loss_of_lock_i,
+    input  logic                                                 frame_sync_i,
+    input  logic                                                 frame_loss_i,
+    // acquisition hand-off
+    input  logic                                                 acq_handoff_valid_i,
+    output logic                                                 acq_handoff_ready_o,
+    input  acq_handoff_t                                         acq_handoff_i,
+    output logic                                                 acq_handoff_done_o,
+    output logic                                                 acq_handoff_refused_o,
+    // unit register ports
+    output logic           [ NumRegUnits-1:0]                    unit_req_valid_o,
+    output unit_reg_req_t                                        unit_req_o,
+    input  logic           [ NumRegUnits-1:0]                    unit_rsp_valid_i,
+    input  unit_reg_rsp_t  [ NumRegUnits-1:0]                    unit_rsp_i,
     // measurements
     output meas_cfg_t                                            meas_cfg_o,
     output logic                                                 meas_enable_set_o,
@@ -98,21 +117,24 @@ module msl_host
     input  logic                                                 ring_error_i
 );
 
-  localparam int unsigned StateW = 4;
-  localparam logic [StateW-1:0] StIdle = 4'd0;
-  localparam logic [StateW-1:0] StAcceptWrite = 4'd1;
-  localparam logic [StateW-1:0] StAcceptRead = 4'd2;
-  localparam logic [StateW-1:0] StDecode = 4'd3;
-  localparam logic [StateW-1:0] StApply = 4'd4;
-  localparam logic [StateW-1:0] StGather = 4'd5;
-  localparam logic [StateW-1:0] StStart = 4'd6;
-  localparam logic [StateW-1:0] StCodeMem = 4'd7;
-  localparam logic [StateW-1:0] StReadLaunch = 4'd8;
-  localparam logic [StateW-1:0] StReadWait = 4'd9;
-  localparam logic [StateW-1:0] StReadOut = 4'd10;
-  localparam logic [StateW-1:0] StWriteResp = 4'd11;
-  localparam logic [StateW-1:0] StReadResp = 4'd12;
-  localparam logic [StateW-1:0] StStartWait = 4'd13;
+  localparam int unsigned StateW = 5;
+  localparam logic [StateW-1:0] StIdle = 5'd0;
+  localparam logic [StateW-1:0] StAcceptWrite = 5'd1;
+  localparam logic [StateW-1:0] StAcceptRead = 5'd2;
+  localparam logic [StateW-1:0] StDecode = 5'd3;
+  localparam logic [StateW-1:0] StApply = 5'd4;
+  localparam logic [StateW-1:0] StGather = 5'd5;
+  localparam logic [StateW-1:0] StStart = 5'd6;
+  localparam logic [StateW-1:0] StCodeMem = 5'd7;
+  localparam logic [StateW-1:0] StReadLaunch = 5'd8;
+  localparam logic [StateW-1:0] StReadWait = 5'd9;
+  localparam logic [StateW-1:0] StReadOut = 5'd10;
+  localparam logic [StateW-1:0] StWriteResp = 5'd11;
+  localparam logic [StateW-1:0] StReadResp = 5'd12;
+  localparam logic [StateW-1:0] StStartWait = 5'd13;
+  localparam logic [StateW-1:0] StUnitWait = 5'd14;
+  localparam logic [StateW-1:0] StHandoff = 5'd15;
+  localparam logic [StateW-1:0] StHandoffWait = 5'd16;
 
   localparam int unsigned KindW = 3;
   localparam logic [KindW-1:0] KindNone = 3'd0;
@@ -120,6 +142,7 @@ module msl_host
   localparam logic [KindW-1:0] KindRing = 3'd2;
   localparam logic [KindW-1:0] KindChan = 3'd3;
   localparam logic [KindW-1:0] KindCodeMem = 3'd4;
+  localparam logic [KindW-1:0] KindUnit = 3'd5;
 
   localparam int unsigned StartFields = 7;
   localparam int unsigned OlFields = 2;
@@ -161,16 +184,21 @@ module msl_host
   assign addr_high_half = addr_q[2];
 
   // Address decode
-  logic [KindW-1:0] dec_kind;
-  logic             dec_read_only;
-  logic             dec_static;
+  logic      [KindW-1:0] dec_kind;
+  logic                  dec_read_only;
+  logic                  dec_static;
+  reg_unit_e             dec_unit;
+
+  assign dec_unit = reg_unit_of(addr_q);
 
   always_comb begin
     dec_kind      = KindNone;
     dec_read_only = 1'b0;
     dec_static    = 1'b0;
     if (addr_q[1:0] == 2'b00) begin
-      if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
+      if (dec_unit != UnitNone) begin
+        dec_kind = KindUnit;
+      end else if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
           RingBlockBase[AxilAddrW-1:RingStrideW+RingIndexW]) begin
         if ((32'(addr_ring) < NumDmaRings) && (addr_ring_reg <= RingStatus)) begin
           dec_kind      = KindRing;
@@ -178,11 +206,9 @@ module msl_host
         end
       end else if (addr_q[AxilAddrW-1:ChanStrideW+ChanW] ==
                    ChanWindowBase[AxilAddrW-1:ChanStrideW+ChanW]) begin
-        if (addr_field <= ChEpoch) begin
-          dec_kind      = KindChan;
-          dec_read_only = addr_field inside {ChStatus, ChEpoch};
-          dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
-        end
+        dec_kind      = KindChan;
+        dec_read_only = addr_field inside {ChStatus, ChEpoch, ChData};
+        dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
       end else if (addr_q[AxilAddrW-1:CodeMemWindowW] ==
                    CodeMemBase[AxilAddrW-1:CodeMemWindowW]) begin
         dec_kind = KindCodeMem;
@@ -208,11 +234,13 @@ module msl_host
   end
 
   // Decoded request
-  logic [KindW-1:0] kind_q;
-  logic             read_only_q;
-  logic             static_q;
-  logic             chan_idle_q;
-  logic             code_mem_busy_q;
+  logic      [KindW-1:0] kind_q;
+  logic                  read_only_q;
+  logic                  static_q;
+  logic                  chan_idle_q;
+  gen_t                  chan_gen_q;
+  reg_unit_e             unit_q;
+  logic                  code_mem_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +248,8 @@ module msl_host
       read_only_q     <= 1'b0;
       static_q        <= 1'b0;
       chan_idle_q     <= 1'b0;
+      chan_gen_q      <= '0;
+      unit_q          <= UnitNone;
       code_mem_busy_q <= 1'b0;
     end else begin
       if (state_q == StDecode) begin
@@ -227,6 +257,8 @@ module msl_host
         read_only_q <= dec_read_only;
         static_q    <= dec_static;
         chan_idle_q <= (chan_status_i[addr_chan].state == ChIdle);
+        chan_gen_q  <= chan_status_i[addr_chan].gen;
+        unit_q      <= dec_unit;
       end
       code_mem_busy_q <= 1'b0;
       for (int c = 0; c < NumChannels; c++) begin
@@ -257,25 +289,33 @@ module msl_host
   assign cmd       = wdata_q[1:0];
 
   // Channel windows
-  chan_field_t                 rd_field_q;
-  logic        [AxilDataW-1:0] chan_rd_data;
+  chan_field_t                  rd_field_q;
+  logic         [AxilDataW-1:0] chan_rd_data;
+
+  logic                         handoff_we;
+  acq_handoff_t                 handoff_q;
+
+  assign handoff_we = (state_q == StHandoff) && chan_idle_q;
 
   msl_host_chan u_chan (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .wr_valid_i (chan_we),
-      .wr_chan_i  (addr_chan),
-      .wr_field_i (addr_field),
-      .wr_data_i  (wdata_q),
-      .rd_chan_i  (addr_chan),
-      .rd_field_i (rd_field_q),
-      .rd_data_o  (chan_rd_data),
-      .status_i   (chan_status_i),
-      .ack_valid_i(ack_valid_i),
-      .ack_i      (ack_i),
-      .track_cfg_o(track_cfg_o),
-      .code_cfg_o (code_cfg_o),
-      .open_loop_o(open_loop_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_valid_i  (chan_we),
+      .wr_chan_i   (addr_chan),
+      .wr_field_i  (addr_field),
+      .wr_data_i   (wdata_q),
+      .handoff_we_i(handoff_we),
+      .handoff_i   (handoff_q),
+      .rd_chan_i   (addr_chan),
+      .rd_field_i  (rd_field_q),
+      .rd_data_o   (chan_rd_data),
+      .status_i    (chan_status_i),
+      .ack_valid_i (ack_valid_i),
+      .ack_i       (ack_i),
+      .data_i      (chan_data_i),
+      .track_cfg_o (track_cfg_o),
+      .code_cfg_o  (code_cfg_o),
+      .open_loop_o (open_loop_o)
   );
 
   // Gather list
@@ -312,59 +352,82 @@ module msl_host
   assign gather_done = !gather_issue_q && (tag_valid_q == '0);
 
   // Main sequence
-  logic                        start_valid_q;
-  loop_start_t                 start_q;
-  logic                        stop_valid_q;
-  logic                        ol_valid_q;
-  ol_update_t                  ol_q;
-  logic                        cm_req_q;
-  logic                        cm_we_q;
-  logic        [AxilDataW-1:0] staging_q;
-  logic        [AxilDataW-1:0] global_rdata_q;
-  logic        [AxilDataW-1:0] code_half;
+  logic                            start_valid_q;
+  loop_start_t                     start_q;
+  logic                            stop_valid_q;
+  logic                            ol_valid_q;
+  ol_update_t                      ol_q;
+  logic                            cm_req_q;
+  logic                            cm_we_q;
+  logic          [  AxilDataW-1:0] staging_q;
+  logic          [  AxilDataW-1:0] global_rdata_q;
+  logic          [  AxilDataW-1:0] code_half;
+  logic          [NumRegUnits-1:0] unit_req_valid_q;
+  logic          [NumRegUnits-1:0] unit_select;
+  unit_reg_rsp_t                   unit_rsp;
+  logic                            handoff_active_q;
+  logic                            handoff_done_q;
+  logic                            handoff_refused_q;
+  logic                            gen_changed_q;
+
+  always_comb begin
+    unit_select         = '0;
+    unit_select[unit_q] = 1'b1;
+  end
+
+  assign unit_rsp = unit_rsp_i[unit_q];
 
   assign code_half = addr_high_half ? cm_rdata_i[CodeMemWordW-1:AxilDataW] :
       cm_rdata_i[AxilDataW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StIdle;
-      armed_q        <= 1'b0;
-      last_write_q   <= 1'b0;
-      awready_q      <= 1'b0;
-      wready_q       <= 1'b0;
-      arready_q      <= 1'b0;
-      bvalid_q       <= 1'b0;
-      rvalid_q       <= 1'b0;
-      bresp_q        <= RespOkay;
-      rresp_q        <= RespOkay;
-      rdata_q        <= '0;
-      addr_q         <= '0;
-      wdata_q        <= '0;
-      wstrb_q        <= '0;
-      is_write_q     <= 1'b0;
-      rd_field_q     <= ChCmd;
-      gather_ol_q    <= 1'b0;
-      gather_issue_q <= 1'b0;
-      gather_index_q <= '0;
-      tag_valid_q    <= '0;
-      tag_field_q    <= '0;
-      start_valid_q  <= 1'b0;
-      start_q        <= '0;
-      stop_valid_q   <= 1'b0;
-      ol_valid_q     <= 1'b0;
-      ol_q           <= '0;
-      cm_req_q       <= 1'b0;
-      cm_we_q        <= 1'b0;
-      staging_q      <= '0;
+      state_q           <= StIdle;
+      armed_q           <= 1'b0;
+      last_write_q      <= 1'b0;
+      awready_q         <= 1'b0;
+      wready_q          <= 1'b0;
+      arready_q         <= 1'b0;
+      bvalid_q          <= 1'b0;
+      rvalid_q          <= 1'b0;
+      bresp_q           <= RespOkay;
+      rresp_q           <= RespOkay;
+      rdata_q           <= '0;
+      addr_q            <= '0;
+      wdata_q           <= '0;
+      wstrb_q           <= '0;
+      is_write_q        <= 1'b0;
+      rd_field_q        <= ChCmd;
+      gather_ol_q       <= 1'b0;
+      gather_issue_q    <= 1'b0;
+      gather_index_q    <= '0;
+      tag_valid_q       <= '0;
+      tag_field_q       <= '0;
+      start_valid_q     <= 1'b0;
+      start_q           <= '0;
+      stop_valid_q      <= 1'b0;
+      ol_valid_q        <= 1'b0;
+      ol_q              <= '0;
+      cm_req_q          <= 1'b0;
+      cm_we_q           <= 1'b0;
+      staging_q         <= '0;
+      unit_req_valid_q  <= '0;
+      handoff_q         <= '0;
+      handoff_active_q  <= 1'b0;
+      handoff_done_q    <= 1'b0;
+      handoff_refused_q <= 1'b0;
+      gen_changed_q     <= 1'b0;
     end else begin
-      armed_q      <= 1'b1;
-      stop_valid_q <= 1'b0;
-      ol_valid_q   <= 1'b0;
+      armed_q          <= 1'b1;
+      stop_valid_q     <= 1'b0;
+      ol_valid_q       <= 1'b0;
+      unit_req_valid_q <= '0;
+      handoff_done_q   <= 1'b0;
+      gen_changed_q    <= (chan_status_i[addr_chan].gen != chan_gen_q);
 
       // Gather pipeline
-      tag_valid_q  <= {tag_valid_q[0], gather_issue_q};
-      tag_field_q  <= {tag_field_q[0], rd_field_q};
+      tag_valid_q      <= {tag_valid_q[0], gather_issue_q};
+      tag_field_q      <= {tag_field_q[0], rd_field_q};
       if (tag_valid_q[1]) begin
         unique case (tag_field_q[1])
           ChStartBlock: start_q.start_block <= chan_rd_data;
@@ -381,8 +444,16 @@ module msl_host
       end
 
       unique case (state_q)
+        // A waiting hand-off goes ahead of AXI requests. It enters the decode stage as a
+        // CH_CMD access of its channel, so the idle check and the gather see the right channel.
         StIdle: begin
-          if (armed_q) begin
+          if (armed_q && acq_handoff_valid_i) begin
+            handoff_q        <= acq_handoff_i;
+            handoff_active_q <= 1'b1;
+            addr_q           <= ChanWindowBase | (AxilAddrW'(acq_handoff_i.chan) << ChanStrideW);
+            is_write_q       <= 1'b1;
+            state_q          <= StDecode;
+          end else if (armed_q) begin
             if (s_axil_awvalid_i && s_axil_wvalid_i && (!s_axil_arvalid_i || !last_write_q)) begin
               awready_q <= 1'b1;
               wready_q  <= 1'b1;
@@ -416,14 +487,45 @@ module msl_host
 
         StDecode: begin
           rd_field_q <= addr_field;
-          state_q    <= is_write_q ? StApply : StReadLaunch;
+          if (handoff_active_q) begin
+            state_q <= StHandoff;
+          end else begin
+            state_q <= is_write_q ? StApply : StReadLaunch;
+          end
+        end
+
+        // The window is written only when the channel is idle, but the start is sent either
+        // way so that the scheduler refuses it and sets REFUSED as for a host start.
+        StHandoff: begin
+          handoff_refused_q <= !chan_idle_q;
+          start_q.chan      <= addr_chan;
+          gather_ol_q       <= 1'b0;
+          gather_issue_q    <= 1'b1;
+          gather_index_q    <= GatherIndexW'(1);
+          rd_field_q        <= gather_field(1'b0, '0);
+          state_q           <= StGather;
+        end
+
+        // Taken shows as a new generation and refused as the scheduler's strobe
+        StHandoffWait: begin
+          if (refused_i || gen_changed_q) begin
+            handoff_refused_q <= handoff_refused_q || refused_i;
+            handoff_done_q    <= 1'b1;
+            handoff_active_q  <= 1'b0;
+            state_q           <= StIdle;
+          end
         end
 
         StApply: begin
           bresp_q  <= write_error ? RespSlvErr : RespOkay;
           bvalid_q <= 1'b1;
           state_q  <= StWriteResp;
-          if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) && (cmd == CmdStart)) begin
+          if (!write_error && (kind_q == KindUnit)) begin
+            unit_req_valid_q <= unit_select;
+            bvalid_q         <= 1'b0;
+            state_q          <= StUnitWait;
+          end else if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) &&
+                       (cmd == CmdStart)) begin
             start_q.chan   <= addr_chan;
             gather_ol_q    <= 1'b0;
             gather_issue_q <= 1'b1;
@@ -483,9 +585,24 @@ module msl_host
 
         // Respond once the scheduler has taken or refused the start, so CH_STATUS shows it
         StStartWait: begin
-          if (start_done_i) begin
+          if (start_done_i && handoff_active_q) begin
+            state_q <= StHandoffWait;
+          end else if (start_done_i) begin
             bvalid_q <= 1'b1;
             state_q  <= StWriteResp;
+          end
+        end
+
+        StUnitWait: begin
+          if (unit_rsp_valid_i[unit_q] && is_write_q) begin
+            bresp_q  <= unit_rsp.error ? RespSlvErr : RespOkay;
+            bvalid_q <= 1'b1;
+            state_q  <= StWriteResp;
+          end else if (unit_rsp_valid_i[unit_q]) begin
+            rdata_q  <= unit_rsp.error ? '0 : unit_rsp.rdata;
+            rresp_q  <= unit_rsp.error ? RespSlvErr : RespOkay;
+            rvalid_q <= 1'b1;
+            state_q  <= StReadResp;
           end
         end
 
@@ -506,7 +623,10 @@ module msl_host
         end
 
         StReadLaunch: begin
-          if ((kind_q == KindCodeMem) && !read_error) begin
+          if (kind_q == KindUnit) begin
+            unit_req_valid_q <= unit_select;
+            state_q          <= StUnitWait;
+          end else if ((kind_q == KindCodeMem) && !read_error) begin
             cm_req_q <= 1'b1;
             state_q  <= StCodeMem;
           end else begin
@@ -549,23 +669,29 @@ module msl_host
     end
   end
 
-  assign s_axil_awready_o = awready_q;
-  assign s_axil_wready_o  = wready_q;
-  assign s_axil_arready_o = arready_q;
-  assign s_axil_bvalid_o  = bvalid_q;
-  assign s_axil_bresp_o   = bresp_q;
-  assign s_axil_rvalid_o  = rvalid_q;
-  assign s_axil_rresp_o   = rresp_q;
-  assign s_axil_rdata_o   = rdata_q;
-  assign start_valid_o    = start_valid_q;
-  assign start_o          = start_q;
-  assign stop_valid_o     = stop_valid_q;
-  assign ol_valid_o       = ol_valid_q;
-  assign ol_o             = ol_q;
-  assign cm_req_o         = cm_req_q;
-  assign cm_we_o          = cm_we_q;
-  assign cm_addr_o        = addr_word;
-  assign cm_wdata_o       = {wdata_q, staging_q};
+  assign s_axil_awready_o      = awready_q;
+  assign s_axil_wready_o       = wready_q;
+  assign s_axil_arready_o      = arready_q;
+  assign s_axil_bvalid_o       = bvalid_q;
+  assign s_axil_bresp_o        = bresp_q;
+  assign s_axil_rvalid_o       = rvalid_q;
+  assign s_axil_rresp_o        = rresp_q;
+  assign s_axil_rdata_o        = rdata_q;
+  assign start_valid_o         = start_valid_q;
+  assign start_o               = start_q;
+  assign stop_valid_o          = stop_valid_q;
+  assign ol_valid_o            = ol_valid_q;
+  assign ol_o                  = ol_q;
+  assign cm_req_o              = cm_req_q;
+  assign cm_we_o               = cm_we_q;
+  assign cm_addr_o             = addr_word;
+  assign cm_wdata_o            = {wdata_q, staging_q};
+  assign unit_req_valid_o      = unit_req_valid_q;
+  assign unit_req_o            = '{write: is_write_q, addr: addr_q, wdata: wdata_q};
+
+  assign acq_handoff_ready_o   = (state_q == StIdle) && armed_q;
+  assign acq_handoff_done_o    = handoff_done_q;
+  assign acq_handoff_refused_o = handoff_refused_q;
 
   // Stop channel follows the captured address
   chan_t stop_chan_q;
@@ -616,6 +742,10 @@ module msl_host
       .chan_stopped_i    (chan_stopped_i),
       .refused_i         (refused_i),
       .lane_enable_i     (lane_enable_i),
+      .acq_done_i        (acq_done_i),
+      .loss_of_lock_i    (loss_of_lock_i),
+      .frame_sync_i      (frame_sync_i),
+      .frame_loss_i      (frame_loss_i),
       .meas_cfg_o        (meas_cfg_o),
       .meas_enable_set_o (meas_enable_set_o),
       .meas_next_i       (meas_next_i),
@@ -653,5 +783,44 @@ module msl_host
   `MSL_ASSERT(AckOnlyOnRequest, cm_ack_i |-> cm_req_q, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(HandshakeKnown, {s_axil_awvalid_i, s_axil_wvalid_i, s_axil_arvalid_i,
                                      s_axil_bready_i, s_axil_rready_i}, clk_i, rst_ni)
+
+  // Unit register ports
+  `MSL_ASSERT_KNOWN(UnitResponseKnown, unit_rsp_valid_i, clk_i, rst_ni)
+  `MSL_ASSERT(UnitNoneUnused, !unit_req_valid_q[UnitNone], clk_i, rst_ni)
+  `MSL_ASSERT_ONEHOT0(UnitOneRequest, unit_req_valid_q, clk_i, rst_ni)
+  `MSL_ASSERT(
+      UnitResponseAsked,
+      (unit_rsp_valid_i != '0) |-> (state_q == StUnitWait) && (unit_req_valid_q == '0) && (unit_rsp_valid_i == unit_select),
+      clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  localparam int unsigned UnitWaitW = $clog2(RegUnitTimeout + 2);
+  logic [UnitWaitW-1:0] unit_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_wait_q <= '0;
+    end else if (state_q != StUnitWait) begin
+      unit_wait_q <= '0;
+    end else if (32'(unit_wait_q) <= RegUnitTimeout) begin
+      unit_wait_q <= unit_wait_q + 1'b1;
+    end
+  end
+
+  `MSL_ASSERT(UnitResponseInTime, state_q == StUnitWait |-> 32'(unit_wait_q) <= RegUnitTimeout,
+              clk_i, rst_ni)
+`endif
+
+  // Acquisition hand-off
+  `MSL_ASSERT_KNOWN(HandoffValidKnown, acq_handoff_valid_i, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(Handoff, acq_handoff_valid_i, acq_handoff_ready_o, acq_handoff_i, clk_i,
+                        rst_ni)
+  `MSL_ASSERT(HandoffBetweenRequests,
+              acq_handoff_ready_o |-> !(awready_q || arready_q || bvalid_q || rvalid_q), clk_i,
+              rst_ni)
+  `MSL_ASSERT(
+      HandoffNotDuringAccess,
+      handoff_active_q |-> !(awready_q || arready_q || bvalid_q || rvalid_q || (unit_req_valid_q != '0)),
+      clk_i, rst_ni)
 
 endmodule

@@ -3,28 +3,31 @@
 // parallel (tracking, code selection, open loop) leave as arrays. Reads go through
 // a two-stage mux: the first stage picks the field within each group of eight
 // channels, the second picks the group, so rd_data_o follows rd_chan_i/rd_field_i
-// by two cycles.
+// by two cycles. An acquisition hand-off writes all of its fields in one cycle.
 `include "msl_assert.svh"
 
 module msl_host_chan
   import msl_pkg::*;
   import msl_host_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             wr_valid_i,
-    input  chan_t                            wr_chan_i,
-    input  chan_field_t                      wr_field_i,
-    input  logic           [  AxilDataW-1:0] wr_data_i,
-    input  chan_t                            rd_chan_i,
-    input  chan_field_t                      rd_field_i,
-    output logic           [  AxilDataW-1:0] rd_data_o,
-    input  chan_status_t   [NumChannels-1:0] status_i,
-    input  logic                             ack_valid_i,
-    input  epoch_ack_t                       ack_i,
-    output track_cfg_t     [NumChannels-1:0] track_cfg_o,
-    output chan_code_cfg_t [NumChannels-1:0] code_cfg_o,
-    output logic           [NumChannels-1:0] open_loop_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            wr_valid_i,
+    input  chan_t                                           wr_chan_i,
+    input  chan_field_t                                     wr_field_i,
+    input  logic           [  AxilDataW-1:0]                wr_data_i,
+    input  logic                                            handoff_we_i,
+    input  acq_handoff_t                                    handoff_i,
+    input  chan_t                                           rd_chan_i,
+    input  chan_field_t                                     rd_field_i,
+    output logic           [  AxilDataW-1:0]                rd_data_o,
+    input  chan_status_t   [NumChannels-1:0]                status_i,
+    input  logic                                            ack_valid_i,
+    input  epoch_ack_t                                      ack_i,
+    input  logic           [NumChannels-1:0][ChanDataW-1:0] data_i,
+    output track_cfg_t     [NumChannels-1:0]                track_cfg_o,
+    output chan_code_cfg_t [NumChannels-1:0]                code_cfg_o,
+    output logic           [NumChannels-1:0]                open_loop_o
 );
 
   localparam int unsigned GroupSize = 8;
@@ -91,6 +94,18 @@ module msl_host_chan
         ChOlEpoch:    ol_epoch_q[wr_chan_i] <= wr_data_i[EpochCountW-1:0];
         default:      ;
       endcase
+    end else if (handoff_we_i) begin
+      source_q[handoff_i.chan]      <= handoff_i.code_cfg.source;
+      slot_q[handoff_i.chan]        <= handoff_i.code_cfg.slot;
+      open_loop_q[handoff_i.chan]   <= 1'b0;
+      seed1_q[handoff_i.chan]       <= handoff_i.code_cfg.seed1;
+      seed2_q[handoff_i.chan]       <= handoff_i.code_cfg.seed2;
+      start_block_q[handoff_i.chan] <= handoff_i.start_block;
+      code_chip_q[handoff_i.chan]   <= handoff_i.code_phase.chip;
+      code_frac_q[handoff_i.chan]   <= handoff_i.code_phase.frac;
+      carr_phase_q[handoff_i.chan]  <= '0;
+      carr_freq_q[handoff_i.chan]   <= handoff_i.carr_freq;
+      code_freq_q[handoff_i.chan]   <= handoff_i.code_freq;
     end
   end
 
@@ -145,6 +160,7 @@ module msl_host_chan
       ChOlCarrInc:  word = ol_carr_inc_q[c];
       ChOlEpoch:    word[EpochCountW-1:0] = ol_epoch_q[c];
       ChEpoch:      word[EpochCountW-1:0] = epoch_q[c];
+      ChData:       word[ChanDataW-1:0] = data_i[c];
       default:      word = '0;
     endcase
     return word;
@@ -178,10 +194,11 @@ module msl_host_chan
 
   assign rd_data_o = rd_data_q;
 
-  `MSL_ASSERT_KNOWN(WriteControlKnown, wr_valid_i, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(WriteControlKnown, {wr_valid_i, handoff_we_i}, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(AckControlKnown, ack_valid_i, clk_i, rst_ni)
-  `MSL_ASSERT(WriteFieldMapped, wr_valid_i |-> wr_field_i <= ChEpoch, clk_i, rst_ni)
-  `MSL_ASSERT(WriteNotReadOnly, wr_valid_i |-> !(wr_field_i inside {ChStatus, ChEpoch}), clk_i,
-              rst_ni)
+  `MSL_ASSERT(WriteNotCommand, wr_valid_i |-> wr_field_i != ChCmd, clk_i, rst_ni)
+  `MSL_ASSERT(WriteNotReadOnly, wr_valid_i |-> !(wr_field_i inside {ChStatus, ChEpoch, ChData}),
+              clk_i, rst_ni)
+  `MSL_ASSERT(OneWriter, !(wr_valid_i && handoff_we_i), clk_i, rst_ni)
 
 endmodule

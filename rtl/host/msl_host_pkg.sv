@@ -79,6 +79,8 @@ package msl_host_pkg;
   localparam chan_field_t ChOlCarrInc = 4'd12;
   localparam chan_field_t ChOlEpoch = 4'd13;
   localparam chan_field_t ChEpoch = 4'd14;
+  localparam chan_field_t ChData = 4'd15;
+  localparam int unsigned ChanDataW = 8;
 
   // Fixed values
   localparam logic [AxilDataW-1:0] IdValue = 32'h4D53_4C31;

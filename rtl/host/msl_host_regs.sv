@@ -37,6 +37,11 @@ module msl_host_regs
     input  logic          [NumChannels-1:0]                    chan_stopped_i,
     input  logic                                               refused_i,
     input  logic                                               lane_enable_i,
+    // unit events
+    input  logic                                               acq_done_i,
+    input  logic                                               loss_of_lock_i,
+    input  logic                                               frame_sync_i,
+    input  logic                                               frame_loss_i,
     // measurements
     output meas_cfg_t                                          meas_cfg_o,
     output logic                                               meas_enable_set_o,
@@ -236,7 +241,11 @@ module msl_host_regs
     irq_event[IrqRingFull]    = ring_full_i;
     irq_event[IrqRingError]   = ring_error_i;
     irq_event[IrqAgc]         = agc_done_i;
+    irq_event[IrqAcqDone]     = acq_done_i;
+    irq_event[IrqLossOfLock]  = loss_of_lock_i;
     irq_event[IrqRefused]     = refused_i;
+    irq_event[IrqFrameSync]   = frame_sync_i;
+    irq_event[IrqFrameLoss]   = frame_loss_i;
   end
 
   assign irq_clear = (we_i && (addr_i == AddrIrqStatus)) ? wdata_i[NumIrq-1:0] : '0;
