@@ -2,7 +2,9 @@
 #include <cstdint>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <random>
+#include <vector>
 
 #include "Vmsl_host.h"
 #include "msl_regs.h"
@@ -15,6 +17,73 @@ namespace {
 constexpr int kStatusBits = 9;
 constexpr int kCodeCfgBits = 25;
 constexpr int kTrackBits = 10;
+constexpr int kUnitRspBits = 33;
+constexpr int kChanDataBits = 8;
+
+// Unit slots of the register ports
+enum Unit { kUnitNone = 0, kUnitRateSwitch, kUnitLoop, kUnitAcq, kUnitPower, kUnitData, kNumUnits };
+
+int unit_of(uint32_t addr) {
+  if (addr >= MSL_RATE_SWITCH_BLOCK_BASE && addr <= MSL_RATE_SWITCH_BLOCK_END) return kUnitRateSwitch;
+  if (addr >= MSL_PROFILE_BLOCK_BASE && addr <= MSL_PROFILE_BLOCK_END) return kUnitLoop;
+  if (addr >= MSL_ACQ_BLOCK_BASE && addr <= MSL_ACQ_BLOCK_END) return kUnitAcq;
+  if (addr >= MSL_POWER_BLOCK_BASE && addr <= MSL_POWER_BLOCK_END) return kUnitPower;
+  if (addr >= MSL_NAV_BLOCK_BASE && addr <= MSL_NAV_BLOCK_END) return kUnitData;
+  return kUnitNone;
+}
+
+// Registers the behavioural units hold; any other address in a unit's range is a hole
+std::vector<uint32_t> unit_registers() {
+  std::vector<uint32_t> regs = {MSL_RS_CTRL,         MSL_RS_RATE_K,        MSL_RS_RATIO,
+                                MSL_RS_PERIOD_INT,   MSL_RS_PERIOD_FRAC,   MSL_RS_CORE_RATIO,
+                                MSL_RS_BLOCK,        MSL_RS_DEAD,          MSL_ACQ_CTRL,
+                                MSL_ACQ_CODE,        MSL_ACQ_CENTER_FREQ,  MSL_ACQ_BIN_STEP,
+                                MSL_ACQ_SEARCH,      MSL_ACQ_SNAPSHOT_LO,  MSL_ACQ_SNAPSHOT_HI,
+                                MSL_ACQ_THRESHOLD,   MSL_ACQ_HANDOFF_CHAN, MSL_ACQ_PEAK_LO,
+                                MSL_ACQ_PEAK_HI,     MSL_ACQ_PEAK_PHASE,   MSL_ACQ_PEAK_BIN,
+                                MSL_ACQ_SECOND_LO,   MSL_ACQ_SECOND_HI,    MSL_ACQ_STATUS,
+                                MSL_ACQ_CYCLES,      MSL_PWR_CTRL,         MSL_PWR_ON_BLOCKS,
+                                MSL_PWR_OFF_BLOCKS,  MSL_PWR_STATUS,       MSL_DE_CTRL,
+                                MSL_DE_BIT_SYNC};
+  for (uint32_t p = 0; p < 4; p++) {
+    for (uint32_t addr : {MSL_LOOP_DLL_GAIN(p), MSL_LOOP_PLL_K1(p), MSL_LOOP_PLL_K2(p),
+                          MSL_LOOP_FLL_GAIN(p), MSL_LOOP_HANDOFF_MS(p), MSL_LOOP_LOCK(p),
+                          MSL_LOOP_CN0(p)})
+      regs.push_back(addr);
+  }
+  return regs;
+}
+
+struct UnitRequest {
+  int unit;
+  bool write;
+  uint32_t addr;
+  uint32_t wdata;
+};
+
+struct UnitAnswer {
+  bool error;
+  uint32_t rdata;
+  int latency;
+};
+
+struct Handoff {
+  int chan;
+  int source;
+  int slot;
+  uint32_t seed1;
+  uint32_t seed2;
+  uint32_t block;
+  uint32_t chip;
+  uint32_t frac;
+  uint32_t carr_freq;
+  uint32_t code_freq;
+};
+
+struct StartSeen {
+  int chan;
+  uint32_t cfg, code_freq, carr_freq, carr_phase, frac, chip, block;
+};
 
 struct Access {
   uint32_t data;
@@ -23,7 +92,10 @@ struct Access {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed) { dut_ = new Vmsl_host; }
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    dut_ = new Vmsl_host;
+    for (uint32_t addr : unit_registers()) unit_regs[addr] = uint32_t(rng_());
+  }
   ~Bench() {
     dut_->final();
     delete dut_;
@@ -38,6 +110,24 @@ class Bench {
   int start_ready_delay = 5;
   uint64_t cm_word[256] = {};
   std::function<void()> each_cycle;
+
+  // Behavioural units: random latency 1 to 15 and a random share of error answers
+  std::map<uint32_t, uint32_t> unit_regs;
+  int unit_error_percent = 20;
+  std::vector<UnitRequest> unit_requests;
+  UnitAnswer last_answer{};
+
+  // Acquisition hand-off driver and the scheduler's decision
+  bool handoff_pending = false;
+  Handoff handoff{};
+  int handoffs_taken = 0;
+  int handoff_dones = 0;
+  bool handoff_refused = false;
+  bool handoff_during_access = false;
+  uint64_t handoff_taken_cycle = 0;
+  uint64_t handoff_done_cycle = 0;
+  int decisions_refused = 0;
+  StartSeen last_start{};
 
   void check(bool ok, const char* what) {
     if (ok) {
@@ -86,6 +176,22 @@ class Bench {
 
   void set_state(int chan, int state) {
     setf(dut_->chan_status_i, kStatusBits * chan + 7, 2, state);
+  }
+  int state_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 7, 2)); }
+  int gen_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 5, 2)); }
+
+  void drive_handoff() {
+    auto& h = dut_->acq_handoff_i;
+    setf(h, 0, 32, handoff.code_freq);
+    setf(h, 32, 32, handoff.carr_freq);
+    setf(h, 64, 32, handoff.frac);
+    setf(h, 96, 10, handoff.chip);
+    setf(h, 106, 32, handoff.block);
+    setf(h, 138, 10, handoff.seed2);
+    setf(h, 148, 10, handoff.seed1);
+    setf(h, 158, 4, handoff.slot);
+    setf(h, 162, 1, handoff.source);
+    setf(h, 163, 6, handoff.chan);
   }
 
   int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
@@ -143,6 +249,33 @@ class Bench {
   }
 
   void cycle() {
+    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;
+
+    // unit responder
+    dut_->unit_rsp_valid_i = 0;
+    if (unit_due_ > 0 && --unit_due_ == 0) {
+      dut_->unit_rsp_valid_i = 1u << unit_pending_;
+      setf(dut_->unit_rsp_i, kUnitRspBits * unit_pending_, 32, last_answer.rdata);
+      setf(dut_->unit_rsp_i, kUnitRspBits * unit_pending_ + 32, 1, last_answer.error);
+    }
+    if (uint32_t strobes = dut_->unit_req_valid_o) {
+      uint64_t req = dut_->unit_req_o;
+      UnitRequest r{__builtin_ctz(strobes), bool((req >> 48) & 1), uint32_t((req >> 32) & 0xFFFF),
+                    uint32_t(req)};
+      unit_requests.push_back(r);
+      check((strobes & (strobes - 1)) == 0, "one unit request strobe at a time");
+      check(r.unit == unit_of(r.addr) && r.unit != kUnitNone, "request goes to the unit of its address");
+      check(unit_due_ == 0, "no request while a unit answer is due");
+      bool exists = unit_regs.count(r.addr) != 0;
+      bool error = !exists || int(rng_() % 100) < unit_error_percent;
+      if (r.write && !error) unit_regs[r.addr] = r.wdata;
+      // an error answer carries junk that the host must not pass on
+      uint32_t rdata = (error || r.write) ? uint32_t(rng_()) | 1u : unit_regs[r.addr];
+      last_answer = UnitAnswer{error, rdata, 1 + int(rng_() % 15)};
+      unit_pending_ = r.unit;
+      unit_due_ = last_answer.latency;
+    }
+
     // code memory responder
     dut_->cm_ack_i = 0;
     if (dut_->cm_req_o) {
@@ -160,7 +293,20 @@ class Bench {
     // start acceptance, then the scheduler's decision a few cycles later
     dut_->start_ready_i = 0;
     dut_->start_done_i = 0;
-    if (start_done_delay_ > 0 && --start_done_delay_ == 0) dut_->start_done_i = 1;
+    if (decide_delay_ > 0 && --decide_delay_ == 0) {
+      if (state_of(decide_chan_) == MSL_CH_STATE_IDLE) {
+        set_state(decide_chan_, MSL_CH_STATE_ACTIVE);
+        setf(dut_->chan_status_i, kStatusBits * decide_chan_ + 5, 2, (gen_of(decide_chan_) + 1) & 3);
+      } else {
+        dut_->refused_i = 1;
+        refused_pulse_ = true;
+        decisions_refused++;
+      }
+    }
+    if (start_done_delay_ > 0 && --start_done_delay_ == 0) {
+      dut_->start_done_i = 1;
+      decide_delay_ = 1 + int(rng_() % 4);
+    }
     if (dut_->start_valid_o) {
       starts_seen_cycles++;
       if (++start_wait_ > start_ready_delay) {
@@ -168,6 +314,11 @@ class Bench {
         start_word_lo = getf(dut_->start_o, 0, 64);
         start_word_mid = getf(dut_->start_o, 64, 64);
         start_word_hi = getf(dut_->start_o, 128, 58);
+        last_start = StartSeen{int(getf(dut_->start_o, 180, 6)),  uint32_t(getf(dut_->start_o, 0, 10)),
+                               uint32_t(getf(dut_->start_o, 10, 32)), uint32_t(getf(dut_->start_o, 42, 32)),
+                               uint32_t(getf(dut_->start_o, 74, 32)), uint32_t(getf(dut_->start_o, 106, 32)),
+                               uint32_t(getf(dut_->start_o, 138, 10)), uint32_t(getf(dut_->start_o, 148, 32))};
+        decide_chan_ = last_start.chan;
         starts_taken++;
         start_wait_ = 0;
         start_done_delay_ = 5;
@@ -186,8 +337,29 @@ class Bench {
     }
     if (dut_->s_axil_bvalid_o && (dut_->start_valid_o || start_done_delay_ > 0))
       check(false, "write response waits for the start decision");
+    dut_->acq_handoff_valid_i = handoff_pending;
+    drive_handoff();
     if (each_cycle) each_cycle();
     dut_->eval();
+
+    // hand-off handshake, checked against the request in progress before this edge
+    if (dut_->acq_handoff_valid_i && dut_->acq_handoff_ready_o) {
+      handoffs_taken++;
+      handoff_pending = false;
+      handoff_taken_cycle = cycle_;
+      if (axi_busy_) handoff_during_access = true;
+    }
+    if (dut_->acq_handoff_done_o) {
+      handoff_dones++;
+      handoff_refused = dut_->acq_handoff_refused_o;
+      handoff_done_cycle = cycle_;
+    }
+    if ((dut_->s_axil_awvalid_i && dut_->s_axil_awready_o) ||
+        (dut_->s_axil_arvalid_i && dut_->s_axil_arready_o))
+      axi_busy_ = true;
+    if ((dut_->s_axil_bvalid_o && dut_->s_axil_bready_i) ||
+        (dut_->s_axil_rvalid_o && dut_->s_axil_rready_i))
+      axi_busy_ = false;
     tick();
   }
 
@@ -208,6 +380,12 @@ class Bench {
   int cm_wait_ = 0;
   int start_wait_ = 0;
   int start_done_delay_ = 0;
+  int decide_delay_ = 0;
+  int decide_chan_ = 0;
+  bool refused_pulse_ = false;
+  int unit_due_ = 0;
+  int unit_pending_ = 0;
+  bool axi_busy_ = false;
 
   void tick() {
     dut_->clk_i = 1;
@@ -314,12 +492,14 @@ int main(int argc, char** argv) {
   }
 
   // SLVERR cases
-  const uint32_t unmapped[] = {0x0008, 0x004C, 0x0200, 0x02FC, 0x0400, 0x0500, 0x0600,
-                               0x0160, 0x011C, 0x103C, 0x0802, 0x3000, 0x01D0};
+  const uint32_t unmapped[] = {0x0008, 0x004C, 0x00A0, 0x00BC, 0x0160, 0x011C, 0x01D0, 0x01FC,
+                               0x0700, 0x0802, 0x0FFC, 0x3000, 0xFFFC};
   for (uint32_t addr : unmapped) {
+    size_t forwarded = tb.unit_requests.size();
     tb.check(tb.write(addr, 1) == MSL_RESP_SLVERR, "unmapped write answered SLVERR");
     Access a = tb.read(addr);
     tb.check(a.resp == MSL_RESP_SLVERR && a.data == 0, "unmapped read answered SLVERR with 0");
+    tb.check(tb.unit_requests.size() == forwarded, "unmapped access not forwarded");
   }
   const uint32_t read_only[] = {MSL_ID, MSL_FE_LOST, MSL_CYCLES_LO, MSL_RING_WRITE_INDEX(1),
                                 MSL_CH_STATUS(3), MSL_CH_EPOCH(3), MSL_MEAS_STATUS};
@@ -525,6 +705,265 @@ int main(int argc, char** argv) {
       tb.check(write_at == 0 && read_at == 1 && read_data == value,
                "third contest goes to the write");
     }
+  }
+
+  // Unit register forwarding against the behavioural units
+  {
+    const std::vector<uint32_t> regs = unit_registers();
+    const uint32_t holes[] = {0x00E0, 0x00FC, 0x021C, 0x0300, 0x03FC, 0x0424,
+                              0x04FC, 0x0510, 0x05FC, 0x0608, 0x06FC};
+    bool latency_seen[16] = {};
+    int outcomes[2][2] = {};
+    for (int i = 0; i < 400; i++) {
+      bool hole = rng() % 5 == 0;
+      uint32_t addr = hole ? holes[rng() % std::size(holes)] : regs[rng() % regs.size()];
+      bool write = rng() & 1;
+      size_t before = tb.unit_requests.size();
+      uint32_t held = tb.unit_regs.count(addr) ? tb.unit_regs[addr] : 0;
+      uint32_t value = uint32_t(rng());
+      Access a{0, -1};
+      if (write) {
+        a.resp = tb.write(addr, value);
+      } else {
+        a = tb.read(addr);
+      }
+      bool one = tb.unit_requests.size() == before + 1;
+      tb.check(one, "one unit request per access");
+      if (!one) continue;
+      const UnitRequest& r = tb.unit_requests.back();
+      tb.check(r.unit == unit_of(addr) && r.write == write && r.addr == addr &&
+                   (!write || r.wdata == value),
+               "request carries the access");
+      const UnitAnswer& answer = tb.last_answer;
+      latency_seen[answer.latency] = true;
+      outcomes[write][answer.error]++;
+      tb.check(!hole || answer.error, "hole answered with error");
+      int wanted = answer.error ? MSL_RESP_SLVERR : MSL_RESP_OKAY;
+      if (a.resp != wanted || (!write && a.data != (answer.error ? 0 : held)))
+        std::printf("  unit access 0x%04x %s resp %d data 0x%08x, unit answered error %d\n", addr,
+                    write ? "write" : "read", a.resp, a.data, answer.error);
+      tb.check(a.resp == wanted, "unit answer becomes the AXI response");
+      if (!write) tb.check(a.data == (answer.error ? 0 : held), "unit read data, 0 on error");
+    }
+    for (int l = 1; l <= 15; l++) tb.check(latency_seen[l], "every unit latency from 1 to 15 seen");
+    tb.check(outcomes[0][0] && outcomes[0][1] && outcomes[1][0] && outcomes[1][1],
+             "reads and writes seen with and without error");
+
+    // A partial strobe is refused by the host itself
+    tb.unit_error_percent = 0;
+    tb.check(tb.write(MSL_ACQ_THRESHOLD, 0x1234) == MSL_RESP_OKAY, "unit write without error");
+    size_t before = tb.unit_requests.size();
+    for (uint32_t strobe : {0x0u, 0x1u, 0x7u, 0xEu})
+      tb.check(tb.write(MSL_ACQ_THRESHOLD, 0x5678, strobe) == MSL_RESP_SLVERR,
+               "unit write with a partial strobe answered SLVERR");
+    tb.check(tb.unit_requests.size() == before, "partial strobe not forwarded");
+    tb.check(tb.unit_regs[MSL_ACQ_THRESHOLD] == 0x1234, "partial strobe changes nothing");
+    tb.expect_read(MSL_ACQ_THRESHOLD, 0x1234, "unit register read back");
+    tb.unit_error_percent = 20;
+  }
+
+  // CH_DATA from data extraction
+  {
+    uint32_t data[64];
+    for (int c = 0; c < 64; c++) {
+      data[c] = uint32_t(rng()) & MSL_CH_DATA_MASK;
+      setf(tb.dut_->chan_data_i, kChanDataBits * c, kChanDataBits, data[c]);
+    }
+    for (int c : {0, 1, 7, 8, 31, 32, 55, 63}) tb.expect_read(MSL_CH_DATA(c), data[c], "CH_DATA");
+    tb.check(tb.write(MSL_CH_DATA(8), 0xFF) == MSL_RESP_SLVERR, "CH_DATA write answered SLVERR");
+    tb.expect_read(MSL_CH_DATA(8), data[8], "CH_DATA unchanged by a write");
+  }
+
+  // Unit interrupt events
+  {
+    struct Event {
+      uint8_t* input;
+      uint32_t mask;
+      const char* name;
+    };
+    const Event events[] = {{&tb.dut_->acq_done_i, MSL_IRQ_ACQ_DONE_MASK, "ACQ_DONE"},
+                            {&tb.dut_->loss_of_lock_i, MSL_IRQ_LOSS_OF_LOCK_MASK, "LOSS_OF_LOCK"},
+                            {&tb.dut_->frame_sync_i, MSL_IRQ_FRAME_SYNC_MASK, "FRAME_SYNC"},
+                            {&tb.dut_->frame_loss_i, MSL_IRQ_FRAME_LOSS_MASK, "FRAME_LOSS"}};
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    tb.expect_read(MSL_IRQ_STATUS, 0, "IRQ_STATUS clear before the unit events");
+    for (const Event& e : events) {
+      tb.write(MSL_IRQ_ENABLE, e.mask);
+      *e.input = 1;
+      tb.cycle();
+      *e.input = 0;
+      tb.cycle();
+      tb.cycle();
+      tb.expect_read(MSL_IRQ_STATUS, e.mask, e.name);
+      tb.check(tb.dut_->irq_o == 1, "unit event raises irq_o when enabled");
+      tb.each_cycle = [&]() { *e.input = !tb.dut_->s_axil_bvalid_o; };
+      tb.write(MSL_IRQ_STATUS, e.mask);
+      tb.each_cycle = nullptr;
+      *e.input = 0;
+      tb.expect_read(MSL_IRQ_STATUS, e.mask, "unit event with its clear keeps the bit");
+      tb.write(MSL_IRQ_STATUS, e.mask);
+      tb.expect_read(MSL_IRQ_STATUS, 0, "unit event bit cleared by W1C");
+    }
+    tb.write(MSL_IRQ_ENABLE, 0);
+  }
+
+  // Acquisition hand-off
+  auto random_handoff = [&](int chan) {
+    Handoff h;
+    h.chan = chan;
+    h.source = int(rng() & 1);
+    h.slot = int(rng() & 0xF);
+    h.seed1 = uint32_t(rng() & 0x3FF);
+    h.seed2 = uint32_t(rng() & 0x3FF);
+    h.block = uint32_t(rng());
+    h.chip = uint32_t(rng() % 1023);
+    h.frac = uint32_t(rng());
+    h.carr_freq = uint32_t(rng());
+    h.code_freq = uint32_t(rng());
+    return h;
+  };
+  auto wait_handoff_done = [&](int dones) {
+    for (int i = 0; i < 500 && tb.handoff_dones < dones; i++) tb.cycle();
+    tb.check(tb.handoff_dones == dones, "hand-off reported done");
+  };
+  auto handoff_window = [&](const Handoff& h) {
+    int c = h.chan;
+    tb.expect_read(MSL_CH_CFG(c), uint32_t(h.source) | (uint32_t(h.slot) << MSL_CH_CFG_CODE_SLOT_SHIFT),
+                   "hand-off CH_CFG, OPEN_LOOP cleared");
+    tb.expect_read(MSL_CH_SEEDS(c), h.seed1 | (h.seed2 << MSL_CH_SEEDS_SEED2_SHIFT), "hand-off CH_SEEDS");
+    tb.expect_read(MSL_CH_START_BLOCK(c), h.block, "hand-off CH_START_BLOCK");
+    tb.expect_read(MSL_CH_CODE_CHIP(c), h.chip, "hand-off CH_CODE_CHIP");
+    tb.expect_read(MSL_CH_CODE_FRAC(c), h.frac, "hand-off CH_CODE_FRAC");
+    tb.expect_read(MSL_CH_CARR_PHASE(c), 0, "hand-off CH_CARR_PHASE");
+    tb.expect_read(MSL_CH_CARR_FREQ(c), h.carr_freq, "hand-off CH_CARR_FREQ");
+    tb.expect_read(MSL_CH_CODE_FREQ(c), h.code_freq, "hand-off CH_CODE_FREQ");
+  };
+  {
+    // idle channel: window written and started
+    const int c = 21;
+    const uint32_t track = (2u << MSL_CH_TRACK_SPACING_SHIFT) | (4u << MSL_CH_TRACK_INT_LEN_SHIFT) |
+                           (3u << MSL_CH_TRACK_PROFILE_SHIFT);
+    tb.write(MSL_CH_CFG(c), MSL_CH_CFG_OPEN_LOOP_MASK | MSL_CH_CFG_CODE_SOURCE_MASK);
+    tb.write(MSL_CH_CARR_PHASE(c), 0x12345678);
+    tb.write(MSL_CH_TRACK(c), track);
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    Handoff h = random_handoff(c);
+    int starts = tb.starts_taken;
+    int gen = tb.gen_of(c);
+    tb.handoff = h;
+    tb.handoff_pending = true;
+    wait_handoff_done(1);
+    tb.check(tb.handoffs_taken == 1 && !tb.handoff_during_access, "hand-off taken between requests");
+    tb.check(!tb.handoff_refused, "hand-off of an idle channel not refused");
+    tb.check(tb.starts_taken == starts + 1, "hand-off sends one start");
+    const StartSeen& s = tb.last_start;
+    tb.check(s.chan == c && s.block == h.block && s.chip == h.chip && s.frac == h.frac &&
+                 s.carr_phase == 0 && s.carr_freq == h.carr_freq && s.code_freq == h.code_freq,
+             "hand-off start carries its values");
+    uint32_t cfg = s.cfg;
+    tb.check(((cfg >> 7) & 7) == 2 && ((cfg >> 2) & 31) == 4 && (cfg & 3) == 3,
+             "hand-off start keeps CH_TRACK");
+    tb.check(tb.gen_of(c) == ((gen + 1) & 3) && tb.handoff_done_cycle > tb.handoff_taken_cycle,
+             "done reported after the scheduler took the start");
+    handoff_window(h);
+    tb.expect_read(MSL_CH_TRACK(c), track, "hand-off keeps CH_TRACK");
+    uint64_t code = getf(tb.dut_->code_cfg_o, kCodeCfgBits * c, kCodeCfgBits);
+    tb.check(code == ((uint64_t(h.source) << 24) | (uint64_t(h.slot) << 20) | (h.seed1 << 10) | h.seed2),
+             "hand-off code selection reaches code_cfg_o");
+    tb.check(getf(tb.dut_->open_loop_o, c, 1) == 0, "hand-off clears open_loop_o");
+    tb.expect_read(MSL_IRQ_STATUS, 0, "accepted hand-off raises no interrupt");
+  }
+  {
+    // busy channel: nothing written, start refused by the scheduler
+    const int c = 22;
+    Handoff old = random_handoff(c);
+    tb.write(MSL_CH_CFG(c), uint32_t(old.source) | (uint32_t(old.slot) << MSL_CH_CFG_CODE_SLOT_SHIFT));
+    tb.write(MSL_CH_SEEDS(c), old.seed1 | (old.seed2 << MSL_CH_SEEDS_SEED2_SHIFT));
+    tb.write(MSL_CH_START_BLOCK(c), old.block);
+    tb.write(MSL_CH_CODE_CHIP(c), old.chip);
+    tb.write(MSL_CH_CODE_FRAC(c), old.frac);
+    tb.write(MSL_CH_CARR_PHASE(c), 0);
+    tb.write(MSL_CH_CARR_FREQ(c), old.carr_freq);
+    tb.write(MSL_CH_CODE_FREQ(c), old.code_freq);
+    tb.set_state(c, MSL_CH_STATE_STOPPING);
+    int starts = tb.starts_taken;
+    int refusals = tb.decisions_refused;
+    tb.handoff = random_handoff(c);
+    tb.handoff_pending = true;
+    wait_handoff_done(2);
+    tb.check(tb.handoffs_taken == 2 && !tb.handoff_during_access, "second hand-off taken");
+    tb.check(tb.handoff_refused, "hand-off of a busy channel refused");
+    tb.check(tb.starts_taken == starts + 1 && tb.decisions_refused == refusals + 1,
+             "refused hand-off goes through the scheduler");
+    tb.check(tb.last_start.chan == c && tb.last_start.block == old.block, "refused start carries the old window");
+    handoff_window(old);
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_REFUSED_MASK, "refused hand-off sets REFUSED");
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    tb.set_state(c, MSL_CH_STATE_IDLE);
+  }
+  {
+    // busy at the check, idle by the time the scheduler decides: still reported refused
+    const int c = 27;
+    uint32_t old_block = uint32_t(rng());
+    tb.write(MSL_CH_START_BLOCK(c), old_block);
+    tb.set_state(c, MSL_CH_STATE_STOPPING);
+    int gen = tb.gen_of(c);
+    tb.handoff = random_handoff(c);
+    tb.handoff_pending = true;
+    tb.each_cycle = [&]() {
+      if (tb.dut_->start_valid_o) tb.set_state(c, MSL_CH_STATE_IDLE);
+    };
+    wait_handoff_done(3);
+    tb.each_cycle = nullptr;
+    tb.check(tb.handoff_refused, "hand-off refused when the channel was busy at the check");
+    tb.check(tb.gen_of(c) == ((gen + 1) & 3) && tb.last_start.block == old_block,
+             "scheduler took the old window");
+    tb.expect_read(MSL_CH_START_BLOCK(c), old_block, "window not written");
+  }
+  {
+    // hand-off raised during a unit read waits for its response
+    const int c = 23;
+    size_t before = tb.unit_requests.size();
+    tb.handoff = random_handoff(c);
+    tb.each_cycle = [&]() {
+      if (tb.unit_requests.size() > before && tb.handoffs_taken == 3) tb.handoff_pending = true;
+    };
+    tb.unit_error_percent = 0;
+    uint32_t held = tb.unit_regs[MSL_DE_CTRL];
+    tb.expect_read(MSL_DE_CTRL, held, "unit read with a hand-off waiting");
+    tb.check(tb.handoffs_taken == 3, "hand-off not taken during a unit read");
+    tb.each_cycle = nullptr;
+    wait_handoff_done(4);
+    tb.check(tb.handoffs_taken == 4 && !tb.handoff_during_access, "hand-off taken after the unit read");
+    handoff_window(tb.handoff);
+    tb.unit_error_percent = 20;
+
+    // and during a host start, whose start goes first
+    const int host_chan = 24;
+    const int later_chan = 25;
+    tb.handoff = random_handoff(later_chan);
+    tb.each_cycle = [&]() {
+      if (tb.dut_->start_valid_o && tb.handoffs_taken == 4) tb.handoff_pending = true;
+    };
+    tb.write(MSL_CH_START_BLOCK(host_chan), 0xABC);
+    int starts = tb.starts_taken;
+    tb.check(tb.write(MSL_CH_CMD(host_chan), MSL_CH_CMD_START) == MSL_RESP_OKAY, "host start");
+    tb.check(tb.last_start.chan == host_chan && tb.handoffs_taken == 4,
+             "hand-off waits for the host start");
+    tb.each_cycle = nullptr;
+    wait_handoff_done(5);
+    tb.check(tb.starts_taken == starts + 2 && tb.last_start.chan == later_chan && !tb.handoff_refused &&
+                 !tb.handoff_during_access,
+             "hand-off started after the host start");
+  }
+  {
+    // an AXI request waiting with a hand-off is served after it
+    const int c = 26;
+    tb.handoff = random_handoff(c);
+    tb.handoff_pending = true;
+    tb.expect_read(MSL_CH_START_BLOCK(c), tb.handoff.block, "read waiting behind a hand-off sees its write");
+    tb.check(tb.handoffs_taken == 6 && !tb.handoff_during_access, "hand-off goes ahead of a waiting read");
+    wait_handoff_done(6);
   }
 
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
