@@ -208,6 +208,19 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
 The write response of a start is returned once the start has been taken or
 refused, so a read of ``CH_STATUS`` after it shows the outcome.
 
+Acquisition can also start a channel when its search succeeds (an acquisition
+hand-off). The hand-off fills the channel's window with the search result and
+then starts the channel exactly as ``CH_CMD`` = 1 does, under the same rules.
+It writes ``CH_CFG.CODE_SOURCE`` and ``CODE_SLOT``, ``CH_SEEDS``,
+``CH_START_BLOCK``, ``CH_CODE_CHIP``, ``CH_CODE_FRAC``, ``CH_CARR_FREQ`` and
+``CH_CODE_FREQ``, sets ``CH_CARR_PHASE`` to 0 and clears ``CH_CFG.OPEN_LOOP``.
+``CH_TRACK`` keeps the value the host gave it. A hand-off is taken only between
+two AXI4-Lite requests. When the channel is not idle at that point, nothing is
+written and the hand-off is refused, and ``CH_STATUS.REFUSED`` and
+``IRQ_STATUS.REFUSED`` are set as for a refused host start. Note that a channel
+that was stopping when the hand-off was refused and becomes idle before the
+refused start reaches the scheduler is started from its window as it was.
+
 Write-backs, records, acknowledgements and measurement slots carry the
 generation. Any of them with a generation other than the channel's current one
 is dropped, so nothing from before a restart reaches the new channel or the
@@ -494,14 +507,36 @@ Global registers
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
 
-Registers of units not yet built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Unit registers
+~~~~~~~~~~~~~~
 
-The rate switch, the loop filters, acquisition, power control and data
-extraction have their addresses fixed below so that the header and the top
-level do not change when they land. Until a unit is built, every access to its
-registers is answered with SLVERR. Field encodings and arithmetic are
-specified with each unit before its RTL lands.
+The registers of the rate switch, the loop filters, acquisition, power control
+and data extraction are held in the units themselves. The host forwards every
+access in a unit's range to that unit and answers with the unit's response.
+The wstrb rule above is checked by the host, so a partial write never reaches
+a unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - unit
+   * - 0x00C0 to 0x00FF
+     - rate switch
+   * - 0x0200 to 0x03FF
+     - loop filters
+   * - 0x0400 to 0x04FF
+     - acquisition
+   * - 0x0500 to 0x05FF
+     - power control
+   * - 0x0600 to 0x06FF
+     - data extraction
+
+An address in a unit's range that holds no register is answered with SLVERR.
+Until a unit is built, every access to its range is answered with SLVERR,
+which is the case for the rate switch and power control. The addresses below
+are fixed so that the header and the top level do not change when a unit
+lands. Field encodings and arithmetic are specified with each unit.
 
 .. list-table::
    :header-rows: 1
@@ -663,9 +698,6 @@ specified with each unit before its RTL lands.
      - RW
      - histogram count and margin for bit sync
 
-Channel c's data-extraction status is ``CH_DATA`` at offset 0x3C of its window
-(RO): 0 BIT_SYNC, 5:1 bit edge position in ms, 6 FRAME_SYNC, 7 INVERTED.
-
 ``CODE_LFSR`` resets to the GPS C/A generator.
 
 Interrupts
@@ -697,13 +729,19 @@ Interrupts
      - an AGC window completes
    * - 6
      - ACQ_DONE
-     - reserved for acquisition
+     - acquisition reports a finished search
    * - 7
      - LOSS_OF_LOCK
-     - reserved for the loop filters
+     - the loop filters report a loss of lock
    * - 8
      - REFUSED
      - a start is refused
+   * - 9
+     - FRAME_SYNC
+     - data extraction reports frame sync on a channel
+   * - 10
+     - FRAME_LOSS
+     - data extraction reports a loss of frame sync on a channel
 
 An event in the same cycle as a write of one to its bit leaves the bit set.
 
@@ -786,6 +824,11 @@ that is not idle is answered with SLVERR and changes nothing.
      - CH_EPOCH
      - RO
      - 15:0 last acknowledged epoch
+   * - 0x3C
+     - CH_DATA
+     - RO
+     - data-extraction status: 0 BIT_SYNC, 5:1 bit edge position in ms,
+       6 FRAME_SYNC, 7 INVERTED (0 while data extraction is not built)
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half
@@ -808,6 +851,8 @@ Where requests meet
 - ``CH_STATUS.CAUSE`` keeps the cause of the last stop until the next stop.
 - The AXI4-Lite port handles one request at a time. Write and read
   requests waiting together are taken alternately, starting with the write.
+- An acquisition hand-off waits for the request in progress to be answered.
+  A hand-off and a request waiting together are served hand-off first.
 
 Records
 -------

@@ -14,7 +14,7 @@ read wait together the port alternates between them, and the first such
 contest after reset goes to the write. The readies come from flops, so no
 handshake can happen in reset or in the first cycle after it.
 
-The design is split over three files:
+The design is split over four files:
 
 .. list-table::
    :header-rows: 1
@@ -22,14 +22,16 @@ The design is split over three files:
    * - module
      - contents
    * - ``msl_host``
-     - request sequencer, address decode, SLVERR checks, channel commands and
-       the code memory window
+     - request sequencer, address decode, SLVERR checks, channel commands, the
+       code memory window, unit forwarding and the acquisition hand-off
    * - ``msl_host_regs``
      - global and ring registers, IRQ_STATUS, CH_STOPPED, the cycle counters and
        the high-half capture of 64-bit quantities
    * - ``msl_host_chan``
-     - the 64 channel windows in flops, the parallel settings for the scheduler
-       and CH_EPOCH
+     - the 64 channel windows in flops, the parallel settings for the scheduler,
+       CH_EPOCH and CH_DATA
+   * - ``msl_reg_unit_absent``
+     - stand-in register port of a unit that is not built
 
 Channel windows are read through a two-stage mux. The first stage picks the
 field within each group of eight channels and the second picks the group, so a
@@ -47,6 +49,10 @@ Note that the idle check for static channel fields and the code memory busy
 flag are registered. A channel that has just gone idle can therefore still be
 refused for one cycle, which is harmless because the host retries.
 
+CH_DATA is not stored in the host. Data extraction drives ``chan_data_i`` (eight
+bits per channel) and the read goes through the same two-stage mux as the
+other fields.
+
 Interrupts are set by the event strobes and cleared by a write of one. The
 status is updated as ``(status & ~clear) | event``, so an event in the cycle of
 its clear keeps the bit. ``irq_o`` is a flop of ``|(status & enable)``.
@@ -54,6 +60,65 @@ its clear keeps the bit. ``irq_o`` is a flop of ``|(status & enable)``.
 The 64-bit cycle counters are two 32-bit incrementers. The carry into the high
 half is a flag computed one cycle ahead, so both halves change on the same
 edge and a low read always captures a matching high half.
+
+Unit register ports
+-------------------
+
+The registers of the rate switch, the loop filters, acquisition, power control
+and data extraction live in those units. ``reg_unit_of`` in ``msl_pkg`` maps an
+address to its unit, and the decode stage turns a hit into a unit access. The
+host still owns the strobe check, so a write with a partial ``wstrb`` gets
+SLVERR in the apply cycle and the unit never sees it.
+
+For an access that passes, the host raises ``unit_req_valid_o[u]`` for one
+cycle with the captured write flag, address and data on the shared
+``unit_req_o``. It then waits for ``unit_rsp_valid_i[u]`` and turns the
+response into OKAY or SLVERR. The read data is forced to 0 on an error, so a
+unit does not have to clear it. A unit must answer exactly once, one to
+``RegUnitTimeout`` (15) cycles after the request. We do not build a timeout
+in hardware. The assertions ``UnitResponseInTime`` and ``UnitResponseAsked``
+catch a late, missing, early or unasked response in simulation. Slot
+``UnitNone`` (index 0) is never requested and is tied off in the top level.
+
+A unit that is not built is stood in for by ``msl_reg_unit_absent``, which
+answers every request one cycle later with the error bit set. The top level
+has five of them, one per unit. The loop filters, acquisition and data
+extraction replace theirs when they land, and each of those three instances
+carries a comment naming its unit.
+
+Acquisition hand-off
+--------------------
+
+Acquisition hands a found satellite to a channel through a valid/ready port
+(``acq_handoff_valid_i``, ``acq_handoff_ready_o``, ``acq_handoff_i``). Ready is
+high only while the sequencer is idle, so a hand-off never splits an AXI
+request. When both wait in the same cycle, the hand-off goes first. This is
+safe because acquisition cannot issue a second hand-off without host writes.
+
+A hand-off enters the decode stage as a CH_CMD access of its channel, so the
+idle check and the generation capture are the ones a host start uses. In the
+next cycle ``msl_host_chan`` writes every hand-off field in one go if the
+channel is idle (CH_CFG code source and slot with OPEN_LOOP cleared, CH_SEEDS,
+CH_START_BLOCK, CH_CODE_CHIP, CH_CODE_FRAC, CH_CARR_PHASE = 0, CH_CARR_FREQ
+and CH_CODE_FREQ). CH_TRACK is left alone. The sequencer then runs the same
+gather and ``start_valid_o`` handshake as a CH_CMD start.
+
+We send the start even when the channel is busy and nothing was written. The
+scheduler then refuses it and sets CH_STATUS.REFUSED and the REFUSED interrupt
+exactly as for a host start, with no extra path in the host.
+
+``start_done_i`` only says that the scheduler has taken the command, not what
+it decided, so the hand-off waits one step further. It ends when either
+``refused_i`` pulses or the channel's generation differs from the one captured
+at decode, whichever comes first. Then ``acq_handoff_done_o`` pulses for one
+cycle with ``acq_handoff_refused_o`` valid beside it. Refused is reported when
+the host found the channel busy or the scheduler refused the start (for
+example on a stream break or the legality rule).
+
+Note that a channel found stopping can go idle before the refused start
+reaches the scheduler. The scheduler then takes the start with the window as
+it was. We still report the hand-off as refused, because acquisition's values
+were not written.
 
 DMA writer
 ----------
@@ -82,7 +147,59 @@ records for the ring are dropped until HALTED is written with one.
 Ports added for the top
 -----------------------
 
-The ring registers pass between the two units as arrays indexed by ring:
+These ``msl_host`` ports connect the units around it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - meaning
+   * - ``chan_data_i``
+     - ``logic [NumChannels-1:0][ChanDataW-1:0]``
+     - CH_DATA image of each channel, from data extraction
+   * - ``acq_done_i``
+     - ``logic``
+     - event of IRQ bit 6 (ACQ_DONE)
+   * - ``loss_of_lock_i``
+     - ``logic``
+     - event of IRQ bit 7 (LOSS_OF_LOCK)
+   * - ``frame_sync_i``
+     - ``logic``
+     - event of IRQ bit 9 (FRAME_SYNC)
+   * - ``frame_loss_i``
+     - ``logic``
+     - event of IRQ bit 10 (FRAME_LOSS)
+   * - ``acq_handoff_valid_i``
+     - ``logic``
+     - a hand-off is offered
+   * - ``acq_handoff_ready_o``
+     - ``logic``
+     - the hand-off is taken in a cycle with valid and ready high
+   * - ``acq_handoff_i``
+     - ``acq_handoff_t``
+     - channel, code selection, start block, code phase and both frequencies
+   * - ``acq_handoff_done_o``
+     - ``logic``
+     - one-cycle strobe when the scheduler has taken or refused the start
+   * - ``acq_handoff_refused_o``
+     - ``logic``
+     - valid with ``acq_handoff_done_o``, high when the hand-off was refused
+   * - ``unit_req_valid_o``
+     - ``logic [NumRegUnits-1:0]``
+     - one-cycle request strobe, indexed by ``reg_unit_e``
+   * - ``unit_req_o``
+     - ``unit_reg_req_t``
+     - write flag, address and write data, shared by all units
+   * - ``unit_rsp_valid_i``
+     - ``logic [NumRegUnits-1:0]``
+     - one-cycle response strobe of each unit
+   * - ``unit_rsp_i``
+     - ``unit_reg_rsp_t [NumRegUnits-1:0]``
+     - error flag and read data of each unit
+
+The ring registers pass between the host and the DMA writer as arrays indexed
+by ring:
 
 .. list-table::
    :header-rows: 1
@@ -125,3 +242,15 @@ limit and the 4 KB rule. The host testbench checks reset values against
 ``include/msl_regs.h``, read back of RW registers, every SLVERR case, the start
 and open-loop payloads, the code memory window, W1C with an event in the same
 cycle, 64-bit capture and the write/read alternation.
+
+For the unit ports the host testbench has its own behavioural units. They hold
+the registers named in ``msl_regs.h``, treat every other address of their range
+as a hole, and answer after a random 1 to 15 cycles with a random error on
+about one access in five. Junk read data comes with every error answer. The
+testbench checks 400 random reads and writes against that model, partial
+strobes, CH_DATA, the four unit interrupt events (with a clear in the same
+cycle), and the hand-off: an idle channel written and started, a busy channel
+refused, a channel that goes idle behind a refused hand-off, and a hand-off
+that arrives during a unit read, during a host start or together with a read.
+A small scheduler model in the testbench decides each start one to four
+cycles after ``start_done_i``.
