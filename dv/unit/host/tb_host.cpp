@@ -32,7 +32,7 @@ int unit_of(uint32_t addr) {
   return kUnitNone;
 }
 
-// Registers the behavioural units hold; any other address in a unit's range is a hole
+// Registers held by the behavioural units. Other addresses in a unit's range are holes.
 std::vector<uint32_t> unit_registers() {
   std::vector<uint32_t> regs = {MSL_RS_CTRL,         MSL_RS_RATE_K,        MSL_RS_RATIO,
                                 MSL_RS_PERIOD_INT,   MSL_RS_PERIOD_FRAC,   MSL_RS_CORE_RATIO,
@@ -111,13 +111,13 @@ class Bench {
   uint64_t cm_word[256] = {};
   std::function<void()> each_cycle;
 
-  // Behavioural units: random latency 1 to 15 and a random share of error answers
+  // Behavioural units with random latency and errors
   std::map<uint32_t, uint32_t> unit_regs;
   int unit_error_percent = 20;
   std::vector<UnitRequest> unit_requests;
   UnitAnswer last_answer{};
 
-  // Acquisition hand-off driver and the scheduler's decision
+  // Hand-off driver and scheduler decisions
   bool handoff_pending = false;
   Handoff handoff{};
   int handoffs_taken = 0;
@@ -269,7 +269,7 @@ class Bench {
       bool exists = unit_regs.count(r.addr) != 0;
       bool error = !exists || int(rng_() % 100) < unit_error_percent;
       if (r.write && !error) unit_regs[r.addr] = r.wdata;
-      // an error answer carries junk that the host must not pass on
+      // junk read data with every error, which the host must not pass on
       uint32_t rdata = (error || r.write) ? uint32_t(rng_()) | 1u : unit_regs[r.addr];
       last_answer = UnitAnswer{error, rdata, 1 + int(rng_() % 15)};
       unit_pending_ = r.unit;
@@ -342,7 +342,7 @@ class Bench {
     if (each_cycle) each_cycle();
     dut_->eval();
 
-    // hand-off handshake, checked against the request in progress before this edge
+    // hand-off handshake against the request in progress before this edge
     if (dut_->acq_handoff_valid_i && dut_->acq_handoff_ready_o) {
       handoffs_taken++;
       handoff_pending = false;
@@ -839,7 +839,7 @@ int main(int argc, char** argv) {
     tb.expect_read(MSL_CH_CODE_FREQ(c), h.code_freq, "hand-off CH_CODE_FREQ");
   };
   {
-    // idle channel: window written and started
+    // Idle channel written and started
     const int c = 21;
     const uint32_t track = (2u << MSL_CH_TRACK_SPACING_SHIFT) | (4u << MSL_CH_TRACK_INT_LEN_SHIFT) |
                            (3u << MSL_CH_TRACK_PROFILE_SHIFT);
@@ -874,7 +874,7 @@ int main(int argc, char** argv) {
     tb.expect_read(MSL_IRQ_STATUS, 0, "accepted hand-off raises no interrupt");
   }
   {
-    // busy channel: nothing written, start refused by the scheduler
+    // Busy channel left alone and refused
     const int c = 22;
     Handoff old = random_handoff(c);
     tb.write(MSL_CH_CFG(c), uint32_t(old.source) | (uint32_t(old.slot) << MSL_CH_CFG_CODE_SLOT_SHIFT));
@@ -902,7 +902,7 @@ int main(int argc, char** argv) {
     tb.set_state(c, MSL_CH_STATE_IDLE);
   }
   {
-    // busy at the check, idle by the time the scheduler decides: still reported refused
+    // A channel found stopping that goes idle before the decision is still reported refused
     const int c = 27;
     uint32_t old_block = uint32_t(rng());
     tb.write(MSL_CH_START_BLOCK(c), old_block);
@@ -921,7 +921,7 @@ int main(int argc, char** argv) {
     tb.expect_read(MSL_CH_START_BLOCK(c), old_block, "window not written");
   }
   {
-    // hand-off raised during a unit read waits for its response
+    // Hand-off raised during a unit read
     const int c = 23;
     size_t before = tb.unit_requests.size();
     tb.handoff = random_handoff(c);
@@ -938,7 +938,7 @@ int main(int argc, char** argv) {
     handoff_window(tb.handoff);
     tb.unit_error_percent = 20;
 
-    // and during a host start, whose start goes first
+    // Hand-off raised during a host start
     const int host_chan = 24;
     const int later_chan = 25;
     tb.handoff = random_handoff(later_chan);
@@ -957,7 +957,7 @@ int main(int argc, char** argv) {
              "hand-off started after the host start");
   }
   {
-    // an AXI request waiting with a hand-off is served after it
+    // Read waiting together with a hand-off
     const int c = 26;
     tb.handoff = random_handoff(c);
     tb.handoff_pending = true;
