@@ -729,19 +729,19 @@ Interrupts
      - an AGC window completes
    * - 6
      - ACQ_DONE
-     - acquisition reports a finished search
+     - an acquisition search ends (``ACQ_STATUS.DONE`` is set)
    * - 7
      - LOSS_OF_LOCK
-     - the loop filters report a loss of lock
+     - reserved for the loop filters
    * - 8
      - REFUSED
      - a start is refused
    * - 9
      - FRAME_SYNC
-     - data extraction reports frame sync on a channel
+     - a channel's frame sync is declared (see :doc:`navigation`)
    * - 10
      - FRAME_LOSS
-     - data extraction reports a loss of frame sync on a channel
+     - a channel's frame sync is lost while it runs (see :doc:`navigation`)
 
 An event in the same cycle as a write of one to its bit leaves the bit set.
 
@@ -827,8 +827,9 @@ that is not idle is answered with SLVERR and changes nothing.
    * - 0x3C
      - CH_DATA
      - RO
-     - data-extraction status: 0 BIT_SYNC, 5:1 bit edge position in ms,
-       6 FRAME_SYNC, 7 INVERTED (0 while data extraction is not built)
+     - 0 BIT_SYNC, 5:1 EDGE (bit edge position in ms, ``edge_pos`` of the
+       latest record), 6 FRAME_SYNC, 7 INVERTED. Reads 0 while the channel is
+       idle.
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half
