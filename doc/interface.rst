@@ -263,6 +263,33 @@ one to clear) and WO (reads return 0).
 Registers that read a 64-bit quantity hold it in two words; reading the low
 word captures the high word, which the next read of the high word returns.
 
+Unit register ranges
+~~~~~~~~~~~~~~~~~~~~
+
+The registers of the rate switch, the loop filters, acquisition, power control
+and data extraction are held in the units themselves. The host forwards every
+access in a unit's range to that unit and answers with the unit's response.
+The wstrb rule above is checked by the host, so a partial write never reaches
+a unit. An address in a unit's range that holds no register is answered with
+SLVERR, and so is every access to the range of a unit that is not built (the
+rate switch and power control, for example).
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - unit
+   * - 0x00C0 to 0x00FF
+     - rate switch
+   * - 0x0200 to 0x03FF
+     - loop filters
+   * - 0x0400 to 0x04FF
+     - acquisition
+   * - 0x0500 to 0x05FF
+     - power control
+   * - 0x0600 to 0x06FF
+     - data extraction
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -507,36 +534,14 @@ Global registers
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
 
-Unit registers
-~~~~~~~~~~~~~~
+Registers of units not yet built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The registers of the rate switch, the loop filters, acquisition, power control
-and data extraction are held in the units themselves. The host forwards every
-access in a unit's range to that unit and answers with the unit's response.
-The wstrb rule above is checked by the host, so a partial write never reaches
-a unit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - range
-     - unit
-   * - 0x00C0 to 0x00FF
-     - rate switch
-   * - 0x0200 to 0x03FF
-     - loop filters
-   * - 0x0400 to 0x04FF
-     - acquisition
-   * - 0x0500 to 0x05FF
-     - power control
-   * - 0x0600 to 0x06FF
-     - data extraction
-
-An address in a unit's range that holds no register is answered with SLVERR.
-Until a unit is built, every access to its range is answered with SLVERR,
-which is the case for the rate switch and power control. The addresses below
-are fixed so that the header and the top level do not change when a unit
-lands. Field encodings and arithmetic are specified with each unit.
+The rate switch, the loop filters, acquisition, power control and data
+extraction have their addresses fixed below so that the header and the top
+level do not change when they land. Until a unit is built, every access to its
+registers is answered with SLVERR. Field encodings and arithmetic are
+specified with each unit before its RTL lands.
 
 .. list-table::
    :header-rows: 1
