@@ -213,13 +213,12 @@ hand-off). The hand-off fills the channel's window with the search result and
 then starts the channel exactly as ``CH_CMD`` = 1 does, under the same rules.
 It writes ``CH_CFG.CODE_SOURCE`` and ``CODE_SLOT``, ``CH_SEEDS``,
 ``CH_START_BLOCK``, ``CH_CODE_CHIP``, ``CH_CODE_FRAC``, ``CH_CARR_FREQ`` and
-``CH_CODE_FREQ``, sets ``CH_CARR_PHASE`` to 0 and clears ``CH_CFG.OPEN_LOOP``.
-``CH_TRACK`` keeps the value the host gave it. A hand-off is taken only between
-two AXI4-Lite requests. When the channel is not idle at that point, nothing is
+``CH_CODE_FREQ`` and sets ``CH_CARR_PHASE`` to 0. ``CH_CFG.OPEN_LOOP`` and
+``CH_TRACK`` keep the values the host gave them. A hand-off is taken only
+between two AXI4-Lite requests. When the channel is not idle at that point, nothing is
 written and the hand-off is refused, and ``CH_STATUS.REFUSED`` and
-``IRQ_STATUS.REFUSED`` are set as for a refused host start. Note that a channel
-that was stopping when the hand-off was refused and becomes idle before the
-refused start reaches the scheduler is started from its window as it was.
+``IRQ_STATUS.REFUSED`` are set as for a refused host start. The refusal holds
+even when the channel becomes idle before the start reaches the scheduler.
 
 Write-backs, records, acknowledgements and measurement slots carry the
 generation. Any of them with a generation other than the channel's current one

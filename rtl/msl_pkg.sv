@@ -271,9 +271,11 @@ package msl_pkg;
     logic spacing_refused;
   } chan_status_t;
 
-  // Host start request, from the channel window
+  // Host start request, from the channel window. Refuse marks a hand-off the host found busy,
+  // which goes through the start path only so that the scheduler refuses it.
   typedef struct packed {
     chan_t chan;
+    logic refuse;
     block_t start_block;
     code_phase_t code_phase;
     logic [NcoW-1:0] carr_phase;

@@ -98,9 +98,9 @@ safe because acquisition cannot issue a second hand-off without host writes.
 A hand-off enters the decode stage as a CH_CMD access of its channel, so the
 idle check and the generation capture are the ones a host start uses. In the
 next cycle ``msl_host_chan`` writes every hand-off field in one go if the
-channel is idle (CH_CFG code source and slot with OPEN_LOOP cleared, CH_SEEDS,
+channel is idle (CH_CFG code source and slot, CH_SEEDS,
 CH_START_BLOCK, CH_CODE_CHIP, CH_CODE_FRAC, CH_CARR_PHASE = 0, CH_CARR_FREQ
-and CH_CODE_FREQ). CH_TRACK is left alone. The sequencer then runs the same
+and CH_CODE_FREQ). CH_TRACK and OPEN_LOOP are left alone. The sequencer then runs the same
 gather and ``start_valid_o`` handshake as a CH_CMD start.
 
 We send the start even when the channel is busy and nothing was written. The
@@ -115,10 +115,10 @@ cycle with ``acq_handoff_refused_o`` valid beside it. Refused is reported when
 the host found the channel busy or the scheduler refused the start (for
 example on a stream break or the legality rule).
 
-Note that a channel found stopping can go idle before the refused start
-reaches the scheduler. The scheduler then takes the start with the window as
-it was. We still report the hand-off as refused, because acquisition's values
-were not written.
+A channel found busy can go idle before the start reaches the scheduler. The
+start therefore carries ``refuse`` (``loop_start_t``), and the loop engine
+passes it on as a refused Init, so the scheduler refuses it whatever the
+channel's state is by then.
 
 DMA writer
 ----------

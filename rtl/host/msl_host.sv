@@ -499,6 +499,7 @@ module msl_host
         StHandoff: begin
           handoff_refused_q <= !chan_idle_q;
           start_q.chan      <= addr_chan;
+          start_q.refuse    <= !chan_idle_q;
           gather_ol_q       <= 1'b0;
           gather_issue_q    <= 1'b1;
           gather_index_q    <= GatherIndexW'(1);
@@ -527,6 +528,7 @@ module msl_host
           end else if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) &&
                        (cmd == CmdStart)) begin
             start_q.chan   <= addr_chan;
+            start_q.refuse <= 1'b0;
             gather_ol_q    <= 1'b0;
             gather_issue_q <= 1'b1;
             gather_index_q <= GatherIndexW'(1);

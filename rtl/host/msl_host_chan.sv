@@ -97,7 +97,6 @@ module msl_host_chan
     end else if (handoff_we_i) begin
       source_q[handoff_i.chan]      <= handoff_i.code_cfg.source;
       slot_q[handoff_i.chan]        <= handoff_i.code_cfg.slot;
-      open_loop_q[handoff_i.chan]   <= 1'b0;
       seed1_q[handoff_i.chan]       <= handoff_i.code_cfg.seed1;
       seed2_q[handoff_i.chan]       <= handoff_i.code_cfg.seed2;
       start_block_q[handoff_i.chan] <= handoff_i.start_block;

@@ -405,7 +405,7 @@ module msl_loop_engine
   assign cmd_o = '{
           op: SchedCmdInit,
           chan: start_q.chan,
-          refuse: !legal_q,
+          refuse: !legal_q || start_q.refuse,
           start_block: start_q.start_block,
           code_phase: start_q.code_phase,
           code_inc: code_inc_q,
@@ -418,7 +418,7 @@ module msl_loop_engine
   // The scheduler accepts an Init only for a channel that is idle in status_i in the handshake
   // cycle. We write the table under the same condition, so a refused start never overwrites the
   // rates of a running channel.
-  assign init_write = cmd_valid_o && cmd_ready_i && legal_q
+  assign init_write = cmd_valid_o && cmd_ready_i && legal_q && !start_q.refuse
       && (status_i[start_q.chan[IndexW-1:0]].state == ChIdle);
 
   // Reserved

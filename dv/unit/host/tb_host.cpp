@@ -83,6 +83,7 @@ struct Handoff {
 struct StartSeen {
   int chan;
   uint32_t cfg, code_freq, carr_freq, carr_phase, frac, chip, block;
+  bool refuse;
 };
 
 struct Access {
@@ -294,7 +295,7 @@ class Bench {
     dut_->start_ready_i = 0;
     dut_->start_done_i = 0;
     if (decide_delay_ > 0 && --decide_delay_ == 0) {
-      if (state_of(decide_chan_) == MSL_CH_STATE_IDLE) {
+      if (state_of(decide_chan_) == MSL_CH_STATE_IDLE && !decide_refuse_) {
         set_state(decide_chan_, MSL_CH_STATE_ACTIVE);
         setf(dut_->chan_status_i, kStatusBits * decide_chan_ + 5, 2, (gen_of(decide_chan_) + 1) & 3);
       } else {
@@ -313,12 +314,14 @@ class Bench {
         dut_->start_ready_i = 1;
         start_word_lo = getf(dut_->start_o, 0, 64);
         start_word_mid = getf(dut_->start_o, 64, 64);
-        start_word_hi = getf(dut_->start_o, 128, 58);
-        last_start = StartSeen{int(getf(dut_->start_o, 180, 6)),  uint32_t(getf(dut_->start_o, 0, 10)),
+        start_word_hi = getf(dut_->start_o, 128, 59);
+        last_start = StartSeen{int(getf(dut_->start_o, 181, 6)),  uint32_t(getf(dut_->start_o, 0, 10)),
                                uint32_t(getf(dut_->start_o, 10, 32)), uint32_t(getf(dut_->start_o, 42, 32)),
                                uint32_t(getf(dut_->start_o, 74, 32)), uint32_t(getf(dut_->start_o, 106, 32)),
-                               uint32_t(getf(dut_->start_o, 138, 10)), uint32_t(getf(dut_->start_o, 148, 32))};
+                               uint32_t(getf(dut_->start_o, 138, 10)), uint32_t(getf(dut_->start_o, 148, 32)),
+                               getf(dut_->start_o, 180, 1) != 0};
         decide_chan_ = last_start.chan;
+        decide_refuse_ = last_start.refuse;
         starts_taken++;
         start_wait_ = 0;
         start_done_delay_ = 5;
@@ -382,6 +385,7 @@ class Bench {
   int start_done_delay_ = 0;
   int decide_delay_ = 0;
   int decide_chan_ = 0;
+  bool decide_refuse_ = false;
   bool refused_pulse_ = false;
   int unit_due_ = 0;
   int unit_pending_ = 0;
@@ -556,7 +560,7 @@ int main(int argc, char** argv) {
   tb.check(tb.starts_taken == 1, "one start request");
   tb.check(tb.starts_seen_cycles > 20, "start held until ready");
   {
-    // loop_start_t from bit 0: cfg, code_freq, carr_freq, carr_phase, frac, chip, block, chan
+    // loop_start_t from bit 0: cfg, code_freq, carr_freq, carr_phase, frac, chip, block, refuse, chan
     unsigned __int128 lo = tb.start_word_lo;
     unsigned __int128 all = lo | ((unsigned __int128)tb.start_word_mid << 64);
     auto field = [&](int lsb, int width) -> uint64_t {
@@ -573,7 +577,8 @@ int main(int argc, char** argv) {
     uint64_t upper = tb.start_word_hi;
     tb.check(((upper >> (138 - 128)) & 0x3FF) == 0x2AB, "start code chip");
     tb.check(((upper >> (148 - 128)) & 0xFFFFFFFF) == 0xCAFE0001, "start block");
-    tb.check(((upper >> (180 - 128)) & 0x3F) == chan, "start channel");
+    tb.check(((upper >> (180 - 128)) & 1) == 0, "host start not marked refused");
+    tb.check(((upper >> (181 - 128)) & 0x3F) == chan, "start channel");
   }
 
   // Stop and open-loop update
@@ -826,10 +831,12 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 500 && tb.handoff_dones < dones; i++) tb.cycle();
     tb.check(tb.handoff_dones == dones, "hand-off reported done");
   };
-  auto handoff_window = [&](const Handoff& h) {
+  auto handoff_window = [&](const Handoff& h, bool open_loop) {
     int c = h.chan;
-    tb.expect_read(MSL_CH_CFG(c), uint32_t(h.source) | (uint32_t(h.slot) << MSL_CH_CFG_CODE_SLOT_SHIFT),
-                   "hand-off CH_CFG, OPEN_LOOP cleared");
+    tb.expect_read(MSL_CH_CFG(c),
+                   uint32_t(h.source) | (uint32_t(h.slot) << MSL_CH_CFG_CODE_SLOT_SHIFT) |
+                       (open_loop ? MSL_CH_CFG_OPEN_LOOP_MASK : 0u),
+                   "hand-off CH_CFG, OPEN_LOOP kept");
     tb.expect_read(MSL_CH_SEEDS(c), h.seed1 | (h.seed2 << MSL_CH_SEEDS_SEED2_SHIFT), "hand-off CH_SEEDS");
     tb.expect_read(MSL_CH_START_BLOCK(c), h.block, "hand-off CH_START_BLOCK");
     tb.expect_read(MSL_CH_CODE_CHIP(c), h.chip, "hand-off CH_CODE_CHIP");
@@ -865,12 +872,12 @@ int main(int argc, char** argv) {
              "hand-off start keeps CH_TRACK");
     tb.check(tb.gen_of(c) == ((gen + 1) & 3) && tb.handoff_done_cycle > tb.handoff_taken_cycle,
              "done reported after the scheduler took the start");
-    handoff_window(h);
+    handoff_window(h, true);
     tb.expect_read(MSL_CH_TRACK(c), track, "hand-off keeps CH_TRACK");
     uint64_t code = getf(tb.dut_->code_cfg_o, kCodeCfgBits * c, kCodeCfgBits);
     tb.check(code == ((uint64_t(h.source) << 24) | (uint64_t(h.slot) << 20) | (h.seed1 << 10) | h.seed2),
              "hand-off code selection reaches code_cfg_o");
-    tb.check(getf(tb.dut_->open_loop_o, c, 1) == 0, "hand-off clears open_loop_o");
+    tb.check(getf(tb.dut_->open_loop_o, c, 1) == 1, "hand-off keeps open_loop_o");
     tb.expect_read(MSL_IRQ_STATUS, 0, "accepted hand-off raises no interrupt");
   }
   {
@@ -896,13 +903,13 @@ int main(int argc, char** argv) {
     tb.check(tb.starts_taken == starts + 1 && tb.decisions_refused == refusals + 1,
              "refused hand-off goes through the scheduler");
     tb.check(tb.last_start.chan == c && tb.last_start.block == old.block, "refused start carries the old window");
-    handoff_window(old);
+    handoff_window(old, false);
     tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_REFUSED_MASK, "refused hand-off sets REFUSED");
     tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
     tb.set_state(c, MSL_CH_STATE_IDLE);
   }
   {
-    // A channel found stopping that goes idle before the decision is still reported refused
+    // A channel found stopping that goes idle before the decision is still refused
     const int c = 27;
     uint32_t old_block = uint32_t(rng());
     tb.write(MSL_CH_START_BLOCK(c), old_block);
@@ -916,8 +923,8 @@ int main(int argc, char** argv) {
     wait_handoff_done(3);
     tb.each_cycle = nullptr;
     tb.check(tb.handoff_refused, "hand-off refused when the channel was busy at the check");
-    tb.check(tb.gen_of(c) == ((gen + 1) & 3) && tb.last_start.block == old_block,
-             "scheduler took the old window");
+    tb.check(tb.last_start.refuse && tb.last_start.block == old_block, "start marked refused with the old window");
+    tb.check(tb.gen_of(c) == gen, "refused hand-off not started");
     tb.expect_read(MSL_CH_START_BLOCK(c), old_block, "window not written");
   }
   {
@@ -935,7 +942,7 @@ int main(int argc, char** argv) {
     tb.each_cycle = nullptr;
     wait_handoff_done(4);
     tb.check(tb.handoffs_taken == 4 && !tb.handoff_during_access, "hand-off taken after the unit read");
-    handoff_window(tb.handoff);
+    handoff_window(tb.handoff, false);
     tb.unit_error_percent = 20;
 
     // Hand-off raised during a host start
