@@ -2,6 +2,7 @@
 // The same engine runs with the 3-bit cos/sin table and integer sums, or with exact
 // cos/sin and double sums for the precision comparison. Phases are integer in both,
 // because the increments are exact in 2^-32 units and the fixed-point phase is exact.
+#include <algorithm>
 #include <cmath>
 
 #include "msl_model.h"
@@ -490,12 +491,44 @@ DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleS
 }
 
 Result run(const Scenario& input, const FrontEnd& front_end) {
-  // A FIFO clear raises a stream break, which stops every channel started before it
+  // A FIFO clear raises a stream break, which stops every channel started before it. We take the lane to
+  // finish every readable block before the writer completes the next one, so only a start can be overrun.
+  // Overruns from lane load depend on scheduling and are not modeled.
   Scenario scenario = input;
-  for (ChannelRun& channel_run : scenario.runs) {
-    for (uint64_t word : front_end.clear_words()) {
-      const uint64_t block = word / kWordsPerBlock;
-      if (block > channel_run.start_block && block < channel_run.stop_block) channel_run.stop_block = block;
+  const std::vector<uint64_t> clears = front_end.clear_words();
+  std::vector<uint32_t> causes(scenario.runs.size(), kCauseNone);
+  for (size_t index = 0; index < scenario.runs.size(); ++index) {
+    ChannelRun& channel_run = scenario.runs[index];
+    uint32_t& cause = causes[index];
+    if (channel_run.stop_block != UINT64_MAX) cause = kCauseHost;
+    if (channel_run.start_index == kNoIndex) {
+      for (uint64_t word : clears) {
+        const uint64_t block = word / kWordsPerBlock;
+        if (block > channel_run.start_block && block < channel_run.stop_block) {
+          channel_run.stop_block = block;
+          cause = kCauseStreamBreak;
+        }
+      }
+      continue;
+    }
+
+    // Overrun at the start
+    const size_t before = std::min(channel_run.clears_before_start, clears.size());
+    const uint64_t stream_block = before ? clears[before - 1] / kWordsPerBlock : 0;
+    const uint64_t writer_block = channel_run.start_index / kSamplesPerBlock;
+    if (channel_run.start_block < stream_block || channel_run.start_block + kOverrunAge <= writer_block) {
+      channel_run.stop_block = channel_run.start_block;
+      cause = kCauseOverrun;
+      continue;
+    }
+
+    // Later clears stop the channel even before its first block
+    for (size_t clear = before; clear < clears.size(); ++clear) {
+      const uint64_t block = std::max(clears[clear] / kWordsPerBlock, channel_run.start_block);
+      if (block < channel_run.stop_block) {
+        channel_run.stop_block = block;
+        cause = kCauseStreamBreak;
+      }
     }
   }
 
@@ -530,7 +563,8 @@ Result run(const Scenario& input, const FrontEnd& front_end) {
         channel_result.generation = generation[channel];
       } else {
         generation[channel] = channel_result.generation;
-        busy[channel] = channel_run.stop_block == UINT64_MAX;
+        channel_result.cause = causes[index];
+        busy[channel] = channel_result.cause == kCauseNone;
       }
     }
     result.channels.push_back(channel_result);

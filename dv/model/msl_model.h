@@ -141,6 +141,12 @@ struct OpenLoopUpdate {
   uint32_t carr_inc = 0;
 };
 
+constexpr uint64_t kNoIndex = UINT64_MAX;
+constexpr uint64_t kOverrunAge = 63;  // writer block minus next block
+
+// CH_STATUS.CAUSE
+enum StopCause : uint32_t { kCauseNone = 0, kCauseHost = 1, kCauseOverrun = 2, kCauseStreamBreak = 3 };
+
 // One accepted or refused start of a channel, with the host's later writes
 struct ChannelRun {
   int channel = 0;
@@ -155,6 +161,12 @@ struct ChannelRun {
   uint32_t code_freq = 0;  // 1/256 chip/s
   uint64_t stop_block = UINT64_MAX;  // first block the channel no longer processes
   bool stream_break_at_start = false;  // FE_STATUS.STREAM_BREAK was set when the start was written
+
+  // Host timing of the start for the overrun rule: SAMPLE_INDEX when the start was taken, and the number of
+  // FIFO clears of the front end before it. Without an index the start block is taken as readable, and a clear
+  // stops the run only when it falls after the start block.
+  uint64_t start_index = kNoIndex;
+  size_t clears_before_start = 0;
   std::vector<TrackWrite> track_writes;       // in block order
   std::vector<OpenLoopUpdate> ol_updates;     // in write order, each written after the previous landed
 };
@@ -302,6 +314,8 @@ struct ChannelResult {
   bool spacing_refused = false;  // CH_STATUS.SPACING_REFUSED at the end
   uint32_t generation = 0;
   uint64_t end_sample = 0;       // one past the last sample processed
+  uint32_t cause = kCauseNone;   // how the run ended, kCauseNone while it is still active or when refused
+  bool stopped() const { return cause == kCauseOverrun || cause == kCauseStreamBreak; }  // CH_STOPPED, CHAN_STOP
   std::vector<EpochRecord> records;
   std::vector<MeasRecord> meas_records;
 };

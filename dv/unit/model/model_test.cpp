@@ -479,6 +479,78 @@ void test_real_format() {
                broken.channels[0].records.size()));
 }
 
+// Overrun of timed starts and stops by a later clear
+
+void test_overrun() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.012;
+  const std::vector<model::PinSample> pins = setup.pins();
+  model::Scenario scenario = setup.scenario();
+  const model::ChannelRun plain = scenario.runs[0];
+  scenario.runs.clear();
+
+  // Writer in block 72: block 10 is still readable, block 9 is not
+  const uint64_t index = 72 * model::kSamplesPerBlock + 304;
+  const uint64_t blocks[] = {10, 9, 20};
+  const int channels[] = {3, 4, 4};
+  for (int n = 0; n < 3; ++n) {
+    model::ChannelRun run = plain;
+    run.channel = channels[n];
+    run.start_block = blocks[n];
+    run.start_index = index;
+    scenario.runs.push_back(run);
+  }
+  model::Scenario untimed = scenario;
+  untimed.runs.resize(1);
+  untimed.runs[0].start_index = model::kNoIndex;
+  const model::Result result = model::run(scenario, pins);
+  const model::Result reference = model::run(untimed, pins);
+  const model::ChannelResult& behind = result.channels[0];
+  const model::ChannelResult& overrun = result.channels[1];
+  const model::ChannelResult& restart = result.channels[2];
+  check(behind.cause == model::kCauseNone && !behind.records.empty() &&
+            behind.records.size() == reference.channels[0].records.size() &&
+            behind.records.back() == reference.channels[0].records.back(),
+        "a start 62 blocks behind the writer runs as an untimed one");
+  check(overrun.cause == model::kCauseOverrun && overrun.stopped() && overrun.records.empty() && !overrun.refused &&
+            overrun.generation == 1 && overrun.end_sample == 9 * model::kSamplesPerBlock,
+        "a start 63 blocks behind the writer is overrun at once");
+  check(!restart.refused && restart.generation == 2 && restart.cause == model::kCauseNone && !restart.records.empty(),
+        "the overrun channel is idle and takes the next start");
+
+  // A clear after sample 20,000 starts the new stream at block 20
+  model::FrontEnd front_end(scenario.global);
+  front_end.push(pins.data(), 20000);
+  front_end.clear();
+  front_end.push(pins.data() + 20000, pins.size() - 20000);
+  scenario.runs.clear();
+  const uint64_t after = 24 * model::kSamplesPerBlock + 48;
+  struct Case {
+    uint64_t block;
+    uint64_t start_index;
+    size_t clears;
+  };
+  const Case cases[] = {{19, after, 1}, {20, after, 1}, {25, 12 * model::kSamplesPerBlock, 0}, {3, model::kNoIndex, 0}};
+  for (int n = 0; n < 4; ++n) {
+    model::ChannelRun run = plain;
+    run.channel = 10 + n;
+    run.start_block = cases[n].block;
+    run.start_index = cases[n].start_index;
+    run.clears_before_start = cases[n].clears;
+    scenario.runs.push_back(run);
+  }
+  const model::Result cleared = model::run(scenario, front_end);
+  check(cleared.channels[0].cause == model::kCauseOverrun && cleared.channels[0].records.empty(),
+        "a block written before the last clear is overrun");
+  check(cleared.channels[1].cause == model::kCauseNone && !cleared.channels[1].records.empty(),
+        "the first block after the clear is readable");
+  check(cleared.channels[2].cause == model::kCauseStreamBreak && cleared.channels[2].records.empty(),
+        "a clear after the start stops a channel waiting for a later block");
+  check(cleared.channels[3].cause == model::kCauseStreamBreak && cleared.channels[3].stopped() &&
+            cleared.channels[3].end_sample <= 19 * model::kSamplesPerBlock,
+        "an untimed run is stopped by the clear after its start block");
+}
+
 // Epoch timing against the code-rate arithmetic
 
 void test_epoch_count() {
@@ -849,6 +921,7 @@ int main() {
   test_front_end();
   test_correlation();
   test_real_format();
+  test_overrun();
   test_epoch_count();
   test_rules();
   test_taps_and_sums();
