@@ -26,8 +26,6 @@ tests::TrackPlan plan_8mhz(tb::Env& env, size_t epochs) {
   return plan;
 }
 
-uint32_t cause_of(uint32_t status) { return (status & MSL_CH_STATUS_CAUSE_MASK) >> MSL_CH_STATUS_CAUSE_SHIFT; }
-
 }  // namespace
 
 // Every format with swap and inversion, epoch records and AGC counts against the model
@@ -103,33 +101,106 @@ MSL_TEST(spacing_refused, 244379, 31250) {
   env.tb.check(status & MSL_CH_STATUS_SPACING_REFUSED_MASK, "illegal spacing change not flagged: CH_STATUS(0) " + tb::hex(status));
 }
 
-// A channel started with its first block already overrun stops at once while the others stay exact
+// Starts 69, 63 and 62 blocks behind the writer with the samples paused, then 62 and 63 behind while they flow.
+// The writer block of every start is known, so which runs are overrun does not depend on scheduling.
 MSL_TEST(overrun, 125000, 31250) {
+  using msl::model::kSamplesPerBlock;
   tests::TrackPlan plan = plan_8mhz(env, 11);
-  plan.channels = {tests::channel_for(4, plan.synth, plan.synth.satellites[0], 1, 2),
-                   tests::channel_for(5, plan.synth, plan.synth.satellites[1], 2, 4)};
-  plan.actions.push_back({70 * 1024 + 256, [](tb::Env& env) {
+  plan.pins = tb::pins_from(msl::synth::synthesize(plan.synth, plan.samples));
+  msl::model::GlobalConfig global;
+  global.fe_cfg = plan.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK;
+  auto writer_after = [&](uint64_t samples) {
+    msl::model::FrontEnd front_end(global);
+    front_end.push(plan.pins.data(), samples);
+    return front_end.next_sample_index();
+  };
+  const uint64_t paused = 70 * kSamplesPerBlock + 256;
+  const uint64_t flowing = 76 * kSamplesPerBlock + 100;
+  const uint64_t paused_index = writer_after(paused);
+  const uint64_t paused_block = paused_index / kSamplesPerBlock;
+  const uint64_t flowing_block = writer_after(flowing) / kSamplesPerBlock;
+
+  const auto& sats = plan.synth.satellites;
+  tb::ChannelSetup starved;
+  starved.channel = 33;
+  starved.start_block = 1;
+  starved.seeds = msl::model::ca_seeds(2);
+  plan.channels = {tests::channel_for(4, plan.synth, sats[0], 1, 2),
+                   tests::channel_for(5, plan.synth, sats[1], 2, 4),
+                   starved,
+                   tests::channel_for(34, plan.synth, sats[0], paused_block - 63, 1),
+                   tests::channel_for(35, plan.synth, sats[1], paused_block - 62, 5),
+                   tests::channel_for(36, plan.synth, sats[0], flowing_block - 62, 3),
+                   tests::channel_for(37, plan.synth, sats[1], flowing_block - 63, 6)};
+  plan.skip_start = {2, 3, 4, 5, 6};
+  plan.min_records_per_channel = 0;
+
+  // Model against the design for starts taken just now
+  auto compare_starts = [&plan](tb::Env& env, const std::vector<int>& runs, const std::string& where) {
+    const msl::model::Result& result = *plan.result;
+    uint32_t stopped[2] = {0, 0};
+    for (int run : runs) {
+      const msl::model::ChannelResult& expected = result.channels[run];
+      uint32_t want = tests::model_status(result, run);
+      uint32_t status = env.channel_status(expected.channel);
+      env.tb.check(status == want, where + ": channel " + std::to_string(expected.channel) + " CH_STATUS " +
+                                       tb::hex(status) + ", model " + tb::hex(want));
+      if (expected.stopped()) stopped[expected.channel / 32] |= 1u << (expected.channel % 32);
+    }
+    uint32_t low = env.axil.read_ok(MSL_CH_STOPPED_LO);
+    uint32_t high = env.axil.read_ok(MSL_CH_STOPPED_HI);
+    env.tb.check(low == stopped[0] && high == stopped[1], where + ": CH_STOPPED " + tb::hex(high) + "_" +
+                                                              tb::hex(low) + ", model " + tb::hex(stopped[1]) + "_" +
+                                                              tb::hex(stopped[0]));
+    bool any = stopped[0] || stopped[1];
+    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+    env.tb.check(irq == (any ? MSL_IRQ_CHAN_STOP_MASK : 0u) && env.tb.top()->irq_o == any,
+                 where + ": IRQ_STATUS " + tb::hex(irq) + " irq_o " + std::to_string(env.tb.top()->irq_o));
+    env.axil.write_ok(MSL_CH_STOPPED_LO, low);
+    env.axil.write_ok(MSL_CH_STOPPED_HI, high);
+    env.axil.write_ok(MSL_IRQ_STATUS, irq);
+    env.tb.check(env.tb.top()->irq_o == 0, where + ": irq_o still high after W1C");
+  };
+
+  plan.actions.push_back({paused, [&plan, paused_index, compare_starts](tb::Env& env) {
+                            const msl::model::Result& result = *plan.result;
+                            const uint32_t overrun = msl::model::kCauseOverrun;
+                            env.tb.check(result.channels[2].cause == overrun && result.channels[3].cause == overrun &&
+                                             result.channels[6].cause == overrun,
+                                         "model does not overrun the starts 63 or more blocks behind");
+                            for (int run : {0, 1, 4, 5})
+                              env.tb.check(result.channels[run].records.size() >= 6,
+                                           "model gives run " + std::to_string(run) + " too few records");
+                            uint64_t index = env.sample_index();
+                            env.tb.check(index == paused_index, "paused SAMPLE_INDEX " + std::to_string(index) +
+                                                                    ", model " + std::to_string(paused_index));
                             env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_CHAN_STOP_MASK);
-                            tb::ChannelSetup starved;
-                            starved.channel = 33;
-                            starved.start_block = 1;
-                            starved.seeds = msl::model::ca_seeds(2);
-                            env.start_channel(starved);
+                            for (int run : {2, 3, 4}) env.start_channel(plan.channels[run]);
                             env.tb.run_core_cycles(2000);
-                            uint32_t status = env.channel_status(33);
-                            env.tb.check(cause_of(status) == MSL_CH_CAUSE_OVERRUN &&
-                                             (status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE,
-                                         "starved channel CH_STATUS " + tb::hex(status));
-                            uint32_t stopped = env.axil.read_ok(MSL_CH_STOPPED_HI);
-                            env.tb.check(stopped == 1u << 1, "CH_STOPPED_HI " + tb::hex(stopped));
-                            uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
-                            env.tb.check(irq == MSL_IRQ_CHAN_STOP_MASK, "IRQ_STATUS after overrun " + tb::hex(irq));
-                            env.tb.check(env.tb.top()->irq_o == 1, "irq_o low after overrun with CHAN_STOP enabled");
-                            env.axil.write_ok(MSL_CH_STOPPED_HI, stopped);
-                            env.axil.write_ok(MSL_IRQ_STATUS, irq);
+                            compare_starts(env, {2, 3, 4}, "starts with the samples paused");
                           }});
-  plan.min_records_per_channel = 8;
-  tests::run_track(env, plan);
+
+  // The writer must stay in one block across both starts, or their outcome would depend on timing
+  plan.actions.push_back({flowing, [&plan, flowing, flowing_block, compare_starts](tb::Env& env) {
+                            env.fe.run();
+                            while (env.fe.taken() < flowing + 200) env.tb.run_core_cycles(20);
+                            uint64_t before = env.sample_index();
+                            for (int run : {5, 6}) env.start_channel(plan.channels[run]);
+                            uint64_t after = env.sample_index();
+                            env.tb.check(before / kSamplesPerBlock == flowing_block &&
+                                             after / kSamplesPerBlock == flowing_block && after > before,
+                                         "starts with the samples flowing were taken between SAMPLE_INDEX " +
+                                             std::to_string(before) + " and " + std::to_string(after) +
+                                             ", not inside block " + std::to_string(flowing_block));
+                            env.tb.run_core_cycles(2000);
+                            compare_starts(env, {5, 6}, "starts with the samples flowing");
+                          }});
+
+  const uint64_t flowing_index = flowing_block * kSamplesPerBlock;
+  tests::run_track(env, plan, [paused_index, flowing_index](msl::model::Scenario& scenario) {
+    for (int run : {2, 3, 4}) scenario.runs[run].start_index = paused_index;
+    for (int run : {5, 6}) scenario.runs[run].start_index = flowing_index;
+  });
 }
 
 // Host stop and restart of one channel mid-stream; nothing of the old generation may follow the restart

@@ -18,7 +18,6 @@ msl::synth::Satellite satellite(int prn, double chips, double doppler_hz) {
   return result;
 }
 
-uint32_t cause_of(uint32_t status) { return (status & MSL_CH_STATUS_CAUSE_MASK) >> MSL_CH_STATUS_CAUSE_SHIFT; }
 uint32_t generation_of(uint32_t status) { return (status & MSL_CH_STATUS_GEN_MASK) >> MSL_CH_STATUS_GEN_SHIFT; }
 
 uint32_t wait_idle(tb::Env& env, int channel) {
@@ -137,59 +136,83 @@ MSL_TEST(stream_gap, 125000, 31250) {
               static_cast<unsigned long long>(position), static_cast<unsigned long long>(break_index),
               static_cast<unsigned long long>(resume), static_cast<unsigned long long>(new_block));
 
-  // The break stopped both channels, then the host clears it
-  uint32_t fe_status = env.axil.read_ok(MSL_FE_STATUS);
-  tb.check(fe_status == MSL_FE_STATUS_STREAM_BREAK_MASK, "FE_STATUS after the reset " + tb::hex(fe_status));
-  for (const tb::ChannelSetup& setup : setups) {
-    uint32_t status = wait_idle(env, setup.channel);
-    tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE && cause_of(status) == MSL_CH_CAUSE_STREAM_BREAK,
-             "channel " + std::to_string(setup.channel) + " after the reset: CH_STATUS " + tb::hex(status));
-  }
-  env.axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
-  env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
-  env.axil.write_ok(MSL_CH_STOPPED_LO, 0xFFFF'FFFFu);
-  env.axil.write_ok(MSL_CH_STOPPED_HI, 0xFFFF'FFFFu);
-  fe_status = env.axil.read_ok(MSL_FE_STATUS);
-  tb.check(fe_status == 0 && tb.top()->irq_o == 0, "FE_STATUS " + tb::hex(fe_status) + " or irq_o set after W1C");
-
-  // Start blocks of the old stream are overrun: the block the reset cut, and one written whole before it
+  // Every run: the two old channels, two starts on old blocks (the one the reset cut and one written whole before
+  // it), a restart on the first new block, a fresh channel one block later, and the cut block again once the new
+  // stream has run for a while
   struct Starved {
     int channel;
     uint64_t block;
   };
   const Starved starved[] = {{20, new_block - 1}, {50, new_block - 5}};
-  for (const Starved& entry : starved) {
-    tb::ChannelSetup setup = tests::channel_for(entry.channel, synth, synth.satellites[2], entry.block, 3);
-    setups.push_back(setup);
-    std::string where = "channel " + std::to_string(entry.channel) + " started at old block " + std::to_string(entry.block);
-    uint32_t status = env.start_channel(setup);
-    tb.check(!(status & MSL_CH_STATUS_REFUSED_MASK), where + ": refused, CH_STATUS " + tb::hex(status));
-    status = wait_idle(env, entry.channel);
-    tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE && cause_of(status) == MSL_CH_CAUSE_OVERRUN,
-             where + ": CH_STATUS " + tb::hex(status) + ", expected idle with cause OVERRUN");
-    uint32_t bit = 1u << (entry.channel % 32);
-    expect_stopped(env, entry.channel, entry.channel < 32 ? bit : 0, entry.channel < 32 ? 0 : bit);
-    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
-    tb.check(irq == MSL_IRQ_CHAN_STOP_MASK && tb.top()->irq_o == 1,
-             where + ": IRQ_STATUS " + tb::hex(irq) + " irq_o " + std::to_string(tb.top()->irq_o));
-    env.axil.write_ok(entry.channel < 32 ? MSL_CH_STOPPED_LO : MSL_CH_STOPPED_HI, bit);
-    env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_CHAN_STOP_MASK);
-    tb.check(tb.top()->irq_o == 0, where + ": irq_o still high after W1C");
-  }
-
-  // A restart on the first new block and a fresh channel one block later
+  for (const Starved& entry : starved)
+    setups.push_back(tests::channel_for(entry.channel, synth, synth.satellites[2], entry.block, 3));
   setups.push_back(tests::channel_for(12, synth, shifted(synth.satellites[0], synth.sample_rate_hz, resume, new_index),
                                       new_block, 4));
   setups.push_back(tests::channel_for(33, synth, shifted(synth.satellites[1], synth.sample_rate_hz, resume, new_index),
                                       new_block + 1, 6));
+  setups.push_back(tests::channel_for(21, synth, synth.satellites[2], new_block - 1, 1));
+  const uint64_t late_pin = resume + 20 * kSamplesPerBlock;
+  const uint64_t late_index = new_index + 20 * kSamplesPerBlock;
 
-  // Expected records
+  // Expected stops and records
   msl::model::Scenario scenario;
   scenario.global = global;
-  for (const tb::ChannelSetup& setup : setups) scenario.runs.push_back(env.channel_run(setup));
-  scenario.runs[2].stop_block = scenario.runs[2].start_block;
-  scenario.runs[3].stop_block = scenario.runs[3].start_block;
+  for (size_t run = 0; run < setups.size(); run++) {
+    msl::model::ChannelRun channel_run = env.channel_run(setups[run]);
+    if (run >= 2) {
+      channel_run.start_index = run == 6 ? late_index : new_index;
+      channel_run.clears_before_start = 1;
+    }
+    scenario.runs.push_back(channel_run);
+  }
   msl::model::Result result = msl::model::run(scenario, front_end);
+  for (size_t run : {0, 1})
+    tb.check(result.channels[run].cause == msl::model::kCauseStreamBreak, "model does not break run " + std::to_string(run));
+  for (size_t run : {2, 3, 6})
+    tb.check(result.channels[run].cause == msl::model::kCauseOverrun, "model does not overrun run " + std::to_string(run));
+
+  // Status of the runs started just now against the model, then W1C of what they raised
+  auto compare_stops = [&](const std::vector<size_t>& runs, const std::string& where) {
+    uint32_t stopped[2] = {0, 0};
+    for (size_t run : runs) {
+      const msl::model::ChannelResult& expected = result.channels[run];
+      uint32_t status = expected.cause == msl::model::kCauseNone ? env.channel_status(expected.channel)
+                                                                  : wait_idle(env, expected.channel);
+      uint32_t want = tests::model_status(result, run);
+      tb.check(status == want, where + ": channel " + std::to_string(expected.channel) + " CH_STATUS " +
+                                   tb::hex(status) + ", model " + tb::hex(want));
+      if (expected.stopped()) stopped[expected.channel / 32] |= 1u << (expected.channel % 32);
+    }
+    expect_stopped(env, static_cast<int>(result.channels[runs.front()].channel), stopped[0], stopped[1]);
+    bool any = stopped[0] || stopped[1];
+    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS) & MSL_IRQ_CHAN_STOP_MASK;
+    tb.check(irq == (any ? MSL_IRQ_CHAN_STOP_MASK : 0u) && tb.top()->irq_o == any,
+             where + ": IRQ_STATUS.CHAN_STOP " + tb::hex(irq) + " irq_o " + std::to_string(tb.top()->irq_o));
+    env.axil.write_ok(MSL_CH_STOPPED_LO, stopped[0]);
+    env.axil.write_ok(MSL_CH_STOPPED_HI, stopped[1]);
+    env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_CHAN_STOP_MASK);
+  };
+
+  // The break stopped both channels, then the host clears it
+  uint32_t fe_status = env.axil.read_ok(MSL_FE_STATUS);
+  tb.check(fe_status == MSL_FE_STATUS_STREAM_BREAK_MASK, "FE_STATUS after the reset " + tb::hex(fe_status));
+  compare_stops({0, 1}, "after the reset");
+  env.axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+  env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+  fe_status = env.axil.read_ok(MSL_FE_STATUS);
+  tb.check(fe_status == 0 && tb.top()->irq_o == 0, "FE_STATUS " + tb::hex(fe_status) + " or irq_o set after W1C");
+
+  // Starts on blocks of the old stream
+  for (size_t run : {2, 3}) {
+    std::string where = "channel " + std::to_string(setups[run].channel) + " started at old block " +
+                        std::to_string(setups[run].start_block);
+    uint32_t status = env.start_channel(setups[run]);
+    tb.check(!(status & MSL_CH_STATUS_REFUSED_MASK), where + ": refused, CH_STATUS " + tb::hex(status));
+    compare_stops({run}, where);
+    tb.check(tb.top()->irq_o == 0, where + ": irq_o still high after W1C");
+  }
+
+  // Expected records
   uint64_t old_end = break_index / kSamplesPerBlock * kSamplesPerBlock - kSamplesPerBlock;
   uint64_t new_end = (result.words.back().index + 1) * msl::model::kSamplesPerWord - 64;
   tb::RecordChecker checker(tb, "epoch", tb::kEpochFields, 8);
@@ -210,29 +233,41 @@ MSL_TEST(stream_gap, 125000, 31250) {
   for (const RecordImage& image : early_records) checker.seen(image);
   ring.on_record = [&](const RecordImage& image) { checker.seen(image); };
 
-  for (size_t run = 4; run < setups.size(); run++) {
+  for (size_t run : {4, 5}) {
     uint32_t status = env.start_channel(setups[run]);
     tb.check(!(status & MSL_CH_STATUS_REFUSED_MASK) && generation_of(status) == result.channels[run].generation,
              "channel " + std::to_string(setups[run].channel) + " start on the new stream gave CH_STATUS " +
                  tb::hex(status) + ", model generation " + std::to_string(result.channels[run].generation));
   }
+  env.tb.run_core_cycles(200);
+  compare_stops({4, 5}, "starts on the new stream");
 
-  // New stream to the end
+  // New stream to the end, with the cut block started again while samples flow
   env.fe.run();
+  bool late_started = false;
   while (!env.fe.exhausted()) {
     tb.run_core_cycles(2000);
     ring.poll();
+    if (late_started || env.fe.taken() < late_pin) continue;
+    uint64_t before = env.sample_index();
+    env.start_channel(setups[6]);
+    uint64_t after = env.sample_index();
+    tb.check(after > before && before / kSamplesPerBlock >= new_block && after / kSamplesPerBlock < new_block + 60,
+             "late start taken between SAMPLE_INDEX " + std::to_string(before) + " and " + std::to_string(after));
+    compare_stops({6}, "channel 21 started at the cut block with the new stream flowing");
+    late_started = true;
   }
+  tb.check(late_started, "the late start never happened");
   uint64_t timeout = tb.core_cycles() + 200000;
   while (!checker.all_required_seen() && tb.core_cycles() < timeout) env.run_polling(2000, {&ring});
 
-  // No stop other than the two overruns
+  // No stop after the overruns
   uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
   tb.check(irq == 0, "IRQ_STATUS at the end " + tb::hex(irq));
   expect_stopped(env, 33, 0, 0);
-  for (size_t run = 4; run < setups.size(); run++) env.stop_channel(setups[run].channel);
+  for (size_t run : {4, 5}) env.stop_channel(setups[run].channel);
   env.run_polling(20000, {&ring});
-  for (size_t run = 4; run < setups.size(); run++) {
+  for (size_t run : {4, 5}) {
     uint32_t status = env.channel_status(setups[run].channel);
     tb.check(status == (MSL_CH_STATE_IDLE | result.channels[run].generation << MSL_CH_STATUS_GEN_SHIFT |
                         MSL_CH_CAUSE_HOST << MSL_CH_STATUS_CAUSE_SHIFT),

@@ -36,6 +36,7 @@ struct TrackPlan {
   std::vector<Action> actions;
   std::vector<int> skip_start;  // runs started by an action instead of at the beginning
   bool allow_missing = false;   // records may be dropped, compare the ones that arrive
+  const msl::model::Result* result = nullptr;  // the model's answer, for actions
 };
 
 struct TrackOutcome {
@@ -86,6 +87,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
   if (adjust) adjust(scenario);
   outcome.result = msl::model::run(scenario, plan.pins);
+  plan.result = &outcome.result;
 
   // Host setup before any sample arrives
   env.bring_up();
@@ -180,6 +182,17 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   return finish_track(env, plan, outcome, ring);
 }
 
+// CH_STATUS the model gives for an accepted run once its start has settled. A run still active shows the cause of
+// the channel's last stop.
+inline uint32_t model_status(const msl::model::Result& result, size_t run) {
+  const msl::model::ChannelResult& channel = result.channels[run];
+  uint32_t cause = channel.cause;
+  for (size_t earlier = run; cause == msl::model::kCauseNone && earlier-- > 0;)
+    if (result.channels[earlier].channel == channel.channel) cause = result.channels[earlier].cause;
+  uint32_t state = channel.cause == msl::model::kCauseNone ? MSL_CH_STATE_ACTIVE : MSL_CH_STATE_IDLE;
+  return state | channel.generation << MSL_CH_STATUS_GEN_SHIFT | cause << MSL_CH_STATUS_CAUSE_SHIFT;
+}
+
 inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& outcome, tb::RingReader& ring) {
   tb::Tb& tb = env.tb;
 
@@ -192,6 +205,7 @@ inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& o
              "channel " + std::to_string(setup.channel) + " not idle after stop: " + tb::hex(status));
   }
   env.epoch_ring = nullptr;
+  plan.result = nullptr;
   return outcome;
 }
 
