@@ -20,6 +20,12 @@ and pulses. ``dv/unit/model`` checks the model against independent
 computations (the C/A code table, the phase-selector form of the code, the
 start arithmetic example, a per-sample recomputation of the sums).
 
+The model applies the overrun rule of :doc:`interface` to a start when the test
+gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
+and the number of FIFO clears before it. We take the lane to keep up with every
+channel, so a running channel never falls behind in the model. An overrun
+caused by lane load depends on scheduling, and no test creates one.
+
 Top-level tests
 ---------------
 
@@ -55,9 +61,14 @@ software would. Each record is compared field for field with the model.
    * - ``stop_restart``
      - stop and restart in the same block slot with a record pending
    * - ``overrun``
-     - one channel overrun while the others stay bit-exact
+     - starts 69, 63 and 62 blocks behind the writer with the samples paused,
+       and 62 and 63 behind while they flow. ``CH_STATUS``, ``CH_STOPPED``,
+       ``IRQ_STATUS.CHAN_STOP`` and records are compared with the model, so
+       the channel 62 blocks behind must catch up bit-exact
    * - ``stream_gap``
-     - a start block written before the last FIFO clear is overrun
+     - starts on blocks written before the last FIFO clear (the block the reset
+       cut, one written whole before it, and the cut block again while the new
+       stream flows) are overrun, and the stream-break stops, against the model
    * - ``resets``
      - each reset alone in mid-traffic from one core cycle to three sample
        periods, staggered releases, an access in the first cycle after each
@@ -70,6 +81,11 @@ software would. Each record is compared field for field with the model.
        boundaries, AGC counts
    * - ``ratios``
      - core-to-sample clock ratios from 1.5 up, with no lost sample
+   * - ``ring_latency``
+     - time from the last sample of a word at ``fe_data_i`` to
+       ``SAMPLE_INDEX`` passing the word, with a sample on every sample clock
+       at ratios from 1.5 to 14, against 40 sample clocks plus 10 core clocks.
+       No word may be written before 16 pairs have followed it
    * - ``irq``
      - an interrupt event in the same cycle as its clear, enable masking
    * - ``dma``

@@ -82,6 +82,7 @@ repository. Targets are the requirements' figures.
 | epoch and measurement records against the reference model | bit-exact | every record of every top-level test bit-exact | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`) | `make test` |
 | lane enable, 12 channels at 8 MHz complex | at most 3% of core cycles | 1.28% (16,700 of 1,302,846 cycles, `lane_duty`) | `make test` |
+| sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound, worst 5.47 us at ratio 1.54 with 8 MHz samples (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
@@ -143,14 +144,19 @@ weakness found by a test, a proof or by reading the design.
   after resets. No sample is delivered out of its stream.
 - The static-field and code-memory checks of the host port are registered, so
   a channel that has only just become idle can be refused once.
-- The reference model does not model overrun or the host's command timing.
-  Top-level tests pause the samples and drain before each host action, so host
-  writes racing the lane are not stressed at the top level.
+- The reference model decides whether a start is overrun from the writer's
+  position at the start, but it takes the lane to keep up with every channel.
+  An overrun of a running channel through lane load depends on scheduling and
+  is neither modeled nor tested. Top-level tests pause the samples before most
+  host actions, so host writes racing the lane are stressed only by the starts
+  that `overrun` and `stream_gap` make while samples flow.
 - The lane matches the latch sample on the low 32 bits of the block number,
   and the measurement unit offers a latch only while it lies within 2^26
   blocks ahead of the writer. No test reaches a 38-hour sample index to show
   the aliasing cannot happen.
-- The specified latency from a sample to its ring word (at most 40 sample
-  clocks plus 10 core clocks with samples flowing) is not checked by any test.
+- `ring_latency` sees a word become readable only through `SAMPLE_INDEX`
+  reads, so each latency it reports is an upper bound that includes up to one
+  register read. It runs with a sample on every sample clock, because with gaps
+  the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
