@@ -24,7 +24,8 @@ The model applies the overrun rule of :doc:`interface` to a start when the test
 gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
 and the number of FIFO clears before it. We take the lane to keep up with every
 channel, so a running channel never falls behind in the model. An overrun
-caused by lane load depends on scheduling, and no test creates one.
+caused by lane load depends on scheduling. ``overrun_load`` creates such
+overruns and checks them only against what scheduling cannot change.
 
 Top-level tests
 ---------------
@@ -65,6 +66,11 @@ software would. Each record is compared field for field with the model.
        and 62 and 63 behind while they flow. ``CH_STATUS``, ``CH_STOPPED``,
        ``IRQ_STATUS.CHAN_STOP`` and records are compared with the model, so
        the channel 62 blocks behind must catch up bit-exact
+   * - ``overrun_load``
+     - 64 channels at 32 MHz with the core at 1.5 times the sample clock, more
+       than the lane can serve. Every stopped channel must show ``OVERRUN`` and
+       its ``CH_STOPPED`` bit, and its records must be a prefix of the model's.
+       Every channel still running must have all records of the complete blocks
    * - ``stream_gap``
      - starts on blocks written before the last FIFO clear (the block the reset
        cut, one written whole before it, and the cut block again while the new

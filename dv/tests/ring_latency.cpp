@@ -128,10 +128,12 @@ RunResult measure(tb::Env& env, SampleTimes& times, double ratio, uint32_t forma
   }
 
   double worst_fe = static_cast<double>(result.worst_ps) / static_cast<double>(fe_ps);
-  std::printf("%s (core %llu ps, fe %llu ps, format %u): %llu words, %zu reads, worst latency %llu ps "
-              "(%.2f sample clocks, at least %llu ps), bound %llu ps, slack %lld ps\n",
+  double read_cycles = static_cast<double>(readings.back().answered_ps - readings.front().issued_ps) /
+                       static_cast<double>(readings.size() * core_ps);
+  std::printf("%s (core %llu ps, fe %llu ps, format %u): %llu words, a read every %.1f core cycles, worst latency %llu "
+              "ps (%.2f sample clocks, at least %llu ps), bound %llu ps, slack %lld ps\n",
               where.c_str(), static_cast<unsigned long long>(core_ps), static_cast<unsigned long long>(fe_ps), format,
-              static_cast<unsigned long long>(words), readings.size(), static_cast<unsigned long long>(result.worst_ps),
+              static_cast<unsigned long long>(words), read_cycles, static_cast<unsigned long long>(result.worst_ps),
               worst_fe, static_cast<unsigned long long>(result.worst_floor_ps),
               static_cast<unsigned long long>(result.bound_ps),
               static_cast<long long>(result.bound_ps) - static_cast<long long>(result.worst_ps));

@@ -147,9 +147,11 @@ weakness found by a test, a proof or by reading the design.
 - The reference model decides whether a start is overrun from the writer's
   position at the start, but it takes the lane to keep up with every channel.
   An overrun of a running channel through lane load depends on scheduling and
-  is neither modeled nor tested. Top-level tests pause the samples before most
-  host actions, so host writes racing the lane are stressed only by the starts
-  that `overrun` and `stream_gap` make while samples flow.
+  is not modeled. `overrun_load` checks such overruns only by their status
+  bits and by records that are a prefix of the model's. Top-level tests pause
+  the samples before most host actions, so host writes racing the lane are
+  stressed only by the starts that `overrun` and `stream_gap` make while
+  samples flow.
 - The lane matches the latch sample on the low 32 bits of the block number,
   and the measurement unit offers a latch only while it lies within 2^26
   blocks ahead of the writer. No test reaches a 38-hour sample index to show
