@@ -120,18 +120,18 @@ MSL_TEST(overrun, 125000, 31250) {
   const uint64_t paused_block = paused_index / kSamplesPerBlock;
   const uint64_t flowing_block = writer_after(flowing) / kSamplesPerBlock;
 
-  const auto& sats = plan.synth.satellites;
+  const auto& satellites = plan.synth.satellites;
   tb::ChannelSetup starved;
   starved.channel = 33;
   starved.start_block = 1;
   starved.seeds = msl::model::ca_seeds(2);
-  plan.channels = {tests::channel_for(4, plan.synth, sats[0], 1, 2),
-                   tests::channel_for(5, plan.synth, sats[1], 2, 4),
+  plan.channels = {tests::channel_for(4, plan.synth, satellites[0], 1, 2),
+                   tests::channel_for(5, plan.synth, satellites[1], 2, 4),
                    starved,
-                   tests::channel_for(34, plan.synth, sats[0], paused_block - 63, 1),
-                   tests::channel_for(35, plan.synth, sats[1], paused_block - 62, 5),
-                   tests::channel_for(36, plan.synth, sats[0], flowing_block - 62, 3),
-                   tests::channel_for(37, plan.synth, sats[1], flowing_block - 63, 6)};
+                   tests::channel_for(34, plan.synth, satellites[0], paused_block - 63, 1),
+                   tests::channel_for(35, plan.synth, satellites[1], paused_block - 62, 5),
+                   tests::channel_for(36, plan.synth, satellites[0], flowing_block - 62, 3),
+                   tests::channel_for(37, plan.synth, satellites[1], flowing_block - 63, 6)};
   plan.skip_start = {2, 3, 4, 5, 6};
   plan.min_records_per_channel = 0;
 

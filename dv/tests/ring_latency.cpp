@@ -41,7 +41,7 @@ struct RunResult {
   uint64_t bound_ps = 0;
 };
 
-RunResult measure(tb::Env& env, SampleTimes& times, double ratio, uint32_t format) {
+RunResult measure(tb::Env& env, SampleTimes& times, double ratio, uint32_t fe_cfg, uint32_t fe_blank) {
   tb::Tb& tb = env.tb;
   uint64_t fe_ps = tb.fe_clock().period_ps;
   uint64_t core_ps = static_cast<uint64_t>(std::floor(static_cast<double>(fe_ps) / ratio));
@@ -50,13 +50,17 @@ RunResult measure(tb::Env& env, SampleTimes& times, double ratio, uint32_t forma
 
   // Samples stay off the pins until the FIFO is out of its clear
   std::vector<msl::model::PinSample> pins(kSamplesPerRun);
-  for (msl::model::PinSample& pin : pins) pin.data = static_cast<uint8_t>(tb.rng().below(16));
+  for (msl::model::PinSample& pin : pins) {
+    pin.data = static_cast<uint8_t>(tb.rng().below(16));
+    pin.blank = tb.rng().chance(0.02);
+  }
   env.fe.run_to(0);
   env.fe.load(pins);
   env.fe.set_gap_probability(0.0);
   env.bring_up();
   env.clear_status();
-  env.axil.write_ok(MSL_FE_CFG, format | MSL_FE_CFG_FE_ENABLE_MASK);
+  env.axil.write_ok(MSL_FE_BLANK, fe_blank);
+  env.axil.write_ok(MSL_FE_CFG, fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK);
   uint64_t base = env.sample_index();
   uint32_t lost_before = env.axil.read_ok(MSL_FE_LOST);
 
@@ -130,9 +134,9 @@ RunResult measure(tb::Env& env, SampleTimes& times, double ratio, uint32_t forma
   double worst_fe = static_cast<double>(result.worst_ps) / static_cast<double>(fe_ps);
   double read_cycles = static_cast<double>(readings.back().answered_ps - readings.front().issued_ps) /
                        static_cast<double>(readings.size() * core_ps);
-  std::printf("%s (core %llu ps, fe %llu ps, format %u): %llu words, a read every %.1f core cycles, worst latency %llu "
+  std::printf("%s (core %llu ps, fe %llu ps, FE_CFG 0x%02x): %llu words, a read every %.1f core cycles, worst latency %llu "
               "ps (%.2f sample clocks, at least %llu ps), bound %llu ps, slack %lld ps\n",
-              where.c_str(), static_cast<unsigned long long>(core_ps), static_cast<unsigned long long>(fe_ps), format,
+              where.c_str(), static_cast<unsigned long long>(core_ps), static_cast<unsigned long long>(fe_ps), fe_cfg,
               static_cast<unsigned long long>(words), read_cycles, static_cast<unsigned long long>(result.worst_ps),
               worst_fe, static_cast<unsigned long long>(result.worst_floor_ps),
               static_cast<unsigned long long>(result.bound_ps),
@@ -151,21 +155,26 @@ MSL_TEST(ring_latency, 125000, 83333) {
   struct Case {
     uint64_t fe_ps;
     double ratio;
-    uint32_t format;
+    uint32_t fe_cfg;
+    uint32_t fe_blank;
   };
+  // Detector window 16 pairs, threshold 40 magnitude bits
+  const uint32_t blanking = MSL_FE_CFG_BLANK_PIN_MASK | MSL_FE_CFG_BLANK_DET_MASK;
+  const uint32_t detector = 15 | 40 << 8;
   const Case cases[] = {
-      {125000, 1.5, MSL_FE_FORMAT_COMPLEX2},
-      {125000, 1.5 + 0.3 * tb.rng().uniform(), MSL_FE_FORMAT_REAL1},
-      {31250, 1.5, MSL_FE_FORMAT_COMPLEX2},
-      {125000, 2.0 + 2.0 * tb.rng().uniform(), MSL_FE_FORMAT_REAL2},
-      {125000, 4.0 + 6.0 * tb.rng().uniform(), MSL_FE_FORMAT_COMPLEX2},
-      {31250, 31250.0 / 2222.0, MSL_FE_FORMAT_COMPLEX2},
+      {125000, 1.5, MSL_FE_FORMAT_COMPLEX2, 0},
+      {125000, 1.5 + 0.3 * tb.rng().uniform(), MSL_FE_FORMAT_REAL1, 0},
+      {31250, 1.5, MSL_FE_FORMAT_COMPLEX2, 0},
+      {31250, 1.5, MSL_FE_FORMAT_COMPLEX2 | blanking, detector},
+      {125000, 2.0 + 2.0 * tb.rng().uniform(), MSL_FE_FORMAT_REAL2, 0},
+      {125000, 4.0 + 6.0 * tb.rng().uniform(), MSL_FE_FORMAT_COMPLEX2 | blanking, detector},
+      {31250, 31250.0 / 2222.0, MSL_FE_FORMAT_COMPLEX2, 0},
   };
   uint64_t worst_ps = 0;
   double worst_share = 0;
   for (const Case& test_case : cases) {
     tb.set_periods(tb.core_clock().period_ps, test_case.fe_ps);
-    RunResult result = measure(env, times, test_case.ratio, test_case.format);
+    RunResult result = measure(env, times, test_case.ratio, test_case.fe_cfg, test_case.fe_blank);
     worst_ps = std::max(worst_ps, result.worst_ps);
     worst_share = std::max(worst_share, static_cast<double>(result.worst_ps) / static_cast<double>(result.bound_ps));
     if (tb.error_count()) break;
