@@ -90,8 +90,9 @@ software would. Each record is compared field for field with the model.
    * - ``ring_latency``
      - time from the last sample of a word at ``fe_data_i`` to
        ``SAMPLE_INDEX`` passing the word, with a sample on every sample clock
-       at ratios from 1.5 to 14, against 40 sample clocks plus 10 core clocks.
-       No word may be written before 16 pairs have followed it
+       at ratios from 1.5 to 14 and with pin and detector blanking on in two
+       runs, against 40 sample clocks plus 10 core clocks. No word may be
+       written before 16 pairs have followed it
    * - ``irq``
      - an interrupt event in the same cycle as its clear, enable masking
    * - ``dma``
