@@ -63,9 +63,10 @@ software would. Each record is compared field for field with the model.
      - stop and restart in the same block slot with a record pending
    * - ``overrun``
      - starts 69, 63 and 62 blocks behind the writer with the samples paused,
-       and 62 and 63 behind while they flow. ``CH_STATUS``, ``CH_STOPPED``,
-       ``IRQ_STATUS.CHAN_STOP`` and records are compared with the model, so
-       the channel 62 blocks behind must catch up bit-exact
+       and 62 and 63 behind while they flow, then a restart of an overrun
+       channel. ``CH_STATUS``, ``CH_STOPPED``, ``IRQ_STATUS.CHAN_STOP`` and
+       records are compared with the model, so a channel 62 blocks behind must
+       catch up bit-exact
    * - ``overrun_load``
      - 64 channels at 32 MHz with the core at 1.5 times the sample clock, more
        than the lane can serve. Every stopped channel must show ``OVERRUN`` and

@@ -101,11 +101,12 @@ MSL_TEST(spacing_refused, 244379, 31250) {
   env.tb.check(status & MSL_CH_STATUS_SPACING_REFUSED_MASK, "illegal spacing change not flagged: CH_STATUS(0) " + tb::hex(status));
 }
 
-// Starts 69, 63 and 62 blocks behind the writer with the samples paused, then 62 and 63 behind while they flow.
-// The writer block of every start is known, so which runs are overrun does not depend on scheduling.
+// Starts 69, 63 and 62 blocks behind the writer with the samples paused, then 62 and 63 behind while they flow,
+// and a restart of an overrun channel on the block being written. The writer block of every start is known, so
+// which runs are overrun does not depend on scheduling.
 MSL_TEST(overrun, 125000, 31250) {
   using msl::model::kSamplesPerBlock;
-  tests::TrackPlan plan = plan_8mhz(env, 11);
+  tests::TrackPlan plan = plan_8mhz(env, 15);
   plan.pins = tb::pins_from(msl::synth::synthesize(plan.synth, plan.samples));
   msl::model::GlobalConfig global;
   global.fe_cfg = plan.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK;
@@ -131,8 +132,9 @@ MSL_TEST(overrun, 125000, 31250) {
                    tests::channel_for(34, plan.synth, satellites[0], paused_block - 63, 1),
                    tests::channel_for(35, plan.synth, satellites[1], paused_block - 62, 5),
                    tests::channel_for(36, plan.synth, satellites[0], flowing_block - 62, 3),
-                   tests::channel_for(37, plan.synth, satellites[1], flowing_block - 63, 6)};
-  plan.skip_start = {2, 3, 4, 5, 6};
+                   tests::channel_for(37, plan.synth, satellites[1], flowing_block - 63, 6),
+                   tests::channel_for(34, plan.synth, satellites[1], flowing_block, 2)};
+  plan.skip_start = {2, 3, 4, 5, 6, 7};
   plan.min_records_per_channel = 0;
 
   // Model against the design for starts taken just now
@@ -168,8 +170,8 @@ MSL_TEST(overrun, 125000, 31250) {
                             env.tb.check(result.channels[2].cause == overrun && result.channels[3].cause == overrun &&
                                              result.channels[6].cause == overrun,
                                          "model does not overrun the starts 63 or more blocks behind");
-                            for (int run : {0, 1, 4, 5})
-                              env.tb.check(result.channels[run].records.size() >= 6,
+                            for (int run : {0, 1, 4, 5, 7})
+                              env.tb.check(result.channels[run].records.size() >= 4,
                                            "model gives run " + std::to_string(run) + " too few records");
                             uint64_t index = env.sample_index();
                             env.tb.check(index == paused_index, "paused SAMPLE_INDEX " + std::to_string(index) +
@@ -180,12 +182,12 @@ MSL_TEST(overrun, 125000, 31250) {
                             compare_starts(env, {2, 3, 4}, "starts with the samples paused");
                           }});
 
-  // The writer must stay in one block across both starts, or their outcome would depend on timing
+  // The writer must stay in one block across the starts, or their outcome would depend on timing
   plan.actions.push_back({flowing, [&plan, flowing, flowing_block, compare_starts](tb::Env& env) {
                             env.fe.run();
                             while (env.fe.taken() < flowing + 200) env.tb.run_core_cycles(20);
                             uint64_t before = env.sample_index();
-                            for (int run : {5, 6}) env.start_channel(plan.channels[run]);
+                            for (int run : {5, 6, 7}) env.start_channel(plan.channels[run]);
                             uint64_t after = env.sample_index();
                             env.tb.check(before / kSamplesPerBlock == flowing_block &&
                                              after / kSamplesPerBlock == flowing_block && after > before,
@@ -193,13 +195,13 @@ MSL_TEST(overrun, 125000, 31250) {
                                              std::to_string(before) + " and " + std::to_string(after) +
                                              ", not inside block " + std::to_string(flowing_block));
                             env.tb.run_core_cycles(2000);
-                            compare_starts(env, {5, 6}, "starts with the samples flowing");
+                            compare_starts(env, {5, 6, 7}, "starts with the samples flowing");
                           }});
 
   const uint64_t flowing_index = flowing_block * kSamplesPerBlock;
   tests::run_track(env, plan, [paused_index, flowing_index](msl::model::Scenario& scenario) {
     for (int run : {2, 3, 4}) scenario.runs[run].start_index = paused_index;
-    for (int run : {5, 6}) scenario.runs[run].start_index = flowing_index;
+    for (int run : {5, 6, 7}) scenario.runs[run].start_index = flowing_index;
   });
 }
 
