@@ -169,10 +169,11 @@ idle, and starts the reader at or after the first word written since the last
 clear. The invariants that make the induction work reach the ring memory by
 hierarchy. A cover task shows full-block reads, also after a round-up.
 
-Known limits
-------------
+Blocks before a clear
+---------------------
 
-A start block that lies before the first block written after a clear passes
-the readiness rule but reads words from before the clear, because the words
-skipped by the round-up are never written. The host must start channels at or
-after the block in ``SAMPLE_INDEX`` once the stream break is cleared.
+A start block that lies before the first block written after a clear would
+pass the readiness rule and read words from before the clear, because the
+words skipped by the round-up are never written. The ring therefore reports
+the first block of the current stream (``stream_start_block_o``), and the
+scheduler stops any channel whose next block is older with cause ``OVERRUN``.
