@@ -5,7 +5,14 @@ set fe_clk_period 31250
 
 # Interface budgets as a fraction of the owning clock period
 set io_max_fraction 0.30
-set io_min_delay 0
+
+# A core-clock input is launched by a flop of a neighbouring unit on the same clock tree, whose
+# clock arrives about as late as ours (five or six buffer levels after CTS), so it changes no
+# earlier than 10% of the period after the ideal edge. An output is captured by such a flop and
+# must hold for as long, hence the negative minimum output delay. A zero minimum against a
+# propagated clock asked CTS for hold buffers on every input of the lane. Sample-side pins keep
+# a zero minimum.
+set io_min_fraction 0.10
 
 # Units take clk_i, the top takes core_clk_i
 set core_clk_port [get_ports -quiet {clk_i core_clk_i}]
@@ -32,18 +39,26 @@ proc msl_clock_period {clock} {
   return [get_property [get_clocks $clock] period]
 }
 
+proc msl_min_delay {clock} {
+  global io_min_fraction
+  if {$clock eq "fe_clk"} {
+    return 0
+  }
+  return [expr {[msl_clock_period $clock] * $io_min_fraction}]
+}
+
 foreach port [all_inputs -no_clocks] {
   set clock [msl_port_clock [get_name $port]]
   set budget [expr {[msl_clock_period $clock] * $io_max_fraction}]
   set_input_delay -max $budget -clock $clock $port
-  set_input_delay -min $io_min_delay -clock $clock $port
+  set_input_delay -min [msl_min_delay $clock] -clock $clock $port
 }
 
 foreach port [all_outputs] {
   set clock [msl_port_clock [get_name $port]]
   set budget [expr {[msl_clock_period $clock] * $io_max_fraction}]
   set_output_delay -max $budget -clock $clock $port
-  set_output_delay -min $io_min_delay -clock $clock $port
+  set_output_delay -min [expr {-[msl_min_delay $clock]}] -clock $clock $port
 }
 
 # Resets and test mode
