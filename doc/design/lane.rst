@@ -180,6 +180,9 @@ random ring grant gaps and compares every record with a per-sample computation
 written in the testbench from the numerics rules. The cases cover the three formats, blanking,
 every spacing and run-time spacing changes, a refused spacing, rate changes with
 the boundary in word 63, memory and short LFSR codes, the latch slot and marker,
-and throughput with immediate grants. The testbench also checks that every tap
+and throughput with immediate grants. A directed case places the crossings of
+early alone, early and prompt, prompt and late, all three taps, and late alone on
+the first sample of a block, at every rate and spacing where the pattern can
+occur. The testbench also checks that every tap
 crosses at every sample of a word somewhere in the run. Run it with
 ``dv/unit/lane/run.sh``.

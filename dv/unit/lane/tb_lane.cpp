@@ -1,4 +1,5 @@
 // Lane unit testbench: random ring grants, round-robin jobs, per-sample reference
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -40,6 +41,7 @@ struct Channel {
   std::vector<Cfg> cfg_host;         // per block of the run
   std::vector<uint32_t> rate_code;   // per block
   std::vector<uint32_t> rate_carr;   // per block
+  int want_block_start = 0;          // taps that must cross together on a block's first sample
 };
 
 struct Global {
@@ -100,6 +102,7 @@ struct RefResult {
   bool slot_valid = false;
   Slot slot;
   int crossings[3][16] = {};
+  std::vector<int> block_start_taps;  // per block, taps crossing on its first sample
 };
 
 // Per-sample channel straight from the numerics rules
@@ -134,6 +137,7 @@ RefResult reference(const Global& g, const Channel& ch) {
     int apply_word = -1;
     out.has_boundary.push_back(0);
     out.boundary_word.push_back(-1);
+    out.block_start_taps.push_back(0);
     for (int j = 0; j < kSamplesPerBlock; j++) {
       const int w = j / 16;
       if (j % 16 == 0 && w == apply_word) {
@@ -203,6 +207,7 @@ RefResult reference(const Global& g, const Channel& ch) {
           tap_epoch[t] = e;
         } else if (e > tap_epoch[t]) {
           out.crossings[t][k] = 1;
+          if (j == 0) out.block_start_taps[b] |= 1 << t;
           if (t < 2) {
             dump[t][0] = acc[t][0];
             dump[t][1] = acc[t][1];
@@ -438,6 +443,13 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
     }
     std::snprintf(msg, sizeof msg, "channel %d records match (%d differ)", c, bad);
     check(bad == 0 && !ref.records.empty(), name, msg);
+    if (chans[c].want_block_start != 0) {
+      bool reached = false;
+      for (int taps : ref.block_start_taps) reached = reached || taps == chans[c].want_block_start;
+      std::snprintf(msg, sizeof msg, "channel %d crosses with taps %x on a block's first sample", c,
+                    chans[c].want_block_start);
+      check(reached, name, msg);
+    }
     // Boundary flags of the next block
     int wb_bad = 0;
     for (size_t b = 0; b + 1 < ref.has_boundary.size() && b < got.wbs.size(); b++) {
@@ -511,6 +523,48 @@ void place_boundary(Channel& ch, const Global& g, uint64_t sample) {
   ch.frac = uint32_t(start);
   // Nudge so the crossing falls on the sample itself
   if (ch.frac == 0 && ch.chip == 0) ch.frac = 1;
+}
+
+// Start phase that puts the prompt phase at a given sample of the run at an epoch start plus
+// offset, in 2^-32 chip (negative offsets fall just before the epoch start)
+void place_prompt(Channel& ch, const Global& g, uint64_t sample, int64_t offset) {
+  const int64_t span = int64_t(g.length) << 32;
+  const int64_t travel = int64_t(uint64_t(ch.code_inc) * sample % uint64_t(span));
+  const int64_t start = ((offset - travel) % span + span) % span;
+  ch.chip = uint32_t(start >> 32);
+  ch.frac = uint32_t(start);
+}
+
+// Channel whose taps in `taps` (bit 0 early, 1 prompt, 2 late) all cross on the first sample
+// of block `block`, and no other tap does
+Channel block_start_channel(std::mt19937_64& rng, const Global& g, double chips_per_sample,
+                            uint32_t spacing, int taps, int block) {
+  Channel ch = make_channel(rng, g, chips_per_sample, spacing);
+  ch.code_inc = inc_for(chips_per_sample);
+  for (int b = 0; b < g.blocks; b++) ch.rate_code[b] = ch.code_inc;
+  const int64_t inc = ch.code_inc;
+  const int64_t d = int64_t(spacing + 1) << 28;
+  int64_t offset = 0;
+  switch (taps) {
+    case 1:  // early alone
+      offset = -std::max(d - inc / 2, d / 2);
+      break;
+    case 3:  // early and prompt
+      offset = std::min(d, inc - d) / 2;
+      break;
+    case 6:  // prompt and late
+      offset = (std::max(d, inc - d) + inc) / 2;
+      break;
+    case 7:  // all three
+      offset = inc / 2;
+      break;
+    default:  // late alone
+      offset = (std::max(d, inc) + d + inc) / 2;
+      break;
+  }
+  place_prompt(ch, g, uint64_t(block) * kSamplesPerBlock, offset);
+  ch.want_block_start = taps;
+  return ch;
 }
 
 }  // namespace
@@ -629,6 +683,33 @@ int main(int argc, char** argv) {
     char name[32];
     std::snprintf(name, sizeof name, "latch%d", t);
     run_case(name, g, chans, rng(), 0.8);
+  }
+
+  // Taps crossing on a block's first sample, at every rate and spacing that allows the pattern
+  {
+    struct Setting {
+      double chips_per_sample;
+      uint32_t spacing;
+    };
+    const Setting settings[] = {{0.25, 0},   {1.023 / 5.0, 0}, {1.023 / 5.0, 1}, {1.023 / 5.0, 2},
+                                {0.179, 0},  {0.1279, 0},      {0.1279, 1},      {0.0639, 0}};
+    const int patterns[] = {3, 7, 1, 6, 4};
+    for (int taps : patterns) {
+      Global g = make_global(rng, 2, 10, 0.05);
+      std::vector<Channel> chans;
+      int index = 0;
+      for (const Setting& s : settings) {
+        const int64_t inc = int64_t(inc_for(s.chips_per_sample));
+        const int64_t d = int64_t(s.spacing + 1) << 28;
+        const bool possible = (taps == 3 && inc > d) || (taps == 7 && inc > 2 * d) ||
+                              (taps == 6 && inc > d) || taps == 1 || taps == 4;
+        if (!possible) continue;
+        chans.push_back(block_start_channel(rng, g, s.chips_per_sample, s.spacing, taps, 2 + index++ % 3));
+      }
+      char name[32];
+      std::snprintf(name, sizeof name, "block_start_taps%d", taps);
+      run_case(name, g, chans, rng(), 0.8);
+    }
   }
 
   // Coverage: every tap crossed at every sample of a word, and a boundary in word 63
