@@ -152,7 +152,8 @@ package msl_pkg;
     epl_acc_t acc;
     iq_acc_t early_dump;
     iq_acc_t prompt_dump;
-    // Epoch of each running sum relative to epoch_count, and late samples of epoch -1
+    // Epoch of the prompt and late running sums relative to epoch_count, of the early
+    // sum relative to the prompt sum, and late samples of epoch -1
     logic early_ahead;
     logic prompt_behind;
     logic late_behind;

@@ -122,6 +122,14 @@ is a 10-bit adder with a 10-bit up/down counter above it that moves only on a
 carry or borrow. When the late tap crosses, the record is posted with the early
 and prompt dumps. A late crossing out of epoch -1 posts nothing.
 
+Between blocks the context holds the epoch of the prompt and late sums relative
+to ``epoch_count`` and the epoch of the early sum relative to the prompt sum. The
+early sum cannot be tied to ``epoch_count`` because early and prompt can cross on
+the same sample, and when that sample is the first of the next block both sums
+are still one epoch behind ``epoch_count`` at the write-back. At 4.092 MHz with
+d = 1/16 chip this happens whenever the prompt phase at the block start lies less
+than 3/16 chip past the epoch start.
+
 Configuration, rates and the latch
 ----------------------------------
 
@@ -151,8 +159,10 @@ Context fields
      - prompt phase and epoch at the first sample of the next block
    * - ``prompt_behind``
      - that first sample is itself a prompt boundary
-   * - ``early_ahead``, ``late_behind``
-     - epoch of the early and late running sums relative to ``epoch_count``
+   * - ``early_ahead``
+     - the early running sum is one epoch ahead of the prompt running sum
+   * - ``late_behind``
+     - epoch of the late running sum relative to ``epoch_count``
    * - ``late_discard``
      - the late tap is still in epoch -1
    * - ``lfsr1``, ``lfsr2``, ``fresh``

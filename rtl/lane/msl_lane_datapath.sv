@@ -332,8 +332,8 @@ module msl_lane_datapath
         for (int t = 0; t < NumTaps; t++) acc_rel[t] = rel[t][0];
         discard = (rel[TapLate][0] == -2'sd1);
       end else begin
-        acc_rel[TapEarly]  = job_ctx_i.early_ahead ? 2'sd1 : 2'sd0;
         acc_rel[TapPrompt] = job_ctx_i.prompt_behind ? -2'sd1 : 2'sd0;
+        acc_rel[TapEarly]  = acc_rel[TapPrompt] + (job_ctx_i.early_ahead ? 2'sd1 : 2'sd0);
         acc_rel[TapLate]   = job_ctx_i.late_behind ? -2'sd1 : 2'sd0;
         discard            = job_ctx_i.late_discard;
       end
@@ -404,9 +404,12 @@ module msl_lane_datapath
           s5_cross_q[t] <= |after_mask[t];
         end
         // Tap epochs for the write-back, relative to the next block's first sample
-        s5_ctx_early_ahead_q <= (rel[TapEarly][SamplesPerWord-1] - rel_t'(s4_wrap16_q)) == 2'sd1;
         s5_ctx_late_behind_q <= (rel[TapLate][SamplesPerWord-1] - rel_t'(s4_wrap16_q)) == -2'sd1;
-        s5_ctx_discard_q     <= discard && !(|after_mask[TapLate]);
+        s5_ctx_discard_q <= discard && !(|after_mask[TapLate]);
+        // The early sum is kept relative to the prompt sum instead. When early and prompt both
+        // cross on the next block's first sample, the early sum is one epoch behind that sample.
+        s5_ctx_early_ahead_q <= rel[TapEarly][SamplesPerWord-1] == 2'sd1
+            && rel[TapPrompt][SamplesPerWord-1] == 2'sd0;
       end
     end
   end
