@@ -192,7 +192,7 @@ every spacing and run-time spacing changes, a refused spacing, rate changes with
 the boundary in word 63, memory and short LFSR codes, the latch slot and marker,
 and throughput with immediate grants. A directed case places the crossings of
 early alone, early and prompt, prompt and late, all three taps, and late alone on
-the first sample of a block, at every rate and spacing where the pattern can
-occur. The testbench also checks that every tap
+the first sample of a block, at sample rates from 4.092 to 16 MHz and spacings
+0 to 2 wherever the pattern can occur. The testbench also checks that every tap
 crosses at every sample of a word somewhere in the run. Run it with
 ``dv/unit/lane/run.sh``.

@@ -685,7 +685,7 @@ int main(int argc, char** argv) {
     run_case(name, g, chans, rng(), 0.8);
   }
 
-  // Taps crossing on a block's first sample, at every rate and spacing that allows the pattern
+  // Taps crossing on a block's first sample, at the listed settings that allow each pattern
   {
     struct Setting {
       double chips_per_sample;
