@@ -235,3 +235,10 @@ Found during design
      - The lane compares the low 32 bits of the block number, which cannot
        alias within the ring's reach.
      - not covered by a test (needs a 38-hour sample index)
+   * - D4
+     - A channel stopped, idled and started again within four cycles is still
+       in the pick tree with the age of its old block, and wins over older
+       channels (found by the scheduler proof).
+     - low
+     - The scheduler skips a winner started in the last four cycles.
+     - ``formal/sched``

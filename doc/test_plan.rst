@@ -126,6 +126,11 @@ Proofs
    * - ``formal/loop``
      - every pending channel is granted within 4N + 4 cycles at N = 4, and no
        channel has two grants in flight
+   * - ``formal/sched``
+     - at N = 4, the pick is the oldest of the channels eligible over the whole
+       tree latency (ties to the lower channel), an idle, stopping or sleeping
+       channel is never picked and its context never read, and no channel has
+       two blocks in the job register and the lane
 
 Each property also runs as a concurrent assertion in simulation.
 

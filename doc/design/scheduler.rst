@@ -55,6 +55,11 @@ is checked once more against the live flops before use. A winner that was
 stopped, taken or blocked by a new record in the meantime is simply skipped,
 and the tree offers the next one a cycle later.
 
+A winner that was started in the last four cycles is skipped as well. A
+channel can be stopped, go idle and be started again while its old entry is
+still in the tree, and it would then win with the age of its old block. We
+keep the channel numbers of the last four accepted starts for this check.
+
 The channel in the lane stays a candidate. Its ``next_block_q`` already points
 past the block in flight, so its age is exact, and only the record rule has to
 wait for the write-back.
@@ -130,8 +135,13 @@ every record of the current generation, so this always happens.
 
 ``active_o`` is high for every channel that is not idle.
 
-Ports beyond the unit list
---------------------------
+Parameters and ports beyond the unit list
+-----------------------------------------
+
+``NumChannels`` defaults to the package's 64, and the top level never sets it.
+A smaller value is used by the proof only. The pick tree is always built for
+64 inputs, and the inputs above ``NumChannels`` are tied invalid, so a small
+build picks with the same latency as the full one.
 
 .. list-table::
    :header-rows: 1
@@ -180,3 +190,73 @@ check the following.
    * - stream break
      - every non-idle channel is strobed, and starts are refused while the
        level is set
+
+The concurrent assertions in ``msl_sched`` run in this testbench at 64
+channels, including the ones listed below for the proof.
+
+Proof
+~~~~~
+
+``formal/sched`` proves the pick rules by k-induction at depth 8 (about a
+minute) with the scheduler built at 4 channels. Host commands, stops, records,
+acknowledgements, stream breaks and the lane's ready signal are free in every
+cycle. The harness assumes that every channel number is in range, that the
+write block advances by at most one per cycle and that reset is asserted only
+in the first cycle. Its lane model can hold blocks of several channels for any
+time, and a write-back comes only for a block the lane holds, with that
+block's generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``PickOnlyActive``, ``PickStaysActive``
+     - a channel is committed only while it is active, and it is not stopped
+       in the same cycle, so an idle, stopping or sleeping channel is never
+       picked
+   * - ``ReadOnlyActive``, ``WaitOnlyActive``
+     - the context RAM is read, and a waiting job takes its context from the
+       write-back, only for such a channel
+   * - ``NoDoubleCommit``, ``OneJobPerChannel``
+     - a channel in the job register is never committed again, and the lane
+       never takes a job of a channel whose block it holds
+   * - ``PickWasSeen``
+     - the winner was eligible when the tree sampled it, with the age the tree
+       reports, and its next block has not moved since
+   * - ``PickOldest``
+     - every other channel that was eligible in each of the last five cycles
+       still has the next block the tree saw, and that block was younger than
+       the winner's, or as old with a higher channel number
+   * - ``JobOwner``, ``JobCurrent``, ``JobWaitsForLane``, ``SettleBound``,
+       ``NeverSleeping``, ``InFlightNotIdle``
+     - the job register belongs to one channel of the current generation,
+       holds the block before its next block and waits exactly when that
+       channel is in the lane. The hold-off count stays within 8, no channel
+       is ever sleeping, and no idle channel has a block in the lane.
+
+Each of these is written once as an immediate assertion under ``FORMAL`` for
+SymbiYosys and once as a concurrent assertion for simulation. The history that
+``PickWasSeen`` and ``PickOldest`` compare against (eligibility, age and next
+block over the four cycles of tree latency) is kept in ``msl_sched`` in both
+builds and is left out of synthesis. The harness adds its own lane view, which
+only the proof checks: the lane never receives a second block of a channel,
+and its blocks match ``in_flight_q`` and the channel's generation. A cover task
+reaches a commit that passes over two lower channels with younger blocks, a
+commit of the channel in the lane, a wait that ends in a job and one that ends
+in a drop, and a context taken from the write-back buffer (steps 11 to 19).
+
+The proof found the restart case described under the pick. Without that
+check ``PickWasSeen`` fails, and with ties sent to the higher channel in the
+tree ``PickOldest`` can no longer be proved.
+
+Not proved
+~~~~~~~~~~
+
+Nothing is proved at 64 channels. The larger tree is the same three levels of
+4:1 comparisons with more groups, and its ordering is checked in simulation
+(``PickIsOldest`` in ``msl_sched_pick``). A channel that becomes eligible
+during the four cycles of tree latency is outside the ordering claim, because
+the tree has not seen it yet. The job's context, configuration and rate entry,
+the record rule, overrun timing and starvation are checked in simulation only.
+

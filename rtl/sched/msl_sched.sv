@@ -9,7 +9,12 @@
 
 module msl_sched
   import msl_pkg::*;
-(
+#(
+    // The formal proof narrows the channel count, so the package constant is shadowed here
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NumChannels = msl_pkg::NumChannels
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  block_t                            write_block_i,
@@ -53,6 +58,12 @@ module msl_sched
   localparam int unsigned PhaseW = ChipW + PhaseFracW;
   localparam int unsigned SettleCycles = 8;
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+  // Cycles from the channel flops to the tree's winner
+  localparam int unsigned PickLatency = 4;
+  localparam int unsigned RamAddrW = $clog2(NumChannels);
+  // The tree is always built for the full channel count. A smaller build leaves the upper
+  // inputs invalid, so the winner and its latency stay those of the full tree.
+  localparam int unsigned TreeInputs = msl_pkg::NumChannels;
 
   // Job register states
   localparam logic [1:0] JobEmpty = 2'd0;
@@ -91,6 +102,8 @@ module msl_sched
   logic        [NumChannels-1:0][AgeW-1:0] age_d;
   logic        [NumChannels-1:0]           overrun_q;
   logic        [NumChannels-1:0][AgeW-1:0] age_q;
+  logic        [ TreeInputs-1:0]           tree_valid;
+  logic        [ TreeInputs-1:0][AgeW-1:0] tree_age;
   logic                                    pick_valid;
   chan_t                                   pick_chan;
   logic        [       AgeW-1:0]           pick_age;
@@ -100,6 +113,9 @@ module msl_sched
   logic                                    commit_wait;
   logic                                    forward_hit;
   logic        [    SettleW-1:0]           settle_q;
+  logic        [PickLatency-1:0]           recent_start_q;
+  chan_t                                   recent_chan_q     [PickLatency];
+  logic                                    pick_restarted;
 
   // Job register
   logic        [            1:0]           job_state_q;
@@ -194,25 +210,59 @@ module msl_sched
     end
   end
 
+  always_comb begin
+    tree_valid                  = '0;
+    tree_age                    = '0;
+    tree_valid[NumChannels-1:0] = eligible_q;
+    tree_age[NumChannels-1:0]   = age_q;
+  end
+
   msl_sched_pick #(
       .AgeW(AgeW)
   ) u_pick (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(eligible_q),
-      .age_i  (age_q),
+      .valid_i(tree_valid),
+      .age_i  (tree_age),
       .valid_o(pick_valid),
       .chan_o (pick_chan),
       .age_o  (pick_age)
   );
+
+  // Starts the tree has not yet seen
+  // A channel stopped and started again while its old entry is still in the tree would win
+  // with the age of its old block, so we skip a winner started within the tree latency.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_start_q <= '0;
+      for (int stage = 0; stage < PickLatency; stage++) begin
+        recent_chan_q[stage] <= '0;
+      end
+    end else begin
+      recent_start_q   <= {recent_start_q[PickLatency-2:0], init_accept};
+      recent_chan_q[0] <= cmd_q.chan;
+      for (int stage = 1; stage < PickLatency; stage++) begin
+        recent_chan_q[stage] <= recent_chan_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    pick_restarted = 1'b0;
+    for (int stage = 0; stage < PickLatency; stage++) begin
+      if (recent_start_q[stage] && (recent_chan_q[stage] == pick_chan)) begin
+        pick_restarted = 1'b1;
+      end
+    end
+  end
 
   // Live check of the tree's winner
   always_comb begin
     logic outstanding_now;
     outstanding_now = outstanding_q[pick_chan] || (rec_accept && (rec_i.chan == pick_chan));
     pick_live = pick_valid && eligible_q[pick_chan] && !overrun_q[pick_chan]
-        && (state_q[pick_chan] == ChActive) && !prefetched_q[pick_chan] && !break_i
-        && !(stop_valid_i && (stop_chan_i == pick_chan));
+        && (state_q[pick_chan] == ChActive) && !prefetched_q[pick_chan] && !pick_restarted
+        && !break_i && !(stop_valid_i && (stop_chan_i == pick_chan));
     if (in_flight_q[pick_chan]) begin
       // A write-back in this cycle would be missed by the wait state
       pick_live = pick_live && !(wb_valid_i && (wb_i.chan == pick_chan));
@@ -365,7 +415,7 @@ module msl_sched
       .sleep_i(1'b0),
       .ce_i   (ram_ce),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (ram_addr[RamAddrW-1:0]),
       .wdata_i(ram_wdata[HalfW-1:0]),
       .rdata_o(ram_rdata[HalfW-1:0])
   );
@@ -380,7 +430,7 @@ module msl_sched
       .sleep_i(1'b0),
       .ce_i   (ram_ce),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (ram_addr[RamAddrW-1:0]),
       .wdata_i(ram_wdata[ContextW-1:HalfW]),
       .rdata_o(ram_rdata[ContextW-1:HalfW])
   );
@@ -525,6 +575,80 @@ module msl_sched
   `MSL_ASSERT(PickAgeReady, pick_valid |-> (pick_age != '0) && (pick_age <= AgeW'(ReadyLimit)),
               clk_i, rst_ni)
 
+  // Pick, context reads and the job register, also proved in formal/sched
+  `MSL_ASSERT(PickStaysActive, can_pick |-> (state_d[pick_chan] == ChActive), clk_i, rst_ni)
+  `MSL_ASSERT(ReadOnlyActive,
+              ram_read |-> (state_q[pick_chan] == ChActive) && (state_d[pick_chan] == ChActive),
+              clk_i, rst_ni)
+  `MSL_ASSERT(
+      WaitOnlyActive,
+      wait_done && wait_ok |-> (state_q[job_q.chan] == ChActive) && (state_d[job_q.chan] == ChActive),
+      clk_i, rst_ni)
+  `MSL_ASSERT(JobOwner,
+              prefetched_q == ((job_state_q == JobEmpty) ? '0 : (NumChannels'(1) << job_q.chan)),
+              clk_i, rst_ni)
+  `MSL_ASSERT(
+      JobCurrent,
+      (job_state_q != JobEmpty) |-> (state_q[job_q.chan] != ChIdle) && (job_q.gen == gen_q[job_q.chan]) && (job_q.block + BlockW'(1) == next_block_q[job_q.chan]),
+      clk_i, rst_ni)
+  `MSL_ASSERT(JobWaitsForLane,
+              (job_state_q != JobEmpty) |-> ((job_state_q == JobWait) == in_flight_q[job_q.chan]),
+              clk_i, rst_ni)
+  `MSL_ASSERT(SettleBound, settle_q <= SettleW'(SettleCycles), clk_i, rst_ni)
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : gen_chan_checks
+    `MSL_ASSERT(NeverSleeping, state_q[chan] != ChSleeping, clk_i, rst_ni)
+    `MSL_ASSERT(InFlightNotIdle, in_flight_q[chan] |-> (state_q[chan] != ChIdle), clk_i, rst_ni)
+  end
+
+  // Pick history, kept in simulation and in the formal build
+`ifndef SYNTHESIS
+  `define MSL_SCHED_PICK_HISTORY
+`elsif FORMAL
+  `define MSL_SCHED_PICK_HISTORY
+`endif
+
+`ifdef MSL_SCHED_PICK_HISTORY
+  // Eligibility, full age and next block of every channel in each cycle of the tree latency,
+  // the oldest entry being the one the current winner was chosen from
+  logic   [PickLatency-1:0][NumChannels-1:0] seen_eligible_q;
+  block_t                                    seen_age_q      [PickLatency][NumChannels];
+  block_t                                    seen_block_q    [PickLatency][NumChannels];
+  logic   [NumChannels-1:0]                  steady;
+  logic   [NumChannels-1:0]                  above_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_eligible_q <= '0;
+    end else begin
+      seen_eligible_q <= {seen_eligible_q[PickLatency-2:0], eligible_d};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      seen_age_q[0][chan]   <= write_block_i - next_block_q[chan];
+      seen_block_q[0][chan] <= next_block_q[chan];
+    end
+    for (int stage = 1; stage < PickLatency; stage++) begin
+      seen_age_q[stage]   <= seen_age_q[stage-1];
+      seen_block_q[stage] <= seen_block_q[stage-1];
+    end
+  end
+
+  // Eligible now and in every cycle the tree has seen, and numbered above the winner
+  always_comb begin
+    steady = eligible_d;
+    for (int stage = 0; stage < PickLatency; stage++) begin
+      steady = steady & seen_eligible_q[stage];
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      above_pick[chan] = (chan_t'(chan) > pick_chan);
+    end
+  end
+`endif
+  `undef MSL_SCHED_PICK_HISTORY
+
 `ifndef SYNTHESIS
   // Shadow of the RAM contents including buffered writes. A job must carry exactly what
   // a read after every pending write would return, whether forwarded or read.
@@ -540,6 +664,89 @@ module msl_sched
   end
 
   `MSL_ASSERT(ForwardMatchesRam, job_valid_o |-> (job_o.ctx == shadow_q[job_o.chan]), clk_i, rst_ni)
+
+  // The winner was eligible when the tree sampled it, and its next block has not moved since
+  `MSL_ASSERT(
+      PickWasSeen,
+      can_pick |-> seen_eligible_q[PickLatency-1][pick_chan] && (AgeW'(seen_age_q[PickLatency-1][pick_chan]) == pick_age) && (next_block_q[pick_chan] == seen_block_q[PickLatency-1][pick_chan]),
+      clk_i, rst_ni)
+
+  // Earliest deadline. A channel eligible over the whole tree latency keeps its next block,
+  // and when sampled it was younger than the winner, or as old with a higher number.
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : gen_pick_checks
+    `MSL_ASSERT(PickOldest,
+                can_pick && steady[chan] && (pick_chan != chan_t'(chan))
+                |-> (next_block_q[chan] == seen_block_q[PickLatency-1][chan])
+                && ((seen_age_q[PickLatency-1][chan] < seen_age_q[PickLatency-1][pick_chan])
+                || ((seen_age_q[PickLatency-1][chan] == seen_age_q[PickLatency-1][pick_chan])
+                && above_pick[chan])),
+                clk_i, rst_ni)
+  end
+`endif
+
+`ifdef FORMAL
+  // Pick and context reads
+  always_comb begin
+    if (rst_ni) begin
+      if (can_pick) begin
+        assert (state_q[pick_chan] == ChActive);
+        assert (state_d[pick_chan] == ChActive);
+        assert (!prefetched_q[pick_chan]);
+      end
+      if (ram_read) begin
+        assert (state_q[pick_chan] == ChActive);
+        assert (state_d[pick_chan] == ChActive);
+      end
+      if (wait_done && wait_ok) begin
+        assert (state_q[job_q.chan] == ChActive);
+        assert (state_d[job_q.chan] == ChActive);
+      end
+      if (job_take) begin
+        assert (!in_flight_q[job_q.chan]);
+      end
+    end
+  end
+
+  // Earliest deadline
+  always_comb begin
+    if (rst_ni && can_pick) begin
+      assert (seen_eligible_q[PickLatency-1][pick_chan]);
+      assert (AgeW'(seen_age_q[PickLatency-1][pick_chan]) == pick_age);
+      assert (next_block_q[pick_chan] == seen_block_q[PickLatency-1][pick_chan]);
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        block_t age;
+        block_t pick_block_age;
+        age            = seen_age_q[PickLatency-1][chan];
+        pick_block_age = seen_age_q[PickLatency-1][pick_chan];
+        if (steady[chan] && (pick_chan != chan_t'(chan))) begin
+          assert (next_block_q[chan] == seen_block_q[PickLatency-1][chan]);
+          assert ((AgeW'(age) < pick_age) || ((AgeW'(age) == pick_age) && above_pick[chan]));
+          assert ((age < pick_block_age) || ((age == pick_block_age) && above_pick[chan]));
+        end
+      end
+    end
+  end
+
+  // Job register and channel state
+  always_comb begin
+    if (rst_ni) begin
+      assert (prefetched_q == ((job_state_q == JobEmpty) ? '0 : (NumChannels'(1) << job_q.chan)));
+      assert (settle_q <= SettleW'(SettleCycles));
+      if (job_state_q != JobEmpty) begin
+        assert (32'(job_q.chan) < NumChannels);
+        assert (state_q[job_q.chan] != ChIdle);
+        assert (job_q.gen == gen_q[job_q.chan]);
+        assert (job_q.block + BlockW'(1) == next_block_q[job_q.chan]);
+        assert ((job_state_q == JobWait) == in_flight_q[job_q.chan]);
+      end
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        assert (state_q[chan] != ChSleeping);
+        if (in_flight_q[chan]) begin
+          assert (state_q[chan] != ChIdle);
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

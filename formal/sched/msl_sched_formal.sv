@@ -1,0 +1,162 @@
+// Scheduler proof harness at four channels with a lane model and free host, records and acks
+
+module msl_sched_formal
+  import msl_pkg::*;
+#(
+    parameter int unsigned Channels = 4
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input block_t                         write_block_i,
+    input block_t                         stream_start_block_i,
+    input logic                           stream_break_i,
+    input logic                           break_i,
+    input chip_t                          code_length_i,
+    input logic                           cmd_valid_i,
+    input sched_cmd_t                     cmd_i,
+    input logic                           stop_valid_i,
+    input chan_t                          stop_chan_i,
+    input track_cfg_t      [Channels-1:0] track_cfg_i,
+    input chan_code_cfg_t  [Channels-1:0] code_cfg_i,
+    input rates_t                         rate_rd_data_i,
+    input logic                           job_ready_i,
+    input logic                           wb_valid_i,
+    input lane_writeback_t                wb_i,
+    input logic                           rec_valid_i,
+    input epoch_rec_t                     rec_i,
+    input logic                           spacing_refused_i,
+    input chan_t                          spacing_refused_chan_i,
+    input logic                           ack_valid_i,
+    input epoch_ack_t                     ack_i
+);
+
+  logic                        cmd_ready;
+  chan_t                       rate_rd_chan;
+  logic                        job_valid;
+  lane_job_t                   job;
+  chan_status_t [Channels-1:0] status;
+  logic         [Channels-1:0] active;
+  logic         [Channels-1:0] stopped;
+  logic                        refused;
+
+  msl_sched #(
+      .NumChannels(Channels)
+  ) u_dut (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .write_block_i         (write_block_i),
+      .stream_start_block_i  (stream_start_block_i),
+      .stream_break_i        (stream_break_i),
+      .break_i               (break_i),
+      .code_length_i         (code_length_i),
+      .cmd_valid_i           (cmd_valid_i),
+      .cmd_ready_o           (cmd_ready),
+      .cmd_i                 (cmd_i),
+      .stop_valid_i          (stop_valid_i),
+      .stop_chan_i           (stop_chan_i),
+      .track_cfg_i           (track_cfg_i),
+      .code_cfg_i            (code_cfg_i),
+      .rate_rd_chan_o        (rate_rd_chan),
+      .rate_rd_data_i        (rate_rd_data_i),
+      .job_valid_o           (job_valid),
+      .job_ready_i           (job_ready_i),
+      .job_o                 (job),
+      .wb_valid_i            (wb_valid_i),
+      .wb_i                  (wb_i),
+      .rec_valid_i           (rec_valid_i),
+      .rec_i                 (rec_i),
+      .spacing_refused_i     (spacing_refused_i),
+      .spacing_refused_chan_i(spacing_refused_chan_i),
+      .ack_valid_i           (ack_valid_i),
+      .ack_i                 (ack_i),
+      .status_o              (status),
+      .active_o              (active),
+      .stopped_o             (stopped),
+      .refused_o             (refused)
+  );
+
+  // Lane model
+  // The lane may hold blocks of several channels and returns each one after any delay.
+  logic                job_take;
+  logic [Channels-1:0] lane_holds_q;
+  gen_t                lane_gen_q   [Channels];
+
+  assign job_take = job_valid && job_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_holds_q <= '0;
+      for (int chan = 0; chan < Channels; chan++) begin
+        lane_gen_q[chan] <= '0;
+      end
+    end else begin
+      if (wb_valid_i) begin
+        lane_holds_q[wb_i.chan] <= 1'b0;
+      end
+      if (job_take) begin
+        lane_holds_q[job.chan] <= 1'b1;
+        lane_gen_q[job.chan]   <= job.gen;
+      end
+    end
+  end
+
+  // Environment
+  // Reset in the first cycle only. The writer moves on by at most one block a cycle, and every
+  // channel number is in range. Write-backs come only for blocks the lane holds.
+  logic   past_valid_q;
+  block_t write_block_q;
+
+  initial past_valid_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q  <= 1'b1;
+    write_block_q <= write_block_i;
+  end
+
+  always_comb begin
+    assume (rst_ni == past_valid_q);
+    if (past_valid_q) begin
+      assume ((write_block_i == write_block_q) || (write_block_i == write_block_q + BlockW'(1)));
+    end
+    assume (32'(cmd_i.chan) < Channels);
+    assume (32'(stop_chan_i) < Channels);
+    assume (32'(wb_i.chan) < Channels);
+    assume (32'(rec_i.chan) < Channels);
+    assume (32'(ack_i.chan) < Channels);
+    assume (32'(spacing_refused_chan_i) < Channels);
+    if (wb_valid_i) begin
+      assume (lane_holds_q[wb_i.chan] && (wb_i.gen == lane_gen_q[wb_i.chan]));
+    end
+  end
+
+  // Lane view of the jobs
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(u_dut.cmd_q.chan) < Channels);
+      assert (32'(u_dut.wb_pending_chan_q) < Channels);
+      if (job_take) begin
+        assert (!lane_holds_q[job.chan]);
+      end
+      assert (lane_holds_q == u_dut.in_flight_q);
+      for (int chan = 0; chan < Channels; chan++) begin
+        if (lane_holds_q[chan]) begin
+          assert (lane_gen_q[chan] == u_dut.gen_q[chan]);
+        end
+      end
+    end
+  end
+
+  // Reachability
+  // A commit that passes over two lower channels with younger blocks, a commit of the channel
+  // in the lane, a wait that ends in a job and one that ends in a drop, and a forwarded context
+  always_comb begin
+    if (rst_ni) begin
+      cover (u_dut.can_pick && (u_dut.pick_chan == chan_t'(2)) && u_dut.steady[0] && u_dut.steady[1]);
+      cover (u_dut.commit_wait);
+      cover (u_dut.wait_done && u_dut.wait_ok);
+      cover (u_dut.abort);
+      cover (u_dut.can_pick && u_dut.forward_hit);
+    end
+  end
+
+endmodule
