@@ -39,6 +39,11 @@ test:
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
+# Deeper proof tasks, outside CI
+.PHONY: formal-long
+formal-long:
+	@scripts/run_formal.sh $(BUILD)/formal-long long
+
 .PHONY: coverage
 coverage:
 	@scripts/coverage.sh $(BUILD)/cov

@@ -169,6 +169,43 @@ idle, and starts the reader at or after the first word written since the last
 clear. The invariants that make the induction work reach the ring memory by
 hierarchy. A cover task shows full-block reads, also after a round-up.
 
+``formal/fifo`` checks the sample FIFO at 4 words, with resets of either side
+at any step and each clock holding a level for one to three steps, so neither
+clock runs more than three times as fast as the other. Every word carries the
+clear generation it was written in and a sequence number. After each of its
+own clears the reader must take the first word of a write epoch that began no
+earlier than that clear, and then every following word in order. Each side
+must also start from address zero after a clear. The check is bounded, not a
+proof, and the step at which each case first completes was found by the cover
+searches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - clocks
+     - depth
+     - first completed in it
+   * - ``bmc`` (``make formal``)
+     - free within the 3:1 limit
+     - 48 steps
+     - read after both resets (step 33), read after a reset in the middle of a
+       handshake (step 35)
+   * - ``slow`` (``make formal-long``)
+     - both at their slowest (6-step period)
+     - 140 steps
+     - read after both resets (step 104), read after a reset in the middle of
+       a handshake (step 107)
+
+Neither task covers a complete handshake that a reset of one side starts in a
+running FIFO. With free clocks the first one completes at step 54 (write side)
+or 57 (read side), and a depth-60 run had checked 47 steps after 17 minutes.
+With both clocks at their slowest the cover search found none within 146
+steps. The cover task of ``make formal`` (depth 60) shows that the four cases
+stay reachable at the fast ratios. A k-induction proof would need invariants
+over the synchronizer contents, the Gray pointers and the request and
+acknowledge numbers of both sides, and these have not been written.
+
 Known limits
 ------------
 

@@ -1,28 +1,35 @@
-# Bounded check of the sample FIFO with free resets and clocks up to three times apart.
-# Depth 48 runs in under four minutes with abc bmc3. At the fastest clock ratio it reaches the
-# first read after both resets (step 33) and a read after a reset that lands in the middle of
-# a handshake (step 35). It does not reach a handshake after a single-side reset of a running
-# FIFO (steps 54 and 57). At the slowest clocks (a 6-step period on both sides) no handshake
-# completes within it, because the first read comes at step 104 and the reset cases at 107 to
-# 183. The cover task checks that the fast-ratio cases stay reachable.
+# Sample FIFO, bounded, with free resets and clocks up to three times apart.
+# bmc (depth 48, in CI) reaches, at the fastest ratios, the first read after both resets (step
+# 33) and a read after a reset in the middle of a handshake (step 35), but not a handshake after
+# a single-side reset of a running FIFO (steps 54 and 57), and no handshake at the slowest clocks.
+# slow (depth 140, make formal-long) holds both clocks at their slowest, a 6-step period. It
+# reaches the first read after both resets (step 104) and a read after a reset in the middle of
+# a handshake (step 107), but not a handshake after a single-side reset.
+# The cover task checks that the fast-ratio cases stay reachable.
 [tasks]
-bmc
-cover
+bmc default
+cover default
+slow
 
 [options]
 bmc: mode bmc
 bmc: depth 48
 cover: mode cover
 cover: depth 60
+slow: mode bmc
+slow: depth 140
 multiclock on
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+slow: abc bmc3
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo --top msl_sync_reset -G WIDTH=13 -G DEPTH=4 -I include sync_bit.sv sync_reset.sv async_fifo.sv
-read_verilog -sv -formal formal.sv
+bmc: read_verilog -sv -formal formal.sv
+cover: read_verilog -sv -formal formal.sv
+slow: read_verilog -sv -formal -DSLOW_CLOCKS formal.sv
 prep -top msl_async_fifo_formal
 
 [files]

@@ -98,7 +98,7 @@ module msl_async_fifo_formal (
   end
 
 `ifdef SLOW_CLOCKS
-  // Both clocks at their slowest, used to size the bmc depth
+  // Both clocks at their slowest, for the slow task
   always_comb begin
     if (past_valid_q) begin
       assume ((wr_clk_i != wr_clk_q) == (wr_hold_q == HoldW'(MaxHold - 1)));
