@@ -11,16 +11,17 @@ mkdir -p "$out"
 # One job, or one task of a job. Prints a single PASS or FAIL line.
 run_job() {
   local job=$1 task=${2:-}
-  local name dir start
-  name=$(basename "$(dirname "$job")")_$(basename "$job" .sby)${task:+_$task}
-  dir="$out/$name"
+  local dir log start
+  # sby adds the task to the folder name itself
+  dir="$out/$(basename "$(dirname "$job")")_$(basename "$job" .sby)"
+  log="$dir${task:+_$task}.log"
   start=$SECONDS
-  if (cd "$(dirname "$job")" && sby -f --prefix "$dir" "$(basename "$job")" $task >"$dir.log" 2>&1) &&
-    grep -q "DONE (PASS" "$dir.log" && ! grep -q -E "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$dir.log"; then
+  if (cd "$(dirname "$job")" && sby -f --prefix "$dir" "$(basename "$job")" $task >"$log" 2>&1) &&
+    grep -q "DONE (PASS" "$log" && ! grep -q -E "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
     echo "PASS $job${task:+ $task} ($((SECONDS - start)) s)"
   else
-    echo "FAIL $job${task:+ $task} ($((SECONDS - start)) s), log in $dir.log"
-    grep -E "summary|ERROR" "$dir.log" | tail -n 6 | sed 's/^/  /'
+    echo "FAIL $job${task:+ $task} ($((SECONDS - start)) s), log in $log"
+    grep -E "summary|ERROR" "$log" | tail -n 6 | sed 's/^/  /'
   fi
 }
 export -f run_job
