@@ -199,12 +199,15 @@ searches.
 
 Neither task covers a complete handshake that a reset of one side starts in a
 running FIFO. With free clocks the first one completes at step 54 (write side)
-or 57 (read side), and a depth-60 run had checked 47 steps after 17 minutes.
+or 57 (read side), and a run to depth 60 was stopped after 17 minutes with 47
+steps checked.
 With both clocks at their slowest the cover search found none within 146
 steps. The cover task of ``make formal`` (depth 60) shows that the four cases
 stay reachable at the fast ratios. A k-induction proof would need invariants
 over the synchronizer contents, the Gray pointers and the request and
-acknowledge numbers of both sides, and these have not been written.
+acknowledge numbers of both sides, and these have not been written. An IC3
+run (``abc pdr``) on the free-clock harness without them was stopped after 45
+minutes with no result.
 
 Known limits
 ------------
