@@ -213,6 +213,12 @@ generation. Any of them with a generation other than the channel's current one
 is dropped, so nothing from before a restart reaches the new channel or the
 host.
 
+A closed-loop channel (``CH_CFG.OPEN_LOOP`` clear) runs the tracking loops of
+:doc:`numerics` from its first record. Every accepted start clears the
+channel's loop state, so nothing of an earlier run or generation reaches the
+new one. A stop freezes the state, which is never read again before the next
+start.
+
 Idle and stopping channels are never scheduled and their contexts are not read.
 Sleeping is entered only through the duty-cycle sequencer, which is not yet
 built.
@@ -494,11 +500,94 @@ Global registers
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
 
+Loop registers
+~~~~~~~~~~~~~~
+
+The loop engine answers 0x0200 to 0x03FF. Each of the four profiles p has a
+block at ``0x0200 + 0x40 p``, and a channel uses the profile named by
+``CH_TRACK.PROFILE`` in each record. Gains are unsigned UQ5.10. Every other
+address in the range is a hole and is answered with SLVERR. The reset values
+give a usable profile for 1 ms windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0200 + 0x40p
+     - LOOP_DLL_GAIN
+     - RW
+     - 2,048
+     - 14:0 KD, chip/s per unit of ``tau``
+   * - 0x0204 + 0x40p
+     - LOOP_PLL_K1
+     - RW
+     - 6,523
+     - 14:0 K1, Hz per unit of ``phi``
+   * - 0x0208 + 0x40p
+     - LOOP_PLL_K2
+     - RW
+     - 131
+     - 14:0 K2, Hz per unit of ``phi`` and update
+   * - 0x020C + 0x40p
+     - LOOP_FLL_GAIN
+     - RW
+     - 6,523
+     - 14:0 KF, Hz per unit of ``nu`` and update. 16 ASSIST: the FLL also
+       drives D in PLL mode.
+   * - 0x0210 + 0x40p
+     - LOOP_HANDOFF_MS
+     - RW
+     - 0x00320190
+     - 15:0 START, FLL time in ms before the handoff after a start or a loss
+       of lock (reset 400). 31:16 WAKE, the same after a wake (reset 50).
+   * - 0x0214 + 0x40p
+     - LOOP_LOCK
+     - RW
+     - 0x00146060
+     - 7:0 PLL_THRESHOLD, 15:8 FLL_THRESHOLD (both in units of 2^-8 of
+       ``|phi|`` and ``|nu|``, reset 96), 20:16 COUNT (reset 20)
+   * - 0x0218 + 0x40p
+     - LOOP_CN0
+     - RW
+     - 3
+     - 2:0 SHIFT, smoothing of the C/N0 estimate
+   * - 0x0300
+     - LOOP_IF
+     - RW
+     - 0
+     - intermediate frequency, signed, 1/256 Hz
+   * - 0x0304
+     - LOOP_CODE_FREQ
+     - RW
+     - 261,888,000
+     - nominal code frequency, unsigned, 1/256 chip/s (reset 1.023 MHz)
+   * - 0x0308
+     - LOOP_LOL_LO
+     - W1C
+     - 0
+     - channels 31:0 that lost PLL lock
+   * - 0x030C
+     - LOOP_LOL_HI
+     - W1C
+     - 0
+     - channels 63:32 likewise
+
+A register write takes effect for records that reach the loop filters after
+it, and which record in flight sees it first is not defined. So change a
+profile only while no closed-loop channel uses it, and ``LOOP_IF`` and
+``LOOP_CODE_FREQ`` only while no closed-loop channel is active.
+``LOOP_IF`` is also read when a channel starts (see :doc:`numerics`). A
+channel's ``LOOP_LOL`` bit is cleared when the channel is started, and a loss
+of lock in the same cycle as a host write of one to its bit leaves it set.
+
 Registers of units not yet built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rate switch, the loop filters, acquisition, power control and data
-extraction have their addresses fixed below so that the header and the top
+The rate switch, acquisition, power control and data extraction have their addresses fixed below so that the header and the top
 level do not change when they land. Until a unit is built, every access to its
 registers is answered with SLVERR. Field encodings and arithmetic are
 specified with each unit before its RTL lands.
@@ -542,34 +631,6 @@ specified with each unit before its RTL lands.
      - RS_DEAD
      - RO
      - dead interval in new-rate samples, UQ24.8
-   * - 0x0200 + 0x40p
-     - LOOP_DLL_GAIN
-     - RW
-     - DLL gain of profile p (p = 0 to 3)
-   * - 0x0204 + 0x40p
-     - LOOP_PLL_K1
-     - RW
-     - PLL first gain
-   * - 0x0208 + 0x40p
-     - LOOP_PLL_K2
-     - RW
-     - PLL second gain
-   * - 0x020C + 0x40p
-     - LOOP_FLL_GAIN
-     - RW
-     - FLL gain
-   * - 0x0210 + 0x40p
-     - LOOP_HANDOFF_MS
-     - RW
-     - 15:0 FLL time before the PLL after a start, 31:16 after a wake
-   * - 0x0214 + 0x40p
-     - LOOP_LOCK
-     - RW
-     - lock detector threshold and count
-   * - 0x0218 + 0x40p
-     - LOOP_CN0
-     - RW
-     - C/N0 estimator window
    * - 0x0400
      - ACQ_CTRL
      - RW
@@ -700,7 +761,7 @@ Interrupts
      - reserved for acquisition
    * - 7
      - LOSS_OF_LOCK
-     - reserved for the loop filters
+     - a closed-loop channel loses PLL lock (see ``LOOP_LOL``)
    * - 8
      - REFUSED
      - a start is refused
@@ -850,7 +911,8 @@ Epoch record (ring 0, type 1)
      - epoch number n
    * - 0
      - 63:48
-     - C/N0 estimate (0 while the loop filters are not built)
+     - C/N0 estimate ``mu`` of :doc:`numerics` (0 in open loop and until the
+       first complete cell)
    * - 1
      - 31:0, 63:32
      - early I, early Q (sign-extended 20-bit sums)
@@ -863,15 +925,57 @@ Epoch record (ring 0, type 1)
    * - 4
      - 2:0, 7:3, 9:8
      - spacing, integration length, profile in force for this epoch's prompt tap
+   * - 4
+     - 10
+     - UPDATE: this record ended a window and wrote the rate table
+   * - 4
+     - 11
+     - NU_VALID: the FLL discriminator of this window is valid
+   * - 4
+     - 12, 13
+     - FLL and PLL lock flags after this record
+   * - 4
+     - 14
+     - LOSS_OF_LOCK: this record lost PLL lock
+   * - 4
+     - 15
+     - BIT_SYNC: bit sync is in force after this record
+   * - 4
+     - 20:16
+     - grid position b
+   * - 4
+     - 25:21, 30:26
+     - PLL and FLL lock counters after this record
+   * - 4
+     - 31
+     - wake flag after this record
+   * - 4
+     - 63:32
+     - carrier frequency of the update (1/256 Hz), 0 without UPDATE
    * - 5
      - 31:0
      - code increment in the rate table after this record
    * - 5
      - 63:32
      - carrier increment in the rate table after this record
-   * - 6, 7
-     - 
-     - 0
+   * - 6
+     - 15:0, 31:16
+     - DLL ``tau`` and PLL ``phi`` of the update, 0 without UPDATE
+   * - 6
+     - 47:32
+     - FLL ``nu``, 0 unless NU_VALID
+   * - 6
+     - 63:48
+     - C/N0 ratio ``q`` of the cell that this record completed, 0 otherwise
+   * - 7
+     - 31:0
+     - Doppler state D after this record (Q16.16 Hz)
+   * - 7
+     - 63:32
+     - code frequency of the update (1/256 chip/s), 0 without UPDATE
+
+The loop fields are defined in :doc:`numerics`. In open loop every field of
+beat 0 bits 22:20 and 63:48, beat 4 bits 63:10, and beats 6 and 7 is 0.
 
 Measurement record (ring 1, type 2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

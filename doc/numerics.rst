@@ -247,3 +247,286 @@ the word after prompt boundary ``CH_OL_EPOCH`` provided the write reaches the
 block in time. A write that arrives after record ``CH_OL_EPOCH - 2`` has been
 acknowledged applies at the next boundary whose block has not yet started.
 Tests write them at least two epochs early.
+
+Tracking loops
+--------------
+
+A channel in closed loop (``CH_CFG.OPEN_LOOP`` clear) runs a delay-locked loop
+on the code and a frequency- or phase-locked loop on the carrier. Every epoch
+record passes through the loop engine, but the loops only update at the end of
+a coherent window of 1 to 20 records. The new rates go into the rate table
+before the record is acknowledged, so an update computed from record n applies
+from prompt boundary n+2, as in open loop.
+
+In this section ``x >>> k`` is an arithmetic shift right (rounding towards minus
+infinity), ``|x|`` is the absolute value, and ``sat`` clamps to the range of the
+named width. ``d`` and every difference of epoch numbers are taken modulo 2^16.
+The loop state of a channel is cleared at every start (see `Start and mode
+control`_), and an open-loop channel never touches it. Its records carry zero in
+every loop field, exactly as before the loops existed.
+
+Record terms
+~~~~~~~~~~~~
+
+Each record of epoch n contributes these terms, computed from its 20-bit sums
+(E = early, P = prompt, L = late)::
+
+    env(I, Q) = max(|I|, |Q|) + (min(|I|, |Q|) >> 2)
+    ae = env(EI, EQ)                 al = env(LI, LQ)
+    ci = sat11(PI >>> 3)             cq = sat11(PQ >>> 3)     (clamped to -1024..1023)
+    cw = ci * ci + cq * cq
+
+``env`` is the Robertson magnitude approximation (between 12% low and 3% high). The early
+and late envelopes are summed non-coherently, so a data bit edge never cancels
+them. ``ci``, ``cq`` and ``cw`` feed the C/N0 estimate only.
+
+Bit grid and coherent windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every record gets a grid position ``b`` from 0 to 19. Before bit sync the grid
+starts at the first record of the channel, and after bit sync it starts at the
+first epoch of every navigation bit. With ``last`` the epoch of the channel's
+previous record and ``d = n - last``:
+
+- The first record after a start has ``b = 0``.
+- The record at which bit sync takes effect (see `Bit sync`_) has
+  ``b = (S.epoch + 20 - S.edge + (n - S.epoch)) mod 20``, with S the bit-sync
+  report and ``n - S.epoch`` taken modulo 2^16 before the sum.
+- Any other record has ``b = (b_last + d) mod 20``.
+
+The sums in these rules are unsigned and at most 18 bits wide, and the modulo
+is exact. Note that epoch numbers wrap at 65,536, which is not a multiple of 20,
+so the grid is carried from record to record and never recomputed from n alone.
+
+Each 20-epoch grid cell is split into coherent windows of N epochs, with N the
+integration length (``INT_LEN`` + 1) in the record's own configuration. The
+windows start at positions 0, N, 2N and so on, and the last window of a cell is
+cut short at position 19 when N does not divide 20. For example N = 6 gives
+windows of 6, 6, 6 and 2 epochs. So once bit sync is in force no window spans a
+bit edge, and before bit sync a window of more than 1 ms may span one. A record
+has the window position ``w = b mod N`` and ends its window when ``w = N - 1``
+or ``b = 19``.
+
+A record starts new sums (a restart) when any of these holds:
+
+- it is the first record after a start,
+- bit sync takes effect at it,
+- it carries ``CFG_CHANGED``,
+- ``d > w``, which means the previous record belongs to an earlier window.
+
+In the normal case ``d = 1``, so the last rule restarts the sums exactly at
+``w = 0``. On a restart the window sums become the record's own terms and the
+window is complete when ``w = 0``. Otherwise the terms are added and the window
+stays complete only when ``d = 1``. A window that loses records to a gap simply
+ends at its grid position with fewer terms. When its last epoch is skipped it
+never ends, and the next record restarts the sums.
+
+The window sums are::
+
+    SE = sum of ae      SL = sum of al      (24-bit unsigned)
+    SI = sum of PI      SQ = sum of PQ      (24-bit signed)
+
+They wrap at 24 bits, which cannot happen at sample rates up to 32 MHz.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+Every ratio goes through one quotient rule, which the divider computes
+exactly::
+
+    div(num, den) = 0                                        when den = 0
+                  = s * min(floor(|num| * 2^15 / den), 32767)  otherwise
+
+with ``s = -1`` when ``num < 0`` and ``s = 1`` otherwise. The result is a signed
+16-bit value in units of 2^-15. At the end of every window we compute:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - definition
+   * - DLL ``tau``
+     - ``div(SE - SL, SE + SL)``
+   * - PLL ``phi``
+     - ``div(SI < 0 ? -SQ : SQ, |SI| + |SQ|)``
+   * - FLL ``nu``
+     - ``div(dot < 0 ? -cross : cross, |cross| + |dot|)``, only when valid
+
+Both the PLL and the FLL use a pseudo-angle, ``sin / (|sin| + |cos|)`` of the
+phase angle or of the phase change, which is close to the angle in radians for
+small angles and never exceeds one. Taking the sign of I (or of ``dot``) makes
+both insensitive to a data bit flip, as in a Costas loop.
+
+The FLL compares the prompt of this window (2) with the prompt of the previous
+window (1), each reduced to 10 bits with its own shift::
+
+    v = (SI < 0 ? ~SI : SI) | (SQ < 0 ? ~SQ : SQ)      (bitwise, 24 bits)
+    k = max(0, bitlength(v) - 9)                      (bitlength(0) = 0)
+    i = SI >>> k        q = SQ >>> k                  (both in -512..511)
+
+    cross = i1 * q2 - q1 * i2        dot = i1 * i2 + q1 * q2
+
+The ratio does not depend on the shifts, so only the reduced values of the
+previous window are kept. ``nu`` is valid when this window is complete and the
+channel holds a previous prompt. The previous prompt is dropped by the first
+record, by a restart for bit sync or ``CFG_CHANGED``, and by any record with
+``d`` other than 1. At every window end the reduced prompt is kept as the
+previous one when the window was complete, and dropped otherwise. So the first
+window after a start, a gap or a change never has a valid ``nu``. Two
+consecutive windows on either side of a bit edge still give the right sign,
+because of ``sign(dot)``.
+
+Loop filters
+~~~~~~~~~~~~
+
+The carrier state is the Doppler ``D`` (signed 32 bits, Q16.16 Hz, so from
+-32,768 Hz to just below 32,768 Hz). The code loop keeps no state. Gains come
+from the profile in the window's last record (``PROFILE``), are unsigned
+UQ5.10 (0 to just below 32) and are applied per update::
+
+    t1 = (K1 * phi) >>> 9      t2 = (K2 * phi) >>> 9      (Hz, Q16.16)
+    tf = (KF * nu)  >>> 9                                  (Hz, Q16.16)
+    td = (KD * tau) >>> 17                                 (1/256 chip/s)
+
+In FLL mode::
+
+    D' = sat32(D + tf)          when nu is valid, else D' = D
+    F  = D'
+
+In PLL mode::
+
+    D1 = sat32(D + t2)
+    D' = sat32(D1 + tf)         when ASSIST is set and nu is valid, else D' = D1
+    F  = sat32(D' + t1)
+
+``sat32`` clamps to the signed 32-bit range. The new frequencies are::
+
+    carrier (1/256 Hz)   = LOOP_IF + (F >>> 8)                       (wraps at 32 bits)
+    aid (1/256 chip/s)   = ((D'[31:16] * 10894) + ((D'[15:0] * 10894) >> 16)) >>> 16
+    code (1/256 chip/s)  = LOOP_CODE_FREQ + aid + td                 (wraps at 32 bits)
+
+``D'[31:16]`` is signed and ``D'[15:0]`` unsigned, so ``aid`` equals
+``floor(D' * 10894 / 2^32)``, the Doppler divided by 1,540 (the ratio of the L1
+carrier to the C/A chip rate) in code units. Both frequencies become increments
+by the start rule of `Initialization arithmetic`_, with ``FE_RATE_K`` as it is
+when the record passes::
+
+    code_inc = (code * FE_RATE_K + 2^27) >> 28
+    carr_inc = (carrier * FE_RATE_K + 2^27) >>> 28
+
+A window end in closed loop always writes both increments into the rate table.
+Records that end no window leave the table alone.
+
+For a feel of the numbers with 1 ms windows: KD = 2.0 gives a DLL of about
+1 Hz with half-chip spacing, K1 = 6.37 and K2 = 0.128 a PLL of about 15 Hz
+(damping 0.7), and KF = 6.37 an FLL of about 10 Hz. K2 scales with the window
+length, while K1, KF and KD do not.
+
+Lock detectors
+~~~~~~~~~~~~~~
+
+Both detectors are up-down counters from 0 to ``COUNT`` with a flag. A window
+passes the PLL test when ``|phi| <= PLL_THRESHOLD * 128`` and the FLL test when
+``nu`` is valid and ``|nu| <= FLL_THRESHOLD * 128``. For each test that is
+evaluated::
+
+    c' = pass ? min(c + 1, COUNT) : max(c - 1, 0)
+    lock' = (c' == COUNT) ? 1 : (c' == 0) ? 0 : lock
+
+The FLL test runs at every window end with a valid ``nu``, in either mode. The
+PLL test runs at every window end in PLL mode only.
+
+C/N0 estimate
+~~~~~~~~~~~~~
+
+The estimate uses the narrow-wide power ratio over the 20-epoch grid cells.
+Cell sums ``NI``, ``NQ`` (sums of ``ci``, ``cq``) and ``W`` (sum of ``cw``)
+restart like the window sums, except that ``CFG_CHANGED`` does not restart
+them and the cell position ``b`` takes the place of ``w``: a record restarts
+them when it is the first, when bit sync takes effect at it, or when
+``d > b``. A cell is complete when it restarted at ``b = 0`` and every later
+record had ``d = 1``. At ``b = 19`` of a complete cell::
+
+    q = div(NI * NI + NQ * NQ, 32 * W)
+
+``q`` is the ratio NP of narrow to wide power in units of 2^-10 (0 to 20,480).
+The estimate ``mu`` is smoothed with ``a = LOOP_CN0.SHIFT``::
+
+    mu' = q                          at the first complete cell after a start
+    mu' = mu + ((q - mu) >>> a)      after that
+
+The record carries ``mu`` as its 16-bit C/N0 field (0 until the first complete
+cell). With M = 20 and T = 1 ms the host converts it as::
+
+    C/N0 (dB-Hz) = 10 log10((mu/1024 - 1) / (20 - mu/1024) / 0.001)
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0
+     - mu / 1024
+     - field
+   * - 25 dB-Hz
+     - 5.56
+     - about 5,690
+   * - 35 dB-Hz
+     - 15.43
+     - about 15,800
+   * - 45 dB-Hz
+     - 19.42
+     - about 19,890
+
+Note that ``ci`` and ``cq`` clamp above about 8,190 per millisecond, which
+limits the estimate on very strong signals.
+
+Start and mode control
+~~~~~~~~~~~~~~~~~~~~~~
+
+A start of a closed-loop channel clears the loop state and sets::
+
+    D = sat32(clamp(CH_CARR_FREQ - LOOP_IF, -2^23, 2^23 - 1) << 8)
+
+The difference is taken in 33 bits. The channel starts in FLL mode with
+``entry = 0``, both lock counters and flags at 0, no previous prompt, no bit
+sync and no C/N0 estimate. ``entry`` is the epoch at which the channel last
+entered FLL, and ``wake`` selects which handoff time applies.
+
+Mode changes follow these rules, in this order for each record:
+
+#. Wake. A record with ``d >= 2`` (a duty-cycle gap or any other skip) puts the
+   channel in FLL with ``entry = n`` and ``wake = 1``. The PLL counter and flag
+   are cleared, and the FLL counter and flag are kept.
+#. At a window end the filters run in the mode then in force, and the FLL test
+   and (in PLL mode) the PLL test are evaluated.
+#. Handoff. At a window end in FLL mode, when ``n - entry >= H`` and the FLL
+   flag is set, the channel moves to PLL. H is ``LOOP_HANDOFF_MS.WAKE`` when
+   ``wake`` is set and ``LOOP_HANDOFF_MS.START`` otherwise. The PLL counter is
+   set to ``COUNT`` and its flag to 1, and ``wake`` is cleared.
+#. Loss of lock. At a window end in PLL mode where the PLL flag goes from 1 to
+   0, the channel moves to FLL with ``entry = n`` and ``wake = 0``, both the FLL
+   counter and flag are cleared, the channel's bit in ``LOOP_LOL`` is set and
+   ``IRQ_STATUS.LOSS_OF_LOCK`` is raised.
+
+The window of a record is filtered in the mode in force after step 1, and a
+handoff or loss of lock applies from the next window. Since ``n - entry`` is
+taken modulo 2^16, an FLL that has not locked within 65.5 s starts its wait
+again.
+
+A record reports the state after all four steps: the mode, the lock flag of
+that mode (FLL flag in FLL mode, PLL flag in PLL mode) and ``mu``.
+
+The FLL pulls in from a start whose Doppler error is below 1 / (4T) of the
+window length T, which is 250 Hz with 1 ms windows, because ``sign(dot)`` folds
+larger phase changes.
+
+Bit sync
+~~~~~~~~
+
+Data extraction reports bit sync with the epoch n of the record that completed
+it and the edge position e. The position of record n in its bit is
+``(n - e) mod 20``, with n the 16-bit epoch number. The loop engine applies the
+report at the first record of the channel whose epoch m satisfies
+``(m - (n + 2)) mod 2^16 < 2^15``, so the result does not depend on how long
+data extraction took. Data extraction must deliver the report before record
+n+2 of that channel reaches the loop engine. A later report overrides one that
+has not yet taken effect, and a report for another generation is ignored.

@@ -2,11 +2,87 @@ Loop engine and measurements
 ============================
 
 The loop engine (``msl_loop_engine``) takes every epoch record that the lane
-posts, acknowledges it to the scheduler and sends it on to the host with the
-channel's rate-table entry. It also owns the rate table and turns host starts
-into Init commands. The measurement unit (``msl_meas``) runs the latch sequence
-and joins the NCO state that the lane stores at each latch with the record that
-carries the latch marker. No port was added to either unit.
+posts, runs the tracking loops of :doc:`../numerics` for closed-loop channels,
+acknowledges the record to the scheduler and sends it on to the host with the
+channel's rate-table entry and loop fields. It also owns the rate table and the
+loop registers, and turns host starts into Init commands. The measurement unit
+(``msl_meas``) runs the latch sequence and joins the NCO state that the lane
+stores at each latch with the record that carries the latch marker.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 
+     - core clock and reset
+   * - ``rate_k_i``
+     - in
+     - 32
+     - ``FE_RATE_K``
+   * - ``code_gen_cfg_i``
+     - in
+     - ``code_gen_cfg_t``
+     - unused, kept for the rate switch
+   * - ``start_valid_i``, ``start_ready_o``, ``start_i``
+     - in/out/in
+     - ``loop_start_t``
+     - host start, valid-ready
+   * - ``ol_valid_i``, ``ol_i``
+     - in
+     - ``ol_update_t``
+     - open-loop rate update
+   * - ``open_loop_i``
+     - in
+     - 64
+     - ``CH_CFG.OPEN_LOOP`` per channel
+   * - ``rec_valid_i``, ``rec_i``
+     - in
+     - ``epoch_rec_t``
+     - lane record
+   * - ``status_i``
+     - in
+     - ``chan_status_t`` x 64
+     - channel state and generation
+   * - ``cmd_valid_o``, ``cmd_ready_i``, ``cmd_o``
+     - out/in/out
+     - ``sched_cmd_t``
+     - Init command to the scheduler
+   * - ``ack_valid_o``, ``ack_o``
+     - out
+     - ``epoch_ack_t``
+     - record acknowledgement
+   * - ``rate_rd_chan_i``, ``rate_rd_data_o``
+     - in/out
+     - ``rates_t``
+     - combinational rate-table read
+   * - ``out_valid_o``, ``out_o``
+     - out
+     - ``epoch_out_t``
+     - record with loop fields
+   * - ``reg_req_valid_i``, ``reg_req_i``
+     - in
+     - ``unit_reg_req_t``
+     - register request from the host (``UnitLoop``)
+   * - ``reg_rsp_valid_o``, ``reg_rsp_o``
+     - out
+     - ``unit_reg_rsp_t``
+     - register response, one cycle after the request
+   * - ``bit_sync_valid_i``, ``bit_sync_i``
+     - in
+     - ``bit_sync_t``
+     - bit sync from data extraction
+   * - ``loss_of_lock_o``
+     - out
+     - 1
+     - strobe for ``IRQ_STATUS.LOSS_OF_LOCK``
 
 Records through the loop engine
 -------------------------------
@@ -34,17 +110,18 @@ through these stages:
    * - stage
      - work
    * - read
-     - mailbox read request; waits one cycle when the intake write takes the
-       RAM port
+     - mailbox and loop-state read requests; waits one cycle when the intake
+       write takes the mailbox port
    * - data
-     - mailbox data, armed update, open-loop flag and table entry of the
-       channel are registered
+     - mailbox data, loop state, mode flags, armed update, open-loop flag, bit
+       sync and table entry of the channel are registered
+   * - datapath
+     - ``msl_loop_datapath``, a fixed-latency pipeline (see below)
    * - loop
-     - open-loop decision, rate-table write, busy cleared
+     - open-loop decision, rate-table write, loop-state write, busy cleared
    * - out
      - ``ack_valid_o`` and ``out_valid_o`` from flops in the same cycle
 
-The discriminators and loop filters will go between the data and loop stages.
 Nothing downstream can stall the pipeline, and a channel has at most one record
 in it, so records leave in order per channel. The table is written at the edge
 before the acknowledgement goes out, so the scheduler never starts a block with
@@ -52,9 +129,105 @@ the old entry.
 
 A pending channel is granted within 4N + 4 cycles for N channels. The argument
 is that at most N - 1 other grants of two cycles come first, and each of them
-can lose at most two cycles to mailbox writes. The proof covers N = 4 (20
-cycles). The 64-channel testbench sees at most about 136 cycles from the record
+can lose at most two cycles to mailbox writes. The latency of the datapath does
+not enter this bound, because a busy channel is never pending. The proof covers
+N = 4 (20 cycles). The 64-channel testbench sees at most about 136 cycles from the record
 strobe to the acknowledgement, against its limit of 266.
+
+Loop state
+----------
+
+Each channel has 256 bits of loop state. Two ``msl_ram_1p`` of 64 x 256
+(``fakeram7_64x256``) each hold a full copy, and a flop per channel names the
+copy that is current. The read at grant goes to the current copy. The write at
+the loop stage goes to the other macro when a read happens in the same cycle,
+and otherwise to the macro that is not current, and that macro becomes
+current. So a read and a write never meet on one port and a grant never waits
+for the state. A start writes the cleared state from a one-entry register in
+the next cycle in which a macro is free, and a new start waits until that
+write is done. The first record of a channel comes at least a block later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 24 each
+     - window sums SE, SL (unsigned), SI, SQ (signed)
+   * - 1
+     - window complete
+   * - 10 each, 1
+     - previous prompt i1, q1 and its valid flag
+   * - 16 each, 26, 1
+     - cell sums NI, NQ, W and cell complete
+   * - 32
+     - Doppler D
+   * - 5 each
+     - PLL and FLL lock counters
+   * - 5
+     - grid position b of the last record
+   * - 16
+     - epoch of the last record
+   * - 16
+     - ``entry``, epoch of the last FLL entry
+
+Mode, lock flags, ``wake``, bit sync in force, a started flag and the C/N0
+estimate ``mu`` sit in flops per channel, next to the armed bit-sync reports
+(epoch and edge). They are small and are read and written with the state.
+
+Datapath
+--------
+
+``msl_loop_datapath`` takes one record with its state every cycle if need be
+and returns it a fixed number of cycles later. Every stage holds at most one
+32-bit add or one half of a 16 x 16 multiply. Open-loop records go through the
+same stages, and the loop stage then ignores the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - work
+   * - ``msl_loop_window``
+     - ``d``, bit-sync decision, grid position by a multiply with
+       ``ceil(2^20 / 20)``, window position, restarts, record terms, window and
+       cell sums
+   * - ``msl_loop_disc``
+     - DLL and PLL numerators and denominators, FLL reduction, products and
+       cross and dot, C/N0 powers, then four ``msl_loop_divider``
+   * - ``msl_loop_divider``
+     - restoring divider, one quotient bit per stage, sign and saturation
+   * - ``msl_loop_lock``
+     - wake, lock counters, handoff, loss of lock, C/N0 smoothing
+   * - ``msl_loop_filter``
+     - gain products, Doppler updates with saturation, code aiding, code and
+       carrier frequencies, two ``msl_loop_rate_mul``
+   * - ``msl_loop_mul16``
+     - signed 16 x 16 multiply over two stages
+
+The grid position uses ``x mod 20 = x - 20 * ((x * 52429) >> 20)``, which is
+exact for every x below 2^18. The divider handles ``|num| >= den`` in its first
+stage, so the restoring steps only ever see a remainder below ``den``.
+
+Registers
+---------
+
+``msl_loop_regs`` answers the unit register port one cycle after each request,
+so it never comes near the host's limit of 15 cycles. It holds the four
+profiles, ``LOOP_IF``, ``LOOP_CODE_FREQ`` and the loss-of-lock bits. A loss of
+lock sets the channel's bit and raises ``loss_of_lock_o`` for one cycle.
+
+Bit sync
+--------
+
+A report from data extraction is armed in flops per channel when its
+generation is current, and a newer report replaces it. The data stage reads the
+armed report with the record, and the loop stage disarms it when it took
+effect. An assertion checks that a report for epoch n arrives before record
+n+2 of its channel reaches the intake, which is the latency bound of
+:doc:`../numerics`. Data extraction sees record n at ``out_valid_o`` and record
+n+2 can only be posted after record n has been acknowledged and a further
+epoch of samples, so the bound leaves it about a millisecond.
 
 Rate table and open loop
 ------------------------
@@ -70,8 +243,8 @@ if ``n - (E - 2)`` taken modulo 2^16 is below 2^15. For example, an update for
 E = 0x0001 lands with the record of epoch 0xFFFF. An update that arrives while a
 record of its channel is in flight is not lost. It simply waits for the
 channel's next record. A start of an idle channel clears an update left armed
-from the channel's last run. Closed-loop channels keep their updates armed and
-get the table entry unchanged.
+from the channel's last run. Closed-loop channels keep their updates armed, and their table entry changes
+only at window ends.
 
 Starts
 ------
@@ -158,6 +331,11 @@ Verification
    * - grant within 4N + 4 cycles, one record per channel in flight, busy flags
        match the pipeline
      - ``formal/loop`` (k-induction at N = 4)
+
+``msl_top`` carries one more assertion, run in every top-level test: each
+acknowledgement of a record comes before the sample index has advanced one
+code period (``CODE_LENGTH * 2^32 / code_inc`` samples, with the channel's
+table entry) past the sample index at which the lane posted the record.
 
 Both testbenches draw their stimulus from a seeded C++ generator and print
 ``N passed, N failed``.
