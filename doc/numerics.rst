@@ -301,7 +301,8 @@ so the grid is carried from record to record and never recomputed from n alone.
 Each 20-epoch grid cell is split into coherent windows of N epochs, with N the
 integration length (``INT_LEN`` + 1) in the record's own configuration. The
 windows start at positions 0, N, 2N and so on, and the last window of a cell is
-cut short at position 19 when N does not divide 20. For example N = 6 gives
+cut short at position 19 when N does not divide 20. An integration length above
+20 behaves as 20. For example N = 6 gives
 windows of 6, 6, 6 and 2 epochs. So once bit sync is in force no window spans a
 bit edge, and before bit sync a window of more than 1 ms may span one. A record
 has the window position ``w = b mod N`` and ends its window when ``w = N - 1``
@@ -382,7 +383,9 @@ Loop filters
 The carrier state is the Doppler ``D`` (signed 32 bits, Q16.16 Hz, so from
 -32,768 Hz to just below 32,768 Hz). The code loop keeps no state. Gains come
 from the profile in the window's last record (``PROFILE``), are unsigned
-UQ5.10 (0 to just below 32) and are applied per update::
+UQ5.10 (0 to just below 32) and are applied per update. Thresholds, counts,
+handoff times and the C/N0 smoothing likewise come from the profile of the
+record being processed::
 
     t1 = (K1 * phi) >>> 9      t2 = (K2 * phi) >>> 9      (Hz, Q16.16)
     tf = (KF * nu)  >>> 9                                  (Hz, Q16.16)
@@ -493,7 +496,8 @@ entered FLL, and ``wake`` selects which handoff time applies.
 
 Mode changes follow these rules, in this order for each record:
 
-#. Wake. A record with ``d >= 2`` (a duty-cycle gap or any other skip) puts the
+#. Wake. A record other than the first with ``d >= 2`` (a duty-cycle gap or any
+   other skip) puts the
    channel in FLL with ``entry = n`` and ``wake = 1``. The PLL counter and flag
    are cleared, and the FLL counter and flag are kept.
 #. At a window end the filters run in the mode then in force, and the FLL test
