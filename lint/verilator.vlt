@@ -11,3 +11,16 @@ lint_off -rule UNUSEDPARAM -file "*rtl/host/msl_host_pkg.sv"
 
 // context_init takes the whole command and reads only the fields of a channel start
 lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_pkg.sv" -match "*'cmd'*"
+
+// The loop datapath carries one work word whole from stage to stage, and each stage reads only
+// the fields it computes with. Product and quotient helpers keep their full width for the same
+// reason.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_window.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_disc.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_filter.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_lock.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_divider.sv" -match "*'last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_engine.sv" -match "*'flags_after'*"
+
+// The divider checks its quotient against a reference taken at its own latency
+lint_off -rule TICKCOUNT -file "*rtl/loop/msl_loop_divider.sv"

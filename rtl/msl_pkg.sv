@@ -309,11 +309,33 @@ package msl_pkg;
     LoopPll = 2'd2
   } loop_mode_e;
 
+  // Discriminators and filter state of a closed-loop record, for the record's spare beats
+  typedef struct packed {
+    logic update;
+    logic nu_valid;
+    logic fll_lock;
+    logic pll_lock;
+    logic loss;
+    logic bit_sync;
+    logic wake;
+    logic [4:0] grid;
+    logic [4:0] pll_count;
+    logic [4:0] fll_count;
+    logic [15:0] tau;
+    logic [15:0] phi;
+    logic [15:0] nu;
+    logic [15:0] cn0_ratio;
+    logic [31:0] doppler;
+    logic [31:0] code_freq;
+    logic [31:0] carr_freq;
+  } loop_trace_t;
+
   typedef struct packed {
     loop_mode_e mode;
     logic lock;
     logic [15:0] cn0;
     rates_t rates;
+    loop_trace_t trace;
   } loop_out_t;
 
   // Epoch record with the loop engine's outputs appended
@@ -401,8 +423,25 @@ package msl_pkg;
     image[256+:3] = out.rec.cfg.spacing_m1;
     image[259+:5] = out.rec.cfg.int_len_m1;
     image[264+:2] = out.rec.cfg.profile;
+    image[266] = out.loop.trace.update;
+    image[267] = out.loop.trace.nu_valid;
+    image[268] = out.loop.trace.fll_lock;
+    image[269] = out.loop.trace.pll_lock;
+    image[270] = out.loop.trace.loss;
+    image[271] = out.loop.trace.bit_sync;
+    image[272+:5] = out.loop.trace.grid;
+    image[277+:5] = out.loop.trace.pll_count;
+    image[282+:5] = out.loop.trace.fll_count;
+    image[287] = out.loop.trace.wake;
+    image[288+:32] = out.loop.trace.carr_freq;
     image[320+:32] = out.loop.rates.code_inc;
     image[352+:32] = out.loop.rates.carr_inc;
+    image[384+:16] = out.loop.trace.tau;
+    image[400+:16] = out.loop.trace.phi;
+    image[416+:16] = out.loop.trace.nu;
+    image[432+:16] = out.loop.trace.cn0_ratio;
+    image[448+:32] = out.loop.trace.doppler;
+    image[480+:32] = out.loop.trace.code_freq;
     return image;
   endfunction
 

@@ -22,7 +22,16 @@ rtl/lane/msl_lane_accum.sv
 rtl/lane/msl_lane_front.sv
 rtl/lane/msl_lane_datapath.sv
 rtl/lane/msl_corr_lane.sv
+rtl/loop/msl_loop_pkg.sv
 rtl/loop/msl_loop_rate_mul.sv
+rtl/loop/msl_loop_mul16.sv
+rtl/loop/msl_loop_divider.sv
+rtl/loop/msl_loop_window.sv
+rtl/loop/msl_loop_disc.sv
+rtl/loop/msl_loop_lock.sv
+rtl/loop/msl_loop_filter.sv
+rtl/loop/msl_loop_datapath.sv
+rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
 rtl/meas/msl_meas.sv

@@ -324,6 +324,22 @@ module msl_top
       .cm_rdata_o            (cm_rdata)
   );
 
+  // Loop registers and bit sync
+  // Until the host forwards the loop register range and data extraction is built, both inputs
+  // are held idle here and the responses and interrupt are left unused.
+  logic          loop_reg_req_valid;
+  unit_reg_req_t loop_reg_req;
+  logic          loop_reg_rsp_valid;
+  unit_reg_rsp_t loop_reg_rsp;
+  logic          bit_sync_valid;
+  bit_sync_t     bit_sync;
+  logic          loss_of_lock;
+
+  assign loop_reg_req_valid = 1'b0;
+  assign loop_reg_req       = '0;
+  assign bit_sync_valid     = 1'b0;
+  assign bit_sync           = '0;
+
   msl_loop_engine u_loop_engine (
       .clk_i         (core_clk_i),
       .rst_ni        (core_rst_n),
@@ -345,8 +361,15 @@ module msl_top
       .ack_o         (ack),
       .rate_rd_chan_i(rate_rd_chan),
       .rate_rd_data_o(rate_rd_data),
-      .out_valid_o   (out_valid),
-      .out_o         (out)
+      .out_valid_o     (out_valid),
+      .out_o           (out),
+      .reg_req_valid_i (loop_reg_req_valid),
+      .reg_req_i       (loop_reg_req),
+      .reg_rsp_valid_o (loop_reg_rsp_valid),
+      .reg_rsp_o       (loop_reg_rsp),
+      .bit_sync_valid_i(bit_sync_valid),
+      .bit_sync_i      (bit_sync),
+      .loss_of_lock_o  (loss_of_lock)
   );
 
   // Measurements
@@ -519,6 +542,43 @@ module msl_top
   logic unused_capture;
 
   assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
+
+  // Unused until the host takes the loop registers and the interrupt
+  logic unused_loop;
+
+  assign unused_loop = ^{loop_reg_rsp_valid, loop_reg_rsp, loss_of_lock};
+
+`ifndef SYNTHESIS
+  // Every loop update lands within one code period of its record: the acknowledgement comes
+  // before the sample index has moved CODE_LENGTH * 2^32 / code_inc samples past the posting.
+  logic          [NumChannels-1:0] posted_q;
+  sample_index_t [NumChannels-1:0] posted_index_q;
+  logic          [           63:0] ack_elapsed;
+  logic          [           63:0] ack_span;
+  logic          [           63:0] code_period;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      posted_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (rec_valid && (rec.chan == chan_t'(c)) && (rec.gen == chan_status[c].gen)) begin
+          posted_q[c]       <= 1'b1;
+          posted_index_q[c] <= sample_index;
+        end else if (ack_valid && (ack.chan == chan_t'(c))) begin
+          posted_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ack_elapsed = sample_index - posted_index_q[ack.chan];
+  assign ack_span    = ack_elapsed * 64'(out.loop.rates.code_inc);
+  assign code_period = 64'(code_gen_cfg.length) << 32;
+
+  `MSL_ASSERT(LoopUpdateWithinCodePeriod,
+              ack_valid && posted_q[ack.chan] |-> ack_span < code_period, core_clk_i, core_rst_n)
+`endif
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
               core_clk_i, core_rst_n)

@@ -1,14 +1,16 @@
-// Loop engine framework: mailboxes, round-robin grant, open-loop rates and channel starts
+// Loop engine: mailboxes, round-robin grant, tracking loops, rate table and channel starts
 //
 // Every lane record is parked in its channel's mailbox and flagged pending. The round-robin
-// arbiter grants pending channels into a pipeline that reads the mailbox, applies an armed
-// open-loop update to the rate table, and then acknowledges the record and sends it out with the
-// table entry. Host starts are turned into NCO increments by a shared multiplier, checked against
-// the spacing rule and sent to the scheduler as Init commands.
+// arbiter grants pending channels into a pipeline that reads the mailbox and the channel's loop
+// state, runs the closed-loop datapath, and then writes the rate table and the state back and
+// sends the record out. Open-loop channels only apply armed host updates. Host starts are turned
+// into NCO increments by a shared multiplier, checked against the spacing rule and sent to the
+// scheduler as Init commands.
 `include "msl_assert.svh"
 
 module msl_loop_engine
   import msl_pkg::*;
+  import msl_loop_pkg::*;
 #(
     // The formal proof narrows the channel count, so the package constant is shadowed here
     /* verilator lint_off VARHIDDEN */
@@ -36,7 +38,14 @@ module msl_loop_engine
     input  chan_t                           rate_rd_chan_i,
     output rates_t                          rate_rd_data_o,
     output logic                            out_valid_o,
-    output epoch_out_t                      out_o
+    output epoch_out_t                      out_o,
+    input  logic                            reg_req_valid_i,
+    input  unit_reg_req_t                   reg_req_i,
+    output logic                            reg_rsp_valid_o,
+    output unit_reg_rsp_t                   reg_rsp_o,
+    input  logic                            bit_sync_valid_i,
+    input  bit_sync_t                       bit_sync_i,
+    output logic                            loss_of_lock_o
 );
 
   localparam int unsigned IndexW = $clog2(NumChannels);
@@ -46,6 +55,8 @@ module msl_loop_engine
   localparam int unsigned ScaledW = NcoW + 4;
   localparam int unsigned SpacingShift = 29;
   localparam int unsigned SpacingSteps = 32;
+  localparam int unsigned DatapathLatency = 53;
+  localparam logic [FreqW:0] DopplerLimit = (FreqW + 1)'(1) << (FreqW - 9);
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic [NumChannels-1:0] mask_t;
@@ -222,16 +233,18 @@ module msl_loop_engine
   rates_t [NumChannels-1:0] rate_table_q;
   logic                     init_write;
   rates_t                   init_rates;
+  index_t                   init_index;
   rates_t                   rates_after;
+  logic                     table_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_table_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        if (init_write && (start_index == index_t'(c))) begin
+        if (init_write && (init_index == index_t'(c))) begin
           rate_table_q[c] <= init_rates;
-        end else if (apply && (loop_index_q == index_t'(c))) begin
+        end else if (table_write && (loop_index_q == index_t'(c))) begin
           rate_table_q[c] <= rates_after;
         end
       end
@@ -240,21 +253,234 @@ module msl_loop_engine
 
   assign rate_rd_data_o = rate_table_q[rate_rd_chan_i[IndexW-1:0]];
 
+  // Loop state
+  // Each macro holds a full copy and copy_q names the current one. The read at grant goes to the
+  // current copy and the write-back to the other macro when both meet, so neither ever waits.
+  localparam int unsigned NumCopies = 2;
+
+  logic        [NumChannels-1:0]             copy_q;
+  logic                                      read_copy_q;
+  logic        [  NumCopies-1:0]             state_ce;
+  logic        [  NumCopies-1:0]             state_we;
+  index_t      [  NumCopies-1:0]             state_addr;
+  logic        [  NumCopies-1:0][StateW-1:0] state_wdata;
+  logic        [  NumCopies-1:0][StateW-1:0] state_rdata;
+  logic                                      state_write;
+  logic                                      write_copy;
+  logic                                      init_pending_q;
+  index_t                                    init_index_q;
+  logic signed [      FreqW-1:0]             init_doppler_q;
+  logic        [  NumCopies-1:0]             init_free;
+  logic                                      init_done;
+  logic                                      init_copy;
+  loop_state_t                               init_state;
+  loop_work_t                                loop_work_q;
+  logic                                      read_copy;
+
+  assign read_copy  = copy_q[read_index_q];
+  assign write_copy = read_issue ? !read_copy : !copy_q[loop_index_q];
+
+  always_comb begin
+    init_state         = '0;
+    init_state.doppler = init_doppler_q;
+    for (int m = 0; m < NumCopies; m++) begin
+      init_free[m] = !(read_issue && (read_copy == m[0])) && !(state_write && (write_copy == m[0]));
+    end
+  end
+
+  assign init_done = init_pending_q && (|init_free);
+  assign init_copy = !init_free[0];
+
+  always_comb begin
+    for (int m = 0; m < NumCopies; m++) begin
+      state_ce[m]    = 1'b0;
+      state_we[m]    = 1'b0;
+      state_addr[m]  = read_index_q;
+      state_wdata[m] = loop_work_q.next;
+      if (read_issue && (read_copy == m[0])) begin
+        state_ce[m] = 1'b1;
+      end else if (state_write && (write_copy == m[0])) begin
+        state_ce[m]   = 1'b1;
+        state_we[m]   = 1'b1;
+        state_addr[m] = loop_index_q;
+      end else if (init_done && (init_copy == m[0])) begin
+        state_ce[m]    = 1'b1;
+        state_we[m]    = 1'b1;
+        state_addr[m]  = init_index_q;
+        state_wdata[m] = init_state;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NumCopies; m++) begin : gen_state_ram
+    msl_ram_1p #(
+        .DEPTH(NumChannels),
+        .WIDTH(StateW),
+        .MACRO("fakeram7_64x256")
+    ) u_state (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .sleep_i(1'b0),
+        .ce_i   (state_ce[m]),
+        .we_i   (state_we[m]),
+        .addr_i (state_addr[m]),
+        .wdata_i(state_wdata[m]),
+        .rdata_o(state_rdata[m])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q      <= '0;
+      read_copy_q <= 1'b0;
+    end else begin
+      if (read_issue) begin
+        read_copy_q <= read_copy;
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        if (state_write && (loop_index_q == index_t'(c))) begin
+          copy_q[c] <= write_copy;
+        end else if (init_done && (init_index_q == index_t'(c))) begin
+          copy_q[c] <= init_copy;
+        end
+      end
+    end
+  end
+
+  // Registers
+  profile_t    [NumProfiles-1:0] profiles;
+  logic signed [      FreqW-1:0] if_freq;
+  logic        [      FreqW-1:0] code_nominal;
+  mask_t                         lol_set;
+  mask_t                         lol_clear;
+
+  msl_loop_regs #(
+      .NumChannels(NumChannels)
+  ) u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (reg_req_valid_i),
+      .req_i         (reg_req_i),
+      .rsp_valid_o   (reg_rsp_valid_o),
+      .rsp_o         (reg_rsp_o),
+      .profiles_o    (profiles),
+      .if_freq_o     (if_freq),
+      .code_nominal_o(code_nominal),
+      .lol_set_i     (lol_set),
+      .lol_clear_i   (lol_clear)
+  );
+
+  // Channel flags and bit sync
+  localparam loop_flags_t FlagsStart = '{mode: LoopFll, default: '0};
+
+  loop_flags_t [NumChannels-1:0] flags_q;
+  sync_arm_t   [NumChannels-1:0] sync_q;
+  index_t                        sync_index;
+  logic                          sync_current;
+  logic                          state_update;
+  logic                          sync_taken;
+
+  assign sync_index = bit_sync_i.chan[IndexW-1:0];
+  assign sync_current = bit_sync_valid_i && (bit_sync_i.gen == status_i[sync_index].gen);
+  assign sync_taken   = state_update && loop_work_q.sync_apply
+      && (sync_q[loop_index_q] == loop_work_q.sync);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q <= '0;
+      sync_q  <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (init_write && (init_index == index_t'(c))) begin
+          flags_q[c]      <= FlagsStart;
+          sync_q[c].armed <= 1'b0;
+        end else begin
+          if (state_update && (loop_index_q == index_t'(c))) begin
+            flags_q[c] <= loop_work_q.flags_next;
+          end
+          if (sync_current && (sync_index == index_t'(c))) begin
+            sync_q[c] <= '{armed: 1'b1, epoch: bit_sync_i.epoch, edge_pos: bit_sync_i.edge_pos};
+          end else if (sync_taken && (loop_index_q == index_t'(c))) begin
+            sync_q[c].armed <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Datapath
+  // The engine tracks the channel of every datapath stage itself, so the busy flags and the
+  // formal proof never depend on the arithmetic.
+  loop_work_t                       data_work;
+  epoch_rec_t                       data_rec;
+  logic                             datapath_valid;
+  loop_work_t                       datapath_work;
+  logic       [DatapathLatency-1:0] track_valid_q;
+  index_t     [DatapathLatency-1:0] track_index_q;
+
+  assign data_rec = mailbox_rdata[RecW-1:0];
+
+  always_comb begin
+    data_work              = '0;
+    data_work.rec          = data_rec;
+    data_work.open         = open_loop_i[data_index_q];
+    data_work.state        = state_rdata[read_copy_q];
+    data_work.flags        = flags_q[data_index_q];
+    data_work.sync         = sync_q[data_index_q];
+    data_work.profile      = profiles[data_rec.cfg.profile];
+    data_work.if_freq      = if_freq;
+    data_work.code_nominal = code_nominal;
+    data_work.rate_k       = rate_k_i;
+  end
+
+`ifndef FORMAL
+  msl_loop_datapath u_datapath (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(data_valid_q),
+      .work_i (data_work),
+      .valid_o(datapath_valid),
+      .work_o (datapath_work)
+  );
+`else
+  // The proof only needs the channel of each stage, which the engine tracks below
+  assign datapath_valid = track_valid_q[DatapathLatency-1];
+  always_comb begin
+    datapath_work          = '0;
+    datapath_work.rec      = '0;
+    datapath_work.rec.chan = chan_t'(track_index_q[DatapathLatency-1]);
+    datapath_work.open     = 1'b1;
+  end
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= '0;
+      track_index_q <= '0;
+    end else begin
+      track_valid_q <= {track_valid_q[DatapathLatency-2:0], data_valid_q};
+      track_index_q <= {track_index_q[DatapathLatency-2:0], data_index_q};
+    end
+  end
+
   // Loop stage inputs
+  index_t     datapath_index;
   epoch_rec_t loop_rec_q;
   logic       loop_armed_q;
   logic       loop_open_q;
   armed_t     loop_update_q;
   rates_t     loop_rates_q;
 
+  assign datapath_index = track_index_q[DatapathLatency-1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loop_valid_q <= 1'b0;
       loop_index_q <= '0;
     end else begin
-      loop_valid_q <= data_valid_q;
-      if (data_valid_q) begin
-        loop_index_q <= data_index_q;
+      loop_valid_q <= track_valid_q[DatapathLatency-1];
+      if (track_valid_q[DatapathLatency-1]) begin
+        loop_index_q <= datapath_index;
       end
     end
   end
@@ -262,28 +488,80 @@ module msl_loop_engine
   // An update written while this record was read is newer than the copy taken here, so it must
   // stay armed after the copy is applied.
   always_ff @(posedge clk_i) begin
-    if (data_valid_q) begin
-      loop_rec_q         <= epoch_rec_t'(mailbox_rdata[RecW-1:0]);
-      loop_armed_q       <= armed_q[data_index_q];
-      loop_open_q        <= open_loop_i[data_index_q];
-      loop_update_q      <= armed_update_q[data_index_q];
-      loop_rates_q       <= rate_table_q[data_index_q];
-      loop_overwritten_q <= ol_valid_i && (ol_index == data_index_q);
+    if (track_valid_q[DatapathLatency-1]) begin
+      loop_work_q        <= datapath_work;
+      loop_rec_q         <= datapath_work.rec;
+      loop_armed_q       <= armed_q[datapath_index];
+      loop_open_q        <= open_loop_i[datapath_index];
+      loop_update_q      <= armed_update_q[datapath_index];
+      loop_rates_q       <= rate_table_q[datapath_index];
+      loop_overwritten_q <= ol_valid_i && (ol_index == datapath_index);
     end
   end
 
-  // Open loop
-  // Discriminators and loop filters go in front of this stage. In open loop the record passes
-  // through and only an armed update can change the table.
+  // Open loop and closed-loop updates
   logic [EpochCountW-1:0] epochs_past;
+  logic                   closed_update;
 
   assign epochs_past = loop_rec_q.epoch - loop_update_q.first_epoch;
-  assign apply       = loop_valid_q && loop_open_q && loop_armed_q && !epochs_past[EpochCountW-1];
-  assign rates_after = apply ? loop_update_q.rates : loop_rates_q;
+  assign apply = loop_valid_q && loop_open_q && loop_armed_q && !epochs_past[EpochCountW-1];
+  assign state_update = loop_valid_q && !loop_open_q;
+  assign state_write = state_update;
+  assign closed_update = state_update && loop_work_q.update;
+  assign table_write = apply || closed_update;
+  assign rates_after   = apply ? loop_update_q.rates
+      : closed_update ? loop_work_q.rates : loop_rates_q;
+
+  // Loss of lock
+  always_comb begin
+    lol_set   = '0;
+    lol_clear = '0;
+    if (state_update && loop_work_q.loss) begin
+      lol_set[loop_index_q] = 1'b1;
+    end
+    if (init_write) begin
+      lol_clear[init_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_of_lock_o <= 1'b0;
+    end else begin
+      loss_of_lock_o <= state_update && loop_work_q.loss;
+    end
+  end
 
   // Acknowledgement and record out
-  logic       out_valid_q;
-  epoch_out_t out_q;
+  logic        out_valid_q;
+  epoch_out_t  out_q;
+  loop_trace_t trace;
+  loop_flags_t flags_after;
+
+  assign flags_after = loop_work_q.flags_next;
+
+  always_comb begin
+    trace           = '0;
+    trace.update    = loop_work_q.update;
+    trace.nu_valid  = loop_work_q.update && loop_work_q.nu_valid;
+    trace.fll_lock  = flags_after.fll_lock;
+    trace.pll_lock  = flags_after.pll_lock;
+    trace.loss      = loop_work_q.loss;
+    trace.bit_sync  = flags_after.synced;
+    trace.wake      = flags_after.wake;
+    trace.grid      = loop_work_q.next.grid;
+    trace.pll_count = loop_work_q.next.pll_count;
+    trace.fll_count = loop_work_q.next.fll_count;
+    trace.doppler   = loop_work_q.next.doppler;
+    trace.cn0_ratio = loop_work_q.cn0_ratio;
+    if (loop_work_q.update) begin
+      trace.tau       = loop_work_q.tau;
+      trace.phi       = loop_work_q.phi;
+      trace.nu        = loop_work_q.nu;
+      trace.code_freq = loop_work_q.code_freq;
+      trace.carr_freq = loop_work_q.carr_freq;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,8 +573,18 @@ module msl_loop_engine
 
   always_ff @(posedge clk_i) begin
     if (loop_valid_q) begin
-      out_q.rec  <= loop_rec_q;
-      out_q.loop <= '{mode: LoopOpen, lock: 1'b0, cn0: '0, rates: rates_after};
+      out_q.rec <= loop_rec_q;
+      if (loop_open_q) begin
+        out_q.loop <= '{mode: LoopOpen, lock: 1'b0, cn0: '0, rates: rates_after, trace: '0};
+      end else begin
+        out_q.loop <= '{
+            mode: flags_after.mode,
+            lock: (flags_after.mode == LoopPll) ? flags_after.pll_lock : flags_after.fll_lock,
+            cn0: flags_after.mu,
+            rates: rates_after,
+            trace: trace
+        };
+      end
     end
   end
 
@@ -327,11 +615,13 @@ module msl_loop_engine
   logic                       product_valid;
   logic         [   NcoW-1:0] product_inc;
   logic                       start_blocked;
+  logic signed  [    FreqW:0] doppler_diff_q;
+  logic signed  [  FreqW-1:0] doppler_init_q;
 
   assign start_index = start_i.chan[IndexW-1:0];
   assign start_blocked = pending_q[start_index] || busy_q[start_index]
       || (intake_valid_q && (intake_index == start_index));
-  assign start_ready_o = (start_state_q == StartIdle) && !start_blocked;
+  assign start_ready_o = (start_state_q == StartIdle) && !start_blocked && !init_pending_q;
   assign start_accept = start_valid_i && start_ready_o;
   assign start_idle = status_i[start_index].state == ChIdle;
 
@@ -400,6 +690,37 @@ module msl_loop_engine
     end
   end
 
+  // Initial Doppler, clamp(CH_CARR_FREQ - LOOP_IF, -2^23, 2^23 - 1) << 8
+  always_ff @(posedge clk_i) begin
+    if (start_state_q == StartScale) begin
+      doppler_diff_q <= (FreqW + 1)'(start_q.carr_freq) - (FreqW + 1)'(if_freq);
+    end
+    if (start_state_q == StartCompare) begin
+      if (doppler_diff_q >= $signed(DopplerLimit)) begin
+        doppler_init_q <= {1'b0, {(FreqW - 1) {1'b1}}} & ~FreqW'(8'hFF);
+      end else if (doppler_diff_q < -$signed(DopplerLimit)) begin
+        doppler_init_q <= {1'b1, {(FreqW - 1) {1'b0}}};
+      end else begin
+        doppler_init_q <= FreqW'(doppler_diff_q) <<< 8;
+      end
+    end
+  end
+
+  // Cleared loop state, written once a state macro is free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_pending_q <= 1'b0;
+      init_index_q   <= '0;
+      init_doppler_q <= '0;
+    end else if (init_write) begin
+      init_pending_q <= 1'b1;
+      init_index_q   <= init_index;
+      init_doppler_q <= doppler_init_q;
+    end else if (init_done) begin
+      init_pending_q <= 1'b0;
+    end
+  end
+
   // Init command
   assign cmd_valid_o = start_state_q == StartCommand;
   assign cmd_o = '{
@@ -414,6 +735,7 @@ module msl_loop_engine
           cfg: start_q.cfg
       };
   assign init_rates = '{code_inc: code_inc_q, carr_inc: carr_inc_q};
+  assign init_index = start_q.chan[IndexW-1:0];
 
   // The scheduler accepts an Init only for a channel that is idle in status_i in the handshake
   // cycle. We write the table under the same condition, so a refused start never overwrites the
@@ -425,7 +747,15 @@ module msl_loop_engine
   logic unused_inputs;
 
   assign unused_inputs = ^{
-      code_gen_cfg_i, rate_rd_chan_i, rec_i.chan, ol_i.chan, start_i.chan, mailbox_rdata[MailboxW-1:RecW]
+      code_gen_cfg_i,
+      rate_rd_chan_i,
+      rec_i.chan,
+      ol_i.chan,
+      start_i.chan,
+      bit_sync_i.chan,
+      mailbox_rdata[MailboxW-1:RecW],
+      datapath_valid,
+      loop_work_q
   };
 
   // Assertions
@@ -441,6 +771,16 @@ module msl_loop_engine
   `MSL_ASSERT(ReadHoldsBusy, read_valid_q |-> busy_q[read_index_q], clk_i, rst_ni)
   `MSL_ASSERT(DataHoldsBusy, data_valid_q |-> busy_q[data_index_q], clk_i, rst_ni)
   `MSL_ASSERT(LoopHoldsBusy, loop_valid_q |-> busy_q[loop_index_q], clk_i, rst_ni)
+  `MSL_ASSERT(DatapathHoldsBusy, track_valid_q[DatapathLatency-1] |-> busy_q[datapath_index],
+              clk_i, rst_ni)
+  `MSL_ASSERT(DatapathAligned, datapath_valid == track_valid_q[DatapathLatency-1], clk_i, rst_ni)
+  `MSL_ASSERT(DatapathChannel,
+              datapath_valid |-> datapath_work.rec.chan[IndexW-1:0] == datapath_index, clk_i,
+              rst_ni)
+  `MSL_ASSERT(InitBeforeGrant, !(grant_valid && init_pending_q && grant_index == init_index_q),
+              clk_i, rst_ni)
+  `MSL_ASSERT(InitNotBusy, init_write |-> !busy_q[init_index] && !pending_q[init_index], clk_i,
+              rst_ni)
   `MSL_ASSERT(
       OneInFlight,
       !(read_valid_q && data_valid_q && read_index_q == data_index_q) && !(read_valid_q && loop_valid_q && read_index_q == loop_index_q) && !(data_valid_q && loop_valid_q && data_index_q == loop_index_q),
@@ -454,13 +794,54 @@ module msl_loop_engine
   `MSL_ASSERT_KNOWN(StrobesKnown, {rec_valid_i, ol_valid_i, start_valid_i, cmd_ready_i}, clk_i,
                     rst_ni)
 
+`ifndef SYNTHESIS
+  // A bit-sync report for epoch n must come before record n+2 of its channel reaches the intake
+  logic [NumChannels-1:0]                  seen_q;
+  logic [NumChannels-1:0][EpochCountW-1:0] seen_epoch_q;
+  logic [EpochCountW-1:0]                  sync_lead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (init_write && (init_index == index_t'(c))) begin
+          seen_q[c] <= 1'b0;
+        end else if (rec_current && (rec_index == index_t'(c))) begin
+          seen_q[c]       <= 1'b1;
+          seen_epoch_q[c] <= rec_i.epoch;
+        end
+      end
+    end
+  end
+
+  assign sync_lead = seen_epoch_q[sync_index] - bit_sync_i.epoch;
+
+  `MSL_ASSERT(
+      BitSyncInTime,
+      sync_current && seen_q[sync_index] |-> sync_lead == '0 || sync_lead == EpochCountW'(1),
+      clk_i, rst_ni)
+  `MSL_ASSERT(SyncChannelInRange, bit_sync_valid_i |-> 32'(bit_sync_i.chan) < NumChannels, clk_i,
+              rst_ni)
+`endif
+
 `ifdef FORMAL
   // Every pending channel is granted within GrantBound cycles
   localparam int unsigned GrantBound = 4 * NumChannels + 4;
   localparam int unsigned WaitW = $clog2(GrantBound + 2);
 
-  logic [WaitW-1:0] f_wait_q              [NumChannels];
-  logic             f_past_valid_q = 1'b0;
+  logic  [WaitW-1:0] f_wait_q      [NumChannels];
+  mask_t             f_in_datapath;
+
+  always_comb begin
+    f_in_datapath = '0;
+    for (int i = 0; i < DatapathLatency; i++) begin
+      if (track_valid_q[i]) begin
+        f_in_datapath[track_index_q[i]] = 1'b1;
+      end
+    end
+  end
+  logic f_past_valid_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     f_past_valid_q <= 1'b1;
@@ -493,9 +874,26 @@ module msl_loop_engine
     if (rst_ni && f_past_valid_q) begin
       for (int c = 0; c < NumChannels; c++) begin
         assert (f_wait_q[c] <= WaitW'(GrantBound));
+        assert (!(pending_q[c] && busy_q[c]));
         assert (busy_q[c] == ((read_valid_q && read_index_q == index_t'(c))
                 || (data_valid_q && data_index_q == index_t'(c))
+                || f_in_datapath[c]
                 || (loop_valid_q && loop_index_q == index_t'(c))));
+      end
+      for (int i = 0; i < DatapathLatency; i++) begin
+        if (track_valid_q[i]) begin
+          assert (!(read_valid_q && read_index_q == track_index_q[i]));
+          assert (!(data_valid_q && data_index_q == track_index_q[i]));
+          assert (!(loop_valid_q && loop_index_q == track_index_q[i]));
+          for (int j = i + 1; j < DatapathLatency; j++) begin
+            if (track_valid_q[j]) begin
+              assert (track_index_q[i] != track_index_q[j]);
+            end
+          end
+        end
+      end
+      for (int m = 0; m < NumCopies; m++) begin
+        assert (!(read_issue && state_write && read_copy == m[0] && write_copy == m[0]));
       end
       assert (!(read_valid_q && data_valid_q && read_index_q == data_index_q));
       assert (!(read_valid_q && loop_valid_q && read_index_q == loop_index_q));

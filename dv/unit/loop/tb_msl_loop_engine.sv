@@ -1,4 +1,5 @@
-// Unit testbench for msl_loop_engine: random record streams, starts and open-loop updates
+// Unit testbench for msl_loop_engine: random record streams, starts, open-loop updates and the
+// closed loops against the C++ reference in tb_loop_dpi.cpp
 `timescale 1ns / 1ps
 
 module tb_msl_loop_engine;
@@ -18,11 +19,57 @@ module tb_msl_loop_engine;
     int unsigned code_inc,
     int unsigned spacing
   );
+  import "DPI-C" function void tb_loop_profile(
+    int p,
+    int dll,
+    int k1,
+    int k2,
+    int fll,
+    int assist,
+    int start,
+    int wake,
+    int pll_threshold,
+    int fll_threshold,
+    int count,
+    int shift
+  );
+  import "DPI-C" function void tb_loop_globals(
+    int          intermediate,
+    int unsigned nominal
+  );
+  import "DPI-C" function void tb_loop_start(
+    int chan,
+    int carr_freq
+  );
+  import "DPI-C" function void tb_loop_sync(
+    int chan,
+    int epoch,
+    int edge_pos
+  );
+  import "DPI-C" function void tb_loop_record(
+    int                chan,
+    int                epoch,
+    int                early_i,
+    int                early_q,
+    int                prompt_i,
+    int                prompt_q,
+    int                late_i,
+    int                late_q,
+    int                int_len_m1,
+    int                profile,
+    int                cfg_changed,
+    int unsigned       rate_k_a,
+    int unsigned       rate_k_b,
+    output int unsigned result[24]
+  );
 
   localparam int unsigned RunCycles = 120_000;
   localparam int unsigned DrainCycles = 2_000;
-  // Record to acknowledgement: intake, the proven grant bound of 4N + 4 and the pipeline
-  localparam int unsigned LatencyBound = 4 * NumChannels + 4 + 6;
+  // Record to acknowledgement: intake, the proven grant bound of 4N + 4, the control stages and
+  // the closed-loop datapath
+  localparam int unsigned DatapathLatency = 53;
+  localparam int unsigned LatencyBound = 4 * NumChannels + 4 + 6 + DatapathLatency;
+  localparam int unsigned ResultW = 24;
   localparam int unsigned ExampleRateK = 788_129_935;
   localparam int unsigned ExampleCodeFreq = 261_888_000;
   localparam int unsigned ExampleCodeInc = 768_906_520;
@@ -53,6 +100,13 @@ module tb_msl_loop_engine;
   rates_t                         rate_rd_data;
   logic                           out_valid;
   epoch_out_t                     out;
+  logic                           reg_req_valid;
+  unit_reg_req_t                  reg_req;
+  logic                           reg_rsp_valid;
+  unit_reg_rsp_t                  reg_rsp;
+  logic                           bit_sync_valid;
+  bit_sync_t                      bit_sync;
+  logic                           loss_of_lock;
 
   msl_loop_engine u_dut (
       .clk_i         (clk),
@@ -75,8 +129,15 @@ module tb_msl_loop_engine;
       .ack_o         (ack),
       .rate_rd_chan_i(rate_rd_chan),
       .rate_rd_data_o(rate_rd_data),
-      .out_valid_o   (out_valid),
-      .out_o         (out)
+      .out_valid_o     (out_valid),
+      .out_o           (out),
+      .reg_req_valid_i (reg_req_valid),
+      .reg_req_i       (reg_req),
+      .reg_rsp_valid_o (reg_rsp_valid),
+      .reg_rsp_o       (reg_rsp),
+      .bit_sync_valid_i(bit_sync_valid),
+      .bit_sync_i      (bit_sync),
+      .loss_of_lock_o  (loss_of_lock)
   );
 
   // Scheduler and host model
@@ -94,6 +155,27 @@ module tb_msl_loop_engine;
   bit                                command_expected;
   sched_cmd_t                        expected_cmd;
   bit                                started_idle;
+  int                                start_carr;
+  track_cfg_t                        chan_cfg            [NumChannels];
+  bit                                lol                 [NumChannels];
+  logic            [           31:0] rate_k_posted       [NumChannels];
+  bit                                configured;
+  bit                                rate_changed;
+  int unsigned                       closed_checks;
+  int unsigned                       closed_updates;
+  int unsigned                       nu_valids;
+  int unsigned                       handoffs;
+  int unsigned                       losses;
+  int unsigned                       wakes;
+  int unsigned                       syncs_applied;
+  int unsigned                       tau_saturated;
+  int unsigned                       doppler_saturated;
+  int unsigned                       zero_windows;
+  int unsigned                       cn0_cells;
+  int unsigned                       gaps;
+  loop_mode_e                        last_mode           [NumChannels];
+  int unsigned                       result              [ResultW];
+  bit                                last_synced         [NumChannels];
 
   // Results
   int unsigned                       passed;
@@ -171,6 +253,205 @@ module tb_msl_loop_engine;
     return value;
   endfunction
 
+  // Closed-loop records keep the channel's configuration, change it now and then with the flag,
+  // and sometimes carry extreme sums for the saturation and divider corners
+  function automatic epoch_rec_t shape_closed_record(int c, epoch_rec_t record);
+    epoch_rec_t  value;
+    int unsigned choice;
+    value = record;
+    value.cfg_changed = 1'b0;
+    if (chance(2)) begin
+      chan_cfg[c]       = random_cfg();
+      value.cfg_changed = 1'b1;
+    end
+    value.cfg = chan_cfg[c];
+    if (chance(6)) begin
+      choice = pick(4);
+      unique case (choice)
+        0: value.acc = '0;
+        1: value.acc = '{early: '{i: acc_t'(19'h7FFFF), q: acc_t'(19'h7FFFF)},
+                          prompt: '{i: acc_t'(20'h80000), q: acc_t'(20'h80000)},
+                          late: '{i: acc_t'(19'h7FFFF), q: acc_t'(19'h7FFFF)}};
+        2: begin
+          value.acc.late = '0;
+          value.acc.prompt.q = '0;
+        end
+        default: begin
+          value.acc.early = '0;
+          value.acc.prompt.i = '0;
+        end
+      endcase
+    end
+    return value;
+  endfunction
+
+  function automatic track_cfg_t random_cfg();
+    track_cfg_t value;
+    int unsigned choice;
+    value.spacing_m1 = SpacingW'(pick(8));
+    value.profile    = ProfileW'(pick(4));
+    choice           = pick(5);
+    unique case (choice)
+      0:       value.int_len_m1 = 5'd0;
+      1:       value.int_len_m1 = 5'd4;
+      2:       value.int_len_m1 = 5'd19;
+      3:       value.int_len_m1 = 5'd0;
+      default: value.int_len_m1 = IntLenW'(pick(32));
+    endcase
+    return value;
+  endfunction
+
+  function automatic void check_closed(int c);
+    loop_trace_t trace;
+    rates_t      candidate_a;
+    rates_t      candidate_b;
+    tb_loop_record(c, int'(posted[c].epoch), int'(posted[c].acc.early.i), int'(posted[c].acc.early.q),
+                   int'(posted[c].acc.prompt.i), int'(posted[c].acc.prompt.q),
+                   int'(posted[c].acc.late.i), int'(posted[c].acc.late.q),
+                   int'(posted[c].cfg.int_len_m1), int'(posted[c].cfg.profile),
+                   int'(posted[c].cfg_changed), rate_k_posted[c], rate_k_posted[c], result);
+    closed_checks++;
+    trace = out.loop.trace;
+    check(out.loop.mode == loop_mode_e'(result[0]) && out.loop.lock == result[1][0]
+          && out.loop.cn0 == result[2][15:0], $sformatf(
+          "ch %0d epoch %0d mode/lock/cn0 %0d %0d %0d, expected %0d %0d %0d", c, posted[c].epoch,
+          out.loop.mode, out.loop.lock, out.loop.cn0, result[0], result[1], result[2]));
+    check(trace.update == result[3][0] && trace.nu_valid == result[8][0]
+          && trace.fll_lock == result[9][0] && trace.pll_lock == result[10][0]
+          && trace.loss == result[11][0] && trace.bit_sync == result[12][0]
+          && trace.wake == result[13][0] && trace.grid == result[14][4:0]
+          && trace.pll_count == result[15][4:0] && trace.fll_count == result[16][4:0],
+          $sformatf("ch %0d epoch %0d flags %p, expected %p", c, posted[c].epoch, trace, result));
+    check(trace.tau == result[17][15:0] && trace.phi == result[18][15:0]
+          && trace.nu == result[19][15:0] && trace.cn0_ratio == result[20][15:0], $sformatf(
+          "ch %0d epoch %0d tau %h phi %h nu %h q %h, expected %h %h %h %h", c, posted[c].epoch,
+          trace.tau, trace.phi, trace.nu, trace.cn0_ratio, result[17], result[18], result[19],
+          result[20]));
+    check(trace.doppler == result[21] && trace.code_freq == result[22]
+          && trace.carr_freq == result[23], $sformatf(
+          "ch %0d epoch %0d doppler %h code %h carrier %h, expected %h %h %h", c, posted[c].epoch,
+          trace.doppler, trace.code_freq, trace.carr_freq, result[21], result[22], result[23]));
+    if (result[3][0]) begin
+      candidate_a = '{code_inc: result[4], carr_inc: result[5]};
+      candidate_b = '{code_inc: result[6], carr_inc: result[7]};
+      check(out.loop.rates == candidate_a || out.loop.rates == candidate_b, $sformatf(
+            "ch %0d epoch %0d rates %h, expected %h", c, posted[c].epoch, out.loop.rates,
+            candidate_a));
+      table_model[c] = candidate_a;
+      closed_updates++;
+    end
+    if (result[8][0]) nu_valids++;
+    if (last_mode[c] == LoopFll && loop_mode_e'(result[0]) == LoopPll) handoffs++;
+    if (result[12][0] && !last_synced[c]) syncs_applied++;
+    last_mode[c]   = loop_mode_e'(result[0]);
+    last_synced[c] = result[12][0];
+    if (result[11][0]) begin
+      losses++;
+      lol[c] = 1'b1;
+    end
+    if (result[3][0] && (result[17] == 32'h7FFF || result[17] == 32'h8001)) tau_saturated++;
+    if (result[21] == 32'h7FFF_FFFF || result[21] == 32'h8000_0000) doppler_saturated++;
+    if (result[3][0] && result[17] == 0 && result[18] == 0) zero_windows++;
+    if (result[20] != 0) cn0_cells++;
+  endfunction
+
+  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    reg_req_valid <= 1'b1;
+    reg_req       <= '{write: write, addr: addr, wdata: wdata};
+    @(posedge clk);
+    reg_req_valid <= 1'b0;
+    do @(posedge clk); while (!reg_rsp_valid);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic reg_write_check(input logic [15:0] addr, input logic [31:0] wdata,
+                                 input logic [31:0] expected);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    check(!error && rdata == '0, $sformatf("write of %h answered error %0d", addr, error));
+    reg_access(1'b0, addr, '0, rdata, error);
+    check(!error && rdata == expected, $sformatf("read of %h gave %h, expected %h", addr, rdata,
+                                                 expected));
+  endtask
+
+  // Random profiles, biased so that locks, handoffs and losses all happen
+  task automatic configure();
+    logic [31:0] rdata;
+    bit          error;
+    int unsigned gain         [4];
+    int unsigned assist;
+    int unsigned handoff_start;
+    int unsigned handoff_wake;
+    int unsigned pll_threshold;
+    int unsigned fll_threshold;
+    int unsigned count;
+    int unsigned shift;
+    int          intermediate;
+    int unsigned nominal;
+    logic [15:0] base;
+
+    // Reset values
+    reg_access(1'b0, 16'h0200, '0, rdata, error);
+    check(!error && rdata == 32'd2048, "LOOP_DLL_GAIN reset");
+    reg_access(1'b0, 16'h0214, '0, rdata, error);
+    check(!error && rdata == 32'h0014_6060, "LOOP_LOCK reset");
+    reg_access(1'b0, 16'h0304, '0, rdata, error);
+    check(!error && rdata == 32'd261_888_000, "LOOP_CODE_FREQ reset");
+
+    for (int p = 0; p < NumProfiles; p++) begin
+      for (int g = 0; g < 4; g++) begin
+        gain[g] = chance(10) ? 32'h7FFF : (chance(50) ? pick(8192) : pick(32768));
+      end
+      assist        = pick(2);
+      handoff_start = pick(30);
+      handoff_wake  = pick(10);
+      pll_threshold = chance(40) ? 255 : pick(256);
+      fll_threshold = chance(60) ? 255 : pick(256);
+      count         = pick(6);
+      shift         = pick(8);
+      base          = 16'h0200 + 16'(p * 'h40);
+      reg_write_check(base + 16'h00, gain[0] | 32'hFFFF_8000, gain[0]);
+      reg_write_check(base + 16'h04, gain[1], gain[1]);
+      reg_write_check(base + 16'h08, gain[2], gain[2]);
+      reg_write_check(base + 16'h0C, gain[3] | (assist << 16), gain[3] | (assist << 16));
+      reg_write_check(base + 16'h10, handoff_start | (handoff_wake << 16),
+                      handoff_start | (handoff_wake << 16));
+      reg_write_check(base + 16'h14, pll_threshold | (fll_threshold << 8) | (count << 16),
+                      pll_threshold | (fll_threshold << 8) | (count << 16));
+      reg_write_check(base + 16'h18, shift | 32'hFFF8, shift);
+      tb_loop_profile(p, int'(gain[0]), int'(gain[1]), int'(gain[2]), int'(gain[3]), int'(assist),
+                      int'(handoff_start), int'(handoff_wake), int'(pll_threshold),
+                      int'(fll_threshold), int'(count), int'(shift));
+      // Holes in the profile block
+      reg_access(1'b0, base + 16'h1C, '0, rdata, error);
+      check(error && rdata == '0, "profile hole answered");
+    end
+    intermediate = int'(tb_random()) >>> 4;
+    nominal      = 32'd261_888_000 + pick(1 << 16) - (1 << 15);
+    reg_write_check(16'h0300, intermediate, intermediate);
+    reg_write_check(16'h0304, nominal, nominal);
+    tb_loop_globals(intermediate, nominal);
+    reg_access(1'b1, 16'h0310, 32'hFFFF_FFFF, rdata, error);
+    check(error, "global hole write answered");
+    reg_access(1'b0, 16'h03FC, '0, rdata, error);
+    check(error && rdata == '0, "global hole read answered");
+  endtask
+
+  initial begin
+    configured     = 1'b0;
+    reg_req_valid  = 1'b0;
+    reg_req        = '0;
+    bit_sync_valid = 1'b0;
+    bit_sync       = '0;
+    wait (rst_n);
+    @(posedge clk);
+    configure();
+    configured = 1'b1;
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(int'(seed));
@@ -190,7 +471,7 @@ module tb_msl_loop_engine;
       outstanding[c] = 1'b0;
       table_model[c] = '0;
       armed[c] = 1'b0;
-      open_loop[c] = chance(85);
+      open_loop[c] = chance(60);
       status[c] = '{
           state: ChIdle,
           gen: gen[c],
@@ -207,17 +488,19 @@ module tb_msl_loop_engine;
   // Per-cycle model. Reads see the values of the cycle that ends at this edge; inputs for the next
   // cycle are driven with nonblocking assignments.
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && configured) begin
       int unsigned c;
       int unsigned choice;
       bit          rec_driven;
       bit          ol_driven;
+      bit          closed_outstanding;
 
       cycle++;
 
       // Starts taken this cycle
       if (start_valid && start_ready) begin
         c                = int'(start.chan);
+        start_carr       = start.carr_freq;
         start_busy       = 1'b0;
         command_expected = 1'b1;
         started_idle     = state[c] == ChIdle;
@@ -262,8 +545,12 @@ module tb_msl_loop_engine;
             updates_early_seen++;
           end
         end
-        check(out.loop.mode == LoopOpen && !out.loop.lock && out.loop.cn0 == '0,
-              "loop fields of an open-loop record");
+        if (open_loop[c]) begin
+          check(out.loop.mode == LoopOpen && !out.loop.lock && out.loop.cn0 == '0
+                && out.loop.trace == '0, "loop fields of an open-loop record");
+        end else begin
+          check_closed(c);
+        end
         check(out.loop.rates == table_model[c], $sformatf(
               "ch %0d rates %h, expected %h", c, out.loop.rates, table_model[c]));
         if (cycle - posted_cycle[c] > max_latency) max_latency = int'(cycle - posted_cycle[c]);
@@ -286,6 +573,11 @@ module tb_msl_loop_engine;
         if (expected_cmd.refuse) begin
           starts_illegal++;
         end else if (state[c] == ChIdle) begin
+          tb_loop_start(c, start_carr);
+          lol[c]         = 1'b0;
+          last_mode[c]   = LoopFll;
+          last_synced[c] = 1'b0;
+          chan_cfg[c]    = expected_cmd.cfg;
           state[c]       = ChActive;
           gen[c]         = gen[c] + 1'b1;
           table_model[c] = '{code_inc: expected_cmd.code_inc, carr_inc: expected_cmd.carr_inc};
@@ -315,9 +607,18 @@ module tb_msl_loop_engine;
           end
         end
         start_busy = 1'b1;
-        rate_k <= chance(30) ? ExampleRateK : (chance(50) ? 32'h0800_0000 : tb_random() >> 2);
+        // FE_RATE_K only moves while no closed-loop record is in flight, because the datapath
+        // samples it on the way
+        closed_outstanding = 1'b0;
+        for (int i = 0; i < NumChannels; i++) begin
+          if (outstanding[i] && !open_loop[i]) closed_outstanding = 1'b1;
+        end
+        if (!closed_outstanding) begin
+          rate_changed = 1'b1;
+          rate_k <= chance(30) ? ExampleRateK : (chance(50) ? 32'h0800_0000 : tb_random() >> 2);
+        end
         start  <= random_start(chan_t'(c));
-        if (chance(20)) begin
+        if (chance(20) && !closed_outstanding) begin
           start.code_freq <= ExampleCodeFreq;
           rate_k          <= ExampleRateK;
         end
@@ -329,9 +630,14 @@ module tb_msl_loop_engine;
       rec_driven = 1'b0;
       if (posting && chance((cycle / 2000) % 2 == 0 ? 70 : 20)) begin
         c = pick(NumChannels);
-        if (state[c] != ChIdle && !outstanding[c]) begin
-          rec <= random_record(c, gen[c], next_epoch[c]);
+        if (state[c] != ChIdle && !outstanding[c] && !(rate_changed && !open_loop[c])) begin
+          if (!open_loop[c] && chance(3)) begin
+            next_epoch[c] = next_epoch[c] + 16'(1 + pick(chance(50) ? 4 : 60));
+            gaps++;
+          end
           posted[c] = random_record(c, gen[c], next_epoch[c]);
+          if (!open_loop[c]) posted[c] = shape_closed_record(c, posted[c]);
+          rate_k_posted[c] = rate_k;
           rec <= posted[c];
           if (next_epoch[c] == 16'hFFFF) wraps++;
           next_epoch[c]   = next_epoch[c] + 1'b1;
@@ -345,6 +651,20 @@ module tb_msl_loop_engine;
         end
       end
       rec_valid <= rec_driven;
+      rate_changed = 1'b0;
+
+      // Loss-of-lock strobe goes out with its record
+      check(loss_of_lock == (ack_valid && !open_loop[ack.chan] && out.loop.trace.loss),
+            "loss-of-lock strobe");
+
+      // Bit sync for the record just acknowledged, so it always meets the latency bound
+      bit_sync_valid <= 1'b0;
+      if (ack_valid && !open_loop[ack.chan] && chance(5)) begin
+        choice = pick(BitEpochs);
+        bit_sync_valid <= 1'b1;
+        bit_sync <= '{chan: ack.chan, gen: ack.gen, epoch: ack.epoch, edge_pos: BitEdgeW'(choice)};
+        tb_loop_sync(int'(ack.chan), int'(ack.epoch), int'(choice));
+      end
 
       // Open-loop updates for channels with no record in flight
       ol_driven = 1'b0;
@@ -386,10 +706,32 @@ module tb_msl_loop_engine;
 
   initial begin
     int unsigned left;
-    wait (rst_n);
+    logic [31:0] lol_low;
+    logic [31:0] lol_high;
+    bit          error;
+    wait (configured);
     repeat (RunCycles) @(posedge clk);
     posting = 1'b0;
     repeat (DrainCycles) @(posedge clk);
+    reg_access(1'b0, 16'h0308, '0, lol_low, error);
+    reg_access(1'b0, 16'h030C, '0, lol_high, error);
+    for (int c = 0; c < NumChannels; c++) begin
+      check(((c < 32) ? lol_low[c%32] : lol_high[c%32]) == lol[c], $sformatf(
+            "LOOP_LOL bit of channel %0d", c));
+    end
+    check(closed_checks > 1000 && closed_updates > 300 && nu_valids > 50, $sformatf(
+          "closed-loop mix %0d records %0d updates %0d nu", closed_checks, closed_updates,
+          nu_valids));
+    check(handoffs > 3 && losses > 1 && gaps > 20 && syncs_applied > 3, $sformatf(
+          "mode mix %0d handoffs %0d losses %0d gaps %0d syncs", handoffs, losses, gaps,
+          syncs_applied));
+    check(tau_saturated > 0 && doppler_saturated > 0 && zero_windows > 0 && cn0_cells > 0,
+          $sformatf("corners %0d tau %0d doppler %0d zero %0d cn0", tau_saturated,
+                    doppler_saturated, zero_windows, cn0_cells));
+    $display("seed %0d: closed %0d records %0d updates %0d nu %0d handoffs %0d losses %0d gaps",
+             seed, closed_checks, closed_updates, nu_valids, handoffs, losses, gaps);
+    $display("seed %0d: %0d syncs, corners %0d tau %0d doppler %0d zero %0d cn0", seed,
+             syncs_applied, tau_saturated, doppler_saturated, zero_windows, cn0_cells);
     left = 0;
     for (int c = 0; c < NumChannels; c++) if (outstanding[c]) left++;
     check(left == 0, $sformatf("%0d records never acknowledged", left));

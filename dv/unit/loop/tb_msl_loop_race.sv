@@ -20,7 +20,8 @@ module tb_msl_loop_race;
   );
 
   localparam int unsigned RateK = 788_129_935;
-  localparam int unsigned AckTimeout = 4 * NumChannels + 4 + 40;
+  // Grant bound, control stages and the 53-stage closed-loop datapath
+  localparam int unsigned AckTimeout = 4 * NumChannels + 4 + 40 + 53;
   localparam int unsigned SweepDelays = 14;
 
   logic clk = 1'b0;
@@ -48,6 +49,9 @@ module tb_msl_loop_race;
   rates_t                         rate_rd_data;
   logic                           out_valid;
   epoch_out_t                     out;
+  logic                           reg_rsp_valid;
+  unit_reg_rsp_t                  reg_rsp;
+  logic                           loss_of_lock;
 
   msl_loop_engine u_dut (
       .clk_i         (clk),
@@ -70,8 +74,15 @@ module tb_msl_loop_race;
       .ack_o         (ack),
       .rate_rd_chan_i(rate_rd_chan),
       .rate_rd_data_o(rate_rd_data),
-      .out_valid_o   (out_valid),
-      .out_o         (out)
+      .out_valid_o     (out_valid),
+      .out_o           (out),
+      .reg_req_valid_i (1'b0),
+      .reg_req_i       ('0),
+      .reg_rsp_valid_o (reg_rsp_valid),
+      .reg_rsp_o       (reg_rsp),
+      .bit_sync_valid_i(1'b0),
+      .bit_sync_i      ('0),
+      .loss_of_lock_o  (loss_of_lock)
   );
 
   // Scheduler view of each channel

@@ -1,0 +1,178 @@
+// Private types of the loop engine
+package msl_loop_pkg;
+  import msl_pkg::*;
+
+  localparam int unsigned SumW = 24;
+  localparam int unsigned EnvW = 20;
+  localparam int unsigned PrevW = 10;
+  localparam int unsigned CellW = 16;
+  localparam int unsigned WideW = 26;
+  localparam int unsigned TermW = 11;
+  localparam int unsigned CountW = 5;
+  localparam int unsigned GridW = 5;
+  localparam int unsigned GainW = 15;
+  localparam int unsigned DiscW = 16;
+  localparam int unsigned FreqW = 32;
+  localparam int unsigned StateW = 256;
+
+  typedef logic signed [DiscW-1:0] disc_t;
+
+  // Loop state of one channel, one RAM word
+  typedef struct packed {
+    logic [SumW-1:0] sum_early;
+    logic [SumW-1:0] sum_late;
+    logic signed [SumW-1:0] sum_i;
+    logic signed [SumW-1:0] sum_q;
+    logic window_complete;
+    logic signed [PrevW-1:0] prev_i;
+    logic signed [PrevW-1:0] prev_q;
+    logic prev_valid;
+    logic signed [CellW-1:0] cell_i;
+    logic signed [CellW-1:0] cell_q;
+    logic [WideW-1:0] cell_wide;
+    logic cell_complete;
+    logic signed [FreqW-1:0] doppler;
+    logic [CountW-1:0] pll_count;
+    logic [CountW-1:0] fll_count;
+    logic [GridW-1:0] grid;
+    logic [EpochCountW-1:0] last_epoch;
+    logic [EpochCountW-1:0] entry_epoch;
+  } loop_state_t;
+
+  // Per-channel flags kept in flops
+  typedef struct packed {
+    loop_mode_e mode;
+    logic pll_lock;
+    logic fll_lock;
+    logic wake;
+    logic started;
+    logic synced;
+    logic mu_valid;
+    logic [15:0] mu;
+  } loop_flags_t;
+
+  // Bit-sync report waiting to take effect
+  typedef struct packed {
+    logic armed;
+    logic [EpochCountW-1:0] epoch;
+    logic [BitEdgeW-1:0] edge_pos;
+  } sync_arm_t;
+
+  typedef struct packed {
+    logic [GainW-1:0] dll_gain;
+    logic [GainW-1:0] pll_k1;
+    logic [GainW-1:0] pll_k2;
+    logic [GainW-1:0] fll_gain;
+    logic assist;
+    logic [15:0] handoff_start;
+    logic [15:0] handoff_wake;
+    logic [7:0] pll_threshold;
+    logic [7:0] fll_threshold;
+    logic [CountW-1:0] count;
+    logic [2:0] cn0_shift;
+  } profile_t;
+
+  // One record on its way through the datapath
+  typedef struct packed {
+    epoch_rec_t rec;
+    logic open;
+    loop_state_t state;
+    loop_state_t next;
+    loop_flags_t flags;
+    loop_flags_t flags_next;
+    sync_arm_t sync;
+    profile_t profile;
+    logic signed [FreqW-1:0] if_freq;
+    logic [FreqW-1:0] code_nominal;
+    logic [NcoW-1:0] rate_k;
+    // Window
+    logic first;
+    logic sync_apply;
+    logic [EpochCountW-1:0] gap;
+    logic [16:0] sync_base;
+    logic [EpochCountW-1:0] sync_offset;
+    logic [17:0] grid_sum;
+    logic [31:0] grid_product;
+    logic [13:0] grid_quotient;
+    logic [17:0] grid_twenty;
+    logic [GridW-1:0] window_pos;
+    logic window_end;
+    logic restart;
+    logic cell_end;
+    logic cell_restart;
+    logic drop_prev;
+    logic [EnvW-1:0] early_i;
+    logic [EnvW-1:0] early_q;
+    logic [EnvW-1:0] late_i;
+    logic [EnvW-1:0] late_q;
+    logic [EnvW-1:0] early_env;
+    logic [EnvW-1:0] late_env;
+    logic signed [TermW-1:0] term_i;
+    logic signed [TermW-1:0] term_q;
+    logic [2*TermW-1:0] square_i;
+    logic [2*TermW-1:0] square_q;
+    logic [2*TermW-1:0] term_wide;
+    // Discriminators
+    logic nu_valid;
+    logic cn0_valid;
+    logic signed [PrevW-1:0] fll_i1;
+    logic signed [PrevW-1:0] fll_q1;
+    logic [SumW-1:0] fll_mask;
+    logic [4:0] fll_shift;
+    logic signed [PrevW-1:0] fll_i2;
+    logic signed [PrevW-1:0] fll_q2;
+    logic signed [2*PrevW-1:0] product_iq;
+    logic signed [2*PrevW-1:0] product_qi;
+    logic signed [2*PrevW-1:0] product_ii;
+    logic signed [2*PrevW-1:0] product_qq;
+    logic signed [2*PrevW:0] fll_cross;
+    logic signed [2*PrevW:0] fll_dot;
+    logic [2*PrevW:0] fll_cross_abs;
+    logic [2*PrevW:0] fll_dot_abs;
+    logic signed [31:0] dll_num;
+    logic [31:0] dll_den;
+    logic signed [31:0] pll_num;
+    logic [31:0] pll_den;
+    logic [SumW-1:0] abs_i;
+    logic [SumW-1:0] abs_q;
+    logic signed [31:0] fll_num;
+    logic [31:0] fll_den;
+    logic signed [31:0] cn0_num;
+    logic [31:0] cn0_den;
+    disc_t tau;
+    disc_t phi;
+    disc_t nu;
+    disc_t cn0_ratio;
+    // Lock and mode
+    loop_mode_e mode;
+    logic wake_now;
+    logic update;
+    logic loss;
+    logic [EpochCountW-1:0] elapsed;
+    logic [DiscW-1:0] phi_abs;
+    logic [DiscW-1:0] nu_abs;
+    logic signed [16:0] mu_step;
+    // Filters
+    logic signed [FreqW-1:0] term_k1;
+    logic signed [FreqW-1:0] term_k2;
+    logic signed [FreqW-1:0] term_fll;
+    logic signed [FreqW-1:0] term_dll;
+    logic signed [FreqW-1:0] doppler_mid;
+    logic signed [FreqW-1:0] carrier_doppler;
+    logic signed [FreqW-1:0] aid_high;
+    logic [FreqW-1:0] aid_low;
+    logic signed [FreqW-1:0] aid;
+    logic [FreqW-1:0] code_base;
+    logic [FreqW-1:0] code_freq;
+    logic [FreqW-1:0] carr_freq;
+    rates_t rates;
+  } loop_work_t;
+
+  // x mod 20 for x below 2^18, as x - 20 * ((x * 52429) >> 20)
+  localparam logic [15:0] GridReciprocal = 16'd52429;
+  localparam int unsigned GridCells = 20;
+
+  // Code aiding: Doppler (Q16.16 Hz) times 10894 / 2^32 gives 1/256 chip/s
+  localparam logic [15:0] AidRatio = 16'd10894;
+
+endpackage
