@@ -98,7 +98,7 @@
 #define MSL_CODE_MEM_LO(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w))
 #define MSL_CODE_MEM_HI(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w) + 4u)
 
-/* Reserved unit blocks, answered with SLVERR */
+/* Loop profile block (see the loop registers), and unit blocks answered with SLVERR */
 #define MSL_PROFILE_BLOCK_BASE     0x0200u
 #define MSL_PROFILE_BLOCK_END      0x02FFu
 #define MSL_ACQ_BLOCK_BASE         0x0400u
@@ -297,6 +297,37 @@
 #define MSL_LOOP_HANDOFF_MS(p)     (MSL_LOOP_PROFILE_BASE(p) + 0x10u)
 #define MSL_LOOP_LOCK(p)           (MSL_LOOP_PROFILE_BASE(p) + 0x14u)
 #define MSL_LOOP_CN0(p)            (MSL_LOOP_PROFILE_BASE(p) + 0x18u)
+#define MSL_LOOP_IF                0x0300u
+#define MSL_LOOP_CODE_FREQ         0x0304u
+#define MSL_LOOP_LOL_LO            0x0308u
+#define MSL_LOOP_LOL_HI            0x030Cu
+#define MSL_LOOP_BLOCK_BASE        0x0200u
+#define MSL_LOOP_BLOCK_END         0x03FFu
+
+/* Loop register fields and reset values */
+#define MSL_LOOP_GAIN_MASK                 0x00007FFFu
+#define MSL_LOOP_FLL_ASSIST_SHIFT          16u
+#define MSL_LOOP_FLL_ASSIST_MASK           0x00010000u
+#define MSL_LOOP_HANDOFF_START_SHIFT       0u
+#define MSL_LOOP_HANDOFF_START_MASK        0x0000FFFFu
+#define MSL_LOOP_HANDOFF_WAKE_SHIFT        16u
+#define MSL_LOOP_HANDOFF_WAKE_MASK         0xFFFF0000u
+#define MSL_LOOP_LOCK_PLL_THRESHOLD_SHIFT  0u
+#define MSL_LOOP_LOCK_PLL_THRESHOLD_MASK   0x000000FFu
+#define MSL_LOOP_LOCK_FLL_THRESHOLD_SHIFT  8u
+#define MSL_LOOP_LOCK_FLL_THRESHOLD_MASK   0x0000FF00u
+#define MSL_LOOP_LOCK_COUNT_SHIFT          16u
+#define MSL_LOOP_LOCK_COUNT_MASK           0x001F0000u
+#define MSL_LOOP_CN0_SHIFT_MASK            0x00000007u
+#define MSL_LOOP_DLL_GAIN_RESET            2048u
+#define MSL_LOOP_PLL_K1_RESET              6523u
+#define MSL_LOOP_PLL_K2_RESET              131u
+#define MSL_LOOP_FLL_GAIN_RESET            6523u
+#define MSL_LOOP_HANDOFF_MS_RESET          0x00320190u
+#define MSL_LOOP_LOCK_RESET                0x00146060u
+#define MSL_LOOP_CN0_RESET                 3u
+#define MSL_LOOP_IF_RESET                  0u
+#define MSL_LOOP_CODE_FREQ_RESET           261888000u
 #define MSL_ACQ_CTRL               0x0400u
 #define MSL_ACQ_CODE               0x0404u
 #define MSL_ACQ_CENTER_FREQ        0x0408u
@@ -335,5 +366,18 @@
 #define MSL_REC_TYPE_EPOCH                 1u
 #define MSL_REC_TYPE_MEAS                  2u
 #define MSL_REC_TYPE_NAV                   3u
+
+/* Epoch record loop fields: beat 4 bits */
+#define MSL_REC_EPOCH_UPDATE_BIT           10u
+#define MSL_REC_EPOCH_NU_VALID_BIT         11u
+#define MSL_REC_EPOCH_FLL_LOCK_BIT         12u
+#define MSL_REC_EPOCH_PLL_LOCK_BIT         13u
+#define MSL_REC_EPOCH_LOSS_OF_LOCK_BIT     14u
+#define MSL_REC_EPOCH_BIT_SYNC_BIT         15u
+#define MSL_REC_EPOCH_GRID_SHIFT           16u
+#define MSL_REC_EPOCH_PLL_COUNT_SHIFT      21u
+#define MSL_REC_EPOCH_FLL_COUNT_SHIFT      26u
+#define MSL_REC_EPOCH_WAKE_BIT             31u
+#define MSL_REC_EPOCH_CARR_FREQ_SHIFT      32u
 
 #endif /* MSL_REGS_H */

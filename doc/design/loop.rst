@@ -328,9 +328,22 @@ Verification
    * - latch sequence with fractional periods, joins before and after the
        advance, discards, stale slots, completion count and order
      - ``dv/unit/loop`` (``tb_msl_meas``)
+   * - closed loops record by record against a C++ implementation of
+       :doc:`../numerics` (window sums, grid after gaps and bit sync, every
+       discriminator, filter state, lock counters, handoff, wake, loss of lock,
+       C/N0, increments), random profiles through the register port, register
+       holes, ``LOOP_LOL`` and the loss-of-lock strobe, extreme sums for divider
+       and Doppler saturation
+     - ``dv/unit/loop`` (``tb_msl_loop_engine``, ``tb_loop_dpi.cpp``)
+   * - divider, multiplier and grid reciprocal against plain arithmetic on
+       every result
+     - assertions in ``msl_loop_divider``, ``msl_loop_mul16``,
+       ``msl_loop_window``
    * - grant within 4N + 4 cycles, one record per channel in flight, busy flags
-       match the pipeline
-     - ``formal/loop`` (k-induction at N = 4)
+       match the pipeline including every datapath stage, no read and write
+       on one state macro in a cycle
+     - ``formal/loop`` (k-induction at N = 4, with the datapath arithmetic
+       left out and its stages tracked by channel)
 
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one

@@ -108,8 +108,8 @@ module msl_loop_divider #(
     end
   end
 
-  `MSL_ASSERT(QuotientMatches,
-              settled_q == 5'(Latency) |-> quotient_o == $past(reference_quotient, Latency), clk_i,
+  `MSL_ASSERT(QuotientMatches, settled_q == 5'(Latency) |-> quotient_o == $past(reference_quotient,
+                                                                                Latency), clk_i,
               rst_ni)
 `endif
 

@@ -47,20 +47,20 @@ module tb_msl_loop_engine;
     int edge_pos
   );
   import "DPI-C" function void tb_loop_record(
-    int                chan,
-    int                epoch,
-    int                early_i,
-    int                early_q,
-    int                prompt_i,
-    int                prompt_q,
-    int                late_i,
-    int                late_q,
-    int                int_len_m1,
-    int                profile,
-    int                cfg_changed,
-    int unsigned       rate_k_a,
-    int unsigned       rate_k_b,
-    output int unsigned result[24]
+           int          chan,
+           int          epoch,
+           int          early_i,
+           int          early_q,
+           int          prompt_i,
+           int          prompt_q,
+           int          late_i,
+           int          late_q,
+           int          int_len_m1,
+           int          profile,
+           int          cfg_changed,
+           int unsigned rate_k_a,
+           int unsigned rate_k_b,
+    output int unsigned result     [24]
   );
 
   localparam int unsigned RunCycles = 120_000;
@@ -81,54 +81,54 @@ module tb_msl_loop_engine;
   always #1 clk = !clk;
 
   // DUT connections
-  logic         [           31:0] rate_k;
-  logic                           start_valid;
-  logic                           start_ready;
-  loop_start_t                    start;
-  logic                           ol_valid;
-  ol_update_t                     ol;
-  logic         [NumChannels-1:0] open_loop;
-  logic                           rec_valid;
-  epoch_rec_t                     rec;
-  chan_status_t [NumChannels-1:0] status;
-  logic                           cmd_valid;
-  logic                           cmd_ready;
-  sched_cmd_t                     cmd;
-  logic                           ack_valid;
-  epoch_ack_t                     ack;
-  chan_t                          rate_rd_chan;
-  rates_t                         rate_rd_data;
-  logic                           out_valid;
-  epoch_out_t                     out;
-  logic                           reg_req_valid;
-  unit_reg_req_t                  reg_req;
-  logic                           reg_rsp_valid;
-  unit_reg_rsp_t                  reg_rsp;
-  logic                           bit_sync_valid;
-  bit_sync_t                      bit_sync;
-  logic                           loss_of_lock;
+  logic          [           31:0] rate_k;
+  logic                            start_valid;
+  logic                            start_ready;
+  loop_start_t                     start;
+  logic                            ol_valid;
+  ol_update_t                      ol;
+  logic          [NumChannels-1:0] open_loop;
+  logic                            rec_valid;
+  epoch_rec_t                      rec;
+  chan_status_t  [NumChannels-1:0] status;
+  logic                            cmd_valid;
+  logic                            cmd_ready;
+  sched_cmd_t                      cmd;
+  logic                            ack_valid;
+  epoch_ack_t                      ack;
+  chan_t                           rate_rd_chan;
+  rates_t                          rate_rd_data;
+  logic                            out_valid;
+  epoch_out_t                      out;
+  logic                            reg_req_valid;
+  unit_reg_req_t                   reg_req;
+  logic                            reg_rsp_valid;
+  unit_reg_rsp_t                   reg_rsp;
+  logic                            bit_sync_valid;
+  bit_sync_t                       bit_sync;
+  logic                            loss_of_lock;
 
   msl_loop_engine u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .rate_k_i      (rate_k),
-      .code_gen_cfg_i('0),
-      .start_valid_i (start_valid),
-      .start_ready_o (start_ready),
-      .start_i       (start),
-      .ol_valid_i    (ol_valid),
-      .ol_i          (ol),
-      .open_loop_i   (open_loop),
-      .rec_valid_i   (rec_valid),
-      .rec_i         (rec),
-      .status_i      (status),
-      .cmd_valid_o   (cmd_valid),
-      .cmd_ready_i   (cmd_ready),
-      .cmd_o         (cmd),
-      .ack_valid_o   (ack_valid),
-      .ack_o         (ack),
-      .rate_rd_chan_i(rate_rd_chan),
-      .rate_rd_data_o(rate_rd_data),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .rate_k_i        (rate_k),
+      .code_gen_cfg_i  ('0),
+      .start_valid_i   (start_valid),
+      .start_ready_o   (start_ready),
+      .start_i         (start),
+      .ol_valid_i      (ol_valid),
+      .ol_i            (ol),
+      .open_loop_i     (open_loop),
+      .rec_valid_i     (rec_valid),
+      .rec_i           (rec),
+      .status_i        (status),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_ready_i     (cmd_ready),
+      .cmd_o           (cmd),
+      .ack_valid_o     (ack_valid),
+      .ack_o           (ack),
+      .rate_rd_chan_i  (rate_rd_chan),
+      .rate_rd_data_o  (rate_rd_data),
       .out_valid_o     (out_valid),
       .out_o           (out),
       .reg_req_valid_i (reg_req_valid),
@@ -174,7 +174,7 @@ module tb_msl_loop_engine;
   int unsigned                       cn0_cells;
   int unsigned                       gaps;
   loop_mode_e                        last_mode           [NumChannels];
-  int unsigned                       result              [ResultW];
+  int unsigned                       result              [    ResultW];
   bit                                last_synced         [NumChannels];
 
   // Results
@@ -258,7 +258,7 @@ module tb_msl_loop_engine;
   function automatic epoch_rec_t shape_closed_record(int c, epoch_rec_t record);
     epoch_rec_t  value;
     int unsigned choice;
-    value = record;
+    value             = record;
     value.cfg_changed = 1'b0;
     if (chance(2)) begin
       chan_cfg[c]       = random_cfg();
@@ -269,15 +269,18 @@ module tb_msl_loop_engine;
       choice = pick(4);
       unique case (choice)
         0: value.acc = '0;
-        1: value.acc = '{early: '{i: acc_t'(19'h7FFFF), q: acc_t'(19'h7FFFF)},
-                          prompt: '{i: acc_t'(20'h80000), q: acc_t'(20'h80000)},
-                          late: '{i: acc_t'(19'h7FFFF), q: acc_t'(19'h7FFFF)}};
+        1:
+        value.acc = '{
+            early: '{i: acc_t'(19'h7FFFF), q: acc_t'(19'h7FFFF)},
+            prompt: '{i: acc_t'(20'h80000), q: acc_t'(20'h80000)},
+            late: '{i: acc_t'(19'h7FFFF), q: acc_t'(19'h7FFFF)}
+        };
         2: begin
-          value.acc.late = '0;
+          value.acc.late     = '0;
           value.acc.prompt.q = '0;
         end
         default: begin
-          value.acc.early = '0;
+          value.acc.early    = '0;
           value.acc.prompt.i = '0;
         end
       endcase
@@ -286,7 +289,7 @@ module tb_msl_loop_engine;
   endfunction
 
   function automatic track_cfg_t random_cfg();
-    track_cfg_t value;
+    track_cfg_t  value;
     int unsigned choice;
     value.spacing_m1 = SpacingW'(pick(8));
     value.profile    = ProfileW'(pick(4));
@@ -305,38 +308,71 @@ module tb_msl_loop_engine;
     loop_trace_t trace;
     rates_t      candidate_a;
     rates_t      candidate_b;
-    tb_loop_record(c, int'(posted[c].epoch), int'(posted[c].acc.early.i), int'(posted[c].acc.early.q),
-                   int'(posted[c].acc.prompt.i), int'(posted[c].acc.prompt.q),
-                   int'(posted[c].acc.late.i), int'(posted[c].acc.late.q),
-                   int'(posted[c].cfg.int_len_m1), int'(posted[c].cfg.profile),
-                   int'(posted[c].cfg_changed), rate_k_posted[c], rate_k_posted[c], result);
+    tb_loop_record(
+        c, int'(posted[c].epoch), int'(posted[c].acc.early.i), int'(posted[c].acc.early.q),
+        int'(posted[c].acc.prompt.i), int'(posted[c].acc.prompt.q), int'(posted[c].acc.late.i),
+        int'(posted[c].acc.late.q), int'(posted[c].cfg.int_len_m1), int'(posted[c].cfg.profile),
+        int'(posted[c].cfg_changed), rate_k_posted[c], rate_k_posted[c], result);
     closed_checks++;
     trace = out.loop.trace;
-    check(out.loop.mode == loop_mode_e'(result[0]) && out.loop.lock == result[1][0]
-          && out.loop.cn0 == result[2][15:0], $sformatf(
-          "ch %0d epoch %0d mode/lock/cn0 %0d %0d %0d, expected %0d %0d %0d", c, posted[c].epoch,
-          out.loop.mode, out.loop.lock, out.loop.cn0, result[0], result[1], result[2]));
-    check(trace.update == result[3][0] && trace.nu_valid == result[8][0]
+    check(
+        out.loop.mode == loop_mode_e'(result[0]) && out.loop.lock == result[1][0]
+          && out.loop.cn0 == result[2][15:0],
+        $sformatf(
+        "ch %0d epoch %0d mode/lock/cn0 %0d %0d %0d, expected %0d %0d %0d",
+        c,
+        posted[c].epoch,
+        out.loop.mode,
+        out.loop.lock,
+        out.loop.cn0,
+        result[0],
+        result[1],
+        result[2]
+        ));
+    check(
+        trace.update == result[3][0] && trace.nu_valid == result[8][0]
           && trace.fll_lock == result[9][0] && trace.pll_lock == result[10][0]
           && trace.loss == result[11][0] && trace.bit_sync == result[12][0]
           && trace.wake == result[13][0] && trace.grid == result[14][4:0]
           && trace.pll_count == result[15][4:0] && trace.fll_count == result[16][4:0],
-          $sformatf("ch %0d epoch %0d flags %p, expected %p", c, posted[c].epoch, trace, result));
-    check(trace.tau == result[17][15:0] && trace.phi == result[18][15:0]
-          && trace.nu == result[19][15:0] && trace.cn0_ratio == result[20][15:0], $sformatf(
-          "ch %0d epoch %0d tau %h phi %h nu %h q %h, expected %h %h %h %h", c, posted[c].epoch,
-          trace.tau, trace.phi, trace.nu, trace.cn0_ratio, result[17], result[18], result[19],
-          result[20]));
-    check(trace.doppler == result[21] && trace.code_freq == result[22]
-          && trace.carr_freq == result[23], $sformatf(
-          "ch %0d epoch %0d doppler %h code %h carrier %h, expected %h %h %h", c, posted[c].epoch,
-          trace.doppler, trace.code_freq, trace.carr_freq, result[21], result[22], result[23]));
+        $sformatf("ch %0d epoch %0d flags %p, expected %p", c, posted[c].epoch, trace, result));
+    check(
+        trace.tau == result[17][15:0] && trace.phi == result[18][15:0]
+          && trace.nu == result[19][15:0] && trace.cn0_ratio == result[20][15:0],
+        $sformatf(
+        "ch %0d epoch %0d tau %h phi %h nu %h q %h, expected %h %h %h %h",
+        c,
+        posted[c].epoch,
+        trace.tau,
+        trace.phi,
+        trace.nu,
+        trace.cn0_ratio,
+        result[17],
+        result[18],
+        result[19],
+        result[20]
+        ));
+    check(
+        trace.doppler == result[21] && trace.code_freq == result[22]
+          && trace.carr_freq == result[23],
+        $sformatf(
+        "ch %0d epoch %0d doppler %h code %h carrier %h, expected %h %h %h",
+        c,
+        posted[c].epoch,
+        trace.doppler,
+        trace.code_freq,
+        trace.carr_freq,
+        result[21],
+        result[22],
+        result[23]
+        ));
     if (result[3][0]) begin
       candidate_a = '{code_inc: result[4], carr_inc: result[5]};
       candidate_b = '{code_inc: result[6], carr_inc: result[7]};
-      check(out.loop.rates == candidate_a || out.loop.rates == candidate_b, $sformatf(
-            "ch %0d epoch %0d rates %h, expected %h", c, posted[c].epoch, out.loop.rates,
-            candidate_a));
+      check(
+          out.loop.rates == candidate_a || out.loop.rates == candidate_b, $sformatf(
+          "ch %0d epoch %0d rates %h, expected %h", c, posted[c].epoch, out.loop.rates, candidate_a
+          ));
       table_model[c] = candidate_a;
       closed_updates++;
     end
@@ -373,25 +409,25 @@ module tb_msl_loop_engine;
     reg_access(1'b1, addr, wdata, rdata, error);
     check(!error && rdata == '0, $sformatf("write of %h answered error %0d", addr, error));
     reg_access(1'b0, addr, '0, rdata, error);
-    check(!error && rdata == expected, $sformatf("read of %h gave %h, expected %h", addr, rdata,
-                                                 expected));
+    check(!error && rdata == expected, $sformatf(
+          "read of %h gave %h, expected %h", addr, rdata, expected));
   endtask
 
   // Random profiles, biased so that locks, handoffs and losses all happen
   task automatic configure();
-    logic [31:0] rdata;
-    bit          error;
-    int unsigned gain         [4];
-    int unsigned assist;
-    int unsigned handoff_start;
-    int unsigned handoff_wake;
-    int unsigned pll_threshold;
-    int unsigned fll_threshold;
-    int unsigned count;
-    int unsigned shift;
-    int          intermediate;
-    int unsigned nominal;
-    logic [15:0] base;
+    logic        [31:0] rdata;
+    bit                 error;
+    int unsigned        gain          [4];
+    int unsigned        assist;
+    int unsigned        handoff_start;
+    int unsigned        handoff_wake;
+    int unsigned        pll_threshold;
+    int unsigned        fll_threshold;
+    int unsigned        count;
+    int unsigned        shift;
+    int                 intermediate;
+    int unsigned        nominal;
+    logic        [15:0] base;
 
     // Reset values
     reg_access(1'b0, 16'h0200, '0, rdata, error);
@@ -546,8 +582,10 @@ module tb_msl_loop_engine;
           end
         end
         if (open_loop[c]) begin
-          check(out.loop.mode == LoopOpen && !out.loop.lock && out.loop.cn0 == '0
-                && out.loop.trace == '0, "loop fields of an open-loop record");
+          check(
+              out.loop.mode == LoopOpen && !out.loop.lock && out.loop.cn0 == '0
+                && out.loop.trace == '0,
+              "loop fields of an open-loop record");
         end else begin
           check_closed(c);
         end
@@ -606,7 +644,7 @@ module tb_msl_loop_engine;
             end
           end
         end
-        start_busy = 1'b1;
+        start_busy         = 1'b1;
         // FE_RATE_K only moves while no closed-loop record is in flight, because the datapath
         // samples it on the way
         closed_outstanding = 1'b0;
@@ -617,7 +655,7 @@ module tb_msl_loop_engine;
           rate_changed = 1'b1;
           rate_k <= chance(30) ? ExampleRateK : (chance(50) ? 32'h0800_0000 : tb_random() >> 2);
         end
-        start  <= random_start(chan_t'(c));
+        start <= random_start(chan_t'(c));
         if (chance(20) && !closed_outstanding) begin
           start.code_freq <= ExampleCodeFreq;
           rate_k          <= ExampleRateK;
@@ -662,7 +700,12 @@ module tb_msl_loop_engine;
       if (ack_valid && !open_loop[ack.chan] && chance(5)) begin
         choice = pick(BitEpochs);
         bit_sync_valid <= 1'b1;
-        bit_sync <= '{chan: ack.chan, gen: ack.gen, epoch: ack.epoch, edge_pos: BitEdgeW'(choice)};
+        bit_sync <= '{
+            chan: ack.chan,
+            gen: ack.gen,
+            epoch: ack.epoch,
+            edge_pos: BitEdgeW'(choice)
+        };
         tb_loop_sync(int'(ack.chan), int'(ack.epoch), int'(choice));
       end
 
@@ -705,10 +748,10 @@ module tb_msl_loop_engine;
   end
 
   initial begin
-    int unsigned left;
-    logic [31:0] lol_low;
-    logic [31:0] lol_high;
-    bit          error;
+    int unsigned        left;
+    logic        [31:0] lol_low;
+    logic        [31:0] lol_high;
+    bit                 error;
     wait (configured);
     repeat (RunCycles) @(posedge clk);
     posting = 1'b0;
@@ -720,14 +763,20 @@ module tb_msl_loop_engine;
             "LOOP_LOL bit of channel %0d", c));
     end
     check(closed_checks > 1000 && closed_updates > 300 && nu_valids > 50, $sformatf(
-          "closed-loop mix %0d records %0d updates %0d nu", closed_checks, closed_updates,
-          nu_valids));
-    check(handoffs > 3 && losses > 1 && gaps > 20 && syncs_applied > 3, $sformatf(
-          "mode mix %0d handoffs %0d losses %0d gaps %0d syncs", handoffs, losses, gaps,
-          syncs_applied));
+          "closed-loop mix %0d records %0d updates %0d nu", closed_checks, closed_updates, nu_valids
+          ));
+    check(
+        handoffs > 3 && losses > 1 && gaps > 20 && syncs_applied > 3, $sformatf(
+        "mode mix %0d handoffs %0d losses %0d gaps %0d syncs", handoffs, losses, gaps, syncs_applied
+        ));
     check(tau_saturated > 0 && doppler_saturated > 0 && zero_windows > 0 && cn0_cells > 0,
-          $sformatf("corners %0d tau %0d doppler %0d zero %0d cn0", tau_saturated,
-                    doppler_saturated, zero_windows, cn0_cells));
+          $sformatf(
+          "corners %0d tau %0d doppler %0d zero %0d cn0",
+          tau_saturated,
+          doppler_saturated,
+          zero_windows,
+          cn0_cells
+          ));
     $display("seed %0d: closed %0d records %0d updates %0d nu %0d handoffs %0d losses %0d gaps",
              seed, closed_checks, closed_updates, nu_valids, handoffs, losses, gaps);
     $display("seed %0d: %0d syncs, corners %0d tau %0d doppler %0d zero %0d cn0", seed,
