@@ -324,21 +324,22 @@ module msl_top
       .cm_rdata_o            (cm_rdata)
   );
 
-  // Loop registers and bit sync
-  // Until the host forwards the loop register range and data extraction is built, both inputs
-  // are held idle here and the responses and interrupt are left unused.
-  logic          loop_reg_req_valid;
-  unit_reg_req_t loop_reg_req;
-  logic          loop_reg_rsp_valid;
-  unit_reg_rsp_t loop_reg_rsp;
-  logic          bit_sync_valid;
-  bit_sync_t     bit_sync;
-  logic          loss_of_lock;
+  // Unit register ports
+  logic [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t unit_req;
+  logic [NumRegUnits-1:0] unit_rsp_valid;
+  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
 
-  assign loop_reg_req_valid = 1'b0;
-  assign loop_reg_req       = '0;
-  assign bit_sync_valid     = 1'b0;
-  assign bit_sync           = '0;
+  assign unit_rsp_valid[UnitNone] = 1'b0;
+  assign unit_rsp[UnitNone]       = '0;
+
+  // Loss of lock to the host, and bit sync, held idle until data extraction lands
+  logic      loss_of_lock;
+  logic      bit_sync_valid;
+  bit_sync_t bit_sync;
+
+  assign bit_sync_valid = 1'b0;
+  assign bit_sync       = '0;
 
   msl_loop_engine u_loop_engine (
       .clk_i         (core_clk_i),
@@ -363,10 +364,10 @@ module msl_top
       .rate_rd_data_o(rate_rd_data),
       .out_valid_o     (out_valid),
       .out_o           (out),
-      .reg_req_valid_i (loop_reg_req_valid),
-      .reg_req_i       (loop_reg_req),
-      .reg_rsp_valid_o (loop_reg_rsp_valid),
-      .reg_rsp_o       (loop_reg_rsp),
+      .reg_req_valid_i (unit_req_valid[UnitLoop]),
+      .reg_req_i       (unit_req),
+      .reg_rsp_valid_o (unit_rsp_valid[UnitLoop]),
+      .reg_rsp_o       (unit_rsp[UnitLoop]),
       .bit_sync_valid_i(bit_sync_valid),
       .bit_sync_i      (bit_sync),
       .loss_of_lock_o  (loss_of_lock)
@@ -404,6 +405,66 @@ module msl_top
   logic start_done;
 
   assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
+
+  // Unit events and per-channel data status, held at zero until their units land
+  logic acq_done;
+  logic frame_sync;
+  logic frame_loss;
+  logic [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+
+  assign acq_done     = 1'b0;
+  assign frame_sync   = 1'b0;
+  assign frame_loss   = 1'b0;
+  assign chan_data    = '0;
+
+  // Acquisition hand-off, idle until acquisition lands
+  logic acq_handoff_valid;
+  logic acq_handoff_ready;
+  acq_handoff_t acq_handoff;
+  logic acq_handoff_done;
+  logic acq_handoff_refused;
+
+  assign acq_handoff_valid = 1'b0;
+  assign acq_handoff       = '0;
+
+  // Rate switch and power control are not built and answer every access with SLVERR
+  msl_reg_unit_absent u_rate_switch_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitRateSwitch]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitRateSwitch]),
+      .rsp_o      (unit_rsp[UnitRateSwitch])
+  );
+
+  msl_reg_unit_absent u_power_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitPower]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitPower]),
+      .rsp_o      (unit_rsp[UnitPower])
+  );
+
+  // Replaced by the acquisition engine's register port
+  msl_reg_unit_absent u_acq_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitAcq]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitAcq]),
+      .rsp_o      (unit_rsp[UnitAcq])
+  );
+
+  // Replaced by data extraction's register port
+  msl_reg_unit_absent u_data_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitData]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitData]),
+      .rsp_o      (unit_rsp[UnitData])
+  );
 
   // Host port
   msl_host u_host (
@@ -463,6 +524,20 @@ module msl_top
       .ack_valid_i       (ack_valid),
       .ack_i             (ack),
       .lane_enable_i     (lane_clk_en),
+      .chan_data_i       (chan_data),
+      .acq_done_i        (acq_done),
+      .loss_of_lock_i    (loss_of_lock),
+      .frame_sync_i      (frame_sync),
+      .frame_loss_i      (frame_loss),
+      .acq_handoff_valid_i(acq_handoff_valid),
+      .acq_handoff_ready_o(acq_handoff_ready),
+      .acq_handoff_i     (acq_handoff),
+      .acq_handoff_done_o(acq_handoff_done),
+      .acq_handoff_refused_o(acq_handoff_refused),
+      .unit_req_valid_o  (unit_req_valid),
+      .unit_req_o        (unit_req),
+      .unit_rsp_valid_i  (unit_rsp_valid),
+      .unit_rsp_i        (unit_rsp),
       .meas_cfg_o        (meas_cfg),
       .meas_enable_set_o (meas_enable_set),
       .meas_next_i       (latch_sample),
@@ -543,10 +618,12 @@ module msl_top
 
   assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
 
-  // Unused until the host takes the loop registers and the interrupt
-  logic unused_loop;
+  // Unused until acquisition is built, and the empty unit slot
+  logic unused_handoff;
+  logic unused_unit_slot;
 
-  assign unused_loop = ^{loop_reg_rsp_valid, loop_reg_rsp, loss_of_lock};
+  assign unused_handoff   = ^{acq_handoff_ready, acq_handoff_done, acq_handoff_refused};
+  assign unused_unit_slot = unit_req_valid[UnitNone];
 
 `ifndef SYNTHESIS
   // Every loop update lands within one code period of its record: the acknowledgement comes

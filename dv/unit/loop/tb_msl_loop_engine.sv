@@ -221,6 +221,7 @@ module tb_msl_loop_engine;
   function automatic loop_start_t random_start(chan_t chan);
     loop_start_t value;
     int unsigned choice;
+    value                 = '0;
     value.chan            = chan;
     value.start_block     = tb_random();
     value.code_phase.chip = chip_t'(pick(1023));
