@@ -117,7 +117,8 @@ Plan review
      - medium
      - Separate short FLL re-entry time, and power from short weighted VCD
        windows.
-     - not built yet (loop filters, power run)
+     - ``dv/unit/loop`` (wake after an epoch gap, handoff after the wake
+       time); the power run is not built yet
    * - R14
      - A front end whose clock stops freezes the sample count and the
        sequencer never wakes.
@@ -159,8 +160,9 @@ Second review
        advance. The lane discards partial sums and pending dumps and advances
        its epoch counter, and the loop engine and data extraction take bit
        position from the epoch number in each record.
-     - not built yet (propagation). The rule is in the specification and the
-       case in the test plan.
+     - ``dv/unit/loop`` (loop windows and C/N0 cells after gaps of up to 60
+       epochs). Propagation is not built yet, and the case stands in the test
+       plan.
    * - S2
      - A rate switch taken in duty-cycle off time is never applied to sleeping
        channels.
@@ -235,3 +237,22 @@ Found during design
      - The lane compares the low 32 bits of the block number, which cannot
        alias within the ring's reach.
      - not covered by a test (needs a 38-hour sample index)
+   * - D4
+     - The loop state is read at grant and written back at the end of the
+       pipeline. On one single-port RAM a write-back of one channel meets the
+       read of another, so either grants wait and the grant bound no longer
+       holds, or a write-back is lost.
+     - high
+     - Each of the two state macros holds a full copy, a flop per channel
+       names the current one, and the write-back goes to the macro that the
+       read does not use.
+     - ``formal/loop`` (no read and write on one macro in a cycle);
+       ``dv/unit/loop``
+   * - D5
+     - Epoch numbers wrap at 65,536, which is not a multiple of 20, so a bit
+       position taken as the epoch number modulo 20 slips by 16 epochs at
+       every wrap.
+     - medium
+     - The grid position is carried from record to record, and a bit-sync
+       report is placed by its own epoch number.
+     - ``dv/unit/loop`` (epoch wraps with bit sync in force)
