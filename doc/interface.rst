@@ -626,8 +626,9 @@ of lock in the same cycle as a host write of one to its bit leaves it set.
 Registers of units not yet built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rate switch, acquisition, power control and data extraction have their addresses fixed below so that the header and the top
-level do not change when they land. Until a unit is built, every access to its
+The rate switch, acquisition, power control and data extraction have their
+addresses fixed below so that the header and the top level do not change when
+they land. Until a unit is built, every access to its
 registers is answered with SLVERR. Field encodings and arithmetic are
 specified with each unit before its RTL lands.
 

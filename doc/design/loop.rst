@@ -343,7 +343,8 @@ Verification
        match the pipeline including every datapath stage, no read and write
        on one state macro in a cycle
      - ``formal/loop`` (k-induction at N = 4, with the datapath arithmetic
-       left out and its stages tracked by channel)
+       left out and a 4-stage delay in place of its 53 stages, which no
+       property depends on)
 
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one
