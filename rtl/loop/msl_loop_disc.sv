@@ -57,18 +57,20 @@ module msl_loop_disc
   assign sums = work_i.next;
 
   always_ff @(posedge clk_i) begin
-    work_q[0] <= work_i;
-    work_q[0].dll_num <= 32'(sums.sum_early) - 32'(sums.sum_late);
-    work_q[0].dll_den <= 32'(sums.sum_early) + 32'(sums.sum_late);
-    work_q[0].abs_i <= sums.sum_i[SumW-1] ? -sums.sum_i : sums.sum_i;
-    work_q[0].abs_q <= sums.sum_q[SumW-1] ? -sums.sum_q : sums.sum_q;
-    work_q[0].pll_num <= sums.sum_i[SumW-1] ? -32'(sums.sum_q) : 32'(sums.sum_q);
-    work_q[0].fll_mask <= (sums.sum_i[SumW-1] ? ~sums.sum_i : sums.sum_i)
-        | (sums.sum_q[SumW-1] ? ~sums.sum_q : sums.sum_q);
-    work_q[0].nu_valid <= work_i.window_end && sums.window_complete && sums.prev_valid;
-    work_q[0].cn0_valid <= work_i.cell_end && sums.cell_complete;
-    work_q[0].fll_i1 <= sums.prev_i;
-    work_q[0].fll_q1 <= sums.prev_q;
+    if (valid_i) begin
+      work_q[0] <= work_i;
+      work_q[0].dll_num <= 32'(sums.sum_early) - 32'(sums.sum_late);
+      work_q[0].dll_den <= 32'(sums.sum_early) + 32'(sums.sum_late);
+      work_q[0].abs_i <= sums.sum_i[SumW-1] ? -sums.sum_i : sums.sum_i;
+      work_q[0].abs_q <= sums.sum_q[SumW-1] ? -sums.sum_q : sums.sum_q;
+      work_q[0].pll_num <= sums.sum_i[SumW-1] ? -32'(sums.sum_q) : 32'(sums.sum_q);
+      work_q[0].fll_mask <= (sums.sum_i[SumW-1] ? ~sums.sum_i : sums.sum_i)
+          | (sums.sum_q[SumW-1] ? ~sums.sum_q : sums.sum_q);
+      work_q[0].nu_valid <= work_i.window_end && sums.window_complete && sums.prev_valid;
+      work_q[0].cn0_valid <= work_i.cell_end && sums.cell_complete;
+      work_q[0].fll_i1 <= sums.prev_i;
+      work_q[0].fll_q1 <= sums.prev_q;
+    end
   end
 
   // Cell powers
@@ -97,9 +99,11 @@ module msl_loop_disc
   assign length1 = bit_length(work_q[0].fll_mask);
 
   always_ff @(posedge clk_i) begin
-    work_q[1]           <= work_q[0];
-    work_q[1].pll_den   <= 32'(work_q[0].abs_i) + 32'(work_q[0].abs_q);
-    work_q[1].fll_shift <= (length1 > 5'(KeepW)) ? length1 - 5'(KeepW) : '0;
+    if (valid_q[0]) begin
+      work_q[1]           <= work_q[0];
+      work_q[1].pll_den   <= 32'(work_q[0].abs_i) + 32'(work_q[0].abs_q);
+      work_q[1].fll_shift <= (length1 > 5'(KeepW)) ? length1 - 5'(KeepW) : '0;
+    end
   end
 
   // Reduced prompt, kept for the next window, and the C/N0 ratio operands
@@ -112,15 +116,17 @@ module msl_loop_disc
   assign reduced_q = w2.next.sum_q >>> w2.fll_shift;
 
   always_ff @(posedge clk_i) begin
-    work_q[2]         <= w2;
-    work_q[2].fll_i2  <= PrevW'(reduced_i);
-    work_q[2].fll_q2  <= PrevW'(reduced_q);
-    work_q[2].cn0_num <= 32'(power_i) + 32'(power_q);
-    work_q[2].cn0_den <= 32'(w2.next.cell_wide) << 5;
-    if (w2.window_end) begin
-      work_q[2].next.prev_i     <= PrevW'(reduced_i);
-      work_q[2].next.prev_q     <= PrevW'(reduced_q);
-      work_q[2].next.prev_valid <= w2.next.window_complete;
+    if (valid_q[1]) begin
+      work_q[2]         <= w2;
+      work_q[2].fll_i2  <= PrevW'(reduced_i);
+      work_q[2].fll_q2  <= PrevW'(reduced_q);
+      work_q[2].cn0_num <= 32'(power_i) + 32'(power_q);
+      work_q[2].cn0_den <= 32'(w2.next.cell_wide) << 5;
+      if (w2.window_end) begin
+        work_q[2].next.prev_i     <= PrevW'(reduced_i);
+        work_q[2].next.prev_q     <= PrevW'(reduced_q);
+        work_q[2].next.prev_valid <= w2.next.window_complete;
+      end
     end
   end
 
@@ -130,17 +136,21 @@ module msl_loop_disc
   assign w3 = work_q[2];
 
   always_ff @(posedge clk_i) begin
-    work_q[3]            <= w3;
-    work_q[3].product_iq <= (2 * PrevW)'(w3.fll_i1) * (2 * PrevW)'(w3.fll_q2);
-    work_q[3].product_qi <= (2 * PrevW)'(w3.fll_q1) * (2 * PrevW)'(w3.fll_i2);
-    work_q[3].product_ii <= (2 * PrevW)'(w3.fll_i1) * (2 * PrevW)'(w3.fll_i2);
-    work_q[3].product_qq <= (2 * PrevW)'(w3.fll_q1) * (2 * PrevW)'(w3.fll_q2);
+    if (valid_q[2]) begin
+      work_q[3]            <= w3;
+      work_q[3].product_iq <= (2 * PrevW)'(w3.fll_i1) * (2 * PrevW)'(w3.fll_q2);
+      work_q[3].product_qi <= (2 * PrevW)'(w3.fll_q1) * (2 * PrevW)'(w3.fll_i2);
+      work_q[3].product_ii <= (2 * PrevW)'(w3.fll_i1) * (2 * PrevW)'(w3.fll_i2);
+      work_q[3].product_qq <= (2 * PrevW)'(w3.fll_q1) * (2 * PrevW)'(w3.fll_q2);
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    work_q[4] <= work_q[3];
-    work_q[4].fll_cross <= (2 * PrevW + 1)'(work_q[3].product_iq) - (2 * PrevW + 1)'(work_q[3].product_qi);
-    work_q[4].fll_dot   <= (2 * PrevW + 1)'(work_q[3].product_ii) + (2 * PrevW + 1)'(work_q[3].product_qq);
+    if (valid_q[3]) begin
+      work_q[4] <= work_q[3];
+      work_q[4].fll_cross <= (2 * PrevW + 1)'(work_q[3].product_iq) - (2 * PrevW + 1)'(work_q[3].product_qi);
+      work_q[4].fll_dot   <= (2 * PrevW + 1)'(work_q[3].product_ii) + (2 * PrevW + 1)'(work_q[3].product_qq);
+    end
   end
 
   loop_work_t w5;
@@ -148,15 +158,19 @@ module msl_loop_disc
   assign w5 = work_q[4];
 
   always_ff @(posedge clk_i) begin
-    work_q[5]               <= w5;
-    work_q[5].fll_cross_abs <= w5.fll_cross[2*PrevW] ? -w5.fll_cross : w5.fll_cross;
-    work_q[5].fll_dot_abs   <= w5.fll_dot[2*PrevW] ? -w5.fll_dot : w5.fll_dot;
-    work_q[5].fll_num       <= w5.fll_dot[2*PrevW] ? -32'(w5.fll_cross) : 32'(w5.fll_cross);
+    if (valid_q[4]) begin
+      work_q[5]               <= w5;
+      work_q[5].fll_cross_abs <= w5.fll_cross[2*PrevW] ? -w5.fll_cross : w5.fll_cross;
+      work_q[5].fll_dot_abs   <= w5.fll_dot[2*PrevW] ? -w5.fll_dot : w5.fll_dot;
+      work_q[5].fll_num       <= w5.fll_dot[2*PrevW] ? -32'(w5.fll_cross) : 32'(w5.fll_cross);
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    work_q[6]         <= work_q[5];
-    work_q[6].fll_den <= 32'(work_q[5].fll_cross_abs) + 32'(work_q[5].fll_dot_abs);
+    if (valid_q[5]) begin
+      work_q[6]         <= work_q[5];
+      work_q[6].fll_den <= 32'(work_q[5].fll_cross_abs) + 32'(work_q[5].fll_dot_abs);
+    end
   end
 
   // Quotients
@@ -203,7 +217,9 @@ module msl_loop_disc
   // The work word waits beside the dividers and picks up their quotients on the way out
   always_ff @(posedge clk_i) begin
     for (int s = FrontLatency; s < Latency; s++) begin
-      work_q[s] <= work_q[s-1];
+      if (valid_q[s-1]) begin
+        work_q[s] <= work_q[s-1];
+      end
     end
   end
 

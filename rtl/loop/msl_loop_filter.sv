@@ -91,8 +91,12 @@ module msl_loop_filter
   );
 
   always_ff @(posedge clk_i) begin
-    work_q[0] <= work_i;
-    work_q[1] <= work_q[0];
+    if (valid_i) begin
+      work_q[0] <= work_i;
+    end
+    if (valid_q[0]) begin
+      work_q[1] <= work_q[0];
+    end
   end
 
   // PLL integrator term
@@ -105,13 +109,15 @@ module msl_loop_filter
   assign term_k2 = FreqW'(product_k2 >>> 9);
 
   always_ff @(posedge clk_i) begin
-    work_q[2] <= w2;
-    work_q[2].term_k1 <= FreqW'(product_k1 >>> 9);
-    work_q[2].term_fll <= FreqW'(product_fll >>> 9);
-    work_q[2].term_dll <= FreqW'(product_dll >>> 17);
-    work_q[2].doppler_mid <= saturate(
-        WideW33'(w2.next.doppler) + (use_pll ? WideW33'(term_k2) : '0)
-    );
+    if (valid_q[1]) begin
+      work_q[2] <= w2;
+      work_q[2].term_k1 <= FreqW'(product_k1 >>> 9);
+      work_q[2].term_fll <= FreqW'(product_fll >>> 9);
+      work_q[2].term_dll <= FreqW'(product_dll >>> 17);
+      work_q[2].doppler_mid <= saturate(
+          WideW33'(w2.next.doppler) + (use_pll ? WideW33'(term_k2) : '0)
+      );
+    end
   end
 
   // FLL term
@@ -122,10 +128,12 @@ module msl_loop_filter
   assign use_fll = w3.update && w3.nu_valid && ((w3.mode == LoopFll) || w3.profile.assist);
 
   always_ff @(posedge clk_i) begin
-    work_q[3] <= w3;
-    work_q[3].next.doppler <= saturate(
-        WideW33'(w3.doppler_mid) + (use_fll ? WideW33'(w3.term_fll) : '0)
-    );
+    if (valid_q[2]) begin
+      work_q[3] <= w3;
+      work_q[3].next.doppler <= saturate(
+          WideW33'(w3.doppler_mid) + (use_fll ? WideW33'(w3.term_fll) : '0)
+      );
+    end
   end
 
   // Carrier Doppler and code aiding products
@@ -152,30 +160,40 @@ module msl_loop_filter
   );
 
   always_ff @(posedge clk_i) begin
-    work_q[4] <= w4;
-    work_q[4].carrier_doppler <= (w4.update && (w4.mode == LoopPll)) ? saturate(
-        WideW33'(w4.next.doppler) + WideW33'(w4.term_k1)
-    ) : w4.next.doppler;
+    if (valid_q[3]) begin
+      work_q[4] <= w4;
+      work_q[4].carrier_doppler <= (w4.update && (w4.mode == LoopPll)) ? saturate(
+          WideW33'(w4.next.doppler) + WideW33'(w4.term_k1)
+      ) : w4.next.doppler;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    work_q[5]           <= work_q[4];
-    work_q[5].carr_freq <= FreqW'(work_q[4].if_freq + (work_q[4].carrier_doppler >>> 8));
+    if (valid_q[4]) begin
+      work_q[5]           <= work_q[4];
+      work_q[5].carr_freq <= FreqW'(work_q[4].if_freq + (work_q[4].carrier_doppler >>> 8));
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    work_q[6]     <= work_q[5];
-    work_q[6].aid <= $signed(FreqW'(aid_high) + FreqW'(aid_low[ProductW-1:16])) >>> 16;
+    if (valid_q[5]) begin
+      work_q[6]     <= work_q[5];
+      work_q[6].aid <= $signed(FreqW'(aid_high) + FreqW'(aid_low[ProductW-1:16])) >>> 16;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    work_q[7]           <= work_q[6];
-    work_q[7].code_base <= work_q[6].code_nominal + work_q[6].aid;
+    if (valid_q[6]) begin
+      work_q[7]           <= work_q[6];
+      work_q[7].code_base <= work_q[6].code_nominal + work_q[6].aid;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    work_q[8]           <= work_q[7];
-    work_q[8].code_freq <= work_q[7].code_base + work_q[7].term_dll;
+    if (valid_q[7]) begin
+      work_q[8]           <= work_q[7];
+      work_q[8].code_freq <= work_q[7].code_base + work_q[7].term_dll;
+    end
   end
 
   // Increments
@@ -211,7 +229,9 @@ module msl_loop_filter
 
   always_ff @(posedge clk_i) begin
     for (int s = FrontLatency; s < Latency; s++) begin
-      work_q[s] <= work_q[s-1];
+      if (valid_q[s-1]) begin
+        work_q[s] <= work_q[s-1];
+      end
     end
   end
 

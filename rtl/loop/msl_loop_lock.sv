@@ -59,26 +59,28 @@ module msl_loop_lock
   assign wake = !work_i.open && !work_i.first && (work_i.gap >= EpochCountW'(2));
 
   always_ff @(posedge clk_i) begin
-    work_q[0]                    <= work_i;
-    work_q[0].flags_next         <= work_i.flags;
-    work_q[0].flags_next.started <= 1'b1;
-    if (work_i.sync_apply) begin
-      work_q[0].flags_next.synced <= 1'b1;
+    if (valid_i) begin
+      work_q[0]                    <= work_i;
+      work_q[0].flags_next         <= work_i.flags;
+      work_q[0].flags_next.started <= 1'b1;
+      if (work_i.sync_apply) begin
+        work_q[0].flags_next.synced <= 1'b1;
+      end
+      work_q[0].wake_now <= wake;
+      work_q[0].mode     <= wake ? LoopFll : work_i.flags.mode;
+      work_q[0].elapsed  <= wake ? '0 : work_i.rec.epoch - work_i.next.entry_epoch;
+      if (wake) begin
+        work_q[0].flags_next.mode     <= LoopFll;
+        work_q[0].flags_next.wake     <= 1'b1;
+        work_q[0].flags_next.pll_lock <= 1'b0;
+        work_q[0].next.pll_count      <= '0;
+        work_q[0].next.entry_epoch    <= work_i.rec.epoch;
+      end
+      work_q[0].update  <= !work_i.open && work_i.window_end;
+      work_q[0].phi_abs <= work_i.phi[DiscW-1] ? -work_i.phi : work_i.phi;
+      work_q[0].nu_abs  <= work_i.nu[DiscW-1] ? -work_i.nu : work_i.nu;
+      work_q[0].mu_step <= 17'(work_i.cn0_ratio) - 17'(work_i.flags.mu);
     end
-    work_q[0].wake_now <= wake;
-    work_q[0].mode     <= wake ? LoopFll : work_i.flags.mode;
-    work_q[0].elapsed  <= wake ? '0 : work_i.rec.epoch - work_i.next.entry_epoch;
-    if (wake) begin
-      work_q[0].flags_next.mode     <= LoopFll;
-      work_q[0].flags_next.wake     <= 1'b1;
-      work_q[0].flags_next.pll_lock <= 1'b0;
-      work_q[0].next.pll_count      <= '0;
-      work_q[0].next.entry_epoch    <= work_i.rec.epoch;
-    end
-    work_q[0].update  <= !work_i.open && work_i.window_end;
-    work_q[0].phi_abs <= work_i.phi[DiscW-1] ? -work_i.phi : work_i.phi;
-    work_q[0].nu_abs  <= work_i.nu[DiscW-1] ? -work_i.nu : work_i.nu;
-    work_q[0].mu_step <= 17'(work_i.cn0_ratio) - 17'(work_i.flags.mu);
   end
 
   // Lock counters and C/N0
@@ -101,23 +103,25 @@ module msl_loop_lock
   assign pll_lock  = lock_step(pll_count, w1.profile.count, w1.flags_next.pll_lock);
 
   always_ff @(posedge clk_i) begin
-    work_q[1] <= w1;
-    if (fll_test) begin
-      work_q[1].next.fll_count <= fll_count;
-      work_q[1].flags_next.fll_lock <= lock_step(
-          fll_count, w1.profile.count, w1.flags_next.fll_lock
-      );
-    end
-    if (pll_test) begin
-      work_q[1].next.pll_count      <= pll_count;
-      work_q[1].flags_next.pll_lock <= pll_lock;
-    end
-    work_q[1].loss <= pll_test && w1.flags_next.pll_lock && !pll_lock;
-    if (!w1.open && w1.cn0_valid) begin
-      work_q[1].flags_next.mu_valid <= 1'b1;
-      work_q[1].flags_next.mu <= w1.flags.mu_valid ? 16'($signed(
-          17'(w1.flags.mu)
-      ) + (w1.mu_step >>> w1.profile.cn0_shift)) : w1.cn0_ratio;
+    if (valid_q[0]) begin
+      work_q[1] <= w1;
+      if (fll_test) begin
+        work_q[1].next.fll_count <= fll_count;
+        work_q[1].flags_next.fll_lock <= lock_step(
+            fll_count, w1.profile.count, w1.flags_next.fll_lock
+        );
+      end
+      if (pll_test) begin
+        work_q[1].next.pll_count      <= pll_count;
+        work_q[1].flags_next.pll_lock <= pll_lock;
+      end
+      work_q[1].loss <= pll_test && w1.flags_next.pll_lock && !pll_lock;
+      if (!w1.open && w1.cn0_valid) begin
+        work_q[1].flags_next.mu_valid <= 1'b1;
+        work_q[1].flags_next.mu <= w1.flags.mu_valid ? 16'($signed(
+            17'(w1.flags.mu)
+        ) + (w1.mu_step >>> w1.profile.cn0_shift)) : w1.cn0_ratio;
+      end
     end
   end
 
@@ -129,20 +133,22 @@ module msl_loop_lock
   assign handoff = w2.flags_next.wake ? w2.profile.handoff_wake : w2.profile.handoff_start;
 
   always_ff @(posedge clk_i) begin
-    work_q[2] <= w2;
-    if (w2.update && (w2.mode == LoopFll) && (w2.elapsed >= handoff) && w2.flags_next.fll_lock)
-    begin
-      work_q[2].flags_next.mode     <= LoopPll;
-      work_q[2].flags_next.pll_lock <= 1'b1;
-      work_q[2].flags_next.wake     <= 1'b0;
-      work_q[2].next.pll_count      <= w2.profile.count;
-    end
-    if (w2.loss) begin
-      work_q[2].flags_next.mode     <= LoopFll;
-      work_q[2].flags_next.wake     <= 1'b0;
-      work_q[2].flags_next.fll_lock <= 1'b0;
-      work_q[2].next.fll_count      <= '0;
-      work_q[2].next.entry_epoch    <= w2.rec.epoch;
+    if (valid_q[1]) begin
+      work_q[2] <= w2;
+      if (w2.update && (w2.mode == LoopFll) && (w2.elapsed >= handoff) && w2.flags_next.fll_lock)
+      begin
+        work_q[2].flags_next.mode     <= LoopPll;
+        work_q[2].flags_next.pll_lock <= 1'b1;
+        work_q[2].flags_next.wake     <= 1'b0;
+        work_q[2].next.pll_count      <= w2.profile.count;
+      end
+      if (w2.loss) begin
+        work_q[2].flags_next.mode     <= LoopFll;
+        work_q[2].flags_next.wake     <= 1'b0;
+        work_q[2].flags_next.fll_lock <= 1'b0;
+        work_q[2].next.fll_count      <= '0;
+        work_q[2].next.entry_epoch    <= w2.rec.epoch;
+      end
     end
   end
 
