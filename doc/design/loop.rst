@@ -342,9 +342,10 @@ Verification
    * - grant within 4N + 4 cycles, one record per channel in flight, busy flags
        match the pipeline including every datapath stage, no read and write
        on one state macro in a cycle
-     - ``formal/loop`` (k-induction at N = 4, with the datapath arithmetic
-       left out and a 4-stage delay in place of its 53 stages, which no
-       property depends on)
+     - ``formal/loop`` (k-induction at N = 4). The datapath arithmetic, the
+       stored loop state and the registers are left out, and a 4-stage delay
+       stands in for the 53 datapath stages, because no property depends on
+       them.
 
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one

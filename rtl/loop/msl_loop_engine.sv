@@ -317,6 +317,7 @@ module msl_loop_engine
     end
   end
 
+`ifndef FORMAL
   for (genvar m = 0; m < NumCopies; m++) begin : gen_state_ram
     msl_ram_1p #(
         .DEPTH(NumChannels),
@@ -333,6 +334,10 @@ module msl_loop_engine
         .rdata_o(state_rdata[m])
     );
   end
+`else
+  // The proof checks which macro each access goes to, never the stored state
+  assign state_rdata = '0;
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +364,7 @@ module msl_loop_engine
   mask_t                         lol_set;
   mask_t                         lol_clear;
 
+`ifndef FORMAL
   msl_loop_regs #(
       .NumChannels(NumChannels)
   ) u_regs (
@@ -374,6 +380,14 @@ module msl_loop_engine
       .lol_set_i     (lol_set),
       .lol_clear_i   (lol_clear)
   );
+`else
+  // Registers only feed the datapath, which the proof leaves out
+  assign reg_rsp_valid_o = 1'b0;
+  assign reg_rsp_o       = '0;
+  assign profiles        = '0;
+  assign if_freq         = '0;
+  assign code_nominal    = '0;
+`endif
 
   // Channel flags and bit sync
   localparam loop_flags_t FlagsStart = '{mode: LoopFll, default: '0};
