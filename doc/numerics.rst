@@ -339,7 +339,8 @@ exactly::
                   = s * min(floor(|num| * 2^15 / den), 32767)  otherwise
 
 with ``s = -1`` when ``num < 0`` and ``s = 1`` otherwise. The result is a signed
-16-bit value in units of 2^-15. At the end of every window we compute:
+16-bit value in units of 2^-15. At the end of every window, in FLL and PLL mode
+alike, we compute:
 
 .. list-table::
    :header-rows: 1
@@ -491,7 +492,7 @@ A start of a closed-loop channel clears the loop state and sets::
 
 The difference is taken in 33 bits. The channel starts in FLL mode with
 ``entry = 0``, both lock counters and flags at 0, no previous prompt, no bit
-sync and no C/N0 estimate. ``entry`` is the epoch at which the channel last
+sync, no bit-sync report waiting and no C/N0 estimate. ``entry`` is the epoch at which the channel last
 entered FLL, and ``wake`` selects which handoff time applies.
 
 Mode changes follow these rules, in this order for each record:
