@@ -324,6 +324,23 @@ module msl_top
       .cm_rdata_o            (cm_rdata)
   );
 
+  // Unit register ports
+  logic [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t unit_req;
+  logic [NumRegUnits-1:0] unit_rsp_valid;
+  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
+
+  assign unit_rsp_valid[UnitNone] = 1'b0;
+  assign unit_rsp[UnitNone]       = '0;
+
+  // Loss of lock to the host, and bit sync, held idle until data extraction lands
+  logic      loss_of_lock;
+  logic      bit_sync_valid;
+  bit_sync_t bit_sync;
+
+  assign bit_sync_valid = 1'b0;
+  assign bit_sync       = '0;
+
   msl_loop_engine u_loop_engine (
       .clk_i         (core_clk_i),
       .rst_ni        (core_rst_n),
@@ -345,8 +362,15 @@ module msl_top
       .ack_o         (ack),
       .rate_rd_chan_i(rate_rd_chan),
       .rate_rd_data_o(rate_rd_data),
-      .out_valid_o   (out_valid),
-      .out_o         (out)
+      .out_valid_o     (out_valid),
+      .out_o           (out),
+      .reg_req_valid_i (unit_req_valid[UnitLoop]),
+      .reg_req_i       (unit_req),
+      .reg_rsp_valid_o (unit_rsp_valid[UnitLoop]),
+      .reg_rsp_o       (unit_rsp[UnitLoop]),
+      .bit_sync_valid_i(bit_sync_valid),
+      .bit_sync_i      (bit_sync),
+      .loss_of_lock_o  (loss_of_lock)
   );
 
   // Measurements
@@ -384,13 +408,11 @@ module msl_top
 
   // Unit events and per-channel data status, held at zero until their units land
   logic acq_done;
-  logic loss_of_lock;
   logic frame_sync;
   logic frame_loss;
   logic [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   assign acq_done     = 1'b0;
-  assign loss_of_lock = 1'b0;
   assign frame_sync   = 1'b0;
   assign frame_loss   = 1'b0;
   assign chan_data    = '0;
@@ -404,15 +426,6 @@ module msl_top
 
   assign acq_handoff_valid = 1'b0;
   assign acq_handoff       = '0;
-
-  // Unit register ports
-  logic [NumRegUnits-1:0] unit_req_valid;
-  unit_reg_req_t unit_req;
-  logic [NumRegUnits-1:0] unit_rsp_valid;
-  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
-
-  assign unit_rsp_valid[UnitNone] = 1'b0;
-  assign unit_rsp[UnitNone]       = '0;
 
   // Rate switch and power control are not built and answer every access with SLVERR
   msl_reg_unit_absent u_rate_switch_regs (
@@ -431,16 +444,6 @@ module msl_top
       .req_i      (unit_req),
       .rsp_valid_o(unit_rsp_valid[UnitPower]),
       .rsp_o      (unit_rsp[UnitPower])
-  );
-
-  // Replaced by the loop engine's register port
-  msl_reg_unit_absent u_loop_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitLoop]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitLoop]),
-      .rsp_o      (unit_rsp[UnitLoop])
   );
 
   // Replaced by the acquisition engine's register port
@@ -621,6 +624,38 @@ module msl_top
 
   assign unused_handoff   = ^{acq_handoff_ready, acq_handoff_done, acq_handoff_refused};
   assign unused_unit_slot = unit_req_valid[UnitNone];
+
+`ifndef SYNTHESIS
+  // Every loop update lands within one code period of its record: the acknowledgement comes
+  // before the sample index has moved CODE_LENGTH * 2^32 / code_inc samples past the posting.
+  logic          [NumChannels-1:0] posted_q;
+  sample_index_t [NumChannels-1:0] posted_index_q;
+  logic          [           63:0] ack_elapsed;
+  logic          [           63:0] ack_span;
+  logic          [           63:0] code_period;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      posted_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (rec_valid && (rec.chan == chan_t'(c)) && (rec.gen == chan_status[c].gen)) begin
+          posted_q[c]       <= 1'b1;
+          posted_index_q[c] <= sample_index;
+        end else if (ack_valid && (ack.chan == chan_t'(c))) begin
+          posted_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ack_elapsed = sample_index - posted_index_q[ack.chan];
+  assign ack_span    = ack_elapsed * 64'(out.loop.rates.code_inc);
+  assign code_period = 64'(code_gen_cfg.length) << 32;
+
+  `MSL_ASSERT(LoopUpdateWithinCodePeriod,
+              ack_valid && posted_q[ack.chan] |-> ack_span < code_period, core_clk_i, core_rst_n)
+`endif
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
               core_clk_i, core_rst_n)
