@@ -11,7 +11,7 @@ INCLUDES := -I$(REPO)/dv/model -I$(REPO)/dv/synth
 .PHONY: all test clean
 all: $(BUILD)/libmsl_model.a $(BUILD)/model_test
 
-$(BUILD)/%.o: $(REPO)/dv/%.cpp $(REPO)/dv/model/msl_model.h $(REPO)/dv/synth/msl_synth.h
+$(BUILD)/%.o: $(REPO)/dv/%.cpp $(wildcard $(REPO)/dv/model/*.h) $(REPO)/dv/synth/msl_synth.h
 	@mkdir -p $(dir $@)
 	$(CXX) $(CXXFLAGS) $(INCLUDES) -c $< -o $@
 

@@ -453,7 +453,7 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
     if (engine.open_loop()) {
       engine.land_open_loop(posted.epoch);
     } else if (scenario.loop) {
-      scenario.loop(record, engine.table(), &record.loop);
+      scenario.loop(channel_run, record, engine.table(), &record.loop);
     }
     record.rates = *engine.table();
     engine.complete_latches(posted.epoch, record.loop);
@@ -467,13 +467,16 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
   return result;
 }
 
-DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleStore& store) {
+DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleStore& store,
+                                const std::function<void(const SampleTrace&)>& trace) {
   DoubleResult result;
+  const ChannelRun& channel_run = scenario.runs.at(run);
   Engine<ExactReplica> engine(scenario, run, store, 0);
-  if (!engine.legal_start() || scenario.runs.at(run).stream_break_at_start) return result;
+  if (!engine.legal_start() || channel_run.stream_break_at_start) return result;
 
   auto on_epoch = [&](const PostedEpoch<double>& posted) {
     DoubleEpoch epoch;
+    epoch.channel = static_cast<uint32_t>(channel_run.channel);
     epoch.epoch = static_cast<uint32_t>(posted.epoch);
     epoch.early_i = posted.sums[0].i;
     epoch.early_q = posted.sums[0].q;
@@ -482,10 +485,16 @@ DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleS
     epoch.late_i = posted.sums[2].i;
     epoch.late_q = posted.sums[2].q;
     epoch.track = posted.info.track.encode();
+    epoch.post_sample = posted.sample;
+    if (engine.open_loop()) {
+      engine.land_open_loop(posted.epoch);
+    } else if (scenario.loop_double) {
+      scenario.loop_double(channel_run, epoch, engine.table(), &epoch.loop);
+    }
+    epoch.rates = *engine.table();
     result.epochs.push_back(epoch);
-    engine.land_open_loop(posted.epoch);
   };
-  engine.run(on_epoch, nullptr);
+  engine.run(on_epoch, trace);
   return result;
 }
 

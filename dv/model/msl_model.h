@@ -217,10 +217,18 @@ uint64_t record_beat(const RecordImage& image, int beat);
 std::string describe(const EpochRecord& record);
 std::string describe(const MeasRecord& record);
 
-// Closed-loop hook, called as each record is acknowledged. It may change the
-// rate-table entry and sets the loop fields of the record. Without a hook a
-// closed-loop channel keeps its initial rates and reports mode 0, no lock, C/N0 0.
-using LoopEngine = std::function<void(const EpochRecord& record, RateEntry* entry, LoopStatus* status)>;
+// Closed-loop hook, called as each record of a closed-loop channel is acknowledged. It may
+// change the rate-table entry and sets the loop fields of the record. The run tells a
+// restart from a later record of the same channel. Without a hook a closed-loop channel
+// keeps its initial rates and reports mode 0, no lock, C/N0 0.
+using LoopEngine =
+    std::function<void(const ChannelRun& run, const EpochRecord& record, RateEntry* entry, LoopStatus* status)>;
+
+struct DoubleEpoch;
+
+// The same hook for the double-precision channel
+using DoubleLoopEngine =
+    std::function<void(const ChannelRun& run, const DoubleEpoch& epoch, RateEntry* entry, LoopStatus* status)>;
 
 // Arithmetic helpers
 uint32_t code_inc_from_freq(uint32_t code_freq, uint32_t fe_rate_k);
@@ -325,6 +333,7 @@ struct Scenario {
   MeasConfig meas;
   std::vector<ChannelRun> runs;  // in host order; a run of a channel with an earlier run lacking a stop is refused
   LoopEngine loop;
+  DoubleLoopEngine loop_double;
 };
 
 struct Result {
@@ -348,19 +357,24 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
 
 // Double-precision channel: the same samples, code, taps and rate rules, with the
 // replica taken from exact cos/sin of the full carrier phase and the sums kept in
-// double. Closed-loop channels keep their initial rates here, as the loop hook
-// only sees fixed-point records.
+// double. A closed-loop channel is steered by loop_double. The NCO phases stay on
+// the 2^-32 grid of the fixed-point channel, which is 1.3 mHz at 5.714 MHz.
 struct DoubleEpoch {
+  uint32_t channel = 0;
   uint32_t epoch = 0;
   double early_i = 0, early_q = 0, prompt_i = 0, prompt_q = 0, late_i = 0, late_q = 0;
   uint32_t track = 0;
+  RateEntry rates;  // rate-table entry after this epoch
+  LoopStatus loop;
+  uint64_t post_sample = 0;
 };
 
 struct DoubleResult {
   std::vector<DoubleEpoch> epochs;
 };
 
-DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleStore& store);
+DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleStore& store,
+                                const std::function<void(const SampleTrace&)>& trace = nullptr);
 
 }  // namespace model
 }  // namespace msl
