@@ -29,11 +29,14 @@ struct TrackPlan {
   size_t min_records_per_channel = 1;
 
   // Host actions at a sample count; the stimulus pauses there and the core drains first
+  // unless drain is false, in which case the action runs as soon as the pins have taken the sample
   struct Action {
     uint64_t sample;
     std::function<void(tb::Env&)> action;
+    bool drain = true;
   };
   std::vector<Action> actions;
+  std::function<void(tb::Env&)> setup;  // register writes after bring-up, before the starts
   std::vector<int> skip_start;  // runs started by an action instead of at the beginning
   bool allow_missing = false;   // records may be dropped, compare the ones that arrive
 };
@@ -101,6 +104,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   ring.configure(plan.ring_base, plan.ring_size_log2);
   ring.on_record = [&](const msl::model::RecordImage& image) { checker.seen(image); };
   env.epoch_ring = &ring;
+  if (plan.setup) plan.setup(env);
 
   // The last blocks may still be in the delay line or in flight when the stimulus ends
   uint64_t complete_samples = (plan.pins.size() - 64) / msl::model::kSamplesPerBlock * msl::model::kSamplesPerBlock;
@@ -132,8 +136,12 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   env.fe.set_gap_probability(plan.gap);
   for (const TrackPlan::Action& step : plan.actions) {
     env.fe.run_to(step.sample);
-    while (env.fe.taken() < step.sample) env.run_polling(2000, {&ring});
-    env.run_polling(20000, {&ring});
+    if (step.drain) {
+      while (env.fe.taken() < step.sample) env.run_polling(2000, {&ring});
+      env.run_polling(20000, {&ring});
+    } else {
+      while (env.fe.taken() < step.sample) env.tb.run_core_cycles(1);
+    }
     step.action(env);
   }
   env.stream_all({&ring});
