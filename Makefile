@@ -39,6 +39,11 @@ test:
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
+# Use case 1 at full length: four channels hold PLL lock for 2 s at 35 dB-Hz, about 10 minutes
+.PHONY: uc1
+uc1:
+	@dv/tests/uc1/run.sh
+
 .PHONY: coverage
 coverage:
 	@scripts/coverage.sh $(BUILD)/cov

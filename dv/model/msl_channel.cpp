@@ -453,7 +453,7 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
     if (engine.open_loop()) {
       engine.land_open_loop(posted.epoch);
     } else if (scenario.loop) {
-      scenario.loop(channel_run, record, engine.table(), &record.loop);
+      scenario.loop(channel_run, &record, engine.table());
     }
     record.rates = *engine.table();
     engine.complete_latches(posted.epoch, record.loop);
@@ -485,11 +485,12 @@ DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleS
     epoch.late_i = posted.sums[2].i;
     epoch.late_q = posted.sums[2].q;
     epoch.track = posted.info.track.encode();
+    epoch.cfg_changed = posted.info.cfg_changed;
     epoch.post_sample = posted.sample;
     if (engine.open_loop()) {
       engine.land_open_loop(posted.epoch);
     } else if (scenario.loop_double) {
-      scenario.loop_double(channel_run, epoch, engine.table(), &epoch.loop);
+      scenario.loop_double(channel_run, &epoch, engine.table());
     }
     epoch.rates = *engine.table();
     result.epochs.push_back(epoch);

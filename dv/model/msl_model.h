@@ -170,6 +170,27 @@ struct LoopStatus {
   uint16_t cn0 = 0;
 };
 
+// Loop fields of an epoch record, all 0 in open loop
+struct LoopFields {
+  bool update = false;
+  bool nu_valid = false;
+  bool fll_lock = false;
+  bool pll_lock = false;
+  bool loss_of_lock = false;
+  bool bit_sync = false;
+  uint32_t grid = 0;
+  uint32_t pll_count = 0;
+  uint32_t fll_count = 0;
+  bool wake = false;
+  uint32_t carrier_freq = 0;  // 1/256 Hz
+  int16_t tau = 0;
+  int16_t phi = 0;
+  int16_t nu = 0;
+  uint16_t cn0_ratio = 0;
+  int32_t doppler = 0;        // Q16.16 Hz
+  uint32_t code_freq = 0;     // 1/256 chip/s
+};
+
 // Epoch record (ring 0)
 struct EpochRecord {
   uint32_t channel = 0;
@@ -185,6 +206,7 @@ struct EpochRecord {
   int32_t late_i = 0;
   int32_t late_q = 0;
   uint32_t track = 0;  // CH_TRACK bits 9:0 in force for this epoch's prompt tap
+  LoopFields fields;
   RateEntry rates;     // rate-table entry after this record
   uint64_t post_sample = 0;  // sample at which the late tap entered the next epoch (not encoded)
   bool operator==(const EpochRecord& other) const;
@@ -218,17 +240,15 @@ std::string describe(const EpochRecord& record);
 std::string describe(const MeasRecord& record);
 
 // Closed-loop hook, called as each record of a closed-loop channel is acknowledged. It may
-// change the rate-table entry and sets the loop fields of the record. The run tells a
-// restart from a later record of the same channel. Without a hook a closed-loop channel
-// keeps its initial rates and reports mode 0, no lock, C/N0 0.
-using LoopEngine =
-    std::function<void(const ChannelRun& run, const EpochRecord& record, RateEntry* entry, LoopStatus* status)>;
+// change the rate-table entry and fills in the loop status and fields of the record. The
+// run tells a restart from a later record of the same channel. Without a hook a
+// closed-loop channel keeps its initial rates and its loop fields stay 0.
+using LoopEngine = std::function<void(const ChannelRun& run, EpochRecord* record, RateEntry* entry)>;
 
 struct DoubleEpoch;
 
 // The same hook for the double-precision channel
-using DoubleLoopEngine =
-    std::function<void(const ChannelRun& run, const DoubleEpoch& epoch, RateEntry* entry, LoopStatus* status)>;
+using DoubleLoopEngine = std::function<void(const ChannelRun& run, DoubleEpoch* epoch, RateEntry* entry)>;
 
 // Arithmetic helpers
 uint32_t code_inc_from_freq(uint32_t code_freq, uint32_t fe_rate_k);
@@ -364,8 +384,13 @@ struct DoubleEpoch {
   uint32_t epoch = 0;
   double early_i = 0, early_q = 0, prompt_i = 0, prompt_q = 0, late_i = 0, late_q = 0;
   uint32_t track = 0;
+  bool cfg_changed = false;
   RateEntry rates;  // rate-table entry after this epoch
-  LoopStatus loop;
+  uint32_t mode = 0;
+  bool lock = false;
+  bool update = false;
+  double doppler = 0;  // Hz
+  double cn0_ratio = 0;  // narrow-wide power ratio of the estimate, 0 before the first cell
   uint64_t post_sample = 0;
 };
 

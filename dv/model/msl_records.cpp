@@ -162,8 +162,17 @@ RecordImage encode_epoch_record(const EpochRecord& record) {
   put_beat(&image, 1, pack_pair(record.early_i, record.early_q));
   put_beat(&image, 2, pack_pair(record.prompt_i, record.prompt_q));
   put_beat(&image, 3, pack_pair(record.late_i, record.late_q));
-  put_beat(&image, 4, place(record.track, 9, 0));
+  const LoopFields& loop = record.fields;
+  put_beat(&image, 4,
+           place(record.track, 9, 0) | place(loop.update, 10, 10) | place(loop.nu_valid, 11, 11) |
+               place(loop.fll_lock, 12, 12) | place(loop.pll_lock, 13, 13) | place(loop.loss_of_lock, 14, 14) |
+               place(loop.bit_sync, 15, 15) | place(loop.grid, 20, 16) | place(loop.pll_count, 25, 21) |
+               place(loop.fll_count, 30, 26) | place(loop.wake, 31, 31) | place(loop.carrier_freq, 63, 32));
   put_beat(&image, 5, pack_pair(record.rates.code_inc, record.rates.carr_inc));
+  put_beat(&image, 6,
+           place(static_cast<uint16_t>(loop.tau), 15, 0) | place(static_cast<uint16_t>(loop.phi), 31, 16) |
+               place(static_cast<uint16_t>(loop.nu), 47, 32) | place(loop.cn0_ratio, 63, 48));
+  put_beat(&image, 7, pack_pair(static_cast<uint32_t>(loop.doppler), loop.code_freq));
   return image;
 }
 
@@ -172,7 +181,6 @@ bool decode_epoch_record(const RecordImage& image, EpochRecord* record) {
   if (bits(beat0, 7, 0) != kEpochRecordType) return false;
   const uint64_t used0 = place(~0ull, 22, 0) & ~place(~0ull, 15, 14);
   if ((beat0 & ~(used0 | place(~0ull, 63, 32))) != 0) return false;
-  if ((record_beat(image, 4) >> 10) != 0 || record_beat(image, 6) != 0 || record_beat(image, 7) != 0) return false;
 
   EpochRecord out;
   out.channel = bits(beat0, 13, 8);
@@ -189,7 +197,27 @@ bool decode_epoch_record(const RecordImage& image, EpochRecord* record) {
   out.prompt_q = sum_field(record_beat(image, 2), 1);
   out.late_i = sum_field(record_beat(image, 3), 0);
   out.late_q = sum_field(record_beat(image, 3), 1);
-  out.track = bits(record_beat(image, 4), 9, 0);
+  const uint64_t beat4 = record_beat(image, 4);
+  const uint64_t beat6 = record_beat(image, 6);
+  const uint64_t beat7 = record_beat(image, 7);
+  out.track = bits(beat4, 9, 0);
+  out.fields.update = bits(beat4, 10, 10);
+  out.fields.nu_valid = bits(beat4, 11, 11);
+  out.fields.fll_lock = bits(beat4, 12, 12);
+  out.fields.pll_lock = bits(beat4, 13, 13);
+  out.fields.loss_of_lock = bits(beat4, 14, 14);
+  out.fields.bit_sync = bits(beat4, 15, 15);
+  out.fields.grid = bits(beat4, 20, 16);
+  out.fields.pll_count = bits(beat4, 25, 21);
+  out.fields.fll_count = bits(beat4, 30, 26);
+  out.fields.wake = bits(beat4, 31, 31);
+  out.fields.carrier_freq = bits(beat4, 63, 32);
+  out.fields.tau = static_cast<int16_t>(bits(beat6, 15, 0));
+  out.fields.phi = static_cast<int16_t>(bits(beat6, 31, 16));
+  out.fields.nu = static_cast<int16_t>(bits(beat6, 47, 32));
+  out.fields.cn0_ratio = bits(beat6, 63, 48);
+  out.fields.doppler = static_cast<int32_t>(bits(beat7, 31, 0));
+  out.fields.code_freq = bits(beat7, 63, 32);
   out.rates.code_inc = bits(record_beat(image, 5), 31, 0);
   out.rates.carr_inc = bits(record_beat(image, 5), 63, 32);
 
@@ -253,14 +281,19 @@ bool MeasRecord::operator==(const MeasRecord& other) const {
 }
 
 std::string describe(const EpochRecord& record) {
-  char text[320];
+  char text[640];
+  const LoopFields& loop = record.fields;
   std::snprintf(text, sizeof(text),
                 "epoch ch %u gen %u n %u cfg %d mark %d mode %u lock %d cn0 %u E %d,%d P %d,%d L %d,%d track 0x%03x "
-                "inc 0x%08x 0x%08x",
+                "inc 0x%08x 0x%08x upd %d nuv %d fl %d pl %d lol %d bs %d b %u pc %u fc %u wake %d cf %d tau %d phi %d "
+                "nu %d q %u D %d code %u",
                 record.channel, record.generation, record.epoch, record.cfg_changed, record.latch_marker,
                 record.loop.mode, record.loop.lock, record.loop.cn0, record.early_i, record.early_q, record.prompt_i,
                 record.prompt_q, record.late_i, record.late_q, record.track, record.rates.code_inc,
-                record.rates.carr_inc);
+                record.rates.carr_inc, loop.update, loop.nu_valid, loop.fll_lock, loop.pll_lock, loop.loss_of_lock,
+                loop.bit_sync, loop.grid, loop.pll_count, loop.fll_count, loop.wake,
+                static_cast<int32_t>(loop.carrier_freq), loop.tau, loop.phi, loop.nu, loop.cn0_ratio, loop.doppler,
+                loop.code_freq);
   return text;
 }
 

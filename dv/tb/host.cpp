@@ -14,9 +14,13 @@ const std::vector<RecordField> kEpochFields = {
     {"epoch", 0, 32, 16},       {"C/N0", 0, 48, 16},       {"early I", 1, 0, 32},
     {"early Q", 1, 32, 32},     {"prompt I", 2, 0, 32},    {"prompt Q", 2, 32, 32},
     {"late I", 3, 0, 32},       {"late Q", 3, 32, 32},     {"spacing", 4, 0, 3},
-    {"integration length", 4, 3, 5}, {"profile", 4, 8, 2}, {"reserved 4[63:10]", 4, 10, 54},
-    {"code increment", 5, 0, 32}, {"carrier increment", 5, 32, 32}, {"beat 6", 6, 0, 64},
-    {"beat 7", 7, 0, 64},
+    {"integration length", 4, 3, 5}, {"profile", 4, 8, 2}, {"UPDATE", 4, 10, 1},
+    {"NU_VALID", 4, 11, 1},     {"FLL lock", 4, 12, 1},    {"PLL lock", 4, 13, 1},
+    {"LOSS_OF_LOCK", 4, 14, 1}, {"BIT_SYNC", 4, 15, 1},    {"grid position", 4, 16, 5},
+    {"PLL counter", 4, 21, 5},  {"FLL counter", 4, 26, 5}, {"wake", 4, 31, 1},
+    {"carrier frequency", 4, 32, 32}, {"code increment", 5, 0, 32}, {"carrier increment", 5, 32, 32},
+    {"tau", 6, 0, 16},          {"phi", 6, 16, 16},        {"nu", 6, 32, 16},
+    {"C/N0 ratio", 6, 48, 16},  {"Doppler", 7, 0, 32},     {"code frequency", 7, 32, 32},
 };
 
 const std::vector<RecordField> kMeasFields = {

@@ -39,6 +39,8 @@ struct TrackPlan {
   std::function<void(tb::Env&)> setup;  // register writes after bring-up, before the starts
   std::vector<int> skip_start;  // runs started by an action instead of at the beginning
   bool allow_missing = false;   // records may be dropped, compare the ones that arrive
+  // Records that may or may not arrive, for example those of a block that races a host stop
+  std::function<bool(size_t run, const msl::model::EpochRecord& record)> optional;
 };
 
 struct TrackOutcome {
@@ -99,7 +101,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   env.axil.write_ok(MSL_FE_CFG, scenario.global.fe_cfg);
   if (plan.agc_window) env.axil.write_ok(MSL_AGC_WINDOW, plan.agc_window);
   tb::RecordChecker checker(tb, "epoch", tb::kEpochFields, 8);
-  checker.allow_missing = plan.allow_missing;
+  checker.allow_missing = plan.allow_missing || static_cast<bool>(plan.optional);
   tb::RingReader ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
   ring.configure(plan.ring_base, plan.ring_size_log2);
   ring.on_record = [&](const msl::model::RecordImage& image) { checker.seen(image); };
@@ -113,6 +115,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
     size_t required = 0;
     for (const msl::model::EpochRecord& record : channel.records) {
       bool needed = record.post_sample + msl::model::kSamplesPerBlock <= complete_samples;
+      if (plan.optional && plan.optional(run, record)) needed = false;
       required += needed;
       checker.expect(channel.channel, msl::model::encode_epoch_record(record), needed && !plan.allow_missing);
     }
