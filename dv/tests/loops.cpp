@@ -81,18 +81,18 @@ void run_windows(tb::Env& env, Format format, double rate, double if_hz, uint32_
                    tests::closed_channel(30, plan.synth, sats[2], 2, track_word(spacing, 20, 2), 0.1, 4.0),
                    tests::closed_channel(45, plan.synth, sats[0], 4, track_word(spacing, 2, 3), -0.25, -70.0)};
   plan.min_records_per_channel = 100;
-  LoopRegisters registers = window_profiles(if_hz);
-  tests::TrackOutcome outcome = tests::run_loops(env, plan, registers);
-
   // The run must reach the cases it is meant to cover
-  int pll = 0;
-  int updates = 0;
-  for (const msl::model::ChannelResult& channel : outcome.result.channels) {
-    pll += tests::first_pll_record(channel) >= 0;
-    for (const EpochRecord& record : channel.records) updates += record.fields.update;
-  }
-  env.tb.check(pll >= 2, "fewer than two channels reach PLL mode in the model: " + std::to_string(pll));
-  std::printf("%d window updates, %d channels handed off to the PLL\n", updates, pll);
+  plan.check_model = [&env](const msl::model::Scenario&, const msl::model::Result& result) {
+    int pll = 0;
+    int updates = 0;
+    for (const msl::model::ChannelResult& channel : result.channels) {
+      pll += tests::first_pll_record(channel) >= 0;
+      for (const EpochRecord& record : channel.records) updates += record.fields.update;
+    }
+    env.tb.check(pll >= 2, "fewer than two channels reach PLL mode in the model: " + std::to_string(pll));
+    std::printf("%d window updates, %d channels handed off to the PLL\n", updates, pll);
+  };
+  tests::run_loops(env, plan, window_profiles(if_hz));
 }
 
 }  // namespace
@@ -135,19 +135,19 @@ MSL_TEST(loop_bit_edge, 175000, 87500) {
   std::printf("bit edges at channel epochs %lld + 20k, %d sign changes in the first 200 ms\n",
               static_cast<long long>(edge_offset), flips);
 
-  LoopRegisters registers = window_profiles(plan.synth.if_hz);
-  tests::TrackOutcome outcome = tests::run_loops(env, plan, registers);
-
   // Windows of 7 ms end at grid positions 6, 13 and 19, windows of 6 ms at 5, 11, 17 and 19
-  bool grid_ok = true;
-  for (size_t run = 1; run < 3; run++) {
-    uint32_t length = run == 1 ? 7 : 6;
-    for (const EpochRecord& record : outcome.result.channels[run].records) {
-      bool end = record.fields.grid % length == length - 1 || record.fields.grid == 19;
-      grid_ok &= record.fields.update == end && !record.fields.bit_sync;
+  plan.check_model = [&env](const msl::model::Scenario&, const msl::model::Result& result) {
+    bool grid_ok = true;
+    for (size_t run = 1; run < 3; run++) {
+      uint32_t length = run == 1 ? 7 : 6;
+      for (const EpochRecord& record : result.channels[run].records) {
+        bool end = record.fields.grid % length == length - 1 || record.fields.grid == 19;
+        grid_ok &= record.fields.update == end && !record.fields.bit_sync;
+      }
     }
-  }
-  env.tb.check(grid_ok, "model window ends do not follow the grid rule");
+    env.tb.check(grid_ok, "model window ends do not follow the grid rule");
+  };
+  tests::run_loops(env, plan, window_profiles(plan.synth.if_hz));
 }
 
 // Bit sync reported by data extraction realigns the 20 ms windows to the bit edges. The reports
@@ -196,6 +196,35 @@ class BitSyncFinder {
   uint32_t bins_[20] = {};
 };
 
+void check_bit_sync(tb::Env& env, const tests::TrackPlan& plan, const msl::synth::Satellite& satellite,
+                    const msl::model::ChannelResult& channel, bool twenty) {
+  size_t run = channel.run;
+  {
+    const std::vector<EpochRecord>& records = channel.records;
+    size_t synced = records.size();
+    for (size_t index = 0; index < records.size() && synced == records.size(); index++)
+      if (records[index].fields.bit_sync) synced = index;
+    env.tb.check(synced < records.size(), "channel " + std::to_string(plan.channels[run].channel) +
+                                              " never reaches bit sync in the model");
+    if (synced >= records.size() || synced == 0) return;
+    std::printf("channel %d: bit sync in force from epoch %u, grid %u\n", plan.channels[run].channel,
+                records[synced].epoch, records[synced].fields.grid);
+    // Epoch e of the channel is epoch first + e of the signal, whose bits begin at multiples of 20
+    double start_chips = satellite.code_phase_chips + plan.channels[run].start_block * msl::model::kSamplesPerBlock *
+                                                          msl::synth::kChipRate *
+                                                          (1 + satellite.doppler_hz / msl::synth::kL1Hz) /
+                                                          plan.synth.sample_rate_hz;
+    uint64_t first = static_cast<uint64_t>(std::floor(start_chips / 1023.0));
+    bool aligned = true;
+    for (size_t index = synced; index < records.size(); index++) {
+      const EpochRecord& record = records[index];
+      aligned &= record.fields.grid == (first + index) % 20;
+      if (twenty) aligned &= record.fields.update == (record.fields.grid == 19);
+    }
+    env.tb.check(aligned, "after bit sync the model's grid does not follow the true bit edges");
+  }
+}
+
 }  // namespace
 
 MSL_TEST(loop_bit_sync, 175000, 87500) {
@@ -209,7 +238,7 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
   plan.samples = static_cast<size_t>(plan.synth.sample_rate_hz * 0.45);
   plan.fe_cfg = MSL_FE_FORMAT_REAL1;
   plan.channels = {tests::closed_channel(20, plan.synth, satellite, 1, track_word(7, 1, 0), 0.1, 20.0),
-                   tests::closed_channel(21, plan.synth, satellite, 1, track_word(7, 20, 0), -0.05, 15.0)};
+                   tests::closed_channel(21, plan.synth, satellite, 1, track_word(7, 20, 1), -0.05, 4.0)};
   plan.min_records_per_channel = 300;
   const uint32_t count = 4;
   const uint32_t margin = 2;
@@ -218,50 +247,36 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
     env.tb.check(env.axil.write32(MSL_DE_CTRL, 1) == 0, "DE_CTRL write refused, data extraction is not in the top");
   };
 
-  LoopGains gains;
-  gains.handoff_start_ms = 30;
-  gains.count = 5;
+  LoopGains one;
+  one.kf = 12.0;
+  one.handoff_start_ms = 80;
+  LoopGains twenty;
+  twenty.k1 = 2.12;
+  twenty.k2 = 0.28;
+  twenty.kf = 2.0;
+  twenty.handoff_start_ms = 60;
+  twenty.count = 3;
   LoopRegisters registers;
-  registers.profiles.fill(gains.profile());
+  registers.profiles = {one.profile(), twenty.profile(), one.profile(), one.profile()};
   registers.if_freq = msl::synth::carr_freq_word(plan.synth.if_hz, 0.0);
+
+  // Both channels must sync, and after that no window of the 20 ms channel may span a bit edge
+  plan.check_model = [&](const msl::model::Scenario&, const msl::model::Result& result) {
+    for (size_t run = 0; run < 2; run++) check_bit_sync(env, plan, satellite, result.channels[run], run == 1);
+  };
 
   // One finder per run, fed each record as it leaves the loop engine
   std::map<const msl::model::ChannelRun*, BitSyncFinder> finders;
-  tests::TrackOutcome outcome =
-      tests::run_loops(env, plan, registers, [&](msl::model::Scenario&) {}, [&](msl::model::FixedLoops& model) {
-        model.bit_sync = [&](const msl::model::ChannelRun& run, const EpochRecord& record,
-                             msl::model::LoopBitSync* report) {
-          auto found = finders.try_emplace(&run, count, margin).first;
-          return found->second.push(record, report);
-        };
-      });
-
-  // Both channels must sync, and after that no window of the 20 ms channel may span a bit edge
-  for (size_t run = 0; run < 2; run++) {
-    const std::vector<EpochRecord>& records = outcome.result.channels[run].records;
-    size_t synced = records.size();
-    for (size_t index = 0; index < records.size() && synced == records.size(); index++)
-      if (records[index].fields.bit_sync) synced = index;
-    env.tb.check(synced < records.size(), "channel " + std::to_string(plan.channels[run].channel) +
-                                              " never reaches bit sync in the model");
-    if (synced >= records.size() || synced == 0) continue;
-    std::printf("channel %d: bit sync in force from epoch %u, grid %u\n", plan.channels[run].channel,
-                records[synced].epoch, records[synced].fields.grid);
-    // Epoch e of the channel is epoch first + e of the signal, whose bits begin at multiples of 20
-    double start_chips = satellite.code_phase_chips + plan.channels[run].start_block * msl::model::kSamplesPerBlock *
-                                                          msl::synth::kChipRate *
-                                                          (1 + satellite.doppler_hz / msl::synth::kL1Hz) /
-                                                          plan.synth.sample_rate_hz;
-    uint64_t first = static_cast<uint64_t>(std::floor(start_chips / 1023.0));
-    bool aligned = true;
-    for (size_t index = synced; index < records.size(); index++) {
-      const EpochRecord& record = records[index];
-      aligned &= record.fields.grid == (first + index) % 20;
-      if (run == 1) aligned &= record.fields.update == (record.fields.grid == 19);
-    }
-    env.tb.check(aligned, "after bit sync the model's grid does not follow the true bit edges");
-  }
+  tests::run_loops(env, plan, registers, nullptr, [&](msl::model::FixedLoops& model) {
+    model.bit_sync = [&](const msl::model::ChannelRun& run, const EpochRecord& record,
+                         msl::model::LoopBitSync* report) {
+      auto found = finders.try_emplace(&run, count, margin).first;
+      return found->second.push(record, report);
+    };
+  });
 }
+
+
 
 // A satellite that disappears: PLL lock is lost, LOOP_LOL and the interrupt are set, the channel
 // returns to FLL, while a channel on a satellite that stays keeps its lock
@@ -273,8 +288,8 @@ MSL_TEST(loop_loss, 175000, 58333) {
   msl::synth::Satellite leaving = tests::loop_satellite(8, 512.5, 1500.0, 50.0, 0.3);
   msl::synth::Satellite staying = tests::loop_satellite(27, 88.8, -2900.0, 50.0, 0.6);
   plan.synth.satellites = {leaving, staying};
-  size_t present = static_cast<size_t>(plan.synth.sample_rate_hz * 0.15);
-  size_t absent = static_cast<size_t>(plan.synth.sample_rate_hz * 0.12);
+  size_t present = static_cast<size_t>(plan.synth.sample_rate_hz * 0.2);
+  size_t absent = static_cast<size_t>(plan.synth.sample_rate_hz * 0.1);
   msl::synth::Output first = msl::synth::synthesize(plan.synth, present);
   msl::synth::Config later = plan.synth;
   later.seed += 1000;
@@ -291,30 +306,36 @@ MSL_TEST(loop_loss, 175000, 58333) {
   plan.min_records_per_channel = 200;
   plan.setup = [](tb::Env& env) { env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_LOSS_OF_LOCK_MASK); };
 
+  // A fast FLL and a long FLL time, so that the PLL takes over within its lock-in range
   LoopGains gains;
-  gains.handoff_start_ms = 40;
-  gains.count = 8;
-  gains.pll_threshold = 64;
+  gains.kf = 12.0;
+  gains.handoff_start_ms = 70;
   LoopRegisters registers;
   registers.profiles.fill(gains.profile());
-  tests::TrackOutcome outcome = tests::run_loops(env, plan, registers);
 
-  // The model must show the case: lock, then its loss after the satellite went
-  const std::vector<EpochRecord>& gone = outcome.result.channels[0].records;
-  int64_t handoff = tests::first_pll_record(outcome.result.channels[0]);
-  int64_t lost = -1;
-  for (size_t index = 0; index < gone.size(); index++)
-    if (gone[index].fields.loss_of_lock && gone[index].post_sample > present) lost = static_cast<int64_t>(index);
-  env.tb.check(handoff >= 0 && static_cast<size_t>(handoff) < gone.size() &&
-                   gone[handoff].post_sample < present,
-               "channel 3 is not in PLL mode before the satellite leaves");
-  env.tb.check(lost >= 0, "the model shows no loss of lock after the satellite leaves");
-  if (lost >= 0) env.tb.check(gone[lost].loop.mode == msl::model::kLoopModeFll, "mode after the loss is not FLL");
-  for (const EpochRecord& record : outcome.result.channels[1].records)
-    env.tb.check(!record.fields.loss_of_lock, "the staying satellite loses lock in the model");
+  // The model must show the case: lock, then its loss after the satellite went, and only then
+  plan.check_model = [&env, present](const msl::model::Scenario&, const msl::model::Result& result) {
+    const std::vector<EpochRecord>& gone = result.channels[0].records;
+    int64_t handoff = tests::first_pll_record(result.channels[0]);
+    int64_t lost = -1;
+    bool early = false;
+    for (size_t index = 0; index < gone.size(); index++) {
+      if (!gone[index].fields.loss_of_lock) continue;
+      if (gone[index].post_sample < present) early = true;
+      if (lost < 0 && gone[index].post_sample > present) lost = static_cast<int64_t>(index);
+    }
+    env.tb.check(handoff >= 0 && static_cast<size_t>(handoff) < gone.size() && gone[handoff].post_sample < present,
+                 "channel 3 is not in PLL mode before the satellite leaves");
+    env.tb.check(!early, "channel 3 loses lock while its satellite is still there");
+    env.tb.check(lost >= 0, "the model shows no loss of lock after the satellite leaves");
+    if (lost >= 0) env.tb.check(gone[lost].loop.mode == msl::model::kLoopModeFll, "mode after the loss is not FLL");
+    for (const EpochRecord& record : result.channels[1].records)
+      env.tb.check(!record.fields.loss_of_lock, "the staying satellite loses lock in the model");
+    std::printf("handoff at record %lld, loss of lock at record %lld\n", static_cast<long long>(handoff),
+                static_cast<long long>(lost));
+  };
+  tests::run_loops(env, plan, registers);
   env.tb.check(env.tb.top()->irq_o == 1, "irq_o is low with IRQ_STATUS.LOSS_OF_LOCK enabled");
-  std::printf("handoff at record %lld, loss of lock at record %lld\n", static_cast<long long>(handoff),
-              static_cast<long long>(lost));
 }
 
 // Every channel in closed loop at 32 MHz, core at 450 MHz, so that each update lands within a code period
@@ -335,12 +356,14 @@ MSL_TEST(loop_64ch, 31250, 2222) {
   }
   plan.ring_size_log2 = 9;
   plan.min_records_per_channel = 4;
-  LoopRegisters registers = window_profiles(0.0);
-  tests::TrackOutcome outcome = tests::run_loops(env, plan, registers);
-  int updates = 0;
-  for (const msl::model::ChannelResult& channel : outcome.result.channels)
-    for (const EpochRecord& record : channel.records) updates += record.fields.update;
-  std::printf("%d loop updates over 64 channels\n", updates);
+  plan.check_model = [&env](const msl::model::Scenario&, const msl::model::Result& result) {
+    int updates = 0;
+    for (const msl::model::ChannelResult& channel : result.channels)
+      for (const EpochRecord& record : channel.records) updates += record.fields.update;
+    env.tb.check(updates >= 64 * 3, "too few loop updates in the model: " + std::to_string(updates));
+    std::printf("%d loop updates over 64 channels\n", updates);
+  };
+  tests::run_loops(env, plan, window_profiles(0.0));
 }
 
 // A channel stopped while its block may still be in the lane or its record in the loop engine, and
@@ -404,24 +427,61 @@ MSL_TEST(loop_restart, 125000, 41666) {
   twenty.count = 2;
   LoopRegisters registers;
   registers.profiles = {gains.profile(), five.profile(), twenty.profile(), gains.profile()};
-  tests::TrackOutcome outcome = tests::run_loops(env, plan, registers, [stop_blocks](msl::model::Scenario& scenario) {
+  // Each run's first record is a fresh start: FLL, grid 0, Doppler from its own CH_CARR_FREQ
+  plan.check_model = [&env, &plan](const msl::model::Scenario&, const msl::model::Result& result) {
+    for (size_t run = 2; run < result.channels.size(); run++) {
+      const msl::model::ChannelResult& channel = result.channels[run];
+      env.tb.check(!channel.records.empty(), "restart " + std::to_string(run - 2) + " has no records in the model");
+      if (channel.records.empty()) continue;
+      const EpochRecord& record = channel.records.front();
+      int32_t doppler = (plan.channels[run].carr_freq - msl::synth::carr_freq_word(plan.synth.if_hz, 0.0)) * 256;
+      env.tb.check(record.loop.mode == msl::model::kLoopModeFll && record.fields.grid == 0 &&
+                       record.fields.doppler == doppler,
+                   "model record 0 of restart " + std::to_string(run - 2) + " is not a fresh start: " +
+                       msl::model::describe(record));
+    }
+    for (size_t run = 1; run < 4; run++)
+      env.tb.check(tests::first_pll_record(result.channels[run]) >= 0,
+                   "run " + std::to_string(run) + " of channel 7 never reaches PLL mode before its stop");
+  };
+  tests::run_loops(env, plan, registers, [stop_blocks](msl::model::Scenario& scenario) {
     scenario.runs[1].stop_block = stop_blocks[0];
     scenario.runs[2].stop_block = stop_blocks[1];
     scenario.runs[3].stop_block = stop_blocks[2];
   });
+}
 
-  // Each run's first record is a fresh start: FLL, grid 0, Doppler from its own CH_CARR_FREQ
-  for (size_t run = 2; run < outcome.result.channels.size(); run++) {
-    const msl::model::ChannelResult& channel = outcome.result.channels[run];
-    env.tb.check(!channel.records.empty(), "restart " + std::to_string(run - 2) + " has no records in the model");
-    if (channel.records.empty()) continue;
-    const EpochRecord& record = channel.records.front();
-    int32_t doppler = (plan.channels[run].carr_freq - msl::synth::carr_freq_word(plan.synth.if_hz, 0.0)) * 256;
-    env.tb.check(record.loop.mode == msl::model::kLoopModeFll && record.fields.grid == 0 &&
-                     record.fields.doppler == doppler,
-                 "model record 0 of restart " + std::to_string(run - 2) + " is not a fresh start: " +
-                     msl::model::describe(record));
-  }
-  int64_t handoff = tests::first_pll_record(outcome.result.channels[1]);
-  env.tb.check(handoff >= 0, "the first run of channel 7 never reaches PLL mode before its stop");
+// FLL pull-in from a start 240 Hz off, just inside the 250 Hz that 1 ms windows allow, and the
+// handoff once the programmed FLL time has passed
+MSL_TEST(loop_pull_in, 125000, 41666) {
+  tests::TrackPlan plan;
+  plan.synth.format = Format::kComplex2;
+  plan.synth.sample_rate_hz = 8e6;
+  plan.synth.seed = env.tb.options().seed + 240;
+  msl::synth::Satellite satellite = tests::loop_satellite(31, 870.2, 3100.0, 46.0, 0.55);
+  plan.synth.satellites = {satellite};
+  plan.samples = 8000 * 200;
+  plan.channels = {tests::closed_channel(17, plan.synth, satellite, 2, track_word(7, 1, 0), 0.2, -240.0)};
+  plan.min_records_per_channel = 190;
+
+  LoopGains gains;
+  gains.handoff_start_ms = 120;
+  LoopRegisters registers;
+  registers.profiles.fill(gains.profile());
+
+  plan.check_model = [&env, gains, satellite](const msl::model::Scenario&, const msl::model::Result& result) {
+    const std::vector<EpochRecord>& records = result.channels[0].records;
+    int64_t handoff = tests::first_pll_record(result.channels[0]);
+    env.tb.check(handoff >= static_cast<int64_t>(gains.handoff_start_ms),
+                 "handoff at record " + std::to_string(handoff) + ", before the programmed FLL time or never");
+    if (handoff < 0 || static_cast<size_t>(handoff) >= records.size()) return;
+    double error = records[handoff].fields.doppler / 65536.0 - satellite.doppler_hz;
+    std::printf("handoff at record %lld with a Doppler error of %.2f Hz\n", static_cast<long long>(handoff), error);
+    env.tb.check(std::fabs(error) < 3.0, "the FLL has not pulled in by the handoff: " + std::to_string(error) + " Hz");
+    bool held = true;
+    for (size_t index = handoff; index < records.size(); index++)
+      held &= records[index].loop.mode == msl::model::kLoopModePll;
+    env.tb.check(held, "PLL mode lost after the handoff");
+  };
+  tests::run_loops(env, plan, registers);
 }

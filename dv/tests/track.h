@@ -37,6 +37,8 @@ struct TrackPlan {
   };
   std::vector<Action> actions;
   std::function<void(tb::Env&)> setup;  // register writes after bring-up, before the starts
+  // Checks that the model's records cover the intended case, run before the design is
+  std::function<void(const msl::model::Scenario&, const msl::model::Result&)> check_model;
   std::vector<int> skip_start;  // runs started by an action instead of at the beginning
   bool allow_missing = false;   // records may be dropped, compare the ones that arrive
   // Records that may or may not arrive, for example those of a block that races a host stop
@@ -91,6 +93,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
   if (adjust) adjust(scenario);
   outcome.result = msl::model::run(scenario, plan.pins);
+  if (plan.check_model) plan.check_model(scenario, outcome.result);
 
   // Host setup before any sample arrives
   env.bring_up();

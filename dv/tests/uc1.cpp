@@ -20,44 +20,12 @@ constexpr double kIf = 1.25e6;
 constexpr double kRmsLimit = 1.10;
 constexpr double kSlipLimit = 0.25;
 
-void run_uc1(tb::Env& env, const Uc1Options& options) {
-  tb::Tb& tb = env.tb;
-  tests::TrackPlan plan;
-  plan.synth.format = msl::synth::Format::kReal1;
-  plan.synth.sample_rate_hz = kSampleRate;
-  plan.synth.if_hz = kIf;
-  plan.synth.seed = tb.options().seed + 1000;
-  plan.synth.satellites = {tests::loop_satellite(3, 120.4, -2200.0, 35.0, 0.15),
-                           tests::loop_satellite(11, 411.7, 900.0, 35.0, 0.6),
-                           tests::loop_satellite(19, 702.2, 2600.0, 35.0, 0.35),
-                           tests::loop_satellite(24, 950.9, -700.0, 35.0, 0.85)};
-  double seconds = options.handoff_ms / 1000.0 + options.settle_s + options.hold_s + 0.05;
-  plan.samples = static_cast<size_t>(kSampleRate * seconds);
-  plan.fe_cfg = MSL_FE_FORMAT_REAL1;
-  plan.gap = 0.0;
-  uint32_t track = 7 | 1 << MSL_CH_TRACK_INT_LEN_SHIFT;  // half-chip spacing, 2 ms windows, profile 0
-  for (int channel = 0; channel < 4; channel++)
-    plan.channels.push_back(tests::closed_channel(channel, plan.synth, plan.synth.satellites[channel], 2, track,
-                                                  options.code_errors[channel], options.doppler_errors[channel]));
-  plan.min_records_per_channel = static_cast<size_t>(seconds * 900);
-
-  // About 20 Hz of PLL and 1 Hz of DLL. The FLL is kept slow (about 0.8 Hz), because at 35 dB-Hz
-  // with 1-bit samples a faster one hands the PLL a frequency error of several hertz.
-  tests::LoopGains gains;
-  gains.kd = 2.0;
-  gains.k1 = 8.48;
-  gains.k2 = 0.452;
-  gains.kf = 0.5;
-  gains.handoff_start_ms = options.handoff_ms;
-  msl::model::LoopRegisters registers;
-  registers.profiles.fill(gains.profile());
-  registers.if_freq = msl::synth::carr_freq_word(kIf, 0.0);
-
-  tests::TrackOutcome outcome = tests::run_loops(env, plan, registers);
-
+void judge(tb::Tb& tb, const tests::TrackPlan& plan, const Uc1Options& options,
+           const msl::model::LoopRegisters& registers, const msl::model::Scenario& compared,
+           const msl::model::Result& result) {
   // The same channels again with the per-sample trace, in fixed point and in double precision
-  const msl::model::SampleStore store(outcome.result.words);
-  msl::model::Scenario scenario = outcome.scenario;
+  const msl::model::SampleStore store(result.words);
+  msl::model::Scenario scenario = compared;
   msl::model::FixedLoops fixed(registers, scenario.global.fe_rate_k);
   msl::model::DoubleLoops exact(registers, scenario.global.fe_rate_k);
   scenario.loop = fixed.hook();
@@ -72,16 +40,16 @@ void run_uc1(tb::Env& env, const Uc1Options& options) {
     tests::TruthRecorder fixed_truth(satellite, plan.synth);
     tests::TruthRecorder double_truth(satellite, plan.synth);
     msl::model::ChannelResult traced = msl::model::run_channel(
-        scenario, run, store, outcome.result.channels[run].generation,
+        scenario, run, store, result.channels[run].generation,
         [&](const msl::model::SampleTrace& row) { fixed_truth(row); });
     msl::model::run_channel_double(scenario, run, store,
                                    [&](const msl::model::SampleTrace& row) { double_truth(row); });
-    tb.check(traced.records.size() == outcome.result.channels[run].records.size(),
+    tb.check(traced.records.size() == result.channels[run].records.size(),
              "the traced model run differs from the compared one");
 
     // Hold window, in epochs after the handoff
-    const std::vector<msl::model::EpochRecord>& records = outcome.result.channels[run].records;
-    int64_t handoff = tests::first_pll_record(outcome.result.channels[run]);
+    const std::vector<msl::model::EpochRecord>& records = result.channels[run].records;
+    int64_t handoff = tests::first_pll_record(result.channels[run]);
     std::string name = "channel " + std::to_string(run);
     if (handoff < 0) {
       tb.error(name + " never hands off to the PLL");
@@ -126,6 +94,46 @@ void run_uc1(tb::Env& env, const Uc1Options& options) {
   tb.check(std::isfinite(ratio) && ratio <= kRmsLimit, "fixed-point code rms " + std::to_string(fixed_rms) +
                                                            " chips is not within 10% of the double-precision " +
                                                            std::to_string(double_rms));
+}
+
+void run_uc1(tb::Env& env, const Uc1Options& options) {
+  tb::Tb& tb = env.tb;
+  tests::TrackPlan plan;
+  plan.synth.format = msl::synth::Format::kReal1;
+  plan.synth.sample_rate_hz = kSampleRate;
+  plan.synth.if_hz = kIf;
+  plan.synth.seed = tb.options().seed + 1000;
+  plan.synth.satellites = {tests::loop_satellite(3, 120.4, -2200.0, 35.0, 0.15),
+                           tests::loop_satellite(11, 411.7, 900.0, 35.0, 0.6),
+                           tests::loop_satellite(19, 702.2, 2600.0, 35.0, 0.35),
+                           tests::loop_satellite(24, 950.9, -700.0, 35.0, 0.85)};
+  double seconds = options.handoff_ms / 1000.0 + options.settle_s + options.hold_s + 0.05;
+  plan.samples = static_cast<size_t>(kSampleRate * seconds);
+  plan.fe_cfg = MSL_FE_FORMAT_REAL1;
+  plan.gap = 0.0;
+  uint32_t track = 7 | 1 << MSL_CH_TRACK_INT_LEN_SHIFT;  // half-chip spacing, 2 ms windows, profile 0
+  for (int channel = 0; channel < 4; channel++)
+    plan.channels.push_back(tests::closed_channel(channel, plan.synth, plan.synth.satellites[channel], 2, track,
+                                                  options.code_errors[channel], options.doppler_errors[channel]));
+  plan.min_records_per_channel = static_cast<size_t>(seconds * 900);
+
+  // About 20 Hz of PLL and 1 Hz of DLL. The FLL is kept slow (about 0.8 Hz), because at 35 dB-Hz
+  // with 1-bit samples a faster one hands the PLL a frequency error of several hertz.
+  tests::LoopGains gains;
+  gains.kd = 2.0;
+  gains.k1 = 8.48;
+  gains.k2 = 0.452;
+  gains.kf = 0.5;
+  gains.handoff_start_ms = options.handoff_ms;
+  msl::model::LoopRegisters registers;
+  registers.profiles.fill(gains.profile());
+  registers.if_freq = msl::synth::carr_freq_word(kIf, 0.0);
+
+  // Lock and code-phase error against the truth, from the model before the design runs
+  plan.check_model = [&](const msl::model::Scenario& compared, const msl::model::Result& result) {
+    judge(tb, plan, options, registers, compared, result);
+  };
+  tests::run_loops(env, plan, registers);
 }
 
 }  // namespace
