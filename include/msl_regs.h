@@ -98,9 +98,11 @@
 #define MSL_CODE_MEM_LO(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w))
 #define MSL_CODE_MEM_HI(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w) + 4u)
 
-/* Reserved unit blocks, answered with SLVERR */
+/* Unit register blocks, forwarded by the host to their units */
+#define MSL_RATE_SWITCH_BLOCK_BASE 0x00C0u
+#define MSL_RATE_SWITCH_BLOCK_END  0x00FFu
 #define MSL_PROFILE_BLOCK_BASE     0x0200u
-#define MSL_PROFILE_BLOCK_END      0x02FFu
+#define MSL_PROFILE_BLOCK_END      0x03FFu
 #define MSL_ACQ_BLOCK_BASE         0x0400u
 #define MSL_ACQ_BLOCK_END          0x04FFu
 #define MSL_POWER_BLOCK_BASE       0x0500u
@@ -214,6 +216,8 @@
 #define MSL_IRQ_ACQ_DONE_SHIFT             6u
 #define MSL_IRQ_LOSS_OF_LOCK_SHIFT         7u
 #define MSL_IRQ_REFUSED_SHIFT              8u
+#define MSL_IRQ_FRAME_SYNC_SHIFT           9u
+#define MSL_IRQ_FRAME_LOSS_SHIFT           10u
 #define MSL_IRQ_CHAN_STOP_MASK             0x00000001u
 #define MSL_IRQ_STREAM_BREAK_MASK          0x00000002u
 #define MSL_IRQ_MEAS_DONE_MASK             0x00000004u
@@ -223,7 +227,9 @@
 #define MSL_IRQ_ACQ_DONE_MASK              0x00000040u
 #define MSL_IRQ_LOSS_OF_LOCK_MASK          0x00000080u
 #define MSL_IRQ_REFUSED_MASK               0x00000100u
-#define MSL_IRQ_MASK                       0x000001FFu
+#define MSL_IRQ_FRAME_SYNC_MASK            0x00000200u
+#define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
+#define MSL_IRQ_MASK                       0x000007FFu
 
 /* CH_CMD */
 #define MSL_CH_CMD_SHIFT                   0u
@@ -280,7 +286,7 @@
 #define MSL_CH_OL_EPOCH_MASK               0x0000FFFFu
 #define MSL_CH_EPOCH_MASK                  0x0000FFFFu
 
-/* Units not yet built: fixed addresses, every access answered with SLVERR until they land */
+/* Unit registers: fixed addresses, every access answered with SLVERR until the unit lands */
 #define MSL_RS_CTRL                0x00C0u
 #define MSL_RS_RATE_K              0x00C4u
 #define MSL_RS_RATIO               0x00C8u
@@ -297,6 +303,37 @@
 #define MSL_LOOP_HANDOFF_MS(p)     (MSL_LOOP_PROFILE_BASE(p) + 0x10u)
 #define MSL_LOOP_LOCK(p)           (MSL_LOOP_PROFILE_BASE(p) + 0x14u)
 #define MSL_LOOP_CN0(p)            (MSL_LOOP_PROFILE_BASE(p) + 0x18u)
+#define MSL_LOOP_IF                0x0300u
+#define MSL_LOOP_CODE_FREQ         0x0304u
+#define MSL_LOOP_LOL_LO            0x0308u
+#define MSL_LOOP_LOL_HI            0x030Cu
+#define MSL_LOOP_BLOCK_BASE        0x0200u
+#define MSL_LOOP_BLOCK_END         0x03FFu
+
+/* Loop register fields and reset values */
+#define MSL_LOOP_GAIN_MASK                 0x00007FFFu
+#define MSL_LOOP_FLL_ASSIST_SHIFT          16u
+#define MSL_LOOP_FLL_ASSIST_MASK           0x00010000u
+#define MSL_LOOP_HANDOFF_START_SHIFT       0u
+#define MSL_LOOP_HANDOFF_START_MASK        0x0000FFFFu
+#define MSL_LOOP_HANDOFF_WAKE_SHIFT        16u
+#define MSL_LOOP_HANDOFF_WAKE_MASK         0xFFFF0000u
+#define MSL_LOOP_LOCK_PLL_THRESHOLD_SHIFT  0u
+#define MSL_LOOP_LOCK_PLL_THRESHOLD_MASK   0x000000FFu
+#define MSL_LOOP_LOCK_FLL_THRESHOLD_SHIFT  8u
+#define MSL_LOOP_LOCK_FLL_THRESHOLD_MASK   0x0000FF00u
+#define MSL_LOOP_LOCK_COUNT_SHIFT          16u
+#define MSL_LOOP_LOCK_COUNT_MASK           0x001F0000u
+#define MSL_LOOP_CN0_SHIFT_MASK            0x00000007u
+#define MSL_LOOP_DLL_GAIN_RESET            2048u
+#define MSL_LOOP_PLL_K1_RESET              6523u
+#define MSL_LOOP_PLL_K2_RESET              131u
+#define MSL_LOOP_FLL_GAIN_RESET            6523u
+#define MSL_LOOP_HANDOFF_MS_RESET          0x00320190u
+#define MSL_LOOP_LOCK_RESET                0x00146060u
+#define MSL_LOOP_CN0_RESET                 3u
+#define MSL_LOOP_IF_RESET                  0u
+#define MSL_LOOP_CODE_FREQ_RESET           261888000u
 #define MSL_ACQ_CTRL               0x0400u
 #define MSL_ACQ_CODE               0x0404u
 #define MSL_ACQ_CENTER_FREQ        0x0408u
@@ -322,6 +359,12 @@
 #define MSL_DE_BIT_SYNC            0x0604u
 #define MSL_CH_DATA_OFFSET         0x3Cu
 #define MSL_CH_DATA(c)             (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+#define MSL_CH_DATA_BIT_SYNC_MASK          0x00000001u
+#define MSL_CH_DATA_EDGE_SHIFT             1u
+#define MSL_CH_DATA_EDGE_MASK              0x0000003Eu
+#define MSL_CH_DATA_FRAME_SYNC_MASK        0x00000040u
+#define MSL_CH_DATA_INVERTED_MASK          0x00000080u
+#define MSL_CH_DATA_MASK                   0x000000FFu
 
 /* AXI responses */
 #define MSL_RESP_OKAY                      0u
@@ -335,5 +378,18 @@
 #define MSL_REC_TYPE_EPOCH                 1u
 #define MSL_REC_TYPE_MEAS                  2u
 #define MSL_REC_TYPE_NAV                   3u
+
+/* Epoch record loop fields: beat 4 bits */
+#define MSL_REC_EPOCH_UPDATE_BIT           10u
+#define MSL_REC_EPOCH_NU_VALID_BIT         11u
+#define MSL_REC_EPOCH_FLL_LOCK_BIT         12u
+#define MSL_REC_EPOCH_PLL_LOCK_BIT         13u
+#define MSL_REC_EPOCH_LOSS_OF_LOCK_BIT     14u
+#define MSL_REC_EPOCH_BIT_SYNC_BIT         15u
+#define MSL_REC_EPOCH_GRID_SHIFT           16u
+#define MSL_REC_EPOCH_PLL_COUNT_SHIFT      21u
+#define MSL_REC_EPOCH_FLL_COUNT_SHIFT      26u
+#define MSL_REC_EPOCH_WAKE_BIT             31u
+#define MSL_REC_EPOCH_CARR_FREQ_SHIFT      32u
 
 #endif /* MSL_REGS_H */

@@ -43,6 +43,7 @@ struct TrackPlan {
   bool allow_missing = false;   // records may be dropped, compare the ones that arrive
   // Records that may or may not arrive, for example those of a block that races a host stop
   std::function<bool(size_t run, const msl::model::EpochRecord& record)> optional;
+  const msl::model::Result* result = nullptr;  // the model's answer, for actions
 };
 
 struct TrackOutcome {
@@ -94,6 +95,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   if (adjust) adjust(scenario);
   outcome.result = msl::model::run(scenario, plan.pins);
   if (plan.check_model) plan.check_model(scenario, outcome.result);
+  plan.result = &outcome.result;
 
   // Host setup before any sample arrives
   env.bring_up();
@@ -194,6 +196,17 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   return finish_track(env, plan, outcome, ring);
 }
 
+// CH_STATUS the model gives for an accepted run once its start has settled. A run still active shows the cause of
+// the channel's last stop.
+inline uint32_t model_status(const msl::model::Result& result, size_t run) {
+  const msl::model::ChannelResult& channel = result.channels[run];
+  uint32_t cause = channel.cause;
+  for (size_t earlier = run; cause == msl::model::kCauseNone && earlier-- > 0;)
+    if (result.channels[earlier].channel == channel.channel) cause = result.channels[earlier].cause;
+  uint32_t state = channel.cause == msl::model::kCauseNone ? MSL_CH_STATE_ACTIVE : MSL_CH_STATE_IDLE;
+  return state | channel.generation << MSL_CH_STATUS_GEN_SHIFT | cause << MSL_CH_STATUS_CAUSE_SHIFT;
+}
+
 inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& outcome, tb::RingReader& ring) {
   tb::Tb& tb = env.tb;
 
@@ -206,6 +219,7 @@ inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& o
              "channel " + std::to_string(setup.channel) + " not idle after stop: " + tb::hex(status));
   }
   env.epoch_ring = nullptr;
+  plan.result = nullptr;
   return outcome;
 }
 
