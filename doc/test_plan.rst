@@ -20,6 +20,16 @@ and pulses. ``dv/unit/model`` checks the model against independent
 computations (the C/A code table, the phase-selector form of the code, the
 start arithmetic example, a per-sample recomputation of the sums).
 
+The tracking loops of :doc:`numerics` are modelled in ``dv/model/msl_loops.cpp``,
+which runs as the loop-engine hook of the model and fills in every loop field of
+the epoch record. The same grid, window, lock and mode rules also run in double
+precision, with exact magnitudes, unreduced FLL products and no rounding or
+clamping, on the sums of the double-precision channel, so that the loops close
+through that channel. Bit sync enters both as a callback that data extraction
+answers. ``dv/unit/model`` also checks the loops against hand-worked records
+(division rule, first updates, windows across gaps, bit sync, handoff, loss of
+lock, C/N0) and a synthesized signal on which both arithmetics pull in and lock.
+
 The model applies the overrun rule of :doc:`interface` to a start when the test
 gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
 and the number of FIFO clears before it. We take the lane to keep up with every
@@ -94,6 +104,32 @@ software would. Each record is compared field for field with the model.
        at ratios from 1.5 to 14 and with pin and detector blanking on in two
        runs, against 40 sample clocks plus 10 core clocks. No word may be
        written before 16 pairs have followed it
+   * - ``loop_real1``, ``loop_real2``, ``loop_complex2``
+     - closed loops on each sample format, with windows of 1, 2, 5 and 20 ms on
+       four profiles, FLL-to-PLL handoffs and losses of lock, every loop field
+       bit-exact
+   * - ``loop_bit_edge``
+     - 20 ms windows spanning a bit edge before bit sync, and 7 and 6 ms windows
+       cut short at grid position 19
+   * - ``loop_bit_sync``
+     - bit sync from data extraction moves the grid onto the true bit edges, so
+       no 20 ms window spans one
+   * - ``loop_loss``
+     - a satellite that disappears: loss of PLL lock, ``LOOP_LOL``,
+       ``IRQ_STATUS.LOSS_OF_LOCK`` and ``irq_o``, while a channel on a satellite
+       that stays keeps its lock
+   * - ``loop_pull_in``
+     - FLL pull-in from a start 240 Hz off and the handoff after the programmed
+       FLL time
+   * - ``loop_64ch``
+     - 64 closed-loop channels at 32 MHz with the core at 450 MHz, where each
+       update must land within a code period of its record
+   * - ``loop_restart``
+     - a closed-loop channel stopped three times while its last block may be in
+       the lane or its record in the loop engine, and restarted each time with
+       no loop state from before
+   * - ``uc1_short``, ``uc1``
+     - use case 1, below
    * - ``irq``
      - an interrupt event in the same cycle as its clear, enable masking
    * - ``dma``
@@ -104,6 +140,28 @@ software would. Each record is compared field for field with the model.
      - all 32 C/A PRNs from seed settings
    * - ``lane_duty``
      - lane-enable share for 12 channels at 8 MHz complex
+
+Use case 1
+----------
+
+``make uc1`` runs the full case outside CI, and ``uc1_short`` a shortened one in
+CI. Four channels start from an assisted code phase and Doppler (up to 0.2 chip
+and 40 Hz off) on satellites at 35 dB-Hz, with 1-bit real samples at an IF of
+1.25 MHz and 40/7 MHz, and the core at 1.5 times the sample clock. The profile
+has 2 ms windows, a PLL of about 20 Hz, a DLL of about 1 Hz and an FLL of about
+0.8 Hz with 1,500 ms of FLL time. Every record is compared with the model, and
+then the model's NCO phases, which match the design's records bit for bit, are
+judged against the synthesizer's truth at the first sample of every epoch:
+
+- from the handoff on, each channel stays in PLL mode with its lock flag set;
+- from 200 ms after the handoff, for 2 s, the carrier phase error never moves
+  more than a quarter cycle from where it stood, so no half-cycle slip occurs;
+- over the same 2 s, the rms code-phase error of the fixed-point channels is at
+  most 1.1 times that of the double-precision channels on the same samples.
+
+The last figure is taken over all four channels together, because a 1 Hz DLL
+gives only a handful of independent errors per channel in 2 s. The short case
+uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 250 ms.
 
 Unit testbenches
 ----------------

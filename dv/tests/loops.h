@@ -10,19 +10,6 @@
 #include "msl_loops.h"
 #include "track.h"
 
-#ifndef MSL_LOOP_IF
-#define MSL_LOOP_IF 0x0300u
-#endif
-#ifndef MSL_LOOP_CODE_FREQ
-#define MSL_LOOP_CODE_FREQ 0x0304u
-#endif
-#ifndef MSL_LOOP_LOL_LO
-#define MSL_LOOP_LOL_LO 0x0308u
-#endif
-#ifndef MSL_LOOP_LOL_HI
-#define MSL_LOOP_LOL_HI 0x030Cu
-#endif
-
 namespace tests {
 
 // Gains in physical units, turned into a profile's register words
