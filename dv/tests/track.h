@@ -29,13 +29,20 @@ struct TrackPlan {
   size_t min_records_per_channel = 1;
 
   // Host actions at a sample count; the stimulus pauses there and the core drains first
+  // unless drain is false, in which case the action runs as soon as the pins have taken the sample
   struct Action {
     uint64_t sample;
     std::function<void(tb::Env&)> action;
+    bool drain = true;
   };
   std::vector<Action> actions;
+  std::function<void(tb::Env&)> setup;  // register writes after bring-up, before the starts
+  // Checks that the model's records cover the intended case, run before the design is
+  std::function<void(const msl::model::Scenario&, const msl::model::Result&)> check_model;
   std::vector<int> skip_start;  // runs started by an action instead of at the beginning
   bool allow_missing = false;   // records may be dropped, compare the ones that arrive
+  // Records that may or may not arrive, for example those of a block that races a host stop
+  std::function<bool(size_t run, const msl::model::EpochRecord& record)> optional;
   const msl::model::Result* result = nullptr;  // the model's answer, for actions
 };
 
@@ -87,6 +94,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
   if (adjust) adjust(scenario);
   outcome.result = msl::model::run(scenario, plan.pins);
+  if (plan.check_model) plan.check_model(scenario, outcome.result);
   plan.result = &outcome.result;
 
   // Host setup before any sample arrives
@@ -98,11 +106,12 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   env.axil.write_ok(MSL_FE_CFG, scenario.global.fe_cfg);
   if (plan.agc_window) env.axil.write_ok(MSL_AGC_WINDOW, plan.agc_window);
   tb::RecordChecker checker(tb, "epoch", tb::kEpochFields, 8);
-  checker.allow_missing = plan.allow_missing;
+  checker.allow_missing = plan.allow_missing || static_cast<bool>(plan.optional);
   tb::RingReader ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
   ring.configure(plan.ring_base, plan.ring_size_log2);
   ring.on_record = [&](const msl::model::RecordImage& image) { checker.seen(image); };
   env.epoch_ring = &ring;
+  if (plan.setup) plan.setup(env);
 
   // The last blocks may still be in the delay line or in flight when the stimulus ends
   uint64_t complete_samples = (plan.pins.size() - 64) / msl::model::kSamplesPerBlock * msl::model::kSamplesPerBlock;
@@ -111,6 +120,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
     size_t required = 0;
     for (const msl::model::EpochRecord& record : channel.records) {
       bool needed = record.post_sample + msl::model::kSamplesPerBlock <= complete_samples;
+      if (plan.optional && plan.optional(run, record)) needed = false;
       required += needed;
       checker.expect(channel.channel, msl::model::encode_epoch_record(record), needed && !plan.allow_missing);
     }
@@ -134,8 +144,12 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   env.fe.set_gap_probability(plan.gap);
   for (const TrackPlan::Action& step : plan.actions) {
     env.fe.run_to(step.sample);
-    while (env.fe.taken() < step.sample) env.run_polling(2000, {&ring});
-    env.run_polling(20000, {&ring});
+    if (step.drain) {
+      while (env.fe.taken() < step.sample) env.run_polling(2000, {&ring});
+      env.run_polling(20000, {&ring});
+    } else {
+      while (env.fe.taken() < step.sample) env.tb.run_core_cycles(1);
+    }
     step.action(env);
   }
   env.stream_all({&ring});
