@@ -49,7 +49,7 @@ University, 2014), rebuilt here as synchronous, clock-enabled logic:
   enables, with the lane enabled only while a block is in flight.
 - Assisted acquisition, FLL-to-PLL handoff, and bit and frame sync on the
   preamble follow sections 3.1 to 3.3 (Acquisition, Tracking, Data
-  Extraction). These units are not built yet.
+  Extraction).
 
 The asynchronous circuits, the channel count and the process figures of the
 dissertation are not used.
@@ -89,6 +89,9 @@ Units
    * - ``msl_loop_engine``
      - mailboxes, round-robin grant, acknowledgements, rate table, start
        arithmetic, open loop
+   * - ``msl_data``
+     - bit sync, bit sums, frame sync, navigation-bit records and the
+       data-extraction fields of every record (:doc:`navigation`)
    * - ``msl_meas``
      - latch sequence, per-channel slots, join with the marked record
    * - ``msl_host``, ``msl_dma_writer``
@@ -115,6 +118,9 @@ Memories
      - 64 x 256
      - 1 x fakeram7_64x256
    * - measurement latch slots
+     - 64 x 256
+     - 1 x fakeram7_64x256
+   * - data-extraction state
      - 64 x 256
      - 1 x fakeram7_64x256
    * - code memory
@@ -146,8 +152,8 @@ Budgets
 Rules for units not yet built
 -----------------------------
 
-The rate switch, the duty-cycle sequencer, propagation, acquisition, the loop
-filters and data extraction are not built. Their rules are fixed here so that
+The rate switch, the duty-cycle sequencer, propagation, acquisition and the
+loop filters are not built. Their rules are fixed here so that
 the parts built now do not have to change.
 
 - Propagation across a duty-cycle gap and the rescale of a rate switch return,

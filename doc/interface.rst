@@ -490,15 +490,43 @@ Global registers
      - W1C
      - 0
      - channels 63:32 likewise
+   * - 0x0600
+     - DE_CTRL
+     - RW
+     - 0
+     - 0 ENABLE (data extraction), 13:8 MON_CHAN (channel shown in DE_MON).
+       A write clears DE_MON.
+   * - 0x0604
+     - DE_BIT_SYNC
+     - RW
+     - 0x00000810
+     - 7:0 COUNT, 15:8 MARGIN of the bit-sync histogram. Change only while
+       DE_CTRL.ENABLE is 0.
+   * - 0x0608
+     - DE_MON
+     - RO
+     - 0
+     - last complete bit of channel MON_CHAN since DE_CTRL was written:
+       23:0 magnitude of the bit sum, 24 raw bit, 31 VALID
+   * - 0x060C
+     - DE_NAV_COUNT
+     - RO
+     - 0
+     - navigation-bit records handed to the DMA writer, wrapping
 
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
 
+The data-extraction registers 0x0600 to 0x06FF are described in
+:doc:`navigation`. Every other address in that range holds no register, and
+``DE_CTRL.ENABLE`` applies to records that reach the unit after the write
+response.
+
 Registers of units not yet built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rate switch, the loop filters, acquisition, power control and data
-extraction have their addresses fixed below so that the header and the top
+The rate switch, the loop filters, acquisition and power control have their
+addresses fixed below so that the header and the top
 level do not change when they land. Until a unit is built, every access to its
 registers is answered with SLVERR. Field encodings and arithmetic are
 specified with each unit before its RTL lands.
@@ -654,17 +682,6 @@ specified with each unit before its RTL lands.
      - PWR_STATUS
      - RO
      - 1:0 state (on, off, waking)
-   * - 0x0600
-     - DE_CTRL
-     - RW
-     - 0 ENABLE
-   * - 0x0604
-     - DE_BIT_SYNC
-     - RW
-     - histogram count and margin for bit sync
-
-Channel c's data-extraction status is ``CH_DATA`` at offset 0x3C of its window
-(RO): 0 BIT_SYNC, 5:1 bit edge position in ms, 6 FRAME_SYNC, 7 INVERTED.
 
 ``CODE_LFSR`` resets to the GPS C/A generator.
 
@@ -704,6 +721,12 @@ Interrupts
    * - 8
      - REFUSED
      - a start is refused
+   * - 9
+     - FRAME_SYNC
+     - a channel's frame sync is declared (see :doc:`navigation`)
+   * - 10
+     - FRAME_LOSS
+     - a channel's frame sync is lost while it runs (see :doc:`navigation`)
 
 An event in the same cycle as a write of one to its bit leaves the bit set.
 
@@ -786,6 +809,12 @@ that is not idle is answered with SLVERR and changes nothing.
      - CH_EPOCH
      - RO
      - 15:0 last acknowledged epoch
+   * - 0x3C
+     - CH_DATA
+     - RO
+     - 0 BIT_SYNC, 5:1 EDGE (bit edge position in ms, ``edge_pos`` of the
+       latest record), 6 FRAME_SYNC, 7 INVERTED. Reads 0 while the channel is
+       idle.
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half
@@ -871,7 +900,7 @@ Epoch record (ring 0, type 1)
      - carrier increment in the rate table after this record
    * - 6, 7
      - 
-     - 0
+     - data-extraction fields, as in the table below
 
 Measurement record (ring 1, type 2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -923,13 +952,47 @@ Measurement record (ring 1, type 2)
      - code increment and carrier increment in force at S
    * - 6, 7
      - 
-     - 0 (bit counter and time of week from data extraction, not yet built)
+     - data-extraction fields of the marked record, as in the table below
+
+Data-extraction fields (epoch and measurement records)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the fields that data extraction holds for the channel after the
+record's epoch (see :doc:`navigation`). All are 0 while ``DE_CTRL.ENABLE`` is
+0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 6
+     - 15:0
+     - BIT_COUNT, bit number k within the subframe (0 to 299) with frame sync,
+       else 0
+   * - 6
+     - 20:16
+     - BIT_EPOCH, epoch j within the bit (0 to 19) with bit sync, else 0
+   * - 6
+     - 24
+     - BIT_SYNC
+   * - 6
+     - 25
+     - FRAME_SYNC
+   * - 6
+     - 26
+     - INVERTED (frame sync found the preamble inverted)
+   * - 7
+     - 16:0
+     - TOW count of the HOW word of the record's subframe with frame sync,
+       else 0
 
 Navigation-bit record (ring 2, type 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Data extraction is not yet built, so no record is written to ring 2. The
-format is fixed here.
+Data extraction writes these records when ``DE_CTRL.ENABLE`` is set. When a
+record is written and which bits it holds is described in :doc:`navigation`.
 
 .. list-table::
    :header-rows: 1
@@ -966,7 +1029,7 @@ format is fixed here.
      - navigation bits, the earliest in bit 0, polarity already corrected
    * - 2
      - 16:0
-     - HOW time-of-week count of the last frame sync
+     - TOW count of the subframe of the last bit with frame sync, else 0
    * - 3 to 7
      - 
      - 0
@@ -990,7 +1053,9 @@ round-robin.
   does not advance for that record, and later records for the ring are dropped
   until the host restarts it. Bursts already issued complete normally.
 
-Records come from a bounded buffer in front of the writer. When the buffer is
+Ring 0 takes every epoch record, ring 1 every measurement record and ring 2
+every navigation-bit record. Records come from a bounded buffer per ring in
+front of the writer. When the buffer is
 full a new record is dropped and counted in the drops of its ring, so the
 tracking path never stalls.
 

@@ -474,12 +474,13 @@ package msl_pkg;
   } bit_sync_t;
 
   // Data-extraction fields appended to an epoch record on its way to the record writer and the
-  // measurement join
+  // measurement join. Bit_epoch is the record's epoch within its bit.
   typedef struct packed {
     logic bit_sync;
     logic frame_sync;
     logic inverted;
     logic [15:0] bit_count;
+    logic [BitEdgeW-1:0] bit_epoch;
     logic [16:0] tow;
   } data_status_t;
 
