@@ -38,8 +38,8 @@ After bit sync the same field holds ``j``, the epoch's place within its bit
 
 For example, when records 1,203 to 1,226 of a bit-synced channel are lost in
 a gap, record 1,227 has d = 25. If record 1,202 had j = 15, record 1,227 gets
-j = (15 + 25) mod 20 = 0 and q = 2, so the bit of records 1,198 to 1,217 is
-lost and record 1,227 begins a bit.
+j = (15 + 25) mod 20 = 0 and q = 2. The bits of epochs 1,187 to 1,206 and
+1,207 to 1,226 never see their last epoch, and record 1,227 begins a bit.
 
 Bit sync
 --------
