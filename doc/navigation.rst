@@ -115,7 +115,7 @@ Frame sync
 Every subframe of 300 bits begins with the preamble 10001011 in the TLM word.
 Because the carrier loop can settle on either half cycle, the raw bits may be
 inverted throughout, so the unit searches for 10001011 (normal polarity) and
-01110100 (inverted). The unit keeps the last 18 raw bits in a shift register
+01110100 (inverted). The unit keeps the last 32 raw bits in a shift register
 ``r`` (newest bit in ``r[0]``).
 
 Bits are numbered k within a subframe, from 0 for the first preamble bit to
@@ -127,6 +127,35 @@ too, so the decoded TOW does not depend on polarity::
     tow(r) = r[16:0] XOR (r[17] ? 0x1FFFF : 0)     (taken when bit 46 is in r[0])
 
 The next TOW count is ``next(t) = 0`` for t = 100,799 and ``t + 1`` otherwise.
+
+Random data holds the preamble pattern about twice per subframe, so a
+candidate is also checked against the parity of its TLM and HOW words, which
+rejects almost every false one within 22 bits. A word ends at k = 29 (TLM) and
+k = 59 (HOW). When its last bit is in ``r[0]``, the word's bits are
+``D_i = r[30 - i]`` for i = 1 to 30, the last two bits of the word before are
+``D29* = r[31]`` and ``D30* = r[30]``, and the data bits are
+``d_i = D_i XOR D30*``. The parity holds when each parity bit equals the XOR
+of its list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parity bit
+     - XOR of
+   * - D25
+     - D29*, d1 d2 d3 d5 d6 d10 d11 d12 d13 d14 d17 d18 d20 d23
+   * - D26
+     - D30*, d2 d3 d4 d6 d7 d11 d12 d13 d14 d15 d18 d19 d21 d24
+   * - D27
+     - D29*, d1 d3 d4 d5 d7 d8 d12 d13 d14 d15 d16 d19 d20 d22
+   * - D28
+     - D30*, d2 d4 d5 d6 d8 d9 d13 d14 d15 d16 d17 d20 d21 d23
+   * - D29
+     - D30*, d1 d3 d5 d6 d7 d9 d10 d14 d15 d16 d17 d18 d21 d22 d24
+   * - D30
+     - D29*, d3 d5 d6 d8 d9 d10 d11 d13 d15 d19 d22 d23 d24
+
+Inverting every bit leaves the parity intact, so the check needs no polarity.
 
 A channel's frame state is search, candidate or synced, with a polarity p
 (0 normal, 1 inverted), the bit number k and a TOW count.
@@ -140,8 +169,9 @@ A channel's frame state is search, candidate or synced, with a polarity p
      - when the run is at least 8 and ``r[7:0]`` is 0x8B, a candidate of
        polarity 0 begins with k = 7, and when it is 0x74, one of polarity 1
    * - candidate
-     - at k = 46 the TOW is stored, and the candidate fails if it is above
-       100,799. At k = 307 it fails unless ``r[7:0]`` is the preamble of
+     - at k = 29 and k = 59, when the run is at least 32, the candidate fails
+       unless the word's parity holds. At k = 46 the TOW is stored, and the
+       candidate fails if it is above 100,799. At k = 307 it fails unless ``r[7:0]`` is the preamble of
        polarity p. At k = 346 the channel becomes synced with k = 46 and the
        TOW just decoded when that TOW equals next(stored TOW), and fails
        otherwise.
@@ -157,9 +187,11 @@ afresh after a 180-degree slip: the next preamble arrives inverted, the synced
 check at k = 7 fails, and that same preamble begins a candidate of the other
 polarity, which is confirmed one subframe later.
 
-A false preamble in the data becomes a candidate too, but 300 bits later the
-bits are not the preamble of its polarity, or the TOW 300 bits later is not the
-next count, so the candidate fails and the search goes on. While a candidate
+A false preamble in the data becomes a candidate too. It almost always fails
+the TLM parity at k = 29, and one that passes both parity checks (a copy of a
+TLM and HOW inside the data, for example) fails 300 bits later, because the
+bits there are not the preamble of its polarity or the TOW is not the next
+count. The search then goes on. While a candidate
 is open no other candidate is started, so a true preamble inside those 300
 bits is found one subframe later.
 
@@ -224,7 +256,7 @@ state, and a record has epoch n, prompt I value p, lock and mode::
         if x >= 20 and not (S.position == 19 and d <= 20): run = 0
         move the frame state by q (synced, candidate)
         if position == 19:
-            run = min(run + 1, 63);  r = (r << 1 | (sum < 0)) mod 2^18
+            run = min(run + 1, 63);  r = (r << 1 | (sum < 0)) mod 2^32
             candidate and synced checks, then the search on a failure or in search
             buffer and record rules 1 and 2
     S.epoch = n;  S.sign = p < 0;  S.lock = lock;  S.position = position

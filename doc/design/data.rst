@@ -44,7 +44,8 @@ follow each other every other cycle without ever meeting at the port.
      - histogram bin and threshold, bit sum, run, frame state moved by q
    * - decide
      - r + 5
-     - bit-sync compare over the 20 bins, preamble and TOW checks, search
+     - bit-sync compare over the 20 bins, parity, preamble and TOW checks,
+       search
    * - pack
      - r + 6
      - buffer, record rules, new state word, output fields
@@ -86,7 +87,7 @@ A record whose channel is not live, or whose generation differs from the
 stored one, starts from a fresh state, so the RAM never needs clearing.
 
 The histogram is only needed before bit sync and the bit fields only after it,
-so the two share bits 190:26 of the word.
+so the two share bits 204:26 of the word.
 
 .. list-table::
    :header-rows: 1
@@ -121,33 +122,33 @@ so the two share bits 190:26 of the word.
    * - 56:51
      - run of contiguous bits
      - 6
-   * - 74:57
-     - last 18 raw bits, newest lowest
-     - 18
-   * - 76:75
+   * - 88:57
+     - last 32 raw bits, newest lowest
+     - 32
+   * - 90:89
      - frame state (0 search, 1 candidate, 2 synced)
      - 2
-   * - 77
+   * - 91
      - polarity
      - 1
-   * - 86:78
+   * - 100:92
      - bit number k
      - 9
-   * - 103:87
+   * - 117:101
      - TOW count
      - 17
-   * - 167:104
+   * - 181:118
      - bit buffer, earliest bit lowest
      - 64
-   * - 174:168
+   * - 188:182
      - bits in the buffer
      - 7
-   * - 190:175
+   * - 204:189
      - epoch of the buffer's first bit
      - 16
-   * - 255:191
+   * - 255:205
      - unused, written as 0
-     - 65
+     - 51
 
 Ports
 -----
