@@ -11,3 +11,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/host/msl_host_pkg.sv"
 
 // context_init takes the whole command and reads only the fields of a channel start
 lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_pkg.sv" -match "*'cmd'*"
+
+// Data-extraction package constants; not every build uses each one
+lint_off -rule UNUSEDPARAM -file "*rtl/data/msl_data_pkg.sv"

@@ -1,4 +1,4 @@
-// AXI4 write master that places epoch and measurement records into their rings.
+// AXI4 write master that places epoch, measurement and navigation-bit records into their rings.
 // Each source feeds its own record FIFO. An arbiter visits the rings round-robin
 // and, for the record at the head, either reserves a ring slot and issues one
 // 8-beat burst or drops the record (ring disabled, halted or full). W beats follow
@@ -18,6 +18,8 @@ module msl_dma_writer
     input  record_t                                      epoch_rec_i,
     input  logic                                         meas_valid_i,
     input  record_t                                      meas_rec_i,
+    input  logic                                         nav_valid_i,
+    input  record_t                                      nav_rec_i,
     // ring registers
     input  logic    [NumDmaRings-1:0]                    ring_enable_i,
     input  logic    [NumDmaRings-1:0][     AxiAddrW-1:0] ring_base_i,
@@ -54,8 +56,8 @@ module msl_dma_writer
     output logic                                         m_axi_bready_o
 );
 
-  localparam int unsigned NumSources = 2;
-  localparam int unsigned SourceW = 1;
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceW = 2;
   localparam int unsigned FifoAddrW = $clog2(FIFO_DEPTH);
   localparam int unsigned PtrW = FifoAddrW + 1;
   localparam int unsigned MaxOutstanding = 4;
@@ -96,8 +98,8 @@ module msl_dma_writer
   logic                     w_fetch;
   logic    [   SourceW-1:0] order_head;
 
-  assign src_valid = {meas_valid_i, epoch_valid_i};
-  assign src_rec   = {meas_rec_i, epoch_rec_i};
+  assign src_valid = {nav_valid_i, meas_valid_i, epoch_valid_i};
+  assign src_rec   = {nav_rec_i, meas_rec_i, epoch_rec_i};
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_fifo
     assign fifo_full[s]     = (wr_ptr_q[s] - rd_ptr_q[s]) == ptr_t'(FIFO_DEPTH);
@@ -176,12 +178,18 @@ module msl_dma_writer
       eligible[s]   = has_record[s] && (must_drop[s] ? (aw_ptr_q[s] == rd_ptr_q[s]) :
           (32'(outstanding_q) < MaxOutstanding));
     end
+    // Round robin from the source after the last one served
     pick_valid = 1'b0;
     pick       = '0;
     for (int k = NumSources; k >= 1; k--) begin
-      if (eligible[(32'(last_src_q)+k)%NumSources]) begin
+      logic [SourceW:0] candidate;
+      candidate = {1'b0, last_src_q} + (SourceW + 1)'(k);
+      if (candidate >= (SourceW + 1)'(NumSources)) begin
+        candidate = candidate - (SourceW + 1)'(NumSources);
+      end
+      if (eligible[candidate[SourceW-1:0]]) begin
         pick_valid = 1'b1;
-        pick       = SourceW'((32'(last_src_q) + k) % NumSources);
+        pick       = candidate[SourceW-1:0];
       end
     end
   end

@@ -15,7 +15,7 @@
 namespace {
 
 constexpr int kRings = 3;
-constexpr int kSources = 2;
+constexpr int kSources = 3;
 constexpr int kMaxOutstanding = 4;
 
 struct Record {
@@ -239,15 +239,19 @@ class Bench {
     // record strobes, at most one per source per cycle
     dut_->epoch_valid_i = 0;
     dut_->meas_valid_i = 0;
+    dut_->nav_valid_i = 0;
     for (int r = 0; r < kSources; r++) {
       if (pending_send_[r].empty()) continue;
       const Record& rec = pending_send_[r].front();
       if (r == 0) {
         dut_->epoch_valid_i = 1;
         for (int b = 0; b < 8; b++) setf(dut_->epoch_rec_i, 64 * b, 64, rec.beat[b]);
-      } else {
+      } else if (r == 1) {
         dut_->meas_valid_i = 1;
         for (int b = 0; b < 8; b++) setf(dut_->meas_rec_i, 64 * b, 64, rec.beat[b]);
+      } else {
+        dut_->nav_valid_i = 1;
+        for (int b = 0; b < 8; b++) setf(dut_->nav_rec_i, 64 * b, 64, rec.beat[b]);
       }
       pending_send_[r].pop_front();
     }
@@ -438,13 +442,15 @@ int main(int argc, char** argv) {
   // Streaming with random backpressure and wrap-around
   tb.configure(0, true, 0x12'3456'7000ull, 3);
   tb.configure(1, true, 0xAB'FFFF'FF00ull, 2);
+  tb.configure(2, true, 0x00'0000'1F00ull, 3);
   for (int i = 0; i < 400; i++) {
     if (i % 3 == 0) tb.send(0);
     if (i % 5 == 0) tb.send(1);
+    if (i % 4 == 1) tb.send(2);
     tb.run(30);
   }
   tb.check(tb.drain(20000), "stream phase drains");
-  for (int r = 0; r < 2; r++) {
+  for (int r = 0; r < kSources; r++) {
     tb.consume_all(r);
     tb.check(tb.sent_count(r) == tb.written_ok(r) + tb.drops(r),
              "stream: every record written or counted as dropped");
@@ -563,13 +569,26 @@ int main(int argc, char** argv) {
   tb.check((tb.sent_count(1) - sent_before) == (tb.written_ok(1) - ok_before1) + tb.drops(1),
            "overflow: written plus dropped equals sent");
 
+  // Navigation ring buffer full while the bus is stalled: eight records wait, the rest are counted
+  tb.configure(2, true, 0x40000ull, 6);
+  tb.clear_drops(2);
+  tb.run(4);
+  tb.aw_ready_pct = 0;
+  size_t ok_before2 = tb.written_ok(2);
+  for (int i = 0; i < 20; i++) tb.send(2), tb.run(2);
+  tb.run(20);
+  tb.check(tb.drops(2) == 12, "nav overflow: the records beyond the buffer dropped and counted");
+  tb.aw_ready_pct = 70;
+  tb.check(tb.drain(5000), "nav overflow phase drains");
+  tb.check(tb.written_ok(2) - ok_before2 == 8, "nav overflow: the buffered records written");
+
   // Random errors and backpressure, then accounting
   tb.error_pct = 10;
   tb.configure(0, true, 0x30000ull, 4);
-  for (int i = 0; i < 200; i++) {
-    if (tb.halted(0)) tb.restart(0);
-    if (tb.halted(1)) tb.restart(1);
-    tb.send(i % 2);
+  for (int i = 0; i < 300; i++) {
+    for (int r = 0; r < kSources; r++)
+      if (tb.halted(r)) tb.restart(r);
+    tb.send(i % kSources);
     tb.run(25);
   }
   tb.error_pct = 0;
