@@ -318,10 +318,60 @@
 #define MSL_PWR_ON_BLOCKS          0x0504u
 #define MSL_PWR_OFF_BLOCKS         0x0508u
 #define MSL_PWR_STATUS             0x050Cu
-#define MSL_DE_CTRL                0x0600u
-#define MSL_DE_BIT_SYNC            0x0604u
-#define MSL_CH_DATA_OFFSET         0x3Cu
-#define MSL_CH_DATA(c)             (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+
+/* Data extraction */
+#define MSL_DE_CTRL                        0x0600u
+#define MSL_DE_BIT_SYNC                    0x0604u
+#define MSL_DE_MON                         0x0608u
+#define MSL_DE_NAV_COUNT                   0x060Cu
+#define MSL_DE_CTRL_RESET                  0x00000000u
+#define MSL_DE_BIT_SYNC_RESET              0x00000810u
+#define MSL_DE_CTRL_ENABLE_SHIFT           0u
+#define MSL_DE_CTRL_ENABLE_MASK            0x00000001u
+#define MSL_DE_CTRL_MON_CHAN_SHIFT         8u
+#define MSL_DE_CTRL_MON_CHAN_MASK          0x00003F00u
+#define MSL_DE_BIT_SYNC_COUNT_SHIFT        0u
+#define MSL_DE_BIT_SYNC_COUNT_MASK         0x000000FFu
+#define MSL_DE_BIT_SYNC_MARGIN_SHIFT       8u
+#define MSL_DE_BIT_SYNC_MARGIN_MASK        0x0000FF00u
+#define MSL_DE_MON_MAG_SHIFT               0u
+#define MSL_DE_MON_MAG_MASK                0x00FFFFFFu
+#define MSL_DE_MON_BIT_SHIFT               24u
+#define MSL_DE_MON_BIT_MASK                0x01000000u
+#define MSL_DE_MON_VALID_SHIFT             31u
+#define MSL_DE_MON_VALID_MASK              0x80000000u
+#define MSL_CH_DATA_OFFSET                 0x3Cu
+#define MSL_CH_DATA(c)                     (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+#define MSL_CH_DATA_BIT_SYNC_SHIFT         0u
+#define MSL_CH_DATA_BIT_SYNC_MASK          0x00000001u
+#define MSL_CH_DATA_EDGE_SHIFT             1u
+#define MSL_CH_DATA_EDGE_MASK              0x0000003Eu
+#define MSL_CH_DATA_FRAME_SYNC_SHIFT       6u
+#define MSL_CH_DATA_FRAME_SYNC_MASK        0x00000040u
+#define MSL_CH_DATA_INVERTED_SHIFT         7u
+#define MSL_CH_DATA_INVERTED_MASK          0x00000080u
+#define MSL_IRQ_FRAME_SYNC_SHIFT           9u
+#define MSL_IRQ_FRAME_LOSS_SHIFT           10u
+#define MSL_IRQ_FRAME_SYNC_MASK            0x00000200u
+#define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
+
+/* Data-extraction fields in beats 6 and 7 of epoch and measurement records */
+#define MSL_DATA_BIT_COUNT_SHIFT           0u
+#define MSL_DATA_BIT_COUNT_MASK            0x0000FFFFu
+#define MSL_DATA_BIT_EPOCH_SHIFT           16u
+#define MSL_DATA_BIT_EPOCH_MASK            0x001F0000u
+#define MSL_DATA_BIT_SYNC_SHIFT            24u
+#define MSL_DATA_FRAME_SYNC_SHIFT          25u
+#define MSL_DATA_INVERTED_SHIFT            26u
+#define MSL_DATA_TOW_MASK                  0x0001FFFFu
+
+/* Navigation-bit record, beat 0 */
+#define MSL_NAV_BIT_SYNC_SHIFT             18u
+#define MSL_NAV_FRAME_SYNC_SHIFT           19u
+#define MSL_NAV_INVERTED_SHIFT             20u
+#define MSL_NAV_COUNT_SHIFT                24u
+#define MSL_NAV_COUNT_MASK                 0x7Fu
+#define MSL_NAV_EPOCH_SHIFT                32u
 
 /* AXI responses */
 #define MSL_RESP_OKAY                      0u

@@ -25,6 +25,10 @@ rtl/lane/msl_corr_lane.sv
 rtl/loop/msl_loop_rate_mul.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
+rtl/data/msl_data_pkg.sv
+rtl/data/msl_data_regs.sv
+rtl/data/msl_data_step.sv
+rtl/data/msl_data.sv
 rtl/meas/msl_meas.sv
 rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv

@@ -5,64 +5,64 @@
 // Samples enter on the sample clock, cross the asynchronous FIFO into the ring, and a
 // single gated correlator lane works through the ring one block at a time for the channel
 // the scheduler picks. The loop engine acknowledges epoch records and owns the rate
-// table, and records leave through the DMA writer.
+// table, data extraction adds the navigation fields, and records leave through the DMA writer.
 module msl_top
   import msl_pkg::*;
 (
     // Front end
-    input  logic                  fe_clk_i,
-    input  logic                  fe_rst_ni,
-    input  logic [     SlotW-1:0] fe_data_i,
-    input  logic                  fe_valid_i,
-    input  logic                  fe_blank_i,
-    output logic                  fe_enable_o,
-    output logic                  fe_rate_switch_o,
+    input  logic                   fe_clk_i,
+    input  logic                   fe_rst_ni,
+    input  logic [      SlotW-1:0] fe_data_i,
+    input  logic                   fe_valid_i,
+    input  logic                   fe_blank_i,
+    output logic                   fe_enable_o,
+    output logic                   fe_rate_switch_o,
     // Core
-    input  logic                  core_clk_i,
-    input  logic                  core_rst_ni,
-    input  logic                  test_mode_i,
-    output logic                  irq_o,
+    input  logic                   core_clk_i,
+    input  logic                   core_rst_ni,
+    input  logic                   test_mode_i,
+    output logic                   irq_o,
     // AXI4-Lite slave
-    input  logic [ AxilAddrW-1:0] s_axil_awaddr_i,
-    input  logic [           2:0] s_axil_awprot_i,
-    input  logic                  s_axil_awvalid_i,
-    output logic                  s_axil_awready_o,
-    input  logic [ AxilDataW-1:0] s_axil_wdata_i,
+    input  logic [  AxilAddrW-1:0] s_axil_awaddr_i,
+    input  logic [            2:0] s_axil_awprot_i,
+    input  logic                   s_axil_awvalid_i,
+    output logic                   s_axil_awready_o,
+    input  logic [  AxilDataW-1:0] s_axil_wdata_i,
     input  logic [AxilDataW/8-1:0] s_axil_wstrb_i,
-    input  logic                  s_axil_wvalid_i,
-    output logic                  s_axil_wready_o,
-    output logic [           1:0] s_axil_bresp_o,
-    output logic                  s_axil_bvalid_o,
-    input  logic                  s_axil_bready_i,
-    input  logic [ AxilAddrW-1:0] s_axil_araddr_i,
-    input  logic [           2:0] s_axil_arprot_i,
-    input  logic                  s_axil_arvalid_i,
-    output logic                  s_axil_arready_o,
-    output logic [ AxilDataW-1:0] s_axil_rdata_o,
-    output logic [           1:0] s_axil_rresp_o,
-    output logic                  s_axil_rvalid_o,
-    input  logic                  s_axil_rready_i,
+    input  logic                   s_axil_wvalid_i,
+    output logic                   s_axil_wready_o,
+    output logic [            1:0] s_axil_bresp_o,
+    output logic                   s_axil_bvalid_o,
+    input  logic                   s_axil_bready_i,
+    input  logic [  AxilAddrW-1:0] s_axil_araddr_i,
+    input  logic [            2:0] s_axil_arprot_i,
+    input  logic                   s_axil_arvalid_i,
+    output logic                   s_axil_arready_o,
+    output logic [  AxilDataW-1:0] s_axil_rdata_o,
+    output logic [            1:0] s_axil_rresp_o,
+    output logic                   s_axil_rvalid_o,
+    input  logic                   s_axil_rready_i,
     // AXI4 write master
-    output logic [    AxiIdW-1:0] m_axi_awid_o,
-    output logic [  AxiAddrW-1:0] m_axi_awaddr_o,
-    output logic [           7:0] m_axi_awlen_o,
-    output logic [           2:0] m_axi_awsize_o,
-    output logic [           1:0] m_axi_awburst_o,
-    output logic                  m_axi_awlock_o,
-    output logic [           3:0] m_axi_awcache_o,
-    output logic [           2:0] m_axi_awprot_o,
-    output logic [           3:0] m_axi_awqos_o,
-    output logic                  m_axi_awvalid_o,
-    input  logic                  m_axi_awready_i,
-    output logic [  AxiDataW-1:0] m_axi_wdata_o,
-    output logic [AxiDataW/8-1:0] m_axi_wstrb_o,
-    output logic                  m_axi_wlast_o,
-    output logic                  m_axi_wvalid_o,
-    input  logic                  m_axi_wready_i,
-    input  logic [    AxiIdW-1:0] m_axi_bid_i,
-    input  logic [           1:0] m_axi_bresp_i,
-    input  logic                  m_axi_bvalid_i,
-    output logic                  m_axi_bready_o
+    output logic [     AxiIdW-1:0] m_axi_awid_o,
+    output logic [   AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [            7:0] m_axi_awlen_o,
+    output logic [            2:0] m_axi_awsize_o,
+    output logic [            1:0] m_axi_awburst_o,
+    output logic                   m_axi_awlock_o,
+    output logic [            3:0] m_axi_awcache_o,
+    output logic [            2:0] m_axi_awprot_o,
+    output logic [            3:0] m_axi_awqos_o,
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic [   AxiDataW-1:0] m_axi_wdata_o,
+    output logic [ AxiDataW/8-1:0] m_axi_wstrb_o,
+    output logic                   m_axi_wlast_o,
+    output logic                   m_axi_wvalid_o,
+    input  logic                   m_axi_wready_i,
+    input  logic [     AxiIdW-1:0] m_axi_bid_i,
+    input  logic [            1:0] m_axi_bresp_i,
+    input  logic                   m_axi_bvalid_i,
+    output logic                   m_axi_bready_o
 );
 
   // Core reset
@@ -76,61 +76,61 @@ module msl_top
   );
 
   // Register outputs
-  fe_cfg_t fe_cfg;
-  logic [31:0] rate_k;
-  logic [31:0] stall_limit;
-  logic [15:0] agc_window;
-  logic agc_restart;
-  logic stream_clear;
-  code_gen_cfg_t code_gen_cfg;
-  track_cfg_t [NumChannels-1:0] track_cfg;
-  chan_code_cfg_t [NumChannels-1:0] code_cfg;
-  logic [NumChannels-1:0] open_loop;
-  logic start_valid;
-  logic start_ready;
-  loop_start_t start;
-  logic stop_valid;
-  chan_t stop_chan;
-  logic ol_valid;
-  ol_update_t ol_update;
-  meas_cfg_t meas_cfg;
-  logic meas_enable_set;
-  logic cm_req;
-  logic cm_we;
-  logic [CodeMemAddrW-1:0] cm_addr;
-  logic [CodeMemWordW-1:0] cm_wdata;
-  logic cm_ack;
-  logic [CodeMemWordW-1:0] cm_rdata;
-  logic [NumDmaRings-1:0] ring_enable;
-  logic [NumDmaRings-1:0][AxiAddrW-1:0] ring_base;
-  logic [NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
-  logic [NumDmaRings-1:0][31:0] ring_read_index;
-  logic [NumDmaRings-1:0] ring_sync;
-  logic [NumDmaRings-1:0] ring_restart;
-  logic [NumDmaRings-1:0] ring_drops_clear;
-  logic [NumDmaRings-1:0][31:0] ring_write_index;
-  logic [NumDmaRings-1:0][31:0] ring_drops;
-  logic [NumDmaRings-1:0] ring_halted;
-  logic [NumDmaRings-1:0][1:0] ring_resp;
-  logic ring_full;
-  logic ring_error;
+  fe_cfg_t                                                            fe_cfg;
+  logic           [            31:0]                                  rate_k;
+  logic           [            31:0]                                  stall_limit;
+  logic           [            15:0]                                  agc_window;
+  logic                                                               agc_restart;
+  logic                                                               stream_clear;
+  code_gen_cfg_t                                                      code_gen_cfg;
+  track_cfg_t     [ NumChannels-1:0]                                  track_cfg;
+  chan_code_cfg_t [ NumChannels-1:0]                                  code_cfg;
+  logic           [ NumChannels-1:0]                                  open_loop;
+  logic                                                               start_valid;
+  logic                                                               start_ready;
+  loop_start_t                                                        start;
+  logic                                                               stop_valid;
+  chan_t                                                              stop_chan;
+  logic                                                               ol_valid;
+  ol_update_t                                                         ol_update;
+  meas_cfg_t                                                          meas_cfg;
+  logic                                                               meas_enable_set;
+  logic                                                               cm_req;
+  logic                                                               cm_we;
+  logic           [CodeMemAddrW-1:0]                                  cm_addr;
+  logic           [CodeMemWordW-1:0]                                  cm_wdata;
+  logic                                                               cm_ack;
+  logic           [CodeMemWordW-1:0]                                  cm_rdata;
+  logic           [ NumDmaRings-1:0]                                  ring_enable;
+  logic           [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
+  logic           [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
+  logic           [ NumDmaRings-1:0][                           31:0] ring_read_index;
+  logic           [ NumDmaRings-1:0]                                  ring_sync;
+  logic           [ NumDmaRings-1:0]                                  ring_restart;
+  logic           [ NumDmaRings-1:0]                                  ring_drops_clear;
+  logic           [ NumDmaRings-1:0][                           31:0] ring_write_index;
+  logic           [ NumDmaRings-1:0][                           31:0] ring_drops;
+  logic           [ NumDmaRings-1:0]                                  ring_halted;
+  logic           [ NumDmaRings-1:0][                            1:0] ring_resp;
+  logic                                                               ring_full;
+  logic                                                               ring_error;
 
   // Front end and ring
-  logic fe_word_valid;
-  ring_word_t fe_word;
-  logic fifo_clearing;
-  logic fifo_clear_start;
-  logic [31:0] lost_count;
-  sample_index_t sample_index;
-  block_t write_block;
-  block_t stream_start_block;
-  logic word_strobe;
-  ring_word_t word_written;
-  logic stream_break;
-  logic stream_break_pulse;
-  agc_stats_t agc_stats;
-  logic [31:0] agc_seq;
-  logic agc_done;
+  logic                                                               fe_word_valid;
+  ring_word_t                                                         fe_word;
+  logic                                                               fifo_clearing;
+  logic                                                               fifo_clear_start;
+  logic           [            31:0]                                  lost_count;
+  sample_index_t                                                      sample_index;
+  block_t                                                             write_block;
+  block_t                                                             stream_start_block;
+  logic                                                               word_strobe;
+  ring_word_t                                                         word_written;
+  logic                                                               stream_break;
+  logic                                                               stream_break_pulse;
+  agc_stats_t                                                         agc_stats;
+  logic           [            31:0]                                  agc_seq;
+  logic                                                               agc_done;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -151,40 +151,40 @@ module msl_top
   );
 
   // Capture port, unused until acquisition is built
-  logic cap_gnt_unused;
-  logic cap_valid_unused;
+  logic       cap_gnt_unused;
+  logic       cap_valid_unused;
   ring_word_t cap_data_unused;
 
   // Lane ring port
-  logic lane_ring_req;
+  logic       lane_ring_req;
   ring_addr_t lane_ring_addr;
-  logic lane_ring_gnt;
-  logic lane_ring_valid;
+  logic       lane_ring_gnt;
+  logic       lane_ring_valid;
   ring_word_t lane_ring_data;
 
   msl_sample_ring u_sample_ring (
-      .clk_i         (core_clk_i),
-      .rst_ni        (core_rst_n),
-      .sleep_i       (1'b0),
-      .write_enable_i(1'b1),
-      .word_valid_i  (fe_word_valid),
-      .word_i        (fe_word),
-      .clearing_i    (fifo_clearing),
-      .sample_index_o(sample_index),
-      .write_block_o (write_block),
+      .clk_i               (core_clk_i),
+      .rst_ni              (core_rst_n),
+      .sleep_i             (1'b0),
+      .write_enable_i      (1'b1),
+      .word_valid_i        (fe_word_valid),
+      .word_i              (fe_word),
+      .clearing_i          (fifo_clearing),
+      .sample_index_o      (sample_index),
+      .write_block_o       (write_block),
       .stream_start_block_o(stream_start_block),
-      .word_strobe_o (word_strobe),
-      .word_written_o(word_written),
-      .cap_req_i     (1'b0),
-      .cap_addr_i    ('0),
-      .cap_gnt_o     (cap_gnt_unused),
-      .cap_valid_o   (cap_valid_unused),
-      .cap_data_o    (cap_data_unused),
-      .lane_req_i    (lane_ring_req),
-      .lane_addr_i   (lane_ring_addr),
-      .lane_gnt_o    (lane_ring_gnt),
-      .lane_valid_o  (lane_ring_valid),
-      .lane_data_o   (lane_ring_data)
+      .word_strobe_o       (word_strobe),
+      .word_written_o      (word_written),
+      .cap_req_i           (1'b0),
+      .cap_addr_i          ('0),
+      .cap_gnt_o           (cap_gnt_unused),
+      .cap_valid_o         (cap_valid_unused),
+      .cap_data_o          (cap_data_unused),
+      .lane_req_i          (lane_ring_req),
+      .lane_addr_i         (lane_ring_addr),
+      .lane_gnt_o          (lane_ring_gnt),
+      .lane_valid_o        (lane_ring_valid),
+      .lane_data_o         (lane_ring_data)
   );
 
   msl_fe_stats u_fe_stats (
@@ -200,46 +200,46 @@ module msl_top
   );
 
   msl_stream_monitor u_stream_monitor (
-      .clk_i        (core_clk_i),
-      .rst_ni       (core_rst_n),
-      .clear_start_i(fifo_clear_start),
-      .word_strobe_i(word_strobe),
-      .fe_enable_i  (fe_enable_o),
-      .stall_limit_i(stall_limit),
-      .host_clear_i (stream_clear),
+      .clk_i         (core_clk_i),
+      .rst_ni        (core_rst_n),
+      .clear_start_i (fifo_clear_start),
+      .word_strobe_i (word_strobe),
+      .fe_enable_i   (fe_enable_o),
+      .stall_limit_i (stall_limit),
+      .host_clear_i  (stream_clear),
       .stream_break_o(stream_break),
-      .break_o      (stream_break_pulse)
+      .break_o       (stream_break_pulse)
   );
 
   // Scheduler, lane and loop engine
-  logic sched_cmd_valid;
-  logic sched_cmd_ready;
-  sched_cmd_t sched_cmd;
-  chan_t rate_rd_chan;
-  rates_t rate_rd_data;
-  logic job_valid;
-  logic job_ready;
-  lane_job_t job;
-  logic wb_valid;
-  lane_writeback_t wb;
-  logic rec_valid;
-  epoch_rec_t rec;
-  logic spacing_refused;
-  chan_t spacing_refused_chan;
-  logic ack_valid;
-  epoch_ack_t ack;
-  chan_status_t [NumChannels-1:0] chan_status;
-  logic [NumChannels-1:0] chan_active;
-  logic [NumChannels-1:0] chan_stopped;
-  logic start_refused;
-  logic latch_valid;
-  sample_index_t latch_sample;
-  logic [15:0] latch_seq;
-  logic slot_valid;
-  meas_slot_t slot;
-  logic lane_busy;
-  logic out_valid;
-  epoch_out_t out;
+  logic                              sched_cmd_valid;
+  logic                              sched_cmd_ready;
+  sched_cmd_t                        sched_cmd;
+  chan_t                             rate_rd_chan;
+  rates_t                            rate_rd_data;
+  logic                              job_valid;
+  logic                              job_ready;
+  lane_job_t                         job;
+  logic                              wb_valid;
+  lane_writeback_t                   wb;
+  logic                              rec_valid;
+  epoch_rec_t                        rec;
+  logic                              spacing_refused;
+  chan_t                             spacing_refused_chan;
+  logic                              ack_valid;
+  epoch_ack_t                        ack;
+  chan_status_t    [NumChannels-1:0] chan_status;
+  logic            [NumChannels-1:0] chan_active;
+  logic            [NumChannels-1:0] chan_stopped;
+  logic                              start_refused;
+  logic                              latch_valid;
+  sample_index_t                     latch_sample;
+  logic            [           15:0] latch_seq;
+  logic                              slot_valid;
+  meas_slot_t                        slot;
+  logic                              lane_busy;
+  logic                              out_valid;
+  epoch_out_t                        out;
 
   msl_sched u_sched (
       .clk_i                 (core_clk_i),
@@ -349,12 +349,59 @@ module msl_top
       .out_o         (out)
   );
 
+  // Data extraction
+  // The host does not yet forward 0x0600-0x06FF, take CH_DATA or raise the frame interrupts, and
+  // the loop engine takes no bit-sync report, so those ports are tied off or left open here.
+  logic                                 data_valid;
+  data_out_t                            data_out;
+  logic                                 nav_valid;
+  record_t                              nav_rec;
+  logic                                 data_reg_req_valid;
+  unit_reg_req_t                        data_reg_req;
+  logic                                 data_reg_rsp_valid;
+  unit_reg_rsp_t                        data_reg_rsp;
+  logic                                 bit_sync_valid;
+  bit_sync_t                            bit_sync;
+  logic          [NumChannels-1:0][7:0] chan_data;
+  logic                                 frame_sync;
+  logic                                 frame_loss;
+
+  assign data_reg_req_valid = 1'b0;
+  assign data_reg_req       = '0;
+
+  msl_data u_data (
+      .clk_i           (core_clk_i),
+      .rst_ni          (core_rst_n),
+      .in_valid_i      (out_valid),
+      .in_i            (out),
+      .status_i        (chan_status),
+      .reg_req_valid_i (data_reg_req_valid),
+      .reg_req_i       (data_reg_req),
+      .reg_rsp_valid_o (data_reg_rsp_valid),
+      .reg_rsp_o       (data_reg_rsp),
+      .out_valid_o     (data_valid),
+      .out_o           (data_out),
+      .nav_valid_o     (nav_valid),
+      .nav_rec_o       (nav_rec),
+      .bit_sync_valid_o(bit_sync_valid),
+      .bit_sync_o      (bit_sync),
+      .chan_data_o     (chan_data),
+      .frame_sync_o    (frame_sync),
+      .frame_loss_o    (frame_loss)
+  );
+
+  logic unused_data_ports;
+
+  assign unused_data_ports = ^{
+      data_reg_rsp_valid, data_reg_rsp, bit_sync_valid, bit_sync, chan_data, frame_sync, frame_loss
+  };
+
   // Measurements
-  logic meas_rec_valid;
-  record_t meas_rec;
-  logic [15:0] meas_done_seq;
-  logic [6:0] meas_done_count;
-  logic meas_done;
+  logic           meas_rec_valid;
+  record_t        meas_rec;
+  logic    [15:0] meas_done_seq;
+  logic    [ 6:0] meas_done_count;
+  logic           meas_done;
 
   msl_meas u_meas (
       .clk_i         (core_clk_i),
@@ -367,8 +414,8 @@ module msl_top
       .latch_seq_o   (latch_seq),
       .slot_valid_i  (slot_valid),
       .slot_i        (slot),
-      .out_valid_i   (out_valid),
-      .out_i         (out),
+      .out_valid_i   (data_valid),
+      .out_i         (data_out),
       .status_i      (chan_status),
       .rec_valid_o   (meas_rec_valid),
       .rec_o         (meas_rec),
@@ -470,15 +517,21 @@ module msl_top
   // Record rings
   record_t epoch_image;
 
-  assign epoch_image = encode_epoch_record(out);
+  always_comb begin
+    epoch_image = encode_epoch_record(data_out.epoch);
+    epoch_image[msl_data_pkg::StatusBeatsLsb+:2*RecordBeatW] =
+        msl_data_pkg::status_beats(data_out.data);
+  end
 
   msl_dma_writer u_dma_writer (
       .clk_i             (core_clk_i),
       .rst_ni            (core_rst_n),
-      .epoch_valid_i     (out_valid),
+      .epoch_valid_i     (data_valid),
       .epoch_rec_i       (epoch_image),
       .meas_valid_i      (meas_rec_valid),
       .meas_rec_i        (meas_rec),
+      .nav_valid_i       (nav_valid),
+      .nav_rec_i         (nav_rec),
       .ring_enable_i     (ring_enable),
       .ring_base_i       (ring_base),
       .ring_size_log2_i  (ring_size_log2),

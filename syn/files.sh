@@ -10,6 +10,7 @@ case "$unit" in
   msl_corr_lane) lists="rtl/lane.f" ;;
   msl_sched) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
+  msl_data) lists="rtl/data.f" ;;
   msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
   msl_host | msl_dma_writer) lists="rtl/host.f" ;;
   *)

@@ -9,6 +9,7 @@
 
 module msl_meas
   import msl_pkg::*;
+  import msl_data_pkg::status_beats;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -21,7 +22,7 @@ module msl_meas
     input  logic                            slot_valid_i,
     input  meas_slot_t                      slot_i,
     input  logic                            out_valid_i,
-    input  epoch_out_t                      out_i,
+    input  data_out_t                       out_i,
     input  chan_status_t  [NumChannels-1:0] status_i,
     output logic                            rec_valid_o,
     output record_t                         rec_o,
@@ -50,6 +51,7 @@ module msl_meas
     logic lock;
     logic [15:0] cn0;
     logic [EpochCountW-1:0] epoch;
+    data_status_t data;
   } join_t;
 
   function automatic mask_t one_hot(index_t index);
@@ -248,9 +250,9 @@ module msl_meas
   logic   [1:0] join_count_q;
   logic         join_issue;
 
-  assign out_index = out_i.rec.chan[IndexW-1:0];
-  assign claim      = out_valid_i && out_i.rec.latch_marker && slot_valid_q[out_index]
-      && (slot_gen_q[out_index] == out_i.rec.gen);
+  assign out_index = out_i.epoch.rec.chan[IndexW-1:0];
+  assign claim      = out_valid_i && out_i.epoch.rec.latch_marker && slot_valid_q[out_index]
+      && (slot_gen_q[out_index] == out_i.epoch.rec.gen);
 
   // Slot writes own the RAM port; joins are at most one every other cycle, so two entries cover
   // the cycle lost to a slot write.
@@ -271,11 +273,12 @@ module msl_meas
     if (claim) begin
       join_fifo_q[1'(join_count_q-2'(join_issue))] <= '{
           index: out_index,
-          gen: out_i.rec.gen,
-          mode: out_i.loop.mode,
-          lock: out_i.loop.lock,
-          cn0: out_i.loop.cn0,
-          epoch: out_i.rec.epoch
+          gen: out_i.epoch.rec.gen,
+          mode: out_i.epoch.loop.mode,
+          lock: out_i.epoch.loop.lock,
+          cn0: out_i.epoch.loop.cn0,
+          epoch: out_i.epoch.rec.epoch,
+          data: out_i.data
       };
     end
   end
@@ -338,6 +341,7 @@ module msl_meas
     image[288+:NcoW]        = emit_slot.carr_cycles;
     image[320+:NcoW]        = emit_slot.code_inc;
     image[352+:NcoW]        = emit_slot.carr_inc;
+    image[384+:128]         = status_beats(emit_join_q.data);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -452,8 +456,9 @@ module msl_meas
   logic unused_inputs;
 
   assign unused_inputs = ^{
-      out_i.rec.acc, out_i.rec.cfg, out_i.rec.cfg_changed, out_i.loop.rates, slot_i.chan,
-      out_i.rec.chan, slot_rdata[SlotRamW-1:SlotDataW], emit_slot.chan, emit_slot.gen
+      out_i.epoch.rec.acc, out_i.epoch.rec.cfg, out_i.epoch.rec.cfg_changed, out_i.epoch.loop.rates,
+      slot_i.chan, out_i.epoch.rec.chan, slot_rdata[SlotRamW-1:SlotDataW], emit_slot.chan,
+      emit_slot.gen
   };
 
   // Assertions

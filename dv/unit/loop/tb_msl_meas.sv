@@ -36,7 +36,7 @@ module tb_msl_meas;
   logic                            slot_valid;
   meas_slot_t                      slot;
   logic                            out_valid;
-  epoch_out_t                      out;
+  data_out_t                       out;
   chan_status_t  [NumChannels-1:0] status;
   logic                            rec_valid;
   record_t                         rec;
@@ -113,8 +113,11 @@ module tb_msl_meas;
   endfunction
 
   // Expected image, field by field from the record table of the interface document
-  function automatic record_t meas_image(meas_slot_t data, epoch_out_t marked, longint unsigned s);
+  function automatic record_t meas_image(meas_slot_t data, data_out_t marked_out,
+                                         longint unsigned s);
+    epoch_out_t marked;
     record_t image;
+    marked         = marked_out.epoch;
     image          = '0;
     image[7:0]     = 8'd2;
     image[13:8]    = data.chan;
@@ -132,18 +135,26 @@ module tb_msl_meas;
     image[319:288] = data.carr_cycles;
     image[351:320] = data.code_inc;
     image[383:352] = data.carr_inc;
+    // Beats 6 and 7: data-extraction fields of the marked record
+    image[399:384] = marked_out.data.bit_count;
+    image[404:400] = marked_out.data.bit_epoch;
+    image[408]     = marked_out.data.bit_sync;
+    image[409]     = marked_out.data.frame_sync;
+    image[410]     = marked_out.data.inverted;
+    image[464:448] = marked_out.data.tow;
     return image;
   endfunction
 
-  function automatic epoch_out_t random_out(int c, gen_t record_gen, bit marker);
-    epoch_out_t value;
+  function automatic data_out_t random_out(int c, gen_t record_gen, bit marker);
+    data_out_t value;
     value = {
-      tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random()
+      tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(),
+      tb_random(), tb_random(), tb_random()
     };
-    value.rec.chan = chan_t'(c);
-    value.rec.gen = record_gen;
-    value.rec.latch_marker = marker;
-    value.loop.mode = loop_mode_e'(pick(3));
+    value.epoch.rec.chan = chan_t'(c);
+    value.epoch.rec.gen = record_gen;
+    value.epoch.rec.latch_marker = marker;
+    value.epoch.loop.mode = loop_mode_e'(pick(3));
     return value;
   endfunction
 
@@ -194,7 +205,7 @@ module tb_msl_meas;
       bit              slot_driven;
       bit              out_driven;
       longint unsigned threshold;
-      epoch_out_t      marked;
+      data_out_t       marked;
 
       cycle++;
       for (int i = AdvanceLatency; i > 0; i--) index_history[i] = index_history[i-1];
