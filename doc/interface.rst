@@ -512,7 +512,8 @@ Global registers
      - DE_NAV_COUNT
      - RO
      - 0
-     - navigation-bit records handed to the DMA writer, wrapping
+     - navigation-bit records handed to the DMA writer, wrapping, including
+       those the writer then drops
 
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
@@ -900,7 +901,7 @@ Epoch record (ring 0, type 1)
      - carrier increment in the rate table after this record
    * - 6, 7
      - 
-     - data-extraction fields, as in the table below
+     - 0
 
 Measurement record (ring 1, type 2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -954,8 +955,8 @@ Measurement record (ring 1, type 2)
      - 
      - data-extraction fields of the marked record, as in the table below
 
-Data-extraction fields (epoch and measurement records)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Data-extraction fields of the measurement record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These are the fields that data extraction holds for the channel after the
 record's epoch (see :doc:`navigation`). All are 0 while ``DE_CTRL.ENABLE`` is

@@ -224,8 +224,9 @@ At a complete bit:
    the buffered ones. The buffer is written as a record, and the new bit starts
    a fresh buffer.
 2. Otherwise the bit is appended. The buffer is written as a record when it
-   then holds 64 bits, or when the channel's frame sync or polarity after this
-   record differs from what it was before the record.
+   then holds 64 bits, or when FRAME_SYNC or INVERTED (see the fields below)
+   after this record differs from its value before the record. Opening or
+   failing a candidate therefore writes no record.
 
 A written record carries the bit sync, frame sync and polarity flags and the
 TOW count that hold after the record that completed the bit (TOW 0 without
@@ -268,8 +269,10 @@ record has j = 0.
 Data-extraction fields
 ----------------------
 
-After each record the unit appends these fields (``data_status_t``) to it. They
-go into beats 6 and 7 of both the epoch record and the measurement record.
+After each record the unit appends these fields (``data_status_t``) to it on
+its way to the measurement join, which puts the fields of the marked record
+into beats 6 and 7 of the measurement record. The epoch record does not carry
+them.
 
 .. list-table::
    :header-rows: 1
@@ -292,9 +295,10 @@ go into beats 6 and 7 of both the epoch record and the measurement record.
 The GPS time at the start of the record's epoch is thus
 ``(TOW - 1) * 6 s + BIT_COUNT * 20 ms + BIT_EPOCH * 1 ms``.
 
-``CH_DATA`` holds BIT_SYNC, FRAME_SYNC, INVERTED and the edge position
-``(n mod 20 - j) mod 20`` of the channel's latest record, which is the
-``edge_pos`` of a bit-sync report made at that record.
+``CH_DATA`` holds BIT_SYNC, FRAME_SYNC, INVERTED and EDGE of the channel's
+latest record. EDGE is the edge position ``(n mod 20 - j) mod 20``, which is
+the ``edge_pos`` of a bit-sync report made at that record, and 0 without bit
+sync.
 
 Resets of a channel's state
 ---------------------------
@@ -320,7 +324,8 @@ Interrupts and registers
 FRAME_SYNC (``IRQ_STATUS`` bit 9) is raised when a channel's frame state
 becomes synced. FRAME_LOSS (bit 10) is raised when a channel's frame sync is
 lost while one of its records is processed, which is a failed check, a record
-with d >= 6,000 or a loss of lock. A channel that stops, or ``DE_CTRL.ENABLE``
+with d >= 6,000 or a loss of lock. A loss of lock raises it only when the
+channel was frame synced before that record. A channel that stops, or ``DE_CTRL.ENABLE``
 being cleared, raises neither.
 
 The registers ``DE_CTRL``, ``DE_BIT_SYNC``, ``DE_MON`` and ``DE_NAV_COUNT`` are

@@ -355,7 +355,7 @@
 #define MSL_IRQ_FRAME_SYNC_MASK            0x00000200u
 #define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
 
-/* Data-extraction fields in beats 6 and 7 of epoch and measurement records */
+/* Data-extraction fields in beats 6 and 7 of the measurement record */
 #define MSL_DATA_BIT_COUNT_SHIFT           0u
 #define MSL_DATA_BIT_COUNT_MASK            0x0000FFFFu
 #define MSL_DATA_BIT_EPOCH_SHIFT           16u

@@ -517,11 +517,7 @@ module msl_top
   // Record rings
   record_t epoch_image;
 
-  always_comb begin
-    epoch_image = encode_epoch_record(data_out.epoch);
-    epoch_image[msl_data_pkg::StatusBeatsLsb+:2*RecordBeatW] =
-        msl_data_pkg::status_beats(data_out.data);
-  end
+  assign epoch_image = encode_epoch_record(data_out.epoch);
 
   msl_dma_writer u_dma_writer (
       .clk_i             (core_clk_i),

@@ -207,10 +207,9 @@ Top level
 ---------
 
 In ``msl_top`` the loop engine's ``out_valid_o``/``out_o`` now feed
-``msl_data`` only. The epoch image for ring 0 is ``encode_epoch_record`` of the
-record with the data-extraction beats added, and ``msl_meas`` takes
-``data_out_t`` and fills beats 6 and 7 of the measurement record from the
-marked record's fields. The register port, ``chan_data_o`` and the two
+``msl_data`` only. Ring 0 gets ``encode_epoch_record`` of the record that
+leaves it, and ``msl_meas`` takes ``data_out_t`` and fills beats 6 and 7 of the
+measurement record from the marked record's fields. The register port, ``chan_data_o`` and the two
 interrupt events go to ``msl_host``.
 
 Verification

@@ -158,7 +158,7 @@ package msl_data_pkg;
     return ok;
   endfunction
 
-  // Beats 6 and 7 of epoch and measurement records
+  // Beats 6 and 7 of the measurement record
   function automatic logic [2*RecordBeatW-1:0] status_beats(data_status_t status);
     logic [2*RecordBeatW-1:0] beats;
     beats        = '0;
@@ -170,7 +170,5 @@ package msl_data_pkg;
     beats[80:64] = status.tow;
     return beats;
   endfunction
-
-  localparam int unsigned StatusBeatsLsb = 6 * RecordBeatW;
 
 endpackage
