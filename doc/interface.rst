@@ -208,6 +208,18 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
 The write response of a start is returned once the start has been taken or
 refused, so a read of ``CH_STATUS`` after it shows the outcome.
 
+Acquisition can also start a channel when its search succeeds (an acquisition
+hand-off). The hand-off fills the channel's window with the search result and
+then starts the channel exactly as ``CH_CMD`` = 1 does, under the same rules.
+It writes ``CH_CFG.CODE_SOURCE`` and ``CODE_SLOT``, ``CH_SEEDS``,
+``CH_START_BLOCK``, ``CH_CODE_CHIP``, ``CH_CODE_FRAC``, ``CH_CARR_FREQ`` and
+``CH_CODE_FREQ`` and sets ``CH_CARR_PHASE`` to 0. ``CH_CFG.OPEN_LOOP`` and
+``CH_TRACK`` keep the values the host gave them. A hand-off is taken only
+between two AXI4-Lite requests. When the channel is not idle at that point, nothing is
+written and the hand-off is refused, and ``CH_STATUS.REFUSED`` and
+``IRQ_STATUS.REFUSED`` are set as for a refused host start. The refusal holds
+even when the channel becomes idle before the start reaches the scheduler.
+
 Write-backs, records, acknowledgements and measurement slots carry the
 generation. Any of them with a generation other than the channel's current one
 is dropped, so nothing from before a restart reaches the new channel or the
@@ -249,6 +261,33 @@ one to clear) and WO (reads return 0).
 
 Registers that read a 64-bit quantity hold it in two words; reading the low
 word captures the high word, which the next read of the high word returns.
+
+Unit register ranges
+~~~~~~~~~~~~~~~~~~~~
+
+The registers of the rate switch, the loop filters, acquisition, power control
+and data extraction are held in the units themselves. The host forwards every
+access in a unit's range to that unit and answers with the unit's response.
+The wstrb rule above is checked by the host, so a partial write never reaches
+a unit. An address in a unit's range that holds no register is answered with
+SLVERR, and so is every access to the range of a unit that is not built (the
+rate switch and power control, for example).
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - unit
+   * - 0x00C0 to 0x00FF
+     - rate switch
+   * - 0x0200 to 0x03FF
+     - loop filters
+   * - 0x0400 to 0x04FF
+     - acquisition
+   * - 0x0500 to 0x05FF
+     - power control
+   * - 0x0600 to 0x06FF
+     - data extraction
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -715,7 +754,7 @@ Interrupts
      - an AGC window completes
    * - 6
      - ACQ_DONE
-     - reserved for acquisition
+     - an acquisition search ends (``ACQ_STATUS.DONE`` is set)
    * - 7
      - LOSS_OF_LOCK
      - reserved for the loop filters
@@ -838,6 +877,8 @@ Where requests meet
 - ``CH_STATUS.CAUSE`` keeps the cause of the last stop until the next stop.
 - The AXI4-Lite port handles one request at a time. Write and read
   requests waiting together are taken alternately, starting with the write.
+- An acquisition hand-off waits for the request in progress to be answered.
+  A hand-off and a request waiting together are served hand-off first.
 
 Records
 -------

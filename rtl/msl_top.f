@@ -32,6 +32,7 @@ rtl/data/msl_data.sv
 rtl/meas/msl_meas.sv
 rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
+rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
 rtl/msl_top.sv

@@ -350,51 +350,20 @@ module msl_top
   );
 
   // Data extraction
-  // The host does not yet forward 0x0600-0x06FF, take CH_DATA or raise the frame interrupts, and
-  // the loop engine takes no bit-sync report, so those ports are tied off or left open here.
-  logic                                 data_valid;
-  data_out_t                            data_out;
-  logic                                 nav_valid;
-  record_t                              nav_rec;
-  logic                                 data_reg_req_valid;
-  unit_reg_req_t                        data_reg_req;
-  logic                                 data_reg_rsp_valid;
-  unit_reg_rsp_t                        data_reg_rsp;
-  logic                                 bit_sync_valid;
-  bit_sync_t                            bit_sync;
-  logic          [NumChannels-1:0][7:0] chan_data;
-  logic                                 frame_sync;
-  logic                                 frame_loss;
+  // The loop engine takes no bit-sync report yet, so it is left open here.
+  logic                                                     data_valid;
+  data_out_t                                                data_out;
+  logic                                                     nav_valid;
+  record_t                                                  nav_rec;
+  logic                                                     bit_sync_valid;
+  bit_sync_t                                                bit_sync;
+  logic                                                     frame_sync;
+  logic                                                     frame_loss;
+  logic      [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
-  assign data_reg_req_valid = 1'b0;
-  assign data_reg_req       = '0;
+  logic                                                     unused_bit_sync;
 
-  msl_data u_data (
-      .clk_i           (core_clk_i),
-      .rst_ni          (core_rst_n),
-      .in_valid_i      (out_valid),
-      .in_i            (out),
-      .status_i        (chan_status),
-      .reg_req_valid_i (data_reg_req_valid),
-      .reg_req_i       (data_reg_req),
-      .reg_rsp_valid_o (data_reg_rsp_valid),
-      .reg_rsp_o       (data_reg_rsp),
-      .out_valid_o     (data_valid),
-      .out_o           (data_out),
-      .nav_valid_o     (nav_valid),
-      .nav_rec_o       (nav_rec),
-      .bit_sync_valid_o(bit_sync_valid),
-      .bit_sync_o      (bit_sync),
-      .chan_data_o     (chan_data),
-      .frame_sync_o    (frame_sync),
-      .frame_loss_o    (frame_loss)
-  );
-
-  logic unused_data_ports;
-
-  assign unused_data_ports = ^{
-      data_reg_rsp_valid, data_reg_rsp, bit_sync_valid, bit_sync, chan_data, frame_sync, frame_loss
-  };
+  assign unused_bit_sync = ^{bit_sync_valid, bit_sync};
 
   // Measurements
   logic           meas_rec_valid;
@@ -429,89 +398,190 @@ module msl_top
 
   assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
 
+  // Unit events, held at zero until their units land
+  logic acq_done;
+  logic loss_of_lock;
+
+  assign acq_done     = 1'b0;
+  assign loss_of_lock = 1'b0;
+
+  // Acquisition hand-off, idle until acquisition lands
+  logic         acq_handoff_valid;
+  logic         acq_handoff_ready;
+  acq_handoff_t acq_handoff;
+  logic         acq_handoff_done;
+  logic         acq_handoff_refused;
+
+  assign acq_handoff_valid = 1'b0;
+  assign acq_handoff       = '0;
+
+  // Unit register ports
+  logic          [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t                   unit_req;
+  logic          [NumRegUnits-1:0] unit_rsp_valid;
+  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
+
+  assign unit_rsp_valid[UnitNone] = 1'b0;
+  assign unit_rsp[UnitNone]       = '0;
+
+  // Rate switch and power control are not built and answer every access with SLVERR
+  msl_reg_unit_absent u_rate_switch_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitRateSwitch]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitRateSwitch]),
+      .rsp_o      (unit_rsp[UnitRateSwitch])
+  );
+
+  msl_reg_unit_absent u_power_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitPower]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitPower]),
+      .rsp_o      (unit_rsp[UnitPower])
+  );
+
+  // Replaced by the loop engine's register port
+  msl_reg_unit_absent u_loop_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitLoop]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitLoop]),
+      .rsp_o      (unit_rsp[UnitLoop])
+  );
+
+  // Replaced by the acquisition engine's register port
+  msl_reg_unit_absent u_acq_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitAcq]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitAcq]),
+      .rsp_o      (unit_rsp[UnitAcq])
+  );
+
+  // Data extraction, inline between the loop engine and the record writer
+  msl_data u_data (
+      .clk_i           (core_clk_i),
+      .rst_ni          (core_rst_n),
+      .in_valid_i      (out_valid),
+      .in_i            (out),
+      .status_i        (chan_status),
+      .reg_req_valid_i (unit_req_valid[UnitData]),
+      .reg_req_i       (unit_req),
+      .reg_rsp_valid_o (unit_rsp_valid[UnitData]),
+      .reg_rsp_o       (unit_rsp[UnitData]),
+      .out_valid_o     (data_valid),
+      .out_o           (data_out),
+      .nav_valid_o     (nav_valid),
+      .nav_rec_o       (nav_rec),
+      .bit_sync_valid_o(bit_sync_valid),
+      .bit_sync_o      (bit_sync),
+      .chan_data_o     (chan_data),
+      .frame_sync_o    (frame_sync),
+      .frame_loss_o    (frame_loss)
+  );
+
   // Host port
   msl_host u_host (
-      .clk_i             (core_clk_i),
-      .rst_ni            (core_rst_n),
-      .s_axil_awaddr_i   (s_axil_awaddr_i),
-      .s_axil_awprot_i   (s_axil_awprot_i),
-      .s_axil_awvalid_i  (s_axil_awvalid_i),
-      .s_axil_awready_o  (s_axil_awready_o),
-      .s_axil_wdata_i    (s_axil_wdata_i),
-      .s_axil_wstrb_i    (s_axil_wstrb_i),
-      .s_axil_wvalid_i   (s_axil_wvalid_i),
-      .s_axil_wready_o   (s_axil_wready_o),
-      .s_axil_bresp_o    (s_axil_bresp_o),
-      .s_axil_bvalid_o   (s_axil_bvalid_o),
-      .s_axil_bready_i   (s_axil_bready_i),
-      .s_axil_araddr_i   (s_axil_araddr_i),
-      .s_axil_arprot_i   (s_axil_arprot_i),
-      .s_axil_arvalid_i  (s_axil_arvalid_i),
-      .s_axil_arready_o  (s_axil_arready_o),
-      .s_axil_rdata_o    (s_axil_rdata_o),
-      .s_axil_rresp_o    (s_axil_rresp_o),
-      .s_axil_rvalid_o   (s_axil_rvalid_o),
-      .s_axil_rready_i   (s_axil_rready_i),
-      .irq_o             (irq_o),
-      .fe_cfg_o          (fe_cfg),
-      .fe_enable_o       (fe_enable_o),
-      .rate_k_o          (rate_k),
-      .stall_limit_o     (stall_limit),
-      .agc_window_o      (agc_window),
-      .agc_restart_o     (agc_restart),
-      .stream_clear_o    (stream_clear),
-      .stream_break_i    (stream_break),
-      .break_i           (stream_break_pulse),
-      .clearing_i        (fifo_clearing),
-      .lost_count_i      (lost_count),
-      .sample_index_i    (sample_index),
-      .agc_stats_i       (agc_stats),
-      .agc_seq_i         (agc_seq),
-      .agc_done_i        (agc_done),
-      .code_gen_cfg_o    (code_gen_cfg),
-      .track_cfg_o       (track_cfg),
-      .code_cfg_o        (code_cfg),
-      .open_loop_o       (open_loop),
-      .start_valid_o     (start_valid),
-      .start_ready_i     (start_ready),
-      .start_done_i      (start_done),
-      .start_o           (start),
-      .stop_valid_o      (stop_valid),
-      .stop_chan_o       (stop_chan),
-      .ol_valid_o        (ol_valid),
-      .ol_o              (ol_update),
-      .chan_status_i     (chan_status),
-      .chan_active_i     (chan_active),
-      .chan_stopped_i    (chan_stopped),
-      .refused_i         (start_refused),
-      .ack_valid_i       (ack_valid),
-      .ack_i             (ack),
-      .lane_enable_i     (lane_clk_en),
-      .meas_cfg_o        (meas_cfg),
-      .meas_enable_set_o (meas_enable_set),
-      .meas_next_i       (latch_sample),
-      .meas_done_seq_i   (meas_done_seq),
-      .meas_done_count_i (meas_done_count),
-      .meas_done_i       (meas_done),
-      .cm_req_o          (cm_req),
-      .cm_we_o           (cm_we),
-      .cm_addr_o         (cm_addr),
-      .cm_wdata_o        (cm_wdata),
-      .cm_ack_i          (cm_ack),
-      .cm_rdata_i        (cm_rdata),
-      .ring_enable_o     (ring_enable),
-      .ring_base_o       (ring_base),
-      .ring_size_log2_o  (ring_size_log2),
-      .ring_read_index_o (ring_read_index),
-      .ring_sync_o       (ring_sync),
-      .ring_restart_o    (ring_restart),
-      .ring_drops_clear_o(ring_drops_clear),
-      .ring_write_index_i(ring_write_index),
-      .ring_drops_i      (ring_drops),
-      .ring_halted_i     (ring_halted),
-      .ring_resp_i       (ring_resp),
-      .ring_full_i       (ring_full),
-      .ring_error_i      (ring_error)
+      .clk_i                (core_clk_i),
+      .rst_ni               (core_rst_n),
+      .s_axil_awaddr_i      (s_axil_awaddr_i),
+      .s_axil_awprot_i      (s_axil_awprot_i),
+      .s_axil_awvalid_i     (s_axil_awvalid_i),
+      .s_axil_awready_o     (s_axil_awready_o),
+      .s_axil_wdata_i       (s_axil_wdata_i),
+      .s_axil_wstrb_i       (s_axil_wstrb_i),
+      .s_axil_wvalid_i      (s_axil_wvalid_i),
+      .s_axil_wready_o      (s_axil_wready_o),
+      .s_axil_bresp_o       (s_axil_bresp_o),
+      .s_axil_bvalid_o      (s_axil_bvalid_o),
+      .s_axil_bready_i      (s_axil_bready_i),
+      .s_axil_araddr_i      (s_axil_araddr_i),
+      .s_axil_arprot_i      (s_axil_arprot_i),
+      .s_axil_arvalid_i     (s_axil_arvalid_i),
+      .s_axil_arready_o     (s_axil_arready_o),
+      .s_axil_rdata_o       (s_axil_rdata_o),
+      .s_axil_rresp_o       (s_axil_rresp_o),
+      .s_axil_rvalid_o      (s_axil_rvalid_o),
+      .s_axil_rready_i      (s_axil_rready_i),
+      .irq_o                (irq_o),
+      .fe_cfg_o             (fe_cfg),
+      .fe_enable_o          (fe_enable_o),
+      .rate_k_o             (rate_k),
+      .stall_limit_o        (stall_limit),
+      .agc_window_o         (agc_window),
+      .agc_restart_o        (agc_restart),
+      .stream_clear_o       (stream_clear),
+      .stream_break_i       (stream_break),
+      .break_i              (stream_break_pulse),
+      .clearing_i           (fifo_clearing),
+      .lost_count_i         (lost_count),
+      .sample_index_i       (sample_index),
+      .agc_stats_i          (agc_stats),
+      .agc_seq_i            (agc_seq),
+      .agc_done_i           (agc_done),
+      .code_gen_cfg_o       (code_gen_cfg),
+      .track_cfg_o          (track_cfg),
+      .code_cfg_o           (code_cfg),
+      .open_loop_o          (open_loop),
+      .start_valid_o        (start_valid),
+      .start_ready_i        (start_ready),
+      .start_done_i         (start_done),
+      .start_o              (start),
+      .stop_valid_o         (stop_valid),
+      .stop_chan_o          (stop_chan),
+      .ol_valid_o           (ol_valid),
+      .ol_o                 (ol_update),
+      .chan_status_i        (chan_status),
+      .chan_active_i        (chan_active),
+      .chan_stopped_i       (chan_stopped),
+      .refused_i            (start_refused),
+      .ack_valid_i          (ack_valid),
+      .ack_i                (ack),
+      .lane_enable_i        (lane_clk_en),
+      .chan_data_i          (chan_data),
+      .acq_done_i           (acq_done),
+      .loss_of_lock_i       (loss_of_lock),
+      .frame_sync_i         (frame_sync),
+      .frame_loss_i         (frame_loss),
+      .acq_handoff_valid_i  (acq_handoff_valid),
+      .acq_handoff_ready_o  (acq_handoff_ready),
+      .acq_handoff_i        (acq_handoff),
+      .acq_handoff_done_o   (acq_handoff_done),
+      .acq_handoff_refused_o(acq_handoff_refused),
+      .unit_req_valid_o     (unit_req_valid),
+      .unit_req_o           (unit_req),
+      .unit_rsp_valid_i     (unit_rsp_valid),
+      .unit_rsp_i           (unit_rsp),
+      .meas_cfg_o           (meas_cfg),
+      .meas_enable_set_o    (meas_enable_set),
+      .meas_next_i          (latch_sample),
+      .meas_done_seq_i      (meas_done_seq),
+      .meas_done_count_i    (meas_done_count),
+      .meas_done_i          (meas_done),
+      .cm_req_o             (cm_req),
+      .cm_we_o              (cm_we),
+      .cm_addr_o            (cm_addr),
+      .cm_wdata_o           (cm_wdata),
+      .cm_ack_i             (cm_ack),
+      .cm_rdata_i           (cm_rdata),
+      .ring_enable_o        (ring_enable),
+      .ring_base_o          (ring_base),
+      .ring_size_log2_o     (ring_size_log2),
+      .ring_read_index_o    (ring_read_index),
+      .ring_sync_o          (ring_sync),
+      .ring_restart_o       (ring_restart),
+      .ring_drops_clear_o   (ring_drops_clear),
+      .ring_write_index_i   (ring_write_index),
+      .ring_drops_i         (ring_drops),
+      .ring_halted_i        (ring_halted),
+      .ring_resp_i          (ring_resp),
+      .ring_full_i          (ring_full),
+      .ring_error_i         (ring_error)
   );
 
   // Record rings
@@ -568,6 +638,13 @@ module msl_top
   logic unused_capture;
 
   assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
+
+  // Unused until acquisition is built, and the empty unit slot
+  logic unused_handoff;
+  logic unused_unit_slot;
+
+  assign unused_handoff   = ^{acq_handoff_ready, acq_handoff_done, acq_handoff_refused};
+  assign unused_unit_slot = unit_req_valid[UnitNone];
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
               core_clk_i, core_rst_n)
