@@ -69,10 +69,9 @@ apart as well.
 
 Two records of one channel are never in the pipeline together: the lane posts
 a channel's next record only after the loop engine has acknowledged the last
-one, and a block of samples lies between them. An assertion checks that a
-record never arrives while a record of its channel is still within eight
-cycles of its arrival, which is what the seven-cycle read-to-write distance
-needs. No forwarding path is built.
+one, and a block of samples lies between them. An assertion checks that two
+records of one channel arrive at least eight cycles apart, which is what the
+seven-cycle read-to-write distance needs. No forwarding path is built.
 
 Nothing in the unit can stall. The DMA writer takes navigation-bit records into
 its own 8-record buffer for ring 2 and drops and counts them when it is full.

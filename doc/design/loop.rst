@@ -116,7 +116,9 @@ its channel when the slot is valid and of the same generation. The claim goes
 into a two-entry queue, because a slot write has the RAM port first. The record
 is assembled from the slot, the marked record and the latch sample of the
 slot's sequence (the current or the previous latch), and is encoded as in the
-measurement record of the interface document.
+measurement record of the interface document. The marked record arrives as
+``data_out_t`` from data extraction, and its data-extraction fields fill beats
+6 and 7.
 
 A latch completes once it has advanced and every slot that was live at the
 advance has been joined or discarded. The record count counts every record

@@ -48,6 +48,10 @@ software is `include/msl_regs.h`.
   configuration carry at the prompt boundary, measurement latch.
 - Loop-engine framework: mailboxes, round-robin grant, start arithmetic,
   open-loop rates. Measurement unit with latch sequence and record join.
+- Data extraction: 20-position bit-sync histogram, bit sums aligned to the
+  edge, preamble search in both polarities with parity, second-preamble and
+  TOW confirmation, navigation-bit records on ring 2, bit position taken from
+  the epoch number across skipped epochs.
 - AXI4-Lite registers, interrupts, counters, and the AXI4 write master with
   three record rings.
 
@@ -102,18 +106,21 @@ Each line is a feature not yet built, a target not met or not measured, or a
 weakness found by a test, a proof or by reading the design.
 
 - Acquisition, the loop discriminators and filters (DLL, FLL, PLL, lock
-  detectors, C/N0), data extraction, power control beyond the lane clock gate
+  detectors, C/N0), power control beyond the lane clock gate
   (per-unit clock enables, SRAM sleep, duty-cycle sequencer), the sample-rate
   switch and the propagation and rescale commands are not built. Their
-  registers answer SLVERR, `fe_rate_switch_o` is never asserted, no
-  navigation-bit record is written, and epoch records carry loop mode 0, lock
-  0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
+  registers answer SLVERR, `fe_rate_switch_o` is never asserted, and epoch
+  records carry loop mode 0, lock 0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
   their cases in `doc/test_plan.rst`.
 - Not measured, since those units are missing: PLL lock for two seconds at
   35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
   model, cold acquisition in 560,000 cycles, 95% of 40 acquisition trials,
   navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
+- The bit-sync report of data extraction is not yet taken by the loop engine,
+  so coherent windows do not restart at bit edges. Skipped epochs and loss of
+  lock reach data extraction only in its unit test, because the duty-cycle
+  sequencer and the loop filters that produce them are not built.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
   slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
   global routes). Its sum stage has since been split, which raised its
