@@ -9,7 +9,7 @@ BUILDS := lint/common.f:msl_common_lint_top rtl/msl_top.f:msl_top
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include lint/verilator.vlt
 BUILD := build
 
-.PHONY: all lint elab test formal mutants clean
+.PHONY: all lint elab test test-long formal mutants clean
 
 all: lint elab test
 
@@ -35,6 +35,10 @@ elab:
 
 test:
 	@scripts/run_tests.sh dv/tests.list $(BUILD)/tests
+
+# Frame-sync tests need 8 to 20 s of signal each, 15 to 35 minutes of simulation
+test-long:
+	@TEST_TIMEOUT=3600 scripts/run_tests.sh dv/tests_long.list $(BUILD)/tests_long
 
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal

@@ -20,6 +20,15 @@ and pulses. ``dv/unit/model`` checks the model against independent
 computations (the C/A code table, the phase-selector form of the code, the
 start arithmetic example, a per-sample recomputation of the sums).
 
+Data extraction has its own model in ``dv/model/msl_data.*``, written from
+:doc:`navigation` alone. It takes a channel's epoch records in the order they
+leave the loop engine and gives the data-extraction fields of every record,
+``CH_DATA``, the bit-sync report, the navigation-bit records and beats 6 and 7
+of the measurement records. Its self-test feeds it prompt sums made straight
+from the synthesizer's navigation bits and checks bit edges, bits, bit counts
+and TOW against those bits, across gaps, slips, the epoch-number wrap and
+false preambles that fail the parity, the TOW or the 300-bit confirmation.
+
 Top-level tests
 ---------------
 
@@ -80,6 +89,48 @@ software would. Each record is compared field for field with the model.
      - all 32 C/A PRNs from seed settings
    * - ``lane_duty``
      - lane-enable share for 12 channels at 8 MHz complex
+   * - ``nav_bits``
+     - bit sync on two channels whose bit edge falls inside a 20 ms coherent
+       sum, one with the carrier half a cycle off, navigation-bit and
+       measurement records, ``CH_DATA``, ``DE_MON`` and ``DE_NAV_COUNT``
+   * - ``nav_ring_full``
+     - ring 2 of one record never read, drops counted, epoch records of four
+       channels unaffected
+   * - ``nav_resets``
+     - each reset alone after bit sync with a data-extraction access in the
+       first cycle after it, reset values, bit sync found again on the
+       restarted channels
+
+The data-extraction tests run at 4.092 MHz complex with the core at 1.5 times
+the sample clock, open loop with the synthesizer's frequencies and carrier
+phase. Before any simulation they check that the model run gives the planned
+case (bit edge, frame sync at the planned bit, the false candidate and its
+failure), and they compare the model with the synthesizer's bits, bit counts
+and TOW.
+
+Long runs
+---------
+
+Frame sync needs two preambles 300 bits apart, so these tests need 8 to 20 s of
+signal and 15 to 35 minutes of simulation each. ``make test-long`` runs them
+from ``dv/tests_long.list``, outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``nav_frame``
+     - frame sync on a channel in phase and on one half a cycle off (inverted),
+       epoch, measurement and navigation-bit records with BIT_COUNT and TOW
+   * - ``nav_slip``
+     - a 180-degree carrier jump while the first candidate is open, and one
+       after frame sync, which is lost at the next preamble and found again
+       inverted one subframe later
+   * - ``nav_false_preamble``
+     - a false preamble at the start of a data word, which passes the parity
+       and fails the 300-bit confirmation, so that the true preamble after it
+       is confirmed one subframe later
 
 Unit testbenches
 ----------------
@@ -152,3 +203,10 @@ units. Each must run against the model.
        rate is converted
    * - latch in off time, rescale racing a record
      - as in the design review rows R3, R4 and R8
+   * - bit sync and frame sync across a duty-cycle gap whose length is not a
+       multiple of 20 ms
+     - 4.092 MHz, bit sync found before the gap and frame sync after it, an off
+       time of 733 blocks; BIT_EPOCH, BIT_COUNT and TOW in the measurement
+       records after the wake and the navigation bits match the model. The
+       model side is in the self-test (gaps of 1,234, 25 and 5,999 epochs), the
+       top-level test waits for the duty-cycle sequencer

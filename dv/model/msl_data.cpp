@@ -11,7 +11,6 @@ namespace {
 
 constexpr uint32_t kPreambleNormal = 0x8B;
 constexpr uint32_t kPreambleInverted = 0x74;
-constexpr uint32_t kShiftMask = (1u << 18) - 1;
 constexpr uint32_t kTowMask = (1u << 17) - 1;
 constexpr uint32_t kBinLimit = 255;
 constexpr uint32_t kRunLimit = 63;
@@ -41,9 +40,35 @@ uint64_t beat6(const DataStatus& status) {
 
 uint32_t preamble(bool polarity) { return polarity ? kPreambleInverted : kPreambleNormal; }
 
+// Data bits d1 to d24 in each parity equation, and whether it starts from D29* (else D30*)
+constexpr int kParityTerms[6][15] = {
+    {1, 2, 3, 5, 6, 10, 11, 12, 13, 14, 17, 18, 20, 23, 0},
+    {2, 3, 4, 6, 7, 11, 12, 13, 14, 15, 18, 19, 21, 24, 0},
+    {1, 3, 4, 5, 7, 8, 12, 13, 14, 15, 16, 19, 20, 22, 0},
+    {2, 4, 5, 6, 8, 9, 13, 14, 15, 16, 17, 20, 21, 23, 0},
+    {1, 3, 5, 6, 7, 9, 10, 14, 15, 16, 17, 18, 21, 22, 24},
+    {3, 5, 6, 8, 9, 10, 11, 13, 15, 19, 22, 23, 24, 0, 0},
+};
+constexpr bool kFromD29[6] = {true, false, true, false, false, true};
+
 uint64_t low_mask(uint32_t count) { return count >= 64 ? ~0ull : ((1ull << count) - 1); }
 
 }  // namespace
+
+// Parity of a word: D_i = r[30 - i], D29* = r[31], D30* = r[30], and d_i = D_i ^ D30*
+bool word_parity(uint32_t shift) {
+  auto raw = [shift](int i) { return (shift >> (30 - i)) & 1; };
+  const uint32_t d29_star = (shift >> 31) & 1;
+  const uint32_t d30_star = (shift >> 30) & 1;
+  for (int bit = 0; bit < 6; ++bit) {
+    uint32_t value = kFromD29[bit] ? d29_star : d30_star;
+    for (int term : kParityTerms[bit]) {
+      if (term) value ^= raw(term) ^ d30_star;
+    }
+    if (value != raw(25 + bit)) return false;
+  }
+  return true;
+}
 
 // Registers
 
@@ -226,7 +251,7 @@ DataStep DataChannel::push(const EpochRecord& record) {
 void DataChannel::complete_bit(const EpochRecord& record, DataStep* step) {
   const bool raw = sum_ < 0;
   run_ = std::min(run_ + 1, kRunLimit);
-  shift_ = ((shift_ << 1) | (raw ? 1u : 0u)) & kShiftMask;
+  shift_ = (shift_ << 1) | (raw ? 1u : 0u);
   step->bit_complete = true;
   step->bit.valid = true;
   step->bit.raw_bit = raw;
@@ -267,6 +292,7 @@ void DataChannel::complete_bit(const EpochRecord& record, DataStep* step) {
 }
 
 bool DataChannel::check_candidate() {
+  if ((k_ == 29 || k_ == 59) && run_ >= 32) return word_parity(shift_);
   if (k_ == 46) {
     stored_tow_ = tow_of(shift_);
     if (stored_tow_ > kTowLimit) return false;

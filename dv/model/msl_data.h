@@ -121,7 +121,7 @@ class DataChannel {
   uint32_t bins_[kBitEpochs] = {};
   int64_t sum_ = 0;
   uint32_t run_ = 0;
-  uint32_t shift_ = 0;  // last 18 raw bits, newest in bit 0
+  uint32_t shift_ = 0;  // last 32 raw bits, newest in bit 0
   Frame frame_ = kSearch;
   bool polarity_ = false;
   uint32_t k_ = 0;
@@ -145,8 +145,9 @@ struct DataRun {
 
 DataRun run_data(const DataConfig& config, const ChannelResult& channel);
 
-// Decoded TOW of the HOW word from the last 18 raw bits, and the count that follows
+// Decoded TOW of the HOW word from the last raw bits, and the count that follows
 uint32_t tow_of(uint32_t shift);
+bool word_parity(uint32_t shift);  // parity of the word whose last bit is in bit 0, with D29* and D30* above it
 uint32_t next_tow(uint32_t tow);
 uint32_t ch_data_value(const DataStatus& status, uint16_t epoch);
 

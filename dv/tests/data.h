@@ -56,6 +56,8 @@ struct CarrierJump {
   double cycles = 0.5;
 };
 
+struct DataOutcome;
+
 struct DataPlan {
   msl::synth::Config synth;
   size_t samples = 0;
@@ -74,6 +76,9 @@ struct DataPlan {
 
   // Host actions at a pause, after CH_DATA has been compared
   std::function<void(tb::Env&, uint64_t sample)> at_pause;
+
+  // Checks that the model run gives the planned case, before any simulation time is spent
+  std::function<void(tb::Tb&, const DataOutcome&)> check_model;
 };
 
 inline std::string channel_name(int channel) { return "channel " + std::to_string(channel); }
@@ -309,7 +314,17 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
     outcome.data.push_back(msl::model::run_data(plan.data, channel));
 
   // Host setup before any sample arrives
+  for (size_t run = 0; run < plan.channels.size(); run++) {
+    const msl::model::DataRun& data = outcome.data[run];
+    std::printf("model %s: %zu records, bit sync at epoch %d (synthesized edge %d), %zu frame syncs, %zu losses, "
+                "%zu navigation records\n",
+                channel_name(plan.channels[run].channel).c_str(), data.steps.size(),
+                data.reports.empty() ? -1 : static_cast<int>(data.reports[0].epoch), outcome.truth[run].edge,
+                data.frame_sync_events, data.frame_loss_events, data.nav.size());
+  }
   check_truth(tb, plan, outcome);
+  if (plan.check_model) plan.check_model(tb, outcome);
+  if (tb.error_count()) tb.fail("model or stimulus wrong, nothing simulated");
   env.bring_up();
   env.clear_status();
   env.axil.write_ok(MSL_IRQ_STATUS, kAllIrq);
@@ -382,6 +397,7 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
   std::sort(pauses.begin(), pauses.end());
   for (uint64_t pause : pauses) {
     uint64_t position = pause / kSamplesPerBlock * kSamplesPerBlock + kSamplesPerBlock / 2;
+    if (position + 2 * kSamplesPerBlock > pins.size()) tb.fail("pause at sample " + std::to_string(position) + " is past the stimulus");
     env.fe.run_to(position);
     while (env.fe.taken() < position) env.run_polling(4000, readers);
     env.run_polling(30000, readers);

@@ -1,5 +1,6 @@
 // Self-tests of the data-extraction model against the synthesizer's navigation data
 #include <cstdio>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -41,6 +42,7 @@ struct Stream {
   uint32_t generation = 1;
   uint32_t mode = 0;
   bool lock = false;
+  std::map<uint64_t, int> forced;  // data bits that replace the synthesizer's
 };
 
 // What record m of a stream holds
@@ -60,7 +62,8 @@ Truth truth_of(const Stream& stream, synth::NavData& nav, size_t index) {
   truth.j = static_cast<uint32_t>(truth.epoch % model::kBitEpochs);
   truth.k = static_cast<uint32_t>(bit % model::kSubframeBits);
   truth.tow = kFirstTow + static_cast<uint32_t>(bit / model::kSubframeBits);
-  truth.bit = nav.bit(bit);
+  const auto found = stream.forced.find(bit);
+  truth.bit = found == stream.forced.end() ? nav.bit(bit) : found->second;
   truth.inverted = stream.inverted != (index >= stream.flip_at);
   return truth;
 }
@@ -281,62 +284,96 @@ void test_slip() {
   check(wrong_nav_bits(stream, fed, run, &bits) == 0, "navigation bits corrected after the slip");
 }
 
-// False preambles in the data, each opening a candidate that must fail. The candidate's frame state is
-// followed record by record: it opens at the false preamble's last bit and fails at the bit named.
+// False preambles in the data, each opening a candidate that must fail. The frame state is followed record by
+// record: the false candidate opens at its last preamble bit and fails at the bit named, and the true preamble
+// after it is confirmed.
 struct FalseCase {
+  const char* what;
   uint64_t seed;
-  uint64_t first_bit;    // stream start
-  uint64_t false_bit;    // first bit of the false preamble
-  bool repeats;          // the same pattern follows 300 bits later, so only the TOW check rejects it
-  uint64_t failing_bit;  // the candidate's last bit
+  uint64_t first_bit;  // stream start
+  uint64_t open_bit;   // last bit of the false preamble
+  uint64_t fail_bit;
+  uint64_t sync_bit;
+  std::map<uint64_t, int> forced;
 };
 
-uint32_t pattern_at(synth::NavData& nav, uint64_t bit) {
+uint32_t pattern_at(const Stream& stream, synth::NavData& nav, uint64_t last_bit) {
   uint32_t value = 0;
-  for (uint64_t n = bit; n < bit + 8; ++n) value = (value << 1) | static_cast<uint32_t>(nav.bit(n));
+  for (uint64_t bit = last_bit - 7; bit <= last_bit; ++bit) {
+    const auto found = stream.forced.find(bit);
+    value = (value << 1) | static_cast<uint32_t>(found == stream.forced.end() ? nav.bit(bit) : found->second);
+  }
   return value;
+}
+
+// A copy of subframe 0's TLM and HOW, with the two bits before it cleared as a word 10 would end
+std::map<uint64_t, int> copy_tlm_how(uint64_t seed, std::initializer_list<uint64_t> places) {
+  synth::NavData nav(kFirstTow, seed);
+  std::map<uint64_t, int> forced;
+  for (uint64_t place : places) {
+    forced[place - 2] = 0;
+    forced[place - 1] = 0;
+    for (uint64_t bit = 0; bit < 60; ++bit) forced[place + bit] = nav.bit(bit);
+  }
+  return forced;
 }
 
 void test_false_preamble() {
   const FalseCase cases[] = {
-      {136, 250, 292, false, 292 + 307},  // rejected by the 300-bit confirmation
-      {334, 100, 145, true, 145 + 346},   // rejected by the TOW count
+      {"word-aligned, rejected 300 bits later", 333, 225, 277, 577, 946, {}},
+      {"rejected by the TLM parity", 1, 60, 120, 142, 646, {}},
+      {"TLM and HOW copied 300 bits apart, rejected by the TOW", 7, 60, 127, 466, 946, copy_tlm_how(7, {120, 420})},
   };
   for (const FalseCase& false_case : cases) {
-    const std::string name = "false preamble of seed " + std::to_string(false_case.seed) + ": ";
-    synth::NavData nav(kFirstTow, false_case.seed);
-    const uint32_t found = pattern_at(nav, false_case.false_bit);
-    const uint32_t later = pattern_at(nav, false_case.false_bit + 300);
-    check((found == 0x8B || found == 0x74) && (later == found) == false_case.repeats, name + "stream holds the case");
-
+    const std::string name = std::string("false preamble ") + false_case.what + ": ";
     Stream stream;
     stream.data_seed = false_case.seed;
     stream.first_epoch = 20 * false_case.first_bit;
     stream.first_number = 777;
-    stream.count = 20 * (960 - false_case.first_bit);
+    stream.count = 20 * (false_case.sync_bit + 5 - false_case.first_bit);
+    stream.forced = false_case.forced;
+    synth::NavData nav(kFirstTow, false_case.seed);
+    const uint32_t found = pattern_at(stream, nav, false_case.open_bit);
+    check((found == 0x8B || found == 0x74) && false_case.open_bit % 300 != 7, name + "stream holds a false preamble");
+
     const Fed fed = feed(stream);
     model::DataConfig config = enabled();
-    config.count = 8;
-    config.margin = 4;
+    config.count = 6;
+    config.margin = 3;
     const model::DataRun run = model::run_data(config, as_channel(fed));
     auto index_of = [&](uint64_t bit) { return static_cast<size_t>(20 * (bit - false_case.first_bit) + 19); };
 
-    // Frame state over the run: search, the false candidate, search, the true candidate of bit 600, synced
-    const size_t opened = index_of(false_case.false_bit + 7);
-    const size_t failed_at = index_of(false_case.failing_bit);
-    const size_t true_open = index_of(607);
-    const size_t synced = index_of(946);
+    const size_t opened = index_of(false_case.open_bit);
+    const size_t failed_at = index_of(false_case.fail_bit);
+    const size_t true_open = index_of(false_case.sync_bit - 339);
+    const size_t synced = index_of(false_case.sync_bit);
     bool right = run.steps[opened - 20].frame == 0;
     for (size_t n = opened; n < failed_at; ++n) right &= run.steps[n].frame == 1;
-    for (size_t n = failed_at; n < true_open; ++n) right &= run.steps[n].frame == 0;
+    right &= run.steps[failed_at].frame == 0 && run.steps[true_open - 20].frame == 0;
     for (size_t n = true_open; n < synced; ++n) right &= run.steps[n].frame == 1;
     right &= run.steps[synced].frame == 2 && run.steps[synced].frame_sync_event;
-    check(right, name + "candidate opens at bit " + std::to_string(false_case.false_bit + 7) + " and fails at bit " +
-                     std::to_string(false_case.failing_bit) + ", the true preamble of bit 600 is confirmed at bit 946");
+    check(right, name + "candidate from bit " + std::to_string(false_case.open_bit) + " to " +
+                     std::to_string(false_case.fail_bit) + ", frame sync at bit " + std::to_string(false_case.sync_bit));
     const Agreement result = agree(stream, fed, run);
     check(result.wrong_frame == 0 && run.frame_sync_events == 1 && run.frame_loss_events == 0,
           name + "frame sync only on the true preamble");
   }
+}
+
+// Word parity against the synthesizer's encoder, in both polarities
+void test_parity() {
+  synth::Random random(11);
+  bool right = true;
+  for (int trial = 0; trial < 200; ++trial) {
+    const uint32_t data = static_cast<uint32_t>(random.next()) & 0xFFFFFF;
+    const int d29 = random.next() & 1;
+    const int d30 = random.next() & 1;
+    const uint32_t shift = static_cast<uint32_t>(d29) << 31 | static_cast<uint32_t>(d30) << 30 |
+                           synth::gps_encode_word(data, d29, d30);
+    right &= model::word_parity(shift) && model::word_parity(~shift);
+    for (int bit = 0; bit < 32; ++bit) right &= !model::word_parity(shift ^ (1u << bit));
+  }
+  check(right, "word parity holds for encoded words, inverted or not, and fails for any single error");
 }
 
 // Histogram rules: COUNT, MARGIN, only d = 1 and non-FLL records count
@@ -480,6 +517,7 @@ int main() {
   test_gaps();
   test_slip();
   test_false_preamble();
+  test_parity();
   test_histogram();
   test_resets();
   test_tow();
