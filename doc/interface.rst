@@ -208,6 +208,18 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
 The write response of a start is returned once the start has been taken or
 refused, so a read of ``CH_STATUS`` after it shows the outcome.
 
+Acquisition can also start a channel when its search succeeds (an acquisition
+hand-off). The hand-off fills the channel's window with the search result and
+then starts the channel exactly as ``CH_CMD`` = 1 does, under the same rules.
+It writes ``CH_CFG.CODE_SOURCE`` and ``CODE_SLOT``, ``CH_SEEDS``,
+``CH_START_BLOCK``, ``CH_CODE_CHIP``, ``CH_CODE_FRAC``, ``CH_CARR_FREQ`` and
+``CH_CODE_FREQ`` and sets ``CH_CARR_PHASE`` to 0. ``CH_CFG.OPEN_LOOP`` and
+``CH_TRACK`` keep the values the host gave them. A hand-off is taken only
+between two AXI4-Lite requests. When the channel is not idle at that point, nothing is
+written and the hand-off is refused, and ``CH_STATUS.REFUSED`` and
+``IRQ_STATUS.REFUSED`` are set as for a refused host start. The refusal holds
+even when the channel becomes idle before the start reaches the scheduler.
+
 Write-backs, records, acknowledgements and measurement slots carry the
 generation. Any of them with a generation other than the channel's current one
 is dropped, so nothing from before a restart reaches the new channel or the
@@ -249,6 +261,33 @@ one to clear) and WO (reads return 0).
 
 Registers that read a 64-bit quantity hold it in two words; reading the low
 word captures the high word, which the next read of the high word returns.
+
+Unit register ranges
+~~~~~~~~~~~~~~~~~~~~
+
+The registers of the rate switch, the loop filters, acquisition, power control
+and data extraction are held in the units themselves. The host forwards every
+access in a unit's range to that unit and answers with the unit's response.
+The wstrb rule above is checked by the host, so a partial write never reaches
+a unit. An address in a unit's range that holds no register is answered with
+SLVERR, and so is every access to the range of a unit that is not built (the
+rate switch and power control, for example).
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - unit
+   * - 0x00C0 to 0x00FF
+     - rate switch
+   * - 0x0200 to 0x03FF
+     - loop filters
+   * - 0x0400 to 0x04FF
+     - acquisition
+   * - 0x0500 to 0x05FF
+     - power control
+   * - 0x0600 to 0x06FF
+     - data extraction
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -512,7 +551,8 @@ Global registers
      - DE_NAV_COUNT
      - RO
      - 0
-     - navigation-bit records handed to the DMA writer, wrapping
+     - navigation-bit records handed to the DMA writer, wrapping, including
+       those the writer then drops
 
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
@@ -714,7 +754,7 @@ Interrupts
      - an AGC window completes
    * - 6
      - ACQ_DONE
-     - reserved for acquisition
+     - an acquisition search ends (``ACQ_STATUS.DONE`` is set)
    * - 7
      - LOSS_OF_LOCK
      - reserved for the loop filters
@@ -837,6 +877,8 @@ Where requests meet
 - ``CH_STATUS.CAUSE`` keeps the cause of the last stop until the next stop.
 - The AXI4-Lite port handles one request at a time. Write and read
   requests waiting together are taken alternately, starting with the write.
+- An acquisition hand-off waits for the request in progress to be answered.
+  A hand-off and a request waiting together are served hand-off first.
 
 Records
 -------
@@ -900,7 +942,7 @@ Epoch record (ring 0, type 1)
      - carrier increment in the rate table after this record
    * - 6, 7
      - 
-     - data-extraction fields, as in the table below
+     - 0
 
 Measurement record (ring 1, type 2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -954,8 +996,8 @@ Measurement record (ring 1, type 2)
      - 
      - data-extraction fields of the marked record, as in the table below
 
-Data-extraction fields (epoch and measurement records)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Data-extraction fields of the measurement record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These are the fields that data extraction holds for the channel after the
 record's epoch (see :doc:`navigation`). All are 0 while ``DE_CTRL.ENABLE`` is

@@ -29,6 +29,13 @@ from the synthesizer's navigation bits and checks bit edges, bits, bit counts
 and TOW against those bits, across gaps, slips, the epoch-number wrap and
 false preambles that fail the parity, the TOW or the 300-bit confirmation.
 
+The model applies the overrun rule of :doc:`interface` to a start when the test
+gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
+and the number of FIFO clears before it. We take the lane to keep up with every
+channel, so a running channel never falls behind in the model. An overrun
+caused by lane load depends on scheduling. ``overrun_load`` creates such
+overruns and checks them only against what scheduling cannot change.
+
 Top-level tests
 ---------------
 
@@ -64,9 +71,20 @@ software would. Each record is compared field for field with the model.
    * - ``stop_restart``
      - stop and restart in the same block slot with a record pending
    * - ``overrun``
-     - one channel overrun while the others stay bit-exact
+     - starts 69, 63 and 62 blocks behind the writer with the samples paused,
+       and 62 and 63 behind while they flow, then a restart of an overrun
+       channel. ``CH_STATUS``, ``CH_STOPPED``, ``IRQ_STATUS.CHAN_STOP`` and
+       records are compared with the model, so a channel 62 blocks behind must
+       catch up bit-exact
+   * - ``overrun_load``
+     - 64 channels at 32 MHz with the core at 1.5 times the sample clock, more
+       than the lane can serve. Every stopped channel must show ``OVERRUN`` and
+       its ``CH_STOPPED`` bit, and its records must be a prefix of the model's.
+       Every channel still running must have all records of the complete blocks
    * - ``stream_gap``
-     - a start block written before the last FIFO clear is overrun
+     - starts on blocks written before the last FIFO clear (the block the reset
+       cut, one written whole before it, and the cut block again while the new
+       stream flows) are overrun, and the stream-break stops, against the model
    * - ``resets``
      - each reset alone in mid-traffic from one core cycle to three sample
        periods, staggered releases, an access in the first cycle after each
@@ -79,6 +97,12 @@ software would. Each record is compared field for field with the model.
        boundaries, AGC counts
    * - ``ratios``
      - core-to-sample clock ratios from 1.5 up, with no lost sample
+   * - ``ring_latency``
+     - time from the last sample of a word at ``fe_data_i`` to
+       ``SAMPLE_INDEX`` passing the word, with a sample on every sample clock
+       at ratios from 1.5 to 14 and with pin and detector blanking on in two
+       runs, against 40 sample clocks plus 10 core clocks. No word may be
+       written before 16 pairs have followed it
    * - ``irq``
      - an interrupt event in the same cycle as its clear, enable masking
    * - ``dma``
