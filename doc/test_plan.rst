@@ -20,6 +20,13 @@ and pulses. ``dv/unit/model`` checks the model against independent
 computations (the C/A code table, the phase-selector form of the code, the
 start arithmetic example, a per-sample recomputation of the sums).
 
+The model applies the overrun rule of :doc:`interface` to a start when the test
+gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
+and the number of FIFO clears before it. We take the lane to keep up with every
+channel, so a running channel never falls behind in the model. An overrun
+caused by lane load depends on scheduling. ``overrun_load`` creates such
+overruns and checks them only against what scheduling cannot change.
+
 Data extraction has its own model in ``dv/model/msl_data.*``, written from
 :doc:`navigation` alone. It takes a channel's epoch records in the order they
 leave the loop engine and gives the data-extraction fields of every record,
@@ -28,13 +35,6 @@ of the measurement records. Its self-test feeds it prompt sums made straight
 from the synthesizer's navigation bits and checks bit edges, bits, bit counts
 and TOW against those bits, across gaps, slips, the epoch-number wrap and
 false preambles that fail the parity, the TOW or the 300-bit confirmation.
-
-The model applies the overrun rule of :doc:`interface` to a start when the test
-gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
-and the number of FIFO clears before it. We take the lane to keep up with every
-channel, so a running channel never falls behind in the model. An overrun
-caused by lane load depends on scheduling. ``overrun_load`` creates such
-overruns and checks them only against what scheduling cannot change.
 
 Top-level tests
 ---------------
