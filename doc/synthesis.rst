@@ -66,8 +66,9 @@ front end from their Liberty views.
 Macro                Used by                       Instances per unit
 ===================  ============================  =========================
 fakeram7_2048x39     ``msl_sample_ring``           4
-fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1
-                     ``msl_loop_engine``
+fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1, 1
+                     ``msl_loop_engine``,
+                     ``msl_data``
 fakeram_256x64       ``msl_corr_lane`` (code       1
                      memory)
 ===================  ============================  =========================
@@ -172,6 +173,13 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 2,564
      - 890.7
      - 1442.0
+     - 0
+   * - ``msl_data``
+     - ``make synth UNIT=msl_data``
+     - 25,614
+     - 5,229
+     - 1038.3
+     - 1126.6
      - 0
    * - ``msl_sample_ring``
      - ``make synth UNIT=msl_sample_ring``
