@@ -342,6 +342,13 @@ module msl_data
   `MSL_ASSERT(WriteInWriteCycle, done_valid |-> write_phase_q, clk_i, rst_ni)
   `MSL_ASSERT(FixedLatency, in_valid_i |-> ##OutLatency out_valid_o, clk_i, rst_ni)
   `MSL_ASSERT(OutputInOrder, take_late |-> !delay_valid_q, clk_i, rst_ni)
+  `MSL_ASSERT(StrobesWithRecord,
+              (nav_valid_o || bit_sync_valid_o || frame_sync_o || frame_loss_o) |-> out_valid_o,
+              clk_i, rst_ni)
+  `MSL_ASSERT(
+      ReportOfRecord,
+      bit_sync_valid_o |-> (bit_sync_o.chan == out_o.epoch.rec.chan) && (bit_sync_o.epoch == out_o.epoch.rec.epoch),
+      clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(StrobesKnown, {in_valid_i, reg_req_valid_i}, clk_i, rst_ni)
 
 endmodule
