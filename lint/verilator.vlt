@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_engine.sv" -match "*'flags
 
 // The divider checks its quotient against a reference taken at its own latency
 lint_off -rule TICKCOUNT -file "*rtl/loop/msl_loop_divider.sv"
+
+// Data-extraction package constants; not every build uses each one
+lint_off -rule UNUSEDPARAM -file "*rtl/data/msl_data_pkg.sv"
