@@ -122,7 +122,7 @@ inline void AxiMemory::check_address(Tb& tb) {
   if (top->m_axi_awlock_o != 0) tb.error(where + "awlock set");
   if (address % 64 != 0) tb.error(where + "not 64-byte aligned");
   if ((address & 0xFFF) + kBeats * 8 > 0x1000) tb.error(where + "crosses 4 KB");
-  if (top->m_axi_awid_o > 1) tb.error(where + "awid of a ring that never writes");
+  if (top->m_axi_awid_o > 2) tb.error(where + "awid of no ring");
   if (outstanding_ >= kMaxOutstanding) tb.error(where + "more than four bursts outstanding");
 }
 

@@ -13,25 +13,10 @@
 #include "msl_model.h"
 #include "msl_synth.h"
 
-#ifndef MSL_DE_MON
-#define MSL_DE_MON 0x0608u
-#endif
-#ifndef MSL_DE_NAV_COUNT
-#define MSL_DE_NAV_COUNT 0x060Cu
-#endif
-#ifndef MSL_CH_DATA
-#define MSL_CH_DATA(c) (MSL_CH_BASE(c) + 0x3Cu)
-#endif
-#ifndef MSL_IRQ_FRAME_SYNC_MASK
-#define MSL_IRQ_FRAME_SYNC_MASK 0x00000200u
-#define MSL_IRQ_FRAME_LOSS_MASK 0x00000400u
-#endif
-
 namespace tests {
 
 using msl::model::kSamplesPerBlock;
 
-constexpr uint32_t kAllIrq = 0x7FFu;
 
 // 4.092 MHz complex samples with the core at 1.5 times the sample clock
 constexpr uint64_t kDataFePs = 244379;
@@ -327,7 +312,7 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
   if (tb.error_count()) tb.fail("model or stimulus wrong, nothing simulated");
   env.bring_up();
   env.clear_status();
-  env.axil.write_ok(MSL_IRQ_STATUS, kAllIrq);
+  env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   env.memory.set_backpressure(0.6, 0.7, 0.5);
   env.axil.write_ok(MSL_FE_RATE_K, scenario.global.fe_rate_k);
   env.axil.write_ok(MSL_FE_CFG, scenario.global.fe_cfg);

@@ -100,7 +100,7 @@ void NavResetBench::prepare(size_t samples) {
 void NavResetBench::bring_up() {
   env_.bring_up();
   env_.clear_status();
-  env_.axil.write_ok(MSL_IRQ_STATUS, tests::kAllIrq);
+  env_.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   begin_segment();
   configure();
   start_all(1);
@@ -327,7 +327,7 @@ void NavResetBench::fe_reset() {
 
   // Restart on the first block after the clear; the new generation starts from a fresh state
   env_.axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
-  env_.axil.write_ok(MSL_IRQ_STATUS, tests::kAllIrq);
+  env_.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   env_.axil.write_ok(MSL_CH_STOPPED_LO, 0xFFFFFFFFu);
   env_.axil.write_ok(MSL_CH_STOPPED_HI, 0xFFFFFFFFu);
   start_all(writer() / kSamplesPerBlock + 1);
@@ -390,7 +390,7 @@ void NavResetBench::core_reset() {
   }
 
   // A fresh segment from sample index 0
-  env_.axil.write_ok(MSL_IRQ_STATUS, tests::kAllIrq);
+  env_.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   begin_segment();
   configure();
   start_all(1);
