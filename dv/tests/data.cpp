@@ -24,11 +24,12 @@ msl::synth::Satellite nav_satellite(int prn, double chips, double doppler_hz, ui
 }
 
 DataPlan base_plan(tb::Env& env, double seconds, uint32_t count, uint32_t margin) {
+  const double rate = tests::kDataRate;
   DataPlan plan;
   plan.synth.format = msl::synth::Format::kComplex2;
-  plan.synth.sample_rate_hz = tests::kDataRate;
+  plan.synth.sample_rate_hz = rate;
   plan.synth.seed = env.tb.options().seed + 31;
-  plan.samples = static_cast<size_t>(seconds * tests::kDataRate) / tests::kSamplesPerBlock * tests::kSamplesPerBlock + 64;
+  plan.samples = static_cast<size_t>(seconds * rate) / tests::kSamplesPerBlock * tests::kSamplesPerBlock + 64;
   plan.data.enable = true;
   plan.data.count = count;
   plan.data.margin = margin;
@@ -75,7 +76,7 @@ std::vector<uint64_t> pauses_every(double first, double step, double last) {
 // one of them with the carrier half a cycle off
 MSL_TEST(nav_bits, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
-  DataPlan plan = base_plan(env, 1.65, 6, 3);
+  DataPlan plan = base_plan(env, 1.58, 6, 3);
   plan.synth.satellites = {nav_satellite(3, 7 * 1023.0 + 211.4 - 512.0, 1500.0, 4, 20, 1000),
                            nav_satellite(19, 12 * 1023.0 + 40.8 - 512.0, -2200.0, 10, 140, 2000)};
   const uint32_t coherent_20ms = 19u << MSL_CH_TRACK_INT_LEN_SHIFT;
@@ -101,14 +102,14 @@ MSL_TEST(nav_bits, kDataFePs, kDataCorePs) {
 // Ring 2 holds one record and the host never reads it: records are dropped and counted, tracking goes on
 MSL_TEST(nav_ring_full, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
-  DataPlan plan = base_plan(env, 1.55, 4, 2);
+  DataPlan plan = base_plan(env, 1.47, 4, 2);
   plan.synth.satellites = {nav_satellite(3, 300.0, 1500.0, 10, 20, 1000), nav_satellite(19, 5000.0, -2200.0, 3, 140, 2000),
                            nav_satellite(26, 9000.5, 700.0, 12, 77, 3000), nav_satellite(8, 15000.25, -300.0, 10, 5, 4000)};
   const int channels[] = {0, 21, 42, 63};
   for (int index = 0; index < 4; index++) add_channel(plan, channels[index], index, 1 + index, 0, 0.5 * (index % 2));
   plan.nav_ring_log2 = 0;
   plan.read_nav = false;
-  plan.pauses = {static_cast<uint64_t>(1.5 * tests::kDataRate)};
+  plan.pauses = {static_cast<uint64_t>(1.42 * tests::kDataRate)};
   plan.data.mon_channel = 42;
   size_t expected = 0;
   plan.check_model = [&expected](tb::Tb& tb, const tests::DataOutcome& outcome) {
@@ -179,7 +180,7 @@ MSL_TEST(nav_slip, kDataFePs, kDataCorePs) {
                            nav_satellite(30, 3100.0, -600.0, 11, 270, 100790)};
   add_channel(plan, 12, 0, 2, 0);
   add_channel(plan, 44, 1, 2, 0);
-  plan.jumps = {{sample_of_bit(plan, 0, 420) + 4000 * 7, 0, 0.5}, {sample_of_bit(plan, 1, 700) + 4000 * 3, 1, 0.5}};
+  plan.jumps = {{sample_of_bit(plan, 0, 420) + 4092 * 7, 0, 0.5}, {sample_of_bit(plan, 1, 700) + 4092 * 3, 1, 0.5}};
   plan.data.mon_channel = 44;
   plan.pauses = pauses_every(2.0, 2.0, 18.0);
   plan.pauses.push_back(static_cast<uint64_t>(19.7 * tests::kDataRate));

@@ -18,7 +18,7 @@ namespace tests {
 using msl::model::kSamplesPerBlock;
 
 
-// 4.092 MHz complex samples with the core at 1.5 times the sample clock
+// 4.092 MHz complex samples, the lowest rate the spacing rule allows, with the core at 1.5 times the sample clock
 constexpr uint64_t kDataFePs = 244379;
 constexpr uint64_t kDataCorePs = 162919;
 constexpr double kDataRate = 4.092e6;
@@ -121,15 +121,16 @@ inline double synth_cycles_at(const msl::synth::Config& synth, const msl::synth:
   return satellite.carrier_phase_cycles + (synth.if_hz + satellite.doppler_hz) / synth.sample_rate_hz * static_cast<double>(sample);
 }
 
-// Open-loop channel with the satellite's code phase, frequencies and carrier phase at its start block
+// Open-loop channel with the satellite's code phase, frequencies and carrier phase at its start block. The
+// sample index runs `offset` samples behind the synthesized stream after samples were lost in a reset.
 inline tb::ChannelSetup data_channel(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
-                                     uint64_t start_block, uint32_t track = 0) {
+                                     uint64_t start_block, uint32_t track = 0, uint64_t offset = 0) {
   tb::ChannelSetup setup;
   setup.channel = channel;
   setup.seeds = msl::model::ca_seeds(satellite.prn);
   setup.start_block = start_block;
   setup.track = track;
-  uint64_t start = start_block * kSamplesPerBlock;
+  uint64_t start = start_block * kSamplesPerBlock + offset;
   double chips = std::fmod(synth_chips_at(satellite, synth.sample_rate_hz, start), 1023.0);
   setup.code_chip = static_cast<uint32_t>(std::floor(chips));
   setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));

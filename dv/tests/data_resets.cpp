@@ -55,6 +55,7 @@ class NavResetBench {
   msl::model::MeasConfig meas_;
   std::unique_ptr<msl::model::FrontEnd> front_end_;
   uint64_t pushed_ = 0;
+  uint64_t offset_ = 0;  // stimulus position minus sample index in this segment
   std::vector<Run> runs_;
   std::vector<RecordImage> meas_seen_;
   std::vector<RecordImage> nav_seen_;
@@ -111,6 +112,7 @@ void NavResetBench::bring_up() {
 void NavResetBench::configure() {
   env_.axil.write_ok(MSL_FE_RATE_K, global_.fe_rate_k);
   env_.axil.write_ok(MSL_FE_CFG, global_.fe_cfg);
+  env_.axil.write_ok(MSL_DE_CTRL, 0);
   env_.axil.write_ok(MSL_DE_BIT_SYNC, plan_.data.bit_sync());
   env_.axil.write_ok(MSL_DE_CTRL, plan_.data.ctrl());
   for (unsigned ring : {MSL_RING_MEAS, MSL_RING_NAV}) {
@@ -136,7 +138,7 @@ void NavResetBench::start_all(uint64_t first_block) {
   for (size_t index = 0; index < plan_.synth.satellites.size(); index++) {
     Run run;
     run.setup = tests::data_channel(2 + 31 * static_cast<int>(index), plan_.synth, plan_.synth.satellites[index],
-                                    first_block + index);
+                                    first_block + index, 0, offset_);
     uint32_t status = env_.start_channel(run.setup);
     tb_.check((status & MSL_CH_STATUS_REFUSED_MASK) == 0, "segment " + std::to_string(segment_) + " " +
                                                                tests::channel_name(run.setup.channel) +
@@ -223,6 +225,7 @@ void NavResetBench::begin_segment() {
   meas_seen_.clear();
   nav_seen_.clear();
   pushed_ = env_.fe.taken();
+  offset_ = pushed_;
 }
 
 void NavResetBench::push_to(uint64_t position) {
@@ -320,6 +323,7 @@ void NavResetBench::fe_reset() {
   uint64_t break_index = writer();
   front_end_->clear();
   pushed_ = env_.fe.taken();
+  offset_ = pushed_ - writer();
   end_runs(break_index / kSamplesPerBlock * kSamplesPerBlock - kSamplesPerBlock);
   wait_idle(where);
   uint32_t irq = env_.axil.read_ok(MSL_IRQ_STATUS);

@@ -67,6 +67,7 @@ run takes about 20 minutes, most of it in `make test` and `make mutants`.
 | `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
 | `make pnr` | the OpenROAD flow for one unit, outside CI |
 | `make coverage` | line and branch coverage from the top-level tests, outside CI |
+| `make test-long` | the frame-sync tests of `dv/tests_long.list` (8 to 20 s of signal each), outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
 C++17 compiler and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
