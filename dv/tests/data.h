@@ -34,6 +34,22 @@ const std::vector<tb::RecordField> kNavFields = {
     {"beat 6", 6, 0, 64},        {"beat 7", 7, 0, 64},
 };
 
+// Measurement record with the data-extraction beats 6 and 7 split into their fields. Built on first use,
+// because the table it starts from lives in another file.
+inline const std::vector<tb::RecordField>& data_meas_fields() {
+  static std::vector<tb::RecordField> fields;
+  if (!fields.empty()) return fields;
+  for (const tb::RecordField& field : tb::kMeasFields)
+    if (field.beat < 6) fields.push_back(field);
+  const std::vector<tb::RecordField> data = {
+      {"BIT_COUNT", 6, 0, 16},  {"BIT_EPOCH", 6, 16, 5},         {"reserved 6[23:21]", 6, 21, 3},
+      {"BIT_SYNC", 6, 24, 1},   {"FRAME_SYNC", 6, 25, 1},        {"INVERTED", 6, 26, 1},
+      {"reserved 6[63:27]", 6, 27, 37}, {"TOW", 7, 0, 17},       {"reserved 7[63:17]", 7, 17, 47},
+  };
+  fields.insert(fields.end(), data.begin(), data.end());
+  return fields;
+}
+
 // A 180-degree (or any) carrier phase step of one satellite from a sample on
 struct CarrierJump {
   uint64_t sample = 0;
@@ -322,7 +338,7 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
   env.axil.write_ok(MSL_IRQ_ENABLE, plan.irq_enable);
 
   tb::RecordChecker epochs(tb, "epoch", tb::kEpochFields, 8);
-  tb::RecordChecker measurements(tb, "meas", tb::kMeasFields, 8);
+  tb::RecordChecker measurements(tb, "meas", data_meas_fields(), 8);
   tb::RecordChecker navigation(tb, "nav", kNavFields, 8);
   tb::RingReader epoch_ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
   tb::RingReader meas_ring(tb, env.axil, env.memory, MSL_RING_MEAS);

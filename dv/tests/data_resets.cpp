@@ -252,7 +252,7 @@ void NavResetBench::end_runs(uint64_t required_end) {
 // Measurement records with their data-extraction beats, and navigation-bit records, of the segment so far
 void NavResetBench::evaluate(const std::string& name) {
   msl::model::Result result = msl::model::run(scenario(), *front_end_);
-  tb::RecordChecker meas(tb_, "meas", tb::kMeasFields, 8);
+  tb::RecordChecker meas(tb_, "meas", tests::data_meas_fields(), 8);
   tb::RecordChecker nav(tb_, "nav", tests::kNavFields, 8);
   meas.allow_missing = true;
   nav.allow_missing = true;
