@@ -494,10 +494,154 @@ Global registers
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
 
+Acquisition registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition engine of :doc:`acquisition` has its registers at 0x0400 to
+0x04FF, and an address in that range that holds no register is answered with
+SLVERR. The settings at 0x0404 to 0x0428 are static: a write to one of them
+while ``ACQ_CTRL.BUSY`` is set is answered with SLVERR and changes nothing.
+Results stay as they are until the next search that sets them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields and side effects
+   * - 0x0400
+     - ACQ_CTRL
+     - see fields
+     - 0
+     - 0 START (WO, write 1 to start a search), 1 BUSY (RO), 3 HANDOFF (RW,
+       kept as it was by a write while busy), 4 ABORT (WO, write 1 to abort).
+       When START and ABORT are written together, only ABORT acts.
+   * - 0x0404
+     - ACQ_CODE
+     - RW
+     - 0
+     - 9:0 SEED1, 19:10 SEED2, 20 CODE_SOURCE (0 LFSR, 1 code memory),
+       24:21 CODE_SLOT
+   * - 0x0408
+     - ACQ_CENTER_FREQ
+     - RW
+     - 0
+     - carrier frequency of the search centre (IF plus Doppler), signed,
+       1/256 Hz
+   * - 0x040C
+     - ACQ_BIN_STEP
+     - RW
+     - 128,000
+     - bin spacing, unsigned, 1/256 Hz (the reset value is 500 Hz)
+   * - 0x0410
+     - ACQ_SEARCH
+     - RW
+     - 0x00010140
+     - 6:0 BINS (1 to 64), 12:8 COHERENT in ms (1 to 20), 20:16 DWELLS
+       (1 to 20), with COHERENT × DWELLS at most 20
+   * - 0x0414
+     - ACQ_SNAPSHOT_LO
+     - RW
+     - 0
+     - snapshot start sample, low half, 31:4 (3:0 read as 0). 0 in both
+       halves starts at the next block.
+   * - 0x0418
+     - ACQ_SNAPSHOT_HI
+     - RW
+     - 0
+     - snapshot start sample, high half
+   * - 0x041C
+     - ACQ_THRESHOLD
+     - RW
+     - 0x0180
+     - 15:0 peak-to-second-peak ratio, 8 fraction bits
+   * - 0x0420
+     - ACQ_HANDOFF_CHAN
+     - RW
+     - 0
+     - 5:0 channel started by a hand-off
+   * - 0x0424
+     - ACQ_CODE_FREQ
+     - RW
+     - 261,888,000
+     - code frequency written into the channel by a hand-off, unsigned,
+       1/256 chip/s (the reset value is 1.023 MHz)
+   * - 0x0428
+     - ACQ_REQUANT
+     - RW
+     - 12
+     - 11:0 magnitude threshold T of the 2-bit requantizer
+   * - 0x042C
+     - ACQ_HANDOFF_BLOCK
+     - RO
+     - 0
+     - start block B of the last hand-off, low 32 bits
+   * - 0x0430
+     - ACQ_PEAK_LO
+     - RO
+     - 0
+     - peak value, bits 31:0
+   * - 0x0434
+     - ACQ_PEAK_HI
+     - RO
+     - 0
+     - 7:0 peak value bits 39:32, captured by the last read of ACQ_PEAK_LO
+   * - 0x0438
+     - ACQ_PEAK_PHASE
+     - RO
+     - 0
+     - 10:0 code phase of the peak in half chips, 26:16 code phase of the
+       second peak
+   * - 0x043C
+     - ACQ_PEAK_BIN
+     - RO
+     - 0
+     - 5:0 bin of the peak, 21:16 bin of the second peak
+   * - 0x0440
+     - ACQ_SECOND_LO
+     - RO
+     - 0
+     - second peak value, bits 31:0
+   * - 0x0444
+     - ACQ_SECOND_HI
+     - RO
+     - 0
+     - 7:0 second peak value bits 39:32, captured by the last read of
+       ACQ_SECOND_LO
+   * - 0x0448
+     - ACQ_STATUS
+     - RO
+     - 0
+     - 0 DONE, 1 FOUND, 2 HANDED_OFF, 3 HANDOFF_REFUSED, 4 START_REFUSED,
+       7:5 ERROR (0 none, 1 ABORTED, 2 STREAM_BREAK, 3 OVERRUN, 4 BAD_CONFIG).
+       An accepted start clears every bit.
+   * - 0x044C
+     - ACQ_CYCLES
+     - RO
+     - 0
+     - core cycles of the last search, from the start to DONE
+   * - 0x0450
+     - ACQ_START_LO
+     - RO
+     - 0
+     - snapshot start sample S0 of the last search, low half
+   * - 0x0454
+     - ACQ_START_HI
+     - RO
+     - 0
+     - high half, captured by the last read of ACQ_START_LO
+
+A register request reaches the unit one or more cycles after the AXI4-Lite
+access is accepted, and the unit answers in the next cycle. The abort bound of
+:doc:`acquisition` counts from the cycle in which the request reaches the
+unit.
+
 Registers of units not yet built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rate switch, the loop filters, acquisition, power control and data
+The rate switch, the loop filters, power control and data
 extraction have their addresses fixed below so that the header and the top
 level do not change when they land. Until a unit is built, every access to its
 registers is answered with SLVERR. Field encodings and arithmetic are
@@ -570,74 +714,6 @@ specified with each unit before its RTL lands.
      - LOOP_CN0
      - RW
      - C/N0 estimator window
-   * - 0x0400
-     - ACQ_CTRL
-     - RW
-     - 0 START (write 1), 1 BUSY (RO), 2 ASSIST, 3 HANDOFF
-   * - 0x0404
-     - ACQ_CODE
-     - RW
-     - 9:0 SEED1, 19:10 SEED2, 20 CODE_SOURCE, 24:21 CODE_SLOT
-   * - 0x0408
-     - ACQ_CENTER_FREQ
-     - RW
-     - carrier frequency of the search centre, signed, 1/256 Hz
-   * - 0x040C
-     - ACQ_BIN_STEP
-     - RW
-     - bin spacing, 1/256 Hz
-   * - 0x0410
-     - ACQ_SEARCH
-     - RW
-     - 6:0 bins (1 to 64), 12:8 coherent ms (1 to 20), 20:16 dwells (1 to 20)
-   * - 0x0414
-     - ACQ_SNAPSHOT_LO
-     - RW
-     - snapshot start sample, low half (0 starts at the next block)
-   * - 0x0418
-     - ACQ_SNAPSHOT_HI
-     - RW
-     - snapshot start sample, high half
-   * - 0x041C
-     - ACQ_THRESHOLD
-     - RW
-     - peak-to-second-peak threshold
-   * - 0x0420
-     - ACQ_HANDOFF_CHAN
-     - RW
-     - 5:0 channel started on success when HANDOFF is set
-   * - 0x0430
-     - ACQ_PEAK_LO
-     - RO
-     - peak value, low half
-   * - 0x0434
-     - ACQ_PEAK_HI
-     - RO
-     - peak value, high half
-   * - 0x0438
-     - ACQ_PEAK_PHASE
-     - RO
-     - 11:0 code phase of the peak in half chips
-   * - 0x043C
-     - ACQ_PEAK_BIN
-     - RO
-     - 5:0 bin of the peak
-   * - 0x0440
-     - ACQ_SECOND_LO
-     - RO
-     - second peak value, low half
-   * - 0x0444
-     - ACQ_SECOND_HI
-     - RO
-     - second peak value, high half
-   * - 0x0448
-     - ACQ_STATUS
-     - RO
-     - 0 DONE, 1 FOUND (over threshold), 2 HANDED_OFF
-   * - 0x044C
-     - ACQ_CYCLES
-     - RO
-     - core cycles of the last search
    * - 0x0500
      - PWR_CTRL
      - RW
@@ -697,7 +773,7 @@ Interrupts
      - an AGC window completes
    * - 6
      - ACQ_DONE
-     - reserved for acquisition
+     - an acquisition search ends (``ACQ_STATUS.DONE`` is set)
    * - 7
      - LOSS_OF_LOCK
      - reserved for the loop filters

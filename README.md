@@ -28,6 +28,7 @@ system memory through an AXI4 write master. The core clock is 450 MHz on ASAP7.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, records,
 resets), `numerics.rst` (every number the tracking path computes),
+`acquisition.rst` (every number the acquisition engine computes),
 `architecture.rst` and the unit notes in `doc/design/`. The register map for
 software is `include/msl_regs.h`.
 
