@@ -19,3 +19,4 @@ rtl/acq/msl_acq_max_table.sv
 rtl/acq/msl_acq_scan.sv
 rtl/acq/msl_acq_handoff.sv
 rtl/acq/msl_acq.sv
+rtl/acq/msl_acq_cm_arb.sv

@@ -150,10 +150,12 @@ module msl_top
       .lost_count_o    (lost_count)
   );
 
-  // Capture port, unused until acquisition is built
-  logic cap_gnt_unused;
-  logic cap_valid_unused;
-  ring_word_t cap_data_unused;
+  // Acquisition capture port
+  logic cap_req;
+  ring_addr_t cap_addr;
+  logic cap_gnt;
+  logic cap_valid;
+  ring_word_t cap_data;
 
   // Lane ring port
   logic lane_ring_req;
@@ -175,11 +177,11 @@ module msl_top
       .stream_start_block_o(stream_start_block),
       .word_strobe_o (word_strobe),
       .word_written_o(word_written),
-      .cap_req_i     (1'b0),
-      .cap_addr_i    ('0),
-      .cap_gnt_o     (cap_gnt_unused),
-      .cap_valid_o   (cap_valid_unused),
-      .cap_data_o    (cap_data_unused),
+      .cap_req_i     (cap_req),
+      .cap_addr_i    (cap_addr),
+      .cap_gnt_o     (cap_gnt),
+      .cap_valid_o   (cap_valid),
+      .cap_data_o    (cap_data),
       .lane_req_i    (lane_ring_req),
       .lane_addr_i   (lane_ring_addr),
       .lane_gnt_o    (lane_ring_gnt),
@@ -209,6 +211,34 @@ module msl_top
       .host_clear_i (stream_clear),
       .stream_break_o(stream_break),
       .break_o      (stream_break_pulse)
+  );
+
+  // Code memory, shared by the host window and the acquisition code fill
+  logic lane_cm_req;
+  logic lane_cm_we;
+  logic [CodeMemAddrW-1:0] lane_cm_addr;
+  logic [CodeMemWordW-1:0] lane_cm_wdata;
+  logic lane_cm_ack;
+  logic acq_cm_req;
+  logic [CodeMemAddrW-1:0] acq_cm_addr;
+  logic acq_cm_ack;
+
+  msl_acq_cm_arb u_cm_arb (
+      .clk_i       (core_clk_i),
+      .rst_ni      (core_rst_n),
+      .host_req_i  (cm_req),
+      .host_we_i   (cm_we),
+      .host_addr_i (cm_addr),
+      .host_wdata_i(cm_wdata),
+      .host_ack_o  (cm_ack),
+      .acq_req_i   (acq_cm_req),
+      .acq_addr_i  (acq_cm_addr),
+      .acq_ack_o   (acq_cm_ack),
+      .cm_req_o    (lane_cm_req),
+      .cm_we_o     (lane_cm_we),
+      .cm_addr_o   (lane_cm_addr),
+      .cm_wdata_o  (lane_cm_wdata),
+      .cm_ack_i    (lane_cm_ack)
   );
 
   // Scheduler, lane and loop engine
@@ -282,7 +312,7 @@ module msl_top
   logic lane_clk_en;
   logic lane_clk;
 
-  assign lane_clk_en = job_valid | lane_busy | cm_req | !core_rst_n;
+  assign lane_clk_en = job_valid | lane_busy | lane_cm_req | !core_rst_n;
 
   msl_clock_gate u_lane_clock_gate (
       .clk_i      (core_clk_i),
@@ -316,11 +346,11 @@ module msl_top
       .spacing_refused_o     (spacing_refused),
       .spacing_refused_chan_o(spacing_refused_chan),
       .busy_o                (lane_busy),
-      .cm_req_i              (cm_req),
-      .cm_we_i               (cm_we),
-      .cm_addr_i             (cm_addr),
-      .cm_wdata_i            (cm_wdata),
-      .cm_ack_o              (cm_ack),
+      .cm_req_i              (lane_cm_req),
+      .cm_we_i               (lane_cm_we),
+      .cm_addr_i             (lane_cm_addr),
+      .cm_wdata_i            (lane_cm_wdata),
+      .cm_ack_o              (lane_cm_ack),
       .cm_rdata_o            (cm_rdata)
   );
 
@@ -375,6 +405,58 @@ module msl_top
       .done_seq_o    (meas_done_seq),
       .done_count_o  (meas_done_count),
       .done_o        (meas_done)
+  );
+
+  // Acquisition engine. Its register port, hand-off and ACQ_DONE event meet the host here; the
+  // host side of them is tied off until the host forwards unit registers and hand-offs.
+  logic [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t unit_req;
+  logic [NumRegUnits-1:0] unit_rsp_valid;
+  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
+  logic acq_done;
+  logic acq_handoff_valid;
+  logic acq_handoff_ready;
+  acq_handoff_t acq_handoff;
+  logic acq_handoff_done;
+  logic acq_handoff_refused;
+
+  assign unit_req_valid      = '0;
+  assign unit_req            = '0;
+  assign acq_handoff_ready   = 1'b0;
+  assign acq_handoff_done    = 1'b0;
+  assign acq_handoff_refused = 1'b0;
+
+  msl_acq u_acq (
+      .clk_i               (core_clk_i),
+      .rst_ni              (core_rst_n),
+      .test_mode_i         (test_mode_i),
+      .format_i            (fe_cfg.format),
+      .rate_k_i            (rate_k),
+      .code_gen_cfg_i      (code_gen_cfg),
+      .sample_index_i      (sample_index),
+      .write_block_i       (write_block),
+      .stream_start_block_i(stream_start_block),
+      .stream_break_i      (stream_break),
+      .clearing_i          (fifo_clearing),
+      .cap_req_o           (cap_req),
+      .cap_addr_o          (cap_addr),
+      .cap_gnt_i           (cap_gnt),
+      .cap_valid_i         (cap_valid),
+      .cap_data_i          (cap_data),
+      .cm_req_o            (acq_cm_req),
+      .cm_addr_o           (acq_cm_addr),
+      .cm_ack_i            (acq_cm_ack),
+      .cm_rdata_i          (cm_rdata),
+      .reg_req_valid_i     (unit_req_valid[UnitAcq]),
+      .reg_req_i           (unit_req),
+      .reg_rsp_valid_o     (unit_rsp_valid[UnitAcq]),
+      .reg_rsp_o           (unit_rsp[UnitAcq]),
+      .handoff_valid_o     (acq_handoff_valid),
+      .handoff_ready_i     (acq_handoff_ready),
+      .handoff_o           (acq_handoff),
+      .handoff_done_i      (acq_handoff_done),
+      .handoff_refused_i   (acq_handoff_refused),
+      .done_o              (acq_done)
   );
 
   // A start is done when the scheduler takes or refuses its Init command
@@ -515,10 +597,21 @@ module msl_top
 
   assign m_axi_awqos_o = '0;
 
-  // Unused until acquisition is built
-  logic unused_capture;
+  // Unit ports the host does not reach yet
+  logic unused_units;
 
-  assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
+  assign unit_rsp_valid[UnitNone]       = 1'b0;
+  assign unit_rsp[UnitNone]             = '0;
+  assign unit_rsp_valid[UnitRateSwitch] = 1'b0;
+  assign unit_rsp[UnitRateSwitch]       = '0;
+  assign unit_rsp_valid[UnitLoop]       = 1'b0;
+  assign unit_rsp[UnitLoop]             = '0;
+  assign unit_rsp_valid[UnitPower]      = 1'b0;
+  assign unit_rsp[UnitPower]            = '0;
+  assign unit_rsp_valid[UnitData]       = 1'b0;
+  assign unit_rsp[UnitData]             = '0;
+  assign unused_units = ^{unit_req_valid, unit_rsp_valid, unit_rsp, acq_done, acq_handoff_valid,
+                         acq_handoff};
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
               core_clk_i, core_rst_n)

@@ -11,6 +11,7 @@ case "$unit" in
   msl_sched) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
   msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
+  msl_acq) lists="rtl/acq.f" ;;
   msl_host | msl_dma_writer) lists="rtl/host.f" ;;
   *)
     echo "files.sh: no file list known for $unit" >&2

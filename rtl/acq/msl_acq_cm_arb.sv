@@ -1,0 +1,64 @@
+// Code-memory port shared by the host window and the acquisition code fill
+//
+// Both requesters hold their request until the acknowledge strobe, and the lane's code memory
+// sees one of them at a time. A free port goes to acquisition first. The owner is released at
+// the acknowledge, so the request seen in that cycle is never forwarded twice.
+`include "msl_assert.svh"
+
+module msl_acq_cm_arb
+  import msl_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // host window
+    input  logic                    host_req_i,
+    input  logic                    host_we_i,
+    input  logic [CodeMemAddrW-1:0] host_addr_i,
+    input  logic [CodeMemWordW-1:0] host_wdata_i,
+    output logic                    host_ack_o,
+    // acquisition reads
+    input  logic                    acq_req_i,
+    input  logic [CodeMemAddrW-1:0] acq_addr_i,
+    output logic                    acq_ack_o,
+    // code memory
+    output logic                    cm_req_o,
+    output logic                    cm_we_o,
+    output logic [CodeMemAddrW-1:0] cm_addr_o,
+    output logic [CodeMemWordW-1:0] cm_wdata_o,
+    input  logic                    cm_ack_i
+);
+
+  typedef enum logic [1:0] {
+    OwnerNone,
+    OwnerAcq,
+    OwnerHost
+  } owner_e;
+
+  owner_e owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= OwnerNone;
+    end else if (cm_ack_i) begin
+      owner_q <= OwnerNone;
+    end else if (owner_q == OwnerNone) begin
+      if (acq_req_i) begin
+        owner_q <= OwnerAcq;
+      end else if (host_req_i) begin
+        owner_q <= OwnerHost;
+      end
+    end
+  end
+
+  assign cm_req_o = ((owner_q == OwnerAcq) && acq_req_i) || ((owner_q == OwnerHost) && host_req_i);
+  assign cm_we_o = (owner_q == OwnerHost) && host_we_i;
+  assign cm_addr_o = (owner_q == OwnerHost) ? host_addr_i : acq_addr_i;
+  assign cm_wdata_o = host_wdata_i;
+  assign acq_ack_o = cm_ack_i && (owner_q == OwnerAcq);
+  assign host_ack_o = cm_ack_i && (owner_q == OwnerHost);
+
+  `MSL_ASSERT(AckHasOwner, cm_ack_i |-> owner_q != OwnerNone, clk_i, rst_ni)
+  `MSL_ASSERT(OwnerKeepsRequest, (owner_q == OwnerAcq) |-> acq_req_i, clk_i, rst_ni)
+  `MSL_ASSERT(HostKeepsRequest, (owner_q == OwnerHost) |-> host_req_i, clk_i, rst_ni)
+
+endmodule
