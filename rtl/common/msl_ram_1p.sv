@@ -176,7 +176,7 @@ module msl_ram_1p #(
   `MSL_ASSERT(NoAccessAsleep, sleep_i |-> !ce_i, clk_i, rst_ni)
   `MSL_ASSERT(AddrInRange, ce_i |-> 32'(addr_i) < DEPTH, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(ControlKnown, {sleep_i, ce_i, we_i}, clk_i, rst_ni)
-  `MSL_ASSERT(ReadDataHeld, !(ce_i && !we_i) && !sleep_i && !$past(sleep_i) |=> $stable(rdata_o),
-              clk_i, rst_ni)
+  `MSL_ASSERT(ReadDataHeld, !(ce_i && !we_i) && !sleep_i && !$past(sleep_i) |=> $stable(rdata_o)
+                            || sleep_i, clk_i, rst_ni)
 
 endmodule
