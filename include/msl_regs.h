@@ -98,9 +98,11 @@
 #define MSL_CODE_MEM_LO(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w))
 #define MSL_CODE_MEM_HI(w)         (MSL_CODE_MEM_BASE + 8u * (unsigned)(w) + 4u)
 
-/* Reserved unit blocks, answered with SLVERR */
+/* Unit register blocks, forwarded by the host to their units */
+#define MSL_RATE_SWITCH_BLOCK_BASE 0x00C0u
+#define MSL_RATE_SWITCH_BLOCK_END  0x00FFu
 #define MSL_PROFILE_BLOCK_BASE     0x0200u
-#define MSL_PROFILE_BLOCK_END      0x02FFu
+#define MSL_PROFILE_BLOCK_END      0x03FFu
 #define MSL_ACQ_BLOCK_BASE         0x0400u
 #define MSL_ACQ_BLOCK_END          0x04FFu
 #define MSL_POWER_BLOCK_BASE       0x0500u
@@ -214,6 +216,8 @@
 #define MSL_IRQ_ACQ_DONE_SHIFT             6u
 #define MSL_IRQ_LOSS_OF_LOCK_SHIFT         7u
 #define MSL_IRQ_REFUSED_SHIFT              8u
+#define MSL_IRQ_FRAME_SYNC_SHIFT           9u
+#define MSL_IRQ_FRAME_LOSS_SHIFT           10u
 #define MSL_IRQ_CHAN_STOP_MASK             0x00000001u
 #define MSL_IRQ_STREAM_BREAK_MASK          0x00000002u
 #define MSL_IRQ_MEAS_DONE_MASK             0x00000004u
@@ -223,7 +227,9 @@
 #define MSL_IRQ_ACQ_DONE_MASK              0x00000040u
 #define MSL_IRQ_LOSS_OF_LOCK_MASK          0x00000080u
 #define MSL_IRQ_REFUSED_MASK               0x00000100u
-#define MSL_IRQ_MASK                       0x000001FFu
+#define MSL_IRQ_FRAME_SYNC_MASK            0x00000200u
+#define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
+#define MSL_IRQ_MASK                       0x000007FFu
 
 /* CH_CMD */
 #define MSL_CH_CMD_SHIFT                   0u
@@ -280,7 +286,7 @@
 #define MSL_CH_OL_EPOCH_MASK               0x0000FFFFu
 #define MSL_CH_EPOCH_MASK                  0x0000FFFFu
 
-/* Units not yet built: fixed addresses, every access answered with SLVERR until they land */
+/* Unit registers: fixed addresses, every access answered with SLVERR until the unit lands */
 #define MSL_RS_CTRL                0x00C0u
 #define MSL_RS_RATE_K              0x00C4u
 #define MSL_RS_RATIO               0x00C8u
@@ -322,6 +328,66 @@
 #define MSL_DE_BIT_SYNC            0x0604u
 #define MSL_CH_DATA_OFFSET         0x3Cu
 #define MSL_CH_DATA(c)             (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+#define MSL_CH_DATA_BIT_SYNC_MASK          0x00000001u
+#define MSL_CH_DATA_EDGE_SHIFT             1u
+#define MSL_CH_DATA_EDGE_MASK              0x0000003Eu
+#define MSL_CH_DATA_FRAME_SYNC_MASK        0x00000040u
+#define MSL_CH_DATA_INVERTED_MASK          0x00000080u
+#define MSL_CH_DATA_MASK                   0x000000FFu
+
+/* Acquisition: registers beyond the fixed block, fields and reset values */
+#define MSL_ACQ_CODE_FREQ                  0x0424u
+#define MSL_ACQ_REQUANT                    0x0428u
+#define MSL_ACQ_HANDOFF_BLOCK              0x042Cu
+#define MSL_ACQ_START_LO                   0x0450u
+#define MSL_ACQ_START_HI                   0x0454u
+#define MSL_ACQ_CTRL_START_MASK            0x00000001u
+#define MSL_ACQ_CTRL_BUSY_MASK             0x00000002u
+#define MSL_ACQ_CTRL_HANDOFF_MASK          0x00000008u
+#define MSL_ACQ_CTRL_ABORT_MASK            0x00000010u
+#define MSL_ACQ_CODE_SEED1_SHIFT           0u
+#define MSL_ACQ_CODE_SEED1_MASK            0x000003FFu
+#define MSL_ACQ_CODE_SEED2_SHIFT           10u
+#define MSL_ACQ_CODE_SEED2_MASK            0x000FFC00u
+#define MSL_ACQ_CODE_SOURCE_SHIFT          20u
+#define MSL_ACQ_CODE_SOURCE_MASK           0x00100000u
+#define MSL_ACQ_CODE_SLOT_SHIFT            21u
+#define MSL_ACQ_CODE_SLOT_MASK             0x01E00000u
+#define MSL_ACQ_SEARCH_BINS_SHIFT          0u
+#define MSL_ACQ_SEARCH_BINS_MASK           0x0000007Fu
+#define MSL_ACQ_SEARCH_COHERENT_SHIFT      8u
+#define MSL_ACQ_SEARCH_COHERENT_MASK       0x00001F00u
+#define MSL_ACQ_SEARCH_DWELLS_SHIFT        16u
+#define MSL_ACQ_SEARCH_DWELLS_MASK         0x001F0000u
+#define MSL_ACQ_THRESHOLD_MASK             0x0000FFFFu
+#define MSL_ACQ_HANDOFF_CHAN_MASK          0x0000003Fu
+#define MSL_ACQ_REQUANT_MASK               0x00000FFFu
+#define MSL_ACQ_PEAK_HI_MASK               0x000000FFu
+#define MSL_ACQ_PEAK_PHASE_SHIFT           0u
+#define MSL_ACQ_PEAK_PHASE_MASK            0x000007FFu
+#define MSL_ACQ_SECOND_PHASE_SHIFT         16u
+#define MSL_ACQ_SECOND_PHASE_MASK          0x07FF0000u
+#define MSL_ACQ_PEAK_BIN_SHIFT             0u
+#define MSL_ACQ_PEAK_BIN_MASK              0x0000003Fu
+#define MSL_ACQ_SECOND_BIN_SHIFT           16u
+#define MSL_ACQ_SECOND_BIN_MASK            0x003F0000u
+#define MSL_ACQ_STATUS_DONE_MASK           0x00000001u
+#define MSL_ACQ_STATUS_FOUND_MASK          0x00000002u
+#define MSL_ACQ_STATUS_HANDED_OFF_MASK     0x00000004u
+#define MSL_ACQ_STATUS_HANDOFF_REFUSED_MASK 0x00000008u
+#define MSL_ACQ_STATUS_START_REFUSED_MASK  0x00000010u
+#define MSL_ACQ_STATUS_ERROR_SHIFT         5u
+#define MSL_ACQ_STATUS_ERROR_MASK          0x000000E0u
+#define MSL_ACQ_ERROR_NONE                 0u
+#define MSL_ACQ_ERROR_ABORTED              1u
+#define MSL_ACQ_ERROR_STREAM_BREAK         2u
+#define MSL_ACQ_ERROR_OVERRUN              3u
+#define MSL_ACQ_ERROR_BAD_CONFIG           4u
+#define MSL_ACQ_BIN_STEP_RESET             128000u
+#define MSL_ACQ_SEARCH_RESET               0x00010140u
+#define MSL_ACQ_THRESHOLD_RESET            0x00000180u
+#define MSL_ACQ_CODE_FREQ_RESET            261888000u
+#define MSL_ACQ_REQUANT_RESET              12u
 
 /* AXI responses */
 #define MSL_RESP_OKAY                      0u

@@ -271,9 +271,11 @@ package msl_pkg;
     logic spacing_refused;
   } chan_status_t;
 
-  // Host start request, from the channel window
+  // Host start request, from the channel window. Refuse marks a hand-off the host found busy,
+  // which goes through the start path only so that the scheduler refuses it.
   typedef struct packed {
     chan_t chan;
+    logic refuse;
     block_t start_block;
     code_phase_t code_phase;
     logic [NcoW-1:0] carr_phase;
@@ -509,6 +511,8 @@ package msl_pkg;
   localparam int unsigned IrqAcqDone = 6;
   localparam int unsigned IrqLossOfLock = 7;
   localparam int unsigned IrqRefused = 8;
-  localparam int unsigned NumIrq = 9;
+  localparam int unsigned IrqFrameSync = 9;
+  localparam int unsigned IrqFrameLoss = 10;
+  localparam int unsigned NumIrq = 11;
 
 endpackage

@@ -407,25 +407,69 @@ module msl_top
       .done_o        (meas_done)
   );
 
-  // Acquisition engine. Its register port, hand-off and ACQ_DONE event meet the host here; the
-  // host side of them is tied off until the host forwards unit registers and hand-offs.
-  logic [NumRegUnits-1:0] unit_req_valid;
-  unit_reg_req_t unit_req;
-  logic [NumRegUnits-1:0] unit_rsp_valid;
-  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
-  logic acq_done;
+  // A start is done when the scheduler takes or refuses its Init command
+  logic start_done;
+
+  assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
+
+  // Unit events and per-channel data status, held at zero until their units land
+  logic loss_of_lock;
+  logic frame_sync;
+  logic frame_loss;
+  logic [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+
+  assign loss_of_lock = 1'b0;
+  assign frame_sync   = 1'b0;
+  assign frame_loss   = 1'b0;
+  assign chan_data    = '0;
+
+  // Acquisition hand-off and ACQ_DONE event
   logic acq_handoff_valid;
   logic acq_handoff_ready;
   acq_handoff_t acq_handoff;
   logic acq_handoff_done;
   logic acq_handoff_refused;
+  logic acq_done;
 
-  assign unit_req_valid      = '0;
-  assign unit_req            = '0;
-  assign acq_handoff_ready   = 1'b0;
-  assign acq_handoff_done    = 1'b0;
-  assign acq_handoff_refused = 1'b0;
+  // Unit register ports
+  logic [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t unit_req;
+  logic [NumRegUnits-1:0] unit_rsp_valid;
+  unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
 
+  assign unit_rsp_valid[UnitNone] = 1'b0;
+  assign unit_rsp[UnitNone]       = '0;
+
+  // Rate switch and power control are not built and answer every access with SLVERR
+  msl_reg_unit_absent u_rate_switch_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitRateSwitch]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitRateSwitch]),
+      .rsp_o      (unit_rsp[UnitRateSwitch])
+  );
+
+  msl_reg_unit_absent u_power_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitPower]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitPower]),
+      .rsp_o      (unit_rsp[UnitPower])
+  );
+
+  // Replaced by the loop engine's register port
+  msl_reg_unit_absent u_loop_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitLoop]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitLoop]),
+      .rsp_o      (unit_rsp[UnitLoop])
+  );
+
+  // Acquisition engine
   msl_acq u_acq (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
@@ -459,10 +503,16 @@ module msl_top
       .done_o              (acq_done)
   );
 
-  // A start is done when the scheduler takes or refuses its Init command
-  logic start_done;
 
-  assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
+  // Replaced by data extraction's register port
+  msl_reg_unit_absent u_data_regs (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .req_valid_i(unit_req_valid[UnitData]),
+      .req_i      (unit_req),
+      .rsp_valid_o(unit_rsp_valid[UnitData]),
+      .rsp_o      (unit_rsp[UnitData])
+  );
 
   // Host port
   msl_host u_host (
@@ -522,6 +572,20 @@ module msl_top
       .ack_valid_i       (ack_valid),
       .ack_i             (ack),
       .lane_enable_i     (lane_clk_en),
+      .chan_data_i       (chan_data),
+      .acq_done_i        (acq_done),
+      .loss_of_lock_i    (loss_of_lock),
+      .frame_sync_i      (frame_sync),
+      .frame_loss_i      (frame_loss),
+      .acq_handoff_valid_i(acq_handoff_valid),
+      .acq_handoff_ready_o(acq_handoff_ready),
+      .acq_handoff_i     (acq_handoff),
+      .acq_handoff_done_o(acq_handoff_done),
+      .acq_handoff_refused_o(acq_handoff_refused),
+      .unit_req_valid_o  (unit_req_valid),
+      .unit_req_o        (unit_req),
+      .unit_rsp_valid_i  (unit_rsp_valid),
+      .unit_rsp_i        (unit_rsp),
       .meas_cfg_o        (meas_cfg),
       .meas_enable_set_o (meas_enable_set),
       .meas_next_i       (latch_sample),
@@ -597,21 +661,10 @@ module msl_top
 
   assign m_axi_awqos_o = '0;
 
-  // Unit ports the host does not reach yet
-  logic unused_units;
+  // The empty unit slot
+  logic unused_unit_slot;
 
-  assign unit_rsp_valid[UnitNone]       = 1'b0;
-  assign unit_rsp[UnitNone]             = '0;
-  assign unit_rsp_valid[UnitRateSwitch] = 1'b0;
-  assign unit_rsp[UnitRateSwitch]       = '0;
-  assign unit_rsp_valid[UnitLoop]       = 1'b0;
-  assign unit_rsp[UnitLoop]             = '0;
-  assign unit_rsp_valid[UnitPower]      = 1'b0;
-  assign unit_rsp[UnitPower]            = '0;
-  assign unit_rsp_valid[UnitData]       = 1'b0;
-  assign unit_rsp[UnitData]             = '0;
-  assign unused_units = ^{unit_req_valid, unit_rsp_valid, unit_rsp, acq_done, acq_handoff_valid,
-                         acq_handoff};
+  assign unused_unit_slot = unit_req_valid[UnitNone];
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
               core_clk_i, core_rst_n)
