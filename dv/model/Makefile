@@ -9,9 +9,9 @@ OBJECTS := $(patsubst $(REPO)/dv/%.cpp,$(BUILD)/%.o,$(SOURCES))
 INCLUDES := -I$(REPO)/dv/model -I$(REPO)/dv/synth
 
 .PHONY: all test clean
-all: $(BUILD)/libmsl_model.a $(BUILD)/model_test
+all: $(BUILD)/libmsl_model.a $(BUILD)/model_test $(BUILD)/acq_model_test
 
-$(BUILD)/%.o: $(REPO)/dv/%.cpp $(REPO)/dv/model/msl_model.h $(REPO)/dv/synth/msl_synth.h
+$(BUILD)/%.o: $(REPO)/dv/%.cpp $(wildcard $(REPO)/dv/model/*.h) $(wildcard $(REPO)/dv/synth/*.h)
 	@mkdir -p $(dir $@)
 	$(CXX) $(CXXFLAGS) $(INCLUDES) -c $< -o $@
 
@@ -22,8 +22,12 @@ $(BUILD)/libmsl_model.a: $(OBJECTS)
 $(BUILD)/model_test: $(REPO)/dv/unit/model/model_test.cpp $(BUILD)/libmsl_model.a
 	$(CXX) $(CXXFLAGS) $(INCLUDES) $< $(BUILD)/libmsl_model.a -o $@
 
-test: $(BUILD)/model_test
+$(BUILD)/acq_model_test: $(REPO)/dv/unit/model/acq_model_test.cpp $(BUILD)/libmsl_model.a
+	$(CXX) $(CXXFLAGS) $(INCLUDES) $< $(BUILD)/libmsl_model.a -o $@
+
+test: $(BUILD)/model_test $(BUILD)/acq_model_test
 	$(BUILD)/model_test
+	$(BUILD)/acq_model_test
 
 clean:
 	rm -rf $(BUILD)
