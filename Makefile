@@ -39,6 +39,11 @@ test:
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
+# Use case 2: 40 seeded acquisition trials over 64 bins at 40 dB-Hz, 1 ms x 20 dwells, outside CI
+.PHONY: uc2
+uc2:
+	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=40 +bins=64
+
 .PHONY: coverage
 coverage:
 	@scripts/coverage.sh $(BUILD)/cov

@@ -17,7 +17,7 @@ struct AcqTruth {
 };
 
 // Code phase in chips of a satellite at a sample, modulo the code length
-inline double code_chips_at(const Satellite& satellite, double sample_rate_hz, uint64_t sample) {
+inline double truth_chips_at(const Satellite& satellite, double sample_rate_hz, uint64_t sample) {
   const double rate = kChipRate * (1.0 + satellite.doppler_hz / kL1Hz) / sample_rate_hz;
   const double chips = satellite.code_phase_chips + rate * static_cast<double>(sample);
   return chips - kCodeLength * std::floor(chips / kCodeLength);
@@ -27,7 +27,7 @@ inline AcqTruth acq_truth(const Satellite& satellite, double sample_rate_hz, uin
   AcqTruth truth;
   truth.prn = satellite.prn;
   truth.doppler_hz = satellite.doppler_hz;
-  truth.code_chips = code_chips_at(satellite, sample_rate_hz, snapshot_start);
+  truth.code_chips = truth_chips_at(satellite, sample_rate_hz, snapshot_start);
   return truth;
 }
 

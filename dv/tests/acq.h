@@ -45,9 +45,10 @@ inline AcqStimulus acq_stimulus(const msl::synth::Config& synth, size_t samples,
   return stimulus;
 }
 
-inline msl::model::AcqOutcome acq_expected(const AcqStimulus& stimulus, const msl::model::AcqSettings& settings) {
+inline msl::model::AcqOutcome acq_expected(const AcqStimulus& stimulus, const msl::model::AcqSettings& settings,
+                                            uint64_t start_sample) {
   msl::model::SampleStore store(stimulus.words);
-  return msl::model::run_acquisition(stimulus.global, settings, store);
+  return msl::model::run_acquisition(stimulus.global, settings, store, start_sample);
 }
 
 class AcqHost {
@@ -110,10 +111,22 @@ class AcqHost {
 
   uint64_t start_cycle() const { return start_cycle_; }
 
+  // Peak and second-peak registers still hold the results of an earlier search
+  void check_kept(const msl::model::AcqOutcome& earlier, const std::string& where) {
+    for (const msl::model::AcqRegister& entry : msl::model::acq_result_registers(earlier)) {
+      if (entry.address == msl::model::kAcqStatus || entry.address == msl::model::kAcqStartLo ||
+          entry.address == msl::model::kAcqStartHi)
+        continue;
+      uint32_t seen = env_.axil.read_ok(entry.address);
+      if (seen != entry.value)
+        tb_.error(where + ": " + entry.name + " reads " + tb::hex(seen) + ", kept value " + tb::hex(entry.value));
+    }
+  }
+
   // Every result register against the model
-  bool check_results(const msl::model::AcqOutcome& expected, const std::string& where) {
+  bool check_results(const msl::model::AcqOutcome& expected, const std::string& where, uint32_t extra_status = 0) {
     bool same = true;
-    for (const msl::model::AcqRegister& entry : msl::model::acq_result_registers(expected)) {
+    for (const msl::model::AcqRegister& entry : msl::model::acq_result_registers(expected, extra_status)) {
       uint32_t seen = env_.axil.read_ok(entry.address);
       if (seen != entry.value) {
         tb_.error(where + ": " + entry.name + " reads " + tb::hex(seen) + ", model " + tb::hex(entry.value));
