@@ -251,6 +251,7 @@ bool Bench::run(Trial& trial, AcqOutcome* seen, uint64_t* cycles) {
   access(true, kAcqRequant, settings.requant, nullptr);
   handoff_refuse_ = trial.handoff_refuse;
   const uint64_t start = cycle_;
+  done_count_ = 0;
   access(true, kAcqCtrl, settings.ctrl_word(true), nullptr);
   if (!(access(false, kAcqCtrl, 0, nullptr) & kAcqCtrlBusy)) error("BUSY not set after START");
 
