@@ -375,7 +375,14 @@ Trial make_trial(const Options& options, uint64_t seed) {
   const double lowest = model::acq_bin_offset(settings.bins, 0) * step_hz;
   const double highest = model::acq_bin_offset(settings.bins, settings.bins - 1) * step_hz;
   trial.satellite = synth::trial_satellite(seed, options.cn0_dbhz, lowest, highest);
-  settings.code = model::AcqSettings::code_word(model::ca_seeds(trial.satellite.prn), 0, 0);
+  // Even seeds take the code from a code-memory slot, odd seeds from the LFSRs
+  if (seed % 2 == 0) {
+    const uint32_t slot = static_cast<uint32_t>(seed / 2 % 16);
+    model::store_code(&trial.global.code_memory, slot, synth::ca_code(trial.satellite.prn));
+    settings.code = model::AcqSettings::code_word(0, 1, slot);
+  } else {
+    settings.code = model::AcqSettings::code_word(model::ca_seeds(trial.satellite.prn), 0, 0);
+  }
   settings.center_freq = 0;
   settings.handoff = true;
   settings.handoff_chan = static_cast<uint32_t>(seed % 64);
