@@ -104,13 +104,15 @@ Plan review
        95% is out of reach.
      - high
      - The 40-trial run uses 1 ms coherent and 20 non-coherent dwells.
-     - not built yet (acquisition)
+     - ``make uc2`` (40 trials on ``dv/unit/acq_trials``, misses printed);
+       two trials over 8 bins in ``make test``
    * - R12
      - Non-coherent sums overflow the per-phase table field, and the hypothesis
        stores had no macro.
      - medium
      - Two 39-bit macros side by side, two hypothesis-store macros.
-     - not built yet (acquisition)
+     - top-level ``acq_full_scale`` (20 x 1 and 1 x 20 ms at full scale
+       against the model)
    * - R13
      - The duty-cycle power target fails if wake reuses the start-up FLL delay,
        and a 1 s VCD is too long for the flow.
@@ -135,8 +137,8 @@ Plan review
      - low
      - Capture outranks the lane on the ring port, and the budget counts every
        term.
-     - ring arbitration in ``dv/unit/ring``; the cycle count is not built yet
-       (acquisition)
+     - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
+       (cycle count with 64 channels tracking at 32 MHz)
 
 Second review
 -------------

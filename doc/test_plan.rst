@@ -20,6 +20,14 @@ and pulses. ``dv/unit/model`` checks the model against independent
 computations (the C/A code table, the phase-selector form of the code, the
 start arithmetic example, a per-sample recomputation of the sums).
 
+The acquisition model (``msl_acq.h``) follows :doc:`acquisition` from the ring
+words to the result registers and the hand-off fields. It correlates each
+millisecond through a 4,096-point transform, which is exact here because every
+sum is an integer far below 2^50. Its self-test (``acq_model_test``) recomputes
+the capture sample by sample and a set of hypotheses straight from the
+definitions, checks the scan by brute force, the hand-off example of the
+specification, the full-scale bound and every ``BAD_CONFIG`` case.
+
 Top-level tests
 ---------------
 
@@ -80,6 +88,25 @@ software would. Each record is compared field for field with the model.
      - all 32 C/A PRNs from seed settings
    * - ``lane_duty``
      - lane-enable share for 12 channels at 8 MHz complex
+   * - ``acq_real1``, ``acq_real2``, ``acq_complex2``
+     - acquisition result registers against the model for each sample
+       format, with IF, spectral inversion, pin blanking and a snapshot at
+       the next block
+   * - ``acq_full_scale``
+     - a full-scale snapshot at 20 x 1 and 1 x 20 ms, sums at the width
+       bound
+   * - ``acq_cold_64ch``
+     - cold search over 64 bins at 1 ms with 64 channels tracking at 32 MHz,
+       start to done against 560,000 cycles, tracking records unchanged
+   * - ``acq_assist``
+     - assisted search handing off to an open-loop channel whose records
+       follow the model, and a hand-off refused by a busy channel
+   * - ``acq_control``
+     - abort, start while busy, static settings, bad settings, overrun,
+       stream break during capture and a search after it
+   * - ``acq_resets``
+     - each reset alone during a search with an access in the first cycle
+       after it, reset values, and a search after the core reset
 
 Unit testbenches
 ----------------
@@ -108,6 +135,10 @@ Unit testbenches
        stale record arriving the cycle after a record posts
    * - ``dv/unit/host``
      - register access rules and the DMA writer against an AXI slave model
+   * - ``dv/unit/acq_trials``
+     - seeded acquisition trials at 40 dB-Hz on the engine alone, results and
+       hand-off fields against the model, hits against the synthesizer's
+       truth (two trials over 8 bins here, 40 over 64 bins in ``make uc2``)
 
 Proofs
 ------
