@@ -78,7 +78,7 @@ void run_format(tb::Env& env, const FormatCase& entry) {
   synth.if_hz = entry.if_hz;
   synth.invert_spectrum = entry.invert;
   synth.seed = tb.options().seed + 40;
-  synth.satellites = {satellite(11, 812.4, 1520, 46), satellite(20, 100.9, -2480, 45)};
+  synth.satellites = {satellite(11, 812.4, 1520, 49), satellite(20, 100.9, -2480, 49)};
   if (entry.pulses) synth.pulses = {{9000, 400, 20, true}, {15011, 33, 20, true}, {21000, 3, 20, true}};
   const AcqStimulus stimulus = tests::acq_stimulus(synth, 8000 * 5, entry.fe_extra);
 
@@ -292,7 +292,7 @@ MSL_TEST(acq_assist, 125000, 15625) {
   synth.format = msl::synth::Format::kComplex2;
   synth.sample_rate_hz = rate;
   synth.seed = tb.options().seed + 9;
-  synth.satellites = {satellite(5, 433.7, 2260, 45), satellite(17, 12.0, -900, 45)};
+  synth.satellites = {satellite(5, 433.7, 2260, 48), satellite(17, 12.0, -900, 48)};
   const size_t samples = 8000 * 24;
   const AcqStimulus stimulus = tests::acq_stimulus(synth, samples);
 
