@@ -142,6 +142,7 @@ void Bench::reset(const Trial& trial) {
 
 // One core cycle: inputs for the cycle, combinational grant, rising edge, outputs after it
 void Bench::step() {
+  top_->contextp()->timeInc(1);
   top_->clk_i = 0;
 
   // Writer: one word every writer_period cycles once enabled; it owns the port in that cycle
@@ -197,6 +198,7 @@ void Bench::step() {
     written_++;
   }
 
+  top_->contextp()->timeInc(1);
   top_->clk_i = 1;
   top_->eval();
   cycle_++;
@@ -430,6 +432,9 @@ int main(int argc, char** argv) {
   if (plus_arg(argc, argv, "bins", &value)) options.bins = std::atoi(value.c_str());
   if (plus_arg(argc, argv, "seed", &value)) options.first_seed = std::strtoull(value.c_str(), nullptr, 0);
   if (plus_arg(argc, argv, "requant", &value)) options.requant = static_cast<uint32_t>(std::atoi(value.c_str()));
+  if (plus_arg(argc, argv, "coherent", &value)) options.coherent = static_cast<uint32_t>(std::atoi(value.c_str()));
+  if (plus_arg(argc, argv, "dwells", &value)) options.dwells = static_cast<uint32_t>(std::atoi(value.c_str()));
+  if (plus_arg(argc, argv, "cn0", &value)) options.cn0_dbhz = std::atof(value.c_str());
 
   Bench bench(options);
   int passed = 0;
