@@ -39,10 +39,12 @@ test:
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
-# Use case 2: 40 seeded acquisition trials over 64 bins at 40 dB-Hz, 1 ms x 20 dwells, outside CI
+# Use case 2: 40 seeded acquisition trials over 64 bins at 40 dB-Hz, 1 ms x 20 dwells, outside CI.
+# UC2_JOBS trials run side by side, each in its own process.
+UC2_JOBS ?= 2
 .PHONY: uc2
 uc2:
-	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=40 +bins=64
+	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=40 +bins=64 +jobs=$(UC2_JOBS)
 
 .PHONY: coverage
 coverage:

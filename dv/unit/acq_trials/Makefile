@@ -10,7 +10,7 @@ HEADERS := $(wildcard $(ROOT)/dv/model/*.h) $(wildcard $(ROOT)/dv/synth/*.h)
 build: $(BUILD)/Vtb_acq_trials_top
 
 $(BUILD)/Vtb_acq_trials_top: $(RTL) tb_acq_trials_top.sv tb_acq_trials.cpp $(MODEL) $(HEADERS)
-	verilator --cc --exe --build -j 2 -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build -j 2 -O3 --assert -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl/include --top-module tb_acq_trials_top -Mdir $(BUILD) \
 	  -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/synth" \
 	  $(RTL) tb_acq_trials_top.sv tb_acq_trials.cpp $(MODEL) -o Vtb_acq_trials_top

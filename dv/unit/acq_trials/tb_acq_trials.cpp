@@ -10,6 +10,9 @@
 #include <string>
 #include <vector>
 
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include "Vtb_acq_trials_top.h"
 #include "msl_acq.h"
 #include "msl_acq_truth.h"
@@ -422,6 +425,46 @@ Trial make_trial(const Options& options, uint64_t seed) {
   return trial;
 }
 
+struct Tally {
+  int passed = 0;
+  int failed = 0;
+  int hits = 0;
+  int near = 0;
+};
+
+// Trials index, index + jobs, ... of the run
+Tally run_share(const Options& options, int job, int jobs) {
+  Tally tally;
+  Bench bench(options);
+  for (int index = job; index < options.trials; index += jobs) {
+    const uint64_t seed = options.first_seed + static_cast<uint64_t>(index);
+    Trial trial = make_trial(options, seed);
+    if (trial.expected.error) {
+      std::printf("trial %llu: model capture error %u\n", static_cast<unsigned long long>(seed), trial.expected.error);
+      tally.failed++;
+      continue;
+    }
+    AcqOutcome seen;
+    uint64_t cycles = 0;
+    const int errors_before = bench.errors();
+    const bool same = bench.run(trial, &seen, &cycles) && bench.errors() == errors_before;
+    same ? tally.passed++ : tally.failed++;
+
+    const bool phase_ok = msl::synth::code_distance(seen.peak_phase / 2.0, trial.truth.code_chips) <= 0.5;
+    const bool hit = phase_ok && seen.peak_bin == trial.truth_bin;
+    tally.hits += hit;
+    tally.near += phase_ok && std::abs(static_cast<int>(seen.peak_bin) - static_cast<int>(trial.truth_bin)) <= 1;
+    std::printf("trial seed %llu: %s, truth PRN %d bin %u (%.1f Hz) phase %.3f chips, result bin %u phase %.1f chips, "
+                "peak %llu second %llu, %llu cycles, %s\n",
+                static_cast<unsigned long long>(seed), hit ? "found" : "MISS", trial.truth.prn, trial.truth_bin,
+                trial.truth.doppler_hz, trial.truth.code_chips, seen.peak_bin, seen.peak_phase / 2.0,
+                static_cast<unsigned long long>(trial.expected.peak), static_cast<unsigned long long>(trial.expected.second),
+                static_cast<unsigned long long>(cycles), same ? "bit-exact with the model" : "DIFFERS from the model");
+    std::fflush(stdout);
+  }
+  return tally;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -435,44 +478,48 @@ int main(int argc, char** argv) {
   if (plus_arg(argc, argv, "coherent", &value)) options.coherent = static_cast<uint32_t>(std::atoi(value.c_str()));
   if (plus_arg(argc, argv, "dwells", &value)) options.dwells = static_cast<uint32_t>(std::atoi(value.c_str()));
   if (plus_arg(argc, argv, "cn0", &value)) options.cn0_dbhz = std::atof(value.c_str());
+  int jobs = 1;
+  if (plus_arg(argc, argv, "jobs", &value)) jobs = std::max(1, std::atoi(value.c_str()));
 
-  Bench bench(options);
-  int passed = 0;
-  int failed = 0;
-  int hits = 0;
-  int near = 0;
-  for (int index = 0; index < options.trials; index++) {
-    const uint64_t seed = options.first_seed + static_cast<uint64_t>(index);
-    Trial trial = make_trial(options, seed);
-    if (trial.expected.error) {
-      std::printf("trial %llu: model capture error %u\n", static_cast<unsigned long long>(seed), trial.expected.error);
-      failed++;
+  // Each job is a child process with its own model of the engine; the parent adds up their tallies
+  Tally total;
+  std::vector<std::pair<pid_t, int>> children;
+  for (int job = 0; job < jobs && jobs > 1; job++) {
+    int pipe_ends[2];
+    if (pipe(pipe_ends) != 0) return 2;
+    const pid_t child = fork();
+    if (child == 0) {
+      close(pipe_ends[0]);
+      const Tally tally = run_share(options, job, jobs);
+      if (write(pipe_ends[1], &tally, sizeof(tally)) != static_cast<ssize_t>(sizeof(tally))) _exit(2);
+      _exit(0);
+    }
+    close(pipe_ends[1]);
+    children.push_back({child, pipe_ends[0]});
+  }
+  if (jobs == 1) total = run_share(options, 0, 1);
+  for (const auto& [child, pipe_end] : children) {
+    Tally tally;
+    int status = 0;
+    const bool got = read(pipe_end, &tally, sizeof(tally)) == static_cast<ssize_t>(sizeof(tally));
+    waitpid(child, &status, 0);
+    close(pipe_end);
+    if (!got || !WIFEXITED(status) || WEXITSTATUS(status) != 0) {
+      std::printf("trial job %d ended without its tally\n", static_cast<int>(child));
+      total.failed++;
       continue;
     }
-    AcqOutcome seen;
-    uint64_t cycles = 0;
-    const int errors_before = bench.errors();
-    const bool same = bench.run(trial, &seen, &cycles) && bench.errors() == errors_before;
-    same ? passed++ : failed++;
-
-    const bool phase_ok = msl::synth::code_distance(seen.peak_phase / 2.0, trial.truth.code_chips) <= 0.5;
-    const bool hit = phase_ok && seen.peak_bin == trial.truth_bin;
-    hits += hit;
-    near += phase_ok && std::abs(static_cast<int>(seen.peak_bin) - static_cast<int>(trial.truth_bin)) <= 1;
-    std::printf("trial seed %llu: %s, truth PRN %d bin %u (%.1f Hz) phase %.3f chips, result bin %u phase %.1f chips, "
-                "peak %llu second %llu, %llu cycles, %s\n",
-                static_cast<unsigned long long>(seed), hit ? "found" : "MISS", trial.truth.prn, trial.truth_bin,
-                trial.truth.doppler_hz, trial.truth.code_chips, seen.peak_bin, seen.peak_phase / 2.0,
-                static_cast<unsigned long long>(trial.expected.peak), static_cast<unsigned long long>(trial.expected.second),
-                static_cast<unsigned long long>(cycles), same ? "bit-exact with the model" : "DIFFERS from the model");
-    std::fflush(stdout);
+    total.passed += tally.passed;
+    total.failed += tally.failed;
+    total.hits += tally.hits;
+    total.near += tally.near;
   }
 
   // At least 95% must find the right bin and a phase within half a chip
-  const bool rate_ok = hits * 100 >= 95 * options.trials;
-  rate_ok ? passed++ : failed++;
+  const bool rate_ok = total.hits * 100 >= 95 * options.trials;
+  rate_ok ? total.passed++ : total.failed++;
   std::printf("%d of %d trials found the right bin and phase, %d within one bin (%d bins, %u ms x %u dwells, %.0f dB-Hz)\n",
-              hits, options.trials, near, options.bins, options.coherent, options.dwells, options.cn0_dbhz);
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+              total.hits, options.trials, total.near, options.bins, options.coherent, options.dwells, options.cn0_dbhz);
+  std::printf("%d passed, %d failed\n", total.passed, total.failed);
+  return total.failed == 0 ? 0 : 1;
 }
