@@ -50,6 +50,12 @@ software is `include/msl_regs.h`.
   open-loop rates. Measurement unit with latch sequence and record join.
 - AXI4-Lite registers, interrupts, counters, and the AXI4 write master with
   three record rings.
+- Acquisition engine on its own gated clock: capture from ring history or
+  behind the writer with carrier wipe-off, decimation to two samples per chip
+  and a 2-bit snapshot of up to 20 ms, 512 complex correlators over a
+  half-chip delay line, up to 64 bins with coherent and non-coherent sums,
+  per-phase maximum table and a one-pass scan for the peak and second peak,
+  threshold test and hand-off to a channel through the host.
 
 ## Building and testing
 
@@ -89,19 +95,21 @@ repository. Targets are the requirements' figures.
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
+| cold acquisition, one PRN, 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,438 (`ACQ_CYCLES` in `acq_cold_64ch`); 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
+| acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference) and of the acquisition top-level tests (model of `dv/model`) | `make test` |
 | mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
 
 Not measured, because the units are not built: PLL lock at 35 dB-Hz and the
-code-phase error against the double-precision model, cold acquisition in
-560,000 cycles and the 40 acquisition trials, navigation-bit records and frame
-sync, and duty-cycled power below 40% of continuous.
+code-phase error against the double-precision model, navigation-bit records
+and frame sync, and duty-cycled power below 40% of continuous. The 40
+acquisition trials (`make uc2`) were not run to the end here.
 
 ## Known issues
 
 Each line is a feature not yet built, a target not met or not measured, or a
 weakness found by a test, a proof or by reading the design.
 
-- Acquisition, the loop discriminators and filters (DLL, FLL, PLL, lock
+- The loop discriminators and filters (DLL, FLL, PLL, lock
   detectors, C/N0), data extraction, power control beyond the lane clock gate
   (per-unit clock enables, SRAM sleep, duty-cycle sequencer), the sample-rate
   switch and the propagation and rescale commands are not built. Their
@@ -111,7 +119,7 @@ weakness found by a test, a proof or by reading the design.
   their cases in `doc/test_plan.rst`.
 - Not measured, since those units are missing: PLL lock for two seconds at
   35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
-  model, cold acquisition in 560,000 cycles, 95% of 40 acquisition trials,
+  model, 95% of 40 acquisition trials,
   navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
