@@ -309,6 +309,9 @@ static while busy. A start or an abort is passed to the control as a strobe.
 Cycle budget
 ------------
 
-Between two groups or bins the stream restarts with a gap of a few cycles while
-the rotator and delay line reload, against 16 in the budget of
-:doc:`../acquisition`.
+The stream runs from one group or bin into the next without a gap, because
+the rotator restarts and the delay line reloads on the tag of the first
+sample. The budget of :doc:`../acquisition` allows 16 cycles there. The rest of
+the overhead is capture (about 2,150 cycles for 2,000 words behind a 32 MHz
+writer), the settle and last drain (about 530) and the scan (about 2,060). The
+unit testbench measures 528,439 cycles for the cold search.

@@ -117,6 +117,15 @@ weakness found by a test, a proof or by reading the design.
   navigation-bit record is written, and epoch records carry loop mode 0, lock
   0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
   their cases in `doc/test_plan.rst`.
+- Acquisition: at this commit `acq_real1`, `acq_real2`, `acq_full_scale` and
+  `acq_cold_64ch` fail on checks of the tests themselves while every result
+  register they compare matches the model. The truth bin is taken against the
+  centre frequency including the IF, the second full-scale snapshot lies more
+  than 63 blocks behind the writer when it starts (so `OVERRUN` is the right
+  answer), and the cycle comparison leaves out the register latency between
+  the START response and the unit. The 40 trials (`make uc2`) were run only in
+  their short form (2 trials over 8 bins, both found). An abort that arrives
+  after the hand-off has been offered is ignored, as specified.
 - Not measured, since those units are missing: PLL lock for two seconds at
   35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
   model, 95% of 40 acquisition trials,
