@@ -150,10 +150,12 @@ module msl_top
       .lost_count_o    (lost_count)
   );
 
-  // Capture port, unused until acquisition is built
-  logic       cap_gnt_unused;
-  logic       cap_valid_unused;
-  ring_word_t cap_data_unused;
+  // Acquisition capture port
+  logic       cap_req;
+  ring_addr_t cap_addr;
+  logic       cap_gnt;
+  logic       cap_valid;
+  ring_word_t cap_data;
 
   // Lane ring port
   logic       lane_ring_req;
@@ -175,11 +177,11 @@ module msl_top
       .stream_start_block_o(stream_start_block),
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
-      .cap_req_i           (1'b0),
-      .cap_addr_i          ('0),
-      .cap_gnt_o           (cap_gnt_unused),
-      .cap_valid_o         (cap_valid_unused),
-      .cap_data_o          (cap_data_unused),
+      .cap_req_i           (cap_req),
+      .cap_addr_i          (cap_addr),
+      .cap_gnt_o           (cap_gnt),
+      .cap_valid_o         (cap_valid),
+      .cap_data_o          (cap_data),
       .lane_req_i          (lane_ring_req),
       .lane_addr_i         (lane_ring_addr),
       .lane_gnt_o          (lane_ring_gnt),
@@ -209,6 +211,34 @@ module msl_top
       .host_clear_i  (stream_clear),
       .stream_break_o(stream_break),
       .break_o       (stream_break_pulse)
+  );
+
+  // Code memory, shared by the host window and the acquisition code fill
+  logic                    lane_cm_req;
+  logic                    lane_cm_we;
+  logic [CodeMemAddrW-1:0] lane_cm_addr;
+  logic [CodeMemWordW-1:0] lane_cm_wdata;
+  logic                    lane_cm_ack;
+  logic                    acq_cm_req;
+  logic [CodeMemAddrW-1:0] acq_cm_addr;
+  logic                    acq_cm_ack;
+
+  msl_acq_cm_arb u_cm_arb (
+      .clk_i       (core_clk_i),
+      .rst_ni      (core_rst_n),
+      .host_req_i  (cm_req),
+      .host_we_i   (cm_we),
+      .host_addr_i (cm_addr),
+      .host_wdata_i(cm_wdata),
+      .host_ack_o  (cm_ack),
+      .acq_req_i   (acq_cm_req),
+      .acq_addr_i  (acq_cm_addr),
+      .acq_ack_o   (acq_cm_ack),
+      .cm_req_o    (lane_cm_req),
+      .cm_we_o     (lane_cm_we),
+      .cm_addr_o   (lane_cm_addr),
+      .cm_wdata_o  (lane_cm_wdata),
+      .cm_ack_i    (lane_cm_ack)
   );
 
   // Scheduler, lane and loop engine
@@ -282,7 +312,7 @@ module msl_top
   logic lane_clk_en;
   logic lane_clk;
 
-  assign lane_clk_en = job_valid | lane_busy | cm_req | !core_rst_n;
+  assign lane_clk_en = job_valid | lane_busy | lane_cm_req | !core_rst_n;
 
   msl_clock_gate u_lane_clock_gate (
       .clk_i      (core_clk_i),
@@ -316,18 +346,18 @@ module msl_top
       .spacing_refused_o     (spacing_refused),
       .spacing_refused_chan_o(spacing_refused_chan),
       .busy_o                (lane_busy),
-      .cm_req_i              (cm_req),
-      .cm_we_i               (cm_we),
-      .cm_addr_i             (cm_addr),
-      .cm_wdata_i            (cm_wdata),
-      .cm_ack_o              (cm_ack),
+      .cm_req_i              (lane_cm_req),
+      .cm_we_i               (lane_cm_we),
+      .cm_addr_i             (lane_cm_addr),
+      .cm_wdata_i            (lane_cm_wdata),
+      .cm_ack_o              (lane_cm_ack),
       .cm_rdata_o            (cm_rdata)
   );
 
   // Unit register ports
-  logic [NumRegUnits-1:0] unit_req_valid;
-  unit_reg_req_t unit_req;
-  logic [NumRegUnits-1:0] unit_rsp_valid;
+  logic          [NumRegUnits-1:0] unit_req_valid;
+  unit_reg_req_t                   unit_req;
+  logic          [NumRegUnits-1:0] unit_rsp_valid;
   unit_reg_rsp_t [NumRegUnits-1:0] unit_rsp;
 
   assign unit_rsp_valid[UnitNone] = 1'b0;
@@ -339,26 +369,26 @@ module msl_top
   bit_sync_t bit_sync;
 
   msl_loop_engine u_loop_engine (
-      .clk_i         (core_clk_i),
-      .rst_ni        (core_rst_n),
-      .rate_k_i      (rate_k),
-      .code_gen_cfg_i(code_gen_cfg),
-      .start_valid_i (start_valid),
-      .start_ready_o (start_ready),
-      .start_i       (start),
-      .ol_valid_i    (ol_valid),
-      .ol_i          (ol_update),
-      .open_loop_i   (open_loop),
-      .rec_valid_i   (rec_valid),
-      .rec_i         (rec),
-      .status_i      (chan_status),
-      .cmd_valid_o   (sched_cmd_valid),
-      .cmd_ready_i   (sched_cmd_ready),
-      .cmd_o         (sched_cmd),
-      .ack_valid_o   (ack_valid),
-      .ack_o         (ack),
-      .rate_rd_chan_i(rate_rd_chan),
-      .rate_rd_data_o(rate_rd_data),
+      .clk_i           (core_clk_i),
+      .rst_ni          (core_rst_n),
+      .rate_k_i        (rate_k),
+      .code_gen_cfg_i  (code_gen_cfg),
+      .start_valid_i   (start_valid),
+      .start_ready_o   (start_ready),
+      .start_i         (start),
+      .ol_valid_i      (ol_valid),
+      .ol_i            (ol_update),
+      .open_loop_i     (open_loop),
+      .rec_valid_i     (rec_valid),
+      .rec_i           (rec),
+      .status_i        (chan_status),
+      .cmd_valid_o     (sched_cmd_valid),
+      .cmd_ready_i     (sched_cmd_ready),
+      .cmd_o           (sched_cmd),
+      .ack_valid_o     (ack_valid),
+      .ack_o           (ack),
+      .rate_rd_chan_i  (rate_rd_chan),
+      .rate_rd_data_o  (rate_rd_data),
       .out_valid_o     (out_valid),
       .out_o           (out),
       .reg_req_valid_i (unit_req_valid[UnitLoop]),
@@ -380,11 +410,11 @@ module msl_top
   logic      [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic           meas_rec_valid;
-  record_t        meas_rec;
-  logic    [15:0] meas_done_seq;
-  logic    [ 6:0] meas_done_count;
-  logic           meas_done;
+  logic                                                     meas_rec_valid;
+  record_t                                                  meas_rec;
+  logic      [           15:0]                              meas_done_seq;
+  logic      [            6:0]                              meas_done_count;
+  logic                                                     meas_done;
 
   msl_meas u_meas (
       .clk_i         (core_clk_i),
@@ -412,20 +442,13 @@ module msl_top
 
   assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
 
-  // Unit events, held at zero until their units land
-  logic acq_done;
-
-  assign acq_done = 1'b0;
-
-  // Acquisition hand-off, idle until acquisition lands
+  // Acquisition hand-off and ACQ_DONE event
   logic         acq_handoff_valid;
   logic         acq_handoff_ready;
   acq_handoff_t acq_handoff;
   logic         acq_handoff_done;
   logic         acq_handoff_refused;
-
-  assign acq_handoff_valid = 1'b0;
-  assign acq_handoff       = '0;
+  logic         acq_done;
 
   // Rate switch and power control are not built and answer every access with SLVERR
   msl_reg_unit_absent u_rate_switch_regs (
@@ -446,15 +469,40 @@ module msl_top
       .rsp_o      (unit_rsp[UnitPower])
   );
 
-  // Replaced by the acquisition engine's register port
-  msl_reg_unit_absent u_acq_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitAcq]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitAcq]),
-      .rsp_o      (unit_rsp[UnitAcq])
+  // Acquisition engine
+  msl_acq u_acq (
+      .clk_i               (core_clk_i),
+      .rst_ni              (core_rst_n),
+      .test_mode_i         (test_mode_i),
+      .format_i            (fe_cfg.format),
+      .rate_k_i            (rate_k),
+      .code_gen_cfg_i      (code_gen_cfg),
+      .sample_index_i      (sample_index),
+      .write_block_i       (write_block),
+      .stream_start_block_i(stream_start_block),
+      .stream_break_i      (stream_break),
+      .clearing_i          (fifo_clearing),
+      .cap_req_o           (cap_req),
+      .cap_addr_o          (cap_addr),
+      .cap_gnt_i           (cap_gnt),
+      .cap_valid_i         (cap_valid),
+      .cap_data_i          (cap_data),
+      .cm_req_o            (acq_cm_req),
+      .cm_addr_o           (acq_cm_addr),
+      .cm_ack_i            (acq_cm_ack),
+      .cm_rdata_i          (cm_rdata),
+      .reg_req_valid_i     (unit_req_valid[UnitAcq]),
+      .reg_req_i           (unit_req),
+      .reg_rsp_valid_o     (unit_rsp_valid[UnitAcq]),
+      .reg_rsp_o           (unit_rsp[UnitAcq]),
+      .handoff_valid_o     (acq_handoff_valid),
+      .handoff_ready_i     (acq_handoff_ready),
+      .handoff_o           (acq_handoff),
+      .handoff_done_i      (acq_handoff_done),
+      .handoff_refused_i   (acq_handoff_refused),
+      .done_o              (acq_done)
   );
+
 
   // Data extraction, inline between the loop engine and the record writer
   msl_data u_data (
@@ -627,16 +675,9 @@ module msl_top
 
   assign m_axi_awqos_o = '0;
 
-  // Unused until acquisition is built
-  logic unused_capture;
-
-  assign unused_capture = ^{cap_gnt_unused, cap_valid_unused, cap_data_unused};
-
-  // Unused until acquisition is built, and the empty unit slot
-  logic unused_handoff;
+  // The empty unit slot
   logic unused_unit_slot;
 
-  assign unused_handoff   = ^{acq_handoff_ready, acq_handoff_done, acq_handoff_refused};
   assign unused_unit_slot = unit_req_valid[UnitNone];
 
 `ifndef SYNTHESIS
