@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Acquisition trials; without arguments the short version: 2 trials over 8 bins
+# Acquisition trials. Without arguments the short version runs: two trials over 8 bins, then the
+# full-scale snapshot at 1 ms x 20 and 20 ms x 1.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -10,7 +11,22 @@ make -s -C "$root/dv/unit/acq_trials" ROOT="$root" BUILD="$build" build >"$build
   echo "0 passed, 1 failed"
   exit 1
 }
-if [[ $# -eq 0 ]]; then
-  set -- +trials=2 +bins=8
+if [[ $# -gt 0 ]]; then
+  exec "$build/Vtb_acq_trials_top" "$@"
 fi
-exec "$build/Vtb_acq_trials_top" "$@"
+
+passed=0
+failed=0
+for args in "+trials=2 +bins=8" "+full_scale +trials=2 +bins=2"; do
+  # shellcheck disable=SC2086
+  "$build/Vtb_acq_trials_top" $args | tee "$build/run.log" || true
+  tally=$(tail -n 1 "$build/run.log")
+  if [[ "$tally" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+    passed=$((passed + BASH_REMATCH[1]))
+    failed=$((failed + BASH_REMATCH[2]))
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

@@ -39,7 +39,7 @@ struct Options {
   uint32_t coherent = 1;
   uint32_t dwells = 20;
   int writer_period = 4;  // core cycles per ring word
-  bool verbose = false;
+  bool full_scale = false;
 };
 
 struct Trial {
@@ -380,6 +380,16 @@ Trial make_trial(const Options& options, uint64_t seed) {
   const double lowest = model::acq_bin_offset(settings.bins, 0) * step_hz;
   const double highest = model::acq_bin_offset(settings.bins, settings.bins - 1) * step_hz;
   trial.satellite = synth::trial_satellite(seed, options.cn0_dbhz, lowest, highest);
+
+  // Full scale: a noiseless constant signal at 45 degrees against an all-zero code-memory slot
+  if (options.full_scale) {
+    trial.satellite.code = std::vector<uint8_t>(1023, 0);
+    trial.satellite.cn0_dbhz = 120;
+    trial.satellite.doppler_hz = 0;
+    trial.satellite.carrier_phase_cycles = 0.125;
+    trial.satellite.data = false;
+  }
+
   // Even seeds take the code from a code-memory slot, odd seeds from the LFSRs
   if (seed % 2 == 0) {
     const uint32_t slot = static_cast<uint32_t>(seed / 2 % 16);
@@ -388,8 +398,12 @@ Trial make_trial(const Options& options, uint64_t seed) {
   } else {
     settings.code = model::AcqSettings::code_word(model::ca_seeds(trial.satellite.prn), 0, 0);
   }
+  if (options.full_scale) {
+    settings.code = model::AcqSettings::code_word(0, 1, 2);
+    settings.requant = 1;
+  }
   settings.center_freq = 0;
-  settings.handoff = true;
+  settings.handoff = !options.full_scale;
   settings.handoff_chan = static_cast<uint32_t>(seed % 64);
   trial.handoff_refuse = seed % 4 == 3;
 
@@ -404,6 +418,7 @@ Trial make_trial(const Options& options, uint64_t seed) {
   config.format = synth::Format::kComplex2;
   config.sample_rate_hz = options.rate_hz;
   config.seed = seed;
+  config.noise = !options.full_scale;
   config.satellites = {trial.satellite};
   const synth::Output output = synth::synthesize(config, samples);
   std::vector<model::PinSample> pins(samples);
@@ -438,7 +453,21 @@ Tally run_share(const Options& options, int job, int jobs) {
   Bench bench(options);
   for (int index = job; index < options.trials; index += jobs) {
     const uint64_t seed = options.first_seed + static_cast<uint64_t>(index);
-    Trial trial = make_trial(options, seed);
+    Options split = options;
+    if (options.full_scale) {
+      split.coherent = index % 2 ? 20 : 1;
+      split.dwells = index % 2 ? 1 : 20;
+    }
+    Trial trial = make_trial(split, seed);
+    if (options.full_scale) {
+      const uint64_t bound = 40920ull * 40920ull * 90ull;
+      const uint64_t wanted = split.coherent == 20 ? bound : 20ull * (18414ull * 18414ull + 6138ull * 6138ull);
+      const bool at_bound = trial.expected.error == 0 && trial.expected.peak == wanted;
+      at_bound ? tally.passed++ : tally.failed++;
+      std::printf("full scale %u ms x %u: model peak %llu, expected %llu (2^38 is %llu)\n", split.coherent, split.dwells,
+                  static_cast<unsigned long long>(trial.expected.peak), static_cast<unsigned long long>(wanted),
+                  1ull << 38);
+    }
     if (trial.expected.error) {
       std::printf("trial %llu: model capture error %u\n", static_cast<unsigned long long>(seed), trial.expected.error);
       tally.failed++;
@@ -478,6 +507,8 @@ int main(int argc, char** argv) {
   if (plus_arg(argc, argv, "coherent", &value)) options.coherent = static_cast<uint32_t>(std::atoi(value.c_str()));
   if (plus_arg(argc, argv, "dwells", &value)) options.dwells = static_cast<uint32_t>(std::atoi(value.c_str()));
   if (plus_arg(argc, argv, "cn0", &value)) options.cn0_dbhz = std::atof(value.c_str());
+  for (int index = 1; index < argc; index++)
+    if (std::strcmp(argv[index], "+full_scale") == 0) options.full_scale = true;
   int jobs = 1;
   if (plus_arg(argc, argv, "jobs", &value)) jobs = std::max(1, std::atoi(value.c_str()));
 
@@ -516,8 +547,10 @@ int main(int argc, char** argv) {
   }
 
   // At least 95% must find the right bin and a phase within half a chip
-  const bool rate_ok = total.hits * 100 >= 95 * options.trials;
-  rate_ok ? total.passed++ : total.failed++;
+  if (!options.full_scale) {
+    const bool rate_ok = total.hits * 100 >= 95 * options.trials;
+    rate_ok ? total.passed++ : total.failed++;
+  }
   std::printf("%d of %d trials found the right bin and phase, %d within one bin (%d bins, %u ms x %u dwells, %.0f dB-Hz)\n",
               total.hits, options.trials, total.near, options.bins, options.coherent, options.dwells, options.cn0_dbhz);
   std::printf("%d passed, %d failed\n", total.passed, total.failed);
