@@ -53,9 +53,10 @@ Snapshot start
 ~~~~~~~~~~~~~~
 
 S0 is ``{ACQ_SNAPSHOT_HI, ACQ_SNAPSHOT_LO}`` with bits 3:0 cleared, so the
-snapshot starts at the first sample of a ring word. When both halves are 0,
+snapshot starts at the first sample of a ring word. When that value is 0,
 S0 is the first sample of the block after the one being written when the start
-is accepted, that is ``(floor(SAMPLE_INDEX / 1024) + 1) × 1024``. The S0 in use
+is accepted, that is ``(floor(SAMPLE_INDEX / 1024) + 1) × 1024``. Since bits
+3:0 are not stored, a value below 16 also starts at the next block. The S0 in use
 is readable in ``ACQ_START_LO`` and ``ACQ_START_HI``.
 
 Capture reads ring word ``S0 / 16`` and the words after it in order, one word
@@ -331,7 +332,10 @@ Every search that was accepted ends with ``DONE`` and one ``ACQ_DONE`` event,
 whether it found a result, found none, or ended with an error. A search that
 ended with an error leaves the peak and second-peak registers as they were.
 ``ACQ_CYCLES`` counts the core cycles from the cycle in which the start
-reaches the unit to the cycle in which ``DONE`` is set.
+reaches the unit to the cycle in which the ``ACQ_DONE`` event is raised, and
+the status register shows ``DONE`` from the next cycle on. ``ACQ_CYCLES`` and
+``ACQ_START`` always describe the last accepted search, whatever its outcome.
+``ACQ_HANDOFF_BLOCK`` changes only when the host answers a hand-off.
 
 Reset
 ~~~~~
