@@ -13,4 +13,5 @@ rtl/loop/msl_loop_datapath.sv
 rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
+rtl/data/msl_data_pkg.sv
 rtl/meas/msl_meas.sv
