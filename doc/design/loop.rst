@@ -349,6 +349,10 @@ Verification
        stands in for the 53 datapath stages, because no property depends on
        them.
 
+The proof stays at N = 4 channels. At that size the base case to depth 24
+already took about 22 minutes on a loaded 8-core machine, and the bound and its
+argument do not depend on N.
+
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one
 code period (``CODE_LENGTH * 2^32 / code_inc`` samples, with the channel's
