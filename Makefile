@@ -9,7 +9,7 @@ BUILDS := lint/common.f:msl_common_lint_top rtl/msl_top.f:msl_top
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include lint/verilator.vlt
 BUILD := build
 
-.PHONY: all lint elab test formal mutants clean
+.PHONY: all lint elab test test-long formal mutants clean
 
 all: lint elab test
 
@@ -36,6 +36,10 @@ elab:
 test:
 	@scripts/run_tests.sh dv/tests.list $(BUILD)/tests
 
+# Frame-sync tests need 8 to 20 s of signal each, 15 to 35 minutes of simulation
+test-long:
+	@TEST_TIMEOUT=3600 scripts/run_tests.sh dv/tests_long.list $(BUILD)/tests_long
+
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
@@ -43,6 +47,18 @@ formal:
 .PHONY: formal-long
 formal-long:
 	@scripts/run_formal.sh $(BUILD)/formal-long long
+
+# Use case 1 at full length: four channels hold PLL lock for 2 s at 35 dB-Hz, about 10 minutes
+.PHONY: uc1
+uc1:
+	@dv/tests/uc1/run.sh
+
+# Use case 2: 40 seeded acquisition trials over 64 bins at 40 dB-Hz, 1 ms x 20 dwells, outside CI.
+# UC2_JOBS trials run side by side, each in its own process.
+UC2_JOBS ?= 2
+.PHONY: uc2
+uc2:
+	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=40 +bins=64 +jobs=$(UC2_JOBS)
 
 .PHONY: coverage
 coverage:

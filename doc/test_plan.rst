@@ -20,12 +20,39 @@ and pulses. ``dv/unit/model`` checks the model against independent
 computations (the C/A code table, the phase-selector form of the code, the
 start arithmetic example, a per-sample recomputation of the sums).
 
+The tracking loops of :doc:`numerics` are modelled in ``dv/model/msl_loops.cpp``,
+which runs as the loop-engine hook of the model and fills in every loop field of
+the epoch record. The same grid, window, lock and mode rules also run in double
+precision, with exact magnitudes, unreduced FLL products and no rounding or
+clamping, on the sums of the double-precision channel, so that the loops close
+through that channel. Bit sync enters both as a callback that data extraction
+answers. ``dv/unit/model`` also checks the loops against hand-worked records
+(division rule, first updates, windows across gaps, bit sync, handoff, loss of
+lock, C/N0) and a synthesized signal on which both arithmetics pull in and lock.
+
 The model applies the overrun rule of :doc:`interface` to a start when the test
 gives it the host's timing, which is ``SAMPLE_INDEX`` when the start was taken
 and the number of FIFO clears before it. We take the lane to keep up with every
 channel, so a running channel never falls behind in the model. An overrun
 caused by lane load depends on scheduling. ``overrun_load`` creates such
 overruns and checks them only against what scheduling cannot change.
+
+Data extraction has its own model in ``dv/model/msl_data.*``, written from
+:doc:`navigation` alone. It takes a channel's epoch records in the order they
+leave the loop engine and gives the data-extraction fields of every record,
+``CH_DATA``, the bit-sync report, the navigation-bit records and beats 6 and 7
+of the measurement records. Its self-test feeds it prompt sums made straight
+from the synthesizer's navigation bits and checks bit edges, bits, bit counts
+and TOW against those bits, across gaps, slips, the epoch-number wrap and
+false preambles that fail the parity, the TOW or the 300-bit confirmation.
+
+The acquisition model (``msl_acq.h``) follows :doc:`acquisition` from the ring
+words to the result registers and the hand-off fields. It correlates each
+millisecond through a 4,096-point transform, which is exact here because every
+sum is an integer far below 2^50. Its self-test (``acq_model_test``) recomputes
+the capture sample by sample and a set of hypotheses straight from the
+definitions, checks the scan by brute force, the hand-off example of the
+specification, the full-scale bound and every ``BAD_CONFIG`` case.
 
 Top-level tests
 ---------------
@@ -94,6 +121,32 @@ software would. Each record is compared field for field with the model.
        at ratios from 1.5 to 14 and with pin and detector blanking on in two
        runs, against 40 sample clocks plus 10 core clocks. No word may be
        written before 16 pairs have followed it
+   * - ``loop_real1``, ``loop_real2``, ``loop_complex2``
+     - closed loops on each sample format, with windows of 1, 2, 5 and 20 ms on
+       four profiles, FLL-to-PLL handoffs and losses of lock, every loop field
+       bit-exact
+   * - ``loop_bit_edge``
+     - 20 ms windows spanning a bit edge before bit sync, and 7 and 6 ms windows
+       cut short at grid position 19
+   * - ``loop_bit_sync``
+     - bit sync from data extraction moves the grid onto the true bit edges, so
+       no 20 ms window spans one
+   * - ``loop_loss``
+     - a satellite that disappears: loss of PLL lock, ``LOOP_LOL``,
+       ``IRQ_STATUS.LOSS_OF_LOCK`` and ``irq_o``, while a channel on a satellite
+       that stays keeps its lock
+   * - ``loop_pull_in``
+     - FLL pull-in from a start 240 Hz off and the handoff after the programmed
+       FLL time
+   * - ``loop_64ch``
+     - 64 closed-loop channels at 32 MHz with the core at 450 MHz, where each
+       update must land within a code period of its record
+   * - ``loop_restart``
+     - a closed-loop channel stopped three times while its last block may be in
+       the lane or its record in the loop engine, and restarted each time with
+       no loop state from before
+   * - ``uc1_short``, ``uc1``
+     - use case 1, below
    * - ``irq``
      - an interrupt event in the same cycle as its clear, enable masking
    * - ``dma``
@@ -104,6 +157,90 @@ software would. Each record is compared field for field with the model.
      - all 32 C/A PRNs from seed settings
    * - ``lane_duty``
      - lane-enable share for 12 channels at 8 MHz complex
+   * - ``nav_bits``
+     - bit sync on two channels whose bit edge falls inside a 20 ms coherent
+       sum, one with the carrier half a cycle off, navigation-bit and
+       measurement records, ``CH_DATA``, ``DE_MON`` and ``DE_NAV_COUNT``
+   * - ``nav_ring_full``
+     - ring 2 of one record never read, drops counted, epoch records of four
+       channels unaffected
+   * - ``nav_resets``
+     - each reset alone after bit sync with a data-extraction access in the
+       first cycle after it, reset values, bit sync found again on the
+       restarted channels
+
+The data-extraction tests run at 4.092 MHz complex with the core at 1.5 times
+the sample clock, open loop with the synthesizer's frequencies and carrier
+phase. Before any simulation they check that the model run gives the planned
+case (bit edge, frame sync at the planned bit, the false candidate and its
+failure), and they compare the model with the synthesizer's bits, bit counts
+and TOW.
+
+Long runs
+---------
+
+Frame sync needs two preambles 300 bits apart, so these tests need 8 to 20 s of
+signal and 15 to 35 minutes of simulation each. ``make test-long`` runs them
+from ``dv/tests_long.list``, outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``nav_frame``
+     - frame sync on a channel in phase and on one half a cycle off (inverted),
+       epoch, measurement and navigation-bit records with BIT_COUNT and TOW
+   * - ``nav_slip``
+     - a 180-degree carrier jump while the first candidate is open, and one
+       after frame sync, which is lost at the next preamble and found again
+       inverted one subframe later
+   * - ``nav_false_preamble``
+     - a false preamble at the start of a data word, which passes the parity
+       and fails the 300-bit confirmation, so that the true preamble after it
+       is confirmed one subframe later
+
+Use case 1
+----------
+
+``make uc1`` runs the full case outside CI, and ``uc1_short`` a shortened one in
+CI. Four channels start from an assisted code phase and Doppler (up to 0.2 chip
+and 40 Hz off) on satellites at 35 dB-Hz, with 1-bit real samples at an IF of
+1.25 MHz and 40/7 MHz, and the core at 1.5 times the sample clock. The profile
+has 2 ms windows, a PLL of about 20 Hz, a DLL of about 1 Hz and an FLL of about
+0.8 Hz with 1,500 ms of FLL time. Every record is compared with the model, and
+then the model's NCO phases, which match the design's records bit for bit, are
+judged against the synthesizer's truth at the first sample of every epoch:
+
+- from the handoff on, each channel stays in PLL mode with its lock flag set;
+- from 200 ms after the handoff, for 2 s, the carrier phase error never moves
+  more than a quarter cycle from where it stood, so no half-cycle slip occurs;
+- over the same 2 s, the rms code-phase error of the fixed-point channels is at
+  most 1.1 times that of the double-precision channels on the same samples.
+
+The last figure is taken over all four channels together, because a 1 Hz DLL
+gives only a handful of independent errors per channel in 2 s. The short case
+uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 250 ms.
+
+   * - ``acq_real1``, ``acq_real2``, ``acq_complex2``
+     - acquisition result registers against the model for each sample
+       format, with IF, spectral inversion, pin blanking and a snapshot at
+       the next block
+   * - ``acq_full_scale``
+     - a full-scale snapshot at 20 x 1 and 1 x 20 ms, sums at the width
+       bound
+   * - ``acq_cold_64ch``
+     - cold search over 64 bins at 1 ms with 64 channels tracking at 32 MHz,
+       start to done against 560,000 cycles, tracking records unchanged
+   * - ``acq_assist``
+     - assisted search handing off to an open-loop channel whose records
+       follow the model, and a hand-off refused by a busy channel
+   * - ``acq_control``
+     - abort, start while busy, static settings, bad settings, overrun,
+       stream break during capture and a search after it
+   * - ``acq_resets``
+     - each reset alone during a search with an access in the first cycle
+       after it, reset values, and a search after the core reset
 
 Unit testbenches
 ----------------
@@ -132,6 +269,10 @@ Unit testbenches
        stale record arriving the cycle after a record posts
    * - ``dv/unit/host``
      - register access rules and the DMA writer against an AXI slave model
+   * - ``dv/unit/acq_trials``
+     - seeded acquisition trials at 40 dB-Hz on the engine alone, results and
+       hand-off fields against the model, hits against the synthesizer's
+       truth (two trials over 8 bins here, 40 over 64 bins in ``make uc2``)
 
 Proofs
 ------
@@ -181,3 +322,10 @@ units. Each must run against the model.
        rate is converted
    * - latch in off time, rescale racing a record
      - as in the design review rows R3, R4 and R8
+   * - bit sync and frame sync across a duty-cycle gap whose length is not a
+       multiple of 20 ms
+     - 4.092 MHz, bit sync found before the gap and frame sync after it, an off
+       time of 733 blocks; BIT_EPOCH, BIT_COUNT and TOW in the measurement
+       records after the wake and the navigation bits match the model. The
+       model side is in the self-test (gaps of 1,234, 25 and 5,999 epochs), the
+       top-level test waits for the duty-cycle sequencer
