@@ -455,14 +455,14 @@ MSL_TEST(loop_restart, 125000, 41666) {
 
 // FLL pull-in from a start 240 Hz off, just inside the 250 Hz that 1 ms windows allow, and the
 // handoff once the programmed FLL time has passed
-MSL_TEST(loop_pull_in, 125000, 41666) {
+MSL_TEST(loop_pull_in, 175000, 87500) {
   tests::TrackPlan plan;
   plan.synth.format = Format::kComplex2;
-  plan.synth.sample_rate_hz = 8e6;
+  plan.synth.sample_rate_hz = 40e6 / 7;
   plan.synth.seed = env.tb.options().seed + 240;
   msl::synth::Satellite satellite = tests::loop_satellite(31, 870.2, 3100.0, 46.0, 0.55);
   plan.synth.satellites = {satellite};
-  plan.samples = 8000 * 200;
+  plan.samples = static_cast<size_t>(plan.synth.sample_rate_hz * 0.2);
   plan.channels = {tests::closed_channel(17, plan.synth, satellite, 2, track_word(7, 1, 0), 0.2, -240.0)};
   plan.min_records_per_channel = 190;
 
