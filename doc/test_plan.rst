@@ -161,7 +161,8 @@ judged against the synthesizer's truth at the first sample of every epoch:
 
 The last figure is taken over all four channels together, because a 1 Hz DLL
 gives only a handful of independent errors per channel in 2 s. The short case
-uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 250 ms.
+uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 200 ms
+from 80 ms after the handoff.
 
 Unit testbenches
 ----------------

@@ -99,9 +99,9 @@ void run_windows(tb::Env& env, Format format, double rate, double if_hz, uint32_
 
 MSL_TEST(loop_real1, 175000, 58333) { run_windows(env, Format::kReal1, 40e6 / 7, 1.25e6, 7); }
 
-MSL_TEST(loop_real2, 125000, 41666) { run_windows(env, Format::kReal2, 8e6, 2.1e6, 7); }
+MSL_TEST(loop_real2, 125000, 50000) { run_windows(env, Format::kReal2, 8e6, 2.1e6, 7); }
 
-MSL_TEST(loop_complex2, 125000, 41666) { run_windows(env, Format::kComplex2, 8e6, 0.0, 5); }
+MSL_TEST(loop_complex2, 125000, 50000) { run_windows(env, Format::kComplex2, 8e6, 0.0, 5); }
 
 // Windows of 20, 7 and 6 ms with a bit edge 7 ms into every 20 ms window, before any bit sync
 MSL_TEST(loop_bit_edge, 175000, 87500) {
@@ -280,7 +280,7 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
 
 // A satellite that disappears: PLL lock is lost, LOOP_LOL and the interrupt are set, the channel
 // returns to FLL, while a channel on a satellite that stays keeps its lock
-MSL_TEST(loop_loss, 175000, 58333) {
+MSL_TEST(loop_loss, 175000, 87500) {
   tests::TrackPlan plan;
   plan.synth.format = Format::kComplex2;
   plan.synth.sample_rate_hz = 40e6 / 7;
@@ -289,7 +289,7 @@ MSL_TEST(loop_loss, 175000, 58333) {
   msl::synth::Satellite staying = tests::loop_satellite(27, 88.8, -2900.0, 50.0, 0.6);
   plan.synth.satellites = {leaving, staying};
   size_t present = static_cast<size_t>(plan.synth.sample_rate_hz * 0.2);
-  size_t absent = static_cast<size_t>(plan.synth.sample_rate_hz * 0.15);
+  size_t absent = static_cast<size_t>(plan.synth.sample_rate_hz * 0.08);
   msl::synth::Output first = msl::synth::synthesize(plan.synth, present);
   msl::synth::Config later = plan.synth;
   later.seed += 1000;

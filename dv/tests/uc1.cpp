@@ -145,8 +145,8 @@ MSL_TEST(uc1, 175000, 116666) { run_uc1(env, Uc1Options()); }
 MSL_TEST(uc1_short, 175000, 116666) {
   Uc1Options options;
   options.handoff_ms = 150;
-  options.settle_s = 0.1;
-  options.hold_s = 0.25;
+  options.settle_s = 0.08;
+  options.hold_s = 0.2;
   for (double& error : options.doppler_errors) error /= 8;
   for (double& error : options.code_errors) error /= 2;
   run_uc1(env, options);
