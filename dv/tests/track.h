@@ -148,6 +148,9 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
       while (env.fe.taken() < step.sample) env.run_polling(2000, {&ring});
       env.run_polling(20000, {&ring});
     } else {
+      // Poll the ring until shortly before the sample, then step single cycles without polling
+      uint64_t near = step.sample > 4096 ? step.sample - 4096 : 0;
+      while (env.fe.taken() < near) env.run_polling(2000, {&ring});
       while (env.fe.taken() < step.sample) env.tb.run_core_cycles(1);
     }
     step.action(env);
