@@ -90,6 +90,7 @@ void judge(tb::Tb& tb, const tests::TrackPlan& plan, const Uc1Options& options,
   double ratio = fixed_rms / double_rms;
   std::printf("code-phase rms error over %d channels: fixed point %.4f chips, double precision %.4f chips, ratio %.3f\n",
               measured, fixed_rms, double_rms, ratio);
+  std::fflush(stdout);
   tb.check(measured == 4, "the code-phase error is measured on " + std::to_string(measured) + " channels only");
   tb.check(std::isfinite(ratio) && ratio <= kRmsLimit, "fixed-point code rms " + std::to_string(fixed_rms) +
                                                            " chips is not within 10% of the double-precision " +

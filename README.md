@@ -90,8 +90,7 @@ repository. Targets are the requirements' figures.
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
 
-Not measured, because the units are not built: PLL lock at 35 dB-Hz and the
-code-phase error against the double-precision model, cold acquisition in
+Not measured, because the units are not built: cold acquisition in
 560,000 cycles and the 40 acquisition trials, navigation-bit records and frame
 sync, and duty-cycled power below 40% of continuous.
 
@@ -108,9 +107,8 @@ weakness found by a test, a proof or by reading the design.
   navigation-bit record is written, and epoch records carry loop mode 0, lock
   0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
   their cases in `doc/test_plan.rst`.
-- Not measured, since those units are missing: PLL lock for two seconds at
-  35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
-  model, cold acquisition in 560,000 cycles, 95% of 40 acquisition trials,
+- Not measured, since those units are missing: cold acquisition in 560,000
+  cycles, 95% of 40 acquisition trials,
   navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
