@@ -355,16 +355,111 @@
 #define MSL_PWR_ON_BLOCKS          0x0504u
 #define MSL_PWR_OFF_BLOCKS         0x0508u
 #define MSL_PWR_STATUS             0x050Cu
-#define MSL_DE_CTRL                0x0600u
-#define MSL_DE_BIT_SYNC            0x0604u
-#define MSL_CH_DATA_OFFSET         0x3Cu
-#define MSL_CH_DATA(c)             (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+
+/* Data extraction */
+#define MSL_DE_CTRL                        0x0600u
+#define MSL_DE_BIT_SYNC                    0x0604u
+#define MSL_DE_MON                         0x0608u
+#define MSL_DE_NAV_COUNT                   0x060Cu
+#define MSL_DE_CTRL_RESET                  0x00000000u
+#define MSL_DE_BIT_SYNC_RESET              0x00000810u
+#define MSL_DE_CTRL_ENABLE_SHIFT           0u
+#define MSL_DE_CTRL_ENABLE_MASK            0x00000001u
+#define MSL_DE_CTRL_MON_CHAN_SHIFT         8u
+#define MSL_DE_CTRL_MON_CHAN_MASK          0x00003F00u
+#define MSL_DE_BIT_SYNC_COUNT_SHIFT        0u
+#define MSL_DE_BIT_SYNC_COUNT_MASK         0x000000FFu
+#define MSL_DE_BIT_SYNC_MARGIN_SHIFT       8u
+#define MSL_DE_BIT_SYNC_MARGIN_MASK        0x0000FF00u
+#define MSL_DE_MON_MAG_SHIFT               0u
+#define MSL_DE_MON_MAG_MASK                0x00FFFFFFu
+#define MSL_DE_MON_BIT_SHIFT               24u
+#define MSL_DE_MON_BIT_MASK                0x01000000u
+#define MSL_DE_MON_VALID_SHIFT             31u
+#define MSL_DE_MON_VALID_MASK              0x80000000u
+#define MSL_CH_DATA_OFFSET                 0x3Cu
+#define MSL_CH_DATA(c)                     (MSL_CH_BASE(c) + MSL_CH_DATA_OFFSET)
+#define MSL_CH_DATA_BIT_SYNC_SHIFT         0u
 #define MSL_CH_DATA_BIT_SYNC_MASK          0x00000001u
 #define MSL_CH_DATA_EDGE_SHIFT             1u
 #define MSL_CH_DATA_EDGE_MASK              0x0000003Eu
+#define MSL_CH_DATA_FRAME_SYNC_SHIFT       6u
 #define MSL_CH_DATA_FRAME_SYNC_MASK        0x00000040u
+#define MSL_CH_DATA_INVERTED_SHIFT         7u
 #define MSL_CH_DATA_INVERTED_MASK          0x00000080u
 #define MSL_CH_DATA_MASK                   0x000000FFu
+
+/* Data-extraction fields in beats 6 and 7 of the measurement record */
+#define MSL_DATA_BIT_COUNT_SHIFT           0u
+#define MSL_DATA_BIT_COUNT_MASK            0x0000FFFFu
+#define MSL_DATA_BIT_EPOCH_SHIFT           16u
+#define MSL_DATA_BIT_EPOCH_MASK            0x001F0000u
+#define MSL_DATA_BIT_SYNC_SHIFT            24u
+#define MSL_DATA_FRAME_SYNC_SHIFT          25u
+#define MSL_DATA_INVERTED_SHIFT            26u
+#define MSL_DATA_TOW_MASK                  0x0001FFFFu
+
+/* Navigation-bit record, beat 0 */
+#define MSL_NAV_BIT_SYNC_SHIFT             18u
+#define MSL_NAV_FRAME_SYNC_SHIFT           19u
+#define MSL_NAV_INVERTED_SHIFT             20u
+#define MSL_NAV_COUNT_SHIFT                24u
+#define MSL_NAV_COUNT_MASK                 0x7Fu
+#define MSL_NAV_EPOCH_SHIFT                32u
+
+/* Acquisition: registers beyond the fixed block, fields and reset values */
+#define MSL_ACQ_CODE_FREQ                  0x0424u
+#define MSL_ACQ_REQUANT                    0x0428u
+#define MSL_ACQ_HANDOFF_BLOCK              0x042Cu
+#define MSL_ACQ_START_LO                   0x0450u
+#define MSL_ACQ_START_HI                   0x0454u
+#define MSL_ACQ_CTRL_START_MASK            0x00000001u
+#define MSL_ACQ_CTRL_BUSY_MASK             0x00000002u
+#define MSL_ACQ_CTRL_HANDOFF_MASK          0x00000008u
+#define MSL_ACQ_CTRL_ABORT_MASK            0x00000010u
+#define MSL_ACQ_CODE_SEED1_SHIFT           0u
+#define MSL_ACQ_CODE_SEED1_MASK            0x000003FFu
+#define MSL_ACQ_CODE_SEED2_SHIFT           10u
+#define MSL_ACQ_CODE_SEED2_MASK            0x000FFC00u
+#define MSL_ACQ_CODE_SOURCE_SHIFT          20u
+#define MSL_ACQ_CODE_SOURCE_MASK           0x00100000u
+#define MSL_ACQ_CODE_SLOT_SHIFT            21u
+#define MSL_ACQ_CODE_SLOT_MASK             0x01E00000u
+#define MSL_ACQ_SEARCH_BINS_SHIFT          0u
+#define MSL_ACQ_SEARCH_BINS_MASK           0x0000007Fu
+#define MSL_ACQ_SEARCH_COHERENT_SHIFT      8u
+#define MSL_ACQ_SEARCH_COHERENT_MASK       0x00001F00u
+#define MSL_ACQ_SEARCH_DWELLS_SHIFT        16u
+#define MSL_ACQ_SEARCH_DWELLS_MASK         0x001F0000u
+#define MSL_ACQ_THRESHOLD_MASK             0x0000FFFFu
+#define MSL_ACQ_HANDOFF_CHAN_MASK          0x0000003Fu
+#define MSL_ACQ_REQUANT_MASK               0x00000FFFu
+#define MSL_ACQ_PEAK_HI_MASK               0x000000FFu
+#define MSL_ACQ_PEAK_PHASE_SHIFT           0u
+#define MSL_ACQ_PEAK_PHASE_MASK            0x000007FFu
+#define MSL_ACQ_SECOND_PHASE_SHIFT         16u
+#define MSL_ACQ_SECOND_PHASE_MASK          0x07FF0000u
+#define MSL_ACQ_PEAK_BIN_SHIFT             0u
+#define MSL_ACQ_PEAK_BIN_MASK              0x0000003Fu
+#define MSL_ACQ_SECOND_BIN_SHIFT           16u
+#define MSL_ACQ_SECOND_BIN_MASK            0x003F0000u
+#define MSL_ACQ_STATUS_DONE_MASK           0x00000001u
+#define MSL_ACQ_STATUS_FOUND_MASK          0x00000002u
+#define MSL_ACQ_STATUS_HANDED_OFF_MASK     0x00000004u
+#define MSL_ACQ_STATUS_HANDOFF_REFUSED_MASK 0x00000008u
+#define MSL_ACQ_STATUS_START_REFUSED_MASK  0x00000010u
+#define MSL_ACQ_STATUS_ERROR_SHIFT         5u
+#define MSL_ACQ_STATUS_ERROR_MASK          0x000000E0u
+#define MSL_ACQ_ERROR_NONE                 0u
+#define MSL_ACQ_ERROR_ABORTED              1u
+#define MSL_ACQ_ERROR_STREAM_BREAK         2u
+#define MSL_ACQ_ERROR_OVERRUN              3u
+#define MSL_ACQ_ERROR_BAD_CONFIG           4u
+#define MSL_ACQ_BIN_STEP_RESET             128000u
+#define MSL_ACQ_SEARCH_RESET               0x00010140u
+#define MSL_ACQ_THRESHOLD_RESET            0x00000180u
+#define MSL_ACQ_CODE_FREQ_RESET            261888000u
+#define MSL_ACQ_REQUANT_RESET              12u
 
 /* AXI responses */
 #define MSL_RESP_OKAY                      0u

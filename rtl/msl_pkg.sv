@@ -152,7 +152,8 @@ package msl_pkg;
     epl_acc_t acc;
     iq_acc_t early_dump;
     iq_acc_t prompt_dump;
-    // Epoch of each running sum relative to epoch_count, and late samples of epoch -1
+    // Epoch of the prompt and late running sums relative to epoch_count, of the early
+    // sum relative to the prompt sum, and late samples of epoch -1
     logic early_ahead;
     logic prompt_behind;
     logic late_behind;
@@ -515,12 +516,13 @@ package msl_pkg;
   } bit_sync_t;
 
   // Data-extraction fields appended to an epoch record on its way to the record writer and the
-  // measurement join
+  // measurement join. Bit_epoch is the record's epoch within its bit.
   typedef struct packed {
     logic bit_sync;
     logic frame_sync;
     logic inverted;
     logic [15:0] bit_count;
+    logic [BitEdgeW-1:0] bit_epoch;
     logic [16:0] tow;
   } data_status_t;
 

@@ -289,7 +289,9 @@ its channel when the slot is valid and of the same generation. The claim goes
 into a two-entry queue, because a slot write has the RAM port first. The record
 is assembled from the slot, the marked record and the latch sample of the
 slot's sequence (the current or the previous latch), and is encoded as in the
-measurement record of the interface document.
+measurement record of the interface document. The marked record arrives as
+``data_out_t`` from data extraction, and its data-extraction fields fill beats
+6 and 7.
 
 A latch completes once it has advanced and every slot that was live at the
 advance has been joined or discarded. The record count counts every record
@@ -342,9 +344,10 @@ Verification
    * - grant within 4N + 4 cycles, one record per channel in flight, busy flags
        match the pipeline including every datapath stage, no read and write
        on one state macro in a cycle
-     - ``formal/loop`` (k-induction at N = 4, with the datapath arithmetic
-       left out and a 4-stage delay in place of its 53 stages, which no
-       property depends on)
+     - ``formal/loop`` (k-induction at N = 4). The datapath arithmetic, the
+       stored loop state and the registers are left out, and a 4-stage delay
+       stands in for the 53 datapath stages, because no property depends on
+       them.
 
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one
