@@ -130,7 +130,9 @@ software would. Each record is compared field for field with the model.
        cut short at grid position 19
    * - ``loop_bit_sync``
      - bit sync from data extraction moves the grid onto the true bit edges, so
-       no 20 ms window spans one
+       no 20 ms window spans one. The reports come from the bit-sync rule of
+       :doc:`navigation`, kept in the test, and ``CH_DATA`` must show the same
+       edge
    * - ``loop_loss``
      - a satellite that disappears: loss of PLL lock, ``LOOP_LOL``,
        ``IRQ_STATUS.LOSS_OF_LOCK`` and ``irq_o``, while a channel on a satellite

@@ -265,13 +265,27 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
     for (size_t run = 0; run < 2; run++) check_bit_sync(env, plan, satellite, result.channels[run], run == 1);
   };
 
+  // Data extraction must have found the same edge, shown in CH_DATA while the channels run
+  std::map<int, uint32_t> edges;
+  plan.actions.push_back({plan.samples - 4096, [&edges](tb::Env& env) {
+                            for (const auto& [channel, edge] : edges) {
+                              uint32_t data = env.axil.read_ok(MSL_CH_DATA(channel));
+                              uint32_t expected = MSL_CH_DATA_BIT_SYNC_MASK | edge << MSL_CH_DATA_EDGE_SHIFT;
+                              env.tb.check((data & (MSL_CH_DATA_BIT_SYNC_MASK | MSL_CH_DATA_EDGE_MASK)) == expected,
+                                           "CH_DATA(" + std::to_string(channel) + ") " + tb::hex(data) +
+                                               ", expected bit sync with edge " + std::to_string(edge));
+                            }
+                          }});
+
   // One finder per run, fed each record as it leaves the loop engine
   std::map<const msl::model::ChannelRun*, BitSyncFinder> finders;
   tests::run_loops(env, plan, registers, nullptr, [&](msl::model::FixedLoops& model) {
     model.bit_sync = [&](const msl::model::ChannelRun& run, const EpochRecord& record,
                          msl::model::LoopBitSync* report) {
       auto found = finders.try_emplace(&run, count, margin).first;
-      return found->second.push(record, report);
+      if (!found->second.push(record, report)) return false;
+      edges[run.channel] = report->edge;
+      return true;
     };
   });
 }
