@@ -265,9 +265,10 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
     for (size_t run = 0; run < 2; run++) check_bit_sync(env, plan, satellite, result.channels[run], run == 1);
   };
 
-  // Data extraction must have found the same edge, shown in CH_DATA while the channels run
+  // Data extraction must have found the same edge, shown in CH_DATA about 10 ms after the model's sync
   std::map<int, uint32_t> edges;
-  plan.actions.push_back({plan.samples - 4096, [&edges](tb::Env& env) {
+  uint64_t look = static_cast<uint64_t>(plan.synth.sample_rate_hz * 0.345);
+  plan.actions.push_back({look, [&edges](tb::Env& env) {
                             for (const auto& [channel, edge] : edges) {
                               uint32_t data = env.axil.read_ok(MSL_CH_DATA(channel));
                               uint32_t expected = MSL_CH_DATA_BIT_SYNC_MASK | edge << MSL_CH_DATA_EDGE_SHIFT;
