@@ -43,7 +43,7 @@ test-long:
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal
 
-# Use case 1 at full length: four channels hold PLL lock for 2 s at 35 dB-Hz, about 30 minutes on one core
+# Use case 1 at full length: four channels hold PLL lock for 2 s at 35 dB-Hz, about 25 minutes on one core
 .PHONY: uc1
 uc1:
 	@dv/tests/uc1/run.sh
