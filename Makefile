@@ -48,7 +48,7 @@ formal:
 formal-long:
 	@scripts/run_formal.sh $(BUILD)/formal-long long
 
-# Use case 1 at full length: four channels hold PLL lock for 2 s at 35 dB-Hz, about 10 minutes
+# Use case 1 at full length: four channels hold PLL lock for 2 s at 35 dB-Hz, about 25 minutes on one core
 .PHONY: uc1
 uc1:
 	@dv/tests/uc1/run.sh

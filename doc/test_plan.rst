@@ -130,7 +130,9 @@ software would. Each record is compared field for field with the model.
        cut short at grid position 19
    * - ``loop_bit_sync``
      - bit sync from data extraction moves the grid onto the true bit edges, so
-       no 20 ms window spans one
+       no 20 ms window spans one. The reports come from the bit-sync rule of
+       :doc:`navigation`, kept in the test, and ``CH_DATA`` must show the same
+       edge
    * - ``loop_loss``
      - a satellite that disappears: loss of PLL lock, ``LOOP_LOL``,
        ``IRQ_STATUS.LOSS_OF_LOCK`` and ``irq_o``, while a channel on a satellite
@@ -220,7 +222,8 @@ judged against the synthesizer's truth at the first sample of every epoch:
 
 The last figure is taken over all four channels together, because a 1 Hz DLL
 gives only a handful of independent errors per channel in 2 s. The short case
-uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 250 ms.
+uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 200 ms
+from 80 ms after the handoff.
 
    * - ``acq_real1``, ``acq_real2``, ``acq_complex2``
      - acquisition result registers against the model for each sample

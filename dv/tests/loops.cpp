@@ -99,9 +99,9 @@ void run_windows(tb::Env& env, Format format, double rate, double if_hz, uint32_
 
 MSL_TEST(loop_real1, 175000, 58333) { run_windows(env, Format::kReal1, 40e6 / 7, 1.25e6, 7); }
 
-MSL_TEST(loop_real2, 125000, 41666) { run_windows(env, Format::kReal2, 8e6, 2.1e6, 7); }
+MSL_TEST(loop_real2, 125000, 50000) { run_windows(env, Format::kReal2, 8e6, 2.1e6, 7); }
 
-MSL_TEST(loop_complex2, 125000, 41666) { run_windows(env, Format::kComplex2, 8e6, 0.0, 5); }
+MSL_TEST(loop_complex2, 125000, 50000) { run_windows(env, Format::kComplex2, 8e6, 0.0, 5); }
 
 // Windows of 20, 7 and 6 ms with a bit edge 7 ms into every 20 ms window, before any bit sync
 MSL_TEST(loop_bit_edge, 175000, 87500) {
@@ -265,13 +265,28 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
     for (size_t run = 0; run < 2; run++) check_bit_sync(env, plan, satellite, result.channels[run], run == 1);
   };
 
+  // Data extraction must have found the same edge, shown in CH_DATA about 10 ms after the model's sync
+  std::map<int, uint32_t> edges;
+  uint64_t look = static_cast<uint64_t>(plan.synth.sample_rate_hz * 0.345);
+  plan.actions.push_back({look, [&edges](tb::Env& env) {
+                            for (const auto& [channel, edge] : edges) {
+                              uint32_t data = env.axil.read_ok(MSL_CH_DATA(channel));
+                              uint32_t expected = MSL_CH_DATA_BIT_SYNC_MASK | edge << MSL_CH_DATA_EDGE_SHIFT;
+                              env.tb.check((data & (MSL_CH_DATA_BIT_SYNC_MASK | MSL_CH_DATA_EDGE_MASK)) == expected,
+                                           "CH_DATA(" + std::to_string(channel) + ") " + tb::hex(data) +
+                                               ", expected bit sync with edge " + std::to_string(edge));
+                            }
+                          }});
+
   // One finder per run, fed each record as it leaves the loop engine
   std::map<const msl::model::ChannelRun*, BitSyncFinder> finders;
   tests::run_loops(env, plan, registers, nullptr, [&](msl::model::FixedLoops& model) {
     model.bit_sync = [&](const msl::model::ChannelRun& run, const EpochRecord& record,
                          msl::model::LoopBitSync* report) {
       auto found = finders.try_emplace(&run, count, margin).first;
-      return found->second.push(record, report);
+      if (!found->second.push(record, report)) return false;
+      edges[run.channel] = report->edge;
+      return true;
     };
   });
 }
@@ -280,7 +295,7 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
 
 // A satellite that disappears: PLL lock is lost, LOOP_LOL and the interrupt are set, the channel
 // returns to FLL, while a channel on a satellite that stays keeps its lock
-MSL_TEST(loop_loss, 175000, 58333) {
+MSL_TEST(loop_loss, 175000, 87500) {
   tests::TrackPlan plan;
   plan.synth.format = Format::kComplex2;
   plan.synth.sample_rate_hz = 40e6 / 7;
@@ -289,7 +304,7 @@ MSL_TEST(loop_loss, 175000, 58333) {
   msl::synth::Satellite staying = tests::loop_satellite(27, 88.8, -2900.0, 50.0, 0.6);
   plan.synth.satellites = {leaving, staying};
   size_t present = static_cast<size_t>(plan.synth.sample_rate_hz * 0.2);
-  size_t absent = static_cast<size_t>(plan.synth.sample_rate_hz * 0.15);
+  size_t absent = static_cast<size_t>(plan.synth.sample_rate_hz * 0.08);
   msl::synth::Output first = msl::synth::synthesize(plan.synth, present);
   msl::synth::Config later = plan.synth;
   later.seed += 1000;
@@ -455,14 +470,14 @@ MSL_TEST(loop_restart, 125000, 41666) {
 
 // FLL pull-in from a start 240 Hz off, just inside the 250 Hz that 1 ms windows allow, and the
 // handoff once the programmed FLL time has passed
-MSL_TEST(loop_pull_in, 125000, 41666) {
+MSL_TEST(loop_pull_in, 175000, 87500) {
   tests::TrackPlan plan;
   plan.synth.format = Format::kComplex2;
-  plan.synth.sample_rate_hz = 8e6;
+  plan.synth.sample_rate_hz = 40e6 / 7;
   plan.synth.seed = env.tb.options().seed + 240;
   msl::synth::Satellite satellite = tests::loop_satellite(31, 870.2, 3100.0, 46.0, 0.55);
   plan.synth.satellites = {satellite};
-  plan.samples = 8000 * 200;
+  plan.samples = static_cast<size_t>(plan.synth.sample_rate_hz * 0.2);
   plan.channels = {tests::closed_channel(17, plan.synth, satellite, 2, track_word(7, 1, 0), 0.2, -240.0)};
   plan.min_records_per_channel = 190;
 

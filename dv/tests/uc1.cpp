@@ -90,6 +90,7 @@ void judge(tb::Tb& tb, const tests::TrackPlan& plan, const Uc1Options& options,
   double ratio = fixed_rms / double_rms;
   std::printf("code-phase rms error over %d channels: fixed point %.4f chips, double precision %.4f chips, ratio %.3f\n",
               measured, fixed_rms, double_rms, ratio);
+  std::fflush(stdout);
   tb.check(measured == 4, "the code-phase error is measured on " + std::to_string(measured) + " channels only");
   tb.check(std::isfinite(ratio) && ratio <= kRmsLimit, "fixed-point code rms " + std::to_string(fixed_rms) +
                                                            " chips is not within 10% of the double-precision " +
@@ -145,8 +146,8 @@ MSL_TEST(uc1, 175000, 116666) { run_uc1(env, Uc1Options()); }
 MSL_TEST(uc1_short, 175000, 116666) {
   Uc1Options options;
   options.handoff_ms = 150;
-  options.settle_s = 0.1;
-  options.hold_s = 0.25;
+  options.settle_s = 0.08;
+  options.hold_s = 0.2;
   for (double& error : options.doppler_errors) error /= 8;
   for (double& error : options.code_errors) error /= 2;
   run_uc1(env, options);

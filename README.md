@@ -97,6 +97,8 @@ repository. Targets are the requirements' figures.
 | lane enable, 12 channels at 8 MHz complex | at most 3% of core cycles | 1.28% (16,700 of 1,302,846 cycles, `lane_duty`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
+| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | in the model over the full case: every channel in PLL lock from its handoff at 1,501 ms, largest carrier excursion 0.083 cycle, code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels, 0.87 to 1.49 per channel), with all 14,998 records of the design bit-exact with the model | `make uc1` |
+| use case 1 shortened: 150 ms of FLL time, 200 ms held | as above | 1,918 records bit-exact with the model, every channel locked, largest excursion 0.120 cycle, code-phase rms 0.0527 against 0.0496 chip (ratio 1.064) (`uc1_short`) | `make test` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
@@ -105,10 +107,9 @@ repository. Targets are the requirements' figures.
 | acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference) and of the acquisition top-level tests (model of `dv/model`) | `make test` |
 | mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
 
-Not measured, because the units are not built: PLL lock at 35 dB-Hz and the
-code-phase error against the double-precision model, navigation-bit records
-and frame sync, and duty-cycled power below 40% of continuous. The 40
-acquisition trials (`make uc2`) were not run to the end here.
+Not measured, because the units are not built: navigation-bit records and
+frame sync, and duty-cycled power below 40% of continuous. The 40 acquisition
+trials (`make uc2`) were not run to the end here.
 
 ## Known issues
 
@@ -118,9 +119,9 @@ weakness found by a test, a proof or by reading the design.
 - Power control beyond the lane clock gate
   (per-unit clock enables, SRAM sleep, duty-cycle sequencer), the sample-rate
   switch and the propagation and rescale commands are not built. Their
-  registers answer SLVERR, `fe_rate_switch_o` is never asserted, and epoch
-  records carry loop mode 0, lock 0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
-  their cases in `doc/test_plan.rst`.
+  registers answer SLVERR and `fe_rate_switch_o` is never asserted. The rules
+  they must follow are in `doc/architecture.rst` and their cases in
+  `doc/test_plan.rst`.
 - Acquisition: at this commit `acq_real1`, `acq_real2`, `acq_full_scale` and
   `acq_cold_64ch` fail on checks of the tests themselves while every result
   register they compare matches the model. The truth bin is taken against the
@@ -130,15 +131,25 @@ weakness found by a test, a proof or by reading the design.
   the START response and the unit. The 40 trials (`make uc2`) were run only in
   their short form (2 trials over 8 bins, both found). An abort that arrives
   after the hand-off has been offered is ignored, as specified.
-- Not measured, since those units are missing: PLL lock for two seconds at
-  35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
-  model, 95% of 40 acquisition trials,
+- Not measured, since those units are missing: 95% of 40 acquisition trials,
   navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
-- The bit-sync report of data extraction is not yet taken by the loop engine,
-  so coherent windows do not restart at bit edges. Skipped epochs and loss of
-  lock reach data extraction only in its unit test, because the duty-cycle
-  sequencer and the loop filters that produce them are not built.
+- `loop_bit_sync` fails and is listed as a known issue: the records differ
+  from the model from the epoch at which bit sync should take effect, so the
+  coherent windows do not restart at the bit edge that data extraction finds.
+  Skipped epochs reach data extraction only in its unit test, because the
+  duty-cycle sequencer is not built.
+- The use-case-1 code-phase figure is judged on the rms over the four channels
+  together. Per channel the fixed-to-double ratio over 2 s ranges from 0.87 to
+  1.49, because a 1 Hz DLL gives few independent errors in that time, and the
+  pooled ratio of 1.098 is close to its limit of 1.1.
+- The reset loop profile (1 ms windows, FLL of about 10 Hz) does not hold PLL
+  lock at 35 dB-Hz with 1-bit samples in the model: the FLL hands over several
+  hertz of error, more than the PLL's lock-in range. Use case 1 programs its own
+  profile (`doc/test_plan.rst`).
+- `loop_restart` stops a channel while its last block may be in the lane or its
+  record in the loop engine and accepts either outcome. Whether a stop met a
+  record inside the loop engine is not observed.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
   slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
   global routes). Its sum stage has since been split, which raised its
