@@ -102,7 +102,7 @@ struct Counters {
   int records = 0, bit_syncs = 0, frame_syncs = 0, frame_losses = 0, nav = 0, nav_inverted = 0;
   int candidates_failed = 0, slips_found = 0, gap_losses = 0, lock_resets = 0, wraps = 0;
   int gaps = 0, partial_records = 0, disabled_records = 0, stops = 0, tow_wraps = 0;
-  int synced_gaps = 0, late_rejections = 0;
+  int synced_gaps = 0, late_rejections = 0, resets = 0, closest_same = 0, back_to_back = 0;
 } seen;
 
 State model[kChannels];
@@ -115,6 +115,8 @@ uint32_t mon_magnitude = 0;
 uint32_t nav_count = 0;
 std::deque<Expect> expected;
 int last_out_chan_data = 0;
+int nav_since_reset = 0;
+bool reset_done = false;
 int last_polarity[kChannels];
 
 uint64_t nav_beat0(int chan, int gen, bool synced, bool inverted, int count, uint16_t epoch) {
@@ -308,6 +310,7 @@ Expect step(int chan, int gen, uint16_t epoch, int32_t prompt, bool lock, int mo
       e.nav_beat[2] = synced_after ? s.tow : 0;
       nav_count++;
       seen.nav++;
+      nav_since_reset++;
       if (inverted_after) seen.nav_inverted++;
     }
     if (chan == mon_chan) {
@@ -485,9 +488,10 @@ void make_record(int c, std::array<int, 8> &op) {
     g.event = kNoEvent;
   }
   int64_t step = 1;
-  if ((&g != &sig[2] && chance(0.00005)) || (g.small_gap_at >= 0 && g.t >= g.small_gap_at)) {
-    step = 2 + pick(150);
-    if (step % 20 == 0) step++;
+  if ((&g != &sig[2] && chance(0.0001)) || (g.small_gap_at >= 0 && g.t >= g.small_gap_at)) {
+    // Near-whole bits half of the time, so that the edge cases of the run and q are hit
+    const int near[] = {19, 20, 21, 39, 40, 41};
+    step = chance(0.5) ? near[pick(6)] : 2 + pick(150);
     g.small_gap_at = -1;
     seen.gaps++;
   }
@@ -539,7 +543,7 @@ extern "C" void tb_seed(int seed) { rng.seed(static_cast<uint64_t>(seed) * 7919u
 
 extern "C" void tb_limit(int records) { limit_records = records; }
 
-// Operation codes: 0 record, 1 channel status, 2 register access, 3 wait, 4 end
+// Operation codes: 0 record, 1 channel status, 2 register access, 3 wait, 4 end, 5 core reset
 extern "C" int tb_next(int *a0, int *a1, int *a2, int *a3, int *a4, int *a5, int *a6) {
   std::array<int, 8> op{};
   if (pending_ops.empty()) {
@@ -581,6 +585,15 @@ extern "C" int tb_next(int *a0, int *a1, int *a2, int *a3, int *a4, int *a5, int
       phase = 4;
     } else if (phase == 4) {
       pending_ops.push_back({4, 0, 0, 0, 0, 0, 0, 0});
+    } else if (phase == 1 && !reset_done && phase_records > limit_records / 4) {
+      // Core reset with records in flight, a register read in the first cycle after it, and the
+      // settings written again
+      reset_done = true;
+      pending_ops.push_back({5, 0, 0, 0, 0, 0, 0, 0});
+      pending_ops.push_back({2, 0, 0x0604, 0, 0, 0, 0, 0});
+      pending_ops.push_back({2, 0, 0x0608, 0, 0, 0, 0, 0});
+      pending_ops.push_back({2, 1, 0x0604, cfg_count | (cfg_margin << 8), 0, 0, 0, 0});
+      pending_ops.push_back({2, 1, 0x0600, 1 | (mon_chan << 8), 0, 0, 0, 0});
     } else if (phase == 1 && chance(0.0005)) {
       // Drain, then read the monitor and the record count
       pending_ops.push_back({3, 16, 0, 0, 0, 0, 0, 0});
@@ -604,6 +617,8 @@ extern "C" int tb_next(int *a0, int *a1, int *a2, int *a3, int *a4, int *a5, int
         if (tries > 32) delay++;
       }
       while (cycle_now + delay - sig[c].last_cycle < kLatencyGap) delay++;
+      if (cycle_now + delay - sig[c].last_cycle == kLatencyGap) seen.closest_same++;
+      if (delay == 2) seen.back_to_back++;
       make_record(c, op);
       cycle_now += delay;
       sig[c].last_cycle = cycle_now;
@@ -643,6 +658,9 @@ extern "C" int tb_next(int *a0, int *a1, int *a2, int *a3, int *a4, int *a5, int
     case 3:
       *a0 = op[1];
       cycle_now += op[1];
+      break;
+    case 5:
+      cycle_now += 8;
       break;
     default:
       break;
@@ -742,9 +760,29 @@ extern "C" void tb_chan_data_idle(int chan, int value) {
   check(value == chan_data[chan], "CH_DATA", chan, value, chan_data[chan]);
 }
 
+// Called once the reset has been applied
+extern "C" void tb_reset() {
+  // Everything in flight is lost, and every register and channel state starts afresh
+  expected.clear();
+  enable = false;
+  cfg_count = 0x10;
+  cfg_margin = 0x08;
+  mon_chan = 0;
+  mon_valid = false;
+  mon_raw = 0;
+  mon_magnitude = 0;
+  nav_count = 0;
+  nav_since_reset = 0;
+  for (int c = 0; c < kChannels; c++) {
+    model[c].live = false;
+    chan_data[c] = 0;
+  }
+  seen.resets++;
+}
+
 extern "C" int tb_final(int drops) {
   check(expected.empty(), "records missing at the end", 0, static_cast<int>(expected.size()), 0);
-  const int want_drops = std::max(0, seen.nav - 8);
+  const int want_drops = std::max(0, nav_since_reset - 8);
   check(drops == want_drops, "ring 2 drops", 2, drops, want_drops);
   std::printf("records %d, disabled %d, bit syncs %d, frame syncs %d (inverted %d), frame losses %d\n",
               seen.records, seen.disabled_records, seen.bit_syncs, seen.frame_syncs,
@@ -769,6 +807,11 @@ extern "C" int tb_final(int drops) {
   check(seen.wraps > 0, "epoch wrap reached", 0, seen.wraps, 1);
   check(seen.tow_wraps > 0, "TOW wrap reached", 0, seen.tow_wraps, 1);
   check(seen.synced_gaps > 0, "gap crossed in frame sync reached", 0, seen.synced_gaps, 1);
+  check(seen.resets == 1, "core reset in traffic reached", 0, seen.resets, 1);
+  check(seen.closest_same > 100, "records of one channel eight cycles apart", 0, seen.closest_same, 100);
+  check(seen.back_to_back > 1000, "records two cycles apart", 0, seen.back_to_back, 1000);
+  std::printf("records two cycles apart %d, one channel eight cycles apart %d, core resets %d\n",
+              seen.back_to_back, seen.closest_same, seen.resets);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed;
 }

@@ -48,6 +48,7 @@ module tb_msl_data;
   import "DPI-C" function void tb_chan_data_after(int chan, int value);
   import "DPI-C" function void tb_chan_data_idle(int chan, int value);
   import "DPI-C" function int tb_final(int drops);
+  import "DPI-C" function void tb_reset();
   import "DPI-C" function void tb_fail(string what);
   import "DPI-C" function void tb_pass();
 
@@ -270,6 +271,16 @@ module tb_msl_data;
         @(posedge clk);
       end else if (kind == 2) begin
         register_access(a0, a1, a2);
+      end else if (kind == 5) begin
+        // Reset with records in flight; the first access comes in the first cycle after it
+        rst_n <= 1'b0;
+        @(posedge clk);
+        tb_reset();
+        sent_rec.delete();
+        sent_cycle.delete();
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        register_access(0, 32'h0600, 0);
       end else if (kind == 3) begin
         repeat (a0) @(posedge clk);
         for (int c = 0; c < NumChannels; c++) begin
