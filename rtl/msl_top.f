@@ -22,7 +22,16 @@ rtl/lane/msl_lane_accum.sv
 rtl/lane/msl_lane_front.sv
 rtl/lane/msl_lane_datapath.sv
 rtl/lane/msl_corr_lane.sv
+rtl/loop/msl_loop_pkg.sv
 rtl/loop/msl_loop_rate_mul.sv
+rtl/loop/msl_loop_mul16.sv
+rtl/loop/msl_loop_divider.sv
+rtl/loop/msl_loop_window.sv
+rtl/loop/msl_loop_disc.sv
+rtl/loop/msl_loop_lock.sv
+rtl/loop/msl_loop_filter.sv
+rtl/loop/msl_loop_datapath.sv
+rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
 rtl/data/msl_data_pkg.sv
@@ -30,6 +39,23 @@ rtl/data/msl_data_regs.sv
 rtl/data/msl_data_step.sv
 rtl/data/msl_data.sv
 rtl/meas/msl_meas.sv
+rtl/acq/msl_acq_pkg.sv
+rtl/acq/msl_acq_regs.sv
+rtl/acq/msl_acq_ctrl.sv
+rtl/acq/msl_acq_capture.sv
+rtl/acq/msl_acq_decim.sv
+rtl/acq/msl_acq_snapshot.sv
+rtl/acq/msl_acq_code_fill.sv
+rtl/acq/msl_acq_code_line.sv
+rtl/acq/msl_acq_stream.sv
+rtl/acq/msl_acq_rotator.sv
+rtl/acq/msl_acq_corr.sv
+rtl/acq/msl_acq_drain.sv
+rtl/acq/msl_acq_max_table.sv
+rtl/acq/msl_acq_scan.sv
+rtl/acq/msl_acq_handoff.sv
+rtl/acq/msl_acq.sv
+rtl/acq/msl_acq_cm_arb.sv
 rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
 rtl/host/msl_reg_unit_absent.sv

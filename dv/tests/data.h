@@ -13,27 +13,12 @@
 #include "msl_model.h"
 #include "msl_synth.h"
 
-#ifndef MSL_DE_MON
-#define MSL_DE_MON 0x0608u
-#endif
-#ifndef MSL_DE_NAV_COUNT
-#define MSL_DE_NAV_COUNT 0x060Cu
-#endif
-#ifndef MSL_CH_DATA
-#define MSL_CH_DATA(c) (MSL_CH_BASE(c) + 0x3Cu)
-#endif
-#ifndef MSL_IRQ_FRAME_SYNC_MASK
-#define MSL_IRQ_FRAME_SYNC_MASK 0x00000200u
-#define MSL_IRQ_FRAME_LOSS_MASK 0x00000400u
-#endif
-
 namespace tests {
 
 using msl::model::kSamplesPerBlock;
 
-constexpr uint32_t kAllIrq = 0x7FFu;
 
-// 4.092 MHz complex samples with the core at 1.5 times the sample clock
+// 4.092 MHz complex samples, the lowest rate the spacing rule allows, with the core at 1.5 times the sample clock
 constexpr uint64_t kDataFePs = 244379;
 constexpr uint64_t kDataCorePs = 162919;
 constexpr double kDataRate = 4.092e6;
@@ -48,6 +33,22 @@ const std::vector<tb::RecordField> kNavFields = {
     {"beat 3", 3, 0, 64},        {"beat 4", 4, 0, 64},         {"beat 5", 5, 0, 64},
     {"beat 6", 6, 0, 64},        {"beat 7", 7, 0, 64},
 };
+
+// Measurement record with the data-extraction beats 6 and 7 split into their fields. Built on first use,
+// because the table it starts from lives in another file.
+inline const std::vector<tb::RecordField>& data_meas_fields() {
+  static std::vector<tb::RecordField> fields;
+  if (!fields.empty()) return fields;
+  for (const tb::RecordField& field : tb::kMeasFields)
+    if (field.beat < 6) fields.push_back(field);
+  const std::vector<tb::RecordField> data = {
+      {"BIT_COUNT", 6, 0, 16},  {"BIT_EPOCH", 6, 16, 5},         {"reserved 6[23:21]", 6, 21, 3},
+      {"BIT_SYNC", 6, 24, 1},   {"FRAME_SYNC", 6, 25, 1},        {"INVERTED", 6, 26, 1},
+      {"reserved 6[63:27]", 6, 27, 37}, {"TOW", 7, 0, 17},       {"reserved 7[63:17]", 7, 17, 47},
+  };
+  fields.insert(fields.end(), data.begin(), data.end());
+  return fields;
+}
 
 // A 180-degree (or any) carrier phase step of one satellite from a sample on
 struct CarrierJump {
@@ -136,15 +137,16 @@ inline double synth_cycles_at(const msl::synth::Config& synth, const msl::synth:
   return satellite.carrier_phase_cycles + (synth.if_hz + satellite.doppler_hz) / synth.sample_rate_hz * static_cast<double>(sample);
 }
 
-// Open-loop channel with the satellite's code phase, frequencies and carrier phase at its start block
+// Open-loop channel with the satellite's code phase, frequencies and carrier phase at its start block. The
+// sample index runs `offset` samples behind the synthesized stream after samples were lost in a reset.
 inline tb::ChannelSetup data_channel(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
-                                     uint64_t start_block, uint32_t track = 0) {
+                                     uint64_t start_block, uint32_t track = 0, uint64_t offset = 0) {
   tb::ChannelSetup setup;
   setup.channel = channel;
   setup.seeds = msl::model::ca_seeds(satellite.prn);
   setup.start_block = start_block;
   setup.track = track;
-  uint64_t start = start_block * kSamplesPerBlock;
+  uint64_t start = start_block * kSamplesPerBlock + offset;
   double chips = std::fmod(synth_chips_at(satellite, synth.sample_rate_hz, start), 1023.0);
   setup.code_chip = static_cast<uint32_t>(std::floor(chips));
   setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
@@ -327,7 +329,7 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
   if (tb.error_count()) tb.fail("model or stimulus wrong, nothing simulated");
   env.bring_up();
   env.clear_status();
-  env.axil.write_ok(MSL_IRQ_STATUS, kAllIrq);
+  env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   env.memory.set_backpressure(0.6, 0.7, 0.5);
   env.axil.write_ok(MSL_FE_RATE_K, scenario.global.fe_rate_k);
   env.axil.write_ok(MSL_FE_CFG, scenario.global.fe_cfg);
@@ -336,7 +338,7 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
   env.axil.write_ok(MSL_IRQ_ENABLE, plan.irq_enable);
 
   tb::RecordChecker epochs(tb, "epoch", tb::kEpochFields, 8);
-  tb::RecordChecker measurements(tb, "meas", tb::kMeasFields, 8);
+  tb::RecordChecker measurements(tb, "meas", data_meas_fields(), 8);
   tb::RecordChecker navigation(tb, "nav", kNavFields, 8);
   tb::RingReader epoch_ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
   tb::RingReader meas_ring(tb, env.axil, env.memory, MSL_RING_MEAS);

@@ -55,6 +55,7 @@ class NavResetBench {
   msl::model::MeasConfig meas_;
   std::unique_ptr<msl::model::FrontEnd> front_end_;
   uint64_t pushed_ = 0;
+  uint64_t offset_ = 0;  // stimulus position minus sample index in this segment
   std::vector<Run> runs_;
   std::vector<RecordImage> meas_seen_;
   std::vector<RecordImage> nav_seen_;
@@ -100,7 +101,7 @@ void NavResetBench::prepare(size_t samples) {
 void NavResetBench::bring_up() {
   env_.bring_up();
   env_.clear_status();
-  env_.axil.write_ok(MSL_IRQ_STATUS, tests::kAllIrq);
+  env_.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   begin_segment();
   configure();
   start_all(1);
@@ -111,6 +112,7 @@ void NavResetBench::bring_up() {
 void NavResetBench::configure() {
   env_.axil.write_ok(MSL_FE_RATE_K, global_.fe_rate_k);
   env_.axil.write_ok(MSL_FE_CFG, global_.fe_cfg);
+  env_.axil.write_ok(MSL_DE_CTRL, 0);
   env_.axil.write_ok(MSL_DE_BIT_SYNC, plan_.data.bit_sync());
   env_.axil.write_ok(MSL_DE_CTRL, plan_.data.ctrl());
   for (unsigned ring : {MSL_RING_MEAS, MSL_RING_NAV}) {
@@ -136,7 +138,7 @@ void NavResetBench::start_all(uint64_t first_block) {
   for (size_t index = 0; index < plan_.synth.satellites.size(); index++) {
     Run run;
     run.setup = tests::data_channel(2 + 31 * static_cast<int>(index), plan_.synth, plan_.synth.satellites[index],
-                                    first_block + index);
+                                    first_block + index, 0, offset_);
     uint32_t status = env_.start_channel(run.setup);
     tb_.check((status & MSL_CH_STATUS_REFUSED_MASK) == 0, "segment " + std::to_string(segment_) + " " +
                                                                tests::channel_name(run.setup.channel) +
@@ -223,6 +225,7 @@ void NavResetBench::begin_segment() {
   meas_seen_.clear();
   nav_seen_.clear();
   pushed_ = env_.fe.taken();
+  offset_ = pushed_;
 }
 
 void NavResetBench::push_to(uint64_t position) {
@@ -249,7 +252,7 @@ void NavResetBench::end_runs(uint64_t required_end) {
 // Measurement records with their data-extraction beats, and navigation-bit records, of the segment so far
 void NavResetBench::evaluate(const std::string& name) {
   msl::model::Result result = msl::model::run(scenario(), *front_end_);
-  tb::RecordChecker meas(tb_, "meas", tb::kMeasFields, 8);
+  tb::RecordChecker meas(tb_, "meas", tests::data_meas_fields(), 8);
   tb::RecordChecker nav(tb_, "nav", tests::kNavFields, 8);
   meas.allow_missing = true;
   nav.allow_missing = true;
@@ -320,6 +323,7 @@ void NavResetBench::fe_reset() {
   uint64_t break_index = writer();
   front_end_->clear();
   pushed_ = env_.fe.taken();
+  offset_ = pushed_ - writer();
   end_runs(break_index / kSamplesPerBlock * kSamplesPerBlock - kSamplesPerBlock);
   wait_idle(where);
   uint32_t irq = env_.axil.read_ok(MSL_IRQ_STATUS);
@@ -327,7 +331,7 @@ void NavResetBench::fe_reset() {
 
   // Restart on the first block after the clear; the new generation starts from a fresh state
   env_.axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
-  env_.axil.write_ok(MSL_IRQ_STATUS, tests::kAllIrq);
+  env_.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   env_.axil.write_ok(MSL_CH_STOPPED_LO, 0xFFFFFFFFu);
   env_.axil.write_ok(MSL_CH_STOPPED_HI, 0xFFFFFFFFu);
   start_all(writer() / kSamplesPerBlock + 1);
@@ -390,7 +394,7 @@ void NavResetBench::core_reset() {
   }
 
   // A fresh segment from sample index 0
-  env_.axil.write_ok(MSL_IRQ_STATUS, tests::kAllIrq);
+  env_.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   begin_segment();
   configure();
   start_all(1);
