@@ -135,10 +135,10 @@ weakness found by a test, a proof or by reading the design.
   model, 95% of 40 acquisition trials,
   navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
-- The bit-sync report of data extraction is not yet taken by the loop engine,
-  so coherent windows do not restart at bit edges. Skipped epochs and loss of
-  lock reach data extraction only in its unit test, because the duty-cycle
-  sequencer and the loop filters that produce them are not built.
+- Skipped epochs reach data extraction only in its unit test, because the
+  duty-cycle sequencer that produces them is not built. Frame sync at the top
+  level needs several seconds of signal, so those tests are in
+  `dv/tests_long.list` and outside `make test`.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
   slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
   global routes). Its sum stage has since been split, which raised its
