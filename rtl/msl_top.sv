@@ -364,9 +364,10 @@ module msl_top
   assign unit_rsp[UnitNone]       = '0;
 
   // Loss of lock to the host, and bit sync from data extraction
-  logic      loss_of_lock;
-  logic      bit_sync_valid;
-  bit_sync_t bit_sync;
+  logic                        loss_of_lock;
+  logic                        bit_sync_valid;
+  bit_sync_t                   bit_sync;
+  logic      [NumChannels-1:0] data_in_flight;
 
   msl_loop_engine u_loop_engine (
       .clk_i           (core_clk_i),
@@ -430,6 +431,7 @@ module msl_top
       .out_valid_i   (data_valid),
       .out_i         (data_out),
       .status_i      (chan_status),
+      .in_flight_i   (data_in_flight),
       .rec_valid_o   (meas_rec_valid),
       .rec_o         (meas_rec),
       .done_seq_o    (meas_done_seq),
@@ -523,7 +525,8 @@ module msl_top
       .bit_sync_o      (bit_sync),
       .chan_data_o     (chan_data),
       .frame_sync_o    (frame_sync),
-      .frame_loss_o    (frame_loss)
+      .frame_loss_o    (frame_loss),
+      .in_flight_o     (data_in_flight)
   );
 
   // Host port

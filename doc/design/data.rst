@@ -199,6 +199,11 @@ Ports
      - out
      - 
      - one-cycle interrupt events (``IRQ_STATUS`` bits 9 and 10)
+   * - ``in_flight_o``
+     - out
+     - ``logic [64]``
+     - channels with a record between ``in_i`` and ``out_o``, for
+       ``msl_meas``
 
 All outputs come from flops.
 
@@ -208,7 +213,13 @@ Top level
 In ``msl_top`` the loop engine's ``out_valid_o``/``out_o`` now feed
 ``msl_data`` only. Ring 0 gets ``encode_epoch_record`` of the record that
 leaves it, and ``msl_meas`` takes ``data_out_t`` and fills beats 6 and 7 of the
-measurement record from the marked record's fields. The register port, ``chan_data_o`` and the two
+measurement record from the marked record's fields.
+
+A channel can become idle while its last record is still in our pipeline,
+because the loop engine acknowledges a record in the cycle it hands it to us.
+``msl_meas`` therefore keeps a channel's latch slot while ``in_flight_o`` is set
+for it, so a marked record that was on its way at a stop still finds its
+slot. The register port, ``chan_data_o`` and the two
 interrupt events go to ``msl_host``.
 
 Verification

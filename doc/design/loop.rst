@@ -282,7 +282,8 @@ Slots and records
 Slot writes of the current generation are registered and written into a
 64 x 256 ``msl_ram_1p``. Per channel we keep a valid flag, a live flag and the
 generation in flops. A valid slot is discarded when its channel becomes idle or
-changes generation, because its marked record can no longer come.
+changes generation, because its marked record can no longer come, unless a
+record of the channel is still in data extraction (``in_flight_i``).
 
 An output record of the loop engine with ``latch_marker`` set claims the slot of
 its channel when the slot is valid and of the same generation. The claim goes

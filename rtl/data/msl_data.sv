@@ -27,7 +27,8 @@ module msl_data
     output bit_sync_t                            bit_sync_o,
     output logic          [NumChannels-1:0][7:0] chan_data_o,
     output logic                                 frame_sync_o,
-    output logic                                 frame_loss_o
+    output logic                                 frame_loss_o,
+    output logic          [NumChannels-1:0]      in_flight_o
 );
 
   localparam int unsigned OutLatency = 9;
@@ -281,6 +282,25 @@ module msl_data
       magnitude       <= take_late ? done_magnitude : delay_magnitude_q;
     end
   end
+
+  // Channels with a record between in_i and out_o
+  logic [NumChannels-1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (in_valid_i && (in_i.rec.chan == chan_t'(c))) begin
+          in_flight_q[c] <= 1'b1;
+        end else if (out_valid_o && (out_o.epoch.rec.chan == chan_t'(c))) begin
+          in_flight_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign in_flight_o = in_flight_q;
 
   // Channel data status
   chan_t                        out_chan;

@@ -24,6 +24,7 @@ module msl_meas
     input  logic                            out_valid_i,
     input  data_out_t                       out_i,
     input  chan_status_t  [NumChannels-1:0] status_i,
+    input  logic          [NumChannels-1:0] in_flight_i,
     output logic                            rec_valid_o,
     output record_t                         rec_o,
     output logic          [           15:0] done_seq_o,
@@ -360,13 +361,14 @@ module msl_meas
 
   // Slot flags
   // A slot whose channel went idle or restarted will never see its marked record, so it is
-  // dropped here to let the latch complete.
+  // dropped here to let the latch complete. A channel can go idle while its last record is still
+  // in data extraction, so the slot is kept until that record has arrived.
   mask_t discard;
   mask_t slot_live_d;
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      discard[c] = slot_valid_q[c]
+      discard[c] = slot_valid_q[c] && !in_flight_i[c]
           && ((status_i[c].state == ChIdle) || (status_i[c].gen != slot_gen_q[c]));
     end
     slot_live_d = (slot_live_q & ~discard & ~(emit_q ? one_hot(emit_join_q.index) : '0)) |

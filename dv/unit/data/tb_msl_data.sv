@@ -77,6 +77,7 @@ module tb_msl_data;
   logic          [NumChannels-1:0][        7:0] chan_data;
   logic                                         frame_sync;
   logic                                         frame_loss;
+  logic          [NumChannels-1:0]              in_flight;
 
   msl_data u_dut (
       .clk_i           (clk),
@@ -96,7 +97,8 @@ module tb_msl_data;
       .bit_sync_o      (bit_sync),
       .chan_data_o     (chan_data),
       .frame_sync_o    (frame_sync),
-      .frame_loss_o    (frame_loss)
+      .frame_loss_o    (frame_loss),
+      .in_flight_o     (in_flight)
   );
 
   // Ring 2 behind a master port that never takes an address, so its buffer fills and stays full
@@ -173,6 +175,10 @@ module tb_msl_data;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    // A record sampled at the last edge marks its channel from this edge on
+    if (rst_n && $past(in_valid) && $past(rst_n)) begin
+      if (!in_flight[$past(in_rec.rec.chan)]) tb_fail("record not marked in flight");
+    end
     if (rst_n && check_chan_data) begin
       tb_chan_data_after(int'(check_chan), int'(chan_data[check_chan]));
     end
@@ -283,6 +289,8 @@ module tb_msl_data;
         register_access(0, 32'h0600, 0);
       end else if (kind == 3) begin
         repeat (a0) @(posedge clk);
+        if (in_flight != '0) tb_fail("a channel in flight with the pipeline empty");
+        else tb_pass();
         for (int c = 0; c < NumChannels; c++) begin
           tb_chan_data_idle(c, int'(chan_data[c]));
         end

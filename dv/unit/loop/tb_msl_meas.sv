@@ -38,6 +38,7 @@ module tb_msl_meas;
   logic                            out_valid;
   data_out_t                       out;
   chan_status_t  [NumChannels-1:0] status;
+  logic          [NumChannels-1:0] in_flight;
   logic                            rec_valid;
   record_t                         rec;
   logic          [           15:0] done_seq;
@@ -58,6 +59,7 @@ module tb_msl_meas;
       .out_valid_i   (out_valid),
       .out_i         (out),
       .status_i      (status),
+      .in_flight_i   (in_flight),
       .rec_valid_o   (rec_valid),
       .rec_o         (rec),
       .done_seq_o    (done_seq),
@@ -94,6 +96,9 @@ module tb_msl_meas;
   int unsigned     late_joins;
   int unsigned     last_slot_cycle;
   bit              last_out;
+  // A stop while the marked record is still in data extraction keeps the slot for that record
+  bit              flight_pending  [       NumChannels];
+  int unsigned     flight_joins;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -116,7 +121,7 @@ module tb_msl_meas;
   function automatic record_t meas_image(meas_slot_t data, data_out_t marked_out,
                                          longint unsigned s);
     epoch_out_t marked;
-    record_t image;
+    record_t    image;
     marked         = marked_out.epoch;
     image          = '0;
     image[7:0]     = 8'd2;
@@ -148,8 +153,16 @@ module tb_msl_meas;
   function automatic data_out_t random_out(int c, gen_t record_gen, bit marker);
     data_out_t value;
     value = {
-      tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(),
-      tb_random(), tb_random(), tb_random()
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random(),
+      tb_random()
     };
     value.epoch.rec.chan = chan_t'(c);
     value.epoch.rec.gen = record_gen;
@@ -179,6 +192,7 @@ module tb_msl_meas;
     slot         = '0;
     out_valid    = 1'b0;
     out          = '0;
+    in_flight    = '0;
     for (int c = 0; c < NumChannels; c++) begin
       state[c] = chance(80) ? ChActive : ChIdle;
       gen[c] = gen_t'(pick(4));
@@ -262,8 +276,11 @@ module tb_msl_meas;
       end
 
       // Stops and restarts
+      for (int i = 0; i < NumChannels; i++) begin
+        if (in_flight[i] && !flight_pending[i]) in_flight[i] <= 1'b0;
+      end
       c = pick(NumChannels);
-      if (chance(3)) begin
+      if (chance(3) && !flight_pending[c]) begin
         if (state[c] == ChIdle) begin
           state[c] = ChActive;
           gen[c]   = gen[c] + 1'b1;
@@ -272,7 +289,10 @@ module tb_msl_meas;
         end else begin
           gen[c] = gen[c] + 1'b1;
         end
-        if (slot_live[c]) begin
+        if (slot_live[c] && cycle - slot_cycle[c] > SlotSpacing && chance(50)) begin
+          flight_pending[c] = 1'b1;
+          in_flight[c] <= 1'b1;
+        end else if (slot_live[c]) begin
           slot_live[c]  = 1'b0;
           slot_cycle[c] = cycle;
           discards++;
@@ -325,7 +345,22 @@ module tb_msl_meas;
           if (slot_live[i] && slot_latch[i] < model_seq && state[i] == ChActive) c = i;
         end
       end
-      if (!last_out && chance(60)) begin
+      for (int i = 0; i < NumChannels; i++) begin
+        if (flight_pending[i] && in_flight[i]) c = i;
+      end
+      if (!last_out && flight_pending[c] && in_flight[c]) begin
+        // The record that was in flight at the stop arrives with the slot's generation
+        marked = random_out(c, slot_data[c].gen, 1'b1);
+        out <= marked;
+        expected_queue.push_back(meas_image(slot_data[c], marked, latch_at[slot_latch[c]]));
+        if (slot_latch[c] < model_seq) late_joins++;
+        expected_count[slot_latch[c]]++;
+        slot_live[c]      = 1'b0;
+        slot_cycle[c]     = cycle;
+        flight_pending[c] = 1'b0;
+        flight_joins++;
+        out_driven = 1'b1;
+      end else if (!last_out && chance(60)) begin
         if (slot_live[c] && state[c] == ChActive && cycle - slot_cycle[c] > SlotSpacing && (chance(
                 2
             ) || (slot_latch[c] < model_seq && sample_index > latch_at[model_seq] + ResolveAfter))
@@ -339,7 +374,14 @@ module tb_msl_meas;
           slot_cycle[c] = cycle;
           out_driven    = 1'b1;
         end else if (!slot_live[c] || chance(20)) begin
-          out <= random_out(c, chance(30) ? gen[c] + 1'b1 : gen[c], !slot_live[c] && chance(30));
+          out <= random_out(
+              c,
+              chance(
+                  30
+              ) ? gen[c] + 1'b1 : gen[c],
+              !slot_live[c] && cycle - slot_cycle[c] > SlotSpacing && chance(
+                  30)
+          );
           out_driven = 1'b1;
         end
       end
@@ -371,8 +413,9 @@ module tb_msl_meas;
         $sformatf("mix %0d records %0d discards %0d stale", records, discards, stale_slots));
     $display("seed %0d: %0d latches, %0d records (%0d after the advance), %0d discards,", seed,
              next_done, records, late_joins, discards);
-    $display("seed %0d: %0d stale slots, period %0d + %0d/65536", seed, stale_slots,
-             cfg.period_int, cfg.period_frac);
+    $display("seed %0d: %0d stale slots, %0d joins after a stop, period %0d + %0d/65536", seed,
+             stale_slots, flight_joins, cfg.period_int, cfg.period_frac);
+    check(flight_joins > 2, $sformatf("only %0d joins after a stop", flight_joins));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
