@@ -150,6 +150,10 @@ weakness found by a test, a proof or by reading the design.
 - `loop_restart` stops a channel while its last block may be in the lane or its
   record in the loop engine and accepts either outcome. Whether a stop met a
   record inside the loop engine is not observed.
+- Skipped epochs reach data extraction only in its unit test, because the
+  duty-cycle sequencer that produces them is not built. Frame sync at the top
+  level needs several seconds of signal, so those tests are in
+  `dv/tests_long.list` and outside `make test`.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
   slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
   global routes). Its sum stage has since been split, which raised its
