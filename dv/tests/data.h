@@ -4,7 +4,6 @@
 #include <algorithm>
 #include <cmath>
 #include <functional>
-#include <memory>
 #include <string>
 #include <vector>
 
@@ -16,7 +15,6 @@
 namespace tests {
 
 using msl::model::kSamplesPerBlock;
-
 
 // 4.092 MHz complex samples, the lowest rate the spacing rule allows, with the core at 1.5 times the sample clock
 constexpr uint64_t kDataFePs = 244379;
@@ -74,9 +72,6 @@ struct DataPlan {
   double gap = 0.02;
   uint32_t irq_enable = 0;
   std::vector<uint64_t> pauses;  // CH_DATA is compared at these samples
-
-  // Host actions at a pause, after CH_DATA has been compared
-  std::function<void(tb::Env&, uint64_t sample)> at_pause;
 
   // Checks that the model run gives the planned case, before any simulation time is spent
   std::function<void(tb::Tb&, const DataOutcome&)> check_model;
@@ -405,7 +400,6 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
     env.run_polling(30000, readers);
     uint64_t limit = position / kSamplesPerBlock * kSamplesPerBlock;
     compare_view(env, plan, model_view(plan, outcome, limit), "at sample " + std::to_string(position));
-    if (plan.at_pause) plan.at_pause(env, position);
   }
   env.stream_all(readers);
   uint64_t timeout = tb.core_cycles() + 300000;
