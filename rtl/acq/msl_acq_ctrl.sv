@@ -57,6 +57,7 @@ module msl_acq_ctrl
 );
 
   localparam int unsigned SettleCycles = 6;
+  localparam int unsigned RateMulLatency = 6;
   localparam int unsigned BlockShift = $clog2(BlockSamples);
 
   typedef enum logic [3:0] {
@@ -91,6 +92,8 @@ module msl_acq_ctrl
   logic [    31:0] mul_freq;
   logic [    31:0] mul_rate_k;
   logic            mul_done;
+  logic            mul_taken;
+  logic [     2:0] mul_age_q;
   logic [NcoW-1:0] mul_inc;
   logic [     1:0] issue_q;
   logic [     1:0] taken_q;
@@ -123,6 +126,20 @@ module msl_acq_ctrl
       endcase
     end
   end
+
+  // A product of an aborted search can still come out of the multiplier after the next start,
+  // so results count only from the multiplier latency after the first issue on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_age_q <= '0;
+    end else if (state_q != CtrlMultiply) begin
+      mul_age_q <= '0;
+    end else if (mul_age_q != '1) begin
+      mul_age_q <= mul_age_q + 1'b1;
+    end
+  end
+
+  assign mul_taken = mul_done && (mul_age_q >= 3'(RateMulLatency));
 
   // Phases
   logic          [      NcoW-1:0] carr_inc_q;
@@ -159,7 +176,7 @@ module msl_acq_ctrl
     end else if ((state_q == CtrlCapture) && cap_error_i) begin
       fail      = 1'b1;
       fail_code = cap_error_code_i;
-    end else if ((state_q == CtrlMultiply) && mul_done && (taken_q == 2'd1) &&
+    end else if ((state_q == CtrlMultiply) && mul_taken && (taken_q == 2'd1) &&
                  ((mul_inc < DecIncMin) || (mul_inc > DecIncMax))) begin
       fail      = 1'b1;
       fail_code = AcqErrBadConfig;
@@ -224,7 +241,7 @@ module msl_acq_ctrl
             if (issue_q != 2'd3) begin
               issue_q <= issue_q + 1'b1;
             end
-            if (mul_done) begin
+            if (mul_taken) begin
               taken_q <= taken_q + 1'b1;
               unique case (taken_q)
                 2'd0: carr_inc_q <= mul_inc;

@@ -476,6 +476,40 @@ void control_cases() {
     check(!bench.top().cap_req_o && !bench.top().cm_req_o, "abort: no port request left");
   }
 
+  // Restart at once after an abort in the multiply phase; the results of the aborted search's
+  // increments must not reach the new one
+  {
+    Bench bench;
+    bench.set_stream(&stream, 3000, 28);
+    program(bench, s, 1024, false);
+    Vtb_acq_top& top = bench.top();
+    top.reg_req_valid_i = 1;
+    top.reg_write_i = 1;
+    top.reg_addr_i = kCtrl;
+    top.reg_wdata_i = kStart;
+    bench.tick();
+    top.reg_wdata_i = kAbort;
+    bench.tick();
+    top.reg_wdata_i = kStart;
+    bench.tick();
+    bench.tick();
+    top.reg_wdata_i = kStart;
+    bench.tick();
+    top.reg_req_valid_i = 0;
+    check(bench.wait_done(50), "restart: aborted search ends");
+    check(bench.wait_done(200000), "restart: new search ends");
+    uint32_t status = bench.read(kStatus);
+    check(status_error(status) == 0 && (status & kDone), "restart: new search without error");
+    std::vector<int> qi, qq;
+    acq_ref::capture(
+        s, 1024,
+        [&](uint64_t i, uint32_t& slot, bool& blanked) { stream.sample(i, slot, blanked); }, qi,
+        qq);
+    acq_ref::Result r = acq_ref::search(s, signal.code, qi, qq);
+    check(read40(bench, kPeakLo) == r.peak.value && read40(bench, kSecondLo) == r.second.value,
+          "restart: results match the reference");
+  }
+
   // Stream break while capture waits for the writer
   {
     Bench bench;
