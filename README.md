@@ -103,7 +103,7 @@ repository. Targets are the requirements' figures.
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
 | cold acquisition, one PRN, 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,438 (`ACQ_CYCLES` in `acq_cold_64ch`); 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference) and of the acquisition top-level tests (model of `dv/model`) | `make test` |
-| mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
+| mutants | 30 in total, at most two waived | 28 live rows of the built units: 27 killed, 1 waived as proven equivalent (the three acquisition rows run on `dv/unit/acq`) | `make mutants` |
 
 Not measured, because the units are not built: PLL lock at 35 dB-Hz and the
 code-phase error against the double-precision model, navigation-bit records
