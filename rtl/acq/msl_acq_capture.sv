@@ -51,12 +51,12 @@ module msl_acq_capture
   typedef logic [DecPosW-1:0] dec_pos_t;
 
   // Multiples 0 to 16 of both increments, one add a cycle
-  logic     [NcoW-1:0] carr_mult_q  [SamplesPerWord+1];
-  dec_pos_t            dec_mult_q   [SamplesPerWord+1];
-  logic     [NcoW-1:0] carr_inc_q;
-  dec_pos_t            dec_inc_q;
-  logic     [     4:0] mult_count_q;
-  logic                preparing_q;
+  logic     [SamplesPerWord:0][NcoW-1:0] carr_mult_q;
+  dec_pos_t [SamplesPerWord:0]           dec_mult_q;
+  logic     [        NcoW-1:0]           carr_inc_q;
+  dec_pos_t                              dec_inc_q;
+  logic     [             4:0]           mult_count_q;
+  logic                                  preparing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,10 +170,10 @@ module msl_acq_capture
   assign cap_addr_o   = ring_addr_t'(word_q);
 
   // C0: carrier phases and decimation positions of one word
-  logic     [NcoW-1:0] carr_phase_q;
-  logic     [NcoW-1:0] dec_frac_q;
-  logic                take;
-  dec_pos_t            position     [SamplesPerWord+1];
+  logic     [        NcoW-1:0] carr_phase_q;
+  logic     [        NcoW-1:0] dec_frac_q;
+  logic                        take;
+  dec_pos_t [SamplesPerWord:0] position;
 
   assign take = cap_valid_i && active_q;
 

@@ -35,10 +35,10 @@ module msl_acq_corr
   assign minus_q = -plus_q;
 
   // Correlators
-  corr_t acc_i_q [NumCorr];
-  corr_t acc_q_q [NumCorr];
-  corr_t bank_i_q[NumCorr];
-  corr_t bank_q_q[NumCorr];
+  corr_t [NumCorr-1:0] acc_i_q;
+  corr_t [NumCorr-1:0] acc_q_q;
+  corr_t [NumCorr-1:0] bank_i_q;
+  corr_t [NumCorr-1:0] bank_q_q;
 
   for (genvar j = 0; j < NumCorr; j++) begin : gen_corr
     corr_t base_i;

@@ -62,7 +62,7 @@ module msl_acq_drain
 
   // Pipeline valid and hypothesis index of stages D1 to D9
   logic [Stages:1] valid_q;
-  hyp_t            index_pipe_q[1:Stages];
+  hyp_t [Stages:1] index_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,13 +82,13 @@ module msl_acq_drain
   end
 
   // Hypothesis stores, even and odd
-  logic       [          1:0] bank_ce;
-  logic       [          1:0] bank_we;
-  logic       [BankAddrW-1:0] bank_addr   [2];
-  hyp_entry_t                 write_entry;
-  hyp_entry_t                 read_entry  [2];
-  logic                       write_now;
-  hyp_t                       write_index;
+  logic       [1:0]                bank_ce;
+  logic       [1:0]                bank_we;
+  logic       [1:0][BankAddrW-1:0] bank_addr;
+  hyp_entry_t                      write_entry;
+  hyp_entry_t [1:0]                read_entry;
+  logic                            write_now;
+  hyp_t                            write_index;
 
   assign write_now   = valid_q[Stages];
   assign write_index = index_pipe_q[Stages];

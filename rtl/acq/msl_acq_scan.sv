@@ -75,15 +75,15 @@ module msl_acq_scan
   end
 
   // Peak and second peak
-  peak_t      peak_q;
-  peak_t      second_q;
-  peak_t      lag1_q;
-  peak_t      lag2_q;
-  peak_t      prefix_q           [3];
-  logic       new_peak;
-  logic       far;
-  half_chip_t distance;
-  peak_t      second_from_prefix;
+  peak_t            peak_q;
+  peak_t            second_q;
+  peak_t            lag1_q;
+  peak_t            lag2_q;
+  peak_t      [2:0] prefix_q;
+  logic             new_peak;
+  logic             far;
+  half_chip_t       distance;
+  peak_t            second_from_prefix;
 
   assign new_peak = !peak_q.valid || (entry2_q.value > peak_q.value);
   assign distance = entry2_q.phase - peak_q.phase;
