@@ -181,6 +181,13 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 1038.3
      - 1126.6
      - 0
+   * - ``msl_acq``
+     - ``make synth UNIT=msl_acq``
+     - 341,314
+     - 62,424
+     - 366.6
+     - 819.6
+     - 0
    * - ``msl_sample_ring``
      - ``make synth UNIT=msl_sample_ring``
      - 1,522

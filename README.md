@@ -99,7 +99,7 @@ repository. Targets are the requirements' figures.
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks (the acquisition engine with 366.6 ps, 819.6 ps reg to reg, on a path from the writer's block number into the capture overrun check); the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
 | cold acquisition, one PRN, 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,438 (`ACQ_CYCLES` in `acq_cold_64ch`); 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference) and of the acquisition top-level tests (model of `dv/model`) | `make test` |
