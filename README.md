@@ -101,11 +101,11 @@ repository. Targets are the requirements' figures.
 | use case 1 shortened: 150 ms of FLL time, 200 ms held | as above | 1,918 records bit-exact with the model, every channel locked, largest excursion 0.120 cycle, code-phase rms 0.0527 against 0.0496 chip (ratio 1.064) (`uc1_short`) | `make test` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks (the acquisition engine with 366.6 ps, 819.6 ps reg to reg, on a path from the writer's block number into the capture overrun check); the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
 | cold acquisition, one PRN, 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,438 (`ACQ_CYCLES` in `acq_cold_64ch`); 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference) and of the acquisition top-level tests (model of `dv/model`) | `make test` |
-| mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
+| mutants | 30 in total, at most two waived | 28 live rows of the built units: 27 killed, 1 waived as proven equivalent (the three acquisition rows run on `dv/unit/acq`) | `make mutants` |
 
 Not measured, because the units are not built: navigation-bit records and
 frame sync, and duty-cycled power below 40% of continuous. The 40 acquisition
