@@ -485,7 +485,7 @@ Tally run_share(const Options& options, int job, int jobs) {
     tally.near += phase_ok && std::abs(static_cast<int>(seen.peak_bin) - static_cast<int>(trial.truth_bin)) <= 1;
     std::printf("trial seed %llu: %s, truth PRN %d bin %u (%.1f Hz) phase %.3f chips, result bin %u phase %.1f chips, "
                 "peak %llu second %llu, %llu cycles, %s\n",
-                static_cast<unsigned long long>(seed), hit ? "found" : "MISS", trial.truth.prn, trial.truth_bin,
+                static_cast<unsigned long long>(seed), options.full_scale ? "full scale" : hit ? "found" : "MISS", trial.truth.prn, trial.truth_bin,
                 trial.truth.doppler_hz, trial.truth.code_chips, seen.peak_bin, seen.peak_phase / 2.0,
                 static_cast<unsigned long long>(trial.expected.peak), static_cast<unsigned long long>(trial.expected.second),
                 static_cast<unsigned long long>(cycles), same ? "bit-exact with the model" : "DIFFERS from the model");
