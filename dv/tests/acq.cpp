@@ -176,14 +176,16 @@ MSL_TEST(acq_full_scale, 244379, 122190) {
   settings.bins = 1;
   settings.requant = 1;
   const uint64_t bound = 40920ull * 40920ull * 90ull;
-  uint64_t snapshot = 1024;
   for (const auto& [coherent, dwells] : std::vector<std::pair<uint32_t, uint32_t>>{{1, 20}, {20, 1}}) {
     settings.coherent_ms = coherent;
     settings.dwells = dwells;
+    const uint64_t snapshot = (env.sample_index() / 1024 + 2) * 1024;
     settings.snapshot = snapshot;
     host.program(settings);
     tb.check(host.start(settings) == 0, "START answered with an error");
-    env.fe.run();
+
+    // Pins stop once the snapshot is in, so the next one starts well inside the stimulus
+    tests::stream_to(env, snapshot + 4092 * 20 + 4096);
     const uint32_t status = host.wait_done(3000000);
     tb.check(acq_error(status) == 0, "full-scale search ended with error " + std::to_string(acq_error(status)));
     const AcqOutcome expected =
@@ -194,7 +196,6 @@ MSL_TEST(acq_full_scale, 244379, 122190) {
     std::printf("%u ms x %u dwells: peak %llu (bound %llu, 2^38 = %llu)\n", coherent, dwells,
                 static_cast<unsigned long long>(expected.peak), static_cast<unsigned long long>(bound),
                 1ull << 38);
-    snapshot += 4092 * 21;
   }
 }
 
