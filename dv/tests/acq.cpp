@@ -262,7 +262,10 @@ MSL_TEST(acq_cold_64ch, 31250, 2222) {
               "to irq_o (ACQ_CYCLES %u), budget %llu\n",
               static_cast<unsigned long long>(measured), engine_cycles, static_cast<unsigned long long>(kAcqSearchBudget));
   tb.check(measured <= kAcqSearchBudget, "cold search took " + std::to_string(measured) + " cycles");
-  tb.check(engine_cycles <= measured, "ACQ_CYCLES " + std::to_string(engine_cycles) + " above the measured figure");
+
+  // ACQ_CYCLES starts when the write reaches the unit, before its response, and stops before irq_o rises
+  tb.check(engine_cycles <= kAcqSearchBudget && engine_cycles + 16 >= measured && engine_cycles <= measured + 16,
+           "ACQ_CYCLES " + std::to_string(engine_cycles) + " against " + std::to_string(measured) + " seen by the host");
 
   const uint32_t status = host.status();
   tb.check(acq_error(status) == 0, "search ended with error " + std::to_string(acq_error(status)));
