@@ -225,6 +225,12 @@ generation. Any of them with a generation other than the channel's current one
 is dropped, so nothing from before a restart reaches the new channel or the
 host.
 
+A closed-loop channel (``CH_CFG.OPEN_LOOP`` clear) runs the tracking loops of
+:doc:`numerics` from its first record. Every accepted start clears the
+channel's loop state, so nothing of an earlier run or generation reaches the
+new one. A stop freezes the state, which is never read again before the next
+start.
+
 Idle and stopping channels are never scheduled and their contexts are not read.
 Sleeping is entered only through the duty-cycle sequencer, which is not yet
 built.
@@ -529,9 +535,122 @@ Global registers
      - W1C
      - 0
      - channels 63:32 likewise
+   * - 0x0600
+     - DE_CTRL
+     - RW
+     - 0
+     - 0 ENABLE (data extraction), 13:8 MON_CHAN (channel shown in DE_MON).
+       A write clears DE_MON.
+   * - 0x0604
+     - DE_BIT_SYNC
+     - RW
+     - 0x00000810
+     - 7:0 COUNT, 15:8 MARGIN of the bit-sync histogram. Change only while
+       DE_CTRL.ENABLE is 0.
+   * - 0x0608
+     - DE_MON
+     - RO
+     - 0
+     - last complete bit of channel MON_CHAN since DE_CTRL was written:
+       23:0 magnitude of the bit sum, 24 raw bit, 31 VALID
+   * - 0x060C
+     - DE_NAV_COUNT
+     - RO
+     - 0
+     - navigation-bit records handed to the DMA writer, wrapping, including
+       those the writer then drops
 
 The rings are r = 0 (epoch records), 1 (measurement records) and 2 (navigation
 bits).
+
+Loop registers
+~~~~~~~~~~~~~~
+
+The loop engine answers 0x0200 to 0x03FF. Each of the four profiles p has a
+block at ``0x0200 + 0x40 p``, and a channel uses the profile named by
+``CH_TRACK.PROFILE`` in each record. Gains are unsigned UQ5.10. Every other
+address in the range is a hole and is answered with SLVERR. The reset values
+give a usable profile for 1 ms windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0200 + 0x40p
+     - LOOP_DLL_GAIN
+     - RW
+     - 2,048
+     - 14:0 KD, chip/s per unit of ``tau``
+   * - 0x0204 + 0x40p
+     - LOOP_PLL_K1
+     - RW
+     - 6,523
+     - 14:0 K1, Hz per unit of ``phi``
+   * - 0x0208 + 0x40p
+     - LOOP_PLL_K2
+     - RW
+     - 131
+     - 14:0 K2, Hz per unit of ``phi`` and update
+   * - 0x020C + 0x40p
+     - LOOP_FLL_GAIN
+     - RW
+     - 6,523
+     - 14:0 KF, Hz per unit of ``nu`` and update. 16 ASSIST: the FLL also
+       drives D in PLL mode.
+   * - 0x0210 + 0x40p
+     - LOOP_HANDOFF_MS
+     - RW
+     - 0x00320190
+     - 15:0 START, FLL time in ms before the handoff after a start or a loss
+       of lock (reset 400). 31:16 WAKE, the same after a wake (reset 50).
+   * - 0x0214 + 0x40p
+     - LOOP_LOCK
+     - RW
+     - 0x00146060
+     - 7:0 PLL_THRESHOLD, 15:8 FLL_THRESHOLD (both in units of 2^-8 of
+       ``|phi|`` and ``|nu|``, reset 96), 20:16 COUNT (reset 20)
+   * - 0x0218 + 0x40p
+     - LOOP_CN0
+     - RW
+     - 3
+     - 2:0 SHIFT, smoothing of the C/N0 estimate
+   * - 0x0300
+     - LOOP_IF
+     - RW
+     - 0
+     - intermediate frequency, signed, 1/256 Hz
+   * - 0x0304
+     - LOOP_CODE_FREQ
+     - RW
+     - 261,888,000
+     - nominal code frequency, unsigned, 1/256 chip/s (reset 1.023 MHz)
+   * - 0x0308
+     - LOOP_LOL_LO
+     - W1C
+     - 0
+     - channels 31:0 that lost PLL lock
+   * - 0x030C
+     - LOOP_LOL_HI
+     - W1C
+     - 0
+     - channels 63:32 likewise
+
+A register write takes effect for records that reach the loop filters after
+it, and which record in flight sees it first is not defined. So change a
+profile only while no closed-loop channel uses it, and ``LOOP_IF`` and
+``LOOP_CODE_FREQ`` only while no closed-loop channel is active.
+``LOOP_IF`` is also read when a channel starts (see :doc:`numerics`). A
+channel's ``LOOP_LOL`` bit is cleared when the channel is started, and a loss
+of lock in the same cycle as a host write of one to its bit leaves it set.
+
+The data-extraction registers 0x0600 to 0x06FF are described in
+:doc:`navigation`. Every other address in that range holds no register, and
+``DE_CTRL.ENABLE`` applies to records that reach the unit after the write
+response.
 
 Acquisition registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -680,9 +799,9 @@ unit.
 Registers of units not yet built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rate switch, the loop filters, power control and data
-extraction have their addresses fixed below so that the header and the top
-level do not change when they land. Until a unit is built, every access to its
+The rate switch and power control have their addresses fixed below so that
+the header and the top level do not change when they land. Until a unit is
+built, every access to its
 registers is answered with SLVERR. Field encodings and arithmetic are
 specified with each unit before its RTL lands.
 
@@ -725,34 +844,6 @@ specified with each unit before its RTL lands.
      - RS_DEAD
      - RO
      - dead interval in new-rate samples, UQ24.8
-   * - 0x0200 + 0x40p
-     - LOOP_DLL_GAIN
-     - RW
-     - DLL gain of profile p (p = 0 to 3)
-   * - 0x0204 + 0x40p
-     - LOOP_PLL_K1
-     - RW
-     - PLL first gain
-   * - 0x0208 + 0x40p
-     - LOOP_PLL_K2
-     - RW
-     - PLL second gain
-   * - 0x020C + 0x40p
-     - LOOP_FLL_GAIN
-     - RW
-     - FLL gain
-   * - 0x0210 + 0x40p
-     - LOOP_HANDOFF_MS
-     - RW
-     - 15:0 FLL time before the PLL after a start, 31:16 after a wake
-   * - 0x0214 + 0x40p
-     - LOOP_LOCK
-     - RW
-     - lock detector threshold and count
-   * - 0x0218 + 0x40p
-     - LOOP_CN0
-     - RW
-     - C/N0 estimator window
    * - 0x0500
      - PWR_CTRL
      - RW
@@ -769,14 +860,6 @@ specified with each unit before its RTL lands.
      - PWR_STATUS
      - RO
      - 1:0 state (on, off, waking)
-   * - 0x0600
-     - DE_CTRL
-     - RW
-     - 0 ENABLE
-   * - 0x0604
-     - DE_BIT_SYNC
-     - RW
-     - histogram count and margin for bit sync
 
 ``CODE_LFSR`` resets to the GPS C/A generator.
 
@@ -812,7 +895,7 @@ Interrupts
      - an acquisition search ends (``ACQ_STATUS.DONE`` is set)
    * - 7
      - LOSS_OF_LOCK
-     - reserved for the loop filters
+     - a closed-loop channel loses PLL lock (see ``LOOP_LOL``)
    * - 8
      - REFUSED
      - a start is refused
@@ -976,7 +1059,8 @@ Epoch record (ring 0, type 1)
      - epoch number n
    * - 0
      - 63:48
-     - C/N0 estimate (0 while the loop filters are not built)
+     - C/N0 estimate ``mu`` of :doc:`numerics` (0 in open loop and until the
+       first complete cell)
    * - 1
      - 31:0, 63:32
      - early I, early Q (sign-extended 20-bit sums)
@@ -989,15 +1073,57 @@ Epoch record (ring 0, type 1)
    * - 4
      - 2:0, 7:3, 9:8
      - spacing, integration length, profile in force for this epoch's prompt tap
+   * - 4
+     - 10
+     - UPDATE: this record ended a window and wrote the rate table
+   * - 4
+     - 11
+     - NU_VALID: the FLL discriminator of this window is valid
+   * - 4
+     - 12, 13
+     - FLL and PLL lock flags after this record
+   * - 4
+     - 14
+     - LOSS_OF_LOCK: this record lost PLL lock
+   * - 4
+     - 15
+     - BIT_SYNC: bit sync is in force after this record
+   * - 4
+     - 20:16
+     - grid position b
+   * - 4
+     - 25:21, 30:26
+     - PLL and FLL lock counters after this record
+   * - 4
+     - 31
+     - wake flag after this record
+   * - 4
+     - 63:32
+     - carrier frequency of the update (1/256 Hz), 0 without UPDATE
    * - 5
      - 31:0
      - code increment in the rate table after this record
    * - 5
      - 63:32
      - carrier increment in the rate table after this record
-   * - 6, 7
-     - 
-     - 0
+   * - 6
+     - 15:0, 31:16
+     - DLL ``tau`` and PLL ``phi`` of the update, 0 without UPDATE
+   * - 6
+     - 47:32
+     - FLL ``nu``, 0 unless NU_VALID
+   * - 6
+     - 63:48
+     - C/N0 ratio ``q`` of the cell that this record completed, 0 otherwise
+   * - 7
+     - 31:0
+     - Doppler state D after this record (Q16.16 Hz)
+   * - 7
+     - 63:32
+     - code frequency of the update (1/256 chip/s), 0 without UPDATE
+
+The loop fields are defined in :doc:`numerics`. In open loop every field of
+beat 0 bits 22:20 and 63:48, beat 4 bits 63:10, and beats 6 and 7 is 0.
 
 Measurement record (ring 1, type 2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1049,13 +1175,47 @@ Measurement record (ring 1, type 2)
      - code increment and carrier increment in force at S
    * - 6, 7
      - 
-     - 0 (bit counter and time of week from data extraction, not yet built)
+     - data-extraction fields of the marked record, as in the table below
+
+Data-extraction fields of the measurement record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the fields that data extraction holds for the channel after the
+record's epoch (see :doc:`navigation`). All are 0 while ``DE_CTRL.ENABLE`` is
+0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 6
+     - 15:0
+     - BIT_COUNT, bit number k within the subframe (0 to 299) with frame sync,
+       else 0
+   * - 6
+     - 20:16
+     - BIT_EPOCH, epoch j within the bit (0 to 19) with bit sync, else 0
+   * - 6
+     - 24
+     - BIT_SYNC
+   * - 6
+     - 25
+     - FRAME_SYNC
+   * - 6
+     - 26
+     - INVERTED (frame sync found the preamble inverted)
+   * - 7
+     - 16:0
+     - TOW count of the HOW word of the record's subframe with frame sync,
+       else 0
 
 Navigation-bit record (ring 2, type 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Data extraction is not yet built, so no record is written to ring 2. The
-format is fixed here.
+Data extraction writes these records when ``DE_CTRL.ENABLE`` is set. When a
+record is written and which bits it holds is described in :doc:`navigation`.
 
 .. list-table::
    :header-rows: 1
@@ -1092,7 +1252,7 @@ format is fixed here.
      - navigation bits, the earliest in bit 0, polarity already corrected
    * - 2
      - 16:0
-     - HOW time-of-week count of the last frame sync
+     - TOW count of the subframe of the last bit with frame sync, else 0
    * - 3 to 7
      - 
      - 0
@@ -1116,7 +1276,9 @@ round-robin.
   does not advance for that record, and later records for the ring are dropped
   until the host restarts it. Bursts already issued complete normally.
 
-Records come from a bounded buffer in front of the writer. When the buffer is
+Ring 0 takes every epoch record, ring 1 every measurement record and ring 2
+every navigation-bit record. Records come from a bounded buffer per ring in
+front of the writer. When the buffer is
 full a new record is dropped and counted in the drops of its ring, so the
 tracking path never stalls.
 

@@ -22,9 +22,22 @@ rtl/lane/msl_lane_accum.sv
 rtl/lane/msl_lane_front.sv
 rtl/lane/msl_lane_datapath.sv
 rtl/lane/msl_corr_lane.sv
+rtl/loop/msl_loop_pkg.sv
 rtl/loop/msl_loop_rate_mul.sv
+rtl/loop/msl_loop_mul16.sv
+rtl/loop/msl_loop_divider.sv
+rtl/loop/msl_loop_window.sv
+rtl/loop/msl_loop_disc.sv
+rtl/loop/msl_loop_lock.sv
+rtl/loop/msl_loop_filter.sv
+rtl/loop/msl_loop_datapath.sv
+rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
+rtl/data/msl_data_pkg.sv
+rtl/data/msl_data_regs.sv
+rtl/data/msl_data_step.sv
+rtl/data/msl_data.sv
 rtl/meas/msl_meas.sv
 rtl/acq/msl_acq_pkg.sv
 rtl/acq/msl_acq_regs.sv

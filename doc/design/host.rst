@@ -123,11 +123,11 @@ channel's state is by then.
 DMA writer
 ----------
 
-Epoch records feed ring 0 and measurement records ring 1, each through an
-8-record FIFO (``msl_ram_1r1w``, 8 x 512 bits). A record that finds its FIFO
-full is dropped and counted in RING_DROPS. Ring 2 has no source yet.
+Epoch records feed ring 0, measurement records ring 1 and navigation-bit
+records ring 2, each through an 8-record FIFO (``msl_ram_1r1w``, 8 x 512 bits).
+A record that finds its FIFO full is dropped and counted in RING_DROPS.
 
-An arbiter visits the two FIFOs round-robin. For the oldest record not yet
+An arbiter visits the three FIFOs round-robin. For the oldest record not yet
 issued it either reserves a slot and sends the AW request, or drops the record
 when the ring is disabled, halted or full. A drop waits until every earlier
 record of that FIFO has sent its W beats, because the FIFO is popped in order.

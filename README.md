@@ -28,6 +28,7 @@ system memory through an AXI4 write master. The core clock is 450 MHz on ASAP7.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, records,
 resets), `numerics.rst` (every number the tracking path computes),
+`navigation.rst` (bit sync, frame sync and navigation-bit records),
 `acquisition.rst` (every number the acquisition engine computes),
 `architecture.rst` and the unit notes in `doc/design/`. The register map for
 software is `include/msl_regs.h`.
@@ -48,8 +49,18 @@ software is `include/msl_regs.h`.
   configuration carry at the prompt boundary, measurement latch.
 - Loop-engine framework: mailboxes, round-robin grant, start arithmetic,
   open-loop rates. Measurement unit with latch sequence and record join.
+- Data extraction: 20-position bit-sync histogram, bit sums aligned to the
+  edge, preamble search in both polarities with parity, second-preamble and
+  TOW confirmation, navigation-bit records on ring 2, bit position taken from
+  the epoch number across skipped epochs.
 - AXI4-Lite registers, interrupts, counters, and the AXI4 write master with
   three record rings.
+- Acquisition engine on its own gated clock: capture from ring history or
+  behind the writer with carrier wipe-off, decimation to two samples per chip
+  and a 2-bit snapshot of up to 20 ms, 512 complex correlators over a
+  half-chip delay line, up to 64 bins with coherent and non-coherent sums,
+  per-phase maximum table and a one-pass scan for the peak and second peak,
+  threshold test and hand-off to a channel through the host.
 
 ## Building and testing
 
@@ -68,6 +79,7 @@ run takes about 20 minutes, most of it in `make test` and `make mutants`.
 | `make pnr` | the OpenROAD flow for one unit, outside CI |
 | `make coverage` | line and branch coverage from the top-level tests, outside CI |
 | `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
+| `make test-long` | the frame-sync tests of `dv/tests_long.list` (8 to 20 s of signal each), outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
 C++17 compiler and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
@@ -90,31 +102,35 @@ repository. Targets are the requirements' figures.
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks; the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
-| cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438), results and 200 tracking records bit-exact (`acq_cold_64ch`) | `make test` |
+| cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438) in `acq_cold_64ch`, results and 200 tracking records bit-exact; 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
+| acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference), of `dv/unit/acq_trials` and of the acquisition top-level tests (model of `dv/model`), and the hand-off records of `acq_assist` | `make test` |
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact with the model (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
-| mutants | 30 in total, at most two waived | 25 live rows of the built units: 24 killed, 1 waived as proven equivalent | `make mutants` |
+| mutants | 30 in total, at most two waived | 28 live rows of the built units: 27 killed, 1 waived as proven equivalent (the three acquisition rows run on `dv/unit/acq`) | `make mutants` |
 
 Not measured, because the units are not built: PLL lock at 35 dB-Hz and the
-code-phase error against the double-precision model, navigation-bit records and
-frame sync, and duty-cycled power below 40% of continuous.
+code-phase error against the double-precision model, navigation-bit records
+and frame sync, and duty-cycled power below 40% of continuous. The 40
+acquisition trials (`make uc2`) were not run to the end here.
 
 ## Known issues
 
 Each line is a feature not yet built, a target not met or not measured, or a
 weakness found by a test, a proof or by reading the design.
 
-- The loop discriminators and filters (DLL, FLL, PLL, lock
-  detectors, C/N0), data extraction, power control beyond the lane clock gate
+- Power control beyond the lane clock gate
   (per-unit clock enables, SRAM sleep, duty-cycle sequencer), the sample-rate
   switch and the propagation and rescale commands are not built. Their
-  registers answer SLVERR, `fe_rate_switch_o` is never asserted, no
-  navigation-bit record is written, and epoch records carry loop mode 0, lock
-  0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
+  registers answer SLVERR, `fe_rate_switch_o` is never asserted, and epoch
+  records carry loop mode 0, lock 0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
   their cases in `doc/test_plan.rst`.
 - Not measured, since those units are missing: PLL lock for two seconds at
   35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
   model, navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
+- The bit-sync report of data extraction is not yet taken by the loop engine,
+  so coherent windows do not restart at bit edges. Skipped epochs and loss of
+  lock reach data extraction only in its unit test, because the duty-cycle
+  sequencer and the loop filters that produce them are not built.
 - The lane missed 450 MHz after placement and global routing by 57.8 ps at the
   slow corner (`make pnr UNIT=msl_corr_lane`, stopped after timing repair on
   global routes). Its sum stage has since been split, which raised its
