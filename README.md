@@ -127,6 +127,15 @@ weakness found by a test, a proof or by reading the design.
   35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
   model, navigation bits and frame sync in both polarities, and duty-cycled power
   below 40% of continuous.
+- `make uc2` costs about 10.5 million engine cycles a trial, which is several
+  minutes a trial on a loaded machine, and it has not been run to the end. In
+  the run made for this revision 12 of the 40 trials finished, all in the
+  right bin within half a chip and all bit-exact with the model. Over the same
+  40 trials the model alone finds 39 in the nearest bin and all 40 within one
+  bin. The miss (seed 22) has its Doppler 12 Hz from a bin edge and lands in
+  the neighbouring bin. With 500 Hz bins and 1 ms coherent sums a Doppler near
+  an edge goes to the neighbouring bin a few percent of the time, so the 95%
+  target has a margin of about one trial in 40.
 - The bit-sync report of data extraction is not yet taken by the loop engine,
   so coherent windows do not restart at bit edges. Skipped epochs and loss of
   lock reach data extraction only in its unit test, because the duty-cycle
