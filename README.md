@@ -78,6 +78,7 @@ run takes about 20 minutes, most of it in `make test` and `make mutants`.
 | `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
 | `make pnr` | the OpenROAD flow for one unit, outside CI |
 | `make coverage` | line and branch coverage from the top-level tests, outside CI |
+| `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
 | `make test-long` | the frame-sync tests of `dv/tests_long.list` (8 to 20 s of signal each), outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
@@ -103,8 +104,9 @@ repository. Targets are the requirements' figures.
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks (the acquisition engine with 366.6 ps, 819.6 ps reg to reg, on a path from the writer's block number into the capture overrun check); the lane has 397.1 ps since its sum stage was split. Before that split the flat top met with 41 ps and the placed and globally routed lane missed by 57.8 ps; neither has been run again | `make synth`, `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests alone (`doc/coverage.rst`) | `make coverage` |
-| cold acquisition, one PRN, 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,438 (`ACQ_CYCLES` in `acq_cold_64ch`); 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
-| acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference) and of the acquisition top-level tests (model of `dv/model`) | `make test` |
+| cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438) in `acq_cold_64ch`, results and 200 tracking records bit-exact; 528,439 in `dv/unit/acq` with a 32 MHz writer | `make test` |
+| acquisition results against the reference model | bit-exact | every result register of `dv/unit/acq` (independent reference), of `dv/unit/acq_trials` and of the acquisition top-level tests (model of `dv/model`), and the hand-off records of `acq_assist` | `make test` |
+| acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact with the model (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
 | mutants | 30 in total, at most two waived | 28 live rows of the built units: 27 killed, 1 waived as proven equivalent (the three acquisition rows run on `dv/unit/acq`) | `make mutants` |
 
 Not measured, because the units are not built: navigation-bit records and
@@ -168,6 +170,22 @@ weakness found by a test, a proof or by reading the design.
   they pass, as does `nav_resets`. Of `make test-long`, `nav_slip` and
   `nav_false_preamble` (20 s and 14.5 s of signal) have not been run to the
   end. Their model side is covered by the data-extraction model's self-test.
+  registers answer SLVERR, `fe_rate_switch_o` is never asserted, and epoch
+  records carry loop mode 0, lock 0 and C/N0 0. The rules they must follow are in `doc/architecture.rst` and
+  their cases in `doc/test_plan.rst`.
+- Not measured, since those units are missing: PLL lock for two seconds at
+  35 dB-Hz, fixed-point code-phase error within 10% of the double-precision
+  model, navigation bits and frame sync in both polarities, and duty-cycled power
+  below 40% of continuous.
+- `make uc2` costs about 10.5 million engine cycles a trial, which is several
+  minutes a trial on a loaded machine, and it has not been run to the end. In
+  the run made for this revision 12 of the 40 trials finished, all in the
+  right bin within half a chip and all bit-exact with the model. Over the same
+  40 trials the model alone finds 39 in the nearest bin and all 40 within one
+  bin. The miss (seed 22) has its Doppler 12 Hz from a bin edge and lands in
+  the neighbouring bin. With 500 Hz bins and 1 ms coherent sums a Doppler near
+  an edge goes to the neighbouring bin a few percent of the time, so the 95%
+  target has a margin of about one trial in 40.
 - The bit-sync report of data extraction is not yet taken by the loop engine,
   so coherent windows do not restart at bit edges. Skipped epochs and loss of
   lock reach data extraction only in its unit test, because the duty-cycle
