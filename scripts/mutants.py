@@ -45,7 +45,7 @@ UNITS = {
     "dma": Unit(["rtl/host/msl_dma_writer.sv"], "dv/unit/host", 1, 1),
     "fifo": Unit(["rtl/common/msl_async_fifo.sv"], "dv/unit/fifo", 1, 0),
     "acq": Unit(["rtl/acq/*.sv"], "dv/unit/acq", 1, 2),
-    "dext": Unit([], "", 1, 0),
+    "dext": Unit(["rtl/data/*.sv"], "dv/unit/data", 1, 0),
     "power": Unit([], "", 0, 1),
 }
 
