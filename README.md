@@ -129,8 +129,9 @@ weakness found by a test, a proof or by reading the design.
   below 40% of continuous.
 - `make uc2` costs about 10.5 million engine cycles a trial, which is several
   minutes a trial on a loaded machine, and it has not been run to the end. In
-  the run made for this revision 12 of the 40 trials finished, all in the
-  right bin within half a chip and all bit-exact with the model. Over the same
+  the run made for this revision 22 of the 40 trials finished (seeds 1 to 20,
+  29 and 30), all in the right bin within half a chip and all bit-exact with
+  the model. Over the same
   40 trials the model alone finds 39 in the nearest bin and all 40 within one
   bin. The miss (seed 22) has its Doppler 12 Hz from a bin edge and lands in
   the neighbouring bin. With 500 Hz bins and 1 ms coherent sums a Doppler near
