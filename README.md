@@ -129,12 +129,12 @@ weakness found by a test, a proof or by reading the design.
   below 40% of continuous.
 - `make uc2` costs about 10.5 million engine cycles a trial, which is several
   minutes a trial on a loaded machine, and it has not been run to the end. In
-  the run made for this revision 22 of the 40 trials finished (seeds 1 to 20,
-  29 and 30), all in the right bin within half a chip and all bit-exact with
-  the model. Over the same
-  40 trials the model alone finds 39 in the nearest bin and all 40 within one
-  bin. The miss (seed 22) has its Doppler 12 Hz from a bin edge and lands in
-  the neighbouring bin. With 500 Hz bins and 1 ms coherent sums a Doppler near
+  the run made for this revision 26 of the 40 trials finished (seeds 1 to 22
+  and 29 to 32), all bit-exact with the model. 25 found the right bin within
+  half a chip. The miss (seed 22, printed with its truth) has its Doppler 12 Hz
+  from a bin edge and lands in the neighbouring bin with the right phase. Over
+  the same 40 trials the model alone finds 39 in the nearest bin and all 40
+  within one bin. With 500 Hz bins and 1 ms coherent sums a Doppler near
   an edge goes to the neighbouring bin a few percent of the time, so the 95%
   target has a margin of about one trial in 40.
 - The bit-sync report of data extraction is not yet taken by the loop engine,
