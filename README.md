@@ -121,9 +121,9 @@ weakness found by a test, a proof or by reading the design.
   sum is wrong when an epoch starts on the first sample of a block (channel
   37 of `nav_bits`, epochs 471 and 472), so `nav_bits`, `nav_ring_full` and
   `nav_frame` fail on those early sums until the lane fix is merged. With it
-  they pass, as does `nav_resets`. Of `make test-long`, `nav_slip` and
-  `nav_false_preamble` (20 s and 14.5 s of signal) have not been run to the
-  end. Their model side is covered by the data-extraction model's self-test.
+  they pass, as do `nav_resets` and `nav_false_preamble`. `nav_slip` (20 s of
+  signal) has not been run to the end. Its model side is covered by the
+  data-extraction model's self-test.
 - The bit-sync report of data extraction is not yet taken by the loop engine,
   so coherent windows do not restart at bit edges. Skipped epochs and loss of
   lock reach data extraction only in its unit test, because the duty-cycle
