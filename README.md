@@ -187,6 +187,9 @@ weakness found by a test, a proof or by reading the design.
   within one bin. With 500 Hz bins and 1 ms coherent sums a Doppler near
   an edge goes to the neighbouring bin a few percent of the time, so the 95%
   target has a margin of about one trial in 40.
+  they pass, as do `nav_resets` and `nav_false_preamble`. `nav_slip` (20 s of
+  signal) has not been run to the end. Its model side is covered by the
+  data-extraction model's self-test.
 - The bit-sync report of data extraction is not yet taken by the loop engine,
   so coherent windows do not restart at bit edges. Skipped epochs and loss of
   lock reach data extraction only in its unit test, because the duty-cycle
