@@ -1,4 +1,6 @@
 // Closed-loop tracking against the fixed-point loop model
+#include <algorithm>
+#include <iterator>
 #include <map>
 
 #include "loops.h"
@@ -161,6 +163,14 @@ class BitSyncFinder {
 
   bool push(const EpochRecord& record, msl::model::LoopBitSync* report) {
     bool sign = record.prompt_i < 0;
+
+    // A loss of lock resets the channel's state, histogram included
+    bool lock = record.loop.lock != 0;
+    if (started_ && lock_ && !lock) {
+      started_ = false;
+      synced_ = false;
+      std::fill(std::begin(bins_), std::end(bins_), 0u);
+    }
     bool first = !started_;
     uint32_t distance = first ? 0 : static_cast<uint16_t>(record.epoch - epoch_);
     position_ = first ? record.epoch % 20 : (position_ + distance) % 20;
@@ -182,6 +192,7 @@ class BitSyncFinder {
     started_ = true;
     epoch_ = record.epoch;
     sign_ = sign;
+    lock_ = lock;
     return found;
   }
 
@@ -191,6 +202,7 @@ class BitSyncFinder {
   bool started_ = false;
   bool synced_ = false;
   bool sign_ = false;
+  bool lock_ = false;
   uint16_t epoch_ = 0;
   uint32_t position_ = 0;
   uint32_t bins_[20] = {};
