@@ -277,9 +277,10 @@ MSL_TEST(loop_bit_sync, 175000, 87500) {
     for (size_t run = 0; run < 2; run++) check_bit_sync(env, plan, satellite, result.channels[run], run == 1);
   };
 
-  // Data extraction must have found the same edge, shown in CH_DATA about 10 ms after the model's sync
+  // Data extraction must have found the same edge. CH_DATA is read about 10 ms after the later of the two
+  // syncs in the model, which comes near epoch 413 because losses of lock restart the histograms.
   std::map<int, uint32_t> edges;
-  uint64_t look = static_cast<uint64_t>(plan.synth.sample_rate_hz * 0.345);
+  uint64_t look = static_cast<uint64_t>(plan.synth.sample_rate_hz * 0.425);
   plan.actions.push_back({look, [&edges](tb::Env& env) {
                             for (const auto& [channel, edge] : edges) {
                               uint32_t data = env.axil.read_ok(MSL_CH_DATA(channel));
