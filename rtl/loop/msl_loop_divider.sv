@@ -43,7 +43,7 @@ module msl_loop_divider #(
   end
 
   // Saturation
-  step_t steps_q[Steps+1];
+  step_t [Steps:0] steps_q;
 
   always_ff @(posedge clk_i) begin
     steps_q[0]          <= magnitude_q;

@@ -849,8 +849,8 @@ module msl_loop_engine
   localparam int unsigned GrantBound = 4 * NumChannels + 4;
   localparam int unsigned WaitW = $clog2(GrantBound + 2);
 
-  logic  [WaitW-1:0] f_wait_q      [NumChannels];
-  mask_t             f_in_datapath;
+  logic  [NumChannels-1:0][WaitW-1:0] f_wait_q;
+  mask_t                              f_in_datapath;
 
   always_comb begin
     f_in_datapath = '0;

@@ -36,8 +36,8 @@ module msl_loop_filter
     return FreqW'(value);
   endfunction
 
-  logic       valid_q[Latency];
-  loop_work_t work_q [Latency];
+  logic       [Latency-1:0] valid_q;
+  loop_work_t [Latency-1:0] work_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
