@@ -6,10 +6,12 @@ single correlator lane work through that ring one 1,024-sample block at a time.
 For each block the scheduler swaps in the context of the channel with the
 earliest deadline, so 64 channels share one lane. Every 1 ms code epoch the
 lane posts the channel's early, prompt and late sums to a shared loop engine,
-which acknowledges them and keeps the channel's NCO rates in a rate table that
-the lane reads at the next prompt epoch. Records leave through a DMA writer
-into rings in system memory. Everything after the sample capture runs on the
-core clock.
+which closes the code and carrier loops and writes the channel's new NCO rates
+into a rate table that the lane reads at a later prompt epoch. Data extraction
+follows every record for bit and frame sync, and an acquisition engine
+searches a snapshot of the same ring. Records leave through a DMA writer into
+rings in system memory. Everything after the sample capture runs on the core
+clock.
 
 ::
 
@@ -87,8 +89,12 @@ Units
      - code generator, carrier NCO, wipe-off, per-tap epoch split,
        accumulation, rate and configuration carry, measurement latch
    * - ``msl_loop_engine``
-     - mailboxes, round-robin grant, acknowledgements, rate table, start
-       arithmetic, open loop
+     - mailboxes, round-robin grant, acknowledgements, loop state, coherent
+       windows, discriminators, filters, lock detectors, C/N0, mode control,
+       rate table, start arithmetic, open loop
+   * - ``msl_acq``
+     - capture, decimation, snapshot, 512 correlators, sums, per-phase
+       maximum, scan, hand-off (:doc:`acquisition`)
    * - ``msl_data``
      - bit sync, bit sums, frame sync, navigation-bit records and the
        data-extraction fields of every record (:doc:`navigation`)
@@ -120,9 +126,21 @@ Memories
    * - measurement latch slots
      - 64 x 256
      - 1 x fakeram7_64x256
+   * - loop state (two full copies)
+     - 2 x 64 x 256
+     - 2 x fakeram7_64x256
    * - data-extraction state
      - 64 x 256
      - 1 x fakeram7_64x256
+   * - acquisition snapshot
+     - 1,280 x 128
+     - 5 x fakeram_256x128
+   * - acquisition hypothesis stores
+     - 2 x 256 x 128
+     - 2 x fakeram_256x128
+   * - per-phase maximum
+     - 2,048 x 78
+     - 2 x fakeram7_2048x39
    * - code memory
      - 256 x 64
      - 1 x fakeram_256x64
@@ -152,9 +170,8 @@ Budgets
 Rules for units not yet built
 -----------------------------
 
-The rate switch, the duty-cycle sequencer, propagation, acquisition and the
-loop filters are not built. Their rules are fixed here so that
-the parts built now do not have to change.
+The rate switch, the duty-cycle sequencer and propagation are not built. Their
+rules are fixed here so that the parts built now do not have to change.
 
 - Propagation across a duty-cycle gap and the rescale of a rate switch return,
   with the chip and carrier advance, the number of code epochs skipped. The
