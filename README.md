@@ -219,4 +219,7 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- CI_TIME_ISSUE
+- `make test` took 27 minutes on eight cores shared with a synthesis, a
+  place-and-route run and the acquisition trials, and its longest tests
+  (`nav_bits`, `nav_ring_full`, `nav_resets`, `uc1_short`) take 6 to 12
+  minutes each there, so CI is likely above its half-hour aim.
