@@ -265,3 +265,23 @@ Found during design
      - low
      - The scheduler skips a winner started in the last four cycles.
      - ``formal/sched``
+   * - D7
+     - Data extraction adds nine cycles after the loop engine, so a channel can
+       go idle while its marked record is still inside it. The measurement
+       unit then discards the latch slot before the record arrives, and the
+       measurement record is lost.
+     - medium
+     - Data extraction reports the channels with a record in flight, and the
+       measurement unit keeps a slot while its channel's bit is set.
+     - ``dv/unit/loop`` (``tb_msl_meas``, a stop while the marked record is in
+       data extraction)
+   * - D8
+     - Random data holds the preamble about twice per subframe. With one
+       frame-sync candidate at a time, a false candidate with a plausible TOW
+       blocks the search for 300 bits, so frame sync comes several subframes
+       late.
+     - medium
+     - A candidate also fails when the parity of its TLM or HOW word does not
+       hold.
+     - ``dv/unit/data`` (false preambles rejected); ``nav_false_preamble`` in
+       ``make test-long``
