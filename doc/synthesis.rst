@@ -162,10 +162,10 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 0
    * - ``msl_loop_engine``
      - ``make synth UNIT=msl_loop_engine``
-     - 80,320
-     - 11,862
-     - 394.1
-     - 1100.0
+     - 282,455
+     - not recorded
+     - 424.9
+     - 798.0
      - 0
    * - ``msl_meas``
      - ``make synth UNIT=msl_meas``
@@ -229,9 +229,16 @@ registered ahead of tree-shaped sums, code-generator step selected last). Its
 worst path now runs from the ``code_gen_cfg_i`` port to the code-memory
 address. Before that change the lane had 56.4 ps (53,187 cells), and the
 ``msl_top`` row and the place-and-route figures below were measured on that
-earlier lane. Every unit and the flat top meet 450 MHz at synthesis. The top contains the
-nine macros and the lane clock gate (``ICGx1_ASAP7_75t_R``). Its ten worst
-paths are all inside the lane.
+earlier lane, before the loop filters, acquisition and data extraction were
+added, and the top has not been synthesized with them. Every unit meets
+450 MHz at synthesis. The top then contained the nine macros and the lane
+clock gate (``ICGx1_ASAP7_75t_R``), and its ten worst paths were all inside
+the lane.
+
+The loop-engine row is from the closed-loop engine. Its pipeline registers were
+first written as unpacked arrays, which Yosys inferred as memories above the
+flow's 4,096-bit limit, so they are now packed arrays and synthesize as
+flops.
 
 The lane is the one to watch. Its worst path runs from the stage 4 word registers (``s4_q``, the chip offsets
 and ``s4_to_end_q``) through the tap epoch compare (``rel``), the before and

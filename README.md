@@ -115,12 +115,12 @@ repository. Targets are the requirements' figures.
 | cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438) in `acq_cold_64ch`, results and 200 tracking records bit-exact | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
-| use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | not run to the end: 24 of the 40 trials finished, 23 in the right bin within half a chip and all 24 bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin | `make uc2` |
+| use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
 | use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities (`nav_frame`) | `make test-long` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | every unit synthesized meets with ideal clocks (the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps); the closed-loop engine and the whole top with every unit have not been timed (`doc/synthesis.rst`) | `make synth` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks: the closed-loop engine with 424.9 ps (282,455 cells), the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps; the whole top with every unit has not been synthesized (`doc/synthesis.rst`) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | clock-tree synthesis finds no setup violation and repairs hold with the minimum port delays of `syn/constraint.sdc`; routing has not been run to the end | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 29 live rows of the built units (one is kept for power control), M01 waived as proven equivalent; the statuses of the last run are in `mutants/table.tsv` | `make mutants` |
@@ -156,9 +156,8 @@ weakness found by a test, a proof or by reading the design.
   its record in the loop engine and accepts either outcome. Whether a stop met
   a record inside the loop engine is not observed.
 - With 500 Hz bins and 1 ms coherent sums a Doppler near a bin edge goes to the
-  neighbouring bin a few percent of the time, so the use-case-2 target has a
-  margin of about one trial in 40. Over the 40 seeds the model alone finds 39
-  in the nearest bin (seed 22 is 12 Hz from an edge).
+  neighbouring bin a few percent of the time, so the use-case-2 result of 39
+  of 40 has a margin of one trial.
 - An abort of an acquisition that arrives after the hand-off has been offered
   is ignored, as specified. The capture compares the low 32 bits of the word
   index, so a snapshot start more than about 1,070 s ahead of the writer is
@@ -169,9 +168,10 @@ weakness found by a test, a proof or by reading the design.
 - Frame sync needs several seconds of signal, so the frame-sync tests are in
   `make test-long`, outside CI. `nav_bits`, `nav_ring_full` and `nav_resets`
   run in CI.
-- The closed-loop engine carries a 2,424-bit work word through its 53 stages
-  in simulation. Synthesis drops unused fields, but about 8,000 flops ride
-  along with the record.
+- The closed-loop engine carries a 2,424-bit work word through its 53
+  stages, and after synthesis it has 282,455 cells against 80,320 for the
+  engine before the loops. Most of that is pipeline flops carrying fields
+  that a stage does not use. The pipeline has not been trimmed.
 - The lane place-and-route run and the whole-design synthesis are described
   in `doc/synthesis.rst`. No unit has a routed hold figure at the fast corner,
   the power run from VCD windows does not exist, and the synthesized netlist
