@@ -76,7 +76,8 @@ software is `include/msl_regs.h`.
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools and
-runs `make lint elab test formal mutants`.
+runs `make lint elab test formal mutants`. On a clean clone on eight cores the
+whole run took 30 minutes.
 
 | target | what it does |
 |---|---|
@@ -123,7 +124,7 @@ repository. Targets are the requirements' figures.
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks: the closed-loop engine with 424.9 ps (282,455 cells), the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps; the whole top with every unit has not been synthesized (`doc/synthesis.rst`) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | clock-tree synthesis finds no setup violation and repairs hold with the minimum port delays of `syn/constraint.sdc`; routing has not been run to the end | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
-| mutants | 30 in total, at most two waived | 29 live rows of the built units (one is kept for power control), M01 waived as proven equivalent; the statuses of the last run are in `mutants/table.tsv` | `make mutants` |
+| mutants | 30 in total, at most two waived | 29 live rows of the built units (one is kept for power control): 28 killed, M01 waived as proven equivalent | `make mutants` |
 
 Not measured, because power control is not built: duty-cycled power below 40%
 of continuous.
@@ -219,7 +220,8 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- `make test` took 27 minutes on eight cores shared with a synthesis, a
-  place-and-route run and the acquisition trials, and its longest tests
-  (`nav_bits`, `nav_ring_full`, `nav_resets`, `uc1_short`) take 6 to 12
-  minutes each there, so CI is likely above its half-hour aim.
+- `.ci/run` took 30 minutes (1,799 s) on a clean clone on eight cores, with a
+  place-and-route run and a `make test-long` test sharing the machine, which
+  is at the half-hour aim with no margin. Its longest tests are `nav_bits`,
+  `nav_ring_full` and `nav_resets` (7 to 8 minutes each there). On a
+  two-core machine it will take well over half an hour.
