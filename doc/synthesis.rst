@@ -261,41 +261,37 @@ The README should describe the implementation status in these terms. Each of
 the eight unit tops was synthesized on its own with ``syn/config.mk`` and
 ``syn/constraint.sdc`` as committed (slang front end, ASAP7 RVT cells, WC
 timing at 450 MHz) and met timing with ideal clocks. The full top
-(``rtl/msl_top.f``) was synthesized flat the same way and also met timing.
-Only the lane has been
-taken further, through CTS and global routing, and it has not been detail
-routed. None of these figures
+(``rtl/msl_top.f``) was synthesized flat the same way and also met timing,
+before the loop filters, acquisition and data extraction were added.
+Only the lane has been taken further, through CTS and global routing, and its
+detailed routing has not finished. None of these figures
 is sign-off timing, and nothing was run at the typical corner.
 
 Lane place and route
 ~~~~~~~~~~~~~~~~~~~~
 
-One run of ``make pnr UNIT=msl_corr_lane`` was taken as far as the timing
-repair after global routing and then stopped. Running the target again resumes
-after the last finished stage (CTS). The figures below are from the ORFS stage
-reports and logs (``orfs/reports`` and ``orfs/logs`` under
-``build/syn/msl_corr_lane``) of that run, at WC. Parasitics are estimated
-from placement before global routing and from the global routes after it.
-The repair rows give the endpoint TNS that ``repair_timing`` prints, and the
-last row is where the repair stood after 200 iterations.
+``make pnr UNIT=msl_corr_lane`` was run on the lane with its stage 5 split
+and with the minimum port delays of ``syn/constraint.sdc`` (10% of the period
+on core-clock ports). The figures below are from the ORFS stage logs under
+``build/syn/msl_corr_lane/orfs/logs``, at WC. Parasitics are estimated from
+placement before global routing and from the global routes after it.
 
-=============================  ==============  ==============  =====================
-Stage                          Setup WNS (ps)  Setup TNS (ps)  Worst setup endpoint
-=============================  ==============  ==============  =====================
-Detailed placement             -17.8           -47.9           ``s5_before_q``
-After CTS and repair           -4.9            -7.4            ``s5_before_q``
-Global route, before repair    -127.6          -8949.5         ``u_code_gen.lfsr2_o``
-Global route, partly repaired  -57.8           -1523.7         ``s5_before_q``
-=============================  ==============  ==============  =====================
+=============================  ====================================================
+Stage                          Result
+=============================  ====================================================
+CTS and repair                 no setup violation; 878 hold endpoints repaired
+                               with 5,179 buffers
+Global route and repair        no setup or hold violation, core_clk slack 422.8 ps,
+                               no antenna violation
+Detailed route                 not finished (half of the work done, 2,274
+                               violations still open at that point)
+=============================  ====================================================
 
-Global routing finished with no overflow on any layer, using 12.8 % of the
-routing resources (373,447 µm of wire). With routed wire loads 130 endpoints
-fail setup, and after repair the stage 5 split sum is again the worst, about
-57 ps short. The fix suggested above is needed before the lane can close.
+An earlier run with a zero minimum port delay stopped in CTS, because the
+resizer hit its buffer limit after inserting 12,120 hold buffers on inputs.
+With an ideal clock at the port and about six buffer levels of insertion delay
+at the flops, a zero minimum delay asks for a hold buffer on nearly every
+input, which no neighbouring unit on the same clock tree would need.
 
-The worst hold path after CTS is -242 ps, from ``cm_wdata_i`` into the code
-memory macro. CTS gives the macro clock pin about 380 ps of insertion delay,
-while the port has a zero minimum input delay against an ideal clock. That
-figure comes from the unit constraints rather than the design, and it should
-be judged again in the top floorplan. Detailed routing was not run, so there
-is no DRC count and no routed slack at either corner yet.
+Detailed routing has not finished, so there is no DRC count and no routed
+slack at either corner yet.

@@ -122,7 +122,7 @@ repository. Targets are the requirements' figures.
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks: the closed-loop engine with 424.9 ps (282,455 cells), the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps; the whole top with every unit has not been synthesized (`doc/synthesis.rst`) | `make synth` |
-| placed and routed lane | no negative slack, no DRC | clock-tree synthesis finds no setup violation and repairs hold with the minimum port delays of `syn/constraint.sdc`; routing has not been run to the end | `make pnr UNIT=msl_corr_lane` |
+| placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 29 live rows of the built units (one is kept for power control): 28 killed, M01 waived as proven equivalent | `make mutants` |
 
@@ -173,10 +173,12 @@ weakness found by a test, a proof or by reading the design.
   stages, and after synthesis it has 282,455 cells against 80,320 for the
   engine before the loops. Most of that is pipeline flops carrying fields
   that a stage does not use. The pipeline has not been trimmed.
-- The lane place-and-route run and the whole-design synthesis are described
-  in `doc/synthesis.rst`. No unit has a routed hold figure at the fast corner,
-  the power run from VCD windows does not exist, and the synthesized netlist
-  has not been simulated from unknown state in Icarus.
+- The whole top has not been synthesized with the loop filters, acquisition
+  and data extraction, and the lane's detailed routing has not finished
+  (`doc/synthesis.rst`). No unit has been routed to the end, so there is no
+  DRC count and no routed figure at either corner. The power run from VCD
+  windows does not exist, and the synthesized netlist has not been simulated
+  from unknown state in Icarus.
 - Coverage is measured from the top-level tests only, by `make coverage`, which
   is not part of CI, and it was last measured before the loop filters,
   acquisition and data extraction were added. The cover point for a
