@@ -117,7 +117,7 @@ repository. Targets are the requirements' figures.
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
 | use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
-| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities (`nav_frame`) | `make test-long` |
+| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities (`nav_frame`), measured on the same data path and lane before the closed loops were merged and not yet repeated on this revision | `make test-long` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
