@@ -111,7 +111,7 @@ repository. Targets are the requirements' figures.
 | lane enable, 12 channels at 8 MHz complex | at most 3% of core cycles | 1.28% (16,700 of 1,302,846 cycles, `lane_duty`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
-| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model | `make uc1` |
+| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model; measured on the loop engine before data extraction was merged beside it and its pipeline arrays were packed, and not yet repeated on this revision (`uc1_short` passes on it) | `make uc1` |
 | use case 1 shortened: 150 ms of FLL time, 200 ms held | as above | 1,918 records bit-exact, every channel locked, largest excursion 0.120 cycle, code-phase ratio 1.064 (`uc1_short`) | `make test` |
 | cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438) in `acq_cold_64ch`, results and 200 tracking records bit-exact | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
