@@ -64,13 +64,29 @@ package msl_pkg;
 
   typedef logic [ChipW-1:0] chip_t;
 
+  // Fibonacci LFSR of the code generators, shared by the lane and acquisition
+  function automatic logic [LfsrW-1:0] lfsr_stage_mask(logic [LfsrStagesW-1:0] stages);
+    logic [LfsrW-1:0] mask;
+    for (int k = 0; k < LfsrW; k++) begin
+      mask[k] = (k < stages);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [LfsrW-1:0] lfsr_step(logic [LfsrW-1:0] state, logic [LfsrW-1:0] taps,
+                                                 logic [LfsrW-1:0] mask);
+    logic feedback;
+    feedback = ^(state & taps & mask);
+    return ({state[LfsrW-2:0], feedback}) & mask;
+  endfunction
+
   typedef struct packed {
     chip_t chip;
     logic [PhaseFracW-1:0] frac;
   } code_phase_t;
 
   typedef enum logic {
-    CodeSrcLfsr = 1'b0,
+    CodeSrcLfsr   = 1'b0,
     CodeSrcMemory = 1'b1
   } code_src_e;
 
@@ -101,9 +117,9 @@ package msl_pkg;
   typedef logic signed [AccW-1:0] acc_t;
 
   typedef enum logic [1:0] {
-    TapEarly = 2'd0,
+    TapEarly  = 2'd0,
     TapPrompt = 2'd1,
-    TapLate = 2'd2
+    TapLate   = 2'd2
   } tap_e;
 
   typedef struct packed {
@@ -120,7 +136,7 @@ package msl_pkg;
   // Tracking configuration read at block start and applied at a prompt epoch
   typedef struct packed {
     logic [SpacingW-1:0] spacing_m1;
-    logic [IntLenW-1:0] int_len_m1;
+    logic [IntLenW-1:0]  int_len_m1;
     logic [ProfileW-1:0] profile;
   } track_cfg_t;
 
@@ -253,13 +269,13 @@ package msl_pkg;
   // Context of a channel's first block: the programmed phases, fresh code state
   function automatic context_t context_init(sched_cmd_t cmd);
     context_t ctx;
-    ctx = '0;
+    ctx            = '0;
     ctx.code_phase = cmd.code_phase;
-    ctx.code_inc = cmd.code_inc;
+    ctx.code_inc   = cmd.code_inc;
     ctx.carr_phase = cmd.carr_phase;
-    ctx.carr_inc = cmd.carr_inc;
-    ctx.fresh = 1'b1;
-    ctx.cfg = cmd.cfg;
+    ctx.carr_inc   = cmd.carr_inc;
+    ctx.fresh      = 1'b1;
+    ctx.cfg        = cmd.cfg;
     return ctx;
   endfunction
 
@@ -308,8 +324,8 @@ package msl_pkg;
   // Loop-engine outputs appended to an epoch record
   typedef enum logic [1:0] {
     LoopOpen = 2'd0,
-    LoopFll = 2'd1,
-    LoopPll = 2'd2
+    LoopFll  = 2'd1,
+    LoopPll  = 2'd2
   } loop_mode_e;
 
   // Discriminators and filter state of a closed-loop record, for the record's spare beats
@@ -344,7 +360,7 @@ package msl_pkg;
   // Epoch record with the loop engine's outputs appended
   typedef struct packed {
     epoch_rec_t rec;
-    loop_out_t loop;
+    loop_out_t  loop;
   } epoch_out_t;
 
   // Front-end configuration, quasi-static levels crossed into the sample clock
@@ -392,14 +408,14 @@ package msl_pkg;
 
   typedef enum logic [7:0] {
     RecEpoch = 8'd1,
-    RecMeas = 8'd2,
-    RecNav = 8'd3
+    RecMeas  = 8'd2,
+    RecNav   = 8'd3
   } record_type_e;
 
   typedef enum logic [1:0] {
     RingEpoch = 2'd0,
-    RingMeas = 2'd1,
-    RingNav = 2'd2
+    RingMeas  = 2'd1,
+    RingNav   = 2'd2
   } dma_ring_e;
 
   localparam int unsigned NumDmaRings = 3;
@@ -407,35 +423,35 @@ package msl_pkg;
   // Epoch record image in memory, beat 0 in bits 63:0
   function automatic record_t encode_epoch_record(epoch_out_t out);
     record_t image;
-    image = '0;
-    image[7:0] = RecEpoch;
-    image[13:8] = out.rec.chan;
-    image[17:16] = out.rec.gen;
-    image[18] = out.rec.cfg_changed;
-    image[19] = out.rec.latch_marker;
-    image[21:20] = out.loop.mode;
-    image[22] = out.loop.lock;
-    image[47:32] = out.rec.epoch;
-    image[63:48] = out.loop.cn0;
-    image[64+:32] = 32'(signed'(out.rec.acc.early.i));
-    image[96+:32] = 32'(signed'(out.rec.acc.early.q));
+    image          = '0;
+    image[7:0]     = RecEpoch;
+    image[13:8]    = out.rec.chan;
+    image[17:16]   = out.rec.gen;
+    image[18]      = out.rec.cfg_changed;
+    image[19]      = out.rec.latch_marker;
+    image[21:20]   = out.loop.mode;
+    image[22]      = out.loop.lock;
+    image[47:32]   = out.rec.epoch;
+    image[63:48]   = out.loop.cn0;
+    image[64+:32]  = 32'(signed'(out.rec.acc.early.i));
+    image[96+:32]  = 32'(signed'(out.rec.acc.early.q));
     image[128+:32] = 32'(signed'(out.rec.acc.prompt.i));
     image[160+:32] = 32'(signed'(out.rec.acc.prompt.q));
     image[192+:32] = 32'(signed'(out.rec.acc.late.i));
     image[224+:32] = 32'(signed'(out.rec.acc.late.q));
-    image[256+:3] = out.rec.cfg.spacing_m1;
-    image[259+:5] = out.rec.cfg.int_len_m1;
-    image[264+:2] = out.rec.cfg.profile;
-    image[266] = out.loop.trace.update;
-    image[267] = out.loop.trace.nu_valid;
-    image[268] = out.loop.trace.fll_lock;
-    image[269] = out.loop.trace.pll_lock;
-    image[270] = out.loop.trace.loss;
-    image[271] = out.loop.trace.bit_sync;
-    image[272+:5] = out.loop.trace.grid;
-    image[277+:5] = out.loop.trace.pll_count;
-    image[282+:5] = out.loop.trace.fll_count;
-    image[287] = out.loop.trace.wake;
+    image[256+:3]  = out.rec.cfg.spacing_m1;
+    image[259+:5]  = out.rec.cfg.int_len_m1;
+    image[264+:2]  = out.rec.cfg.profile;
+    image[266]     = out.loop.trace.update;
+    image[267]     = out.loop.trace.nu_valid;
+    image[268]     = out.loop.trace.fll_lock;
+    image[269]     = out.loop.trace.pll_lock;
+    image[270]     = out.loop.trace.loss;
+    image[271]     = out.loop.trace.bit_sync;
+    image[272+:5]  = out.loop.trace.grid;
+    image[277+:5]  = out.loop.trace.pll_count;
+    image[282+:5]  = out.loop.trace.fll_count;
+    image[287]     = out.loop.trace.wake;
     image[288+:32] = out.loop.trace.carr_freq;
     image[320+:32] = out.loop.rates.code_inc;
     image[352+:32] = out.loop.rates.carr_inc;
@@ -527,7 +543,7 @@ package msl_pkg;
   } data_status_t;
 
   typedef struct packed {
-    epoch_out_t epoch;
+    epoch_out_t   epoch;
     data_status_t data;
   } data_out_t;
 

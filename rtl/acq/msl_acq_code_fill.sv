@@ -40,22 +40,7 @@ module msl_acq_code_fill
     FillDrain
   } fill_state_e;
 
-  // LFSR step as in the lane's code generator
-  function automatic logic [LfsrW-1:0] stage_mask(logic [LfsrStagesW-1:0] stages);
-    logic [LfsrW-1:0] mask;
-    for (int k = 0; k < LfsrW; k++) begin
-      mask[k] = (k < stages);
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [LfsrW-1:0] lfsr_step(logic [LfsrW-1:0] state, logic [LfsrW-1:0] taps,
-                                                 logic [LfsrW-1:0] mask);
-    logic feedback;
-    feedback = ^(state & taps & mask);
-    return ({state[LfsrW-2:0], feedback}) & mask;
-  endfunction
-
+  // LFSR output
   function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
     logic [LfsrStagesW-1:0] top;
     top = (stages == '0) ? '0 : stages - 1'b1;
@@ -81,8 +66,8 @@ module msl_acq_code_fill
   logic        [   FillChips-1:0] lfsr_chips;
   logic                           begin_fill;
 
-  assign mask1 = stage_mask(gen_cfg_i.stages1);
-  assign mask2 = stage_mask(gen_cfg_i.stages2);
+  assign mask1 = lfsr_stage_mask(gen_cfg_i.stages1);
+  assign mask2 = lfsr_stage_mask(gen_cfg_i.stages2);
 
   always_comb begin
     next1[0] = lfsr1_q;

@@ -46,22 +46,7 @@ module msl_code_gen
     GenRun
   } gen_state_e;
 
-  // LFSR step
-  function automatic logic [LfsrW-1:0] stage_mask(logic [LfsrStagesW-1:0] stages);
-    logic [LfsrW-1:0] mask;
-    for (int k = 0; k < LfsrW; k++) begin
-      mask[k] = (k < stages);
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [LfsrW-1:0] lfsr_step(logic [LfsrW-1:0] state, logic [LfsrW-1:0] taps,
-                                                 logic [LfsrW-1:0] mask);
-    logic feedback;
-    feedback = ^(state & taps & mask);
-    return ({state[LfsrW-2:0], feedback}) & mask;
-  endfunction
-
+  // LFSR output
   function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
     return state[stages-1];
   endfunction
@@ -95,8 +80,8 @@ module msl_code_gen
   logic       [2*CodeMemWordW-1:0] mem_pair;
   logic       [           ChipW:0] to_end;
 
-  assign mask1 = stage_mask(cfg_i.stages1);
-  assign mask2 = stage_mask(cfg_i.stages2);
+  assign mask1 = lfsr_stage_mask(cfg_i.stages1);
+  assign mask2 = lfsr_stage_mask(cfg_i.stages2);
 
   // Sequences from the current state and from the seeds
   always_comb begin
