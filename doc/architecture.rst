@@ -167,22 +167,14 @@ Budgets
      - one 32-bit add per 2.22 ns stage, multipliers of 16 x 16 and wider over
        two stages
 
-Rules for units not yet built
------------------------------
+Power control, duty cycle and rate switch
+-----------------------------------------
 
-The rate switch, the duty-cycle sequencer and propagation are not built. Their
-rules are fixed here so that the parts built now do not have to change.
-
-- Propagation across a duty-cycle gap and the rescale of a rate switch return,
-  with the chip and carrier advance, the number of code epochs skipped. The
-  lane discards the channel's partial sums and pending dumps, advances its
-  epoch number by that count, and the loop engine and data extraction derive
-  bit position from the epoch number carried in every record.
-- A rate switch armed while channels sleep is held until every channel has
-  woken and its propagation has been written back, and the next off interval
-  waits until every active channel has been rescaled.
-- The rescale converts the rate copy carried in the context as well as the
-  rate table and the increments in use.
-- The front end records the switch block B counted in core blocks. Because
-  packing restarts at every FIFO clear and the core starts a new block there,
-  the two sides agree on block boundaries after any reset.
+The power controller (``msl_pwr``) owns the per-unit clock enables, the sleep
+inputs of the memories and the duty-cycle sequencer, and the rate-switch unit
+(``msl_rate_switch``) times a change of sample rate. Both move every channel at
+once through one arithmetic unit in the scheduler (``msl_sched_prop``), which
+propagates a context across a gap or rescales it across a rate change and
+reports the number of code epochs skipped in the epoch number. The loop engine
+and data extraction derive bit position from the epoch number carried in every
+record, so they need no part in it. The rules are in :doc:`power`.

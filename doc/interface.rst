@@ -47,13 +47,14 @@ Ports
      - out
      - 1
      - core
-     - RF front-end power enable (``FE_CFG.FE_ENABLE``)
+     - RF front-end power enable: ``FE_CFG.FE_ENABLE``, held low by the
+       duty-cycle sequencer during off intervals (:doc:`power`)
    * - ``fe_rate_switch_o``
      - out
      - 1
      - fe
-     - strobe with the last sample before a sample-rate switch (never asserted
-       while the rate switch is not built)
+     - one cycle high after the last sample before a sample-rate switch
+       (:doc:`power`)
    * - ``core_clk_i``
      - in
      - 1
@@ -168,8 +169,9 @@ A stream break is raised when:
 - the sample FIFO enters a clear for any other reason while the core is out of
   reset (a clear that began during a core reset raises none, even when the
   front-end reset outlasts the core's), or
-- ``FE_STALL_LIMIT`` is not 0, ``FE_CFG.FE_ENABLE`` is set, and no ring word has
-  arrived for ``FE_STALL_LIMIT`` core cycles.
+- ``FE_STALL_LIMIT`` is not 0, ``fe_enable_o`` is high, and no ring word has
+  arrived for ``FE_STALL_LIMIT`` core cycles. The count restarts when
+  ``fe_enable_o`` rises.
 
 A stream break sets ``FE_STATUS.STREAM_BREAK`` and ``IRQ_STATUS.STREAM_BREAK``
 and stops every channel that is not idle with cause ``STREAM_BREAK``. The flag
@@ -232,8 +234,10 @@ new one. A stop freezes the state, which is never read again before the next
 start.
 
 Idle and stopping channels are never scheduled and their contexts are not read.
-Sleeping is entered only through the duty-cycle sequencer, which is not yet
-built.
+Sleeping is entered only through the duty-cycle sequencer, and a sleeping
+channel's context is read only to propagate it (:doc:`power`). A start while a
+rate switch is armed (``RS_CTRL.ARMED``) is refused like a start of a channel
+that is not idle.
 
 Scheduling order is free and invisible: the records depend only on the samples,
 the configuration and the host's timing of commands relative to sample time.
@@ -276,8 +280,7 @@ and data extraction are held in the units themselves. The host forwards every
 access in a unit's range to that unit and answers with the unit's response.
 The wstrb rule above is checked by the host, so a partial write never reaches
 a unit. An address in a unit's range that holds no register is answered with
-SLVERR, and so is every access to the range of a unit that is not built (the
-rate switch and power control, for example).
+SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -796,14 +799,12 @@ access is accepted, and the unit answers in the next cycle. The abort bound of
 :doc:`acquisition` counts from the cycle in which the request reaches the
 unit.
 
-Registers of units not yet built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rate switch and power registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rate switch and power control have their addresses fixed below so that
-the header and the top level do not change when they land. Until a unit is
-built, every access to its
-registers is answered with SLVERR. Field encodings and arithmetic are
-specified with each unit before its RTL lands.
+The rate switch and power control are described in :doc:`power`. Every other
+address in their ranges holds no register. Limits given with a field are the
+caller's to keep; the hardware does not check them.
 
 .. list-table::
    :header-rows: 1
@@ -811,55 +812,131 @@ specified with each unit before its RTL lands.
    * - address
      - name
      - access
-     - meaning
+     - reset
+     - fields and side effects
    * - 0x00C0
      - RS_CTRL
      - RW
-     - 0 ARM (write 1 to arm), 1 ARMED (RO), 2 DONE (W1C)
+     - 0
+     - 0 ARM (write 1 to arm, SLVERR while ARMED), 1 ARMED (RO), 2 DONE
+       (W1C), 3 CANCELLED (W1C)
    * - 0x00C4
      - RS_RATE_K
      - RW
+     - 0
      - 2^32/fs of the new rate, UQ12.20
    * - 0x00C8
      - RS_RATIO
      - RW
-     - new-to-old sample-rate ratio, UQ8.24
+     - 0
+     - new rate over old rate, UQ8.24
    * - 0x00CC
      - RS_PERIOD_INT
      - RW
+     - 0
      - measurement period at the new rate, integer samples
    * - 0x00D0
      - RS_PERIOD_FRAC
      - RW
-     - 15:0 its fraction
+     - 0
+     - 15:0 its fraction in 2^-16
    * - 0x00D4
      - RS_CORE_RATIO
      - RW
-     - core cycles per new-rate sample, UQ8.24
+     - 0
+     - new-rate samples per core cycle, UQ0.32
    * - 0x00D8
      - RS_BLOCK
      - RO
-     - switch block B, low 32 bits
+     - 0
+     - switch block B of the last switch, low 32 bits
    * - 0x00DC
      - RS_DEAD
      - RO
-     - dead interval in new-rate samples, UQ24.8
+     - 0
+     - dead interval D of the last switch in new-rate samples, UQ24.8
+   * - 0x00E0
+     - RS_INC_SCALE
+     - RW
+     - 0
+     - old rate over new rate, UQ8.24, applied to every increment
+   * - 0x00E4
+     - RS_CYCLES
+     - RO
+     - 0
+     - core cycles M between the last old and the first new sample
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields and side effects
    * - 0x0500
      - PWR_CTRL
      - RW
-     - 0 DUTY_ENABLE, 1 FORCE_CLOCKS
+     - 0
+     - 0 DUTY_ENABLE, 1 FORCE_CLOCKS, 2 STATS_CLEAR (write 1 clears the
+       statistics, reads 0)
    * - 0x0504
      - PWR_ON_BLOCKS
      - RW
-     - on time in blocks
+     - 100
+     - on time in blocks, 1 to 2^20
    * - 0x0508
      - PWR_OFF_BLOCKS
      - RW
-     - off time in blocks
+     - 890
+     - front-end off time in blocks, 1 to 2^20
    * - 0x050C
      - PWR_STATUS
      - RO
-     - 1:0 state (on, off, waking)
+     - 0
+     - 1:0 STATE (0 on, 1 sleep, 2 off, 3 wake)
+   * - 0x0510
+     - PWR_WAKE_BLOCKS
+     - RW
+     - 10
+     - front-end settling time in blocks, 1 to 255
+   * - 0x0514
+     - PWR_LATCH_GUARD
+     - RW
+     - 65,536
+     - guard G around each off interval, samples
+   * - 0x0518
+     - PWR_OFF_BLOCK
+     - RO
+     - 0
+     - Boff of the last off interval decided
+   * - 0x051C
+     - PWR_WAKE_BLOCK
+     - RO
+     - 0
+     - W of the last off interval decided
+   * - 0x0520 + 8u
+     - PWR_COUNT_LO
+     - RO
+     - 0
+     - counter u, low half: 0 core cycles, 1 lane, 2 acquisition,
+       3 loop engine, 4 data extraction, 5 measurement, 6 DMA writer
+       (cycles with the unit's clock enabled)
+   * - 0x0524 + 8u
+     - PWR_COUNT_HI
+     - RO
+     - 0
+     - high half captured by the last low read
+   * - 0x0558
+     - PWR_ON_COUNT
+     - RO
+     - 0
+     - blocks started with ``fe_enable_o`` high
+   * - 0x055C
+     - PWR_OFF_COUNT
+     - RO
+     - 0
+     - blocks started with ``fe_enable_o`` low
 
 ``CODE_LFSR`` resets to the GPS C/A generator.
 
@@ -905,6 +982,12 @@ Interrupts
    * - 10
      - FRAME_LOSS
      - a channel's frame sync is lost while it runs (see :doc:`navigation`)
+   * - 11
+     - RATE_SWITCH
+     - a rate switch completes (``RS_CTRL.DONE`` is set)
+   * - 12
+     - WAKE
+     - an off interval ends: every sleeping channel has been propagated
 
 An event in the same cycle as a write of one to its bit leaves the bit set.
 
@@ -939,9 +1022,11 @@ that is not idle is answered with SLVERR and changes nothing.
    * - 0x0C
      - CH_TRACK
      - RW
-     - 2:0 SPACING, 7:3 INT_LEN (milliseconds minus 1), 9:8 PROFILE. Read
+     - 2:0 SPACING, 7:3 INT_LEN (milliseconds minus 1), 9:8 PROFILE,
+       15 AT_EPOCH, 31:16 APPLY_EPOCH. Without AT_EPOCH the setting is read
        when the scheduler picks a block, which is after all the block's
-       samples are written, and applied at the next prompt boundary.
+       samples are written, and applied at the next prompt boundary. With
+       AT_EPOCH it applies at prompt boundary APPLY_EPOCH (see below).
    * - 0x10
      - CH_SEEDS
      - RW static
@@ -993,6 +1078,17 @@ that is not idle is answered with SLVERR and changes nothing.
      - 0 BIT_SYNC, 5:1 EDGE (bit edge position in ms, ``edge_pos`` of the
        latest record), 6 FRAME_SYNC, 7 INVERTED. Reads 0 while the channel is
        idle.
+
+A ``CH_TRACK`` write with AT_EPOCH set leaves the setting in force unchanged
+and holds the new one as pending with its epoch e. A block whose prompt
+boundary m has ``(m - e) mod 2^16 < 2^15`` takes the pending setting, and any
+earlier block the one in force. When the loop engine acknowledges a record with
+an epoch at or after e, the pending setting becomes the one in force. So the
+change takes effect exactly at boundary e, provided the write is answered before
+the channel's block holding boundary e starts. Tests write at least three
+epochs ahead. A later write of either kind replaces a pending setting that has
+not yet taken effect, and a start takes the latest written setting as the one
+in force.
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half

@@ -197,6 +197,9 @@ things happen around it:
   taps. The record of epoch m carries the flag ``CFG_CHANGED`` when the setting
   differs from the one before (record 0 never carries it). Applying the spacing exactly at the prompt
   boundary is what keeps every tap's epoch index from going backwards.
+  A setting written with ``AT_EPOCH`` is chosen per block by the epoch of the
+  block's boundary, as :doc:`interface` describes, and applied at that boundary
+  in the same way.
 - The code and carrier increments of the channel's rate-table entry, read at the
   start of the block that contains boundary m, take effect from the first
   sample of the word after the word that holds boundary m. When that word is

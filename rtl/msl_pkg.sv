@@ -558,6 +558,93 @@ package msl_pkg;
     logic [31:0] code_freq;
   } acq_handoff_t;
 
+  // Propagation across a duty-cycle gap and rescale across a rate switch, done on a channel's
+  // context by the scheduler's arithmetic unit
+  localparam int unsigned PropBlocksW = 24;
+  localparam int unsigned RsScaleW = 32;
+  localparam int unsigned RsDeadW = 32;
+
+  typedef enum logic {
+    PropWake    = 1'b0,
+    PropRescale = 1'b1
+  } prop_mode_e;
+
+  // Blocks is W - n for a wake. Dead_advance marks a rescale at block B, which also advances
+  // the phases over the dead interval.
+  typedef struct packed {
+    prop_mode_e mode;
+    chan_t chan;
+    gen_t gen;
+    context_t ctx;
+    logic [PropBlocksW-1:0] blocks;
+    logic dead_advance;
+  } prop_req_t;
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    context_t ctx;
+    logic has_epoch;
+  } prop_rsp_t;
+
+  // Increment scale (UQ8.24) and dead interval (UQ24.8) of a rate switch
+  typedef struct packed {
+    logic [RsScaleW-1:0] inc_scale;
+    logic [RsDeadW-1:0] dead;
+  } rs_scale_t;
+
+  // Sequencer to scheduler. Sleep is high in SLEEP, OFF and WAKE, propagate in WAKE only.
+  typedef struct packed {
+    logic sleep;
+    logic propagate;
+    block_t off_block;
+    block_t wake_block;
+  } pwr_sched_t;
+
+  // Rate switch to scheduler. Go rises once B and the dead interval are known.
+  typedef struct packed {
+    logic armed;
+    logic go;
+    block_t block;
+    rs_scale_t scale;
+  } rs_sched_t;
+
+  // Scheduler to loop engine: scale the channel's rate-table entry and convert with the new
+  // rate constant from now on
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+  } rescale_req_t;
+
+  // CH_TRACK setting written with AT_EPOCH, waiting for its boundary
+  typedef struct packed {
+    logic pending;
+    logic [EpochCountW-1:0] epoch;
+    track_cfg_t cfg;
+  } track_pend_t;
+
+  // Sleep groups of the memories
+  typedef struct packed {
+    logic ring;
+    logic track;
+    logic acq;
+  } mem_sleep_t;
+
+  localparam int unsigned MemWakeCycles = 4;
+
+  // Power statistics, counter u of PWR_COUNT
+  typedef enum logic [2:0] {
+    PwrCycles = 3'd0,
+    PwrLane   = 3'd1,
+    PwrAcq    = 3'd2,
+    PwrLoop   = 3'd3,
+    PwrData   = 3'd4,
+    PwrMeas   = 3'd5,
+    PwrDma    = 3'd6
+  } pwr_count_e;
+
+  localparam int unsigned NumPwrCounts = 7;
+
   // Interrupt sources, bit positions of IRQ_STATUS
   localparam int unsigned IrqChanStop = 0;
   localparam int unsigned IrqStreamBreak = 1;
@@ -570,6 +657,8 @@ package msl_pkg;
   localparam int unsigned IrqRefused = 8;
   localparam int unsigned IrqFrameSync = 9;
   localparam int unsigned IrqFrameLoss = 10;
+  localparam int unsigned IrqRateSwitch = 11;
+  localparam int unsigned IrqWake = 12;
   localparam int unsigned NumIrq = 11;
 
 endpackage

@@ -1,0 +1,331 @@
+Power control, duty cycle and rate switch
+=========================================
+
+The core runs in bursts. Every unit that works on records or blocks has its own
+clock gate, which is open only while the unit has work, and the duty-cycle
+sequencer can switch the RF front end off between short on intervals, putting
+every channel to sleep and every tracking memory into its sleep state. When the
+front end comes back, each channel is moved forward to the first block written
+after the wake, as if it had tracked through the gap. The same arithmetic moves
+every channel across a change of sample rate, so firmware can switch the front
+end to another rate while channels keep tracking.
+
+The registers are listed in :doc:`interface` (power control at 0x0500, rate
+switch at 0x00C0). All times here are in ring blocks of 1,024 samples unless a
+unit is given. "The writer reaches block b" means that the ring writer's current
+block w satisfies ``w - b >= 0`` as a signed 32-bit difference, so a block that
+the writer skips at a FIFO clear is still reached.
+
+Clock gates
+-----------
+
+Each of these units sits behind its own ``msl_clock_gate``. Its enable is the
+OR of the unit's own busy output, the valid signals of its inputs and
+``PWR_CTRL.FORCE_CLOCKS``. It is also open while the core is in reset, so that
+the unit's checkers see the reset at a clock edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - enable
+   * - correlator lane
+     - a job is offered, a block is in flight, or the host reaches the code
+       memory
+   * - acquisition engine
+     - a search is running, or a register access is in progress
+   * - loop engine
+     - an epoch record, start, open-loop update, rescale or register access
+       arrives, or a record is in the pipeline
+   * - data extraction
+     - a loop-engine output or register access arrives, or a record is in its
+       pipeline
+   * - measurement
+     - the latch is enabled and the writer is within 67,584 samples of the
+       latch sample or past it, or a slot, record or configuration change
+       arrives
+   * - DMA writer
+     - a record is offered or a burst is outstanding
+
+The host, the scheduler, the ring, the sequencer and the front-end port are
+always clocked. Gating is invisible at the ports and in the records, so every
+test passes with ``FORCE_CLOCKS`` set or clear.
+
+Statistics
+----------
+
+The power controller counts, in 64-bit counters, the core cycles and the cycles
+in which each gate above was enabled. It also counts the blocks that the writer
+starts while ``fe_enable_o`` is high (on blocks) and while it is low (off
+blocks). Writing 1 to ``PWR_CTRL.STATS_CLEAR`` clears them all in the same
+cycle. From these counters software can estimate the dynamic power of
+duty-cycled tracking as ``F + (1 - F) x D``, with D the fraction of blocks that
+are on blocks and F the share of power that does not scale with the duty cycle.
+This is an estimate, not a power analysis.
+
+Memory sleep
+------------
+
+Every RAM wrapper has a ``sleep_i`` input from the power controller. While it is
+high the contents are kept, no access may arrive, and read data are zero. After
+``sleep_i`` falls, no access may arrive for ``WakeCycles`` = 4 core cycles. The
+wrappers assert both rules. The ASAP7 ``fakeram`` macros have no sleep pin, so
+the wrappers keep this behaviour in their model only and the macro sees no
+access.
+
+There are three sleep groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - memories
+     - asleep while
+   * - ring
+     - the four sample-ring macros
+     - the sequencer is off and the writer has not reached the on block
+   * - tracking
+     - contexts, mailboxes, both loop-state copies, data-extraction state,
+       measurement slots, code memory
+     - the sequencer is off, every channel that is not idle is asleep, and
+       the writer has not reached the on block
+   * - acquisition
+     - snapshot, hypothesis stores, per-phase maximum
+     - no search is running and no acquisition register access has been seen
+       for 16 cycles
+
+While the ring sleeps the writer keeps counting words and the sample index keeps
+advancing, but it writes nothing. The acquisition capture is not granted the
+ring port while the ring sleeps.
+
+A host access that needs a sleeping memory wakes it. An access to ``CH_CMD``,
+the code memory window, or the loop, acquisition or data-extraction register
+range, and every acquisition hand-off, wakes the tracking group and the
+acquisition group for the rest of the off interval, and the host forwards the
+access ``WakeCycles`` cycles later. Other accesses are answered as usual.
+
+Duty-cycle sequencer
+--------------------
+
+With ``PWR_CTRL.DUTY_ENABLE`` set the sequencer repeats an on interval of
+``PWR_ON_BLOCKS`` blocks and an off interval. During the off interval the front
+end is switched off for ``PWR_OFF_BLOCKS`` blocks and then given
+``PWR_WAKE_BLOCKS`` blocks to settle. The samples of both parts are never used.
+For example with 100 on, 890 off and 10 wake blocks at 32 MHz, the front end is
+on for about 3.5 ms in every 31.7 ms and the channels track about 3.2 ms of it.
+
+States
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state (``PWR_STATUS.STATE``)
+     - what happens
+   * - 0 ON
+     - The front end is enabled and channels track. When the writer reaches
+       the candidate block ``Bc``, the sequencer decides the next off interval
+       (below).
+   * - 1 SLEEP
+     - ``fe_enable_o`` is low. Channels finish their blocks before ``Boff``
+       and then sleep. When every channel that is not idle is asleep the
+       state moves to OFF.
+   * - 2 OFF
+     - The ring and tracking memories sleep. When the writer reaches ``Bon``,
+       ``fe_enable_o`` rises, the memories wake, and after ``WakeCycles``
+       the state moves to WAKE.
+   * - 3 WAKE
+     - Every sleeping channel is propagated to ``W`` (below). When the last
+       propagation has been written back, the channels are active again and
+       the state returns to ON with ``Bc = W + PWR_ON_BLOCKS``.
+
+Setting ``DUTY_ENABLE`` while it is clear starts an on interval at the writer's
+current block w, so ``Bc = w + PWR_ON_BLOCKS``. Clearing it lets a running off
+interval finish, and the sequencer then stays in ON. ``fe_enable_o`` is
+``FE_CFG.FE_ENABLE`` while the sequencer is in ON or WAKE, and low in SLEEP
+and OFF. A SLEEP entered while every channel is already idle goes to OFF in
+the next cycle.
+
+Deciding an off interval
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the writer reaches ``Bc`` in ON and ``DUTY_ENABLE`` is set, the sequencer
+postpones by one block (``Bc = Bc + 1``) while an acquisition search is running
+or a rate switch is armed. Otherwise it takes ``Boff = Bc`` and
+``W = Boff + PWR_OFF_BLOCKS + PWR_WAKE_BLOCKS``, and checks the measurement
+latch against the guarded window::
+
+    [Boff x 1,024 - G,  W x 1,024 + G)        G = PWR_LATCH_GUARD samples
+
+When ``MEAS_CTRL.ENABLE`` is set, the latch checked is S, the current latch
+sample (``MEAS_NEXT``), when ``S >= Boff x 1,024 - G``, and otherwise S', the
+latch after it (the integer part of the running sum plus ``MEAS_PERIOD``). When
+that latch lies inside the window, the interval is cut so that it ends before
+the latch::
+
+    W' = floor((latch - G) / 1,024)        off blocks = W' - PWR_WAKE_BLOCKS - Boff
+
+If at least one off block is left, the interval runs with ``W = W'``.
+Otherwise no off interval is taken, and the next candidate is the first block
+that starts at or after ``latch + G``, that is ``Bc = floor((latch + G) /
+1,024) + 1``. Then ``Bon = W - PWR_WAKE_BLOCKS``. ``PWR_OFF_BLOCK`` and
+``PWR_WAKE_BLOCK`` show ``Boff`` and ``W`` of the interval decided last.
+
+The guard keeps every latch at least G samples from either end of an off
+interval, so the lane passes every latch sample and posts the marked record
+while the channel is awake. G must be at least two code periods plus 2,048
+samples. The reset value, 65,536 samples, is enough at every rate up to
+32 MHz.
+
+Channels
+~~~~~~~~
+
+While the sequencer is in SLEEP, OFF or WAKE, an active channel is eligible
+only for blocks before ``Boff``. A channel whose next block is ``Boff`` or later
+and which has no block in flight or in the job register and no record
+outstanding becomes sleeping (``CH_STATUS.STATE`` = 3). A channel started in this
+time joins the others in the same way.
+
+A stop of a sleeping channel makes it idle, after its propagation if one is
+running. A stream break stops sleeping channels like active ones. Sleeping
+channels are never overrun, and their contexts are read only by propagation.
+
+Propagation
+~~~~~~~~~~~
+
+In WAKE the scheduler reads the context of every sleeping channel, moves it to
+the first sample of block W and writes it back. For a channel whose next block
+is n, the skipped sample count is ``N = 1,024 x (W - n)``. The increments in
+force at the first sample of block n are the context's ``rates_next`` when
+``rates_pending`` is set and its ``code_inc`` and ``carr_inc`` otherwise. With
+the code phase P in units of 2^-32 chip (chip times 2^32 plus fraction) and L
+the code length::
+
+    T  = P + code_inc x N
+    C  = floor(T / 2^32)                  E = floor(C / L)
+    code_phase'  = (C - E x L, T mod 2^32)
+    epoch_count' = epoch_count + E        (modulo 2^16)
+    Q  = carr_phase + carr_inc x N        (carr_inc signed, exact)
+    carr_phase'  = Q mod 2^32
+    carr_cycles' = carr_cycles + floor(Q / 2^32)    (modulo 2^32)
+
+Every other field becomes what ``context_init`` gives a new start. The
+increments in force move into ``code_inc`` and ``carr_inc``, ``fresh`` is set so
+that the lane slews the code generator from the seeds, and the running sums,
+dumps, tap epoch flags, pending rates, configuration-change flags and latch
+flags are cleared. The configuration of the current prompt epoch (``cfg``) is
+kept. The channel's next block becomes W, and its next block holds a prompt
+boundary when ``code_phase' + 1,024 x code_inc >= L x 2^32``, the rule of a new
+start.
+
+The first record after the wake is therefore epoch ``epoch_count'``, and it
+covers the samples from W to the next prompt boundary. Records in between are
+never posted. The loop engine and data extraction see the jump in the epoch
+number and take it as a gap (:doc:`numerics`, :doc:`navigation`). ``W - n`` must
+be below 2^24.
+
+Rate switch
+-----------
+
+Firmware changes the sample rate in four steps. It writes the new constants
+(``RS_RATE_K``, ``RS_RATIO``, ``RS_INC_SCALE``, ``RS_PERIOD_INT``,
+``RS_PERIOD_FRAC``, ``RS_CORE_RATIO``), writes ``RS_CTRL.ARM``, waits for
+``RS_CTRL.DONE`` or the ``RATE_SWITCH`` interrupt, and meanwhile switches the
+front-end clock when ``fe_rate_switch_o`` strobes.
+
+Arming and the switch block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write of ``ARM`` while ``ARMED`` is set is answered with SLVERR. Otherwise
+``ARMED`` is set, and the switch waits until the sequencer is in ON with no
+channel sleeping and no acquisition search running. In the first such cycle the
+switch block is ``B = w + 4``, with w the writer's current block, and B is
+shown in ``RS_BLOCK``. Block B is the first block at the new rate.
+
+The front-end port counts the samples it takes since the last FIFO clear, in
+the same alignment as the words it packs, and so knows the core block of every
+sample. It asserts ``fe_rate_switch_o`` for one ``fe_clk_i`` cycle, in the
+cycle after it takes sample ``1,024 x B - 1``. The clock source may switch
+after that cycle. The front end must go on delivering samples across the
+switch, and the first sample it delivers afterwards is sample ``1,024 x B``.
+
+Dead interval
+~~~~~~~~~~~~~
+
+The front-end port reports two events to the core through synchronizers: the
+last sample at the old rate was taken, and the first sample at the new rate was
+taken. The core counts the core cycles M from the first event to the second
+(both pass the same synchronizer, so M is exact to one cycle). The dead
+interval, the time by which the first new sample comes later than one old
+sample period after the last old one, is then in new-rate samples::
+
+    X = M x RS_CORE_RATIO                 (units of 2^-32 sample)
+    Y = RS_RATIO x 2^8                    (units of 2^-32 sample)
+    D = (X - Y) >> 24  when X > Y, else 0 (units of 2^-8 sample, RS_DEAD)
+
+``RS_CORE_RATIO`` is new-rate samples per core cycle (UQ0.32) and ``RS_RATIO``
+is the new rate over the old rate (UQ8.24). For example a switch from 16 to
+32 MHz with no dead time gives M of about 28 cycles at 450 MHz and X close to
+Y, so D is 0 or a small fraction. ``RS_CYCLES`` shows M.
+
+Rescale
+~~~~~~~
+
+Once D is known, each active channel is rescaled when its next block is B and
+it has no block in flight or in the job register and no record outstanding.
+The scheduler holds the channel until then. With R = ``RS_INC_SCALE`` (the old
+rate over the new rate, UQ8.24) every increment is scaled::
+
+    scale(x) = (x x R + 2^23) >> 24      (code unsigned, carrier signed, 32 bits)
+
+The in-use ``code_inc`` and ``carr_inc`` are scaled, and so is ``rates_next``
+when ``rates_pending`` is set, each exactly once. The channel's rate-table entry
+in the loop engine is scaled in the same way, and the loop engine converts
+frequencies with ``RS_RATE_K`` for this channel from then on. The phases are
+then advanced over the dead interval with the scaled in-use increments::
+
+    A_code = (code_inc' x D) >> 8         A_carr = (carr_inc' x D) >>> 8
+    T = P + A_code
+    carr_phase', carr_cycles' as in propagation with Q = carr_phase + A_carr
+
+When ``T >= L x 2^32`` the prompt boundary fell inside the dead interval. Then
+``code_phase' = T - L x 2^32``, ``epoch_count`` and ``late_behind`` each go up
+by one and ``prompt_behind`` is set, so the lane ends the prompt epoch at the
+first sample of block B. Otherwise ``code_phase' = T`` and the flags are kept.
+Running sums, dumps and every other field are kept, so the records on both
+sides of the switch are continuous and the loops keep their lock. ``A_code``
+must stay below half a code period, which holds for dead intervals up to 10 µs
+at every rate and code length of the specification.
+
+A channel whose next block lies after B (a start block beyond B) has only its
+increments and rate-table entry scaled, with no phase advance. A channel
+started while ``ARMED`` is set is refused, and so is an acquisition hand-off.
+
+The measurement latch is moved at the same time. When the current latch S lies
+at or after sample ``1,024 x B``, its running sum (64 integer and 16 fraction
+bits) is converted to the new time line::
+
+    S_new = 1,024 x B + ((S - 1,024 x B) x RS_RATIO >> 24) - D x 2^8
+                                          (all in units of 2^-16 sample)
+
+and when S lies before, the same conversion is applied to the next latch when
+the latch advances. Later latches add the new period.
+
+Completion
+~~~~~~~~~~
+
+The switch is complete when every active channel has been rescaled. Then
+``FE_RATE_K`` takes ``RS_RATE_K``, ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC``
+take ``RS_PERIOD_INT`` and ``RS_PERIOD_FRAC``, ``ARMED`` clears, ``DONE`` is set
+and the ``RATE_SWITCH`` interrupt is raised. A stream break while ``ARMED`` is
+set cancels the switch: ``ARMED`` clears, ``CANCELLED`` is set and nothing is
+rescaled. The sequencer takes no off interval while ``ARMED`` is set.
+
+Resets
+------
+
+A core reset returns the sequencer to ON with ``DUTY_ENABLE`` clear, wakes every
+memory, clears the statistics and cancels a switch without a trace. A front-end
+reset alone during an off interval raises a stream break as at any other time,
+which stops every channel, and the sequencer goes on counting blocks from the
+writer. A front-end reset during a switch cancels it.
