@@ -94,9 +94,11 @@ There are three sleep groups.
      - no search is running and no acquisition register access has been seen
        for 16 cycles
 
-While the ring sleeps the writer keeps counting words and the sample index keeps
-advancing, but it writes nothing. The acquisition capture is not granted the
-ring port while the ring sleeps.
+The writer keeps counting words and the sample index keeps advancing, but from
+the entry to OFF until the writer reaches ``Bon + 1`` it writes nothing, so the
+first write after the ring wakes comes a whole block later. Those samples are
+never used. The acquisition capture is not granted the ring port while the ring
+sleeps.
 
 A host access that needs a sleeping memory wakes it. An access to ``CH_CMD``,
 the code memory window, or the loop, acquisition or data-extraction register
