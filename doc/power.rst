@@ -311,7 +311,12 @@ bits) is converted to the new time line::
                                           (all in units of 2^-16 sample)
 
 and when S lies before, the same conversion is applied to the next latch when
-the latch advances. Later latches add the new period.
+the latch advances. A converted latch below ``1,024 x B`` is taken as
+``1,024 x B``. Later latches add the new period.
+
+The acquisition engine has no part in the switch. Software must not start a
+search while ``ARMED`` is set, because a snapshot with samples on both sides of
+B mixes two rates.
 
 Completion
 ~~~~~~~~~~
