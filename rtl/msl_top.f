@@ -13,6 +13,11 @@ rtl/fe/msl_fe_stats.sv
 rtl/fe/msl_stream_monitor.sv
 rtl/ring/msl_sample_ring.sv
 rtl/sched/msl_sched_pick.sv
+rtl/sched/msl_sched_prop_pkg.sv
+rtl/sched/msl_sched_prop_delay.sv
+rtl/sched/msl_sched_prop_mul.sv
+rtl/sched/msl_sched_prop_div.sv
+rtl/sched/msl_sched_prop.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv

@@ -8,7 +8,7 @@ unit=${1:?usage: files.sh <top module>}
 case "$unit" in
   msl_top) lists="rtl/msl_top.f" ;;
   msl_corr_lane) lists="rtl/lane.f" ;;
-  msl_sched) lists="rtl/sched.f" ;;
+  msl_sched | msl_sched_prop) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
   msl_data) lists="rtl/data.f" ;;
   msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;

@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Propagation and rescale unit test over fixed seeds
+set -euo pipefail
+
+root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
+build=${TEST_BUILD:-$root/build/prop}
+seeds=${PROP_SEEDS:-"1 2 3 4"}
+count=${PROP_COUNT:-40000}
+mkdir -p "$build"
+cd "$root"
+
+verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+  -j 2 -Irtl/include -f rtl/common.f rtl/msl_pkg.sv -f rtl/sched.f lint/verilator.vlt \
+  dv/unit/prop/tb_msl_sched_prop.sv dv/unit/prop/tb_prop_ref.cpp --top-module tb_msl_sched_prop \
+  --Mdir "$build/obj" -o tb >"$build/build.log" 2>&1 || {
+  tail -40 "$build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+total_passed=0
+total_failed=0
+for seed in $seeds; do
+  log="$build/seed_$seed.log"
+  "$build/obj/tb" +seed="$seed" +count="$count" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 >"$log" 2>&1 || true
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+  if [[ -n "$line" ]] && grep -q "^PASS seed $seed\$" "$log" && ! grep -q -E "%Error|ERROR" "$log"; then
+    echo "seed $seed: $line ($(grep -E '^seed [0-9]+:' "$log" | cut -d: -f2- | xargs))"
+    total_passed=$((total_passed + ${line%% passed*}))
+  else
+    echo "seed $seed failed, see $log"
+    grep -m 8 -E "%Error|ERROR|FAIL" "$log" || tail -5 "$log"
+    failed_here=$(echo "$line" | sed -n 's/.* \([0-9]*\) failed$/\1/p')
+    total_passed=$((total_passed + ${line%% passed*}))
+    total_failed=$((total_failed + ${failed_here:-1}))
+    [[ "${failed_here:-0}" == "0" ]] && total_failed=$((total_failed + 1))
+  fi
+done
+echo "$total_passed passed, $total_failed failed"
+[[ "$total_failed" == "0" ]]
