@@ -61,4 +61,8 @@ rtl/host/msl_host_regs.sv
 rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
+rtl/pwr/msl_pwr_pkg.sv
+rtl/pwr/msl_pwr_regs.sv
+rtl/pwr/msl_pwr_seq.sv
+rtl/pwr/msl_pwr.sv
 rtl/msl_top.sv

@@ -452,7 +452,7 @@ module msl_top
   logic         acq_handoff_refused;
   logic         acq_done;
 
-  // Rate switch and power control are not built and answer every access with SLVERR
+  // The rate switch is not built and answers every access with SLVERR
   msl_reg_unit_absent u_rate_switch_regs (
       .clk_i      (core_clk_i),
       .rst_ni     (core_rst_n),
@@ -462,13 +462,60 @@ module msl_top
       .rsp_o      (unit_rsp[UnitRateSwitch])
   );
 
-  msl_reg_unit_absent u_power_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitPower]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitPower]),
-      .rsp_o      (unit_rsp[UnitPower])
+  // Power control
+  logic                             fe_enable_cfg;
+  sample_index_t                    latch_after;
+  logic                             acq_busy;
+  logic                             rs_armed;
+  pwr_sched_t                       pwr_sched;
+  logic                             sched_asleep;
+  logic                             sched_prop_done;
+  logic          [NumPwrCounts-1:1] clk_req;
+  logic          [NumPwrCounts-1:1] clk_en;
+  mem_sleep_t                       mem_sleep;
+  logic                             mem_wake_req;
+  logic                             mem_awake;
+  logic                             ring_write_hold;
+  logic                             wake_irq;
+  logic                             pwr_on;
+
+  // Stand-ins until the units drive them: no channel sleeps, no search or switch holds off an
+  // interval, and every unit but the lane reports itself enabled.
+  assign latch_after     = latch_sample;
+  assign acq_busy        = 1'b0;
+  assign rs_armed        = 1'b0;
+  assign sched_asleep    = !(|chan_active);
+  assign sched_prop_done = 1'b1;
+  assign clk_req         = {{(NumPwrCounts - 2) {1'b1}}, job_valid | lane_busy | lane_cm_req};
+  assign mem_wake_req    = 1'b0;
+
+  msl_pwr u_pwr (
+      .clk_i            (core_clk_i),
+      .rst_ni           (core_rst_n),
+      .reg_req_valid_i  (unit_req_valid[UnitPower]),
+      .reg_req_i        (unit_req),
+      .reg_rsp_valid_o  (unit_rsp_valid[UnitPower]),
+      .reg_rsp_o        (unit_rsp[UnitPower]),
+      .write_block_i    (write_block),
+      .fe_enable_cfg_i  (fe_enable_cfg),
+      .fe_enable_o      (fe_enable_o),
+      .meas_enable_i    (meas_cfg.enable),
+      .latch_sample_i   (latch_sample),
+      .latch_after_i    (latch_after),
+      .acq_busy_i       (acq_busy),
+      .acq_access_i     (unit_req_valid[UnitAcq]),
+      .rs_armed_i       (rs_armed),
+      .sched_o          (pwr_sched),
+      .sched_asleep_i   (sched_asleep),
+      .sched_prop_done_i(sched_prop_done),
+      .clk_req_i        (clk_req),
+      .clk_en_o         (clk_en),
+      .mem_sleep_o      (mem_sleep),
+      .mem_wake_req_i   (mem_wake_req),
+      .mem_awake_o      (mem_awake),
+      .ring_write_hold_o(ring_write_hold),
+      .wake_irq_o       (wake_irq),
+      .on_o             (pwr_on)
   );
 
   // Acquisition engine
@@ -554,7 +601,7 @@ module msl_top
       .s_axil_rready_i      (s_axil_rready_i),
       .irq_o                (irq_o),
       .fe_cfg_o             (fe_cfg),
-      .fe_enable_o          (fe_enable_o),
+      .fe_enable_o          (fe_enable_cfg),
       .rate_k_o             (rate_k),
       .stall_limit_o        (stall_limit),
       .agc_window_o         (agc_window),
@@ -682,6 +729,11 @@ module msl_top
   logic unused_unit_slot;
 
   assign unused_unit_slot = unit_req_valid[UnitNone];
+
+  // Power outputs that no unit takes yet
+  logic unused_pwr;
+
+  assign unused_pwr = ^{pwr_sched, clk_en, mem_sleep, mem_awake, ring_write_hold, wake_irq, pwr_on};
 
 `ifndef SYNTHESIS
   // Every loop update lands within one code period of its record: the acknowledgement comes

@@ -14,6 +14,7 @@ case "$unit" in
   msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
   msl_acq) lists="rtl/acq.f" ;;
   msl_host | msl_dma_writer) lists="rtl/host.f" ;;
+  msl_pwr) lists="rtl/pwr.f" ;;
   *)
     echo "files.sh: no file list known for $unit" >&2
     exit 1

@@ -1,0 +1,214 @@
+// Power registers and statistics behind the unit register port
+//
+// Settings and status answer in the cycle after the request. The 64-bit counters keep a low
+// half and a registered carry into the high half, so that no stage needs more than a 32-bit
+// add. A read of a low half captures the high half with the pending carry added.
+`include "msl_assert.svh"
+
+module msl_pwr_regs
+  import msl_pkg::*;
+  import msl_pwr_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             req_valid_i,
+    input  unit_reg_req_t                    req_i,
+    output logic                             rsp_valid_o,
+    output unit_reg_rsp_t                    rsp_o,
+    output pwr_cfg_t                         cfg_o,
+    output logic                             duty_set_o,
+    input  pwr_state_e                       state_i,
+    input  block_t                           off_block_i,
+    input  block_t                           wake_block_i,
+    input  logic          [NumPwrCounts-1:1] clk_en_i,
+    input  logic                             fe_enable_i,
+    input  block_t                           write_block_i
+);
+
+  localparam int unsigned HalfW = 32;
+
+  logic [7:0] offset;
+  logic       write;
+  logic       read;
+  logic       write_ctrl;
+  logic       stats_clear;
+
+  assign offset      = {req_i.addr[7:2], 2'b00};
+  assign write       = req_valid_i && req_i.write;
+  assign read        = req_valid_i && !req_i.write;
+  assign write_ctrl  = write && (offset == RegCtrl);
+  assign stats_clear = write_ctrl && req_i.wdata[CtrlStatsClear];
+  assign duty_set_o  = write_ctrl && req_i.wdata[CtrlDutyEnable] && !cfg_o.duty_enable;
+
+  // Settings
+  pwr_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q.duty_enable  <= 1'b0;
+      cfg_q.force_clocks <= 1'b0;
+      cfg_q.on_blocks    <= OnBlocksReset;
+      cfg_q.off_blocks   <= OffBlocksReset;
+      cfg_q.wake_blocks  <= WakeBlocksReset;
+      cfg_q.guard        <= GuardReset;
+    end else if (write) begin
+      unique case (offset)
+        RegCtrl: begin
+          cfg_q.duty_enable  <= req_i.wdata[CtrlDutyEnable];
+          cfg_q.force_clocks <= req_i.wdata[CtrlForceClocks];
+        end
+        RegOnBlocks:   cfg_q.on_blocks <= req_i.wdata[OnBlocksW-1:0];
+        RegOffBlocks:  cfg_q.off_blocks <= req_i.wdata[OffBlocksW-1:0];
+        RegWakeBlocks: cfg_q.wake_blocks <= req_i.wdata[WakeBlocksW-1:0];
+        RegLatchGuard: cfg_q.guard <= req_i.wdata[GuardW-1:0];
+        default:       ;
+      endcase
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // Cycle counters, counter 0 counts every core cycle
+  logic [NumPwrCounts-1:0]            count_en;
+  logic [NumPwrCounts-1:0][HalfW-1:0] count_lo_q;
+  logic [NumPwrCounts-1:0][HalfW-1:0] count_hi_q;
+  logic [NumPwrCounts-1:0]            count_carry_q;
+  logic [NumPwrCounts-1:0][HalfW-1:0] count_hi_seen_q;
+  logic [NumPwrCounts-1:0]            read_lo;
+  logic [NumPwrCounts-1:0]            read_hi;
+
+  assign count_en = {clk_en_i, 1'b1};
+
+  for (genvar u = 0; u < NumPwrCounts; u++) begin : gen_count
+    assign read_lo[u] = offset == (RegCountBase + 8'(8 * u));
+    assign read_hi[u] = offset == (RegCountBase + 8'(8 * u + 4));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_lo_q[u]      <= '0;
+        count_hi_q[u]      <= '0;
+        count_carry_q[u]   <= 1'b0;
+        count_hi_seen_q[u] <= '0;
+      end else if (stats_clear) begin
+        count_lo_q[u]      <= '0;
+        count_hi_q[u]      <= '0;
+        count_carry_q[u]   <= 1'b0;
+        count_hi_seen_q[u] <= '0;
+      end else begin
+        count_lo_q[u]    <= count_lo_q[u] + HalfW'(count_en[u]);
+        count_carry_q[u] <= count_en[u] && (count_lo_q[u] == '1);
+        count_hi_q[u]    <= count_hi_q[u] + HalfW'(count_carry_q[u]);
+        if (read && read_lo[u]) begin
+          count_hi_seen_q[u] <= count_hi_q[u] + HalfW'(count_carry_q[u]);
+        end
+      end
+    end
+  end
+
+  // Blocks started with the front end on and off
+  block_t             block_last_q;
+  logic               block_seen_q;
+  logic               block_start;
+  logic   [HalfW-1:0] on_count_q;
+  logic   [HalfW-1:0] off_count_q;
+
+  assign block_start = block_seen_q && (write_block_i != block_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_last_q <= '0;
+      block_seen_q <= 1'b0;
+      on_count_q   <= '0;
+      off_count_q  <= '0;
+    end else begin
+      block_last_q <= write_block_i;
+      block_seen_q <= 1'b1;
+      if (stats_clear) begin
+        on_count_q  <= '0;
+        off_count_q <= '0;
+      end else if (block_start && fe_enable_i) begin
+        on_count_q <= on_count_q + 1'b1;
+      end else if (block_start) begin
+        off_count_q <= off_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Read data and errors
+  logic [AxilDataW-1:0] rdata;
+  logic                 error;
+  logic                 read_only;
+  logic                 known;
+
+  always_comb begin
+    rdata     = '0;
+    read_only = 1'b1;
+    known     = 1'b1;
+    unique case (offset)
+      RegCtrl: begin
+        rdata[CtrlDutyEnable]  = cfg_q.duty_enable;
+        rdata[CtrlForceClocks] = cfg_q.force_clocks;
+        read_only              = 1'b0;
+      end
+      RegOnBlocks: begin
+        rdata     = AxilDataW'(cfg_q.on_blocks);
+        read_only = 1'b0;
+      end
+      RegOffBlocks: begin
+        rdata     = AxilDataW'(cfg_q.off_blocks);
+        read_only = 1'b0;
+      end
+      RegWakeBlocks: begin
+        rdata     = AxilDataW'(cfg_q.wake_blocks);
+        read_only = 1'b0;
+      end
+      RegLatchGuard: begin
+        rdata     = AxilDataW'(cfg_q.guard);
+        read_only = 1'b0;
+      end
+      RegStatus:    rdata = AxilDataW'(state_i);
+      RegOffBlock:  rdata = off_block_i;
+      RegWakeBlock: rdata = wake_block_i;
+      RegOnCount:   rdata = on_count_q;
+      RegOffCount:  rdata = off_count_q;
+      default: begin
+        known = 1'b0;
+        for (int u = 0; u < NumPwrCounts; u++) begin
+          if (read_lo[u]) begin
+            rdata = count_lo_q[u];
+            known = 1'b1;
+          end
+          if (read_hi[u]) begin
+            rdata = count_hi_seen_q[u];
+            known = 1'b1;
+          end
+        end
+      end
+    endcase
+    error = !known || (req_i.write && read_only);
+    if (error || req_i.write) begin
+      rdata = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+      rsp_o       <= '0;
+    end else begin
+      rsp_valid_o <= req_valid_i;
+      if (req_valid_i) begin
+        rsp_o <= '{error: error, rdata: rdata};
+      end
+    end
+  end
+
+  // Address bits outside the page and 1:0 are decoded by the host
+  logic unused_addr;
+
+  assign unused_addr = ^{req_i.addr[AxilAddrW-1:8], req_i.addr[1:0]};
+
+  `MSL_ASSERT(InUnitRange, req_valid_i |-> reg_unit_of(req_i.addr) == UnitPower, clk_i, rst_ni)
+  `MSL_ASSERT(OneResponsePerRequest, rsp_valid_o == $past(req_valid_i), clk_i, rst_ni)
+
+endmodule

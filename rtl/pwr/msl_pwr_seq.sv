@@ -1,0 +1,417 @@
+// Duty-cycle sequencer and memory sleep groups
+//
+// In ON we wait for the writer to reach the candidate block, then either postpone by one block
+// or take the latch samples and settings of that cycle into a three-stage pipeline that decides
+// the next off interval. SLEEP waits until the scheduler has put every channel to sleep, OFF
+// keeps the ring and tracking memories asleep until the writer reaches the on block, and WAKE
+// waits for the scheduler to propagate the sleeping channels.
+`include "msl_assert.svh"
+
+module msl_pwr_seq
+  import msl_pkg::*;
+  import msl_pwr_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  pwr_cfg_t      cfg_i,
+    input  logic          duty_set_i,
+    input  block_t        write_block_i,
+    input  logic          fe_enable_cfg_i,
+    input  logic          meas_enable_i,
+    input  sample_index_t latch_sample_i,
+    input  sample_index_t latch_after_i,
+    input  logic          acq_busy_i,
+    input  logic          acq_access_i,
+    input  logic          rs_armed_i,
+    input  logic          sched_asleep_i,
+    input  logic          sched_prop_done_i,
+    input  logic          mem_wake_req_i,
+    output pwr_state_e    state_o,
+    output block_t        off_block_o,
+    output block_t        wake_block_o,
+    output logic          fe_enable_o,
+    output pwr_sched_t    sched_o,
+    output mem_sleep_t    mem_sleep_o,
+    output logic          mem_awake_o,
+    output logic          ring_write_hold_o,
+    output logic          wake_irq_o,
+    output logic          on_o
+);
+
+  localparam int unsigned BlockShift = $clog2(BlockSamples);
+  localparam int unsigned LatchBlockLsb = BlockShift;
+  localparam int unsigned DiffW = BlockW + BlockShift + 2;
+  localparam int unsigned RelW = DiffW - BlockShift;
+  localparam int unsigned SpanW = OffBlocksW + 1;
+  localparam int unsigned SettleW = $clog2(MemWakeCycles + 1);
+  localparam int unsigned IdleW = $clog2(AcqIdleCycles);
+
+  typedef logic signed [DiffW-1:0] diff_t;
+  typedef logic signed [RelW-1:0] rel_t;
+
+  function automatic logic reaches(block_t writer, block_t target);
+    block_t lead;
+    lead = writer - target;
+    return !lead[BlockW-1];
+  endfunction
+
+  // Candidate reached
+  pwr_state_e       state_q;
+  block_t           candidate_q;
+  logic       [2:0] stage_valid_q;
+  logic             deciding;
+  logic             decide;
+  logic             postpone;
+  logic             capture;
+
+  assign deciding = |stage_valid_q;
+  assign decide = (state_q == PwrOn) && cfg_i.duty_enable && !deciding && reaches(
+      write_block_i, candidate_q
+  );
+  assign postpone = decide && (acq_busy_i || rs_armed_i);
+  assign capture = decide && !postpone;
+
+  // Stage 1: block leads of both latches over Boff
+  block_t                   s1_off_block_q;
+  block_t                   s1_sample_lead_q;
+  block_t                   s1_after_lead_q;
+  logic   [ BlockShift-1:0] s1_sample_low_q;
+  logic   [ BlockShift-1:0] s1_after_low_q;
+  logic   [      SpanW-1:0] s1_span_q;
+  logic   [ OffBlocksW-1:0] s1_off_q;
+  logic   [WakeBlocksW-1:0] s1_wake_q;
+  logic   [     GuardW-1:0] s1_guard_q;
+  logic                     s1_meas_q;
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      s1_off_block_q   <= candidate_q;
+      s1_sample_lead_q <= latch_sample_i[LatchBlockLsb+:BlockW] - candidate_q;
+      s1_after_lead_q  <= latch_after_i[LatchBlockLsb+:BlockW] - candidate_q;
+      s1_sample_low_q  <= latch_sample_i[BlockShift-1:0];
+      s1_after_low_q   <= latch_after_i[BlockShift-1:0];
+      s1_span_q        <= SpanW'(cfg_i.off_blocks) + SpanW'(cfg_i.wake_blocks);
+      s1_off_q         <= cfg_i.off_blocks;
+      s1_wake_q        <= cfg_i.wake_blocks;
+      s1_guard_q       <= cfg_i.guard;
+      s1_meas_q        <= meas_enable_i;
+    end
+  end
+
+  // Stage 2: both latches against either end of the guarded window
+  diff_t                    sample_offset;
+  diff_t                    after_offset;
+  diff_t                    guard;
+  block_t                   s2_off_block_q;
+  diff_t                    s2_sample_plus_q;
+  diff_t                    s2_sample_minus_q;
+  diff_t                    s2_after_plus_q;
+  diff_t                    s2_after_minus_q;
+  logic   [      SpanW-1:0] s2_span_q;
+  logic   [ OffBlocksW-1:0] s2_off_q;
+  logic   [WakeBlocksW-1:0] s2_wake_q;
+  logic                     s2_meas_q;
+
+  // Latch offsets from Boff x 1,024 wrap at 2^42 like the 32-bit block numbers
+  assign sample_offset = diff_t'($signed({s1_sample_lead_q, s1_sample_low_q}));
+  assign after_offset  = diff_t'($signed({s1_after_lead_q, s1_after_low_q}));
+  assign guard         = diff_t'(s1_guard_q);
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[0]) begin
+      s2_off_block_q    <= s1_off_block_q;
+      s2_sample_plus_q  <= sample_offset + guard;
+      s2_sample_minus_q <= sample_offset - guard;
+      s2_after_plus_q   <= after_offset + guard;
+      s2_after_minus_q  <= after_offset - guard;
+      s2_span_q         <= s1_span_q;
+      s2_off_q          <= s1_off_q;
+      s2_wake_q         <= s1_wake_q;
+      s2_meas_q         <= s1_meas_q;
+    end
+  end
+
+  // Stage 3: pick the latch, test the window and work out the cut
+  logic                    use_sample;
+  diff_t                   latch_plus;
+  diff_t                   latch_minus;
+  diff_t                   window_end;
+  logic                    in_window;
+  rel_t                    cut_wake;
+  rel_t                    cut_off;
+  block_t                  retry;
+  block_t                  s3_off_block_q;
+  logic                    s3_in_window_q;
+  block_t                  s3_cut_wake_q;
+  rel_t                    s3_cut_off_q;
+  block_t                  s3_retry_q;
+  logic   [     SpanW-1:0] s3_span_q;
+  logic   [OffBlocksW-1:0] s3_off_q;
+
+  assign use_sample  = !s2_sample_plus_q[DiffW-1];
+  assign latch_plus  = use_sample ? s2_sample_plus_q : s2_after_plus_q;
+  assign latch_minus = use_sample ? s2_sample_minus_q : s2_after_minus_q;
+  assign window_end  = diff_t'({s2_span_q, BlockShift'(0)});
+  assign in_window   = s2_meas_q && !latch_plus[DiffW-1] && (latch_minus < window_end);
+  assign cut_wake    = rel_t'(latch_minus >>> BlockShift);
+  assign cut_off     = cut_wake - rel_t'(s2_wake_q);
+  assign retry       = block_t'(latch_plus >>> BlockShift) + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[1]) begin
+      s3_off_block_q <= s2_off_block_q;
+      s3_in_window_q <= in_window;
+      s3_cut_wake_q  <= block_t'(cut_wake);
+      s3_cut_off_q   <= cut_off;
+      s3_retry_q     <= retry;
+      s3_span_q      <= s2_span_q;
+      s3_off_q       <= s2_off_q;
+    end
+  end
+
+  // Outcome
+  logic   take;
+  block_t decided_wake;
+  block_t decided_on;
+  block_t decided_retry;
+
+  assign take = !s3_in_window_q || (!s3_cut_off_q[RelW-1] && (s3_cut_off_q != '0));
+  assign decided_wake = s3_off_block_q + (s3_in_window_q ? s3_cut_wake_q : block_t'(s3_span_q));
+  assign decided_on = s3_off_block_q + (s3_in_window_q ? block_t'(s3_cut_off_q) : block_t'(s3_off_q));
+  assign decided_retry = s3_off_block_q + s3_retry_q;
+
+  // Sequencer state
+  pwr_state_e               state_d;
+  block_t                   candidate_d;
+  block_t                   off_block_q;
+  block_t                   wake_block_q;
+  block_t                   on_block_q;
+  block_t                   hold_end_q;
+  logic                     set_seen_q;
+  logic                     waking_q;
+  logic                     waking_d;
+  logic       [SettleW-1:0] wake_count_q;
+  logic       [SettleW-1:0] wake_count_d;
+  logic                     on_reached;
+  logic                     outcome_take;
+
+  assign on_reached   = reaches(write_block_i, on_block_q);
+  assign outcome_take = stage_valid_q[2] && take;
+
+  always_comb begin
+    state_d      = state_q;
+    candidate_d  = candidate_q;
+    waking_d     = 1'b0;
+    wake_count_d = '0;
+
+    if (duty_set_i) begin
+      candidate_d = write_block_i + block_t'(cfg_i.on_blocks);
+    end
+
+    unique case (state_q)
+      PwrOn: begin
+        if (postpone) begin
+          candidate_d = candidate_q + 1'b1;
+        end
+        if (outcome_take) begin
+          state_d = PwrSleep;
+        end else if (stage_valid_q[2] && !set_seen_q && !duty_set_i) begin
+          candidate_d = decided_retry;
+        end
+      end
+      PwrSleep: begin
+        if (sched_asleep_i) begin
+          state_d = PwrOff;
+        end
+      end
+      PwrOff: begin
+        if (waking_q) begin
+          if (wake_count_q == '0) begin
+            state_d = PwrWake;
+          end else begin
+            waking_d     = 1'b1;
+            wake_count_d = wake_count_q - 1'b1;
+          end
+        end else if (on_reached) begin
+          waking_d     = 1'b1;
+          wake_count_d = SettleW'(MemWakeCycles - 1);
+        end
+      end
+      PwrWake: begin
+        if (sched_prop_done_i) begin
+          state_d     = PwrOn;
+          candidate_d = wake_block_q + block_t'(cfg_i.on_blocks);
+        end
+      end
+      default: state_d = PwrOn;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= PwrOn;
+      candidate_q   <= '0;
+      stage_valid_q <= '0;
+      set_seen_q    <= 1'b0;
+      waking_q      <= 1'b0;
+      wake_count_q  <= '0;
+      off_block_q   <= '0;
+      wake_block_q  <= '0;
+      on_block_q    <= '0;
+      hold_end_q    <= '0;
+    end else begin
+      state_q       <= state_d;
+      candidate_q   <= candidate_d;
+      stage_valid_q <= {stage_valid_q[1:0], capture};
+      waking_q      <= waking_d;
+      wake_count_q  <= wake_count_d;
+      hold_end_q    <= on_block_q + 1'b1;
+      if (capture) begin
+        set_seen_q <= 1'b0;
+      end else if (duty_set_i) begin
+        set_seen_q <= 1'b1;
+      end
+      if (outcome_take) begin
+        off_block_q  <= s3_off_block_q;
+        wake_block_q <= decided_wake;
+        on_block_q   <= decided_on;
+      end
+    end
+  end
+
+  // Host wake, held for the rest of the off interval
+  logic host_woken_q;
+  logic host_woken_d;
+
+  assign host_woken_d = (state_d != PwrOn) && (host_woken_q || mem_wake_req_i);
+
+  // Acquisition idle count
+  logic [IdleW-1:0] acq_idle_q;
+  logic             acq_idle;
+
+  assign acq_idle = !acq_busy_i && !acq_access_i && (acq_idle_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_idle_q <= IdleW'(AcqIdleCycles - 1);
+    end else if (acq_busy_i || acq_access_i) begin
+      acq_idle_q <= IdleW'(AcqIdleCycles - 1);
+    end else if (acq_idle_q != '0) begin
+      acq_idle_q <= acq_idle_q - 1'b1;
+    end
+  end
+
+  // Sleep groups
+  mem_sleep_t               sleep_d;
+  mem_sleep_t               sleep_q;
+  logic       [SettleW-1:0] track_settle_q;
+  logic       [SettleW-1:0] acq_settle_q;
+
+  assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached;
+  assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
+  assign sleep_d.acq   = acq_idle && !host_woken_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_q        <= '0;
+      host_woken_q   <= 1'b0;
+      track_settle_q <= '0;
+      acq_settle_q   <= '0;
+    end else begin
+      sleep_q      <= sleep_d;
+      host_woken_q <= host_woken_d;
+      if (sleep_q.track && !sleep_d.track) begin
+        track_settle_q <= SettleW'(MemWakeCycles);
+      end else if (track_settle_q != '0) begin
+        track_settle_q <= track_settle_q - 1'b1;
+      end
+      if (sleep_q.acq && !sleep_d.acq) begin
+        acq_settle_q <= SettleW'(MemWakeCycles);
+      end else if (acq_settle_q != '0) begin
+        acq_settle_q <= acq_settle_q - 1'b1;
+      end
+    end
+  end
+
+  // The acquisition group counts for the host only outside ON, where no host access needs it.
+  logic track_ready;
+  logic acq_ready;
+
+  assign track_ready = !sleep_q.track && (track_settle_q == '0);
+  assign acq_ready   = !sleep_q.acq && (acq_settle_q == '0);
+  assign mem_awake_o = track_ready && ((state_q == PwrOn) || acq_ready);
+
+  // Ring write hold from OFF entry until the writer reaches Bon + 1
+  logic hold_q;
+  logic hold_over;
+
+  // Compared against the live writer block so that the first word of Bon + 1 is written.
+  assign hold_over = reaches(write_block_i, hold_end_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else if ((state_q == PwrSleep) && (state_d == PwrOff)) begin
+      hold_q <= 1'b1;
+    end else if (hold_over) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  assign ring_write_hold_o = hold_q && !hold_over;
+
+  // Registered outputs
+  logic fe_enable_q;
+  logic sleep_sched_q;
+  logic propagate_q;
+  logic wake_irq_q;
+  logic on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_enable_q   <= 1'b0;
+      sleep_sched_q <= 1'b0;
+      propagate_q   <= 1'b0;
+      wake_irq_q    <= 1'b0;
+      on_q          <= 1'b1;
+    end else begin
+      fe_enable_q   <= fe_enable_cfg_i && ((state_d == PwrOn) || (state_d == PwrWake));
+      sleep_sched_q <= state_d != PwrOn;
+      propagate_q   <= state_d == PwrWake;
+      wake_irq_q    <= (state_q == PwrWake) && (state_d == PwrOn);
+      on_q          <= (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1];
+    end
+  end
+
+  assign state_o = state_q;
+  assign off_block_o = off_block_q;
+  assign wake_block_o = wake_block_q;
+  assign fe_enable_o = fe_enable_q;
+  assign sched_o = '{
+          sleep: sleep_sched_q,
+          propagate: propagate_q,
+          off_block: off_block_q,
+          wake_block: wake_block_q
+      };
+  assign mem_sleep_o = sleep_q;
+  assign wake_irq_o = wake_irq_q;
+  assign on_o = on_q;
+
+  // Latch bits above the 32-bit block number are not compared
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+      cfg_i.force_clocks,
+      latch_sample_i[SampleIndexW-1:LatchBlockLsb+BlockW],
+      latch_after_i[SampleIndexW-1:LatchBlockLsb+BlockW]
+  };
+
+  `MSL_ASSERT(DecisionOnlyInOn, deciding |-> state_q == PwrOn, clk_i, rst_ni)
+  `MSL_ASSERT(WakingOnlyInOff, waking_q |-> state_q == PwrOff, clk_i, rst_ni)
+  `MSL_ASSERT(RingSleepOnlyInOff, sleep_q.ring |-> state_q == PwrOff, clk_i, rst_ni)
+  `MSL_ASSERT(TrackSleepWithRing, sleep_q.track |-> sleep_q.ring, clk_i, rst_ni)
+  `MSL_ASSERT(WakeAfterRingAwake, state_q == PwrWake |-> !sleep_q.ring && !sleep_q.track, clk_i,
+              rst_ni)
+  `MSL_ASSERT(OnOnlyInOn, on_q |-> state_q == PwrOn && !deciding, clk_i, rst_ni)
+
+endmodule
