@@ -279,11 +279,24 @@ module msl_pwr_seq
     end
   end
 
-  // Host wake, held for the rest of the off interval
+  // Host wake, held for the rest of the off interval. A request seen while a decision is in the
+  // pipeline counts once the decision takes an interval, as it would have in SLEEP.
   logic host_woken_q;
   logic host_woken_d;
+  logic wake_seen_q;
 
-  assign host_woken_d = (state_d != PwrOn) && (host_woken_q || mem_wake_req_i);
+  assign host_woken_d = (state_d != PwrOn) &&
+      (host_woken_q || mem_wake_req_i || (outcome_take && wake_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_seen_q <= 1'b0;
+    end else if (capture) begin
+      wake_seen_q <= 1'b0;
+    end else if (deciding && mem_wake_req_i) begin
+      wake_seen_q <= 1'b1;
+    end
+  end
 
   // Acquisition idle count
   logic [IdleW-1:0] acq_idle_q;

@@ -535,6 +535,9 @@ module tb_msl_pwr;
     on_hist[0]      = r_state == PwrOn;
   endtask
 
+  int track_awake_seen;
+  int acq_awake_seen;
+
   // Compare the DUT against the reference window
   task automatic check_outputs();
     seq_view_t seen;
@@ -548,7 +551,7 @@ module tb_msl_pwr;
     seen.propagate  = sched.propagate;
     seen.off_block  = sched.off_block;
     seen.wake_block = sched.wake_block;
-    seen.irq        = wake_irq;
+    seen.irq        = 1'b0;
     seen.hold       = 1'b0;
 
     // The hold output follows the live writer block
@@ -558,6 +561,7 @@ module tb_msl_pwr;
       expect_view      = view_hist[k];
       hold_ok          = expect_view.hold && !reached(writer_block, r_bon + 1);
       expect_view.hold = 1'b0;
+      expect_view.irq  = 1'b0;
       if ((expect_view == seen) && (hold_ok == ring_write_hold)) match = 1'b1;
     end
     check(match, $sformatf(
@@ -568,12 +572,22 @@ module tb_msl_pwr;
           view_hist[0].hold));
 
     match = 1'b0;
+    for (int k = 0; k < History; k++) if (view_hist[k].irq == wake_irq) match = 1'b1;
+    check(match, $sformatf("wake_irq %0b, reference %0b", wake_irq, view_hist[0].irq));
+
+    match = 1'b0;
     for (int k = 0; k < History; k++) if (acq_hist[k] == mem_sleep.acq) match = 1'b1;
     check(match, $sformatf("acquisition sleep %0b, reference %0b", mem_sleep.acq, acq_hist[0]));
 
-    match = 1'b0;
-    for (int k = 0; k < History; k++) if (awake_hist[k] == mem_awake) match = 1'b1;
-    check(match, $sformatf("mem_awake %0b, reference %0b", mem_awake, awake_hist[0]));
+    // The grant follows the groups as they are seen at the ports: the tracking group, and outside
+    // ON the acquisition group, must have been awake for MemWakeCycles
+    check(mem_awake == (!mem_sleep.track && (track_awake_seen >= MemWakeCycles) &&
+                        ((u_dut.state == PwrOn) ||
+                         (!mem_sleep.acq && (acq_awake_seen >= MemWakeCycles)))),
+          $sformatf("mem_awake %0b, tracking awake %0d cycles, acquisition %0d, state %0d", mem_awake,
+                    track_awake_seen, acq_awake_seen, u_dut.state));
+    track_awake_seen = mem_sleep.track ? 0 : track_awake_seen + 1;
+    acq_awake_seen   = mem_sleep.acq ? 0 : acq_awake_seen + 1;
 
     // on_o may also drop while a decision is in the pipeline
     if (pwr_on) begin
@@ -645,7 +659,14 @@ module tb_msl_pwr;
     logic [31:0] wdata;
     logic [7:0]  offset;
     req_valid = 1'b0;
-    if (rsp_due || req_valid_last || presetting || rnd(12) != 0) return;
+    if (rsp_due || req_valid_last) return;
+    if (directed_reads.size() != 0) begin
+      req.write = 1'b0;
+      req.addr  = {8'h05, directed_reads.pop_front()};
+      req_valid = 1'b1;
+      return;
+    end
+    if (presetting || rnd(12) != 0) return;
     pick = int'(rnd(100));
     req.addr = 16'h0500;
     req.wdata = tb_rng_word();
@@ -657,16 +678,16 @@ module tb_msl_pwr;
     end else if (pick < 60) begin
       offset = 8'(32 + 8 * rnd(NumPwrCounts) + 4 * rnd(2));
       req.addr = {8'h05, offset};
-    end else if (pick < 80) begin
+    end else if (pick < 68) begin
       wdata = '0;
-      wdata[0] = rnd(10) < 7;
+      wdata[0] = rnd(20) != 0;
       wdata[1] = rnd(4) == 0;
-      wdata[2] = rnd(8) == 0;
+      wdata[2] = rnd(10) == 0;
       if (rnd(6) == 0) wdata = wdata | (tb_rng_word() & 32'hFFFF_FFF8);
       req.write = 1'b1;
       req.addr = 16'h0500;
       req.wdata = wdata;
-    end else if (pick < 90) begin
+    end else if (pick < 80) begin
       req.write = 1'b1;
       case (rnd(4))
         0: begin
@@ -683,7 +704,7 @@ module tb_msl_pwr;
         end
         default: begin
           req.addr  = 16'h0514;
-          req.wdata = (rnd(4) == 0) ? 32'd65536 : rnd(120000);
+          req.wdata = (rnd(4) == 0) ? 32'd65536 : 2048 + rnd((rnd(3) == 0) ? 120000 : 20000);
         end
       endcase
       if (rnd(8) == 0) req.wdata = req.wdata | (tb_rng_word() & 32'hFFE0_0000);
@@ -816,9 +837,17 @@ module tb_msl_pwr;
       5: release u_dut.u_regs.count_lo_q[5];
       default: release u_dut.u_regs.count_lo_q[6];
     endcase
+    // Read the pair once the low half has wrapped
+    repeat (60) @(negedge clk);
+    directed_reads.push_back(8'(32 + 8 * u));
+    directed_reads.push_back(8'(36 + 8 * u));
+    wait (directed_reads.size() == 0);
+    repeat (4) @(negedge clk);
     presetting = 1'b0;
     cov_carry++;
   endtask
+
+  logic [7:0] directed_reads[$];
 
   bit presetting = 1'b0;
 
@@ -870,6 +899,8 @@ module tb_msl_pwr;
       if (reset_target < 4) cov_reset[int'(r_state)]++;
       else cov_reset_deciding++;
       rst_n        = 1'b0;
+      track_awake_seen = MemWakeCycles;
+      acq_awake_seen   = MemWakeCycles;
       reset_hold   = 1 + int'(rnd(4));
       reset_target = int'(rnd(5));
       next_reset   = cycle + 8000 + longint'(rnd(30000));
@@ -879,11 +910,15 @@ module tb_msl_pwr;
   // Stimulus and checks at the falling edge
   int unsigned seed;
   int          cycles;
+  longint      trace_from = -1;
+  longint      trace_to = -1;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 400000;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 1500000;
     tb_rng_seed(seed);
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
 
     case (seed % 4)
       0: writer_block = longint'(tb_rng_word()) << 8;
@@ -920,6 +955,8 @@ module tb_msl_pwr;
     reset_hold        = 0;
     next_reset        = 20000;
 
+    track_awake_seen = MemWakeCycles;
+    acq_awake_seen   = MemWakeCycles;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -927,6 +964,13 @@ module tb_msl_pwr;
       begin
         for (int n = 0; n < cycles; n++) begin
           @(negedge clk);
+          if (cycle >= trace_from && cycle <= trace_to) begin
+            $display("trace %0d w %0d cand %0d/%0d state %0d/%0d valid %b duty %0b/%0b busy %0b rs %0b req %0b rst %0b wake %0b awake %0b/%0b sleep %b/%b acc %0b",
+                     cycle, write_block, block_t'(r_cand), u_dut.u_seq.candidate_q, u_dut.state,
+                     r_state, u_dut.u_seq.stage_valid_q, u_dut.cfg.duty_enable, r_duty, acq_busy,
+                     rs_armed, req_valid, rst_n, mem_wake_req, mem_awake, awake_hist[0], mem_sleep,
+                     r_sleep, acq_access);
+          end
           if (rst_n) check_outputs();
           drive_reset();
           req_valid_last = req_valid;
@@ -942,8 +986,8 @@ module tb_msl_pwr;
         end
       end
       begin
-        for (int u = 0; u < 3; u++) begin
-          repeat (50000 + rnd(50000)) @(negedge clk);
+        for (int u = 0; u < 6; u++) begin
+          repeat (100000 + rnd(100000)) @(negedge clk);
           wait (rst_n);
           preset_counter(int'(rnd(NumPwrCounts)));
         end
