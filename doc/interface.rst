@@ -884,12 +884,12 @@ caller's to keep; the hardware does not check them.
      - PWR_ON_BLOCKS
      - RW
      - 100
-     - on time in blocks, 1 to 2^20
+     - 20:0 on time in blocks, 1 to 2^20
    * - 0x0508
      - PWR_OFF_BLOCKS
      - RW
      - 890
-     - front-end off time in blocks, 1 to 2^20
+     - 20:0 front-end off time in blocks, 1 to 2^20
    * - 0x050C
      - PWR_STATUS
      - RO
@@ -899,7 +899,7 @@ caller's to keep; the hardware does not check them.
      - PWR_WAKE_BLOCKS
      - RW
      - 10
-     - front-end settling time in blocks, 1 to 255
+     - 7:0 front-end settling time in blocks, 1 to 255
    * - 0x0514
      - PWR_LATCH_GUARD
      - RW

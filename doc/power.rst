@@ -134,8 +134,8 @@ States
        state moves to OFF.
    * - 2 OFF
      - The ring and tracking memories sleep. When the writer reaches ``Bon``,
-       ``fe_enable_o`` rises, the memories wake, and after ``WakeCycles``
-       the state moves to WAKE.
+       the memories wake, and after ``WakeCycles`` the state moves to WAKE
+       and ``fe_enable_o`` rises.
    * - 3 WAKE
      - Every sleeping channel is propagated to ``W`` (below). When the last
        propagation has been written back, the channels are active again and

@@ -1,0 +1,276 @@
+Power controller
+================
+
+``msl_pwr`` runs the duty cycle of :doc:`../power`. It decides when the front
+end goes off, tells the scheduler when channels must sleep and be propagated,
+drives the sleep inputs of the three memory groups, and holds the power
+registers and statistics. It is always clocked. The registers themselves are
+listed in :doc:`../interface`.
+
+The unit has three files besides its package ``msl_pwr_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``msl_pwr``
+     - top, clock enables and the port assertions
+   * - ``msl_pwr_seq``
+     - sequencer state, decision pipeline, sleep groups, host wake handshake,
+       ring write hold
+   * - ``msl_pwr_regs``
+     - settings, status reads, the 64-bit counters and the block counts
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``reg_req_valid_i``, ``reg_req_i``, ``reg_rsp_valid_o``, ``reg_rsp_o``
+     - in/out
+     - unit register port (``UnitPower``), answered in the next cycle
+   * - ``write_block_i``
+     - in
+     - the writer's current block w
+   * - ``fe_enable_cfg_i``
+     - in
+     - ``FE_CFG.FE_ENABLE``
+   * - ``fe_enable_o``
+     - out
+     - front-end enable, a flop
+   * - ``meas_enable_i``, ``latch_sample_i``, ``latch_after_i``
+     - in
+     - ``MEAS_CTRL.ENABLE``, the current latch S and the one after it S'
+   * - ``acq_busy_i``, ``acq_access_i``
+     - in
+     - a search is running, an acquisition register request in this cycle
+   * - ``rs_armed_i``
+     - in
+     - ``RS_CTRL.ARMED``
+   * - ``sched_o``
+     - out
+     - ``pwr_sched_t``: sleep, propagate, Boff and W
+   * - ``sched_asleep_i``, ``sched_prop_done_i``
+     - in
+     - every channel that is not idle sleeps, no channel waits for propagation
+   * - ``clk_req_i``, ``clk_en_o``
+     - in/out
+     - per unit, indexed by ``pwr_count_e`` from 1
+   * - ``mem_sleep_o``
+     - out
+     - ``mem_sleep_t``: ring, tracking and acquisition groups, flops
+   * - ``mem_wake_req_i``, ``mem_awake_o``
+     - in/out
+     - host wake handshake
+   * - ``ring_write_hold_o``
+     - out
+     - the ring writer must write nothing
+   * - ``wake_irq_o``
+     - out
+     - one-cycle pulse when WAKE returns to ON (IRQ bit 12)
+   * - ``on_o``
+     - out
+     - the sequencer is in ON and no decision is under way
+
+Sequencer
+---------
+
+The state flop holds the four states of the specification. Every block
+comparison is the sign of a 32-bit difference, so "w reaches b" is
+``!(w - b)[31]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - outputs
+     - leaves when
+   * - ON
+     - ``fe_enable_o`` follows ``FE_CFG.FE_ENABLE``
+     - a decision takes an off interval (to SLEEP)
+   * - SLEEP
+     - ``fe_enable_o`` low, ``sched_o.sleep`` high
+     - ``sched_asleep_i`` is high (to OFF in the next cycle)
+   * - OFF
+     - ring and tracking groups asleep until w reaches Bon
+     - ``MemWakeCycles`` cycles after w reaches Bon (to WAKE)
+   * - WAKE
+     - ``fe_enable_o`` follows ``FE_CFG.FE_ENABLE``, ``sched_o.propagate``
+       high
+     - ``sched_prop_done_i`` is high (to ON, with ``Bc = W + PWR_ON_BLOCKS``)
+
+When the writer reaches Bon in OFF, both groups wake in the next cycle and we
+count ``MemWakeCycles`` (4) cycles before entering WAKE, so the scheduler may
+read contexts in the first cycle of WAKE. ``fe_enable_o`` rises with WAKE. The
+wake blocks give the front end its settling time, so the four cycles do not
+matter to it.
+
+A write of ``PWR_CTRL`` with ``DUTY_ENABLE`` set while the bit is clear loads
+``Bc = w + PWR_ON_BLOCKS``. A WAKE that ends in the same cycle overrides it.
+Clearing the bit only stops new decisions.
+
+Deciding an off interval
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ON with ``DUTY_ENABLE`` set, the cycle in which w reaches Bc either
+postpones (``Bc + 1``, when ``acq_busy_i`` or ``rs_armed_i`` is high) or
+captures Bc, S, S', ``MEAS_CTRL.ENABLE`` and the settings of that cycle into a
+three-stage pipeline. No stage has more than one add in series, and none is
+wider than 44 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - capture
+     - block leads of both latches over Boff (``S[41:10] - Bc``, 32 bits),
+       ``span = PWR_OFF_BLOCKS + PWR_WAKE_BLOCKS``
+   * - 1
+     - ``d + G`` and ``d - G`` for both latches, where d is the lead with the
+       low 10 bits of the latch appended
+   * - 2
+     - pick S when ``dS + G >= 0`` and S' otherwise, test
+       ``d - G < span x 1,024``, and form ``cut = (d - G) >>> 10``,
+       ``cut - PWR_WAKE_BLOCKS`` and ``((d + G) >>> 10) + 1``
+   * - 3
+     - take or not, then W, Bon (``W - PWR_WAKE_BLOCKS``) or the next Bc, each
+       as Boff plus a relative value
+
+Everything after the capture is relative to Boff, so the divisions by 1,024
+are arithmetic shifts of the offsets and no 64-bit add is needed. The offset d
+is taken modulo 2^42, the range of sample indices that 32-bit block numbers
+cover, in the same way as the block comparisons. A latch more than 2^41
+samples (about 19 hours at 32 MHz) from Boff is therefore seen at its
+nearest alias.
+
+For example, with Boff = 1,000, 10 off blocks, 2 wake blocks, G = 4,096 and
+S = 1,010,000, we get d = -14,000, so S lies before the window start
+(``d + G < 0``) and S' is checked. With S' = 1,030,000, d = 6,000 lies in the
+window (``6,000 - 4,096 < 12 x 1,024``), ``cut = 1`` and ``cut - 2 < 1``, so no
+interval is taken and the next candidate is ``1,000 + (10,096 >>> 10) + 1 =
+1,010``.
+
+The outcome is applied in the fourth cycle after the capture, so
+``fe_enable_o`` falls and ``PWR_STATUS`` shows SLEEP three cycles later than
+a zero-latency sequencer. Except at a FIFO clear the writer needs 64 words for
+a block, so the decision lands in block Boff. Because every value is captured in
+the reach cycle, the latency changes nothing else that can be seen outside:
+writes and latch moves in the following cycles do not affect the decision.
+While a decision is in the pipeline, ``on_o`` is low and no other candidate
+is checked. A candidate that the writer has already reached when a decision
+without an interval comes out is checked in the next cycle, on that cycle's
+values. This needs the writer to move on by a block within those cycles,
+which only a FIFO clear right after a block boundary can do.
+
+Two things can arrive while a decision is in the pipeline. A ``DUTY_ENABLE``
+set keeps its Bc against a decision without an interval. A host wake request
+is remembered and counts from the outcome when an interval is taken, as it
+would have in SLEEP.
+
+Memory sleep groups
+-------------------
+
+The three ``mem_sleep_o`` bits are flops computed from the next state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - asleep while
+   * - ring
+     - OFF, the writer has not reached Bon and the wake count has not started
+   * - tracking
+     - the ring condition, ``sched_asleep_i`` and no host wake in this off
+       interval
+   * - acquisition
+     - no search, no acquisition register request in the last 16 cycles
+       (asleep in the 17th cycle after the last one), and no host wake in
+       this off interval
+
+The tracking group follows ``sched_asleep_i``, so it also wakes when the
+scheduler has a command or write-back pending during OFF. The scheduler keeps
+its own ``MemWakeCycles`` rule after the fall.
+
+A host access that needs the memories raises ``mem_wake_req_i`` and holds it
+until ``mem_awake_o``. Outside ON a request sets a flag that keeps the
+tracking and acquisition groups awake until the sequencer is back in ON.
+``mem_awake_o`` is high when the tracking group, and outside ON also the
+acquisition group, has been awake for at least ``MemWakeCycles`` cycles. In
+ON no host access needs the acquisition memories, so the grant does not wait
+for them. From a sleeping off interval the grant comes five cycles after the
+request.
+
+The ring write hold is set on entry to OFF and cleared when the writer reaches
+``Bon + 1``. The output compares the live ``write_block_i`` with a registered
+``Bon + 1`` so that the first word of block ``Bon + 1`` is written even when it
+arrives in the cycle in which the block number changes. This is the only path
+from a port to a port. It is a 32-bit compare and an AND.
+
+Registers and statistics
+------------------------
+
+The settings are stored in their field widths: ``PWR_ON_BLOCKS`` and
+``PWR_OFF_BLOCKS`` in 21 bits, ``PWR_WAKE_BLOCKS`` in 8 and
+``PWR_LATCH_GUARD`` in 32. Higher bits read as 0. ``PWR_OFF_BLOCK`` and
+``PWR_WAKE_BLOCK`` change only when an interval is taken, so a decision
+without an interval leaves them showing the last interval.
+
+Each 64-bit counter is a 32-bit low half, a carry flop and a 32-bit high half.
+The carry is set in the cycle the low half wraps and added to the high half
+in the next, so the true value is ``(high + carry) x 2^32 + low``. A read of a
+low half captures ``high + carry`` into that counter's own capture register,
+which the next read of its high half returns. ``STATS_CLEAR`` zeroes the
+counters, carries, captures and block counts in the cycle of the write. A
+counter counts the cycles in which its ``clk_en_o`` bit is high, counter 0
+every cycle.
+
+A block start is a cycle in which ``write_block_i`` differs from its value in
+the cycle before. It counts as an on block when ``fe_enable_o`` is high in that
+cycle. Because the decision is taken as the writer enters Boff, block Boff
+counts as an on block and block Bon as an off block, which gives exactly
+``PWR_OFF_BLOCKS`` off blocks per uncut interval.
+
+``clk_en_o`` is ``clk_req_i | FORCE_CLOCKS``, and all ones while ``rst_ni`` is
+low so that every gated unit sees its reset at a clock edge.
+
+Assertions
+----------
+
+``msl_pwr`` checks that ``mem_awake_o`` and ``sched_o.propagate`` never come
+before the groups have been awake for ``MemWakeCycles`` cycles, that
+``fe_enable_o`` is low only in SLEEP and OFF (given the enable was set), that
+every state change is one of the four legal ones, and that ``sched_o`` and
+``wake_irq_o`` agree with the state. ``msl_pwr_regs`` checks one response per
+request and ``msl_pwr_seq`` the internal invariants of the pipeline and the
+groups.
+
+Unit test
+---------
+
+``dv/unit/pwr/run.sh`` builds ``tb_msl_pwr`` with Verilator and runs four
+seeds of 1.5 million cycles. The testbench has its own reference of the
+sequencer, written from :doc:`../power` with 64-bit sample indices and 64-bit
+block numbers. The stimulus is a writer that skips blocks now and then, latch
+positions placed at the start, middle and end of the next guarded window and
+just outside it, for S and for S', acquisition searches and armed rate
+switches, a scheduler stand-in that answers on ``sched_o`` after random
+delays or at once, host wake requests, random register traffic including
+holes and writes of read-only registers, ``STATS_CLEAR`` and core resets
+aimed at each state.
+
+The state, ``fe_enable_o``, the ring and tracking sleep bits, ``sched_o``,
+``wake_irq_o`` and the ring hold must match the reference within the three
+cycles of the decision latency, and ``PWR_STATUS``, ``PWR_OFF_BLOCK`` and
+``PWR_WAKE_BLOCK`` reads the same way. Every other register read, the
+counters and the clock enables must match exactly. ``mem_awake_o`` is checked
+against the sleep bits seen at the ports. The counter carry is reached by
+forcing a low half close to its wrap and then reading the pair. A run fails
+unless it saw cut, uncut and skipped intervals, postponements, a latch found
+through S', a ``DUTY_ENABLE`` cleared in an interval, host wakes in OFF,
+SLVERR, ``STATS_CLEAR``, the carry and resets.
