@@ -218,6 +218,8 @@
 #define MSL_IRQ_REFUSED_SHIFT              8u
 #define MSL_IRQ_FRAME_SYNC_SHIFT           9u
 #define MSL_IRQ_FRAME_LOSS_SHIFT           10u
+#define MSL_IRQ_RATE_SWITCH_SHIFT          11u
+#define MSL_IRQ_WAKE_SHIFT                 12u
 #define MSL_IRQ_CHAN_STOP_MASK             0x00000001u
 #define MSL_IRQ_STREAM_BREAK_MASK          0x00000002u
 #define MSL_IRQ_MEAS_DONE_MASK             0x00000004u
@@ -229,7 +231,9 @@
 #define MSL_IRQ_REFUSED_MASK               0x00000100u
 #define MSL_IRQ_FRAME_SYNC_MASK            0x00000200u
 #define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
-#define MSL_IRQ_MASK                       0x000007FFu
+#define MSL_IRQ_RATE_SWITCH_MASK           0x00000800u
+#define MSL_IRQ_WAKE_MASK                  0x00001000u
+#define MSL_IRQ_MASK                       0x00001FFFu
 
 /* CH_CMD */
 #define MSL_CH_CMD_SHIFT                   0u
@@ -274,6 +278,10 @@
 #define MSL_CH_TRACK_INT_LEN_MASK          0x000000F8u
 #define MSL_CH_TRACK_PROFILE_SHIFT         8u
 #define MSL_CH_TRACK_PROFILE_MASK          0x00000300u
+#define MSL_CH_TRACK_AT_EPOCH_SHIFT        15u
+#define MSL_CH_TRACK_AT_EPOCH_MASK         0x00008000u
+#define MSL_CH_TRACK_APPLY_EPOCH_SHIFT     16u
+#define MSL_CH_TRACK_APPLY_EPOCH_MASK      0xFFFF0000u
 #define MSL_CH_TRACK_MASK                  0x000003FFu
 
 /* CH_SEEDS, CH_CODE_CHIP, CH_OL_EPOCH, CH_EPOCH */
@@ -295,6 +303,8 @@
 #define MSL_RS_CORE_RATIO          0x00D4u
 #define MSL_RS_BLOCK               0x00D8u
 #define MSL_RS_DEAD                0x00DCu
+#define MSL_RS_INC_SCALE           0x00E0u
+#define MSL_RS_CYCLES              0x00E4u
 #define MSL_LOOP_PROFILE_BASE(p)   (0x0200u + 0x40u * (unsigned)(p))
 #define MSL_LOOP_DLL_GAIN(p)       (MSL_LOOP_PROFILE_BASE(p) + 0x00u)
 #define MSL_LOOP_PLL_K1(p)         (MSL_LOOP_PROFILE_BASE(p) + 0x04u)
@@ -334,6 +344,69 @@
 #define MSL_LOOP_CN0_RESET                 3u
 #define MSL_LOOP_IF_RESET                  0u
 #define MSL_LOOP_CODE_FREQ_RESET           261888000u
+
+/* Rate switch fields and reset values */
+#define MSL_RS_CTRL_ARM_SHIFT              0u
+#define MSL_RS_CTRL_ARM_MASK               0x00000001u
+#define MSL_RS_CTRL_ARMED_SHIFT            1u
+#define MSL_RS_CTRL_ARMED_MASK             0x00000002u
+#define MSL_RS_CTRL_DONE_SHIFT             2u
+#define MSL_RS_CTRL_DONE_MASK              0x00000004u
+#define MSL_RS_CTRL_CANCELLED_SHIFT        3u
+#define MSL_RS_CTRL_CANCELLED_MASK         0x00000008u
+#define MSL_RS_PERIOD_FRAC_MASK            0x0000FFFFu
+#define MSL_RS_CTRL_RESET                  0x00000000u
+#define MSL_RS_RATE_K_RESET                0x00000000u
+#define MSL_RS_RATIO_RESET                 0x00000000u
+#define MSL_RS_PERIOD_INT_RESET            0x00000000u
+#define MSL_RS_PERIOD_FRAC_RESET           0x00000000u
+#define MSL_RS_CORE_RATIO_RESET            0x00000000u
+#define MSL_RS_INC_SCALE_RESET             0x00000000u
+
+/* Power control */
+#define MSL_PWR_CTRL               0x0500u
+#define MSL_PWR_ON_BLOCKS          0x0504u
+#define MSL_PWR_OFF_BLOCKS         0x0508u
+#define MSL_PWR_STATUS             0x050Cu
+#define MSL_PWR_WAKE_BLOCKS        0x0510u
+#define MSL_PWR_LATCH_GUARD        0x0514u
+#define MSL_PWR_OFF_BLOCK          0x0518u
+#define MSL_PWR_WAKE_BLOCK         0x051Cu
+#define MSL_PWR_COUNT_LO(u)        (0x0520u + 8u * (unsigned)(u))
+#define MSL_PWR_COUNT_HI(u)        (0x0524u + 8u * (unsigned)(u))
+#define MSL_PWR_ON_COUNT           0x0558u
+#define MSL_PWR_OFF_COUNT          0x055Cu
+
+#define MSL_PWR_CTRL_DUTY_ENABLE_SHIFT     0u
+#define MSL_PWR_CTRL_DUTY_ENABLE_MASK      0x00000001u
+#define MSL_PWR_CTRL_FORCE_CLOCKS_SHIFT    1u
+#define MSL_PWR_CTRL_FORCE_CLOCKS_MASK     0x00000002u
+#define MSL_PWR_CTRL_STATS_CLEAR_SHIFT     2u
+#define MSL_PWR_CTRL_STATS_CLEAR_MASK      0x00000004u
+#define MSL_PWR_STATUS_STATE_SHIFT         0u
+#define MSL_PWR_STATUS_STATE_MASK          0x00000003u
+#define MSL_PWR_STATE_ON                   0u
+#define MSL_PWR_STATE_SLEEP                1u
+#define MSL_PWR_STATE_OFF                  2u
+#define MSL_PWR_STATE_WAKE                 3u
+#define MSL_PWR_WAKE_BLOCKS_MASK           0x000000FFu
+
+/* PWR_COUNT counters */
+#define MSL_NUM_PWR_COUNTS                 7u
+#define MSL_PWR_COUNT_CYCLES               0u
+#define MSL_PWR_COUNT_LANE                 1u
+#define MSL_PWR_COUNT_ACQ                  2u
+#define MSL_PWR_COUNT_LOOP                 3u
+#define MSL_PWR_COUNT_DATA                 4u
+#define MSL_PWR_COUNT_MEAS                 5u
+#define MSL_PWR_COUNT_DMA                  6u
+
+#define MSL_PWR_CTRL_RESET                 0x00000000u
+#define MSL_PWR_ON_BLOCKS_RESET            100u
+#define MSL_PWR_OFF_BLOCKS_RESET           890u
+#define MSL_PWR_WAKE_BLOCKS_RESET          10u
+#define MSL_PWR_LATCH_GUARD_RESET          65536u
+
 #define MSL_ACQ_CTRL               0x0400u
 #define MSL_ACQ_CODE               0x0404u
 #define MSL_ACQ_CENTER_FREQ        0x0408u

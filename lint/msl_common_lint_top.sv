@@ -110,6 +110,7 @@ module msl_common_lint_top #(
   ) u_table (
       .clk_i  (core_clk_i),
       .rst_ni (core_rst_ni),
+      .sleep_i(sleep_i),
       .we_i   (table_we_i),
       .waddr_i(table_waddr_i),
       .wdata_i(table_wdata_i),

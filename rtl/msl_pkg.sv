@@ -659,6 +659,6 @@ package msl_pkg;
   localparam int unsigned IrqFrameLoss = 10;
   localparam int unsigned IrqRateSwitch = 11;
   localparam int unsigned IrqWake = 12;
-  localparam int unsigned NumIrq = 11;
+  localparam int unsigned NumIrq = 13;
 
 endpackage

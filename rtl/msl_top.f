@@ -38,6 +38,7 @@ rtl/data/msl_data_pkg.sv
 rtl/data/msl_data_regs.sv
 rtl/data/msl_data_step.sv
 rtl/data/msl_data.sv
+rtl/meas/msl_meas_wake.sv
 rtl/meas/msl_meas.sv
 rtl/acq/msl_acq_pkg.sv
 rtl/acq/msl_acq_regs.sv

@@ -75,6 +75,24 @@ module msl_top
       .rst_no     (core_rst_n)
   );
 
+  // Power control
+  logic           [NumPwrCounts-1:1]                                  clk_req;
+  logic           [NumPwrCounts-1:1]                                  clk_en;
+  mem_sleep_t                                                         mem_sleep;
+  logic                                                               mem_wake_req;
+  logic                                                               mem_awake;
+  logic                                                               ring_write_hold;
+  logic                                                               wake_irq;
+  logic                                                               fe_enable_cfg;
+
+  // Rate switch hooks
+  logic                                                               rs_armed;
+  logic                                                               rs_commit;
+  logic           [            31:0]                                  rs_rate_k;
+  logic           [            31:0]                                  rs_period_int;
+  logic           [            15:0]                                  rs_period_frac;
+  logic                                                               rs_irq;
+
   // Register outputs
   fe_cfg_t                                                            fe_cfg;
   logic           [            31:0]                                  rate_k;
@@ -167,8 +185,8 @@ module msl_top
   msl_sample_ring u_sample_ring (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
-      .sleep_i             (1'b0),
-      .write_enable_i      (1'b1),
+      .sleep_i             (mem_sleep.ring),
+      .write_enable_i      (!ring_write_hold),
       .word_valid_i        (fe_word_valid),
       .word_i              (fe_word),
       .clearing_i          (fifo_clearing),
@@ -305,14 +323,46 @@ module msl_top
       .refused_o             (start_refused)
   );
 
+  // Memory wake windows
+  // A unit whose memories wake is clocked for the MemWakeCycles cycles after its group's sleep
+  // falls, so that the wake counters in the RAM wrappers run down in step with the core.
+  localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
+
+  logic [WakeCountW-1:0] track_wake_q;
+  logic [WakeCountW-1:0] acq_wake_q;
+  logic                  track_waking;
+  logic                  acq_waking;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      track_wake_q <= '0;
+      acq_wake_q   <= '0;
+    end else begin
+      if (mem_sleep.track) begin
+        track_wake_q <= WakeCountW'(MemWakeCycles);
+      end else if (track_wake_q != '0) begin
+        track_wake_q <= track_wake_q - 1'b1;
+      end
+      if (mem_sleep.acq) begin
+        acq_wake_q <= WakeCountW'(MemWakeCycles);
+      end else if (acq_wake_q != '0) begin
+        acq_wake_q <= acq_wake_q - 1'b1;
+      end
+    end
+  end
+
+  assign track_waking = track_wake_q != '0;
+  assign acq_waking   = acq_wake_q != '0;
+
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
-  // code memory through it. It also runs during reset so that the lane's checkers see the
-  // reset at a clock edge; Verilator does not abort a pending |=> attempt at a disable that
-  // comes and goes between two edges of a stopped clock.
+  // code memory through it. The power controller also opens every gate during reset so that
+  // the checkers see the reset at a clock edge; Verilator does not abort a pending |=> attempt
+  // at a disable that comes and goes between two edges of a stopped clock.
   logic lane_clk_en;
   logic lane_clk;
 
-  assign lane_clk_en = job_valid | lane_busy | lane_cm_req | !core_rst_n;
+  assign clk_req[PwrLane] = job_valid | lane_busy | lane_cm_req | track_waking;
+  assign lane_clk_en      = clk_en[PwrLane];
 
   msl_clock_gate u_lane_clock_gate (
       .clk_i      (core_clk_i),
@@ -324,6 +374,7 @@ module msl_top
   msl_corr_lane u_corr_lane (
       .clk_i                 (lane_clk),
       .rst_ni                (core_rst_n),
+      .mem_sleep_i           (mem_sleep.track),
       .format_i              (fe_cfg.format),
       .code_gen_cfg_i        (code_gen_cfg),
       .job_valid_i           (job_valid),
@@ -369,9 +420,24 @@ module msl_top
   bit_sync_t                   bit_sync;
   logic      [NumChannels-1:0] data_in_flight;
 
+  // Loop engine clock
+  logic                        loop_busy;
+  logic                        loop_clk;
+
+  assign clk_req[PwrLoop] = loop_busy | rec_valid | start_valid | ol_valid | bit_sync_valid
+      | unit_req_valid[UnitLoop] | track_waking;
+
+  msl_clock_gate u_loop_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrLoop]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (loop_clk)
+  );
+
   msl_loop_engine u_loop_engine (
-      .clk_i           (core_clk_i),
+      .clk_i           (loop_clk),
       .rst_ni          (core_rst_n),
+      .mem_sleep_i     (mem_sleep.track),
       .rate_k_i        (rate_k),
       .code_gen_cfg_i  (code_gen_cfg),
       .start_valid_i   (start_valid),
@@ -398,33 +464,61 @@ module msl_top
       .reg_rsp_o       (unit_rsp[UnitLoop]),
       .bit_sync_valid_i(bit_sync_valid),
       .bit_sync_i      (bit_sync),
-      .loss_of_lock_o  (loss_of_lock)
+      .loss_of_lock_o  (loss_of_lock),
+      .busy_o          (loop_busy)
   );
 
   // Data extraction
-  logic                                                     data_valid;
-  data_out_t                                                data_out;
-  logic                                                     nav_valid;
-  record_t                                                  nav_rec;
-  logic                                                     frame_sync;
-  logic                                                     frame_loss;
-  logic      [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+  logic                                                         data_valid;
+  data_out_t                                                    data_out;
+  logic                                                         nav_valid;
+  record_t                                                      nav_rec;
+  logic                                                         frame_sync;
+  logic                                                         frame_loss;
+  logic          [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic                                                     meas_rec_valid;
-  record_t                                                  meas_rec;
-  logic      [           15:0]                              meas_done_seq;
-  logic      [            6:0]                              meas_done_count;
-  logic                                                     meas_done;
+  logic                                                         meas_rec_valid;
+  record_t                                                      meas_rec;
+  logic          [           15:0]                              meas_done_seq;
+  logic          [            6:0]                              meas_done_count;
+  logic                                                         meas_done;
 
-  msl_meas u_meas (
+  // Measurement clock, also open while the writer nears or passes the latch
+  sample_index_t                                                latch_after;
+  logic                                                         meas_near;
+  logic                                                         meas_busy;
+  logic                                                         meas_clk;
+
+  msl_meas_wake u_meas_wake (
       .clk_i         (core_clk_i),
       .rst_ni        (core_rst_n),
+      .enable_i      (meas_cfg.enable),
+      .latch_sample_i(latch_sample),
+      .sample_index_i(sample_index),
+      .near_o        (meas_near)
+  );
+
+  assign clk_req[PwrMeas] = meas_busy | meas_near | slot_valid | data_valid | meas_enable_set
+      | track_waking;
+
+  msl_clock_gate u_meas_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrMeas]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (meas_clk)
+  );
+
+  msl_meas u_meas (
+      .clk_i         (meas_clk),
+      .rst_ni        (core_rst_n),
+      .mem_sleep_i   (mem_sleep.track),
       .cfg_i         (meas_cfg),
       .enable_set_i  (meas_enable_set),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
+      .latch_after_o (latch_after),
       .latch_seq_o   (latch_seq),
       .slot_valid_i  (slot_valid),
       .slot_i        (slot),
@@ -436,7 +530,8 @@ module msl_top
       .rec_o         (meas_rec),
       .done_seq_o    (meas_done_seq),
       .done_count_o  (meas_done_count),
-      .done_o        (meas_done)
+      .done_o        (meas_done),
+      .busy_o        (meas_busy)
   );
 
   // A start is done when the scheduler takes or refuses its Init command
@@ -471,11 +566,36 @@ module msl_top
       .rsp_o      (unit_rsp[UnitPower])
   );
 
-  // Acquisition engine
+  // Without the power controller every gate follows its request and no memory sleeps
+  assign clk_en          = clk_req | {(NumPwrCounts - 1) {!core_rst_n}};
+  assign mem_sleep       = '0;
+  assign mem_awake       = 1'b1;
+  assign ring_write_hold = 1'b0;
+  assign wake_irq        = 1'b0;
+  assign fe_enable_o     = fe_enable_cfg;
+
+  // Without the rate switch nothing is armed or committed
+  assign rs_armed        = 1'b0;
+  assign rs_commit       = 1'b0;
+  assign rs_rate_k       = '0;
+  assign rs_period_int   = '0;
+  assign rs_period_frac  = '0;
+  assign rs_irq          = 1'b0;
+
+  // Acquisition engine, gated inside
+  logic acq_clk_req;
+  logic acq_busy;
+
+  assign clk_req[PwrAcq] = acq_clk_req | acq_waking;
+
   msl_acq u_acq (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
       .test_mode_i         (test_mode_i),
+      .mem_sleep_i         (mem_sleep.acq),
+      .clk_req_o           (acq_clk_req),
+      .clk_en_i            (clk_en[PwrAcq]),
+      .busy_o              (acq_busy),
       .format_i            (fe_cfg.format),
       .rate_k_i            (rate_k),
       .code_gen_cfg_i      (code_gen_cfg),
@@ -507,9 +627,22 @@ module msl_top
 
 
   // Data extraction, inline between the loop engine and the record writer
+  logic data_busy;
+  logic data_clk;
+
+  assign clk_req[PwrData] = data_busy | out_valid | unit_req_valid[UnitData] | track_waking;
+
+  msl_clock_gate u_data_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrData]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (data_clk)
+  );
+
   msl_data u_data (
-      .clk_i           (core_clk_i),
+      .clk_i           (data_clk),
       .rst_ni          (core_rst_n),
+      .mem_sleep_i     (mem_sleep.track),
       .in_valid_i      (out_valid),
       .in_i            (out),
       .status_i        (chan_status),
@@ -526,7 +659,8 @@ module msl_top
       .chan_data_o     (chan_data),
       .frame_sync_o    (frame_sync),
       .frame_loss_o    (frame_loss),
-      .in_flight_o     (data_in_flight)
+      .in_flight_o     (data_in_flight),
+      .busy_o          (data_busy)
   );
 
   // Host port
@@ -554,7 +688,7 @@ module msl_top
       .s_axil_rready_i      (s_axil_rready_i),
       .irq_o                (irq_o),
       .fe_cfg_o             (fe_cfg),
-      .fe_enable_o          (fe_enable_o),
+      .fe_enable_o          (fe_enable_cfg),
       .rate_k_o             (rate_k),
       .stall_limit_o        (stall_limit),
       .agc_window_o         (agc_window),
@@ -592,6 +726,15 @@ module msl_top
       .loss_of_lock_i       (loss_of_lock),
       .frame_sync_i         (frame_sync),
       .frame_loss_i         (frame_loss),
+      .rs_armed_i           (rs_armed),
+      .rs_commit_i          (rs_commit),
+      .rs_rate_k_i          (rs_rate_k),
+      .rs_period_int_i      (rs_period_int),
+      .rs_period_frac_i     (rs_period_frac),
+      .rs_irq_i             (rs_irq),
+      .wake_irq_i           (wake_irq),
+      .mem_wake_req_o       (mem_wake_req),
+      .mem_awake_i          (mem_awake),
       .acq_handoff_valid_i  (acq_handoff_valid),
       .acq_handoff_ready_o  (acq_handoff_ready),
       .acq_handoff_i        (acq_handoff),
@@ -633,8 +776,21 @@ module msl_top
 
   assign epoch_image = encode_epoch_record(data_out.epoch);
 
+  // Record writer clock
+  logic dma_busy;
+  logic dma_clk;
+
+  assign clk_req[PwrDma] = dma_busy | data_valid | meas_rec_valid | nav_valid;
+
+  msl_clock_gate u_dma_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrDma]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (dma_clk)
+  );
+
   msl_dma_writer u_dma_writer (
-      .clk_i             (core_clk_i),
+      .clk_i             (dma_clk),
       .rst_ni            (core_rst_n),
       .epoch_valid_i     (data_valid),
       .epoch_rec_i       (epoch_image),
@@ -673,7 +829,8 @@ module msl_top
       .m_axi_bid_i       (m_axi_bid_i),
       .m_axi_bresp_i     (m_axi_bresp_i),
       .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o)
+      .m_axi_bready_o    (m_axi_bready_o),
+      .busy_o            (dma_busy)
   );
 
   assign m_axi_awqos_o = '0;
@@ -682,6 +839,10 @@ module msl_top
   logic unused_unit_slot;
 
   assign unused_unit_slot = unit_req_valid[UnitNone];
+
+  logic unused_power;
+
+  assign unused_power = ^{mem_wake_req, latch_after, acq_busy};
 
 `ifndef SYNTHESIS
   // Every loop update lands within one code period of its record: the acknowledgement comes
@@ -716,6 +877,22 @@ module msl_top
 `endif
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
+              core_clk_i, core_rst_n)
+
+  // A unit whose clock stops holds no strobe high
+  `MSL_ASSERT(GateOpenOnRequest, (clk_req & ~clk_en) == '0, core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      LoopQuietWhenGated,
+      !clk_en[PwrLoop] |-> !ack_valid && !out_valid && !sched_cmd_valid && !loss_of_lock && !unit_rsp_valid[UnitLoop],
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      DataQuietWhenGated,
+      !clk_en[PwrData] |-> !data_valid && !nav_valid && !bit_sync_valid && !frame_sync && !frame_loss && !unit_rsp_valid[UnitData],
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(MeasQuietWhenGated, !clk_en[PwrMeas] |-> !meas_rec_valid && !meas_done, core_clk_i,
+              core_rst_n)
+  `MSL_ASSERT(DmaQuietWhenGated,
+              !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,
               core_clk_i, core_rst_n)
 
 endmodule

@@ -14,6 +14,10 @@ module msl_acq
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             test_mode_i,
+    input  logic                             mem_sleep_i,
+    output logic                             clk_req_o,
+    input  logic                             clk_en_i,
+    output logic                             busy_o,
     // front end and code settings
     input  sample_fmt_e                      format_i,
     input  logic          [            31:0] rate_k_i,
@@ -56,8 +60,10 @@ module msl_acq
   logic clk_en;
   logic clk;
 
-  // The clock also runs in reset so the checkers see it, as in the lane.
-  assign clk_en = busy || done || reg_req_valid_i || reg_rsp_valid_o || cm_req_o || !rst_ni;
+  // The power controller opens the gate on this request, and also during reset so that the
+  // checkers see the reset at a clock edge.
+  assign clk_req_o = busy || done || reg_req_valid_i || reg_rsp_valid_o || cm_req_o;
+  assign clk_en    = clk_en_i;
 
   msl_clock_gate u_clock_gate (
       .clk_i      (clk_i),
@@ -227,7 +233,7 @@ module msl_acq
   logic [SnapWordW-1:0] snap_rdata;
   logic                 sleep;
 
-  assign sleep = !busy;
+  assign sleep = mem_sleep_i;
 
   msl_acq_snapshot u_snapshot (
       .clk_i  (clk),
@@ -421,6 +427,7 @@ module msl_acq
   );
 
   assign done_o = done;
+  assign busy_o = busy;
 
   `MSL_ASSERT(ScanOnlyBusy, scan_busy |-> busy, clk_i, rst_ni)
   `MSL_ASSERT(ResultOnlyBusy, result_busy |-> busy, clk_i, rst_ni)
@@ -431,5 +438,6 @@ module msl_acq
   assign unused_tags = ^{mid_tag.ms_first, mid_tag.ms_last, rot_tag.unit_first};
 
   `MSL_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
+  `MSL_ASSERT(GateOpenOnRequest, clk_req_o |-> clk_en_i, clk_i, rst_ni)
 
 endmodule

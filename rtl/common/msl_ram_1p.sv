@@ -3,14 +3,18 @@
 // Arrays of up to FlopLimitBits are always built from flops. Larger arrays name a macro,
 // which is tiled in depth by an address decode and in width side by side. The read data
 // appear the cycle after a read request and hold until the next read. While sleep_i is
-// high the contents are kept, every access is illegal and rdata_o reads as zero.
+// high the contents are kept, every access is illegal and rdata_o reads as zero, and no
+// access may come for WAKE_CYCLES cycles after it falls. The ASAP7 fakeram macros have no
+// sleep pin, so the sleep behaviour lives in this model and the macro simply sees no access.
 `include "msl_assert.svh"
 
 module msl_ram_1p #(
-    parameter  int unsigned DEPTH = 256,
-    parameter  int unsigned WIDTH = 64,
-    parameter  string       MACRO = "flops",
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH       = 256,
+    parameter  int unsigned WIDTH       = 64,
+    parameter  string       MACRO       = "flops",
+    // Same value as MemWakeCycles in msl_pkg, kept here so the wrapper needs no package
+    parameter  int unsigned WAKE_CYCLES = 4,
+    localparam int unsigned AddrW       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -174,6 +178,24 @@ module msl_ram_1p #(
   end
 
   `MSL_ASSERT(NoAccessAsleep, sleep_i |-> !ce_i, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // Wake counter, counting this RAM's own clock edges
+  localparam int unsigned WakeW = $clog2(WAKE_CYCLES + 1);
+
+  logic [WakeW-1:0] wake_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_count_q <= '0;
+    end else if (sleep_i) begin
+      wake_count_q <= WakeW'(WAKE_CYCLES);
+    end else if (wake_count_q != '0) begin
+      wake_count_q <= wake_count_q - 1'b1;
+    end
+  end
+
+  `MSL_ASSERT(NoAccessWaking, ce_i |-> wake_count_q == '0, clk_i, rst_ni)
+`endif
   `MSL_ASSERT(AddrInRange, ce_i |-> 32'(addr_i) < DEPTH, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(ControlKnown, {sleep_i, ce_i, we_i}, clk_i, rst_ni)
   `MSL_ASSERT(ReadDataHeld, !(ce_i && !we_i) && !sleep_i && !$past(sleep_i) |=> $stable(rdata_o)

@@ -12,6 +12,7 @@ module msl_data
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    input  logic                                 mem_sleep_i,
     input  logic                                 in_valid_i,
     input  epoch_out_t                           in_i,
     input  chan_status_t  [NumChannels-1:0]      status_i,
@@ -28,7 +29,8 @@ module msl_data
     output logic          [NumChannels-1:0][7:0] chan_data_o,
     output logic                                 frame_sync_o,
     output logic                                 frame_loss_o,
-    output logic          [NumChannels-1:0]      in_flight_o
+    output logic          [NumChannels-1:0]      in_flight_o,
+    output logic                                 busy_o
 );
 
   localparam int unsigned OutLatency = 9;
@@ -157,7 +159,7 @@ module msl_data
   ) u_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .sleep_i(1'b0),
+      .sleep_i(mem_sleep_i),
       .ce_i   (ram_read || done_write),
       .we_i   (done_write),
       .addr_i (done_write ? write_chan : read_rec.rec.chan),
@@ -324,6 +326,20 @@ module msl_data
   end
 
   assign chan_data_o = chan_data_q;
+
+  // Work inside the unit
+  // A channel that went idle must have its live flag and data status cleared even when no
+  // record follows, so a stale flag keeps the clock running as well.
+  logic [NumChannels-1:0] stale;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      stale[c] = (idle[c] || !cfg.enable) && (live_q[c] || (chan_data_q[c] != '0));
+    end
+  end
+
+  assign busy_o = (in_flight_q != '0) || hold_valid_q || done_valid || delay_valid_q
+      || out_valid_o || reg_rsp_valid_o || (stale != '0);
 
   // Assertions
   // Seven cycles from read to write-back leave no room for a second record of one channel, which

@@ -53,7 +53,8 @@ module msl_dma_writer
     input  logic    [     AxiIdW-1:0]                    m_axi_bid_i,
     input  logic    [            1:0]                    m_axi_bresp_i,
     input  logic                                         m_axi_bvalid_i,
-    output logic                                         m_axi_bready_o
+    output logic                                         m_axi_bready_o,
+    output logic                                         busy_o
 );
 
   localparam int unsigned NumSources = 3;
@@ -113,6 +114,7 @@ module msl_dma_writer
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
+        .sleep_i(1'b0),
         .we_i   (fifo_push[s]),
         .waddr_i(wr_ptr_q[s][FifoAddrW-1:0]),
         .wdata_i(src_rec[s]),
@@ -433,6 +435,26 @@ module msl_dma_writer
       end
     end
   end
+
+  // Work inside the writer
+  // The ring occupancy takes two edges to follow a write response or a ring register pulse,
+  // so the clock runs two cycles past the last of them.
+  logic       work;
+  logic [1:0] tail_q;
+
+  assign work = !armed_q || (wr_ptr_q != rd_ptr_q) || aw_busy_q || (outstanding_q != '0)
+      || (w_state_q != WIdle) || !order_empty || ring_full_q || ring_error_q
+      || (ring_sync_i != '0) || (ring_restart_i != '0) || (ring_drops_clear_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else begin
+      tail_q <= {tail_q[0], work};
+    end
+  end
+
+  assign busy_o             = work || (tail_q != '0);
 
   // Outputs
   assign ring_write_index_o = write_index_q;

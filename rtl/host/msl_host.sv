@@ -76,6 +76,16 @@ module msl_host
     input  logic                                                 loss_of_lock_i,
     input  logic                                                 frame_sync_i,
     input  logic                                                 frame_loss_i,
+    // rate switch and power control
+    input  logic                                                 rs_armed_i,
+    input  logic                                                 rs_commit_i,
+    input  logic           [            31:0]                    rs_rate_k_i,
+    input  logic           [            31:0]                    rs_period_int_i,
+    input  logic           [            15:0]                    rs_period_frac_i,
+    input  logic                                                 rs_irq_i,
+    input  logic                                                 wake_irq_i,
+    output logic                                                 mem_wake_req_o,
+    input  logic                                                 mem_awake_i,
     // acquisition hand-off
     input  logic                                                 acq_handoff_valid_i,
     output logic                                                 acq_handoff_ready_o,
@@ -295,7 +305,7 @@ module msl_host
   logic                         handoff_we;
   acq_handoff_t                 handoff_q;
 
-  assign handoff_we = (state_q == StHandoff) && chan_idle_q;
+  assign handoff_we = (state_q == StHandoff) && chan_idle_q && !rs_armed_i;
 
   msl_host_chan u_chan (
       .clk_i       (clk_i),
@@ -369,6 +379,14 @@ module msl_host
   logic                            handoff_done_q;
   logic                            handoff_refused_q;
   logic                            gen_changed_q;
+
+  // Accesses that reach a sleeping memory wait in decode until the memories are awake
+  logic                            needs_wake;
+
+  assign needs_wake = handoff_active_q || (dec_kind == KindCodeMem)
+      || ((dec_kind == KindChan) && (addr_field == ChCmd))
+      || ((dec_kind == KindUnit) && (dec_unit inside {UnitLoop, UnitAcq, UnitData}));
+  assign mem_wake_req_o = (state_q == StDecode) && needs_wake;
 
   always_comb begin
     unit_select         = '0;
@@ -487,7 +505,9 @@ module msl_host
 
         StDecode: begin
           rd_field_q <= addr_field;
-          if (handoff_active_q) begin
+          if (needs_wake && !mem_awake_i) begin
+            state_q <= StDecode;
+          end else if (handoff_active_q) begin
             state_q <= StHandoff;
           end else begin
             state_q <= is_write_q ? StApply : StReadLaunch;
@@ -497,9 +517,9 @@ module msl_host
         // The window is written only when the channel is idle, but the start is sent either
         // way so that the scheduler refuses it and sets REFUSED as for a host start.
         StHandoff: begin
-          handoff_refused_q <= !chan_idle_q;
+          handoff_refused_q <= !chan_idle_q || rs_armed_i;
           start_q.chan      <= addr_chan;
-          start_q.refuse    <= !chan_idle_q;
+          start_q.refuse    <= !chan_idle_q || rs_armed_i;
           gather_ol_q       <= 1'b0;
           gather_issue_q    <= 1'b1;
           gather_index_q    <= GatherIndexW'(1);
@@ -528,7 +548,7 @@ module msl_host
           end else if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) &&
                        (cmd == CmdStart)) begin
             start_q.chan   <= addr_chan;
-            start_q.refuse <= 1'b0;
+            start_q.refuse <= rs_armed_i;
             gather_ol_q    <= 1'b0;
             gather_issue_q <= 1'b1;
             gather_index_q <= GatherIndexW'(1);
@@ -748,6 +768,12 @@ module msl_host
       .loss_of_lock_i    (loss_of_lock_i),
       .frame_sync_i      (frame_sync_i),
       .frame_loss_i      (frame_loss_i),
+      .rs_commit_i       (rs_commit_i),
+      .rs_rate_k_i       (rs_rate_k_i),
+      .rs_period_int_i   (rs_period_int_i),
+      .rs_period_frac_i  (rs_period_frac_i),
+      .rs_irq_i          (rs_irq_i),
+      .wake_irq_i        (wake_irq_i),
       .meas_cfg_o        (meas_cfg_o),
       .meas_enable_set_o (meas_enable_set_o),
       .meas_next_i       (meas_next_i),

@@ -42,6 +42,13 @@ module msl_host_regs
     input  logic                                               loss_of_lock_i,
     input  logic                                               frame_sync_i,
     input  logic                                               frame_loss_i,
+    // rate switch and power control
+    input  logic                                               rs_commit_i,
+    input  logic          [           31:0]                    rs_rate_k_i,
+    input  logic          [           31:0]                    rs_period_int_i,
+    input  logic          [           15:0]                    rs_period_frac_i,
+    input  logic                                               rs_irq_i,
+    input  logic                                               wake_irq_i,
     // measurements
     output meas_cfg_t                                          meas_cfg_o,
     output logic                                               meas_enable_set_o,
@@ -189,6 +196,13 @@ module msl_host_regs
           default:            ;
         endcase
       end
+
+      // A completed rate switch loads the new rate constant and latch period
+      if (rs_commit_i) begin
+        rate_k_q           <= rs_rate_k_i;
+        meas_period_int_q  <= rs_period_int_i;
+        meas_period_frac_q <= rs_period_frac_i;
+      end
     end
   end
 
@@ -246,6 +260,8 @@ module msl_host_regs
     irq_event[IrqRefused]     = refused_i;
     irq_event[IrqFrameSync]   = frame_sync_i;
     irq_event[IrqFrameLoss]   = frame_loss_i;
+    irq_event[IrqRateSwitch]  = rs_irq_i;
+    irq_event[IrqWake]        = wake_irq_i;
   end
 
   assign irq_clear = (we_i && (addr_i == AddrIrqStatus)) ? wdata_i[NumIrq-1:0] : '0;

@@ -6,6 +6,7 @@ module msl_code_mem
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    mem_sleep_i,
     // code generator reads
     input  logic                    rd_req_i,
     input  logic [CodeMemAddrW-1:0] rd_addr_i,
@@ -51,7 +52,7 @@ module msl_code_mem
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .sleep_i(1'b0),
+      .sleep_i(mem_sleep_i),
       .ce_i   (ce),
       .we_i   (we),
       .addr_i (addr),

@@ -10,6 +10,7 @@ module msl_corr_lane
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               mem_sleep_i,
     input  sample_fmt_e                        format_i,
     input  code_gen_cfg_t                      code_gen_cfg_i,
     input  logic                               job_valid_i,
@@ -56,6 +57,7 @@ module msl_corr_lane
   msl_lane_front u_front (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .mem_sleep_i           (mem_sleep_i),
       .code_gen_cfg_i        (code_gen_cfg_i),
       .job_valid_i           (job_valid_i),
       .job_ready_o           (job_ready_o),

@@ -10,6 +10,7 @@ module msl_lane_front
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               mem_sleep_i,
     input  code_gen_cfg_t                      code_gen_cfg_i,
     input  logic                               job_valid_i,
     output logic                               job_ready_o,
@@ -304,17 +305,18 @@ module msl_lane_front
   );
 
   msl_code_mem u_code_mem (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rd_req_i  (mem_req),
-      .rd_addr_i (mem_addr),
-      .rd_data_o (mem_data),
-      .cm_req_i  (cm_req_i),
-      .cm_we_i   (cm_we_i),
-      .cm_addr_i (cm_addr_i),
-      .cm_wdata_i(cm_wdata_i),
-      .cm_ack_o  (cm_ack_o),
-      .cm_rdata_o(cm_rdata_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mem_sleep_i(mem_sleep_i),
+      .rd_req_i   (mem_req),
+      .rd_addr_i  (mem_addr),
+      .rd_data_o  (mem_data),
+      .cm_req_i   (cm_req_i),
+      .cm_we_i    (cm_we_i),
+      .cm_addr_i  (cm_addr_i),
+      .cm_wdata_i (cm_wdata_i),
+      .cm_ack_o   (cm_ack_o),
+      .cm_rdata_o (cm_rdata_o)
   );
 
   // Carrier NCO

@@ -19,6 +19,7 @@ module msl_loop_engine
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            mem_sleep_i,
     input  logic          [           31:0] rate_k_i,
     input  code_gen_cfg_t                   code_gen_cfg_i,
     input  logic                            start_valid_i,
@@ -45,7 +46,8 @@ module msl_loop_engine
     output unit_reg_rsp_t                   reg_rsp_o,
     input  logic                            bit_sync_valid_i,
     input  bit_sync_t                       bit_sync_i,
-    output logic                            loss_of_lock_o
+    output logic                            loss_of_lock_o,
+    output logic                            busy_o
 );
 
   localparam int unsigned IndexW = $clog2(NumChannels);
@@ -173,7 +175,7 @@ module msl_loop_engine
   ) u_mailbox (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .sleep_i(1'b0),
+      .sleep_i(mem_sleep_i),
       .ce_i   (intake_valid_q || read_issue),
       .we_i   (intake_valid_q),
       .addr_i (intake_valid_q ? intake_index : read_index_q),
@@ -326,7 +328,7 @@ module msl_loop_engine
     ) u_state (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .sleep_i(1'b0),
+        .sleep_i(mem_sleep_i),
         .ce_i   (state_ce[m]),
         .we_i   (state_we[m]),
         .addr_i (state_addr[m]),
@@ -761,6 +763,12 @@ module msl_loop_engine
   // rates of a running channel.
   assign init_write = cmd_valid_o && cmd_ready_i && legal_q && !start_q.refuse
       && (status_i[start_q.chan[IndexW-1:0]].state == ChIdle);
+
+  // Work inside the engine
+  // Every strobe the engine sends is a register that clears on the next edge, so the clock must
+  // run in a cycle in which one is high.
+  assign busy_o = intake_valid_q || (pending_q != '0) || (busy_q != '0) || out_valid_q
+      || loss_of_lock_o || (start_state_q != StartIdle) || init_pending_q || reg_rsp_valid_o;
 
   // Reserved
   logic unused_inputs;

@@ -13,11 +13,13 @@ module msl_meas
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            mem_sleep_i,
     input  meas_cfg_t                       cfg_i,
     input  logic                            enable_set_i,
     input  sample_index_t                   sample_index_i,
     output logic                            latch_valid_o,
     output sample_index_t                   latch_sample_o,
+    output sample_index_t                   latch_after_o,
     output logic          [           15:0] latch_seq_o,
     input  logic                            slot_valid_i,
     input  meas_slot_t                      slot_i,
@@ -29,7 +31,8 @@ module msl_meas
     output record_t                         rec_o,
     output logic          [           15:0] done_seq_o,
     output logic          [            6:0] done_count_o,
-    output logic                            done_o
+    output logic                            done_o,
+    output logic                            busy_o
 );
 
   localparam int unsigned IndexW = $clog2(NumChannels);
@@ -211,6 +214,22 @@ module msl_meas
     end
   end
 
+  // Latch after the current one, taken whole once its three slices are ready
+  sample_index_t after_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_q <= '0;
+    end else if (prep_q == PrepHigh) begin
+      after_q <= {
+        latch_q[2*WordW-1:WordW+FracW] + FracW'(next_middle_q[WordW]),
+        next_middle_q[WordW-1:0],
+        next_low_q[WordW-1:FracW]
+      };
+    end
+  end
+
+  assign latch_after_o  = after_q;
   assign latch_valid_o  = enabled_q && near_q;
   assign latch_sample_o = latch_q;
   assign latch_seq_o    = seq_q;
@@ -294,7 +313,7 @@ module msl_meas
   ) u_slots (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .sleep_i(1'b0),
+      .sleep_i(mem_sleep_i),
       .ce_i   (slot_write_q || join_issue),
       .we_i   (slot_write_q),
       .addr_i (slot_write_q ? slot_write_index : join_fifo_q[0].index),
@@ -453,6 +472,28 @@ module msl_meas
   assign done_o       = done_q;
   assign done_seq_o   = done_seq_q;
   assign done_count_o = done_count_q;
+
+  // Work inside the unit
+  // The nearness pipeline restarts at every load or advance and needs three edges to settle.
+  // A slot that must be dropped, or a latch switched off, also needs an edge.
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+  logic [SettleW-1:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (enable_set_i || advance) begin
+      settle_q <= SettleW'(SettleCycles);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign busy_o = (prep_q != PrepIdle) || (settle_q != '0) || advance
+      || slot_write_q || (join_count_q != '0) || emit_q || rec_valid_o || done_pending_q || done_q
+      || (discard != '0) || (enabled_q && !cfg_i.enable);
 
   // Reserved bits
   logic unused_inputs;

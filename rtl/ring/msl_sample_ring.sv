@@ -138,21 +138,37 @@ module msl_sample_ring
   // First block of the stream since the last clear; older blocks hold words of another stream
   assign stream_start_block_o = stream_start_q;
 
-  assign sample_index_o = sample_index_t'(index_q);
-  assign write_block_o  = BlockW'(index_q >> BlockShift);
-  assign word_strobe_o  = word_valid_q;
-  assign word_written_o = word_q;
+  assign sample_index_o       = sample_index_t'(index_q);
+  assign write_block_o        = BlockW'(index_q >> BlockShift);
+  assign word_strobe_o        = word_valid_q;
+  assign word_written_o       = word_q;
 
   // Port arbitration
-  logic             ram_write;
-  logic             ram_access;
-  logic [AddrW-1:0] ram_addr;
-  logic [WordW-1:0] ram_rdata;
+  logic                               ram_write;
+  logic                               ram_access;
+  logic [                  AddrW-1:0] ram_addr;
+  logic [                  WordW-1:0] ram_rdata;
+
+  // The port stays closed while the RAM sleeps and for MemWakeCycles cycles after it wakes
+  logic [$clog2(MemWakeCycles+1)-1:0] wake_count_q;
+  logic                               awake;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_count_q <= '0;
+    end else if (sleep_i) begin
+      wake_count_q <= $bits(wake_count_q)'(MemWakeCycles);
+    end else if (wake_count_q != '0) begin
+      wake_count_q <= wake_count_q - 1'b1;
+    end
+  end
+
+  assign awake      = !sleep_i && (wake_count_q == '0);
 
   // A word with write_enable_i low still advances the pointer but leaves the port free.
-  assign ram_write  = word_valid_q && write_enable_i && !sleep_i;
-  assign cap_gnt_o  = cap_req_i && !ram_write && !sleep_i;
-  assign lane_gnt_o = lane_req_i && !ram_write && !cap_req_i && !sleep_i;
+  assign ram_write  = word_valid_q && write_enable_i && awake;
+  assign cap_gnt_o  = cap_req_i && !ram_write && awake;
+  assign lane_gnt_o = lane_req_i && !ram_write && !cap_req_i && awake;
   assign ram_access = ram_write || cap_gnt_o || lane_gnt_o;
 
   always_comb begin

@@ -70,10 +70,18 @@ module tb_acq_top
   assign cap_data = {cap_blank_i, cap_slots_i};
   assign reg_req = '{write: reg_write_i, addr: reg_addr_i, wdata: reg_wdata_i};
 
+  // The engine's own gate opens on its request, as the power controller would
+  logic acq_clk_req;
+  logic acq_busy;
+
   msl_acq u_acq (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .test_mode_i         (1'b0),
+      .mem_sleep_i         (1'b0),
+      .clk_req_o           (acq_clk_req),
+      .clk_en_i            (acq_clk_req || !rst_ni),
+      .busy_o              (acq_busy),
       .format_i            (sample_fmt_e'(format_i)),
       .rate_k_i            (rate_k_i),
       .code_gen_cfg_i      (code_gen_cfg),

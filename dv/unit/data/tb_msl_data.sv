@@ -79,9 +79,13 @@ module tb_msl_data;
   logic                                         frame_loss;
   logic          [NumChannels-1:0]              in_flight;
 
+  logic data_busy;
+  logic dma_busy;
+
   msl_data u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .mem_sleep_i     (1'b0),
       .in_valid_i      (in_valid),
       .in_i            (in_rec),
       .status_i        (status),
@@ -98,7 +102,8 @@ module tb_msl_data;
       .chan_data_o     (chan_data),
       .frame_sync_o    (frame_sync),
       .frame_loss_o    (frame_loss),
-      .in_flight_o     (in_flight)
+      .in_flight_o     (in_flight),
+      .busy_o          (data_busy)
   );
 
   // Ring 2 behind a master port that never takes an address, so its buffer fills and stays full
@@ -163,7 +168,8 @@ module tb_msl_data;
       .m_axi_bid_i       ('0),
       .m_axi_bresp_i     ('0),
       .m_axi_bvalid_i    (1'b0),
-      .m_axi_bready_o    (bready)
+      .m_axi_bready_o    (bready),
+      .busy_o            (dma_busy)
   );
 
   // Records in flight, for the pass-through and latency checks

@@ -142,6 +142,7 @@ class Bench {
   void reset() {
     dut_->rst_ni = 0;
     dut_->clk_i = 0;
+    dut_->mem_awake_i = 1;
     dut_->s_axil_awvalid_i = 1;
     dut_->s_axil_wvalid_i = 1;
     dut_->s_axil_arvalid_i = 1;

@@ -127,6 +127,7 @@ module tb_lane_top
   msl_corr_lane u_lane (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .mem_sleep_i           (1'b0),
       .format_i              (sample_fmt_e'(format_i)),
       .code_gen_cfg_i        (gen_cfg),
       .job_valid_i           (job_valid_i),

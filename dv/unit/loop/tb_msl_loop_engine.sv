@@ -108,9 +108,12 @@ module tb_msl_loop_engine;
   bit_sync_t                       bit_sync;
   logic                            loss_of_lock;
 
+  logic loop_busy;
+
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .mem_sleep_i     (1'b0),
       .rate_k_i        (rate_k),
       .code_gen_cfg_i  ('0),
       .start_valid_i   (start_valid),
@@ -137,7 +140,8 @@ module tb_msl_loop_engine;
       .reg_rsp_o       (reg_rsp),
       .bit_sync_valid_i(bit_sync_valid),
       .bit_sync_i      (bit_sync),
-      .loss_of_lock_o  (loss_of_lock)
+      .loss_of_lock_o  (loss_of_lock),
+      .busy_o          (loop_busy)
   );
 
   // Scheduler and host model

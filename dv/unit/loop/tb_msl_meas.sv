@@ -45,14 +45,19 @@ module tb_msl_meas;
   logic          [            6:0] done_count;
   logic                            done;
 
+  logic          meas_busy;
+  sample_index_t latch_after;
+
   msl_meas u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .mem_sleep_i   (1'b0),
       .cfg_i         (cfg),
       .enable_set_i  (enable_set),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
+      .latch_after_o (latch_after),
       .latch_seq_o   (latch_seq),
       .slot_valid_i  (slot_valid),
       .slot_i        (slot),
@@ -64,7 +69,8 @@ module tb_msl_meas;
       .rec_o         (rec),
       .done_seq_o    (done_seq),
       .done_count_o  (done_count),
-      .done_o        (done)
+      .done_o        (done),
+      .busy_o        (meas_busy)
   );
 
   // Channel model
