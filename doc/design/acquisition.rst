@@ -57,6 +57,22 @@ Ports
      - in
      - 1
      - forces the unit's clock gate open
+   * - ``mem_sleep_i``
+     - in
+     - 1
+     - acquisition sleep group, to the snapshot, hypothesis and maximum RAMs
+   * - ``clk_req_o``
+     - out
+     - 1
+     - the unit needs its clock in this cycle
+   * - ``clk_en_i``
+     - in
+     - 1
+     - enable of the unit's clock gate, from the power controller
+   * - ``busy_o``
+     - out
+     - 1
+     - a search is running
    * - ``format_i``
      - in
      - ``sample_fmt_e``
@@ -143,11 +159,13 @@ engine the first turn when both wait.
 Clock and power
 ---------------
 
-The unit's clock gate is enabled while a search is busy, a register request or
-response is in flight, a code-memory read is outstanding, or reset is
-asserted. Reset keeps the clock running for the same reason as in the lane,
-so the checkers see it. The snapshot, hypothesis and maximum RAMs sleep
-whenever the engine is idle.
+The unit asks for its clock (``clk_req_o``) while a search is busy, a
+register request or response is in flight, or a code-memory read is
+outstanding. The power controller opens the gate on that request, when
+``PWR_CTRL.FORCE_CLOCKS`` is set, and during reset, so that the checkers see
+the reset at a clock edge. The snapshot, hypothesis and maximum RAMs sleep
+with the acquisition group of the power controller, which keeps them awake
+while a search runs and for 16 cycles after an acquisition register access.
 
 Capture
 -------

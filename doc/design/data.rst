@@ -76,6 +76,13 @@ seven-cycle read-to-write distance needs. No forwarding path is built.
 Nothing in the unit can stall. The DMA writer takes navigation-bit records into
 its own 8-record buffer for ring 2 and drops and counts them when it is full.
 
+The unit runs on its own gated clock. ``busy_o`` is high while any channel has
+a record between ``in_valid_i`` and ``out_valid_o``, while an output strobe or a
+register response is up, and while a channel that is idle (or every channel,
+with ``DE_CTRL.ENABLE`` clear) still has its live flag or ``CH_DATA`` set,
+because those are cleared by the clock and no record may come to do it. The
+state RAM sleeps with the tracking group (``mem_sleep_i``).
+
 Channel state
 -------------
 

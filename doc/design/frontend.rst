@@ -106,10 +106,14 @@ samples (64 words). Nothing changes when they are already aligned. The pointer
 always equals bits 15:4 of the index, and an assertion checks it.
 
 With ``write_enable_i`` low a word still advances the index and pulses
-``word_strobe_o``, but nothing is written and the RAM port stays free.
+``word_strobe_o``, but nothing is written and the RAM port stays free. The top
+level drives it low with the power controller's ``ring_write_hold``, from the
+entry to OFF until the writer reaches the block after the on block.
 
 The RAM port is given to a word write first, then to capture, then to the lane.
-Grants are combinational in the request cycle. Read data comes back exactly
+Grants are combinational in the request cycle. While ``sleep_i`` is high, and
+for ``MemWakeCycles`` (4) cycles after it falls, the port is closed: no word is
+written and neither capture nor the lane is granted. Read data comes back exactly
 ``RingReadLatency`` (2) cycles after the grant from an output register that
 both read ports share.
 

@@ -120,6 +120,29 @@ start therefore carries ``refuse`` (``loop_start_t``), and the loop engine
 passes it on as a refused Init, so the scheduler refuses it whatever the
 channel's state is by then.
 
+Power control and the rate switch
+---------------------------------
+
+Some accesses reach memories that may be asleep: CH_CMD, the code memory
+window, the loop, acquisition and data-extraction ranges, and every
+acquisition hand-off. Such an access waits in the decode stage with
+``mem_wake_req_o`` high until the power controller answers with
+``mem_awake_i``, and then goes on as usual. The decode flops are loaded again
+in every waiting cycle, so the idle check of a static field sees the channel
+as it is when the access is applied. Every other access passes at once.
+
+While ``rs_armed_i`` is high a CH_CMD start goes out with ``refuse`` set and a
+hand-off writes nothing and is refused, so both end exactly like a start of a
+busy channel. When the switch completes, ``rs_commit_i`` loads FE_RATE_K,
+MEAS_PERIOD_INT and MEAS_PERIOD_FRAC from ``rs_rate_k_i``,
+``rs_period_int_i`` and ``rs_period_frac_i``. It wins over a host write of the
+same register in that cycle. ``rs_irq_i`` and ``wake_irq_i`` are the events of
+IRQ bits 11 (RATE_SWITCH) and 12 (WAKE).
+
+``fe_enable_o`` of the host is FE_CFG.FE_ENABLE. The top-level ``fe_enable_o``
+is the power controller's version of it, which is low while the front end is
+switched off, and the stall detector counts only while that one is high.
+
 DMA writer
 ----------
 
@@ -143,6 +166,12 @@ W beats follow AW order through a four-entry queue of ring numbers. Write
 responses are matched by ``bid``. OKAY advances the ring's write index. SLVERR
 or DECERR sets HALTED and the response code and raises RING_ERROR, and later
 records for the ring are dropped until HALTED is written with one.
+
+The writer sits behind its own clock gate. ``busy_o`` is high while a record
+waits in a FIFO, a burst is being issued, written or answered, a RING_FULL or
+RING_ERROR strobe is up, or a ring register strobe arrives, and for two cycles
+after the last of these, because the occupancy pipeline needs two edges to
+catch up. The top level adds the three record valids to the gate's request.
 
 Ports added for the top
 -----------------------

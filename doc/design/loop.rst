@@ -83,6 +83,14 @@ Ports
      - out
      - 1
      - strobe for ``IRQ_STATUS.LOSS_OF_LOCK``
+   * - ``mem_sleep_i``
+     - in
+     - 1
+     - tracking sleep group, to the mailboxes and both loop-state copies
+   * - ``busy_o``
+     - out
+     - 1
+     - work inside the engine, see Clock gating
 
 Records through the loop engine
 -------------------------------
@@ -300,6 +308,11 @@ of that sequence, including the ones joined before the advance. ``done_o``
 is a strobe, and ``done_seq_o`` and ``done_count_o`` hold until the next
 completion.
 
+The latch after the current one (S', the integer part of the running sum
+plus the period) is shown on ``latch_after_o`` for the power controller. It is
+taken whole in the last preparation cycle, so during the three cycles after a
+load or advance it still shows the previous value.
+
 The unit relies on three rules of the lane and scheduler, all checked by
 assertions:
 
@@ -309,6 +322,32 @@ assertions:
   minimum period of 131,072 samples provides.
 - Marked records arrive at most every other cycle, as the loop engine sends
   them.
+
+Clock gating
+------------
+
+Both units run on their own gated clocks, and every strobe they send is a flop
+that clears on the next edge. Each ``busy_o`` therefore covers the cycles in
+which such a strobe is high as well as the work inside. The top level adds the
+input valids and the register request of the unit to the gate's request, and
+the power controller adds ``FORCE_CLOCKS`` and reset.
+
+The loop engine is busy while a record sits in the intake register, a channel
+is pending or granted, an output record, acknowledgement or loss-of-lock
+strobe is up, a start is being converted or its Init command waits, a cleared
+loop state waits for a free state RAM, or a register response is due. The rate
+table is read combinationally from flops, so the scheduler sees it with the
+clock stopped.
+
+The measurement unit is busy while the next latch is being prepared, for three
+cycles after a load or advance (the nearness pipeline restarts there), while a
+slot write, join, record or completion is under way, while a slot waits to be
+discarded, and when ``MEAS_CTRL.ENABLE`` has been cleared but the latch is
+still on. The compare against the advance threshold only runs with the clock,
+so ``msl_meas_wake`` keeps the gate open, on the ungated clock, from 67,584
+samples before the latch sample until the latch advances. It compares the
+sample index with the latch minus 67,584 in registered 32-bit halves, four
+cycles behind, which is far inside the 4,224 ring words of that distance.
 
 Verification
 ------------

@@ -974,6 +974,79 @@ int main(int argc, char** argv) {
     wait_handoff_done(6);
   }
 
+  {
+    // Accesses that reach sleeping memories wait for mem_awake_i, others go ahead
+    int wake_cycles = 0;
+    bool early = false;
+    tb.each_cycle = [&]() {
+      if (tb.dut_->mem_wake_req_o && ++wake_cycles == 20) tb.dut_->mem_awake_i = 1;
+      if (!tb.dut_->mem_awake_i && (tb.dut_->unit_req_valid_o || tb.dut_->cm_req_o || tb.dut_->start_valid_o ||
+                                    tb.dut_->stop_valid_o))
+        early = true;
+    };
+    tb.dut_->mem_awake_i = 0;
+    tb.check(tb.write(MSL_FE_STALL_LIMIT, 0x33) == MSL_RESP_OKAY && wake_cycles == 0,
+             "global write needs no wake");
+    tb.expect_read(MSL_CH_START_BLOCK(9), tb.read(MSL_CH_START_BLOCK(9)).data, "channel field read needs no wake");
+    tb.check(wake_cycles == 0, "channel field access raises no wake request");
+    tb.unit_regs[MSL_LOOP_IF] = 0x1234;
+    tb.unit_regs[MSL_DE_CTRL] = 0x1;
+    const uint32_t held[] = {MSL_LOOP_IF, MSL_ACQ_CTRL, MSL_DE_CTRL, MSL_CODE_MEM_LO(3), MSL_CH_CMD(9)};
+    for (uint32_t addr : held) {
+      tb.dut_->mem_awake_i = 0;
+      wake_cycles = 0;
+      early = false;
+      if (addr == MSL_CH_CMD(9)) {
+        tb.write(addr, MSL_CH_CMD_STOP);
+      } else {
+        tb.read(addr);
+      }
+      tb.check(wake_cycles >= 20 && !early, "access held until the memories are awake");
+    }
+    tb.each_cycle = nullptr;
+    tb.dut_->mem_awake_i = 1;
+  }
+  {
+    // Starts and hand-offs are refused while a rate switch is armed
+    const int c = 30;
+    tb.set_state(c, MSL_CH_STATE_IDLE);
+    tb.dut_->rs_armed_i = 1;
+    int refusals = tb.decisions_refused;
+    tb.check(tb.write(MSL_CH_CMD(c), MSL_CH_CMD_START) == MSL_RESP_OKAY, "start while armed answered OKAY");
+    for (int i = 0; i < 20; i++) tb.cycle();
+    tb.check(tb.last_start.chan == c && tb.last_start.refuse && tb.decisions_refused == refusals + 1,
+             "start while armed goes out refused");
+    uint32_t block = tb.read(MSL_CH_START_BLOCK(c)).data;
+    tb.handoff = random_handoff(c);
+    tb.handoff_pending = true;
+    wait_handoff_done(tb.handoff_dones + 1);
+    tb.check(tb.handoff_refused, "hand-off while armed refused");
+    tb.expect_read(MSL_CH_START_BLOCK(c), block, "refused hand-off leaves the window");
+    tb.dut_->rs_armed_i = 0;
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+  }
+  {
+    // A completed switch loads FE_RATE_K and MEAS_PERIOD, and both new interrupt bits latch
+    tb.dut_->rs_rate_k_i = 0x0431BDE8;
+    tb.dut_->rs_period_int_i = 16000000;
+    tb.dut_->rs_period_frac_i = 0x8000;
+    tb.dut_->rs_commit_i = 1;
+    tb.dut_->rs_irq_i = 1;
+    tb.cycle();
+    tb.dut_->rs_commit_i = 0;
+    tb.dut_->rs_irq_i = 0;
+    tb.expect_read(MSL_FE_RATE_K, 0x0431BDE8, "commit loads FE_RATE_K");
+    tb.expect_read(MSL_MEAS_PERIOD_INT, 16000000, "commit loads MEAS_PERIOD_INT");
+    tb.expect_read(MSL_MEAS_PERIOD_FRAC, 0x8000, "commit loads MEAS_PERIOD_FRAC");
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK, "rate switch sets IRQ bit 11");
+    tb.dut_->wake_irq_i = 1;
+    tb.cycle();
+    tb.dut_->wake_irq_i = 0;
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK | MSL_IRQ_WAKE_MASK, "wake sets IRQ bit 12");
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    tb.expect_read(MSL_IRQ_STATUS, 0, "both bits clear");
+  }
+
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
   return tb.failed ? 1 : 0;
 }
