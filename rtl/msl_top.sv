@@ -84,6 +84,8 @@ module msl_top
   logic                                                               ring_write_hold;
   logic                                                               wake_irq;
   logic                                                               fe_enable_cfg;
+  logic                                                               acq_clk_req;
+  logic                                                               acq_busy;
 
   // Rate switch hooks
   logic                                                               rs_armed;
@@ -547,7 +549,7 @@ module msl_top
   logic         acq_handoff_refused;
   logic         acq_done;
 
-  // Rate switch and power control are not built and answer every access with SLVERR
+  // The rate switch is not built and answers every access with SLVERR
   msl_reg_unit_absent u_rate_switch_regs (
       .clk_i      (core_clk_i),
       .rst_ni     (core_rst_n),
@@ -557,22 +559,45 @@ module msl_top
       .rsp_o      (unit_rsp[UnitRateSwitch])
   );
 
-  msl_reg_unit_absent u_power_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitPower]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitPower]),
-      .rsp_o      (unit_rsp[UnitPower])
-  );
+  // Power control
+  pwr_sched_t pwr_sched;
+  logic       sched_asleep;
+  logic       sched_prop_done;
+  logic       pwr_on;
 
-  // Without the power controller every gate follows its request and no memory sleeps
-  assign clk_en          = clk_req | {(NumPwrCounts - 1) {!core_rst_n}};
-  assign mem_sleep       = '0;
-  assign mem_awake       = 1'b1;
-  assign ring_write_hold = 1'b0;
-  assign wake_irq        = 1'b0;
-  assign fe_enable_o     = fe_enable_cfg;
+  // The scheduler does not put channels to sleep yet, so an off interval is only entered with
+  // every channel idle
+  assign sched_asleep    = !(|chan_active);
+  assign sched_prop_done = 1'b1;
+
+  msl_pwr u_pwr (
+      .clk_i            (core_clk_i),
+      .rst_ni           (core_rst_n),
+      .reg_req_valid_i  (unit_req_valid[UnitPower]),
+      .reg_req_i        (unit_req),
+      .reg_rsp_valid_o  (unit_rsp_valid[UnitPower]),
+      .reg_rsp_o        (unit_rsp[UnitPower]),
+      .write_block_i    (write_block),
+      .fe_enable_cfg_i  (fe_enable_cfg),
+      .fe_enable_o      (fe_enable_o),
+      .meas_enable_i    (meas_cfg.enable),
+      .latch_sample_i   (latch_sample),
+      .latch_after_i    (latch_after),
+      .acq_busy_i       (acq_busy),
+      .acq_access_i     (unit_req_valid[UnitAcq]),
+      .rs_armed_i       (rs_armed),
+      .sched_o          (pwr_sched),
+      .sched_asleep_i   (sched_asleep),
+      .sched_prop_done_i(sched_prop_done),
+      .clk_req_i        (clk_req),
+      .clk_en_o         (clk_en),
+      .mem_sleep_o      (mem_sleep),
+      .mem_wake_req_i   (mem_wake_req),
+      .mem_awake_o      (mem_awake),
+      .ring_write_hold_o(ring_write_hold),
+      .wake_irq_o       (wake_irq),
+      .on_o             (pwr_on)
+  );
 
   // Without the rate switch nothing is armed or committed
   assign rs_armed        = 1'b0;
@@ -583,9 +608,6 @@ module msl_top
   assign rs_irq          = 1'b0;
 
   // Acquisition engine, gated inside
-  logic acq_clk_req;
-  logic acq_busy;
-
   assign clk_req[PwrAcq] = acq_clk_req | acq_waking;
 
   msl_acq u_acq (
@@ -840,9 +862,10 @@ module msl_top
 
   assign unused_unit_slot = unit_req_valid[UnitNone];
 
-  logic unused_power;
+  // Power outputs that no unit takes yet
+  logic unused_pwr;
 
-  assign unused_power = ^{mem_wake_req, latch_after, acq_busy};
+  assign unused_pwr = ^{pwr_sched, pwr_on};
 
 `ifndef SYNTHESIS
   // Every loop update lands within one code period of its record: the acknowledgement comes
