@@ -84,6 +84,7 @@ module msl_top
   logic                                                               stream_clear;
   code_gen_cfg_t                                                      code_gen_cfg;
   track_cfg_t     [ NumChannels-1:0]                                  track_cfg;
+  track_pend_t    [ NumChannels-1:0]                                  track_pend;
   chan_code_cfg_t [ NumChannels-1:0]                                  code_cfg;
   logic           [ NumChannels-1:0]                                  open_loop;
   logic                                                               start_valid;
@@ -271,6 +272,18 @@ module msl_top
   logic                              out_valid;
   epoch_out_t                        out;
 
+  // Scheduler side of the duty cycle and the rate switch
+  pwr_sched_t   sched_pwr;
+  rs_sched_t    sched_rs;
+  logic         sched_mem_sleep;
+  logic         sched_asleep;
+  logic         sched_prop_done;
+  logic         sched_rs_done;
+  logic         rescale_valid;
+  logic         rescale_ready;
+  rescale_req_t rescale;
+  logic         unused_sched_power;
+
   msl_sched u_sched (
       .clk_i                 (core_clk_i),
       .rst_ni                (core_rst_n),
@@ -302,8 +315,26 @@ module msl_top
       .status_o              (chan_status),
       .active_o              (chan_active),
       .stopped_o             (chan_stopped),
-      .refused_o             (start_refused)
+      .refused_o             (start_refused),
+      .pwr_i                 (sched_pwr),
+      .asleep_o              (sched_asleep),
+      .prop_done_o           (sched_prop_done),
+      .mem_sleep_i           (sched_mem_sleep),
+      .rs_i                  (sched_rs),
+      .rs_done_o             (sched_rs_done),
+      .rescale_valid_o       (rescale_valid),
+      .rescale_ready_i       (rescale_ready),
+      .rescale_o             (rescale),
+      .track_pend_i          (track_pend)
   );
+
+  // Duty cycle and rate switch stay idle until their units are connected
+  assign sched_pwr = '0;
+  assign sched_rs = '0;
+  assign sched_mem_sleep = 1'b0;
+  assign rescale_ready = 1'b1;
+  assign unused_sched_power = ^{sched_asleep, sched_prop_done, sched_rs_done, rescale_valid,
+                                rescale};
 
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
   // code memory through it. It also runs during reset so that the lane's checkers see the
@@ -570,6 +601,7 @@ module msl_top
       .agc_done_i           (agc_done),
       .code_gen_cfg_o       (code_gen_cfg),
       .track_cfg_o          (track_cfg),
+      .track_pend_o         (track_pend),
       .code_cfg_o           (code_cfg),
       .open_loop_o          (open_loop),
       .start_valid_o        (start_valid),

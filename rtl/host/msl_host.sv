@@ -53,6 +53,7 @@ module msl_host
     // code generator and channels
     output code_gen_cfg_t                                        code_gen_cfg_o,
     output track_cfg_t     [ NumChannels-1:0]                    track_cfg_o,
+    output track_pend_t    [ NumChannels-1:0]                    track_pend_o,
     output chan_code_cfg_t [ NumChannels-1:0]                    code_cfg_o,
     output logic           [ NumChannels-1:0]                    open_loop_o,
     output logic                                                 start_valid_o,
@@ -314,6 +315,7 @@ module msl_host
       .ack_i       (ack_i),
       .data_i      (chan_data_i),
       .track_cfg_o (track_cfg_o),
+      .track_pend_o(track_pend_o),
       .code_cfg_o  (code_cfg_o),
       .open_loop_o (open_loop_o)
   );

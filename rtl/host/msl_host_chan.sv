@@ -26,6 +26,7 @@ module msl_host_chan
     input  epoch_ack_t                                      ack_i,
     input  logic           [NumChannels-1:0][ChanDataW-1:0] data_i,
     output track_cfg_t     [NumChannels-1:0]                track_cfg_o,
+    output track_pend_t    [NumChannels-1:0]                track_pend_o,
     output chan_code_cfg_t [NumChannels-1:0]                code_cfg_o,
     output logic           [NumChannels-1:0]                open_loop_o
 );
@@ -34,24 +35,28 @@ module msl_host_chan
   localparam int unsigned NumGroups = NumChannels / GroupSize;
   localparam int unsigned InGroupW = $clog2(GroupSize);
   localparam int unsigned GroupW = $clog2(NumGroups);
+  localparam int unsigned AtEpochBit = 15;
+  localparam int unsigned ApplyEpochLsb = 16;
 
   // Channel storage
-  logic       [NumChannels-1:0][  CodeSlotW-1:0] slot_q;
-  logic       [NumChannels-1:0]                  source_q;
-  logic       [NumChannels-1:0]                  open_loop_q;
-  track_cfg_t [NumChannels-1:0]                  track_q;
-  logic       [NumChannels-1:0][      LfsrW-1:0] seed1_q;
-  logic       [NumChannels-1:0][      LfsrW-1:0] seed2_q;
-  logic       [NumChannels-1:0][     BlockW-1:0] start_block_q;
-  chip_t      [NumChannels-1:0]                  code_chip_q;
-  logic       [NumChannels-1:0][ PhaseFracW-1:0] code_frac_q;
-  logic       [NumChannels-1:0][       NcoW-1:0] carr_phase_q;
-  logic       [NumChannels-1:0][           31:0] carr_freq_q;
-  logic       [NumChannels-1:0][           31:0] code_freq_q;
-  logic       [NumChannels-1:0][       NcoW-1:0] ol_code_inc_q;
-  logic       [NumChannels-1:0][       NcoW-1:0] ol_carr_inc_q;
-  logic       [NumChannels-1:0][EpochCountW-1:0] ol_epoch_q;
-  logic       [NumChannels-1:0][EpochCountW-1:0] epoch_q;
+  logic        [NumChannels-1:0][  CodeSlotW-1:0] slot_q;
+  logic        [NumChannels-1:0]                  source_q;
+  logic        [NumChannels-1:0]                  open_loop_q;
+  track_cfg_t  [NumChannels-1:0]                  track_q;
+  logic        [NumChannels-1:0][      LfsrW-1:0] seed1_q;
+  logic        [NumChannels-1:0][      LfsrW-1:0] seed2_q;
+  logic        [NumChannels-1:0][     BlockW-1:0] start_block_q;
+  chip_t       [NumChannels-1:0]                  code_chip_q;
+  logic        [NumChannels-1:0][ PhaseFracW-1:0] code_frac_q;
+  logic        [NumChannels-1:0][       NcoW-1:0] carr_phase_q;
+  logic        [NumChannels-1:0][           31:0] carr_freq_q;
+  logic        [NumChannels-1:0][           31:0] code_freq_q;
+  logic        [NumChannels-1:0][       NcoW-1:0] ol_code_inc_q;
+  logic        [NumChannels-1:0][       NcoW-1:0] ol_carr_inc_q;
+  logic        [NumChannels-1:0][EpochCountW-1:0] ol_epoch_q;
+  logic        [NumChannels-1:0][EpochCountW-1:0] epoch_q;
+  track_pend_t [NumChannels-1:0]                  pend_q;
+  gen_t        [NumChannels-1:0]                  seen_gen_q;
 
   // Host writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -59,7 +64,6 @@ module msl_host_chan
       slot_q        <= '0;
       source_q      <= '0;
       open_loop_q   <= '0;
-      track_q       <= '0;
       seed1_q       <= '0;
       seed2_q       <= '0;
       start_block_q <= '0;
@@ -78,7 +82,6 @@ module msl_host_chan
           slot_q[wr_chan_i]      <= wr_data_i[1+:CodeSlotW];
           open_loop_q[wr_chan_i] <= wr_data_i[1+CodeSlotW];
         end
-        ChTrack:      track_q[wr_chan_i] <= track_from_word(wr_data_i[TrackW-1:0]);
         ChSeeds: begin
           seed1_q[wr_chan_i] <= wr_data_i[0+:LfsrW];
           seed2_q[wr_chan_i] <= wr_data_i[LfsrW+:LfsrW];
@@ -107,6 +110,41 @@ module msl_host_chan
       code_freq_q[handoff_i.chan]   <= handoff_i.code_freq;
     end
   end
+
+  // Tracking setting in force and pending
+  // A start takes the latest written setting, so a pending one is put in force when the
+  // channel's generation moves on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q    <= '0;
+      pend_q     <= '0;
+      seen_gen_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        logic [EpochCountW-1:0] lead;
+        seen_gen_q[c] <= status_i[c].gen;
+        lead = ack_i.epoch - pend_q[c].epoch;
+        if (pend_q[c].pending && ((seen_gen_q[c] != status_i[c].gen) || (ack_valid_i
+            && (ack_i.chan == chan_t'(c)) && (ack_i.gen == status_i[c].gen)
+            && !lead[EpochCountW-1]))) begin
+          track_q[c]        <= pend_q[c].cfg;
+          pend_q[c].pending <= 1'b0;
+        end
+      end
+      if (wr_valid_i && (wr_field_i == ChTrack)) begin
+        if (wr_data_i[AtEpochBit]) begin
+          pend_q[wr_chan_i].pending <= 1'b1;
+          pend_q[wr_chan_i].epoch   <= wr_data_i[ApplyEpochLsb+:EpochCountW];
+          pend_q[wr_chan_i].cfg     <= track_from_word(wr_data_i[TrackW-1:0]);
+        end else begin
+          track_q[wr_chan_i]        <= track_from_word(wr_data_i[TrackW-1:0]);
+          pend_q[wr_chan_i].pending <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign track_pend_o = pend_q;
 
   // Last acknowledged epoch
   // Acknowledgements of an older generation are ignored so that nothing from
@@ -147,7 +185,15 @@ module msl_host_chan
         word[8]   = status_i[c].spacing_refused;
       end
       ChCfg:        word[CodeSlotW+1:0] = {open_loop_q[c], slot_q[c], source_q[c]};
-      ChTrack:      word = track_to_word(track_q[c]);
+      ChTrack: begin
+        if (pend_q[c].pending) begin
+          word                             = track_to_word(pend_q[c].cfg);
+          word[AtEpochBit]                 = 1'b1;
+          word[ApplyEpochLsb+:EpochCountW] = pend_q[c].epoch;
+        end else begin
+          word = track_to_word(track_q[c]);
+        end
+      end
       ChSeeds:      word[2*LfsrW-1:0] = {seed2_q[c], seed1_q[c]};
       ChStartBlock: word = start_block_q[c];
       ChCodeChip:   word[ChipW-1:0] = code_chip_q[c];

@@ -5,6 +5,8 @@
 // and once the lane has taken a job the winner is loaded into the job register with its
 // context read from RAM. The channel in the lane stays a candidate, and when it wins we wait
 // for its write-back and hand that context straight back instead of reading the RAM.
+// Around a duty-cycle gap or a rate switch we park channels at a fixed block and send their
+// contexts through msl_sched_prop, which moves them to the wake block or rescales them.
 `include "msl_assert.svh"
 
 module msl_sched
@@ -45,7 +47,17 @@ module msl_sched
     output chan_status_t    [NumChannels-1:0] status_o,
     output logic            [NumChannels-1:0] active_o,
     output logic            [NumChannels-1:0] stopped_o,
-    output logic                              refused_o
+    output logic                              refused_o,
+    input  pwr_sched_t                        pwr_i,
+    output logic                              asleep_o,
+    output logic                              prop_done_o,
+    input  logic                              mem_sleep_i,
+    input  rs_sched_t                         rs_i,
+    output logic                              rs_done_o,
+    output logic                              rescale_valid_o,
+    input  logic                              rescale_ready_i,
+    output rescale_req_t                      rescale_o,
+    input  track_pend_t     [NumChannels-1:0] track_pend_i
 );
 
   // Ages are write_block - next_block. 1 to ReadyLimit is schedulable, OverrunAge and above
@@ -64,6 +76,11 @@ module msl_sched
   // The tree is always built for the full channel count. A smaller build leaves the upper
   // inputs invalid, so the winner and its latency stay those of the full tree.
   localparam int unsigned TreeInputs = msl_pkg::NumChannels;
+  // Contexts in msl_sched_prop at once. Its answers take the RAM port as they arrive, so this
+  // also bounds how long they can hold off the write-back buffer.
+  localparam int unsigned PropSlots = 8;
+  localparam int unsigned PropCountW = $clog2(PropSlots + 1);
+  localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
 
   // Job register states
   localparam logic [1:0] JobEmpty = 2'd0;
@@ -72,90 +89,143 @@ module msl_sched
   localparam logic [1:0] JobFull = 2'd3;
 
   // Per-channel state
-  chan_state_e                             state_q           [NumChannels];
-  chan_state_e                             state_d           [NumChannels];
-  gen_t                                    gen_q             [NumChannels];
-  gen_t                                    gen_d             [NumChannels];
-  block_t                                  next_block_q      [NumChannels];
-  block_t                                  next_block_d      [NumChannels];
-  stop_cause_e                             cause_q           [NumChannels];
-  stop_cause_e                             cause_d           [NumChannels];
-  logic        [NumChannels-1:0]           has_epoch_q;
-  logic        [NumChannels-1:0]           has_epoch_d;
-  logic        [NumChannels-1:0]           outstanding_q;
-  logic        [NumChannels-1:0]           outstanding_d;
-  logic        [NumChannels-1:0]           refused_q;
-  logic        [NumChannels-1:0]           refused_d;
-  logic        [NumChannels-1:0]           spacing_refused_q;
-  logic        [NumChannels-1:0]           spacing_refused_d;
-  logic        [NumChannels-1:0]           in_flight_q;
-  logic        [NumChannels-1:0]           in_flight_d;
-  logic        [NumChannels-1:0]           prefetched_q;
-  logic        [NumChannels-1:0]           prefetched_d;
-  logic        [NumChannels-1:0]           stopped_d;
-  logic        [NumChannels-1:0]           stopped_q;
+  chan_state_e                              state_q             [NumChannels];
+  chan_state_e                              state_d             [NumChannels];
+  gen_t                                     gen_q               [NumChannels];
+  gen_t                                     gen_d               [NumChannels];
+  block_t                                   next_block_q        [NumChannels];
+  block_t                                   next_block_d        [NumChannels];
+  stop_cause_e                              cause_q             [NumChannels];
+  stop_cause_e                              cause_d             [NumChannels];
+  logic         [NumChannels-1:0]           has_epoch_q;
+  logic         [NumChannels-1:0]           has_epoch_d;
+  logic         [NumChannels-1:0]           outstanding_q;
+  logic         [NumChannels-1:0]           outstanding_d;
+  logic         [NumChannels-1:0]           refused_q;
+  logic         [NumChannels-1:0]           refused_d;
+  logic         [NumChannels-1:0]           spacing_refused_q;
+  logic         [NumChannels-1:0]           spacing_refused_d;
+  logic         [NumChannels-1:0]           in_flight_q;
+  logic         [NumChannels-1:0]           in_flight_d;
+  logic         [NumChannels-1:0]           prefetched_q;
+  logic         [NumChannels-1:0]           prefetched_d;
+  logic         [NumChannels-1:0]           stopped_d;
+  logic         [NumChannels-1:0]           stopped_q;
+  logic         [NumChannels-1:0]           woken_q;
+  logic         [NumChannels-1:0]           woken_d;
+  logic         [NumChannels-1:0]           prop_busy_q;
+  logic         [NumChannels-1:0]           prop_busy_d;
+  logic         [NumChannels-1:0]           rescaled_q;
+  logic         [NumChannels-1:0]           rescaled_d;
+  logic         [NumChannels-1:0]           loop_told_q;
+  logic         [NumChannels-1:0]           loop_told_d;
+  logic         [NumChannels-1:0]           switched;
+
+  // Sleep and rescale holds
+  logic         [NumChannels-1:0]           quiet;
+  logic         [NumChannels-1:0]           sleep_hold;
+  logic         [NumChannels-1:0]           rescale_hold;
+  logic         [NumChannels-1:0]           sleep_hold_q;
+  logic         [NumChannels-1:0]           rescale_hold_q;
+  logic         [NumChannels-1:0]           go_sleep;
+  logic                                     pwr_sleep_q;
+  block_t                                   pwr_off_block_q;
+  logic                                     rs_go_q;
+  block_t                                   rs_block_q;
+  logic                                     hold_edge;
 
   // Candidates and pick
-  logic        [NumChannels-1:0]           eligible_d;
-  logic        [NumChannels-1:0]           eligible_q;
-  logic        [NumChannels-1:0]           overrun_d;
-  logic        [NumChannels-1:0][AgeW-1:0] age_d;
-  logic        [NumChannels-1:0]           overrun_q;
-  logic        [NumChannels-1:0][AgeW-1:0] age_q;
-  logic        [ TreeInputs-1:0]           tree_valid;
-  logic        [ TreeInputs-1:0][AgeW-1:0] tree_age;
-  logic                                    pick_valid;
-  chan_t                                   pick_chan;
-  logic        [       AgeW-1:0]           pick_age;
-  logic                                    pick_live;
-  logic                                    can_pick;
-  logic                                    commit_read;
-  logic                                    commit_wait;
-  logic                                    forward_hit;
-  logic        [    SettleW-1:0]           settle_q;
-  logic        [PickLatency-1:0]           recent_start_q;
-  chan_t                                   recent_chan_q     [PickLatency];
-  logic                                    pick_restarted;
+  logic         [NumChannels-1:0]           eligible_d;
+  logic         [NumChannels-1:0]           eligible_q;
+  logic         [NumChannels-1:0]           overrun_d;
+  logic         [NumChannels-1:0][AgeW-1:0] age_d;
+  logic         [NumChannels-1:0]           overrun_q;
+  logic         [NumChannels-1:0][AgeW-1:0] age_q;
+  logic         [ TreeInputs-1:0]           tree_valid;
+  logic         [ TreeInputs-1:0][AgeW-1:0] tree_age;
+  logic                                     pick_valid;
+  chan_t                                    pick_chan;
+  logic         [       AgeW-1:0]           pick_age;
+  logic                                     pick_live;
+  logic                                     can_pick;
+  logic                                     commit_read;
+  logic                                     commit_wait;
+  logic                                     forward_hit;
+  logic         [    SettleW-1:0]           settle_q;
+  logic         [PickLatency-1:0]           recent_start_q;
+  chan_t                                    recent_chan_q       [PickLatency];
+  logic                                     pick_restarted;
 
   // Job register
-  logic        [            1:0]           job_state_q;
-  lane_job_t                               job_q;
-  logic                                    job_take;
-  logic                                    wait_done;
-  logic                                    wait_ok;
-  logic                                    abort;
+  logic         [            1:0]           job_state_q;
+  lane_job_t                                job_q;
+  logic                                     job_take;
+  logic                                     wait_done;
+  logic                                     wait_ok;
+  logic                                     abort;
 
   // Events after the generation check
-  logic                                    wb_accept;
-  logic                                    rec_accept;
-  logic                                    ack_accept;
-  logic                                    host_stop;
-  logic                                    spacing_accept;
+  logic                                     wb_accept;
+  logic                                     rec_accept;
+  logic                                     ack_accept;
+  logic                                     host_stop;
+  logic                                     spacing_accept;
 
   // Context write buffer and command stage
-  logic                                    wb_pending_q;
-  chan_t                                   wb_pending_chan_q;
-  context_t                                wb_pending_ctx_q;
-  logic                                    cmd_pending_q;
-  sched_cmd_t                              cmd_q;
-  logic                                    cmd_apply;
-  logic                                    cmd_is_init;
-  logic                                    init_accept;
-  logic                                    init_refuse;
-  logic                                    init_has_epoch;
-  context_t                                init_ctx;
+  logic                                     wb_pending_q;
+  chan_t                                    wb_pending_chan_q;
+  context_t                                 wb_pending_ctx_q;
+  logic                                     cmd_pending_q;
+  sched_cmd_t                               cmd_q;
+  logic                                     cmd_apply;
+  logic                                     cmd_is_init;
+  logic                                     init_accept;
+  logic                                     init_refuse;
+  logic                                     init_has_epoch;
+  context_t                                 init_ctx;
+
+  // Propagation and rescale requests
+  logic         [NumChannels-1:0]           wake_skip;
+  logic         [NumChannels-1:0]           prop_cand;
+  logic                                     prop_sel_valid_q;
+  chan_t                                    prop_sel_chan_q;
+  logic                                     prop_read;
+  logic                                     prop_rd_valid_q;
+  prop_mode_e                               prop_rd_mode_q;
+  chan_t                                    prop_rd_chan_q;
+  gen_t                                     prop_rd_gen_q;
+  logic         [PropBlocksW-1:0]           prop_rd_blocks_q;
+  logic                                     prop_rd_dead_q;
+  logic         [ PropCountW-1:0]           prop_count_q;
+  logic                                     prop_req_valid;
+  prop_req_t                                prop_req;
+  logic                                     prop_rsp_valid;
+  prop_rsp_t                                prop_rsp;
+  logic                                     prop_write;
+  logic                                     prop_write_wake;
+  logic                                     prop_write_rescale;
+  logic                                     rescale_valid_q;
+  rescale_req_t                             rescale_q;
+  logic                                     rescale_take;
+  logic                                     rescale_took_q;
+  chan_t                                    rescale_took_chan_q;
+  logic                                     pick_rescaled_late;
+  logic         [ WakeCountW-1:0]           mem_wake_q;
+  logic                                     ram_awake;
+  track_pend_t                              job_pend_q;
+  logic                                     job_boundary_q;
 
   // Context RAM port
-  logic                                    ram_read;
-  logic                                    ram_write_wb;
-  logic                                    ram_ce;
-  logic                                    ram_we;
-  chan_t                                   ram_addr;
-  context_t                                ram_wdata;
-  context_t                                ram_rdata;
+  logic                                     ram_read;
+  logic                                     ram_write_wb;
+  logic                                     ram_ce;
+  logic                                     ram_we;
+  chan_t                                    ram_addr;
+  context_t                                 ram_wdata;
+  context_t                                 ram_rdata;
 
   // Event fields the scheduler does not read
-  logic                                    unused_events;
+  logic                                     unused_events;
   assign unused_events = ^{wb_i.next_epoch, rec_i.epoch, rec_i.acc, rec_i.cfg, rec_i.cfg_changed,
                            rec_i.latch_marker, ack_i.epoch};
 
@@ -165,7 +235,8 @@ module msl_sched
       && (rec_i.gen == gen_q[rec_i.chan]);
   assign ack_accept = ack_valid_i && (state_q[ack_i.chan] != ChIdle)
       && (ack_i.gen == gen_q[ack_i.chan]);
-  assign host_stop = stop_valid_i && (state_q[stop_chan_i] == ChActive);
+  assign host_stop = stop_valid_i
+      && ((state_q[stop_chan_i] == ChActive) || (state_q[stop_chan_i] == ChSleeping));
   assign spacing_accept = spacing_refused_i && (state_q[spacing_refused_chan_i] != ChIdle);
   assign job_take = job_valid_o && job_ready_i;
 
@@ -176,6 +247,47 @@ module msl_sched
 
   assign stream_age       = write_block_i - stream_start_block_i;
   assign stream_age_limit = (stream_age[BlockW-1:AgeW] == '0) ? stream_age[AgeW-1:0] : '1;
+
+  // Sleep and rescale holds
+  // A channel is parked at or after Boff while the sequencer sleeps, and at or after B until it
+  // has been switched while the rate switch goes.
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      block_t to_off;
+      block_t to_switch;
+      to_off = next_block_q[chan] - pwr_i.off_block;
+      to_switch = next_block_q[chan] - rs_i.block;
+      quiet[chan] = !in_flight_q[chan] && !prefetched_q[chan] && !outstanding_q[chan];
+      switched[chan] = rescaled_q[chan] && loop_told_q[chan];
+      sleep_hold[chan] = pwr_i.sleep && !to_off[BlockW-1];
+      rescale_hold[chan] = rs_i.go && !switched[chan] && !to_switch[BlockW-1];
+      go_sleep[chan]     = (state_q[chan] == ChActive) && sleep_hold[chan] && quiet[chan]
+          && !prop_busy_q[chan];
+    end
+  end
+
+  // The live check of the winner reads the holds one cycle late, so no winner is taken in the
+  // cycle a hold starts or moves to another block.
+  assign hold_edge = (pwr_i.sleep && !(pwr_sleep_q && (pwr_off_block_q == pwr_i.off_block)))
+      || (rs_i.go && !(rs_go_q && (rs_block_q == rs_i.block)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_hold_q    <= '0;
+      rescale_hold_q  <= '0;
+      pwr_sleep_q     <= 1'b0;
+      pwr_off_block_q <= '0;
+      rs_go_q         <= 1'b0;
+      rs_block_q      <= '0;
+    end else begin
+      sleep_hold_q    <= sleep_hold;
+      rescale_hold_q  <= rescale_hold;
+      pwr_sleep_q     <= pwr_i.sleep;
+      pwr_off_block_q <= pwr_i.off_block;
+      rs_go_q         <= rs_i.go;
+      rs_block_q      <= rs_i.block;
+    end
+  end
 
   // Candidate ages and eligibility
   always_comb begin
@@ -192,8 +304,9 @@ module msl_sched
       active = (state_q[chan] == ChActive);
       // The record rule of a channel in the lane is settled when its write-back arrives
       eligible_d[chan] = active && ready && !prefetched_q[chan]
+          && !sleep_hold[chan] && !rescale_hold[chan]
           && (in_flight_q[chan] || !(has_epoch_q[chan] && outstanding_q[chan]));
-      overrun_d[chan] = active && late;
+      overrun_d[chan] = active && late && !sleep_hold[chan];
       age_d[chan] = age[AgeW-1:0];
     end
   end
@@ -262,7 +375,8 @@ module msl_sched
     outstanding_now = outstanding_q[pick_chan] || (rec_accept && (rec_i.chan == pick_chan));
     pick_live = pick_valid && eligible_q[pick_chan] && !overrun_q[pick_chan]
         && (state_q[pick_chan] == ChActive) && !prefetched_q[pick_chan] && !pick_restarted
-        && !break_i && !(stop_valid_i && (stop_chan_i == pick_chan));
+        && !break_i && !(stop_valid_i && (stop_chan_i == pick_chan))
+        && !sleep_hold_q[pick_chan] && !rescale_hold_q[pick_chan] && !hold_edge;
     if (in_flight_q[pick_chan]) begin
       // A write-back in this cycle would be missed by the wait state
       pick_live = pick_live && !(wb_valid_i && (wb_i.chan == pick_chan));
@@ -271,7 +385,8 @@ module msl_sched
     end
   end
 
-  assign can_pick    = (job_state_q == JobEmpty) && (settle_q == '0) && pick_live;
+  assign can_pick    = (job_state_q == JobEmpty) && (settle_q == '0) && pick_live && ram_awake
+      && !prop_write;
   assign commit_wait = can_pick && in_flight_q[pick_chan];
   assign forward_hit = wb_pending_q && (wb_pending_chan_q == pick_chan);
   assign commit_read = can_pick && !in_flight_q[pick_chan];
@@ -294,9 +409,11 @@ module msl_sched
   // Job register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_state_q <= JobEmpty;
-      job_q       <= '0;
-      settle_q    <= '0;
+      job_state_q    <= JobEmpty;
+      job_q          <= '0;
+      job_pend_q     <= '0;
+      job_boundary_q <= 1'b0;
+      settle_q       <= '0;
     end else begin
       if (job_take || abort) begin
         settle_q <= SettleW'(SettleCycles);
@@ -311,6 +428,8 @@ module msl_sched
             job_q.gen      <= gen_q[pick_chan];
             job_q.block    <= next_block_q[pick_chan];
             job_q.cfg_host <= track_cfg_i[pick_chan];
+            job_pend_q     <= track_pend_i[pick_chan];
+            job_boundary_q <= has_epoch_q[pick_chan];
             job_q.code_cfg <= code_cfg_i[pick_chan];
             job_q.rates    <= rate_rd_data_i;
             if (commit_wait) begin
@@ -332,6 +451,8 @@ module msl_sched
             if (wait_ok) begin
               job_q.ctx      <= wb_i.ctx;
               job_q.cfg_host <= track_cfg_i[job_q.chan];
+              job_pend_q     <= track_pend_i[job_q.chan];
+              job_boundary_q <= wb_i.next_has_epoch;
               job_q.code_cfg <= code_cfg_i[job_q.chan];
               job_q.rates    <= rate_rd_data_i;
               job_state_q    <= JobFull;
@@ -350,14 +471,27 @@ module msl_sched
   end
 
   assign job_valid_o = (job_state_q == JobFull);
-  assign job_o = job_q;
+
+  // Pending CH_TRACK setting
+  // A block whose prompt boundary m lies at or after the pending epoch, in 16-bit modular
+  // order, gets the pending setting. m is the epoch the lane gives the boundary.
+  always_comb begin
+    logic [EpochCountW-1:0] boundary_epoch;
+    logic [EpochCountW-1:0] lead;
+    boundary_epoch = job_q.ctx.epoch_count + EpochCountW'(!job_q.ctx.prompt_behind);
+    lead           = boundary_epoch - job_pend_q.epoch;
+    job_o          = job_q;
+    if (job_boundary_q && job_pend_q.pending && !lead[EpochCountW-1]) begin
+      job_o.cfg_host = job_pend_q.cfg;
+    end
+  end
 
   // Command stage
-  assign cmd_ready_o = !cmd_pending_q;
-  assign cmd_apply = cmd_pending_q && !ram_read && !wb_pending_q;
+  assign cmd_ready_o = !cmd_pending_q && ram_awake;
+  assign cmd_apply = cmd_pending_q && ram_awake && !ram_read && !wb_pending_q && !prop_write;
   assign cmd_is_init = (cmd_q.op == SchedCmdInit);
   assign init_refuse = cmd_apply && cmd_is_init && (cmd_q.refuse
-      || (state_q[cmd_q.chan] != ChIdle) || stream_break_i || break_i);
+      || (state_q[cmd_q.chan] != ChIdle) || stream_break_i || break_i || rs_i.armed);
   assign init_accept = cmd_apply && cmd_is_init && !init_refuse;
   assign init_ctx = context_init(cmd_q);
 
@@ -397,13 +531,184 @@ module msl_sched
     end
   end
 
-  // Context RAM port: pick read, then write-back, then Init
-  assign ram_read     = commit_read && !forward_hit;
-  assign ram_write_wb = wb_pending_q && !ram_read;
-  assign ram_ce       = ram_read || ram_write_wb || init_accept;
-  assign ram_we       = !ram_read;
-  assign ram_addr     = ram_read ? pick_chan : (ram_write_wb ? wb_pending_chan_q : cmd_q.chan);
-  assign ram_wdata    = ram_write_wb ? wb_pending_ctx_q : init_ctx;
+  // Memory wake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_wake_q <= '0;
+    end else if (mem_sleep_i) begin
+      mem_wake_q <= WakeCountW'(MemWakeCycles);
+    end else if (mem_wake_q != '0) begin
+      mem_wake_q <= mem_wake_q - WakeCountW'(1);
+    end
+  end
+
+  assign ram_awake = !mem_sleep_i && (mem_wake_q == '0);
+
+  // Propagation and rescale candidates
+  // A sleeping channel already at or past the wake block needs no propagation.
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      block_t to_wake;
+      logic   wake_due;
+      logic   rescale_due;
+      to_wake = pwr_i.wake_block - next_block_q[chan];
+      wake_due = pwr_i.propagate && (state_q[chan] == ChSleeping) && !woken_q[chan]
+          && !prop_busy_q[chan];
+      rescale_due = rescale_hold[chan] && !sleep_hold[chan] && (state_q[chan] == ChActive)
+          && quiet[chan]
+          && !prop_busy_q[chan] && !rescaled_q[chan] && !loop_told_q[chan];
+      wake_skip[chan] = wake_due && (to_wake[BlockW-1] || (to_wake == '0));
+      prop_cand[chan] = (wake_due && !wake_skip[chan]) || rescale_due;
+    end
+  end
+
+  // Lowest candidate, registered, leaving out the one read in this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_sel_valid_q <= 1'b0;
+      prop_sel_chan_q  <= '0;
+    end else begin
+      logic [NumChannels-1:0] pool;
+      pool = prop_cand;
+      if (prop_read) begin
+        pool[prop_sel_chan_q] = 1'b0;
+      end
+      prop_sel_valid_q <= 1'b0;
+      prop_sel_chan_q  <= '0;
+      for (int chan = NumChannels - 1; chan >= 0; chan--) begin
+        if (pool[chan]) begin
+          prop_sel_valid_q <= 1'b1;
+          prop_sel_chan_q  <= chan_t'(chan);
+        end
+      end
+    end
+  end
+
+  // A rescale also sends its request to the loop engine, so it waits for that register
+  assign prop_read = prop_sel_valid_q && prop_cand[prop_sel_chan_q] && ram_awake && !ram_read
+      && !ram_write_wb && !init_accept && !prop_write && (prop_count_q < PropCountW'(PropSlots))
+      && ((state_q[prop_sel_chan_q] == ChSleeping) || !rescale_valid_q || rescale_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_rd_valid_q  <= 1'b0;
+      prop_rd_mode_q   <= PropWake;
+      prop_rd_chan_q   <= '0;
+      prop_rd_gen_q    <= '0;
+      prop_rd_blocks_q <= '0;
+      prop_rd_dead_q   <= 1'b0;
+    end else begin
+      prop_rd_valid_q <= prop_read;
+      if (prop_read) begin
+        prop_rd_chan_q <= prop_sel_chan_q;
+        prop_rd_gen_q  <= gen_q[prop_sel_chan_q];
+        if (state_q[prop_sel_chan_q] == ChSleeping) begin
+          prop_rd_mode_q   <= PropWake;
+          prop_rd_blocks_q <= PropBlocksW'(pwr_i.wake_block - next_block_q[prop_sel_chan_q]);
+          prop_rd_dead_q   <= 1'b0;
+        end else begin
+          prop_rd_mode_q   <= PropRescale;
+          prop_rd_blocks_q <= '0;
+          prop_rd_dead_q   <= (next_block_q[prop_sel_chan_q] == rs_i.block);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    prop_req_valid        = prop_rd_valid_q;
+    prop_req.mode         = prop_rd_mode_q;
+    prop_req.chan         = prop_rd_chan_q;
+    prop_req.gen          = prop_rd_gen_q;
+    prop_req.ctx          = ram_rdata;
+    prop_req.blocks       = prop_rd_blocks_q;
+    prop_req.dead_advance = prop_rd_dead_q;
+  end
+
+  msl_sched_prop u_prop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (prop_req_valid),
+      .req_i        (prop_req),
+      .code_length_i(code_length_i),
+      .scale_i      (rs_i.scale),
+      .rsp_valid_o  (prop_rsp_valid),
+      .rsp_o        (prop_rsp)
+  );
+
+  // Answers are written as they arrive. One of a channel stopped in the meantime is dropped.
+  assign prop_write_wake = prop_rsp_valid && prop_busy_q[prop_rsp.chan]
+      && (prop_rsp.gen == gen_q[prop_rsp.chan]) && (state_q[prop_rsp.chan] == ChSleeping);
+  assign prop_write_rescale = prop_rsp_valid && prop_busy_q[prop_rsp.chan]
+      && (prop_rsp.gen == gen_q[prop_rsp.chan]) && (state_q[prop_rsp.chan] == ChActive);
+  assign prop_write = prop_write_wake || prop_write_rescale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_count_q <= '0;
+    end else if (prop_read && !prop_rsp_valid) begin
+      prop_count_q <= prop_count_q + PropCountW'(1);
+    end else if (!prop_read && prop_rsp_valid) begin
+      prop_count_q <= prop_count_q - PropCountW'(1);
+    end
+  end
+
+  // Loop-engine rescale request
+  assign rescale_take = rescale_valid_q && rescale_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescale_valid_q <= 1'b0;
+      rescale_q       <= '0;
+    end else if (prop_read && (state_q[prop_sel_chan_q] == ChActive)) begin
+      rescale_valid_q <= 1'b1;
+      rescale_q.chan  <= prop_sel_chan_q;
+      rescale_q.gen   <= gen_q[prop_sel_chan_q];
+    end else if (rescale_take) begin
+      rescale_valid_q <= 1'b0;
+    end
+  end
+
+  assign rescale_valid_o = rescale_valid_q;
+  assign rescale_o       = rescale_q;
+
+  // Last loop-engine handshake, for the commit rule
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescale_took_q      <= 1'b0;
+      rescale_took_chan_q <= '0;
+    end else begin
+      rescale_took_q      <= rescale_take;
+      rescale_took_chan_q <= rescale_q.chan;
+    end
+  end
+
+  assign pick_rescaled_late = (rescale_take && (rescale_q.chan == pick_chan))
+      || (rescale_took_q && (rescale_took_chan_q == pick_chan));
+
+  // Context RAM port: answers of msl_sched_prop, pick read, write-back, Init, propagation read
+  assign ram_read = commit_read && !forward_hit;
+  assign ram_write_wb = wb_pending_q && ram_awake && !ram_read && !prop_write;
+  assign ram_ce = prop_write || ram_read || ram_write_wb || init_accept || prop_read;
+  assign ram_we = !(ram_read || prop_read);
+  always_comb begin
+    if (prop_write) begin
+      ram_addr  = prop_rsp.chan;
+      ram_wdata = prop_rsp.ctx;
+    end else if (ram_read) begin
+      ram_addr  = pick_chan;
+      ram_wdata = init_ctx;
+    end else if (ram_write_wb) begin
+      ram_addr  = wb_pending_chan_q;
+      ram_wdata = wb_pending_ctx_q;
+    end else if (init_accept) begin
+      ram_addr  = cmd_q.chan;
+      ram_wdata = init_ctx;
+    end else begin
+      ram_addr  = prop_sel_chan_q;
+      ram_wdata = init_ctx;
+    end
+  end
 
   msl_ram_1p #(
       .DEPTH(NumChannels),
@@ -412,7 +717,7 @@ module msl_sched
   ) u_ctx_low (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .sleep_i(1'b0),
+      .sleep_i(mem_sleep_i),
       .ce_i   (ram_ce),
       .we_i   (ram_we),
       .addr_i (ram_addr[RamAddrW-1:0]),
@@ -427,7 +732,7 @@ module msl_sched
   ) u_ctx_high (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .sleep_i(1'b0),
+      .sleep_i(mem_sleep_i),
       .ce_i   (ram_ce),
       .we_i   (ram_we),
       .addr_i (ram_addr[RamAddrW-1:0]),
@@ -449,6 +754,10 @@ module msl_sched
       in_flight_d[chan]       = in_flight_q[chan];
       prefetched_d[chan]      = prefetched_q[chan];
       stopped_d[chan]         = 1'b0;
+      woken_d[chan]           = woken_q[chan];
+      prop_busy_d[chan]       = prop_busy_q[chan];
+      rescaled_d[chan]        = rescaled_q[chan] && rs_i.go;
+      loop_told_d[chan]       = loop_told_q[chan] && rs_i.go;
 
       // Start
       if (init_accept && (cmd_q.chan == chan_t'(chan))) begin
@@ -459,6 +768,9 @@ module msl_sched
         outstanding_d[chan]     = 1'b0;
         refused_d[chan]         = 1'b0;
         spacing_refused_d[chan] = 1'b0;
+        woken_d[chan]           = 1'b0;
+        rescaled_d[chan]        = 1'b0;
+        loop_told_d[chan]       = 1'b0;
       end
       if (init_refuse && (cmd_q.chan == chan_t'(chan))) begin
         refused_d[chan] = 1'b1;
@@ -480,6 +792,30 @@ module msl_sched
       if (wb_accept && (wb_i.chan == chan_t'(chan))) begin
         in_flight_d[chan] = 1'b0;
         has_epoch_d[chan] = wb_i.next_has_epoch;
+      end
+
+      // Propagation and rescale
+      if (prop_read && (prop_sel_chan_q == chan_t'(chan))) begin
+        prop_busy_d[chan] = 1'b1;
+      end
+      if (prop_rsp_valid && (prop_rsp.chan == chan_t'(chan))) begin
+        prop_busy_d[chan] = 1'b0;
+      end
+      if (prop_write_wake && (prop_rsp.chan == chan_t'(chan))) begin
+        woken_d[chan]      = 1'b1;
+        next_block_d[chan] = pwr_i.wake_block;
+        has_epoch_d[chan]  = prop_rsp.has_epoch;
+      end
+      if (prop_write_rescale && (prop_rsp.chan == chan_t'(chan))) begin
+        rescaled_d[chan]  = 1'b1;
+        has_epoch_d[chan] = prop_rsp.has_epoch;
+      end
+      if (wake_skip[chan]) begin
+        woken_d[chan] = 1'b1;
+      end
+      if (rescale_take && (rescale_q.chan == chan_t'(chan)) && (rescale_q.gen == gen_q[chan])
+          && (state_q[chan] == ChActive)) begin
+        loop_told_d[chan] = 1'b1;
       end
 
       // Records and acknowledgements
@@ -505,9 +841,13 @@ module msl_sched
       end else if (host_stop && (stop_chan_i == chan_t'(chan))) begin
         state_d[chan] = ChStopping;
         cause_d[chan] = StopHost;
-      end else if ((state_q[chan] == ChStopping) && !in_flight_q[chan] && !prefetched_q[chan]
-          && !outstanding_q[chan]) begin
+      end else if ((state_q[chan] == ChStopping) && quiet[chan] && !prop_busy_q[chan]) begin
         state_d[chan] = ChIdle;
+      end else if (go_sleep[chan]) begin
+        state_d[chan] = ChSleeping;
+      end else if ((state_q[chan] == ChSleeping) && woken_q[chan] && !pwr_i.sleep) begin
+        state_d[chan] = ChActive;
+        woken_d[chan] = 1'b0;
       end
     end
   end
@@ -527,6 +867,10 @@ module msl_sched
       in_flight_q       <= '0;
       prefetched_q      <= '0;
       stopped_q         <= '0;
+      woken_q           <= '0;
+      prop_busy_q       <= '0;
+      rescaled_q        <= '0;
+      loop_told_q       <= '0;
       refused_o         <= 1'b0;
     end else begin
       state_q           <= state_d;
@@ -540,6 +884,10 @@ module msl_sched
       in_flight_q       <= in_flight_d;
       prefetched_q      <= prefetched_d;
       stopped_q         <= stopped_d;
+      woken_q           <= woken_d;
+      prop_busy_q       <= prop_busy_d;
+      rescaled_q        <= rescaled_d;
+      loop_told_q       <= loop_told_d;
       refused_o         <= init_refuse;
     end
   end
@@ -558,6 +906,34 @@ module msl_sched
 
   assign stopped_o = stopped_q;
 
+  // Sleep, wake and switch status
+  // Prop_done also waits for a channel that is still to go to sleep, such as one started
+  // while the others are being propagated.
+  always_comb begin
+    logic settled;
+    logic propagated;
+    logic rescaled_all;
+    settled      = !cmd_pending_q && !cmd_valid_i && !wb_pending_q && (job_state_q == JobEmpty)
+        && (in_flight_q == '0) && (prop_busy_q == '0) && !prop_rd_valid_q;
+    propagated = (prop_busy_q == '0);
+    rescaled_all = 1'b1;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if ((state_q[chan] != ChIdle) && (state_q[chan] != ChSleeping)) begin
+        settled = 1'b0;
+      end
+      if (((state_q[chan] == ChSleeping) && !woken_q[chan])
+          || ((state_q[chan] == ChActive) && sleep_hold[chan])) begin
+        propagated = 1'b0;
+      end
+      if ((state_q[chan] == ChActive) && !switched[chan]) begin
+        rescaled_all = 1'b0;
+      end
+    end
+    asleep_o    = settled;
+    prop_done_o = propagated;
+    rs_done_o   = rs_i.go && rescaled_all;
+  end
+
   // Assertions
   `MSL_ASSERT_HANDSHAKE(JobHandshake, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(CmdHandshake, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
@@ -570,7 +946,13 @@ module msl_sched
       CurrentWriteBack,
       wb_valid_i && (state_q[wb_i.chan] != ChIdle) && (wb_i.gen == gen_q[wb_i.chan]) |-> in_flight_q[wb_i.chan],
       clk_i, rst_ni)
-  `MSL_ASSERT_ONEHOT0(RamPortOnce, {init_accept, ram_read, ram_write_wb}, clk_i, rst_ni)
+  `MSL_ASSERT_ONEHOT0(RamPortOnce, {init_accept, ram_read, ram_write_wb, prop_write, prop_read},
+                      clk_i, rst_ni)
+  `MSL_ASSERT(RamAwake, ram_ce |-> ram_awake, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(RescaleHandshake, rescale_valid_o, rescale_ready_i, rescale_o, clk_i,
+                        rst_ni)
+  `MSL_ASSERT(PropSlotsKept, prop_count_q <= PropCountW'(PropSlots), clk_i, rst_ni)
+  `MSL_ASSERT(PropAnswerExpected, prop_rsp_valid |-> prop_busy_q[prop_rsp.chan], clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(JobValidKnown, job_valid_o, clk_i, rst_ni)
   `MSL_ASSERT(PickAgeReady, pick_valid |-> (pick_age != '0) && (pick_age <= AgeW'(ReadyLimit)),
               clk_i, rst_ni)
@@ -596,9 +978,21 @@ module msl_sched
               clk_i, rst_ni)
   `MSL_ASSERT(SettleBound, settle_q <= SettleW'(SettleCycles), clk_i, rst_ni)
 
+  `MSL_ASSERT(NeverPickSleeping, can_pick |-> (state_q[pick_chan] != ChSleeping), clk_i, rst_ni)
+  `MSL_ASSERT(NeverPickHeld, can_pick |-> !sleep_hold[pick_chan] && !rescale_hold[pick_chan],
+              clk_i, rst_ni)
+  `MSL_ASSERT(RescaleAged, can_pick |-> !pick_rescaled_late, clk_i, rst_ni)
+  `MSL_ASSERT(
+      PropReadOnlyParked,
+      prop_read |-> ((state_q[prop_sel_chan_q] == ChSleeping) && pwr_i.propagate) || ((state_q[prop_sel_chan_q] == ChActive) && rescale_hold[prop_sel_chan_q] && quiet[prop_sel_chan_q]),
+      clk_i, rst_ni)
+
   for (genvar chan = 0; chan < NumChannels; chan++) begin : gen_chan_checks
-    `MSL_ASSERT(NeverSleeping, state_q[chan] != ChSleeping, clk_i, rst_ni)
+    `MSL_ASSERT(SleepingNotInLane,
+                (state_q[chan] == ChSleeping) |-> !in_flight_q[chan] && !prefetched_q[chan], clk_i,
+                rst_ni)
     `MSL_ASSERT(InFlightNotIdle, in_flight_q[chan] |-> (state_q[chan] != ChIdle), clk_i, rst_ni)
+    `MSL_ASSERT(IdleNotBusy, (state_q[chan] == ChIdle) |-> !prop_busy_q[chan], clk_i, rst_ni)
   end
 
   // Pick history, kept in simulation and in the formal build
@@ -661,6 +1055,9 @@ module msl_sched
     if (init_accept) begin
       shadow_q[cmd_q.chan] <= init_ctx;
     end
+    if (prop_write) begin
+      shadow_q[prop_rsp.chan] <= prop_rsp.ctx;
+    end
   end
 
   `MSL_ASSERT(ForwardMatchesRam, job_valid_o |-> (job_o.ctx == shadow_q[job_o.chan]), clk_i, rst_ni)
@@ -692,6 +1089,14 @@ module msl_sched
         assert (state_q[pick_chan] == ChActive);
         assert (state_d[pick_chan] == ChActive);
         assert (!prefetched_q[pick_chan]);
+        assert (state_q[pick_chan] != ChSleeping);
+        assert (!sleep_hold[pick_chan] && !rescale_hold[pick_chan]);
+        assert (!pick_rescaled_late);
+      end
+      if (prop_read) begin
+        assert (((state_q[prop_sel_chan_q] == ChSleeping) && pwr_i.propagate)
+            || ((state_q[prop_sel_chan_q] == ChActive) && rescale_hold[prop_sel_chan_q]
+            && quiet[prop_sel_chan_q]));
       end
       if (ram_read) begin
         assert (state_q[pick_chan] == ChActive);
@@ -740,7 +1145,9 @@ module msl_sched
         assert ((job_state_q == JobWait) == in_flight_q[job_q.chan]);
       end
       for (int chan = 0; chan < NumChannels; chan++) begin
-        assert (state_q[chan] != ChSleeping);
+        if (state_q[chan] == ChSleeping) begin
+          assert (!in_flight_q[chan] && !prefetched_q[chan]);
+        end
         if (in_flight_q[chan]) begin
           assert (state_q[chan] != ChIdle);
         end

@@ -25,7 +25,8 @@ module tb_msl_sched;
   typedef enum int {
     TbIdle,
     TbActive,
-    TbStopping
+    TbStopping,
+    TbSleeping
   } tb_state_e;
 
   typedef struct {
@@ -65,6 +66,16 @@ module tb_msl_sched;
   logic            [NumChannels-1:0] active;
   logic            [NumChannels-1:0] stopped;
   logic                              refused;
+  pwr_sched_t                        pwr;
+  logic                              asleep;
+  logic                              prop_done;
+  logic                              mem_sleep;
+  rs_sched_t                         rs;
+  logic                              rs_done;
+  logic                              rescale_valid;
+  logic                              rescale_ready;
+  rescale_req_t                      rescale;
+  track_pend_t     [NumChannels-1:0] track_pend;
 
   always #1 clk = ~clk;
 
@@ -99,7 +110,17 @@ module tb_msl_sched;
       .status_o              (status),
       .active_o              (active),
       .stopped_o             (stopped),
-      .refused_o             (refused)
+      .refused_o             (refused),
+      .pwr_i                 (pwr),
+      .asleep_o              (asleep),
+      .prop_done_o           (prop_done),
+      .mem_sleep_i           (mem_sleep),
+      .rs_i                  (rs),
+      .rs_done_o             (rs_done),
+      .rescale_valid_o       (rescale_valid),
+      .rescale_ready_i       (rescale_ready),
+      .rescale_o             (rescale),
+      .track_pend_i          (track_pend)
   );
 
   // Rate table, one version per acknowledgement
@@ -134,6 +155,16 @@ module tb_msl_sched;
   int                               m_late_since        [NumChannels];
   logic           [EpochCountW-1:0] m_epoch             [NumChannels];
   int unsigned                      ack_delay_max       [NumChannels];
+  bit                               m_woken             [NumChannels];
+  context_t                         m_prop_ctx          [NumChannels];
+  logic                             m_prop_epoch        [NumChannels];
+  prop_mode_e                       m_prop_mode         [NumChannels];
+  bit                               m_prop_busy         [NumChannels];
+  bit                               m_switched          [NumChannels];
+  bit                               m_rescaled          [NumChannels];
+  bit                               m_told              [NumChannels];
+  int                               m_told_at           [NumChannels];
+  track_pend_t                      pend_snap           [NumChannels];
 
   // Slot snapshots taken when the lane accepts a job
   track_cfg_t                       cfg_snap            [NumChannels];
@@ -196,6 +227,24 @@ module tb_msl_sched;
   int                               max_gap;
   int                               restart_jobs;
   int                               record_races;
+  int                               sleeps;
+  int                               wakes;
+  int                               wake_skips;
+  int                               rescales;
+  int                               dead_advances;
+  int                               pending_taken;
+  int                               pending_kept;
+  int                               sleep_stops;
+
+  // Power and rate-switch stimulus
+  int                               sleep_since;
+  int                               go_since;
+  int                               mem_wake_at;
+  int                               rescale_ready_pct;
+  int                               prop_answers;
+  int                               prop_requests;
+  int                               prop_since;
+  bit                               stop_on_wake;
 
   function automatic void check(bit condition, string message);
     if (condition) begin
@@ -240,6 +289,17 @@ module tb_msl_sched;
     return command;
   endfunction
 
+  // Pending setting a few epochs around the channel's next boundary
+  function automatic track_pend_t make_pend(int chan);
+    track_pend_t pend;
+    context_t    model_ctx;
+    model_ctx    = m_first[chan] ? context_init(m_init[chan]) : m_ctx[chan];
+    pend.pending = tb_rng_below(4) != 0;
+    pend.epoch   = model_ctx.epoch_count + EpochCountW'(tb_rng_below(5)) - EpochCountW'(1);
+    pend.cfg     = track_cfg_t'(tb_rng_word());
+    return pend;
+  endfunction
+
   // Observe the DUT outputs of this cycle
   function automatic void observe();
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -266,32 +326,55 @@ module tb_msl_sched;
       end
     end
     if (refused) refusals_seen++;
+    if (asleep) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        check(!m_in_flight[chan] && m_state[chan] != TbActive, $sformatf(
+              "asleep while channel %0d is in state %0d", chan, m_state[chan]));
+      end
+    end
 
     // Periodic status comparison once the reference has been steady
     if (cyc % 64 == 0) begin
       for (int chan = 0; chan < NumChannels; chan++) begin
-        if (cyc - m_state_since[chan] >= StateSettle) begin
+        if (cyc - m_state_since[chan] >= StateSettle && cyc - last_cmd_cycle > 8) begin
           chan_state_e expected;
-          expected = (m_state[chan] == TbIdle) ? ChIdle :
-              ((m_state[chan] == TbActive) ? ChActive : ChStopping);
+          case (m_state[chan])
+            TbIdle:     expected = ChIdle;
+            TbActive:   expected = ChActive;
+            TbSleeping: expected = ChSleeping;
+            default:    expected = ChStopping;
+          endcase
           check(
               status[chan].state == expected && status[chan].gen == m_gen[chan]
                 && status[chan].cause == m_cause[chan]
                 && status[chan].refused == m_refused[chan]
                 && active[chan] == (expected != ChIdle),
               $sformatf(
-              "status of channel %0d: state %0d gen %0d cause %0d, expected %0d %0d %0d",
+              "status of channel %0d: state %0d gen %0d cause %0d refused %0d, expected %0d %0d %0d %0d",
               chan,
               status[chan].state,
               status[chan].gen,
               status[chan].cause,
+              status[chan].refused,
               expected,
               m_gen[chan],
-              m_cause[chan]
+              m_cause[chan],
+              m_refused[chan]
               ));
         end
       end
     end
+  endfunction
+
+  // Setting a block gets: the pending one from its boundary epoch on, else the one in force
+  function automatic track_cfg_t expected_cfg(track_cfg_t in_force, track_pend_t pend,
+                                              context_t ctx, bit boundary);
+    logic [EpochCountW-1:0] boundary_epoch;
+    logic [EpochCountW-1:0] lead;
+    boundary_epoch = ctx.epoch_count + EpochCountW'(!ctx.prompt_behind);
+    lead           = boundary_epoch - pend.epoch;
+    if (boundary && pend.pending && !lead[EpochCountW-1]) return pend.cfg;
+    return in_force;
   endfunction
 
   // A job shown for the first time
@@ -320,8 +403,38 @@ module tb_msl_sched;
     end else begin
       check(job.ctx == m_ctx[chan], $sformatf("context of channel %0d", chan));
     end
-    check(job.cfg_host == track_cfg[chan] || job.cfg_host == cfg_snap[chan], $sformatf(
-          "host config of channel %0d", chan));
+    begin
+      context_t   model_ctx;
+      track_cfg_t now_cfg;
+      track_cfg_t snap_cfg;
+      model_ctx = m_first[chan] ? context_init(m_init[chan]) : m_ctx[chan];
+      now_cfg   = expected_cfg(track_cfg[chan], track_pend[chan], model_ctx, m_has_epoch[chan]);
+      snap_cfg  = expected_cfg(cfg_snap[chan], pend_snap[chan], model_ctx, m_has_epoch[chan]);
+      check(job.cfg_host == now_cfg || job.cfg_host == snap_cfg, $sformatf(
+            "host config of channel %0d", chan));
+      if (m_has_epoch[chan] && track_pend[chan].pending && track_pend[chan] == pend_snap[chan])
+      begin
+        if (now_cfg == track_pend[chan].cfg && now_cfg != track_cfg[chan]) pending_taken++;
+        else if (now_cfg != track_pend[chan].cfg) pending_kept++;
+      end
+    end
+    if (pwr.sleep && cyc - sleep_since > 3) begin
+      check(signed'(job.block - pwr.off_block) < 0, $sformatf(
+            "job for block %0h of channel %0d at or after the off block %0h",
+            job.block,
+            chan,
+            pwr.off_block
+            ));
+    end
+    if (rs.go && cyc - go_since > 3 && !m_switched[chan]) begin
+      check(signed'(job.block - rs.block) < 0, $sformatf(
+            "job for block %0h of channel %0d not yet rescaled", job.block, chan));
+    end
+    if (m_told[chan]) begin
+      check(cyc - m_told_at[chan] >= 3, $sformatf(
+            "job of channel %0d %0d cycles after its rescale handshake", chan, cyc - m_told_at[chan]
+            ));
+    end
     check(job.code_cfg == code_cfg[chan] || job.code_cfg == code_snap[chan], $sformatf(
           "code config of channel %0d", chan));
     rates_ok = 1'b0;
@@ -356,6 +469,72 @@ module tb_msl_sched;
     if (m_state[chan] == TbIdle) set_state(chan, TbStopping);
   endfunction
 
+  // Propagation and rescale requests and answers, seen at the arithmetic unit's ports
+  function automatic void observe_prop();
+    if (u_dut.u_prop.req_valid_i) begin
+      prop_req_t request;
+      int        chan;
+      context_t  model_ctx;
+      request   = u_dut.u_prop.req_i;
+      chan      = int'(request.chan);
+      model_ctx = m_first[chan] ? context_init(m_init[chan]) : m_ctx[chan];
+      prop_requests++;
+      check(!m_prop_busy[chan], $sformatf("second request for channel %0d", chan));
+      check(request.gen == m_gen[chan], $sformatf("request generation of channel %0d", chan));
+      check(request.ctx == model_ctx, $sformatf("request context of channel %0d", chan));
+      if (request.mode == PropWake) begin
+        check(m_state[chan] == TbSleeping && pwr.propagate && !m_woken[chan], $sformatf(
+              "wake request for channel %0d in state %0d", chan, m_state[chan]));
+        check(request.blocks == PropBlocksW'(pwr.wake_block - m_next[chan]), $sformatf(
+              "wake request of channel %0d for %0d blocks", chan, request.blocks));
+        check(!request.dead_advance, "wake request with a dead-interval advance");
+        m_prop_ctx[chan] =
+            tb_prop_ref_pkg::wake(model_ctx, 32'(request.blocks), CodeLength, m_prop_epoch[chan]);
+        if (stop_on_wake) begin
+          stop_request = chan;
+          stop_on_wake = 1'b0;
+        end
+      end else begin
+        check(
+            m_state[chan] == TbActive && rs.go && !m_rescaled[chan] && !m_in_flight[chan]
+              && !m_pending[chan] && !m_outstanding[chan]
+              && signed'(m_next[chan] - rs.block) >= 0,
+            $sformatf("rescale request for channel %0d", chan));
+        check(request.dead_advance == (m_next[chan] == rs.block), $sformatf(
+              "dead advance of channel %0d at block %0h", chan, m_next[chan]));
+        if (request.dead_advance) dead_advances++;
+        m_prop_ctx[chan] = tb_prop_ref_pkg::rescale(model_ctx, request.dead_advance, rs.scale,
+                                                    CodeLength, m_prop_epoch[chan]);
+      end
+      m_prop_mode[chan] = request.mode;
+      m_prop_busy[chan] = 1'b1;
+    end
+    if (u_dut.u_prop.rsp_valid_o) begin
+      int chan;
+      chan = int'(u_dut.u_prop.rsp_o.chan);
+      prop_answers++;
+      check(m_prop_busy[chan], $sformatf("answer for channel %0d without a request", chan));
+      m_prop_busy[chan] = 1'b0;
+      if (u_dut.u_prop.rsp_o.gen == m_gen[chan]) begin
+        if (m_state[chan] == TbSleeping && m_prop_mode[chan] == PropWake) begin
+          m_ctx[chan]       = m_prop_ctx[chan];
+          m_first[chan]     = 1'b0;
+          m_next[chan]      = pwr.wake_block;
+          m_has_epoch[chan] = m_prop_epoch[chan];
+          m_woken[chan]     = 1'b1;
+          wakes++;
+        end else if (m_state[chan] == TbActive && m_prop_mode[chan] == PropRescale) begin
+          m_ctx[chan]       = m_prop_ctx[chan];
+          m_first[chan]     = 1'b0;
+          m_has_epoch[chan] = m_prop_epoch[chan];
+          m_rescaled[chan]  = 1'b1;
+          m_switched[chan]  = m_told[chan];
+          rescales++;
+        end
+      end
+    end
+  endfunction
+
   // One cycle: observe, then drive the inputs sampled at the next rising edge
   function automatic void cycle();
     cyc++;
@@ -383,7 +562,7 @@ module tb_msl_sched;
       command        = cmd_queue.pop_front();
       chan           = int'(command.chan);
       last_cmd_cycle = cyc;
-      if (command.refuse || m_state[chan] != TbIdle || stream_break) begin
+      if (command.refuse || m_state[chan] != TbIdle || stream_break || rs.armed) begin
         m_refused[chan] = 1'b1;
         refusals_expected++;
       end else begin
@@ -394,7 +573,12 @@ module tb_msl_sched;
         m_outstanding[chan] = 1'b0;
         m_first[chan]       = 1'b1;
         m_init[chan]        = command;
+        m_ctx[chan]         = context_init(command);
         m_refused[chan]     = 1'b0;
+        m_woken[chan]       = 1'b0;
+        m_switched[chan]    = 1'b0;
+        m_rescaled[chan]    = 1'b0;
+        m_told[chan]        = 1'b0;
         m_epoch[chan]       = '0;
       end
     end
@@ -402,7 +586,8 @@ module tb_msl_sched;
     if (stop_request >= 0) begin
       stop_valid = 1'b1;
       stop_chan  = chan_t'(stop_request);
-      if (m_state[stop_request] == TbActive) begin
+      if (m_state[stop_request] == TbActive || m_state[stop_request] == TbSleeping) begin
+        if (m_state[stop_request] == TbSleeping) sleep_stops++;
         set_state(stop_request, TbStopping);
         m_cause[stop_request] = StopHost;
       end
@@ -414,9 +599,10 @@ module tb_msl_sched;
       clear_break_request = 1'b0;
     end
     if (cfg_request >= 0) begin
-      track_cfg[cfg_request] = track_cfg_t'(tb_rng_word());
-      code_cfg[cfg_request]  = chan_code_cfg_t'(tb_rng_word());
-      cfg_request            = -1;
+      track_cfg[cfg_request]  = track_cfg_t'(tb_rng_word());
+      code_cfg[cfg_request]   = chan_code_cfg_t'(tb_rng_word());
+      track_pend[cfg_request] = make_pend(cfg_request);
+      cfg_request             = -1;
     end
 
     if (break_request) begin
@@ -462,6 +648,7 @@ module tb_msl_sched;
         cfg_snap[other]     = track_cfg[other];
         code_snap[other]    = code_cfg[other];
         version_snap[other] = rate_version[other];
+        pend_snap[other]    = track_pend[other];
       end
     end
 
@@ -491,6 +678,7 @@ module tb_msl_sched;
       next_ctx.carr_cycles     = tb_rng_word();
       next_ctx.spare           = ContextSpareW'({tb_rng_word(), tb_rng_word(), tb_rng_word()});
       next_ctx.fresh           = 1'b0;
+      next_ctx.epoch_count     = next_ctx.epoch_count + EpochCountW'(lane_boundary);
       wb_valid                 = 1'b1;
       wb                       = '0;
       wb.chan                  = lane_job.chan;
@@ -498,6 +686,8 @@ module tb_msl_sched;
       wb.ctx                   = next_ctx;
       wb.next_has_epoch        = (tb_rng_below(100) < 32'(epoch_pct));
       wb.next_epoch            = m_epoch[chan];
+      wb.ctx.prompt_behind     = wb.next_has_epoch && tb_rng_below(4) == 0;
+      next_ctx                 = wb.ctx;
       m_in_flight[chan]        = 1'b0;
       m_has_epoch[chan]        = wb.next_has_epoch;
       m_ctx[chan]              = next_ctx;
@@ -548,17 +738,70 @@ module tb_msl_sched;
       stale_ack_request = 1'b0;
     end
 
+    observe_prop();
+
+    // Loop engine: rescale requests
+    rescale_ready = tb_rng_below(100) < 32'(rescale_ready_pct);
+    if (rescale_valid && rescale_ready) begin
+      int chan;
+      chan = int'(rescale.chan);
+      check(rs.go && m_prop_busy[chan] || m_rescaled[chan], $sformatf(
+            "rescale request of channel %0d without its context rescale", chan));
+      if (rescale.gen == m_gen[chan] && m_state[chan] == TbActive) begin
+        m_told[chan]     = 1'b1;
+        m_told_at[chan]  = cyc;
+        m_switched[chan] = m_rescaled[chan];
+      end
+    end
+
+    // Sleep, wake and switch outputs
+    if (prop_done && pwr.propagate && cyc - prop_since > 2) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        check(!m_prop_busy[chan] && !(m_state[chan] == TbSleeping && !m_woken[chan]), $sformatf(
+              "propagation done before channel %0d", chan));
+      end
+    end
+    if (rs_done) begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        check(m_state[chan] != TbActive || m_switched[chan], $sformatf(
+              "switch done before channel %0d", chan));
+      end
+    end
+    if (mem_sleep) mem_wake_at = cyc + MemWakeCycles;
+    if (cmd_ready) begin
+      check(!mem_sleep && cyc >= mem_wake_at, "command taken while the contexts sleep");
+    end
+
     // Reference transitions and eligibility
     for (int chan = 0; chan < NumChannels; chan++) begin
       int age;
       bit eligible;
-      age = age_of(m_next[chan]);
+      bit sleep_held;
+      bit switch_held;
+      age         = age_of(m_next[chan]);
+      sleep_held  = pwr.sleep && signed'(m_next[chan] - pwr.off_block) >= 0;
+      switch_held = rs.go && !m_switched[chan] && signed'(m_next[chan] - rs.block) >= 0;
       if (m_state[chan] == TbStopping && !m_in_flight[chan] && !m_pending[chan]
-          && !m_outstanding[chan]) begin
+          && !m_outstanding[chan] && !m_prop_busy[chan]) begin
         set_state(chan, TbIdle);
       end
-      if (m_state[chan] == TbActive) begin
-        m_last_active[chan] = cyc;
+      if (m_state[chan] == TbActive && sleep_held && !m_in_flight[chan] && !m_pending[chan]
+          && !m_outstanding[chan] && !m_prop_busy[chan]) begin
+        set_state(chan, TbSleeping);
+        m_late_since[chan] = -1;
+        sleeps++;
+      end
+      if (m_state[chan] == TbSleeping && pwr.propagate && !m_woken[chan] && !m_prop_busy[chan]
+          && signed'(pwr.wake_block - m_next[chan]) <= 0) begin
+        m_woken[chan] = 1'b1;
+        wake_skips++;
+      end
+      if (m_state[chan] == TbSleeping && m_woken[chan] && !pwr.sleep) begin
+        set_state(chan, TbActive);
+        m_woken[chan] = 1'b0;
+      end
+      if (m_state[chan] == TbActive) m_last_active[chan] = cyc;
+      if (m_state[chan] == TbActive && !sleep_held) begin
         if (age >= OverrunAge) begin
           if (m_late_since[chan] < 0) m_late_since[chan] = cyc;
           else if (cyc - m_late_since[chan] > OverrunGrace) begin
@@ -572,7 +815,8 @@ module tb_msl_sched;
         end
       end
       eligible = m_state[chan] == TbActive && !m_in_flight[chan] && !m_pending[chan]
-          && age >= 1 && age <= ReadyLimit && !(m_has_epoch[chan] && m_outstanding[chan]);
+          && age >= 1 && age <= ReadyLimit && !(m_has_epoch[chan] && m_outstanding[chan])
+          && !sleep_held && !switch_held && !m_prop_busy[chan];
       if (!eligible) begin
         m_elig_since[chan] = -1;
       end else if (m_elig_since[chan] < 0) begin
@@ -881,6 +1125,219 @@ module tb_msl_sched;
     wait_idle(20000);
   endtask
 
+  function automatic bit all_parked();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (m_state[chan] != TbIdle && m_state[chan] != TbSleeping) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int sleeping_channel();
+    for (int tries = 0; tries < 200; tries++) begin
+      int chan;
+      chan = int'(tb_rng_below(NumChannels));
+      if (m_state[chan] == TbSleeping && status[chan].state == ChSleeping) return chan;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_parked(int limit);
+    int waited;
+    waited = 0;
+    while (!(all_parked() && asleep) && waited < limit) begin
+      step();
+      waited++;
+    end
+    check(all_parked() && asleep, "channels did not all go to sleep");
+  endtask
+
+  // One off interval: sleep before Boff, memories off, starts and stops, propagation to W
+  task automatic off_interval(bit start_in_sleep, bit start_in_off, bit start_in_wake,
+                              bit stop_in_off, bit stop_in_wake);
+    int chan;
+    int waited;
+    pwr.off_block = write_block + block_t'(2 + tb_rng_below(4));
+    pwr.sleep     = 1'b1;
+    sleep_since   = cyc;
+    if (start_in_sleep) begin
+      chan = idle_channel();
+      if (chan >= 0) start(chan, -int'(tb_rng_below(8)));
+    end
+    wait_parked(200_000);
+    run(StateSettle + 64);
+
+    // Memories off while the writer runs on
+    mem_sleep = 1'b1;
+    w_period  = 50;
+    run(300);
+    if (stop_in_off) begin
+      chan = sleeping_channel();
+      if (chan >= 0) stop(chan);
+    end
+    if (start_in_off) begin
+      chan = idle_channel();
+      if (chan >= 0) cmd_queue.push_back(make_start(chan, -2, 1'b0, 1'b0));
+      run(200);
+      check(!cmd_ready, "command taken while the contexts sleep");
+    end
+    w_period  = 1500;
+    mem_sleep = 1'b0;
+    wait_commands();
+    run(20);
+
+    // Propagation
+    pwr.wake_block = write_block + block_t'(2 + tb_rng_below(3));
+    pwr.propagate  = 1'b1;
+    prop_since     = cyc;
+    stop_on_wake   = stop_in_wake;
+    if (start_in_wake) begin
+      chan = idle_channel();
+      if (chan >= 0) start(chan, -1);
+    end
+    waited = 0;
+    while (!(prop_done && cyc - prop_since > 8) && waited < 20000) begin
+      step();
+      waited++;
+    end
+    check(prop_done, "propagation never done");
+    stop_on_wake  = 1'b0;
+    pwr.sleep     = 1'b0;
+    pwr.propagate = 1'b0;
+    run(StateSettle + 64);
+    for (int other = 0; other < NumChannels; other++) begin
+      check(m_state[other] != TbSleeping && status[other].state != ChSleeping, $sformatf(
+            "channel %0d still sleeping after the wake", other));
+    end
+  endtask
+
+  task automatic phase_sleep();
+    overrun_allowed = 1'b0;
+    w_period        = 1500;
+    epoch_pct       = 40;
+    lane_gap_max    = 2;
+    for (int chan = 0; chan < NumChannels; chan++) ack_delay_max[chan] = 300;
+    for (int count = 0; count < 14; count++) begin
+      int chan;
+      chan = idle_channel();
+      if (chan >= 0) start(chan, 1 + int'(tb_rng_below(8)));
+    end
+    run(4000);
+    off_interval(1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+    run(6000);
+    off_interval(1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    run(6000);
+    off_interval(1'b1, 1'b0, 1'b0, 1'b0, 1'b1);
+    run(6000);
+    for (int round = 0; round < 3; round++) begin
+      off_interval(tb_rng_below(2) != 0, tb_rng_below(2) != 0, tb_rng_below(2) != 0, tb_rng_below(2
+                   ) != 0, tb_rng_below(2) != 0);
+      run(3000 + int'(tb_rng_below(4000)));
+    end
+    stop_all();
+    wait_idle(40000);
+  endtask
+
+  // A stream break stops sleeping channels like active ones
+  task automatic phase_sleep_break();
+    int first_breaks;
+    int non_idle;
+    w_period = 1500;
+    for (int count = 0; count < 8; count++) begin
+      int chan;
+      chan = idle_channel();
+      if (chan >= 0) start(chan, 1 + int'(tb_rng_below(8)));
+    end
+    run(3000);
+    pwr.off_block = write_block + block_t'(3);
+    pwr.sleep     = 1'b1;
+    sleep_since   = cyc;
+    wait_parked(200_000);
+    run(20);
+    non_idle = 0;
+    for (int other = 0; other < NumChannels; other++) non_idle += (m_state[other] != TbIdle);
+    first_breaks  = break_stops;
+    break_request = 1'b1;
+    run(10);
+    check(break_stops - first_breaks == non_idle, $sformatf(
+          "%0d break stops for %0d sleeping channels", break_stops - first_breaks, non_idle));
+    wait_idle(40000);
+    clear_break_request = 1'b1;
+    pwr.sleep           = 1'b0;
+    run(4);
+  endtask
+
+  // Rate switch at block B, with records held open across it
+  task automatic phase_rescale(int slow_acks);
+    int chan;
+    int waited;
+    overrun_allowed = 1'b0;
+    w_period        = 1500;
+    epoch_pct       = 60;
+    lane_gap_max    = 2;
+    for (int count = 0; count < 12; count++) begin
+      chan = idle_channel();
+      if (chan >= 0) start(chan, 1 + int'(tb_rng_below(6)));
+    end
+    for (int count = 0; count < slow_acks; count++) begin
+      chan = active_channel();
+      if (chan >= 0) ack_delay_max[chan] = 4000;
+    end
+    run(3000);
+    rs.block           = write_block + block_t'(4);
+    rs.scale.inc_scale = 32'h0080_0000 + tb_rng_below(32'h0100_0000);
+    rs.scale.dead      = tb_rng_below(32'h0000_1000);
+    chan               = idle_channel();
+    if (chan >= 0) begin
+      cmd_queue.push_back(make_start(chan, -6, 1'b0, 1'b0));
+      wait_commands();
+    end
+    rs.armed = 1'b1;
+    chan     = idle_channel();
+    if (chan >= 0) start(chan, 1);
+    if (chan >= 0) check(m_refused[chan], "start while armed was accepted");
+    while (signed'(write_block - rs.block) < 0) step();
+    run(int'(tb_rng_below(200)));
+    rs.go    = 1'b1;
+    go_since = cyc;
+    waited   = 0;
+    while (!rs_done && waited < 200_000) begin
+      step();
+      waited++;
+    end
+    check(rs_done, "rate switch never done");
+    run(2);
+    rs.go    = 1'b0;
+    rs.armed = 1'b0;
+    for (int other = 0; other < NumChannels; other++) begin
+      m_switched[other]    = 1'b0;
+      m_rescaled[other]    = 1'b0;
+      m_told[other]        = 1'b0;
+      ack_delay_max[other] = 300;
+    end
+    run(6000);
+    stop_all();
+    wait_idle(40000);
+  endtask
+
+  // Pending CH_TRACK settings around the channels' boundaries
+  task automatic phase_at_epoch();
+    w_period     = 1500;
+    epoch_pct    = 70;
+    lane_gap_max = 2;
+    for (int count = 0; count < 10; count++) begin
+      int chan;
+      chan = idle_channel();
+      if (chan >= 0) start(chan, 1 + int'(tb_rng_below(6)));
+    end
+    for (int slice = 0; slice < 60; slice++) begin
+      run(500);
+      for (int count = 0; count < 4; count++)
+      cfg_request = active_channel() >= 0 ? active_channel() : 0;
+    end
+    stop_all();
+    wait_idle(40000);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_rng_seed(seed);
@@ -901,6 +1358,17 @@ module tb_msl_sched;
     ack                  = '0;
     spacing_refused      = 1'b0;
     spacing_refused_chan = '0;
+    pwr                  = '0;
+    rs                   = '0;
+    mem_sleep            = 1'b0;
+    mem_wake_at          = 0;
+    rescale_ready        = 1'b0;
+    rescale_ready_pct    = 60;
+    track_pend           = '0;
+    sleep_since          = 0;
+    go_since             = 0;
+    prop_since           = 0;
+    stop_on_wake         = 1'b0;
     stop_request         = -1;
     cfg_request          = -1;
     break_request        = 1'b0;
@@ -922,6 +1390,13 @@ module tb_msl_sched;
       m_last_active[chan] = -1;
       m_state_since[chan] = 0;
       ack_delay_max[chan] = 300;
+      m_woken[chan]       = 1'b0;
+      m_prop_busy[chan]   = 1'b0;
+      m_switched[chan]    = 1'b0;
+      m_rescaled[chan]    = 1'b0;
+      m_told[chan]        = 1'b0;
+      m_told_at[chan]     = 0;
+      pend_snap[chan]     = '0;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -934,7 +1409,21 @@ module tb_msl_sched;
     phase_restart();
     phase_break();
     phase_record_race();
+    phase_sleep();
+    phase_sleep_break();
+    phase_rescale(0);
+    phase_rescale(4);
+    phase_at_epoch();
     run(QuietCycles);
+
+    check(sleeps > 20 && wakes > 20 && sleep_stops > 0, $sformatf(
+          "%0d sleeps, %0d wakes, %0d stops while sleeping", sleeps, wakes, sleep_stops));
+    check(rescales > 10 && dead_advances > 0, $sformatf(
+          "%0d rescales, %0d at block B", rescales, dead_advances));
+    check(pending_taken > 10 && pending_kept > 10, $sformatf(
+          "pending setting taken %0d times and kept back %0d times", pending_taken, pending_kept));
+    check(prop_answers == prop_requests, $sformatf(
+          "%0d answers for %0d requests", prop_answers, prop_requests));
 
     check(refusals_seen == refusals_expected, $sformatf(
           "%0d refusals seen, %0d expected", refusals_seen, refusals_expected));
@@ -942,6 +1431,10 @@ module tb_msl_sched;
         "seed %0d: %0d jobs, %0d back-to-back, %0d overrun stops, %0d break stops, max gap %0d",
         seed, jobs, back_to_back, overrun_stops, break_stops, max_gap);
     $display("seed %0d: %0d write-back races", seed, record_races);
+    $display("seed %0d: %0d sleeps, %0d wakes, %0d skipped, %0d sleeping stops", seed, sleeps,
+             wakes, wake_skips, sleep_stops);
+    $display("seed %0d: %0d rescales, %0d at block B, pending setting %0d taken %0d kept", seed,
+             rescales, dead_advances, pending_taken, pending_kept);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
