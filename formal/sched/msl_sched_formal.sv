@@ -1,4 +1,5 @@
-// Scheduler proof harness at four channels with a lane model and free host, records and acks
+// Scheduler proof harness at four channels with a lane model and free host, records, acks,
+// sequencer, rate switch and loop-engine rescale port
 
 module msl_sched_formal
   import msl_pkg::*;
@@ -27,7 +28,12 @@ module msl_sched_formal
     input logic                           spacing_refused_i,
     input chan_t                          spacing_refused_chan_i,
     input logic                           ack_valid_i,
-    input epoch_ack_t                     ack_i
+    input epoch_ack_t                     ack_i,
+    input pwr_sched_t                     pwr_i,
+    input logic                           mem_sleep_i,
+    input rs_sched_t                      rs_i,
+    input logic                           rescale_ready_i,
+    input track_pend_t     [Channels-1:0] track_pend_i
 );
 
   logic                        cmd_ready;
@@ -38,6 +44,11 @@ module msl_sched_formal
   logic         [Channels-1:0] active;
   logic         [Channels-1:0] stopped;
   logic                        refused;
+  logic                        asleep;
+  logic                        prop_done;
+  logic                        rs_done;
+  logic                        rescale_valid;
+  rescale_req_t                rescale;
 
   msl_sched #(
       .NumChannels(Channels)
@@ -72,7 +83,17 @@ module msl_sched_formal
       .status_o              (status),
       .active_o              (active),
       .stopped_o             (stopped),
-      .refused_o             (refused)
+      .refused_o             (refused),
+      .pwr_i                 (pwr_i),
+      .asleep_o              (asleep),
+      .prop_done_o           (prop_done),
+      .mem_sleep_i           (mem_sleep_i),
+      .rs_i                  (rs_i),
+      .rs_done_o             (rs_done),
+      .rescale_valid_o       (rescale_valid),
+      .rescale_ready_i       (rescale_ready_i),
+      .rescale_o             (rescale),
+      .track_pend_i          (track_pend_i)
   );
 
   // Lane model
@@ -102,15 +123,28 @@ module msl_sched_formal
 
   // Environment
   // Reset in the first cycle only. The writer moves on by at most one block a cycle, and every
-  // channel number is in range. Write-backs come only for blocks the lane holds.
-  logic   past_valid_q;
-  block_t write_block_q;
+  // channel number is in range. Write-backs come only for blocks the lane holds. The sequencer
+  // and the rate switch hold their blocks while they drive them, propagation runs only while
+  // the channels sleep, the switch ends only once it is done or a stream break cancels it, and
+  // the contexts go to sleep only when the scheduler is asleep.
+  logic       past_valid_q;
+  block_t     write_block_q;
+  pwr_sched_t pwr_q;
+  rs_sched_t  rs_q;
+  logic       mem_sleep_q;
+  logic       asleep_q;
+  logic       rs_done_q;
 
   initial past_valid_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     past_valid_q  <= 1'b1;
     write_block_q <= write_block_i;
+    pwr_q         <= pwr_i;
+    rs_q          <= rs_i;
+    mem_sleep_q   <= mem_sleep_i;
+    asleep_q      <= asleep;
+    rs_done_q     <= rs_done;
   end
 
   always_comb begin
@@ -126,6 +160,29 @@ module msl_sched_formal
     assume (32'(spacing_refused_chan_i) < Channels);
     if (wb_valid_i) begin
       assume (lane_holds_q[wb_i.chan] && (wb_i.gen == lane_gen_q[wb_i.chan]));
+    end
+    if (pwr_i.propagate) begin
+      assume (pwr_i.sleep);
+    end
+    if (rs_i.go) begin
+      assume (rs_i.armed);
+    end
+    if (past_valid_q) begin
+      if (pwr_q.sleep && pwr_i.sleep) begin
+        assume ((pwr_i.off_block == pwr_q.off_block) && (pwr_i.wake_block == pwr_q.wake_block));
+      end
+      if (pwr_q.propagate && pwr_i.sleep) begin
+        assume (pwr_i.propagate);
+      end
+      if (rs_q.go) begin
+        assume (rs_i.go || rs_done_q || break_i);
+      end
+      if (rs_q.go && rs_i.go) begin
+        assume ((rs_i.block == rs_q.block) && (rs_i.scale == rs_q.scale));
+      end
+      if (mem_sleep_i && !mem_sleep_q) begin
+        assume (asleep_q && asleep);
+      end
     end
   end
 
@@ -156,6 +213,9 @@ module msl_sched_formal
       cover (u_dut.wait_done && u_dut.wait_ok);
       cover (u_dut.abort);
       cover (u_dut.can_pick && u_dut.forward_hit);
+      cover (u_dut.prop_write_wake);
+      cover (u_dut.prop_write_rescale && u_dut.loop_told_q[u_dut.prop_rsp.chan]);
+      cover (u_dut.prop_read && u_dut.prop_busy_q != '0);
     end
   end
 

@@ -376,7 +376,8 @@ module msl_sched
     pick_live = pick_valid && eligible_q[pick_chan] && !overrun_q[pick_chan]
         && (state_q[pick_chan] == ChActive) && !prefetched_q[pick_chan] && !pick_restarted
         && !break_i && !(stop_valid_i && (stop_chan_i == pick_chan))
-        && !sleep_hold_q[pick_chan] && !rescale_hold_q[pick_chan] && !hold_edge;
+        && !sleep_hold_q[pick_chan] && !rescale_hold_q[pick_chan] && !hold_edge
+        && !pick_rescaled_late;
     if (in_flight_q[pick_chan]) begin
       // A write-back in this cycle would be missed by the wait state
       pick_live = pick_live && !(wb_valid_i && (wb_i.chan == pick_chan));
