@@ -5,21 +5,22 @@ set -euo pipefail
 root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
 build=${TEST_BUILD:-$root/build/sched}
 seeds=${SCHED_SEEDS:-"1 2 3 4"}
-mkdir -p "$build"
 cd "$root"
 
-# The propagation unit is the RTL one when it exists, or the testbench stand-in with SCHED_PROP=model
-mapfile -t sched_files < <(grep -v msl_sched_prop rtl/sched.f)
-if [[ ${SCHED_PROP:-rtl} == model || ! -f rtl/sched/msl_sched_prop.sv ]]; then
-  prop=dv/unit/sched/tb_sched_prop_model.sv
+# The propagation unit is the RTL one, or the testbench stand-in with SCHED_PROP=model
+if [[ ${SCHED_PROP:-rtl} == model ]]; then
+  mapfile -t sched_files < <(grep -v msl_sched_prop rtl/sched.f)
+  sched_files+=(dv/unit/sched/tb_sched_prop_model.sv)
+  build=$build-model
 else
-  prop=rtl/sched/msl_sched_prop.sv
+  mapfile -t sched_files < rtl/sched.f
 fi
-echo "propagation unit: $prop"
+mkdir -p "$build"
+echo "propagation unit: ${SCHED_PROP:-rtl}"
 
 verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-  -j 2 -Irtl/include -f rtl/common.f rtl/msl_pkg.sv "${sched_files[@]}" lint/verilator.vlt \
-  dv/unit/sched/tb_prop_ref_pkg.sv "$prop" \
+  -j 2 -Irtl/include -f rtl/common.f rtl/msl_pkg.sv dv/unit/sched/tb_prop_ref_pkg.sv \
+  "${sched_files[@]}" lint/verilator.vlt \
   dv/unit/sched/tb_msl_sched.sv dv/unit/sched/tb_rng.cpp --top-module tb_msl_sched \
   --Mdir "$build/obj" -o tb >"$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
