@@ -112,8 +112,8 @@ module msl_host_chan
   end
 
   // Tracking setting in force and pending
-  // A start takes the latest written setting, so a pending one is put in force when the
-  // channel's generation moves on.
+  // Reads and the start gather see the latest setting written. A start takes that setting, so
+  // a pending one is put in force when the channel's generation moves on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_q    <= '0;
@@ -185,15 +185,7 @@ module msl_host_chan
         word[8]   = status_i[c].spacing_refused;
       end
       ChCfg:        word[CodeSlotW+1:0] = {open_loop_q[c], slot_q[c], source_q[c]};
-      ChTrack: begin
-        if (pend_q[c].pending) begin
-          word                             = track_to_word(pend_q[c].cfg);
-          word[AtEpochBit]                 = 1'b1;
-          word[ApplyEpochLsb+:EpochCountW] = pend_q[c].epoch;
-        end else begin
-          word = track_to_word(track_q[c]);
-        end
-      end
+      ChTrack:      word = track_to_word(pend_q[c].pending ? pend_q[c].cfg : track_q[c]);
       ChSeeds:      word[2*LfsrW-1:0] = {seed2_q[c], seed1_q[c]};
       ChStartBlock: word = start_block_q[c];
       ChCodeChip:   word[ChipW-1:0] = code_chip_q[c];

@@ -17,6 +17,7 @@ namespace {
 constexpr int kStatusBits = 9;
 constexpr int kCodeCfgBits = 25;
 constexpr int kTrackBits = 10;
+constexpr int kPendBits = 27;
 constexpr int kUnitRspBits = 33;
 constexpr int kChanDataBits = 8;
 
@@ -971,6 +972,59 @@ int main(int argc, char** argv) {
     tb.expect_read(MSL_CH_START_BLOCK(c), tb.handoff.block, "read waiting behind a hand-off sees its write");
     tb.check(tb.handoffs_taken == 6 && !tb.handoff_during_access, "hand-off goes ahead of a waiting read");
     wait_handoff_done(6);
+  }
+
+  {
+    // CH_TRACK with AT_EPOCH: pending until an acknowledgement reaches its epoch
+    const int c = 21;
+    const uint32_t at_epoch = 1u << 15;
+    auto word = [](uint32_t spacing, uint32_t int_len, uint32_t profile) {
+      return (spacing << MSL_CH_TRACK_SPACING_SHIFT) | (int_len << MSL_CH_TRACK_INT_LEN_SHIFT) |
+             (profile << MSL_CH_TRACK_PROFILE_SHIFT);
+    };
+    auto packed = [](uint32_t w) {
+      return uint64_t(((w & 7) << 7) | (((w >> 3) & 31) << 2) | ((w >> 8) & 3));
+    };
+    auto in_force = [&]() { return getf(tb.dut_->track_cfg_o, kTrackBits * c, kTrackBits); };
+    auto pending = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c + 26, 1) != 0; };
+    auto pend_epoch = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c + 10, 16); };
+    auto pend_cfg = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c, kTrackBits); };
+    auto ack = [&](int chan, int gen, uint32_t epoch) {
+      tb.dut_->ack_valid_i = 1;
+      tb.dut_->ack_i = (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF);
+      tb.cycle();
+      tb.dut_->ack_valid_i = 0;
+      tb.cycle();
+    };
+    const uint32_t a = word(1, 4, 2), b = word(3, 19, 1), d = word(6, 0, 3), e = word(2, 9, 0);
+    tb.write(MSL_CH_TRACK(c), a);
+    tb.check(in_force() == packed(a) && !pending(), "plain CH_TRACK write in force at once");
+    tb.write(MSL_CH_TRACK(c), b | at_epoch | (0xFFF0u << 16));
+    tb.check(in_force() == packed(a), "AT_EPOCH write leaves the setting in force");
+    tb.check(pending() && pend_epoch() == 0xFFF0 && pend_cfg() == packed(b),
+             "AT_EPOCH write held as pending with its epoch");
+    tb.expect_read(MSL_CH_TRACK(c), b, "CH_TRACK reads the latest setting written");
+    const int gen = tb.gen_of(c);
+    ack(c, gen, 0xFFEF);
+    ack(c, gen + 1, 0xFFF0);
+    ack(c + 1, gen, 0xFFF0);
+    ack(c, gen, 0x7FF0);
+    tb.check(pending() && in_force() == packed(a),
+             "earlier epoch, other generation or channel, or half a cycle on, commits nothing");
+    ack(c, gen, 0x0003);
+    tb.check(!pending() && in_force() == packed(b), "acknowledgement past the epoch commits");
+    tb.write(MSL_CH_TRACK(c), d | at_epoch | (0x0010u << 16));
+    tb.write(MSL_CH_TRACK(c), e);
+    tb.check(!pending() && in_force() == packed(e), "plain write replaces a pending setting");
+    tb.write(MSL_CH_TRACK(c), d | at_epoch | (0x0020u << 16));
+    tb.write(MSL_CH_TRACK(c), a | at_epoch | (0x0030u << 16));
+    ack(c, gen, 0x0020);
+    tb.check(pending() && pend_epoch() == 0x0030 && in_force() == packed(e),
+             "AT_EPOCH write replaces a pending setting");
+    setf(tb.dut_->chan_status_i, kStatusBits * c + 5, 2, (gen + 1) & 3);
+    tb.cycle();
+    tb.cycle();
+    tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");
   }
 
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
