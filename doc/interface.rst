@@ -1088,7 +1088,8 @@ change takes effect exactly at boundary e, provided the write is answered before
 the channel's block holding boundary e starts. Tests write at least three
 epochs ahead. A later write of either kind replaces a pending setting that has
 not yet taken effect, and a start takes the latest written setting as the one
-in force.
+in force. A read of ``CH_TRACK`` returns the latest setting written in bits 9:0,
+and AT_EPOCH and APPLY_EPOCH read as 0.
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half

@@ -49,6 +49,15 @@ Note that the idle check for static channel fields and the code memory busy
 flag are registered. A channel that has just gone idle can therefore still be
 refused for one cycle, which is harmless because the host retries.
 
+CH_TRACK keeps two settings per channel, the one in force (``track_cfg_o``)
+and a pending one written with AT_EPOCH (``track_pend_o``, with its epoch e).
+The scheduler picks between them per block. The pending setting is put in force
+when an acknowledgement of the channel's current generation carries an epoch a
+with ``(a - e) mod 2^16 < 2^15``, when a plain write replaces it, or when the
+channel's generation in ``status_i`` changes, because a start takes the latest
+setting written. Reads of CH_TRACK, and so the start gather, return the pending
+setting while there is one.
+
 CH_DATA is not stored in the host. Data extraction drives ``chan_data_i`` (eight
 bits per channel) and the read goes through the same two-stage mux as the
 other fields.

@@ -17,7 +17,7 @@ Per-channel state
    * - flop
      - meaning
    * - ``state_q``
-     - idle, active or stopping (``chan_state_e``)
+     - idle, active, stopping or sleeping (``chan_state_e``)
    * - ``gen_q``
      - 2-bit generation, advanced by every accepted start
    * - ``next_block_q``
@@ -32,6 +32,14 @@ Per-channel state
      - the lane holds a block of the channel, or the job register does
    * - ``cause_q``, ``refused_q``, ``spacing_refused_q``
      - status bits for ``CH_STATUS``
+   * - ``prop_busy_q``
+     - the context is in ``msl_sched_prop``, from its read until the answer
+   * - ``woken_q``
+     - a sleeping channel has been propagated to the wake block
+   * - ``rescaled_q``, ``loop_told_q``
+     - the context has been rescaled, and the loop engine has taken the
+       channel's rescale request. Both together mean switched. They clear when
+       ``rs_i.go`` falls.
 
 Write-backs, records and acknowledgements are dropped unless their generation
 matches ``gen_q``. A write-back must also find the channel in flight.
@@ -41,8 +49,9 @@ Eligibility and the pick
 
 Each cycle we compute the age ``write_block - next_block`` of every channel
 and register, per channel, whether it is eligible. A channel is eligible when
-it is active, its age is 1 to 62, it is not in the job register, and its next
-block either holds no prompt boundary or has no record outstanding. With one
+it is active, its age is 1 to 62, it is not in the job register, it is not
+held for sleep or a rescale (below), and its next block either holds no prompt
+boundary or has no record outstanding. With one
 mailbox slot per channel, "no record outstanding" is the same as "record m-2
 acknowledged" in the numerics spec. For example, a channel whose next block
 is block 1000 while the ring writes block 1010 has age 10 and waits behind any
@@ -75,9 +84,9 @@ The job register has four states.
    * - state
      - what happens
    * - empty
-     - A live winner is committed. ``cfg_host``, ``code_cfg`` and the rate
-       table entry (``rate_rd_chan_o`` is the winner) are captured in this
-       cycle.
+     - A live winner is committed. ``cfg_host``, the pending setting
+       (``track_pend_i``), ``code_cfg`` and the rate table entry
+       (``rate_rd_chan_o`` is the winner) are captured in this cycle.
    * - read
      - The context RAM returns the context, one cycle after the read.
    * - wait
@@ -102,8 +111,10 @@ context swap seen from the scheduler, well inside the 8-cycle budget.
 Context RAM and forwarding
 --------------------------
 
-The RAM has one port. A commit read has priority, then the write-back buffer,
-then an Init. Write-backs are held in a one-entry buffer until the port is
+The RAM has one port. An answer of ``msl_sched_prop`` is written in the cycle
+it arrives and comes first, then a commit read, the write-back buffer, an Init
+and last a propagation read. Every access waits while ``mem_sleep_i`` is high
+and for ``MemWakeCycles`` cycles after it falls, and so does ``cmd_ready_o``. Write-backs are held in a one-entry buffer until the port is
 free, and a read of the channel in that buffer takes its context from the
 buffer instead. Init commands are registered first and applied when the port
 is free, so the state change and the RAM write happen in the same cycle, and
@@ -117,23 +128,106 @@ Starting and stopping
 ---------------------
 
 An Init is refused (``refused_o`` strobe, ``CH_STATUS.REFUSED`` set) when its
-``refuse`` bit is set, the channel is not idle, or a stream break is present
-(``stream_break_i`` or ``break_i``). Otherwise the generation advances, the
+``refuse`` bit is set, the channel is not idle, a stream break is present
+(``stream_break_i`` or ``break_i``), or a rate switch is armed
+(``rs_i.armed``). Otherwise the generation advances, the
 channel goes active at ``start_block`` and the context from
 ``msl_pkg::context_init`` is written. The first block holds a prompt boundary
 when ``code_phase + 1024 * code_inc >= L`` in units of 2^-32 chip, with L from
 ``code_length_i``. A start block that is already overrun is caught by the
 normal overrun check before the channel can be picked.
 
-Stops move an active channel to stopping. If several arrive together, the
+Stops move an active or sleeping channel to stopping. If several arrive together, the
 cause is taken in this order: stream break, overrun, host. A stream break
 also stops channels that are already stopping and gives them its own cause.
 Overrun and stream-break stops pulse the channel's bit in ``stopped_o`` one
 cycle later. A stopping channel goes idle once it has no block in flight or
-in the job register and no record outstanding. The loop engine acknowledges
+in the job register, no record outstanding and no context in
+``msl_sched_prop``. The loop engine acknowledges
 every record of the current generation, so this always happens.
 
 ``active_o`` is high for every channel that is not idle.
+
+Sleep and propagation
+---------------------
+
+While ``pwr_i.sleep`` is high, an active channel is held (not eligible and
+never overrun) once its next block n satisfies ``n - off_block >= 0`` as a
+signed 32-bit difference. A held channel with nothing in flight, nothing in
+the job register, no record outstanding and no context in ``msl_sched_prop``
+becomes sleeping. A channel started during the off interval follows the same
+rule. A host stop or a stream break of a sleeping channel moves it to stopping
+as for an active one.
+
+While ``pwr_i.propagate`` is high, every sleeping channel that has not been
+propagated is a candidate. A register holds the lowest candidate, leaving out
+the one read in the current cycle, so a read can go out in every cycle in
+which the RAM port is free. The context read in cycle t goes to
+``msl_sched_prop`` in cycle t+1 as a ``PropWake`` request with
+``blocks = wake_block - n``. At most 8 requests are in the unit at once. Its
+answers take the RAM port as they arrive, and the cap bounds how long they can
+delay the write-back buffer. An answer is written only while the channel is
+still sleeping with the same generation, and it sets the next block to
+``wake_block`` and ``has_epoch_q`` to the answer's ``has_epoch``. A sleeping
+channel already at or after ``wake_block`` is marked propagated without a
+request. When ``pwr_i.sleep`` falls, every propagated sleeping channel becomes
+active.
+
+For example, with ``off_block`` 1000 and ``wake_block`` 1900, a channel that
+finished block 999 sleeps with next block 1000 and is sent with 900 blocks. A
+channel whose next block was 997 when sleep rose first runs blocks 997 to 999.
+
+Rate switch
+-----------
+
+While ``rs_i.go`` is high, an active channel that has not been switched is held
+once ``n - rs_i.block >= 0``. When it has nothing in flight, nothing in the job
+register and no record outstanding, its context is read like a propagation
+(``PropRescale``, with ``dead_advance`` set when n equals the switch block) and
+in the same cycle its ``rescale_req_t`` is loaded into the register behind
+``rescale_valid_o``. A read waits while that register holds a request the loop
+engine has not taken. The channel is switched, and eligible again, once the
+answer is written and the loop engine has taken the request. The winner check
+also refuses a channel whose request was taken in this or the previous cycle,
+so no job block is committed before the handshake is two cycles old.
+``rs_done_o`` is high while ``rs_i.go`` is high and every active channel is
+switched.
+
+A sleeping channel is never rescaled, because the rate switch waits for the
+sequencer to be on with no channel asleep.
+
+Epoch-timed tracking settings
+-----------------------------
+
+``track_pend_i`` carries the channel's pending CH_TRACK setting and its epoch
+e, captured with ``cfg_host``. Once the job's context is known, a block that
+holds a prompt boundary gets the pending setting when its boundary epoch m
+satisfies ``(m - e) mod 2^16 < 2^15``, and every other block gets the setting
+in force. m is ``epoch_count`` when ``prompt_behind`` is set and
+``epoch_count + 1`` otherwise, as in the lane. The choice is made on the way
+out of the job register, so the commit path is unchanged. For example, with
+e = 120 a block whose boundary is epoch 119 gets the setting in force, and the
+block with boundary 120 and every later one get the pending setting until the
+host puts it in force.
+
+Status outputs
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - high when
+   * - ``asleep_o``
+     - every channel is idle or sleeping, nothing is in the lane or the job
+       register, no write-back, command or propagation is pending, and no
+       command is offered
+   * - ``prop_done_o``
+     - no sleeping channel waits for propagation, none is in
+       ``msl_sched_prop``, and no active channel is held for sleep (such as
+       one started during the propagation)
+   * - ``rs_done_o``
+     - ``rs_i.go`` is high and every active channel is switched
 
 Parameters and ports beyond the unit list
 -----------------------------------------
@@ -151,14 +245,40 @@ build picks with the same latency as the full one.
      - use
    * - ``code_length_i`` (``chip_t``)
      - in
-     - code length L for the first-block boundary test. It can be tied to
-       ``code_gen_cfg.length``.
+     - code length L for the first-block boundary test and for
+       ``msl_sched_prop``. It can be tied to ``code_gen_cfg.length``.
+   * - ``pwr_i`` (``pwr_sched_t``)
+     - in
+     - sleep, propagate, ``off_block`` and ``wake_block`` from the sequencer
+   * - ``asleep_o``, ``prop_done_o``
+     - out
+     - to the sequencer (status outputs above)
+   * - ``mem_sleep_i``
+     - in
+     - the tracking memories sleep. It also drives ``sleep_i`` of both context
+       RAMs.
+   * - ``rs_i`` (``rs_sched_t``)
+     - in
+     - armed, go, switch block and the scale (``rs_i.scale`` goes to
+       ``msl_sched_prop``)
+   * - ``rs_done_o``
+     - out
+     - to the rate switch
+   * - ``rescale_valid_o``, ``rescale_ready_i``, ``rescale_o``
+       (``rescale_req_t``)
+     - out, in, out
+     - rescale request to the loop engine
+   * - ``track_pend_i`` (``track_pend_t``, per channel)
+     - in
+     - pending CH_TRACK setting from ``msl_host_chan``
 
 Verification
 ------------
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator and runs it over
-fixed seeds. The testbench contains a lane model, which returns a write-back
+fixed seeds. It uses the RTL ``msl_sched_prop``, and with ``SCHED_PROP=model``
+a stand-in from the testbench that applies the testbench's own propagation and
+rescale arithmetic at a fixed latency. The testbench contains a lane model, which returns a write-back
 64 to 70 cycles after taking a job and posts a record in every block that
 holds a boundary, and a loop-engine model, which acknowledges records in order
 after a random delay. Its own reference state of every channel is used to
@@ -188,8 +308,31 @@ check the following.
      - a channel stopped with a record pending restarts with a new generation,
        and write-backs, records and acknowledgements of the old one are ignored
    * - stream break
-     - every non-idle channel is strobed, and starts are refused while the
-       level is set
+     - every non-idle channel is strobed, sleeping ones included, and starts
+       are refused while the level is set
+   * - sleep
+     - no job at or after ``off_block`` once sleep has been high for 3 cycles,
+       every channel sleeps when its rule says so, ``asleep_o`` is never high
+       while a channel is active or in the lane, and no command is taken while
+       the memories sleep or wake
+   * - propagation
+     - each request has the channel's generation, its full context, the right
+       mode and ``blocks``, and comes only for a sleeping channel that is not
+       yet propagated. The first job after the wake is for ``wake_block`` and
+       carries the context that the testbench computes from the power
+       specification. ``prop_done_o`` never rises early. Stops during the off
+       interval and during propagation, and starts during sleep, the off
+       interval and the propagation are included.
+   * - rescale
+     - a request comes only for a quiet, held, unswitched channel, with
+       ``dead_advance`` exactly when its next block is the switch block. No
+       job at or after the switch block before the channel is switched, and
+       none within 3 cycles of its loop-engine handshake. Contexts after the
+       switch match the testbench's rescale. Records held open across the
+       switch block are included, and a start while armed is refused.
+   * - AT_EPOCH
+     - ``cfg_host`` is the pending setting exactly for a block with a
+       boundary at or after the pending epoch
 
 The concurrent assertions in ``msl_sched`` run in this testbench at 64
 channels, including the ones listed below for the proof.
@@ -197,12 +340,19 @@ channels, including the ones listed below for the proof.
 Proof
 ~~~~~
 
-``formal/sched`` proves the pick rules by k-induction at depth 8 (about a
-minute) with the scheduler built at 4 channels. Host commands, stops, records,
-acknowledgements, stream breaks and the lane's ready signal are free in every
-cycle. The harness assumes that every channel number is in range, that the
-write block advances by at most one per cycle and that reset is asserted only
-in the first cycle. Its lane model can hold blocks of several channels for any
+``formal/sched`` proves the pick rules by k-induction at depth 8 (about two
+minutes) with the scheduler built at 4 channels. Host commands, stops, records,
+acknowledgements, stream breaks, the lane's ready signal, the sequencer and
+rate-switch inputs, the memory sleep, the loop engine's rescale ready and the
+pending settings are free in every cycle. The harness assumes that every
+channel number is in range, that the write block advances by at most one per
+cycle and that reset is asserted only in the first cycle. It also assumes that
+the blocks in ``pwr_i`` and ``rs_i`` are stable while they are in use, that
+propagate is high only during sleep, that go is high only while armed and falls
+only after ``rs_done_o`` or with a stream break, and that the memories go to
+sleep only while ``asleep_o`` is high. ``msl_sched_prop`` is replaced by a
+stand-in that answers every request two cycles later with a free
+``has_epoch``. Its lane model can hold blocks of several channels for any
 time, and a write-back comes only for a block the lane holds, with that
 block's generation.
 
@@ -228,12 +378,19 @@ block's generation.
      - every other channel that was eligible in each of the last five cycles
        still has the next block the tree saw, and that block was younger than
        the winner's, or as old with a higher channel number
+   * - ``NeverPickSleeping``, ``NeverPickHeld``, ``RescaleAged``
+     - a sleeping channel is never committed, nor a channel held for sleep or
+       a rescale, nor one whose loop-engine rescale is less than two cycles old
+   * - ``PropReadOnlyParked``
+     - a propagation read is only for a sleeping channel while propagate is
+       high, or for a quiet active channel held for a rescale
    * - ``JobOwner``, ``JobCurrent``, ``JobWaitsForLane``, ``SettleBound``,
-       ``NeverSleeping``, ``InFlightNotIdle``
+       ``SleepingNotInLane``, ``InFlightNotIdle``
      - the job register belongs to one channel of the current generation,
        holds the block before its next block and waits exactly when that
-       channel is in the lane. The hold-off count stays within 8, no channel
-       is ever sleeping, and no idle channel has a block in the lane.
+       channel is in the lane. The hold-off count stays within 8, a sleeping
+       channel has no block in the lane or the job register, and no idle
+       channel has a block in the lane.
 
 Each of these is written once as an immediate assertion under ``FORMAL`` for
 SymbiYosys and once as a concurrent assertion for simulation. The history that
@@ -244,7 +401,9 @@ only the proof checks: the lane never receives a second block of a channel,
 and its blocks match ``in_flight_q`` and the channel's generation. A cover task
 reaches a commit that passes over two lower channels with younger blocks, a
 commit of the channel in the lane, a wait that ends in a job and one that ends
-in a drop, and a context taken from the write-back buffer (steps 11 to 19).
+in a drop, a context taken from the write-back buffer, a propagation written
+back, a rescale written back after its loop-engine handshake, and a read
+while another context is in ``msl_sched_prop``.
 
 The proof found the restart case described under the pick. Without that
 check ``PickWasSeen`` fails, and with ties sent to the higher channel in the
@@ -258,5 +417,7 @@ Nothing is proved at 64 channels. The larger tree is the same three levels of
 (``PickIsOldest`` in ``msl_sched_pick``). A channel that becomes eligible
 during the four cycles of tree latency is outside the ordering claim, because
 the tree has not seen it yet. The job's context, configuration and rate entry,
-the record rule, overrun timing and starvation are checked in simulation only.
+the record rule, overrun timing and starvation are checked in simulation only,
+and so are the request fields and results of propagation and rescale, the
+status outputs and the AT_EPOCH choice.
 
