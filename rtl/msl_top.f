@@ -18,6 +18,7 @@ rtl/sched/msl_sched_prop_delay.sv
 rtl/sched/msl_sched_prop_mul.sv
 rtl/sched/msl_sched_prop_div.sv
 rtl/sched/msl_sched_prop.sv
+rtl/sched/msl_sched_prop_issue.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv

@@ -4,4 +4,5 @@ rtl/sched/msl_sched_prop_delay.sv
 rtl/sched/msl_sched_prop_mul.sv
 rtl/sched/msl_sched_prop_div.sv
 rtl/sched/msl_sched_prop.sv
+rtl/sched/msl_sched_prop_issue.sv
 rtl/sched/msl_sched.sv

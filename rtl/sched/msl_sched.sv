@@ -79,7 +79,6 @@ module msl_sched
   // Contexts in msl_sched_prop at once. Its answers take the RAM port as they arrive, so this
   // also bounds how long they can hold off the write-back buffer.
   localparam int unsigned PropSlots = 8;
-  localparam int unsigned PropCountW = $clog2(PropSlots + 1);
   localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
 
   // Job register states
@@ -89,143 +88,133 @@ module msl_sched
   localparam logic [1:0] JobFull = 2'd3;
 
   // Per-channel state
-  chan_state_e                              state_q             [NumChannels];
-  chan_state_e                              state_d             [NumChannels];
-  gen_t                                     gen_q               [NumChannels];
-  gen_t                                     gen_d               [NumChannels];
-  block_t                                   next_block_q        [NumChannels];
-  block_t                                   next_block_d        [NumChannels];
-  stop_cause_e                              cause_q             [NumChannels];
-  stop_cause_e                              cause_d             [NumChannels];
-  logic         [NumChannels-1:0]           has_epoch_q;
-  logic         [NumChannels-1:0]           has_epoch_d;
-  logic         [NumChannels-1:0]           outstanding_q;
-  logic         [NumChannels-1:0]           outstanding_d;
-  logic         [NumChannels-1:0]           refused_q;
-  logic         [NumChannels-1:0]           refused_d;
-  logic         [NumChannels-1:0]           spacing_refused_q;
-  logic         [NumChannels-1:0]           spacing_refused_d;
-  logic         [NumChannels-1:0]           in_flight_q;
-  logic         [NumChannels-1:0]           in_flight_d;
-  logic         [NumChannels-1:0]           prefetched_q;
-  logic         [NumChannels-1:0]           prefetched_d;
-  logic         [NumChannels-1:0]           stopped_d;
-  logic         [NumChannels-1:0]           stopped_q;
-  logic         [NumChannels-1:0]           woken_q;
-  logic         [NumChannels-1:0]           woken_d;
-  logic         [NumChannels-1:0]           prop_busy_q;
-  logic         [NumChannels-1:0]           prop_busy_d;
-  logic         [NumChannels-1:0]           rescaled_q;
-  logic         [NumChannels-1:0]           rescaled_d;
-  logic         [NumChannels-1:0]           loop_told_q;
-  logic         [NumChannels-1:0]           loop_told_d;
-  logic         [NumChannels-1:0]           switched;
+  chan_state_e                             state_q            [NumChannels];
+  chan_state_e                             state_d            [NumChannels];
+  gen_t                                    gen_q              [NumChannels];
+  gen_t                                    gen_d              [NumChannels];
+  block_t                                  next_block_q       [NumChannels];
+  block_t                                  next_block_d       [NumChannels];
+  stop_cause_e                             cause_q            [NumChannels];
+  stop_cause_e                             cause_d            [NumChannels];
+  logic        [NumChannels-1:0]           has_epoch_q;
+  logic        [NumChannels-1:0]           has_epoch_d;
+  logic        [NumChannels-1:0]           outstanding_q;
+  logic        [NumChannels-1:0]           outstanding_d;
+  logic        [NumChannels-1:0]           refused_q;
+  logic        [NumChannels-1:0]           refused_d;
+  logic        [NumChannels-1:0]           spacing_refused_q;
+  logic        [NumChannels-1:0]           spacing_refused_d;
+  logic        [NumChannels-1:0]           in_flight_q;
+  logic        [NumChannels-1:0]           in_flight_d;
+  logic        [NumChannels-1:0]           prefetched_q;
+  logic        [NumChannels-1:0]           prefetched_d;
+  logic        [NumChannels-1:0]           stopped_d;
+  logic        [NumChannels-1:0]           stopped_q;
+  logic        [NumChannels-1:0]           woken_q;
+  logic        [NumChannels-1:0]           woken_d;
+  logic        [NumChannels-1:0]           prop_busy_q;
+  logic        [NumChannels-1:0]           prop_busy_d;
+  logic        [NumChannels-1:0]           rescaled_q;
+  logic        [NumChannels-1:0]           rescaled_d;
+  logic        [NumChannels-1:0]           loop_told_q;
+  logic        [NumChannels-1:0]           loop_told_d;
+  logic        [NumChannels-1:0]           switched;
 
   // Sleep and rescale holds
-  logic         [NumChannels-1:0]           quiet;
-  logic         [NumChannels-1:0]           sleep_hold;
-  logic         [NumChannels-1:0]           rescale_hold;
-  logic         [NumChannels-1:0]           sleep_hold_q;
-  logic         [NumChannels-1:0]           rescale_hold_q;
-  logic         [NumChannels-1:0]           go_sleep;
-  logic                                     pwr_sleep_q;
-  block_t                                   pwr_off_block_q;
-  logic                                     rs_go_q;
-  block_t                                   rs_block_q;
-  logic                                     hold_edge;
+  logic        [NumChannels-1:0]           quiet;
+  logic        [NumChannels-1:0]           sleep_hold;
+  logic        [NumChannels-1:0]           rescale_hold;
+  logic        [NumChannels-1:0]           sleep_hold_q;
+  logic        [NumChannels-1:0]           rescale_hold_q;
+  logic        [NumChannels-1:0]           go_sleep;
+  logic                                    pwr_sleep_q;
+  block_t                                  pwr_off_block_q;
+  logic                                    rs_go_q;
+  block_t                                  rs_block_q;
+  logic                                    hold_edge;
 
   // Candidates and pick
-  logic         [NumChannels-1:0]           eligible_d;
-  logic         [NumChannels-1:0]           eligible_q;
-  logic         [NumChannels-1:0]           overrun_d;
-  logic         [NumChannels-1:0][AgeW-1:0] age_d;
-  logic         [NumChannels-1:0]           overrun_q;
-  logic         [NumChannels-1:0][AgeW-1:0] age_q;
-  logic         [ TreeInputs-1:0]           tree_valid;
-  logic         [ TreeInputs-1:0][AgeW-1:0] tree_age;
-  logic                                     pick_valid;
-  chan_t                                    pick_chan;
-  logic         [       AgeW-1:0]           pick_age;
-  logic                                     pick_live;
-  logic                                     can_pick;
-  logic                                     commit_read;
-  logic                                     commit_wait;
-  logic                                     forward_hit;
-  logic         [    SettleW-1:0]           settle_q;
-  logic         [PickLatency-1:0]           recent_start_q;
-  chan_t                                    recent_chan_q       [PickLatency];
-  logic                                     pick_restarted;
+  logic        [NumChannels-1:0]           eligible_d;
+  logic        [NumChannels-1:0]           eligible_q;
+  logic        [NumChannels-1:0]           overrun_d;
+  logic        [NumChannels-1:0][AgeW-1:0] age_d;
+  logic        [NumChannels-1:0]           overrun_q;
+  logic        [NumChannels-1:0][AgeW-1:0] age_q;
+  logic        [ TreeInputs-1:0]           tree_valid;
+  logic        [ TreeInputs-1:0][AgeW-1:0] tree_age;
+  logic                                    pick_valid;
+  chan_t                                   pick_chan;
+  logic        [       AgeW-1:0]           pick_age;
+  logic                                    pick_live;
+  logic                                    can_pick;
+  logic                                    commit_read;
+  logic                                    commit_wait;
+  logic                                    forward_hit;
+  logic        [    SettleW-1:0]           settle_q;
+  logic        [PickLatency-1:0]           recent_start_q;
+  chan_t                                   recent_chan_q      [PickLatency];
+  logic                                    pick_restarted;
 
   // Job register
-  logic         [            1:0]           job_state_q;
-  lane_job_t                                job_q;
-  logic                                     job_take;
-  logic                                     wait_done;
-  logic                                     wait_ok;
-  logic                                     abort;
+  logic        [            1:0]           job_state_q;
+  lane_job_t                               job_q;
+  logic                                    job_take;
+  logic                                    wait_done;
+  logic                                    wait_ok;
+  logic                                    abort;
 
   // Events after the generation check
-  logic                                     wb_accept;
-  logic                                     rec_accept;
-  logic                                     ack_accept;
-  logic                                     host_stop;
-  logic                                     spacing_accept;
+  logic                                    wb_accept;
+  logic                                    rec_accept;
+  logic                                    ack_accept;
+  logic                                    host_stop;
+  logic                                    spacing_accept;
 
   // Context write buffer and command stage
-  logic                                     wb_pending_q;
-  chan_t                                    wb_pending_chan_q;
-  context_t                                 wb_pending_ctx_q;
-  logic                                     cmd_pending_q;
-  sched_cmd_t                               cmd_q;
-  logic                                     cmd_apply;
-  logic                                     cmd_is_init;
-  logic                                     init_accept;
-  logic                                     init_refuse;
-  logic                                     init_has_epoch;
-  context_t                                 init_ctx;
+  logic                                    wb_pending_q;
+  chan_t                                   wb_pending_chan_q;
+  context_t                                wb_pending_ctx_q;
+  logic                                    cmd_pending_q;
+  sched_cmd_t                              cmd_q;
+  logic                                    cmd_apply;
+  logic                                    cmd_is_init;
+  logic                                    init_accept;
+  logic                                    init_refuse;
+  logic                                    init_has_epoch;
+  context_t                                init_ctx;
 
   // Propagation and rescale requests
-  logic         [NumChannels-1:0]           wake_skip;
-  logic         [NumChannels-1:0]           prop_cand;
-  logic                                     prop_sel_valid_q;
-  chan_t                                    prop_sel_chan_q;
-  logic                                     prop_read;
-  logic                                     prop_rd_valid_q;
-  prop_mode_e                               prop_rd_mode_q;
-  chan_t                                    prop_rd_chan_q;
-  gen_t                                     prop_rd_gen_q;
-  logic         [PropBlocksW-1:0]           prop_rd_blocks_q;
-  logic                                     prop_rd_dead_q;
-  logic         [ PropCountW-1:0]           prop_count_q;
-  logic                                     prop_req_valid;
-  prop_req_t                                prop_req;
-  logic                                     prop_rsp_valid;
-  prop_rsp_t                                prop_rsp;
-  logic                                     prop_write;
-  logic                                     prop_write_wake;
-  logic                                     prop_write_rescale;
-  logic                                     rescale_valid_q;
-  rescale_req_t                             rescale_q;
-  logic                                     rescale_take;
-  logic                                     rescale_took_q;
-  chan_t                                    rescale_took_chan_q;
-  logic                                     pick_rescaled_late;
-  logic         [ WakeCountW-1:0]           mem_wake_q;
-  logic                                     ram_awake;
-  track_pend_t                              job_pend_q;
-  logic                                     job_boundary_q;
+  logic        [NumChannels-1:0]           wake_skip;
+  logic        [NumChannels-1:0]           prop_cand;
+  logic                                    prop_read;
+  chan_t                                   prop_sel_chan;
+  logic        [NumChannels-1:0]           sleeping;
+  logic                                    prop_port_free;
+  logic                                    prop_req_valid;
+  prop_req_t                               prop_req;
+  logic                                    prop_rsp_valid;
+  prop_rsp_t                               prop_rsp;
+  logic                                    prop_write;
+  logic                                    prop_write_wake;
+  logic                                    prop_write_rescale;
+  logic                                    rescale_take;
+  logic                                    pick_rescaled_late;
+  logic        [ WakeCountW-1:0]           mem_wake_q;
+  logic                                    ram_awake;
+  track_pend_t                             job_pend_q;
+  logic                                    job_boundary_q;
 
   // Context RAM port
-  logic                                     ram_read;
-  logic                                     ram_write_wb;
-  logic                                     ram_ce;
-  logic                                     ram_we;
-  chan_t                                    ram_addr;
-  context_t                                 ram_wdata;
-  context_t                                 ram_rdata;
+  logic                                    ram_read;
+  logic                                    ram_write_wb;
+  logic                                    ram_ce;
+  logic                                    ram_we;
+  chan_t                                   ram_addr;
+  context_t                                ram_wdata;
+  context_t                                ram_rdata;
 
   // Event fields the scheduler does not read
-  logic                                     unused_events;
+  logic                                    unused_events;
   assign unused_events = ^{wb_i.next_epoch, rec_i.epoch, rec_i.acc, rec_i.cfg, rec_i.cfg_changed,
                            rec_i.latch_marker, ack_i.epoch};
 
@@ -563,68 +552,40 @@ module msl_sched
     end
   end
 
-  // Lowest candidate, registered, leaving out the one read in this cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prop_sel_valid_q <= 1'b0;
-      prop_sel_chan_q  <= '0;
-    end else begin
-      logic [NumChannels-1:0] pool;
-      pool = prop_cand;
-      if (prop_read) begin
-        pool[prop_sel_chan_q] = 1'b0;
-      end
-      prop_sel_valid_q <= 1'b0;
-      prop_sel_chan_q  <= '0;
-      for (int chan = NumChannels - 1; chan >= 0; chan--) begin
-        if (pool[chan]) begin
-          prop_sel_valid_q <= 1'b1;
-          prop_sel_chan_q  <= chan_t'(chan);
-        end
-      end
-    end
-  end
-
-  // A rescale also sends its request to the loop engine, so it waits for that register
-  assign prop_read = prop_sel_valid_q && prop_cand[prop_sel_chan_q] && ram_awake && !ram_read
-      && !ram_write_wb && !init_accept && !prop_write && (prop_count_q < PropCountW'(PropSlots))
-      && ((state_q[prop_sel_chan_q] == ChSleeping) || !rescale_valid_q || rescale_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prop_rd_valid_q  <= 1'b0;
-      prop_rd_mode_q   <= PropWake;
-      prop_rd_chan_q   <= '0;
-      prop_rd_gen_q    <= '0;
-      prop_rd_blocks_q <= '0;
-      prop_rd_dead_q   <= 1'b0;
-    end else begin
-      prop_rd_valid_q <= prop_read;
-      if (prop_read) begin
-        prop_rd_chan_q <= prop_sel_chan_q;
-        prop_rd_gen_q  <= gen_q[prop_sel_chan_q];
-        if (state_q[prop_sel_chan_q] == ChSleeping) begin
-          prop_rd_mode_q   <= PropWake;
-          prop_rd_blocks_q <= PropBlocksW'(pwr_i.wake_block - next_block_q[prop_sel_chan_q]);
-          prop_rd_dead_q   <= 1'b0;
-        end else begin
-          prop_rd_mode_q   <= PropRescale;
-          prop_rd_blocks_q <= '0;
-          prop_rd_dead_q   <= (next_block_q[prop_sel_chan_q] == rs_i.block);
-        end
-      end
-    end
-  end
-
   always_comb begin
-    prop_req_valid        = prop_rd_valid_q;
-    prop_req.mode         = prop_rd_mode_q;
-    prop_req.chan         = prop_rd_chan_q;
-    prop_req.gen          = prop_rd_gen_q;
-    prop_req.ctx          = ram_rdata;
-    prop_req.blocks       = prop_rd_blocks_q;
-    prop_req.dead_advance = prop_rd_dead_q;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      sleeping[chan] = (state_q[chan] == ChSleeping);
+    end
   end
+
+  assign prop_port_free = ram_awake && !ram_read && !ram_write_wb && !init_accept && !prop_write;
+
+  msl_sched_prop_issue #(
+      .NumChannels(NumChannels),
+      .PropSlots  (PropSlots)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cand_i         (prop_cand),
+      .sleeping_i     (sleeping),
+      .gen_i          (gen_q),
+      .next_block_i   (next_block_q),
+      .wake_block_i   (pwr_i.wake_block),
+      .switch_block_i (rs_i.block),
+      .port_free_i    (prop_port_free),
+      .answer_i       (prop_rsp_valid),
+      .read_o         (prop_read),
+      .read_chan_o    (prop_sel_chan),
+      .rdata_i        (ram_rdata),
+      .req_valid_o    (prop_req_valid),
+      .req_o          (prop_req),
+      .rescale_valid_o(rescale_valid_o),
+      .rescale_ready_i(rescale_ready_i),
+      .rescale_o      (rescale_o),
+      .rescale_take_o (rescale_take),
+      .pick_chan_i    (pick_chan),
+      .pick_late_o    (pick_rescaled_late)
+  );
 
   msl_sched_prop u_prop (
       .clk_i        (clk_i),
@@ -643,49 +604,6 @@ module msl_sched
   assign prop_write_rescale = prop_rsp_valid && prop_busy_q[prop_rsp.chan]
       && (prop_rsp.gen == gen_q[prop_rsp.chan]) && (state_q[prop_rsp.chan] == ChActive);
   assign prop_write = prop_write_wake || prop_write_rescale;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prop_count_q <= '0;
-    end else if (prop_read && !prop_rsp_valid) begin
-      prop_count_q <= prop_count_q + PropCountW'(1);
-    end else if (!prop_read && prop_rsp_valid) begin
-      prop_count_q <= prop_count_q - PropCountW'(1);
-    end
-  end
-
-  // Loop-engine rescale request
-  assign rescale_take = rescale_valid_q && rescale_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rescale_valid_q <= 1'b0;
-      rescale_q       <= '0;
-    end else if (prop_read && (state_q[prop_sel_chan_q] == ChActive)) begin
-      rescale_valid_q <= 1'b1;
-      rescale_q.chan  <= prop_sel_chan_q;
-      rescale_q.gen   <= gen_q[prop_sel_chan_q];
-    end else if (rescale_take) begin
-      rescale_valid_q <= 1'b0;
-    end
-  end
-
-  assign rescale_valid_o = rescale_valid_q;
-  assign rescale_o       = rescale_q;
-
-  // Last loop-engine handshake, for the commit rule
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rescale_took_q      <= 1'b0;
-      rescale_took_chan_q <= '0;
-    end else begin
-      rescale_took_q      <= rescale_take;
-      rescale_took_chan_q <= rescale_q.chan;
-    end
-  end
-
-  assign pick_rescaled_late = (rescale_take && (rescale_q.chan == pick_chan))
-      || (rescale_took_q && (rescale_took_chan_q == pick_chan));
 
   // Context RAM port: answers of msl_sched_prop, pick read, write-back, Init, propagation read
   assign ram_read = commit_read && !forward_hit;
@@ -706,7 +624,7 @@ module msl_sched
       ram_addr  = cmd_q.chan;
       ram_wdata = init_ctx;
     end else begin
-      ram_addr  = prop_sel_chan_q;
+      ram_addr  = prop_sel_chan;
       ram_wdata = init_ctx;
     end
   end
@@ -796,7 +714,7 @@ module msl_sched
       end
 
       // Propagation and rescale
-      if (prop_read && (prop_sel_chan_q == chan_t'(chan))) begin
+      if (prop_read && (prop_sel_chan == chan_t'(chan))) begin
         prop_busy_d[chan] = 1'b1;
       end
       if (prop_rsp_valid && (prop_rsp.chan == chan_t'(chan))) begin
@@ -814,7 +732,7 @@ module msl_sched
       if (wake_skip[chan]) begin
         woken_d[chan] = 1'b1;
       end
-      if (rescale_take && (rescale_q.chan == chan_t'(chan)) && (rescale_q.gen == gen_q[chan])
+      if (rescale_take && (rescale_o.chan == chan_t'(chan)) && (rescale_o.gen == gen_q[chan])
           && (state_q[chan] == ChActive)) begin
         loop_told_d[chan] = 1'b1;
       end
@@ -915,7 +833,7 @@ module msl_sched
     logic propagated;
     logic rescaled_all;
     settled      = !cmd_pending_q && !cmd_valid_i && !wb_pending_q && (job_state_q == JobEmpty)
-        && (in_flight_q == '0) && (prop_busy_q == '0) && !prop_rd_valid_q;
+        && (in_flight_q == '0) && (prop_busy_q == '0) && !prop_read;
     propagated = (prop_busy_q == '0);
     rescaled_all = 1'b1;
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -950,9 +868,6 @@ module msl_sched
   `MSL_ASSERT_ONEHOT0(RamPortOnce, {init_accept, ram_read, ram_write_wb, prop_write, prop_read},
                       clk_i, rst_ni)
   `MSL_ASSERT(RamAwake, ram_ce |-> ram_awake, clk_i, rst_ni)
-  `MSL_ASSERT_HANDSHAKE(RescaleHandshake, rescale_valid_o, rescale_ready_i, rescale_o, clk_i,
-                        rst_ni)
-  `MSL_ASSERT(PropSlotsKept, prop_count_q <= PropCountW'(PropSlots), clk_i, rst_ni)
   `MSL_ASSERT(PropAnswerExpected, prop_rsp_valid |-> prop_busy_q[prop_rsp.chan], clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(JobValidKnown, job_valid_o, clk_i, rst_ni)
   `MSL_ASSERT(PickAgeReady, pick_valid |-> (pick_age != '0) && (pick_age <= AgeW'(ReadyLimit)),
@@ -985,7 +900,7 @@ module msl_sched
   `MSL_ASSERT(RescaleAged, can_pick |-> !pick_rescaled_late, clk_i, rst_ni)
   `MSL_ASSERT(
       PropReadOnlyParked,
-      prop_read |-> ((state_q[prop_sel_chan_q] == ChSleeping) && pwr_i.propagate) || ((state_q[prop_sel_chan_q] == ChActive) && rescale_hold[prop_sel_chan_q] && quiet[prop_sel_chan_q]),
+      prop_read |-> ((state_q[prop_sel_chan] == ChSleeping) && pwr_i.propagate) || ((state_q[prop_sel_chan] == ChActive) && rescale_hold[prop_sel_chan] && quiet[prop_sel_chan]),
       clk_i, rst_ni)
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : gen_chan_checks
@@ -1095,9 +1010,9 @@ module msl_sched
         assert (!pick_rescaled_late);
       end
       if (prop_read) begin
-        assert (((state_q[prop_sel_chan_q] == ChSleeping) && pwr_i.propagate)
-            || ((state_q[prop_sel_chan_q] == ChActive) && rescale_hold[prop_sel_chan_q]
-            && quiet[prop_sel_chan_q]));
+        assert (((state_q[prop_sel_chan] == ChSleeping) && pwr_i.propagate)
+            || ((state_q[prop_sel_chan] == ChActive) && rescale_hold[prop_sel_chan]
+            && quiet[prop_sel_chan]));
       end
       if (ram_read) begin
         assert (state_q[pick_chan] == ChActive);

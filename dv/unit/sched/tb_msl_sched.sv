@@ -1152,7 +1152,7 @@ module tb_msl_sched;
   endtask
 
   // One off interval: sleep before Boff, memories off, starts and stops, propagation to W
-  task automatic off_interval(bit start_in_sleep, bit start_in_off, bit start_in_wake,
+  task automatic off_interval(bit start_in_sleep, bit start_in_off, int start_in_wake,
                               bit stop_in_off, bit stop_in_wake);
     int chan;
     int waited;
@@ -1190,9 +1190,12 @@ module tb_msl_sched;
     pwr.propagate  = 1'b1;
     prop_since     = cyc;
     stop_on_wake   = stop_in_wake;
-    if (start_in_wake) begin
-      chan = idle_channel();
-      if (chan >= 0) start(chan, -1);
+    // A start before the wake block is propagated, one after it is not
+    if (start_in_wake != 0) begin
+      int after_wake;
+      after_wake = -int'(signed'(pwr.wake_block - write_block)) - 1;
+      chan       = idle_channel();
+      if (chan >= 0) start(chan, (start_in_wake == 1) ? -1 : after_wake);
     end
     waited = 0;
     while (!(prop_done && cyc - prop_since > 8) && waited < 20000) begin
@@ -1222,14 +1225,14 @@ module tb_msl_sched;
       if (chan >= 0) start(chan, 1 + int'(tb_rng_below(8)));
     end
     run(4000);
-    off_interval(1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+    off_interval(1'b1, 1'b0, 0, 1'b0, 1'b0);
     run(6000);
-    off_interval(1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    off_interval(1'b0, 1'b1, 1, 1'b1, 1'b0);
     run(6000);
-    off_interval(1'b1, 1'b0, 1'b0, 1'b0, 1'b1);
+    off_interval(1'b1, 1'b0, 2, 1'b0, 1'b1);
     run(6000);
     for (int round = 0; round < 3; round++) begin
-      off_interval(tb_rng_below(2) != 0, tb_rng_below(2) != 0, tb_rng_below(2) != 0, tb_rng_below(2
+      off_interval(tb_rng_below(2) != 0, tb_rng_below(2) != 0, int'(tb_rng_below(3)), tb_rng_below(2
                    ) != 0, tb_rng_below(2) != 0);
       run(3000 + int'(tb_rng_below(4000)));
     end
@@ -1416,8 +1419,13 @@ module tb_msl_sched;
     phase_at_epoch();
     run(QuietCycles);
 
-    check(sleeps > 20 && wakes > 20 && sleep_stops > 0, $sformatf(
-          "%0d sleeps, %0d wakes, %0d stops while sleeping", sleeps, wakes, sleep_stops));
+    check(sleeps > 20 && wakes > 20 && sleep_stops > 0 && wake_skips > 0, $sformatf(
+          "%0d sleeps, %0d wakes, %0d past the wake block, %0d stops while sleeping",
+          sleeps,
+          wakes,
+          wake_skips,
+          sleep_stops
+          ));
     check(rescales > 10 && dead_advances > 0, $sformatf(
           "%0d rescales, %0d at block B", rescales, dead_advances));
     check(pending_taken > 10 && pending_kept > 10, $sformatf(
