@@ -160,9 +160,9 @@ rule. A host stop or a stream break of a sleeping channel moves it to stopping
 as for an active one.
 
 While ``pwr_i.propagate`` is high, every sleeping channel that has not been
-propagated is a candidate. ``msl_sched_prop_issue`` keeps the lowest candidate
-in a register, leaving out the one read in the current cycle, so a read can go out in every cycle in
-which the RAM port is free. The context read in cycle t goes to
+propagated is a candidate. ``msl_sched_prop_issue`` keeps the lowest
+candidate in a register, leaving out the one read in the current cycle, so a
+read can go out in every cycle in which the RAM port is free. The context read in cycle t goes to
 ``msl_sched_prop`` in cycle t+1 as a ``PropWake`` request with
 ``blocks = wake_block - n``. At most 8 requests are in the unit at once. Its
 answers take the RAM port as they arrive, and the cap bounds how long they can
@@ -185,8 +185,8 @@ once ``n - rs_i.block >= 0``. When it has nothing in flight, nothing in the job
 register and no record outstanding, its context is read like a propagation
 (``PropRescale``, with ``dead_advance`` set when n equals the switch block) and
 in the same cycle ``msl_sched_prop_issue`` loads its ``rescale_req_t`` into the
-register behind ``rescale_valid_o``. A read waits while that register holds a request the loop
-engine has not taken. The channel is switched, and eligible again, once the
+register behind ``rescale_valid_o``. A read waits while that register holds a
+request the loop engine has not taken. The channel is switched, and eligible again, once the
 answer is written and the loop engine has taken the request. The winner check
 also refuses a channel whose request was taken in this or the previous cycle,
 so no job block is committed before the handshake is two cycles old.
