@@ -104,6 +104,7 @@ module msl_top
   logic                                                               stream_clear;
   code_gen_cfg_t                                                      code_gen_cfg;
   track_cfg_t     [ NumChannels-1:0]                                  track_cfg;
+  track_pend_t    [ NumChannels-1:0]                                  track_pend;
   chan_code_cfg_t [ NumChannels-1:0]                                  code_cfg;
   logic           [ NumChannels-1:0]                                  open_loop;
   logic                                                               start_valid;
@@ -291,6 +292,19 @@ module msl_top
   logic                              out_valid;
   epoch_out_t                        out;
 
+  // Scheduler side of the duty cycle and the rate switch
+  pwr_sched_t   pwr_sched;
+  pwr_sched_t   sched_pwr;
+  rs_sched_t    sched_rs;
+  logic         sched_mem_sleep;
+  logic         sched_asleep;
+  logic         sched_prop_done;
+  logic         sched_rs_done;
+  logic         rescale_valid;
+  logic         rescale_ready;
+  rescale_req_t rescale;
+  logic         unused_sched_power;
+
   msl_sched u_sched (
       .clk_i                 (core_clk_i),
       .rst_ni                (core_rst_n),
@@ -322,7 +336,17 @@ module msl_top
       .status_o              (chan_status),
       .active_o              (chan_active),
       .stopped_o             (chan_stopped),
-      .refused_o             (start_refused)
+      .refused_o             (start_refused),
+      .pwr_i                 (sched_pwr),
+      .asleep_o              (sched_asleep),
+      .prop_done_o           (sched_prop_done),
+      .mem_sleep_i           (sched_mem_sleep),
+      .rs_i                  (sched_rs),
+      .rs_done_o             (sched_rs_done),
+      .rescale_valid_o       (rescale_valid),
+      .rescale_ready_i       (rescale_ready),
+      .rescale_o             (rescale),
+      .track_pend_i          (track_pend)
   );
 
   // Memory wake windows
@@ -355,6 +379,13 @@ module msl_top
 
   assign track_waking = track_wake_q != '0;
   assign acq_waking   = acq_wake_q != '0;
+
+  // Scheduler and power controller. The rate switch stays idle until it is connected.
+  assign sched_pwr       = pwr_sched;
+  assign sched_mem_sleep = mem_sleep.track;
+  assign sched_rs        = '0;
+  assign rescale_ready   = 1'b1;
+  assign unused_sched_power = ^{sched_rs_done, rescale_valid, rescale};
 
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
   // code memory through it. The power controller also opens every gate during reset so that
@@ -560,15 +591,7 @@ module msl_top
   );
 
   // Power control
-  pwr_sched_t pwr_sched;
-  logic       sched_asleep;
-  logic       sched_prop_done;
   logic       pwr_on;
-
-  // The scheduler does not put channels to sleep yet, so an off interval is only entered with
-  // every channel idle
-  assign sched_asleep    = !(|chan_active);
-  assign sched_prop_done = 1'b1;
 
   msl_pwr u_pwr (
       .clk_i            (core_clk_i),
@@ -726,6 +749,7 @@ module msl_top
       .agc_done_i           (agc_done),
       .code_gen_cfg_o       (code_gen_cfg),
       .track_cfg_o          (track_cfg),
+      .track_pend_o         (track_pend),
       .code_cfg_o           (code_cfg),
       .open_loop_o          (open_loop),
       .start_valid_o        (start_valid),
