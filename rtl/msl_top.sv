@@ -353,8 +353,8 @@ module msl_top
     end
   end
 
-  assign track_waking = track_wake_q != '0;
-  assign acq_waking   = acq_wake_q != '0;
+  assign track_waking = !mem_sleep.track && (track_wake_q != '0);
+  assign acq_waking   = !mem_sleep.acq && (acq_wake_q != '0);
 
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
   // code memory through it. The power controller also opens every gate during reset so that
