@@ -70,11 +70,13 @@ MSL_TEST(clock_gates, 125000, 15625) {
   tests::run_track(env, plan);
 
   uint64_t cycles = pwr_count(env, MSL_PWR_COUNT_CYCLES);
+  std::printf("gated half: %llu core cycles\n", static_cast<unsigned long long>(cycles));
   for (unsigned unit = 1; unit < MSL_NUM_PWR_COUNTS; unit++) {
     uint64_t count = pwr_count(env, unit);
     env.tb.check(count > 0 && count < cycles, std::string("PWR_COUNT ") + kCountNames[unit] + " with gating: " +
                                                   std::to_string(count) + " of " + std::to_string(cycles) +
                                                   " core cycles");
+    std::printf("  %-5s enabled %llu cycles (%.2f %%)\n", kCountNames[unit], static_cast<unsigned long long>(count),
+                100.0 * static_cast<double>(count) / static_cast<double>(cycles));
   }
-  std::printf("gated half: %llu core cycles\n", static_cast<unsigned long long>(cycles));
 }
