@@ -377,8 +377,8 @@ module msl_top
     end
   end
 
-  assign track_waking = track_wake_q != '0;
-  assign acq_waking   = acq_wake_q != '0;
+  assign track_waking = !mem_sleep.track && (track_wake_q != '0);
+  assign acq_waking   = !mem_sleep.acq && (acq_wake_q != '0);
 
   // Scheduler and power controller. The rate switch stays idle until it is connected.
   assign sched_pwr       = pwr_sched;
