@@ -27,3 +27,6 @@ lint_off -rule TICKCOUNT -file "*rtl/loop/msl_loop_divider.sv"
 
 // Data-extraction package constants; not every build uses each one
 lint_off -rule UNUSEDPARAM -file "*rtl/data/msl_data_pkg.sv"
+
+// Rate-switch package constants; the front-end port and the measurement unit use only a few
+lint_off -rule UNUSEDPARAM -file "*rtl/rs/msl_rs_pkg.sv"

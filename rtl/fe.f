@@ -1,3 +1,4 @@
+rtl/rs/msl_rs_pkg.sv
 rtl/fe/msl_fe_port.sv
 rtl/fe/msl_fe_stats.sv
 rtl/fe/msl_stream_monitor.sv

@@ -8,6 +8,7 @@ rtl/common/msl_clock_gate.sv
 rtl/common/msl_ram_1p.sv
 rtl/common/msl_ram_1r1w.sv
 rtl/common/msl_async_fifo.sv
+rtl/rs/msl_rs_pkg.sv
 rtl/fe/msl_fe_port.sv
 rtl/fe/msl_fe_stats.sv
 rtl/fe/msl_stream_monitor.sv
@@ -61,4 +62,6 @@ rtl/host/msl_host_regs.sv
 rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
+rtl/rs/msl_rs_mul32.sv
+rtl/rs/msl_rate_switch.sv
 rtl/msl_top.sv

@@ -131,6 +131,9 @@ module msl_top
   agc_stats_t                                                         agc_stats;
   logic           [            31:0]                                  agc_seq;
   logic                                                               agc_done;
+  logic                                                               rs_fe_arm;
+  msl_rs_pkg::rs_target_t                                             rs_fe_target;
+  msl_rs_pkg::rs_event_e                                              rs_fe_event;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -147,7 +150,10 @@ module msl_top
       .word_o          (fe_word),
       .clearing_o      (fifo_clearing),
       .clear_start_o   (fifo_clear_start),
-      .lost_count_o    (lost_count)
+      .lost_count_o    (lost_count),
+      .rs_arm_i        (rs_fe_arm),
+      .rs_target_i     (rs_fe_target),
+      .rs_event_o      (rs_fe_event)
   );
 
   // Acquisition capture port
@@ -363,6 +369,66 @@ module msl_top
   assign unit_rsp_valid[UnitNone] = 1'b0;
   assign unit_rsp[UnitNone]       = '0;
 
+  // Rate switch
+  logic                   rs_commit;
+  logic [           31:0] rs_rate_k;
+  logic [           31:0] rs_period_int;
+  logic [           15:0] rs_period_frac;
+  logic                   rs_armed;
+  logic                   rs_irq;
+  rs_sched_t              rs_sched;
+  logic                   rs_sched_done;
+  msl_rs_pkg::rs_meas_t   rs_meas;
+  logic                   rescale_valid;
+  logic                   rescale_ready;
+  rescale_req_t           rescale;
+
+  msl_rate_switch u_rate_switch (
+      .clk_i               (core_clk_i),
+      .rst_ni              (core_rst_n),
+      .reg_req_valid_i     (unit_req_valid[UnitRateSwitch]),
+      .reg_req_i           (unit_req),
+      .reg_rsp_valid_o     (unit_rsp_valid[UnitRateSwitch]),
+      .reg_rsp_o           (unit_rsp[UnitRateSwitch]),
+      .write_block_i       (write_block),
+      .stream_start_block_i(stream_start_block),
+      .clearing_i          (fifo_clearing),
+      .stream_break_i      (stream_break_pulse),
+      .pwr_on_i            (1'b1),
+      .acq_busy_i          (1'b0),
+      .fe_arm_o            (rs_fe_arm),
+      .fe_target_o         (rs_fe_target),
+      .fe_event_i          (rs_fe_event),
+      .sched_o             (rs_sched),
+      .sched_done_i        (rs_sched_done),
+      .commit_o            (rs_commit),
+      .rate_k_o            (rs_rate_k),
+      .period_int_o        (rs_period_int),
+      .period_frac_o       (rs_period_frac),
+      .armed_o             (rs_armed),
+      .irq_o               (rs_irq),
+      .meas_o              (rs_meas)
+  );
+
+  // Placeholder until the scheduler rescales: done one cycle after go, with no channel rescaled
+  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rs_sched_done <= 1'b0;
+    end else begin
+      rs_sched_done <= rs_sched.go && !rs_sched_done;
+    end
+  end
+
+  assign rescale_valid = 1'b0;
+  assign rescale       = '0;
+
+  logic unused_rate_switch;
+
+  assign unused_rate_switch = ^{
+      rs_period_int, rs_period_frac, rs_armed, rs_irq, rs_sched.armed, rs_sched.block,
+      rescale_ready
+  };
+
   // Loss of lock to the host, and bit sync from data extraction
   logic                        loss_of_lock;
   logic                        bit_sync_valid;
@@ -373,6 +439,12 @@ module msl_top
       .clk_i           (core_clk_i),
       .rst_ni          (core_rst_n),
       .rate_k_i        (rate_k),
+      .rs_rate_k_i     (rs_rate_k),
+      .rs_scale_i      (rs_sched.scale),
+      .rs_commit_i     (rs_commit),
+      .rescale_valid_i (rescale_valid),
+      .rescale_ready_o (rescale_ready),
+      .rescale_i       (rescale),
       .code_gen_cfg_i  (code_gen_cfg),
       .start_valid_i   (start_valid),
       .start_ready_o   (start_ready),
@@ -422,6 +494,7 @@ module msl_top
       .rst_ni        (core_rst_n),
       .cfg_i         (meas_cfg),
       .enable_set_i  (meas_enable_set),
+      .rs_i          (rs_meas),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
@@ -452,16 +525,7 @@ module msl_top
   logic         acq_handoff_refused;
   logic         acq_done;
 
-  // Rate switch and power control are not built and answer every access with SLVERR
-  msl_reg_unit_absent u_rate_switch_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitRateSwitch]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitRateSwitch]),
-      .rsp_o      (unit_rsp[UnitRateSwitch])
-  );
-
+  // Power control is not built and answers every access with SLVERR
   msl_reg_unit_absent u_power_regs (
       .clk_i      (core_clk_i),
       .rst_ni     (core_rst_n),

@@ -13,6 +13,7 @@ case "$unit" in
   msl_data) lists="rtl/data.f" ;;
   msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
   msl_acq) lists="rtl/acq.f" ;;
+  msl_rate_switch) lists="rtl/rs.f" ;;
   msl_host | msl_dma_writer) lists="rtl/host.f" ;;
   *)
     echo "files.sh: no file list known for $unit" >&2

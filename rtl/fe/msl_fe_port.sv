@@ -10,6 +10,7 @@
 
 module msl_fe_port
   import msl_pkg::*;
+  import msl_rs_pkg::*;
 (
     input  logic                   fe_clk_i,
     input  logic                   fe_rst_ni,
@@ -25,7 +26,10 @@ module msl_fe_port
     output ring_word_t             word_o,
     output logic                   clearing_o,
     output logic                   clear_start_o,
-    output logic       [     31:0] lost_count_o
+    output logic       [     31:0] lost_count_o,
+    input  logic                   rs_arm_i,
+    input  rs_target_t             rs_target_i,
+    output rs_event_e              rs_event_o
 );
 
   localparam int unsigned FifoDepth = 16;
@@ -66,8 +70,6 @@ module msl_fe_port
       .d_i   (cfg_i),
       .q_o   (cfg_fe)
   );
-
-  assign fe_rate_switch_o = 1'b0;
 
   // FIFO write side
   logic         wr_valid;
@@ -310,6 +312,120 @@ module msl_fe_port
     end
   end
 
+  // Rate switch
+  // We count the samples accepted since the last clear, which are exactly the samples the core
+  // places from the first block of its stream on. The core holds the target still while the arm
+  // level is high, and the level takes one stage more than the target, so the target is settled
+  // when the level is seen. After any clear the level must be seen low again before the port
+  // arms, so an arm left over from the old stream never applies to the new one.
+  localparam int unsigned SwitchCountW = RsTargetW + BlockSampleW;
+
+  typedef enum logic [1:0] {
+    SwitchIdle,
+    SwitchArmed,
+    SwitchOld,
+    SwitchDone
+  } switch_e;
+
+  logic                          arm_fe;
+  rs_target_t                    target_fe;
+  logic       [SwitchCountW-1:0] taken_q;
+  logic                          arm_block_q;
+  switch_e                       switch_q;
+  rs_target_t                    switch_target_q;
+  logic                          last_old;
+  logic                          strobe_q;
+  rs_event_e                     event_q;
+  logic       [             1:0] event_core;
+
+  msl_sync_bit #(
+      .WIDTH      (1),
+      .STAGES     (3),
+      .RESET_VALUE(1'b0)
+  ) u_sync_rs_arm (
+      .clk_i (fe_clk_i),
+      .rst_ni(fe_rst_n),
+      .d_i   (rs_arm_i),
+      .q_o   (arm_fe)
+  );
+
+  msl_sync_bit #(
+      .WIDTH      (RsTargetW),
+      .STAGES     (2),
+      .RESET_VALUE('0)
+  ) u_sync_rs_target (
+      .clk_i (fe_clk_i),
+      .rst_ni(fe_rst_n),
+      .d_i   (rs_target_i),
+      .q_o   (target_fe)
+  );
+
+  assign last_old = accept && (taken_q == ({switch_target_q, BlockSampleW'(0)} - 1'b1));
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      taken_q         <= '0;
+      arm_block_q     <= 1'b1;
+      switch_q        <= SwitchIdle;
+      switch_target_q <= '0;
+      strobe_q        <= 1'b0;
+      event_q         <= RsEventNone;
+    end else begin
+      strobe_q <= 1'b0;
+      if (wr_clearing) begin
+        taken_q     <= '0;
+        arm_block_q <= 1'b1;
+        switch_q    <= SwitchIdle;
+        event_q     <= RsEventNone;
+      end else begin
+        taken_q <= taken_q + SwitchCountW'(accept);
+        if (!arm_fe) begin
+          arm_block_q <= 1'b0;
+          switch_q    <= SwitchIdle;
+          event_q     <= RsEventNone;
+        end else begin
+          unique case (switch_q)
+            SwitchIdle: begin
+              if (!arm_block_q) begin
+                switch_target_q <= target_fe;
+                switch_q        <= SwitchArmed;
+              end
+            end
+            SwitchArmed: begin
+              if (last_old) begin
+                strobe_q <= 1'b1;
+                event_q  <= RsEventLast;
+                switch_q <= SwitchOld;
+              end
+            end
+            SwitchOld: begin
+              if (accept) begin
+                event_q  <= RsEventFirst;
+                switch_q <= SwitchDone;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign fe_rate_switch_o = strobe_q;
+
+  msl_sync_bit #(
+      .WIDTH      ($bits(rs_event_e)),
+      .STAGES     (2),
+      .RESET_VALUE(RsEventNone)
+  ) u_sync_rs_event (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (event_q),
+      .q_o   (event_core)
+  );
+
+  assign rs_event_o = rs_event_e'(event_core);
+
   // Sample FIFO
   logic rd_clearing;
 
@@ -430,6 +546,9 @@ module msl_fe_port
   `MSL_ASSERT(LostNeverFalls, lost_q >= $past(lost_q), fe_clk_i, fe_rst_n)
   `MSL_ASSERT(NoWordWhileClearing, word_valid_o |-> !clearing_o, clk_i, rst_ni)
   `MSL_ASSERT(ClearStartPulse, clear_start_o |=> !clear_start_o, clk_i, rst_ni)
+  `MSL_ASSERT(SwitchStrobePulse, fe_rate_switch_o |=> !fe_rate_switch_o, fe_clk_i, fe_rst_n)
+  `MSL_ASSERT(SwitchEventGray, $onehot0(event_q ^ $past(event_q)) || (event_q == RsEventNone),
+              fe_clk_i, fe_rst_n)
   `MSL_ASSERT_KNOWN(WordValidKnown, word_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -20,6 +20,12 @@ module msl_loop_engine
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic          [           31:0] rate_k_i,
+    input  logic          [           31:0] rs_rate_k_i,
+    input  rs_scale_t                       rs_scale_i,
+    input  logic                            rs_commit_i,
+    input  logic                            rescale_valid_i,
+    output logic                            rescale_ready_o,
+    input  rescale_req_t                    rescale_i,
     input  code_gen_cfg_t                   code_gen_cfg_i,
     input  logic                            start_valid_i,
     output logic                            start_ready_o,
@@ -232,15 +238,39 @@ module msl_loop_engine
     end
   end
 
+  // Rescale state
+  typedef enum logic [2:0] {
+    RescaleIdle,
+    RescaleCode,
+    RescaleCarrier,
+    RescaleWait,
+    RescaleReady
+  } rescale_state_e;
+
+  rescale_state_e                   rescale_state_q;
+  index_t                           rescale_index;
+  rates_t                           rescale_entry_q;
+  rates_t                           rescale_rates;
+  logic           [       NcoW-1:0] rescale_code_q;
+  logic           [       NcoW-1:0] rescale_carr_q;
+  logic                             rescale_code_done_q;
+  logic                             rescale_stale_q;
+  logic                             rescale_hit;
+  logic                             rescale_accept;
+  logic                             rescale_write;
+  logic                             rescale_product_valid;
+  logic           [       NcoW-1:0] rescale_product;
+  mask_t                            switched_q;
+
   // Rate table
   // This is a flop array with a combinational read, not msl_ram_1r1w, because the scheduler reads
   // an entry in the same cycle as it presents the channel's job.
-  rates_t [NumChannels-1:0] rate_table_q;
-  logic                     init_write;
-  rates_t                   init_rates;
-  index_t                   init_index;
-  rates_t                   rates_after;
-  logic                     table_write;
+  rates_t         [NumChannels-1:0] rate_table_q;
+  logic                             init_write;
+  rates_t                           init_rates;
+  index_t                           init_index;
+  rates_t                           rates_after;
+  logic                             table_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,12 +281,109 @@ module msl_loop_engine
           rate_table_q[c] <= init_rates;
         end else if (table_write && (loop_index_q == index_t'(c))) begin
           rate_table_q[c] <= rates_after;
+        end else if (rescale_write && (rescale_index == index_t'(c))) begin
+          rate_table_q[c] <= rescale_rates;
         end
       end
     end
   end
 
   assign rate_rd_data_o = rate_table_q[rate_rd_chan_i[IndexW-1:0]];
+
+  // Rescale
+  // We scale the entry while the request waits and raise ready only once both increments are
+  // done, so the table takes the scaled entry at the handshake edge. A table write to the same
+  // channel in between makes the result stale, and it is computed again.
+
+
+  assign rescale_index = rescale_i.chan[IndexW-1:0];
+  assign rescale_hit = (init_write && (init_index == rescale_index))
+      || (table_write && (loop_index_q == rescale_index));
+  assign rescale_ready_o = (rescale_state_q == RescaleReady) && !rescale_stale_q && !rescale_hit;
+  assign rescale_accept = rescale_valid_i && rescale_ready_o;
+  assign rescale_write = rescale_accept && (rescale_i.gen == status_i[rescale_index].gen);
+  assign rescale_rates = '{code_inc: rescale_code_q, carr_inc: rescale_carr_q};
+
+  msl_loop_rate_mul #(
+      .ROUND_SHIFT(24)
+  ) u_rescale_mul (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i((rescale_state_q == RescaleCode) || (rescale_state_q == RescaleCarrier)),
+      .signed_i(rescale_state_q == RescaleCarrier),
+      .freq_i  ((rescale_state_q == RescaleCarrier) ? rescale_entry_q.carr_inc
+                                                     : rescale_entry_q.code_inc),
+      .rate_k_i(rs_scale_i.inc_scale),
+      .valid_o(rescale_product_valid),
+      .inc_o(rescale_product)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescale_state_q     <= RescaleIdle;
+      rescale_code_done_q <= 1'b0;
+      rescale_stale_q     <= 1'b0;
+    end else begin
+      if (rescale_state_q == RescaleIdle) begin
+        rescale_stale_q <= rescale_hit;
+      end else if (rescale_hit) begin
+        rescale_stale_q <= 1'b1;
+      end
+
+      unique case (rescale_state_q)
+        RescaleIdle: begin
+          if (rescale_valid_i) begin
+            rescale_state_q <= RescaleCode;
+          end
+        end
+        RescaleCode:    rescale_state_q <= RescaleCarrier;
+        RescaleCarrier: rescale_state_q <= RescaleWait;
+        RescaleWait: begin
+          if (rescale_product_valid) begin
+            rescale_code_done_q <= !rescale_code_done_q;
+            if (rescale_code_done_q) begin
+              rescale_state_q <= RescaleReady;
+            end
+          end
+        end
+        RescaleReady: begin
+          if (rescale_accept || rescale_stale_q || !rescale_valid_i) begin
+            rescale_state_q <= RescaleIdle;
+          end
+        end
+        default:        rescale_state_q <= RescaleIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((rescale_state_q == RescaleIdle) && rescale_valid_i) begin
+      rescale_entry_q <= rate_table_q[rescale_index];
+    end
+    if (rescale_product_valid && !rescale_code_done_q) begin
+      rescale_code_q <= rescale_product;
+    end
+    if (rescale_product_valid && rescale_code_done_q) begin
+      rescale_carr_q <= rescale_product;
+    end
+  end
+
+  // Switched channels convert frequencies with the new rate constant until the commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switched_q <= '0;
+    end else if (rs_commit_i) begin
+      switched_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (init_write && (init_index == index_t'(c))) begin
+          switched_q[c] <= 1'b0;
+        end else if (rescale_write && (rescale_index == index_t'(c))) begin
+          switched_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Loop state
   // Each macro holds a full copy and copy_q names the current one. The read at grant goes to the
@@ -449,7 +576,7 @@ module msl_loop_engine
     data_work.profile      = profiles[data_rec.cfg.profile];
     data_work.if_freq      = if_freq;
     data_work.code_nominal = code_nominal;
-    data_work.rate_k       = rate_k_i;
+    data_work.rate_k       = switched_q[data_index_q] ? rs_rate_k_i : rate_k_i;
   end
 
 `ifndef FORMAL
@@ -692,7 +819,7 @@ module msl_loop_engine
   always_ff @(posedge clk_i) begin
     if (start_accept) begin
       start_q  <= start_i;
-      rate_k_q <= rate_k_i;
+      rate_k_q <= switched_q[start_index] ? rs_rate_k_i : rate_k_i;
     end
     if (product_valid && !code_done_q) begin
       code_inc_q <= product_inc;
@@ -772,6 +899,8 @@ module msl_loop_engine
       ol_i.chan,
       start_i.chan,
       bit_sync_i.chan,
+      rescale_i.chan,
+      rs_scale_i.dead,
       mailbox_rdata[MailboxW-1:RecW],
       datapath_valid,
       loop_work_q
@@ -810,6 +939,12 @@ module msl_loop_engine
               clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(CmdHandshake, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(StartHandshake, start_valid_i, start_ready_o, start_i, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(RescaleHandshake, rescale_valid_i, rescale_ready_o, rescale_i, clk_i,
+                        rst_ni)
+  `MSL_ASSERT(RescaleChannelInRange, rescale_valid_i |-> 32'(rescale_i.chan) < NumChannels, clk_i,
+              rst_ni)
+  `MSL_ASSERT(RescaleScaleStable, rescale_state_q != RescaleIdle |-> $stable(rs_scale_i.inc_scale),
+              clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(StrobesKnown, {rec_valid_i, ol_valid_i, start_valid_i, cmd_ready_i}, clk_i,
                     rst_ni)
 

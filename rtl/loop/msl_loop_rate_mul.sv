@@ -9,7 +9,10 @@
 
 module msl_loop_rate_mul
   import msl_pkg::*;
-(
+#(
+    // 24 gives the increment scale of a rate switch, (inc * R + 2^23) >> 24
+    parameter int unsigned ROUND_SHIFT = 28
+) (
     input  logic            clk_i,
     input  logic            rst_ni,
     input  logic            valid_i,
@@ -24,7 +27,7 @@ module msl_loop_rate_mul
   localparam int unsigned HalfW = 16;
   localparam int unsigned ByteW = 8;
   localparam int unsigned PartW = ByteW + HalfW;
-  localparam int unsigned RoundShift = 28;
+  localparam int unsigned RoundShift = ROUND_SHIFT;
   localparam int unsigned Latency = 6;
   localparam logic [OperandW-1:0] RoundBias = OperandW'(1) << (RoundShift - 1);
 

@@ -10,11 +10,13 @@
 module msl_meas
   import msl_pkg::*;
   import msl_data_pkg::status_beats;
+  import msl_rs_pkg::rs_meas_t;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  meas_cfg_t                       cfg_i,
     input  logic                            enable_set_i,
+    input  rs_meas_t                        rs_i,
     input  sample_index_t                   sample_index_i,
     output logic                            latch_valid_o,
     output sample_index_t                   latch_sample_o,
@@ -87,9 +89,200 @@ module msl_meas
   logic                      high_equal_q;
   logic                      low_reached_q;
   logic                      advance;
+  logic                      converting;
 
-  assign advance = enabled_q && armed_q && compare_valid_q
+  assign advance = enabled_q && armed_q && compare_valid_q && !converting
       && (high_greater_q || (high_equal_q && low_reached_q));
+
+  // Rate switch latch conversion
+  // S_new = 1,024 B + ((S - 1,024 B) x RS_RATIO >> 24) - D x 2^8, in 2^-16 sample over the
+  // 80-bit running sum. When go rises we convert the current latch if it lies at or after
+  // 1,024 B, and otherwise the next one once the latch advances. The steps take one 32-bit add
+  // each, and the two partial products share one multiplier. The latch is not offered and does
+  // not advance while a conversion runs, and the next latch is prepared again afterwards with
+  // the new period.
+  typedef enum logic [3:0] {
+    ConvIdle,
+    ConvBase,
+    ConvDiffLow,
+    ConvDiffMiddle,
+    ConvDiffHigh,
+    ConvMulLow,
+    ConvMulHigh,
+    ConvWait,
+    ConvSumLow,
+    ConvSumHigh,
+    ConvDeadLow,
+    ConvDeadHigh,
+    ConvAddLow,
+    ConvAddMiddle,
+    ConvAddHigh
+  } conv_e;
+
+  localparam int unsigned LatchBlockShift = 10;
+  localparam int unsigned BlockUpperW = SampleIndexW - LatchBlockShift - BlockW;
+  localparam int unsigned DeadShift = 24;
+  localparam int unsigned DeadFracW = 8;
+
+  conv_e                       conv_q;
+  logic                        go_q;
+  logic                        conv_request_q;
+  logic                        conv_pending_q;
+  logic                        new_period_q;
+  logic                        conv_done;
+  logic  [    BlockUpperW-1:0] base_upper_q;
+  logic  [   SampleIndexW-1:0] base;
+  logic  [        2*WordW-1:0] diff_q;
+  logic  [            FracW:0] diff_top;
+  logic                        carry_q;
+  logic                        product_valid;
+  logic  [        2*WordW-1:0] product;
+  logic  [2*WordW-1:DeadShift] product_low_q;
+  logic                        product_low_seen_q;
+  logic  [        2*WordW-1:0] product_high_q;
+  logic  [          WordW-1:0] sum_middle_q;
+  logic  [          WordW-1:0] sum_high_q;
+  logic  [          WordW-1:0] work_low_q;
+  logic  [          WordW-1:0] work_middle_q;
+  logic  [          FracW-1:0] work_high_q;
+  logic  [          WordW-1:0] index_block_low;
+  logic  [          WordW-1:0] block_ahead;
+  logic  [          WordW-1:0] period_int;
+  logic  [          FracW-1:0] period_frac;
+
+  assign converting      = conv_q != ConvIdle;
+  assign conv_done       = conv_q == ConvAddHigh;
+  assign base            = {base_upper_q, rs_i.block, LatchBlockShift'(0)};
+  assign period_int      = new_period_q ? rs_i.period_int : cfg_i.period_int;
+  assign period_frac     = new_period_q ? rs_i.period_frac : cfg_i.period_frac;
+
+  // The writer is within a few blocks of B at go, so B's upper bits are those of the writer's
+  // block, corrected when the low 32 bits wrap between the two
+  assign index_block_low = sample_index_i[LatchBlockShift+:WordW];
+  assign block_ahead     = rs_i.block - index_block_low;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_q         <= ConvIdle;
+      go_q           <= 1'b0;
+      conv_request_q <= 1'b0;
+      conv_pending_q <= 1'b0;
+      new_period_q   <= 1'b0;
+    end else begin
+      go_q <= rs_i.go;
+      if (enable_set_i || !rs_i.go) begin
+        conv_q         <= ConvIdle;
+        conv_request_q <= 1'b0;
+        conv_pending_q <= 1'b0;
+        new_period_q   <= 1'b0;
+      end else begin
+        if ((rs_i.go && !go_q && enabled_q) || (advance && conv_pending_q)) begin
+          conv_request_q <= 1'b1;
+        end
+
+        unique case (conv_q)
+          ConvIdle: begin
+            if (conv_request_q && !advance) begin
+              conv_request_q <= 1'b0;
+              conv_pending_q <= 1'b0;
+              conv_q         <= ConvBase;
+            end
+          end
+          // A latch before 1,024 B waits for the next advance
+          ConvDiffHigh: begin
+            if (diff_top[FracW]) begin
+              conv_pending_q <= 1'b1;
+              conv_q         <= ConvIdle;
+            end else begin
+              conv_q <= ConvMulLow;
+            end
+          end
+          ConvWait: begin
+            if (product_valid && product_low_seen_q) begin
+              conv_q <= ConvSumLow;
+            end
+          end
+          ConvAddHigh: begin
+            new_period_q <= 1'b1;
+            conv_q       <= ConvIdle;
+          end
+          default: conv_q <= conv_e'(conv_q + 1'b1);
+        endcase
+      end
+    end
+  end
+
+  assign diff_top = {1'b0, latch_q[2*WordW-1:WordW+FracW]} - {1'b0, base[2*WordW-1:WordW+FracW]}
+      - (FracW + 1)'(carry_q);
+
+  msl_rs_mul32 u_conv_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  ((conv_q == ConvMulLow) || (conv_q == ConvMulHigh)),
+      .a_i      ((conv_q == ConvMulHigh) ? diff_q[2*WordW-1:WordW] : diff_q[WordW-1:0]),
+      .b_i      (rs_i.ratio),
+      .valid_o  (product_valid),
+      .product_o(product)
+  );
+
+  // Carry_q holds the borrow of the subtractions and the carry of the additions
+  always_ff @(posedge clk_i) begin
+    unique case (conv_q)
+      ConvBase: begin
+        base_upper_q <= sample_index_i[SampleIndexW-1-:BlockUpperW];
+        if (!block_ahead[WordW-1] && (rs_i.block < index_block_low)) begin
+          base_upper_q <= sample_index_i[SampleIndexW-1-:BlockUpperW] + 1'b1;
+        end else if (block_ahead[WordW-1] && (rs_i.block > index_block_low)) begin
+          base_upper_q <= sample_index_i[SampleIndexW-1-:BlockUpperW] - 1'b1;
+        end
+        product_low_seen_q <= 1'b0;
+      end
+      ConvDiffLow: begin
+        {carry_q, diff_q[WordW-1:0]} <= {1'b0, latch_q[FracW-1:0], latch_frac_q}
+            - {1'b0, base[FracW-1:0], FracW'(0)};
+      end
+      ConvDiffMiddle: begin
+        {carry_q, diff_q[2*WordW-1:WordW]} <= {1'b0, latch_q[WordW+FracW-1:FracW]}
+            - {1'b0, base[WordW+FracW-1:FracW]} - (WordW + 1)'(carry_q);
+      end
+      ConvWait: begin
+        if (product_valid) begin
+          product_low_seen_q <= 1'b1;
+          if (product_low_seen_q) begin
+            product_high_q <= product;
+          end else begin
+            product_low_q <= product[2*WordW-1:DeadShift];
+          end
+        end
+      end
+      ConvSumLow: begin
+        {carry_q, sum_middle_q} <= {1'b0, product_low_q[2*WordW-1:WordW]}
+            + {1'b0, product_high_q[WordW-1:0]};
+      end
+      ConvSumHigh: begin
+        sum_high_q <= product_high_q[2*WordW-1:WordW] + WordW'(carry_q);
+      end
+      ConvDeadLow: begin
+        {carry_q, work_low_q} <= {1'b0, sum_middle_q[DeadShift-1:0],
+                                  product_low_q[WordW-1:DeadShift]}
+            - {1'b0, rs_i.dead[WordW-DeadFracW-1:0], DeadFracW'(0)};
+      end
+      ConvDeadHigh: begin
+        {carry_q, work_middle_q} <= {1'b0, sum_high_q[DeadShift-1:0],
+                                     sum_middle_q[WordW-1:DeadShift]}
+            - (WordW + 1)'(rs_i.dead[WordW-1:WordW-DeadFracW]) - (WordW + 1)'(carry_q);
+        work_high_q <= FracW'(sum_high_q[WordW-1:DeadShift]) - FracW'(carry_q);
+      end
+      ConvAddLow: begin
+        {carry_q, work_low_q} <= {1'b0, work_low_q} + {1'b0, base[FracW-1:0], FracW'(0)};
+      end
+      ConvAddMiddle: begin
+        {carry_q, work_middle_q} <= {1'b0, work_middle_q} + {1'b0, base[WordW+FracW-1:FracW]}
+            + (WordW + 1)'(carry_q);
+      end
+      default: ;
+    endcase
+  end
 
   // The next latch and its threshold are prepared one 32-bit slice per cycle after every load or
   // advance, and the compare is held off until both are complete.
@@ -114,7 +307,16 @@ module msl_meas
         enabled_q <= 1'b0;
       end
 
-      if (advance) begin
+      if (conv_done) begin
+        latch_q <= {
+          work_high_q + base[2*WordW-1:WordW+FracW] + FracW'(carry_q),
+          work_middle_q,
+          work_low_q[WordW-1:FracW]
+        };
+        latch_frac_q <= work_low_q[FracW-1:0];
+        prep_q <= PrepLow;
+        armed_q <= 1'b0;
+      end else if (advance) begin
         prev_latch_q <= latch_q;
         latch_q      <= {next_high_q, next_middle_q[WordW-1:0], next_low_q[WordW-1:FracW]};
         latch_frac_q <= next_low_q[FracW-1:0];
@@ -141,12 +343,12 @@ module msl_meas
         {threshold_carry_q, threshold_q[WordW-1:0]} <= {1'b0, latch_q[WordW-1:0]}
             + {1'b0, LatchDistance};
         next_low_q <= {1'b0, latch_q[FracW-1:0], latch_frac_q}
-            + {1'b0, cfg_i.period_int[FracW-1:0], cfg_i.period_frac};
+            + {1'b0, period_int[FracW-1:0], period_frac};
       end
       PrepMiddle: begin
         threshold_q[2*WordW-1:WordW] <= latch_q[2*WordW-1:WordW] + WordW'(threshold_carry_q);
         next_middle_q <= {1'b0, latch_q[WordW+FracW-1:FracW]}
-            + (WordW + 1)'(cfg_i.period_int[WordW-1:FracW]) + (WordW + 1)'(next_low_q[WordW]);
+            + (WordW + 1)'(period_int[WordW-1:FracW]) + (WordW + 1)'(next_low_q[WordW]);
       end
       PrepHigh: begin
         next_high_q <= latch_q[2*WordW-1:WordW+FracW] + FracW'(next_middle_q[WordW]);
@@ -163,7 +365,7 @@ module msl_meas
       high_equal_q    <= 1'b0;
       low_reached_q   <= 1'b0;
     end else begin
-      compare_valid_q <= armed_q && !advance && !enable_set_i;
+      compare_valid_q <= armed_q && !advance && !enable_set_i && !conv_done;
       high_greater_q  <= sample_index_i[2*WordW-1:WordW] > threshold_q[2*WordW-1:WordW];
       high_equal_q    <= sample_index_i[2*WordW-1:WordW] == threshold_q[2*WordW-1:WordW];
       low_reached_q   <= sample_index_i[WordW-1:0] >= threshold_q[WordW-1:0];
@@ -196,7 +398,7 @@ module msl_meas
       near_high_index_q <= '0;
       near_stage_q      <= 1'b0;
       near_q            <= 1'b0;
-    end else if (enable_set_i || advance) begin
+    end else if (enable_set_i || advance || conv_done) begin
       near_stage_q <= 1'b0;
       near_q       <= 1'b0;
     end else begin
@@ -211,7 +413,7 @@ module msl_meas
     end
   end
 
-  assign latch_valid_o  = enabled_q && near_q;
+  assign latch_valid_o  = enabled_q && near_q && !converting;
   assign latch_sample_o = latch_q;
   assign latch_seq_o    = seq_q;
 
@@ -478,6 +680,9 @@ module msl_meas
       emit_q |-> emit_slot.chan[IndexW-1:0] == emit_join_q.index && emit_slot.gen == emit_join_q.gen,
       clk_i, rst_ni)
   `MSL_ASSERT(CompleteBeforeNextAdvance, advance |-> !done_pending_q || complete, clk_i, rst_ni)
+  `MSL_ASSERT(ConvDifferenceFits,
+              conv_q == ConvDiffHigh && !diff_top[FracW] |-> diff_top[FracW-1:0] == '0, clk_i,
+              rst_ni)
   `MSL_ASSERT(PeriodLegal, enabled_q |-> cfg_i.period_int >= 32'd131_072, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, slot_valid_i, out_valid_i}, clk_i, rst_ni)
 
