@@ -107,11 +107,23 @@ module tb_msl_loop_engine;
   logic                            bit_sync_valid;
   bit_sync_t                       bit_sync;
   logic                            loss_of_lock;
+  logic          [           31:0] rs_rate_k;
+  rs_scale_t                       rs_scale;
+  logic                            rs_commit;
+  logic                            rescale_valid;
+  logic                            rescale_ready;
+  rescale_req_t                    rescale;
 
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .rate_k_i        (rate_k),
+      .rs_rate_k_i     (rs_rate_k),
+      .rs_scale_i      (rs_scale),
+      .rs_commit_i     (rs_commit),
+      .rescale_valid_i (rescale_valid),
+      .rescale_ready_o (rescale_ready),
+      .rescale_i       (rescale),
       .code_gen_cfg_i  ('0),
       .start_valid_i   (start_valid),
       .start_ready_o   (start_ready),
@@ -161,6 +173,7 @@ module tb_msl_loop_engine;
   logic            [           31:0] rate_k_posted       [NumChannels];
   bit                                configured;
   bit                                rate_changed;
+  logic            [           31:0] start_rate_k;
   int unsigned                       closed_checks;
   int unsigned                       closed_updates;
   int unsigned                       nu_valids;
@@ -176,6 +189,12 @@ module tb_msl_loop_engine;
   loop_mode_e                        last_mode           [NumChannels];
   int unsigned                       result              [    ResultW];
   bit                                last_synced         [NumChannels];
+  bit                                switched            [NumChannels];
+  bit                                rescale_busy;
+  int unsigned                       rescale_quiet;
+  int unsigned                       rescales;
+  int unsigned                       rescales_switched_checked;
+  int unsigned                       commits;
 
   // Results
   int unsigned                       passed;
@@ -201,6 +220,19 @@ module tb_msl_loop_engine;
       failed++;
       if (failed <= 20) $display("ERROR cycle %0d: %s", cycle, what);
     end
+  endfunction
+
+  // Rate-switch increment scale, (x * R + 2^23) >> 24 on 32 bits, code unsigned, carrier signed
+  function automatic logic [31:0] scale_code(logic [31:0] x, logic [31:0] r);
+    longint unsigned product;
+    product = longint'(x) * longint'(r) + 64'd8_388_608;
+    return product[55:24];
+  endfunction
+
+  function automatic logic [31:0] scale_carr(logic [31:0] x, logic [31:0] r);
+    longint product;
+    product = longint'($signed(x)) * longint'({32'd0, r}) + 64'sd8_388_608;
+    return product[55:24];
   endfunction
 
   function automatic int unsigned pick(int unsigned range);
@@ -501,7 +533,14 @@ module tb_msl_loop_engine;
     rec          = '0;
     cmd_ready    = 1'b0;
     rate_rd_chan = '0;
+    rs_rate_k    = 32'h0400_0000;
+    rs_scale     = '{inc_scale: 32'h0080_0000, dead: '0};
+    rs_commit    = 1'b0;
+    rescale_valid = 1'b0;
+    rescale      = '0;
+    rescale_busy = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
+      switched[c] = 1'b0;
       state[c] = ChIdle;
       gen[c] = gen_t'(pick(4));
       next_epoch[c] = '0;
@@ -542,18 +581,21 @@ module tb_msl_loop_engine;
         command_expected = 1'b1;
         started_idle     = state[c] == ChIdle;
         if (started_idle) armed[c] = 1'b0;
+        start_rate_k = switched[c] ? rs_rate_k : rate_k;
         expected_cmd = '{
             op: SchedCmdInit,
             chan: start.chan,
-            refuse: !tb_spacing_legal(tb_code_inc(start.code_freq, rate_k), start.cfg.spacing_m1),
+            refuse: !tb_spacing_legal(
+                tb_code_inc(start.code_freq, start_rate_k), start.cfg.spacing_m1
+            ),
             start_block: start.start_block,
             code_phase: start.code_phase,
-            code_inc: tb_code_inc(start.code_freq, rate_k),
+            code_inc: tb_code_inc(start.code_freq, start_rate_k),
             carr_phase: start.carr_phase,
-            carr_inc: tb_carr_inc(start.carr_freq, rate_k),
+            carr_inc: tb_carr_inc(start.carr_freq, start_rate_k),
             cfg: start.cfg
         };
-        if (start.code_freq == ExampleCodeFreq && rate_k == ExampleRateK) begin
+        if (start.code_freq == ExampleCodeFreq && start_rate_k == ExampleRateK) begin
           check(expected_cmd.code_inc == ExampleCodeInc, "reference misses the numerics example");
         end
       end
@@ -604,6 +646,29 @@ module tb_msl_loop_engine;
           "table read ch %0d %h, expected %h", rate_rd_chan, rate_rd_data, table_model[rate_rd_chan]
           ));
 
+      // Rescale taken at this edge; the scaled entry is read from the next cycle on
+      if (rescale_valid && rescale_ready) begin
+        c = int'(rescale.chan);
+        if (rescale.gen == gen[c]) begin
+          table_model[c] = '{
+              code_inc: scale_code(table_model[c].code_inc, rs_scale.inc_scale),
+              carr_inc: scale_carr(table_model[c].carr_inc, rs_scale.inc_scale)
+          };
+          switched[c] = 1'b1;
+        end
+        rescales++;
+        rescale_busy  = 1'b0;
+        rescale_quiet = 0;
+      end else if (!rescale_busy) begin
+        rescale_quiet++;
+      end
+
+      // Commit clears every switched bit and loads FE_RATE_K in the same cycle
+      if (rs_commit) begin
+        for (int i = 0; i < NumChannels; i++) switched[i] = 1'b0;
+        commits++;
+      end
+
       // Init command
       if (cmd_valid && cmd_ready) begin
         check(command_expected, "command without a start");
@@ -620,6 +685,7 @@ module tb_msl_loop_engine;
           state[c]       = ChActive;
           gen[c]         = gen[c] + 1'b1;
           table_model[c] = '{code_inc: expected_cmd.code_inc, carr_inc: expected_cmd.carr_inc};
+          switched[c]    = 1'b0;
           next_epoch[c]  = pick(4) == 0 ? 16'hFFF8 + 16'(pick(8)) : 16'(pick(1 << 16));
           starts_accepted++;
         end else begin
@@ -630,7 +696,8 @@ module tb_msl_loop_engine;
 
       // Host stop of a channel with nothing outstanding
       c = pick(NumChannels);
-      if (state[c] == ChActive && !outstanding[c] && chance(1) && chance(20)) begin
+      if (state[c] == ChActive && !outstanding[c] && chance(1) && chance(20)
+          && !(rescale_busy && rescale.chan == chan_t'(c))) begin
         state[c] = ChIdle;
       end
 
@@ -669,14 +736,16 @@ module tb_msl_loop_engine;
       rec_driven = 1'b0;
       if (posting && chance((cycle / 2000) % 2 == 0 ? 70 : 20)) begin
         c = pick(NumChannels);
-        if (state[c] != ChIdle && !outstanding[c] && !(rate_changed && !open_loop[c])) begin
+        if (state[c] != ChIdle && !outstanding[c] && !(rate_changed && !open_loop[c])
+            && !(rescale_busy && rescale.chan == chan_t'(c))) begin
           if (!open_loop[c] && chance(3)) begin
             next_epoch[c] = next_epoch[c] + 16'(1 + pick(chance(50) ? 4 : 60));
             gaps++;
           end
           posted[c] = random_record(c, gen[c], next_epoch[c]);
           if (!open_loop[c]) posted[c] = shape_closed_record(c, posted[c]);
-          rate_k_posted[c] = rate_k;
+          rate_k_posted[c] = switched[c] ? rs_rate_k : rate_k;
+          if (switched[c] && !open_loop[c]) rescales_switched_checked++;
           rec <= posted[c];
           if (next_epoch[c] == 16'hFFFF) wraps++;
           next_epoch[c]   = next_epoch[c] + 1'b1;
@@ -691,6 +760,32 @@ module tb_msl_loop_engine;
       end
       rec_valid <= rec_driven;
       rate_changed = 1'b0;
+
+      // Rescales of channels with nothing outstanding, and now and then a commit. The scale and
+      // both constants move only while no rescale runs and no closed-loop record is in flight.
+      c = pick(NumChannels);
+      if (!rescale_busy && state[c] == ChActive && !outstanding[c] && !rec_driven && chance(4)) begin
+        rescale_busy = 1'b1;
+        rescale <= '{chan: chan_t'(c), gen: gen[c]};
+      end
+      rescale_valid <= rescale_busy;
+      rs_commit     <= 1'b0;
+      closed_outstanding = 1'b0;
+      for (int i = 0; i < NumChannels; i++) begin
+        if (outstanding[i] && !open_loop[i]) closed_outstanding = 1'b1;
+      end
+      if (!rescale_busy && rescale_quiet > 8 && !closed_outstanding && !rec_driven && chance(2)) begin
+        rs_commit <= 1'b1;
+        rate_k    <= rs_rate_k;
+        rs_rate_k <= chance(30) ? ExampleRateK : tb_random() >> 2;
+        rate_changed = 1'b1;
+        unique case (pick(4))
+          0:       rs_scale.inc_scale <= 32'h0100_0000;
+          1:       rs_scale.inc_scale <= 32'h0080_0000;
+          2:       rs_scale.inc_scale <= 32'h0200_0000;
+          default: rs_scale.inc_scale <= tb_random();
+        endcase
+      end
 
       // Loss-of-lock strobe goes out with its record
       check(loss_of_lock == (ack_valid && !open_loop[ack.chan] && out.loop.trace.loss),
@@ -795,6 +890,11 @@ module tb_msl_loop_engine;
           ));
     check(updates_applied > 100 && updates_early_seen > 100, "too few open-loop updates");
     check(wraps > 0, "no epoch wrap");
+    check(rescales > 100 && commits > 20 && rescales_switched_checked > 20, $sformatf(
+          "rate-switch mix %0d rescales %0d commits %0d switched records", rescales, commits,
+          rescales_switched_checked));
+    $display("seed %0d: %0d rescales, %0d commits, %0d closed records of switched channels", seed,
+             rescales, commits, rescales_switched_checked);
     $display("seed %0d: %0d acks, max latency %0d (bound %0d), %0d stale, starts %0d/%0d/%0d,",
              seed, acks, max_latency, LatencyBound, stale_posted, starts_accepted,
              starts_refused_busy, starts_illegal);

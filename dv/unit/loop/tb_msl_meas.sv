@@ -50,6 +50,7 @@ module tb_msl_meas;
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .enable_set_i  (enable_set),
+      .rs_i          ('0),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
