@@ -18,7 +18,8 @@ Units
      - job
    * - ``msl_fe_port``
      - sample and core
-     - capture, format, blanking, packing, FIFO write side, lost-sample count
+     - capture, format, blanking, packing, FIFO write side, lost-sample count,
+       rate-switch strobe and events
    * - ``msl_sample_ring``
      - core
      - ring RAM, write pointer, sample index, port arbitration
@@ -94,6 +95,34 @@ the rising edge of the core side's ``clearing_o``. The flop that holds the
 previous value resets to 1, so the clear that a core reset starts never shows
 an edge and raises no stream break. A front-end reset, or any other clear while
 the core runs, raises one.
+
+Rate-switch strobe
+------------------
+
+The port counts the samples it accepts since the last clear in ``taken_q``
+(18 bits). These are exactly the samples that the ring places from the first
+block of the stream on, because packing restarts with the first sample after a
+clear and the ring rounds the index up to a block boundary at the same point.
+Sample k of the count is therefore sample k of block ``S0`` onwards, where
+``S0`` is the ring's ``stream_start_block_o``.
+
+The rate switch sends its target as ``rs_target_i``, which is ``(B - S0) mod
+256``, and raises ``rs_arm_i`` one core cycle later. The target passes a
+two-stage synchronizer and the arm level a three-stage one, so the target has
+settled when the port sees the level. The port then waits for the accepted
+sample whose count is ``1,024 x target - 1`` (modulo 2^18). In the next cycle
+``fe_rate_switch_o`` is high for one cycle and the event code moves to
+``RsEventLast``, and the next accepted sample moves it to ``RsEventFirst``. The
+code is Gray coded (00, 01, 11) and crosses to the core through one two-stage
+synchronizer, so both events see the same latency. It returns to 00 when the
+arm level falls.
+
+Any clear returns the port to idle and zeroes the count. After a clear the arm
+level must be seen low before the port arms again, so a level left over from
+the old stream never arms the new one. A front-end reset starts a clear, so it
+cancels the port's side as well, and the core cancels its side on the stream
+break that the clear raises. The design note :doc:`rate_switch` shows why
+``B = w + 4`` is always far enough ahead of the port.
 
 Ring writer and time base
 -------------------------

@@ -97,10 +97,10 @@ module msl_meas
   // Rate switch latch conversion
   // S_new = 1,024 B + ((S - 1,024 B) x RS_RATIO >> 24) - D x 2^8, in 2^-16 sample over the
   // 80-bit running sum. When go rises we convert the current latch if it lies at or after
-  // 1,024 B, and otherwise the next one once the latch advances. The steps take one 32-bit add
-  // each, and the two partial products share one multiplier. The latch is not offered and does
-  // not advance while a conversion runs, and the next latch is prepared again afterwards with
-  // the new period.
+  // 1,024 B, and otherwise the next one once the latch advances, which can be long after the
+  // commit, so B, RS_RATIO and D are kept from go. The steps take one 32-bit add each, and the
+  // two partial products share one multiplier. The latch is not offered and does not advance
+  // while a conversion runs, and the next latch is prepared again afterwards.
   typedef enum logic [3:0] {
     ConvIdle,
     ConvBase,
@@ -113,6 +113,7 @@ module msl_meas
     ConvSumLow,
     ConvSumHigh,
     ConvDeadLow,
+    ConvDeadMiddle,
     ConvDeadHigh,
     ConvAddLow,
     ConvAddMiddle,
@@ -124,42 +125,45 @@ module msl_meas
   localparam int unsigned DeadShift = 24;
   localparam int unsigned DeadFracW = 8;
 
-  conv_e                       conv_q;
-  logic                        go_q;
-  logic                        conv_request_q;
-  logic                        conv_pending_q;
-  logic                        new_period_q;
-  logic                        conv_done;
-  logic  [    BlockUpperW-1:0] base_upper_q;
-  logic  [   SampleIndexW-1:0] base;
-  logic  [        2*WordW-1:0] diff_q;
-  logic  [            FracW:0] diff_top;
-  logic                        carry_q;
-  logic                        product_valid;
-  logic  [        2*WordW-1:0] product;
-  logic  [2*WordW-1:DeadShift] product_low_q;
-  logic                        product_low_seen_q;
-  logic  [        2*WordW-1:0] product_high_q;
-  logic  [          WordW-1:0] sum_middle_q;
-  logic  [          WordW-1:0] sum_high_q;
-  logic  [          WordW-1:0] work_low_q;
-  logic  [          WordW-1:0] work_middle_q;
-  logic  [          FracW-1:0] work_high_q;
-  logic  [          WordW-1:0] index_block_low;
-  logic  [          WordW-1:0] block_ahead;
-  logic  [          WordW-1:0] period_int;
-  logic  [          FracW-1:0] period_frac;
+  conv_e                        conv_q;
+  logic                         go_q;
+  logic                         conv_request_q;
+  logic                         conv_pending_q;
+  logic                         new_period_q;
+  block_t                       conv_block_q;
+  logic   [          WordW-1:0] conv_ratio_q;
+  logic   [          WordW-1:0] conv_dead_q;
+  logic                         conv_done;
+  logic   [    BlockUpperW-1:0] base_upper_q;
+  logic   [   SampleIndexW-1:0] base;
+  logic   [        2*WordW-1:0] diff_q;
+  logic   [            FracW:0] diff_top;
+  logic                         carry_q;
+  logic                         product_valid;
+  logic   [        2*WordW-1:0] product;
+  logic   [2*WordW-1:DeadShift] product_low_q;
+  logic                         product_low_seen_q;
+  logic   [        2*WordW-1:0] product_high_q;
+  logic   [          WordW-1:0] sum_middle_q;
+  logic   [          WordW-1:0] sum_high_q;
+  logic   [          WordW-1:0] work_low_q;
+  logic   [          WordW-1:0] work_middle_q;
+  logic   [          FracW-1:0] work_high_q;
+  logic   [          WordW-1:0] index_block_low;
+  logic   [          WordW-1:0] block_ahead;
+  logic   [          WordW-1:0] period_int;
+  logic   [          FracW-1:0] period_frac;
 
   assign converting      = conv_q != ConvIdle;
   assign conv_done       = conv_q == ConvAddHigh;
-  assign base            = {base_upper_q, rs_i.block, LatchBlockShift'(0)};
+  assign base            = {base_upper_q, conv_block_q, LatchBlockShift'(0)};
   assign period_int      = new_period_q ? rs_i.period_int : cfg_i.period_int;
   assign period_frac     = new_period_q ? rs_i.period_frac : cfg_i.period_frac;
 
   // The writer is within a few blocks of B at go, so B's upper bits are those of the writer's
   // block, corrected when the low 32 bits wrap between the two
   assign index_block_low = sample_index_i[LatchBlockShift+:WordW];
-  assign block_ahead     = rs_i.block - index_block_low;
+  assign block_ahead     = conv_block_q - index_block_low;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,12 +174,17 @@ module msl_meas
       new_period_q   <= 1'b0;
     end else begin
       go_q <= rs_i.go;
-      if (enable_set_i || !rs_i.go) begin
+      if (enable_set_i) begin
         conv_q         <= ConvIdle;
         conv_request_q <= 1'b0;
         conv_pending_q <= 1'b0;
         new_period_q   <= 1'b0;
       end else begin
+        // After the commit MEAS_PERIOD holds the new period
+        if (!rs_i.go) begin
+          new_period_q <= 1'b0;
+        end
+
         if ((rs_i.go && !go_q && enabled_q) || (advance && conv_pending_q)) begin
           conv_request_q <= 1'b1;
         end
@@ -203,7 +212,7 @@ module msl_meas
             end
           end
           ConvAddHigh: begin
-            new_period_q <= 1'b1;
+            new_period_q <= rs_i.go;
             conv_q       <= ConvIdle;
           end
           default: conv_q <= conv_e'(conv_q + 1'b1);
@@ -220,19 +229,27 @@ module msl_meas
       .rst_ni   (rst_ni),
       .valid_i  ((conv_q == ConvMulLow) || (conv_q == ConvMulHigh)),
       .a_i      ((conv_q == ConvMulHigh) ? diff_q[2*WordW-1:WordW] : diff_q[WordW-1:0]),
-      .b_i      (rs_i.ratio),
+      .b_i      (conv_ratio_q),
       .valid_o  (product_valid),
       .product_o(product)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (rs_i.go && !go_q) begin
+      conv_block_q <= rs_i.block;
+      conv_ratio_q <= rs_i.ratio;
+      conv_dead_q  <= rs_i.dead;
+    end
+  end
 
   // Carry_q holds the borrow of the subtractions and the carry of the additions
   always_ff @(posedge clk_i) begin
     unique case (conv_q)
       ConvBase: begin
         base_upper_q <= sample_index_i[SampleIndexW-1-:BlockUpperW];
-        if (!block_ahead[WordW-1] && (rs_i.block < index_block_low)) begin
+        if (!block_ahead[WordW-1] && (conv_block_q < index_block_low)) begin
           base_upper_q <= sample_index_i[SampleIndexW-1-:BlockUpperW] + 1'b1;
-        end else if (block_ahead[WordW-1] && (rs_i.block > index_block_low)) begin
+        end else if (block_ahead[WordW-1] && (conv_block_q > index_block_low)) begin
           base_upper_q <= sample_index_i[SampleIndexW-1-:BlockUpperW] - 1'b1;
         end
         product_low_seen_q <= 1'b0;
@@ -265,12 +282,14 @@ module msl_meas
       ConvDeadLow: begin
         {carry_q, work_low_q} <= {1'b0, sum_middle_q[DeadShift-1:0],
                                   product_low_q[WordW-1:DeadShift]}
-            - {1'b0, rs_i.dead[WordW-DeadFracW-1:0], DeadFracW'(0)};
+            - {1'b0, conv_dead_q[WordW-DeadFracW-1:0], DeadFracW'(0)};
       end
-      ConvDeadHigh: begin
+      ConvDeadMiddle: begin
         {carry_q, work_middle_q} <= {1'b0, sum_high_q[DeadShift-1:0],
                                      sum_middle_q[WordW-1:DeadShift]}
-            - (WordW + 1)'(rs_i.dead[WordW-1:WordW-DeadFracW]) - (WordW + 1)'(carry_q);
+            - (WordW + 1)'(conv_dead_q[WordW-1:WordW-DeadFracW]) - (WordW + 1)'(carry_q);
+      end
+      ConvDeadHigh: begin
         work_high_q <= FracW'(sum_high_q[WordW-1:DeadShift]) - FracW'(carry_q);
       end
       ConvAddLow: begin

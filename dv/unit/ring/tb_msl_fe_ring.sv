@@ -106,7 +106,10 @@ module tb_msl_fe_ring;
       .word_o          (word),
       .clearing_o      (clearing),
       .clear_start_o   (clear_start),
-      .lost_count_o    (lost_count)
+      .lost_count_o    (lost_count),
+      .rs_arm_i        (1'b0),
+      .rs_target_i     ('0),
+      .rs_event_o      ()
   );
 
   msl_sample_ring u_ring (
