@@ -27,6 +27,19 @@ Ports
      - in
      - 32
      - ``FE_RATE_K``
+   * - ``rs_rate_k_i``, ``rs_scale_i``
+     - in
+     - 32, ``rs_scale_t``
+     - ``RS_RATE_K`` for switched channels, increment scale of a rate switch
+   * - ``rescale_valid_i``, ``rescale_ready_o``, ``rescale_i``
+     - in/out/in
+     - ``rescale_req_t``
+     - scale a channel's rate-table entry and mark it switched, valid-ready
+       (:doc:`rate_switch`)
+   * - ``rs_commit_i``
+     - in
+     - 1
+     - the rate switch committed, every switched bit clears
    * - ``code_gen_cfg_i``
      - in
      - ``code_gen_cfg_t``
@@ -276,6 +289,9 @@ per cycle, and the compare of the sample index against the threshold is split
 into registered 32-bit halves. The latch therefore advances two cycles after
 the sample index reaches the threshold.
 
+A rate switch (``rs_i``) moves the latch to the new time line and prepares the
+next latch with the new period, as described in :doc:`rate_switch`.
+
 Slots and records
 -----------------
 
@@ -331,6 +347,12 @@ Verification
    * - latch sequence with fractional periods, joins before and after the
        advance, discards, stale slots, completion count and order
      - ``dv/unit/loop`` (``tb_msl_meas``)
+   * - rescale of rate-table entries against the scale formula, switched
+       channels filtered and started with ``RS_RATE_K``, commit
+     - ``dv/unit/loop`` (``tb_msl_loop_engine``)
+   * - latch conversion at go and at the next advance, new period before and
+       after the commit, borrows through every word
+     - ``dv/unit/loop`` (``tb_msl_meas_switch``)
    * - closed loops record by record against a C++ implementation of
        :doc:`../numerics` (window sums, grid after gaps and bit sync, every
        discriminator, filter state, lock counters, handoff, wake, loss of lock,
