@@ -1,14 +1,14 @@
 // Fixed delay for values that only wait in the propagation pipeline
 //
-// data_o shows the data_i of Depth cycles earlier. The values sit in a ring of Depth slots
-// behind a free-running pointer, so each one is written once and read once rather than moved
-// every cycle. A valid bit travels in a shift register beside the ring, and the pipeline checks
-// it against its own stage valid.
+// data_o shows the data_i of Depth cycles earlier. The values sit in a ring of Depth - 1 slots of
+// flop RAM behind one free-running pointer that serves as both addresses: a slot is read in the
+// cycle it is written again, and the RAM returns the old word. Each value is written once and
+// read once instead of moving every cycle. Valid travels beside the ring in a shift register.
 `include "msl_assert.svh"
 
 module msl_sched_prop_delay #(
     parameter int unsigned Width = 1,
-    parameter int unsigned Depth = 2
+    parameter int unsigned Depth = 3
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -18,12 +18,15 @@ module msl_sched_prop_delay #(
     output logic [Width-1:0] data_o
 );
 
-  localparam int unsigned PtrW = $clog2(Depth);
-  localparam logic [PtrW-1:0] LastSlot = PtrW'(Depth - 1);
+  localparam int unsigned Slots = Depth - 1;
+  localparam int unsigned AddrW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned RamLimitBits = 4096;
+  localparam int unsigned Banks = (Slots * Width + RamLimitBits - 1) / RamLimitBits;
+  localparam int unsigned BankW = (Width + Banks - 1) / Banks;
+  localparam logic [AddrW-1:0] LastSlot = AddrW'(Slots - 1);
 
-  logic [ PtrW-1:0] ptr_q;
+  logic [AddrW-1:0] ptr_q;
   logic [Depth-1:0] valid_q;
-  logic [Width-1:0] slot_q  [Depth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -35,18 +38,30 @@ module msl_sched_prop_delay #(
     end
   end
 
-  // Slots of idle cycles keep stale data, which valid_o masks
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      slot_q[ptr_q] <= data_i;
-    end
+  // Banks of at most RamLimitBits, the last one narrower when Width does not divide
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    localparam int unsigned Low = b * BankW;
+    localparam int unsigned BitsHere = (Low + BankW > Width) ? Width - Low : BankW;
+
+    msl_ram_1r1w #(
+        .DEPTH(Slots),
+        .WIDTH(BitsHere)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (valid_i),
+        .waddr_i(ptr_q),
+        .wdata_i(data_i[Low+:BitsHere]),
+        .re_i   (valid_q[Depth-2]),
+        .raddr_i(ptr_q),
+        .rdata_o(data_o[Low+:BitsHere])
+    );
   end
 
-  assign data_o  = slot_q[ptr_q];
   assign valid_o = valid_q[Depth-1];
 
-  if (Depth < 2) begin : g_depth_check
-    $error("msl_sched_prop_delay needs a depth of at least two");
+  if (Depth < 3) begin : g_depth_check
+    $error("msl_sched_prop_delay needs a depth of at least three");
   end
 
   `MSL_ASSERT_KNOWN(ValidKnown, valid_i, clk_i, rst_ni)
