@@ -44,6 +44,10 @@ module msl_sched_prop
   localparam int unsigned ChipSumW = AdvanceHighW + 1;
   localparam int unsigned ReachW = ChipW + 2;
 
+  if (RescaleCycle >= ResultCycle) begin : g_latency_check
+    $error("msl_sched_prop expects the wake divider to be the longer path");
+  end
+
   logic [Latency:1] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
