@@ -198,5 +198,7 @@ negative carrier increments, ``rates_pending`` set and clear, D from 0 to
 large values, and phases just short of the epoch end so that a rescale wraps
 (about 5,800 wraps per seed), also from epoch 0xFFFF. When the random D would
 break the half-period limit, the testbench halves it until it fits, and it
-clears ``late_behind`` before a wrap. The test prints ``N passed, N failed``
-last.
+clears ``late_behind`` before a wrap. Halfway through, the unit is reset with
+ten requests in flight, and none of them may come out. The log lists how
+often each case was reached, and a case that was never reached fails the
+seed. The test prints ``N passed, N failed`` last.
