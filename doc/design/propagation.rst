@@ -6,13 +6,13 @@ at a time for the scheduler. A wake (``PropWake``) moves a sleeping channel to
 the first sample of block W, and a rescale (``PropRescale``) scales the
 increments at a rate switch and advances the phases over the dead interval.
 The unit is a plain pipeline: it takes a request in every cycle, answers every
-request exactly ``Latency`` = 21 cycles later, in order, and has no
-backpressure. A request in cycle t gives ``rsp_valid_o`` in cycle t + 21.
+request exactly ``Latency`` = 18 cycles later, in order, and has no
+backpressure. A request in cycle t gives ``rsp_valid_o`` in cycle t + 18.
 
 The scheduler sends the whole context and gets the whole context back, but
 only a few fields are computed. The rest wait in delay rings (below), so the
 wide part of the context is written once and read once instead of moving
-through 21 stages.
+through 18 stages.
 
 Ports
 -----
@@ -93,7 +93,7 @@ one carry chain of about 32 bits, or one level of 8 x 16 partial products.
      - C, ``carr_cycles'``, carry of the boundary test
      - 1,023 x increment in force, low word
    * - 9
-     - ``msl_sched_prop_div`` starts, three quotient bits per stage
+     - ``msl_sched_prop_div`` starts, four quotient bits per stage
      - 1,023 x increment in force, high word
    * - 8 to 12
      -
@@ -109,11 +109,11 @@ one carry chain of about 32 bits, or one level of 8 x 16 partial products.
      - wrap: subtract L, epoch and flags
    * - 16
      -
-     - ``has_epoch``, then wait in a ring until cycle 20
-   * - 20
+     - ``has_epoch``
+   * - 17
      - quotient and remainder out of the divider
-     - results out of the ring
-   * - 21
+     - results held one cycle
+   * - 18
      - ``epoch_count'``, ``has_epoch``, response register
      - response register
 
@@ -125,9 +125,13 @@ because only the low 64 bits of Q reach the context. There are six
 multipliers in all.
 
 The divider is restoring, with the dividend and the quotient sharing one shift
-register. The dividend is 35 bits, so it takes 12 stages of three steps.
-Each step is an 11-bit compare and subtract. The number of steps per stage is
-the localparam ``DivStepsPerStage``, and ``Latency`` follows from it.
+register. The dividend is 35 bits, so it takes nine stages of four steps.
+Each step is an 11-bit compare and subtract, and the four steps in a row are
+the longest path of the unit. The number of steps per stage is the localparam
+``DivStepsPerStage``, and ``Latency`` follows from it. With three steps the
+unit needs 12 stages and a latency of 21. The rescale path ends in cycle 16,
+so five steps per stage would make it the longer path, and an elaboration check
+rejects that.
 
 Delay rings
 -----------
@@ -137,9 +141,10 @@ Delay rings
 4,096 bits. One free-running pointer is both the write and the read address.
 A slot is read in the cycle in which the next request writes it again, and the
 RAM returns the old word, which appears at the output ``Depth`` cycles after it
-went in. We chose the ring over carrying the fields stage by stage because
+went in. A delay of one or two cycles is a plain register chain that moves
+with its valid. We chose the ring over carrying the fields stage by stage because
 each value is then written once and read once, so the wide, untouched part of
-the context does not switch through 21 stages.
+the context does not switch through 18 stages.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +153,7 @@ the context does not switch through 21 stages.
      - depth
      - contents
    * - keep
-     - 20
+     - 17
      - channel, generation, mode, untouched context fields (new-start values
        for a wake), and the increments in force (wake) or ``rates_next``
        (rescale)
@@ -159,17 +164,51 @@ the context does not switch through 21 stages.
      - 6
      - the same until the advance products
    * - scaled increments
-     - 13
+     - 10
      - the four scaled increments until the response
    * - span
      - 4
      - 1,023 x increment in force until the boundary test
    * - wake results
-     - 12
+     - 9
      - fractions, carrier and epoch while the divider runs
    * - rescale results
-     - 4
-     - finished rescale fields until cycle 20
+     - 1
+     - finished rescale fields until cycle 17
+
+Synthesis
+---------
+
+``make synth UNIT=msl_sched_prop`` (ASAP7, slow corner, 2,220 ps) gave the
+figures below. The second row is the same RTL with ``DivStepsPerStage`` = 3.
+Flops are counted as ``DFFHQx4`` cells in the Yosys statistics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - divider steps per stage
+     - latency
+     - cells
+     - flops
+     - area (µm²)
+     - worst setup slack (ps)
+   * - 4
+     - 18
+     - 109,154
+     - 14,598
+     - 14,991
+     - 580.0
+   * - 3
+     - 21
+     - 122,215
+     - 16,695
+     - 16,707
+     - 798.2
+
+The worst paths with four steps are all in the divider. With three steps the
+divider and the first multiplier stage are about level. We use four steps,
+because they save three cycles and about 2,100 flops of rings. Most of the area
+is the rings and the six multipliers.
 
 Checks
 ------

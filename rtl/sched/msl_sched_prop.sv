@@ -23,7 +23,7 @@ module msl_sched_prop
 
   // Division of the skipped chip count by the code length
   localparam int unsigned DividendW = 35;
-  localparam int unsigned DivStepsPerStage = 3;
+  localparam int unsigned DivStepsPerStage = 4;
   localparam int unsigned DivStages = (DividendW + DivStepsPerStage - 1) / DivStepsPerStage;
 
   // Cycle in which each group of values is visible, counted from the request

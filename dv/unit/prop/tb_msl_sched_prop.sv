@@ -5,7 +5,7 @@ module tb_msl_sched_prop;
   import msl_pkg::*;
 
   // Response latency given in doc/design/propagation.rst
-  localparam int unsigned ExpectedLatency = 21;
+  localparam int unsigned ExpectedLatency = 18;
   localparam int unsigned MaxBlocks = (1 << PropBlocksW) - 1;
 
   import "DPI-C" function void prop_seed(input int seed);
