@@ -2,9 +2,9 @@
 //
 // A wake moves a sleeping channel's phases forward by 1024 x blocks samples at the increments in
 // force and resets the rest of the context as a new start would. A rescale scales the increments
-// by the rate-switch ratio and then advances the phases over the dead interval. Both share the
-// first multipliers of one pipeline that takes a request every cycle and answers after Latency
-// cycles. The fields that are only passed on wait in delay rings instead of moving with every stage.
+// by the rate-switch ratio and advances the phases over the dead interval. Both run in one
+// pipeline that takes a request every cycle and answers after Latency cycles, while the fields
+// that are only passed on wait in delay rings.
 `include "msl_assert.svh"
 
 module msl_sched_prop
@@ -282,7 +282,7 @@ module msl_sched_prop
   logic                    quotient_valid;
   logic  [EpochCountW-1:0] quotient;
   chip_t                   remainder;
-  chip_t                   length20;
+  chip_t                   result_length;
 
   msl_sched_prop_div #(
       .DividendW    (DividendW),
@@ -298,7 +298,7 @@ module msl_sched_prop
       .valid_o    (quotient_valid),
       .quotient_o (quotient),
       .remainder_o(remainder),
-      .divisor_o  (length20)
+      .divisor_o  (result_length)
   );
 
   prop_wake_result_t wake_result;
@@ -374,9 +374,9 @@ module msl_sched_prop
       .data_o (rescale_state12)
   );
 
-  rates_t scaled20;
-  rates_t next_scaled20;
-  logic   scaled20_valid;
+  rates_t scaled_out;
+  rates_t next_scaled_out;
+  logic   scaled_out_valid;
 
   msl_sched_prop_delay #(
       .Width(2 * $bits(rates_t)),
@@ -386,8 +386,8 @@ module msl_sched_prop
       .rst_ni (rst_ni),
       .valid_i(rescale7_q),
       .data_i ({inc7_q, next_inc7_q}),
-      .valid_o(scaled20_valid),
-      .data_o ({scaled20, next_scaled20})
+      .valid_o(scaled_out_valid),
+      .data_o ({scaled_out, next_scaled_out})
   );
 
   // Rescale: phase advance over the dead interval at the scaled in-use increments
@@ -652,17 +652,17 @@ module msl_sched_prop
         rsp_o.ctx.late_behind   <= 1'b0;
         rsp_o.ctx.epoch_count   <= wake_result.epoch_count + quotient;
         rsp_o.ctx.rates_next    <= '0;
-        rsp_o.has_epoch         <= (wake_reach >= ReachW'(length20));
+        rsp_o.has_epoch         <= (wake_reach >= ReachW'(result_length));
       end else begin
         rsp_o.ctx.code_phase    <= rescale_result.code_phase;
-        rsp_o.ctx.code_inc      <= scaled20.code_inc;
+        rsp_o.ctx.code_inc      <= scaled_out.code_inc;
         rsp_o.ctx.carr_phase    <= rescale_result.carr_phase;
-        rsp_o.ctx.carr_inc      <= scaled20.carr_inc;
+        rsp_o.ctx.carr_inc      <= scaled_out.carr_inc;
         rsp_o.ctx.carr_cycles   <= rescale_result.carr_cycles;
         rsp_o.ctx.prompt_behind <= rescale_result.prompt_behind;
         rsp_o.ctx.late_behind   <= rescale_result.late_behind;
         rsp_o.ctx.epoch_count   <= rescale_result.epoch_count;
-        rsp_o.ctx.rates_next    <= keep_out.rates_pending ? next_scaled20 : keep_out.rates;
+        rsp_o.ctx.rates_next    <= keep_out.rates_pending ? next_scaled_out : keep_out.rates;
         rsp_o.has_epoch         <= rescale_result.has_epoch;
       end
     end
@@ -693,7 +693,7 @@ module msl_sched_prop
               rst_ni)
   `MSL_ASSERT(
       RescaleAligned,
-      rescale_result_valid == scaled20_valid && scaled20_valid == (keep_valid && keep_out.mode == PropRescale),
+      rescale_result_valid == scaled_out_valid && scaled_out_valid == (keep_valid && keep_out.mode == PropRescale),
       clk_i, rst_ni)
   `MSL_ASSERT(SpanAligned, span13_valid == rescale13_q, clk_i, rst_ni)
 
