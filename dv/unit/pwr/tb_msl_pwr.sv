@@ -95,52 +95,50 @@ module tb_msl_pwr;
   endfunction
 
   // Stimulus state, driven at the falling edge
-  longint writer_block;
-  int     block_timer;
-  int     block_length;
-  longint sample_s;
-  longint sample_after;
-  int     acq_timer;
-  int     rs_timer;
-  bit     channels_idle;
-  int     mode_timer;
-  int     asleep_delay;
-  int     prop_delay;
-  bit     channels_sleeping;
-  int     wake_wait;
-  int     wake_linger;
-  bit     wake_granted;
+  longint          writer_block;
+  int              block_timer;
+  int              block_length;
+  longint          sample_s;
+  longint          sample_after;
+  int              acq_timer;
+  int              rs_timer;
+  bit              channels_idle;
+  int              mode_timer;
+  int              asleep_delay;
+  int              prop_delay;
+  bit              channels_sleeping;
+  int              wake_wait;
+  int              wake_linger;
+  bit              wake_granted;
 
   // Reference: settings
-  bit        r_duty;
-  bit        r_force;
-  longint    r_on;
-  longint    r_off;
-  longint    r_wake;
-  longint    r_guard;
+  bit              r_duty;
+  bit              r_force;
+  longint          r_on;
+  longint          r_off;
+  longint          r_wake;
+  longint          r_guard;
 
   // Reference: sequencer
-  pwr_state_e r_state;
-  longint     r_cand;
-  longint     r_boff;
-  longint     r_wblock;
-  longint     r_bon;
-  bit         r_waking;
-  int         r_wake_count;
-  bit         r_hold;
-  bit         r_host_woken;
-  int         r_acq_idle;
-  mem_sleep_t r_sleep;
-  int         r_track_settle;
-  int         r_acq_settle;
-  bit         r_fe;
-  bit         r_irq;
-  longint     r_decided_at;
-  longint     cycle;
+  pwr_state_e      r_state;
+  longint          r_cand;
+  longint          r_boff;
+  longint          r_wblock;
+  longint          r_bon;
+  bit              r_waking;
+  int              r_wake_count;
+  bit              r_hold;
+  bit              r_host_woken;
+  int              r_acq_idle;
+  mem_sleep_t      r_sleep;
+  bit              r_fe;
+  bit              r_irq;
+  longint          r_decided_at;
+  longint          cycle;
 
   // Reference: statistics
-  longint unsigned r_count[NumPwrCounts];
-  longint unsigned r_hi_seen[NumPwrCounts];
+  longint unsigned r_count           [NumPwrCounts];
+  longint unsigned r_hi_seen         [NumPwrCounts];
   int unsigned     r_on_count;
   int unsigned     r_off_count;
   longint          r_last_block;
@@ -160,58 +158,55 @@ module tb_msl_pwr;
     logic hold;
   } seq_view_t;
 
-  seq_view_t view_hist[History];
-  logic      acq_hist [History];
-  logic      awake_hist[History];
-  logic      on_hist  [History];
+  seq_view_t        view_hist          [History];
+  logic             acq_hist           [History];
+  logic             on_hist            [History];
 
   // Expected register response
-  bit          rsp_due;
-  bit          rsp_error;
-  logic [31:0] rsp_rdata;
-  bit          rsp_lagged;
-  logic [31:0] rsp_choices[History];
+  bit               rsp_due;
+  bit               rsp_error;
+  logic      [31:0] rsp_rdata;
+  bit               rsp_lagged;
+  logic      [31:0] rsp_choices        [History];
 
   // Coverage
-  int cov_uncut;
-  int cov_cut;
-  int cov_none;
-  int cov_postpone;
-  int cov_skip_reach;
-  int cov_clear_mid;
-  int cov_host_wake_off;
-  int cov_slverr;
-  int cov_stats_clear;
-  int cov_carry;
-  int cov_reset[4];
-  int cov_reset_deciding;
-  int cov_latch_after;
-  int cov_sample_changed;
+  int               cov_uncut;
+  int               cov_cut;
+  int               cov_none;
+  int               cov_postpone;
+  int               cov_skip_reach;
+  int               cov_clear_mid;
+  int               cov_host_wake_off;
+  int               cov_slverr;
+  int               cov_stats_clear;
+  int               cov_carry;
+  int               cov_reset          [      4];
+  int               cov_reset_deciding;
+  int               cov_latch_after;
+  int               cov_sample_changed;
 
   // Reference reset
   task automatic ref_reset();
-    r_duty         = 1'b0;
-    r_force        = 1'b0;
-    r_on           = 100;
-    r_off          = 890;
-    r_wake         = 10;
-    r_guard        = 65536;
-    r_state        = PwrOn;
-    r_cand         = 0;
-    r_boff         = 0;
-    r_wblock       = 0;
-    r_bon          = 0;
-    r_waking       = 1'b0;
-    r_wake_count   = 0;
-    r_hold         = 1'b0;
-    r_host_woken   = 1'b0;
-    r_acq_idle     = AcqIdleCycles - 1;
-    r_sleep        = '0;
-    r_track_settle = 0;
-    r_acq_settle   = 0;
-    r_fe           = 1'b0;
-    r_irq          = 1'b0;
-    r_decided_at   = -100;
+    r_duty       = 1'b0;
+    r_force      = 1'b0;
+    r_on         = 100;
+    r_off        = 890;
+    r_wake       = 10;
+    r_guard      = 65536;
+    r_state      = PwrOn;
+    r_cand       = 0;
+    r_boff       = 0;
+    r_wblock     = 0;
+    r_bon        = 0;
+    r_waking     = 1'b0;
+    r_wake_count = 0;
+    r_hold       = 1'b0;
+    r_host_woken = 1'b0;
+    r_acq_idle   = AcqIdleCycles - 1;
+    r_sleep      = '0;
+    r_fe         = 1'b0;
+    r_irq        = 1'b0;
+    r_decided_at = -100;
     for (int u = 0; u < NumPwrCounts; u++) begin
       r_count[u]   = 0;
       r_hi_seen[u] = 0;
@@ -242,7 +237,7 @@ module tb_msl_pwr;
     take      = 1'b1;
     next_cand = r_cand;
     if (meas_enable) begin
-      latch = (sample_s >= start) ? sample_s : sample_after;
+      latch     = (sample_s >= start) ? sample_s : sample_after;
       in_window = (latch >= start) && (latch < wblock * 1024 + r_guard);
       if (sample_s < start && in_window) cov_latch_after++;
     end
@@ -430,8 +425,6 @@ module tb_msl_pwr;
     bit         on_reach;
     bit         acq_idle;
     seq_view_t  view;
-    bit         track_ready;
-    bit         acq_ready;
 
     state_d      = r_state;
     cand_d       = r_cand;
@@ -443,8 +436,9 @@ module tb_msl_pwr;
     case (r_state)
       PwrOn: begin
         // One decision at a time: a candidate reached while one is in the pipeline waits for it
-        if (duty_enable && reached(writer_block, r_cand) && (cycle - r_decided_at > DecisionLag))
-        begin
+        if (duty_enable && reached(
+                writer_block, r_cand
+            ) && (cycle - r_decided_at > DecisionLag)) begin
           if (writer_block > r_cand) cov_skip_reach++;
           if (acq_busy || rs_armed) begin
             cand_d = r_cand + 1;
@@ -484,17 +478,13 @@ module tb_msl_pwr;
     endcase
 
     // Memory groups
-    on_reach      = reached(writer_block, r_bon);
-    host_woken_d  = (state_d != PwrOn) && (r_host_woken || mem_wake_req);
+    on_reach     = reached(writer_block, r_bon);
+    host_woken_d = (state_d != PwrOn) && (r_host_woken || mem_wake_req);
     if (mem_wake_req && state_d == PwrOff) cov_host_wake_off++;
     acq_idle      = !acq_busy && !acq_access && (r_acq_idle == 0);
     sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reach;
     sleep_d.track = sleep_d.ring && sched_asleep && !host_woken_d;
     sleep_d.acq   = acq_idle && !host_woken_d;
-    if (r_sleep.track && !sleep_d.track) r_track_settle = MemWakeCycles;
-    else if (r_track_settle != 0) r_track_settle--;
-    if (r_sleep.acq && !sleep_d.acq) r_acq_settle = MemWakeCycles;
-    else if (r_acq_settle != 0) r_acq_settle--;
     if (acq_busy || acq_access) r_acq_idle = AcqIdleCycles - 1;
     else if (r_acq_idle != 0) r_acq_idle--;
 
@@ -511,13 +501,10 @@ module tb_msl_pwr;
     r_sleep      = sleep_d;
 
     // Expected view of the next cycle
-    track_ready = !r_sleep.track && (r_track_settle == 0);
-    acq_ready   = !r_sleep.acq && (r_acq_settle == 0);
     for (int k = History - 1; k > 0; k--) begin
-      view_hist[k]  = view_hist[k-1];
-      acq_hist[k]   = acq_hist[k-1];
-      awake_hist[k] = awake_hist[k-1];
-      on_hist[k]    = on_hist[k-1];
+      view_hist[k] = view_hist[k-1];
+      acq_hist[k]  = acq_hist[k-1];
+      on_hist[k]   = on_hist[k-1];
     end
     view.state      = r_state;
     view.fe         = r_fe;
@@ -531,7 +518,6 @@ module tb_msl_pwr;
     view.hold       = r_hold;
     view_hist[0]    = view;
     acq_hist[0]     = r_sleep.acq;
-    awake_hist[0]   = track_ready && (r_state == PwrOn || acq_ready);
     on_hist[0]      = r_state == PwrOn;
   endtask
 
@@ -555,7 +541,7 @@ module tb_msl_pwr;
     seen.hold       = 1'b0;
 
     // The hold output follows the live writer block
-    match = 1'b0;
+    match           = 1'b0;
     for (int k = 0; k < History; k++) begin
       seq_view_t expect_view;
       expect_view      = view_hist[k];
@@ -566,10 +552,24 @@ module tb_msl_pwr;
     end
     check(match, $sformatf(
           "sequencer view: state %0d fe %0b sleep r%0b t%0b sched %0b/%0b blocks %0d/%0d irq %0b hold %0b, reference state %0d fe %0b sleep r%0b t%0b blocks %0d/%0d hold %0b",
-          seen.state, seen.fe, seen.ring, seen.track, seen.sleep, seen.propagate, seen.off_block,
-          seen.wake_block, seen.irq, ring_write_hold, view_hist[0].state, view_hist[0].fe,
-          view_hist[0].ring, view_hist[0].track, view_hist[0].off_block, view_hist[0].wake_block,
-          view_hist[0].hold));
+          seen.state,
+          seen.fe,
+          seen.ring,
+          seen.track,
+          seen.sleep,
+          seen.propagate,
+          seen.off_block,
+          seen.wake_block,
+          seen.irq,
+          ring_write_hold,
+          view_hist[0].state,
+          view_hist[0].fe,
+          view_hist[0].ring,
+          view_hist[0].track,
+          view_hist[0].off_block,
+          view_hist[0].wake_block,
+          view_hist[0].hold
+          ));
 
     match = 1'b0;
     for (int k = 0; k < History; k++) if (view_hist[k].irq == wake_irq) match = 1'b1;
@@ -581,11 +581,17 @@ module tb_msl_pwr;
 
     // The grant follows the groups as they are seen at the ports: the tracking group, and outside
     // ON the acquisition group, must have been awake for MemWakeCycles
-    check(mem_awake == (!mem_sleep.track && (track_awake_seen >= MemWakeCycles) &&
+    check(
+        mem_awake == (!mem_sleep.track && (track_awake_seen >= MemWakeCycles) &&
                         ((u_dut.state == PwrOn) ||
                          (!mem_sleep.acq && (acq_awake_seen >= MemWakeCycles)))),
-          $sformatf("mem_awake %0b, tracking awake %0d cycles, acquisition %0d, state %0d", mem_awake,
-                    track_awake_seen, acq_awake_seen, u_dut.state));
+        $sformatf(
+        "mem_awake %0b, tracking awake %0d cycles, acquisition %0d, state %0d",
+        mem_awake,
+        track_awake_seen,
+        acq_awake_seen,
+        u_dut.state
+        ));
     track_awake_seen = mem_sleep.track ? 0 : track_awake_seen + 1;
     acq_awake_seen   = mem_sleep.acq ? 0 : acq_awake_seen + 1;
 
@@ -613,8 +619,14 @@ module tb_msl_pwr;
       end else begin
         ok = ok && (rsp.rdata == rsp_rdata);
       end
-      check(ok, $sformatf("register response valid %0b error %0b rdata %h, expected error %0b rdata %h", rsp_valid,
-                          rsp.error, rsp.rdata, rsp_error, rsp_rdata));
+      check(ok, $sformatf(
+            "register response valid %0b error %0b rdata %h, expected error %0b rdata %h",
+            rsp_valid,
+            rsp.error,
+            rsp.rdata,
+            rsp_error,
+            rsp_rdata
+            ));
     end else begin
       check(!rsp_valid, "response without request");
     end
@@ -626,27 +638,27 @@ module tb_msl_pwr;
     longint stop;
     longint span;
     int     pick;
-    start = r_cand * 1024 - r_guard;
-    stop  = (r_cand + r_off + r_wake) * 1024 + r_guard;
-    span  = stop - start;
-    pick  = int'(rnd(12));
-    meas_enable = pick != 0;
+    start        = r_cand * 1024 - r_guard;
+    stop         = (r_cand + r_off + r_wake) * 1024 + r_guard;
+    span         = stop - start;
+    pick         = int'(rnd(12));
+    meas_enable  = pick != 0;
     sample_after = 0;
     case (pick)
-      1: sample_s = start;
-      2: sample_s = start + longint'(rnd(32'(span)));
-      3: sample_s = stop - 1;
-      4: sample_s = stop;
-      5: sample_s = start + longint'(rnd(3000));
-      6: sample_s = stop - 1 - longint'(rnd(3000));
+      1:           sample_s = start;
+      2:           sample_s = start + longint'(rnd(32'(span)));
+      3:           sample_s = stop - 1;
+      4:           sample_s = stop;
+      5:           sample_s = start + longint'(rnd(3000));
+      6:           sample_s = stop - 1 - longint'(rnd(3000));
       7, 8, 9, 10: sample_s = start - 1 - longint'(rnd(100000));
-      default: sample_s = start + longint'(rnd(1 << 30)) * 1024;
+      default:     sample_s = start + longint'(rnd(1 << 30)) * 1024;
     endcase
     case (pick)
-      7: sample_after = start + longint'(rnd(3000));
-      8: sample_after = start + longint'(rnd(32'(span)));
-      9: sample_after = stop - 1 - longint'(rnd(3000));
-      10: sample_after = stop + longint'(rnd(3));
+      7:       sample_after = start + longint'(rnd(3000));
+      8:       sample_after = start + longint'(rnd(32'(span)));
+      9:       sample_after = stop - 1 - longint'(rnd(3000));
+      10:      sample_after = stop + longint'(rnd(3));
       default: sample_after = sample_s + 1 + longint'(rnd(200000));
     endcase
     if (sample_s < 0) sample_s = 0;
@@ -657,7 +669,7 @@ module tb_msl_pwr;
   task automatic drive_request();
     int          pick;
     logic [31:0] wdata;
-    logic [7:0]  offset;
+    logic [ 7:0] offset;
     req_valid = 1'b0;
     if (rsp_due || req_valid_last) return;
     if (directed_reads.size() != 0) begin
@@ -667,29 +679,31 @@ module tb_msl_pwr;
       return;
     end
     if (presetting || rnd(12) != 0) return;
-    pick = int'(rnd(100));
-    req.addr = 16'h0500;
+    pick      = int'(rnd(100));
+    req.addr  = 16'h0500;
     req.wdata = tb_rng_word();
     req.write = 1'b0;
     if (pick < 45) begin
-      offset = 8'(rnd(64) * 4);
-      req.addr = {8'h05, offset};
+      offset        = 8'(rnd(64) * 4);
+      req.addr      = {8'h05, offset};
       req.addr[1:0] = 2'(rnd(4));
     end else if (pick < 60) begin
-      offset = 8'(32 + 8 * rnd(NumPwrCounts) + 4 * rnd(2));
+      offset   = 8'(32 + 8 * rnd(NumPwrCounts) + 4 * rnd(2));
       req.addr = {8'h05, offset};
     end else if (pick < 68) begin
-      wdata = '0;
+      wdata    = '0;
       wdata[0] = rnd(20) != 0;
       wdata[1] = rnd(4) == 0;
       wdata[2] = rnd(10) == 0;
       if (rnd(6) == 0) wdata = wdata | (tb_rng_word() & 32'hFFFF_FFF8);
       req.write = 1'b1;
-      req.addr = 16'h0500;
+      req.addr  = 16'h0500;
       req.wdata = wdata;
     end else if (pick < 80) begin
       req.write = 1'b1;
-      case (rnd(4))
+      case (rnd(
+          4
+      ))
         0: begin
           req.addr  = 16'h0504;
           req.wdata = 2 + rnd(12);
@@ -710,8 +724,8 @@ module tb_msl_pwr;
       if (rnd(8) == 0) req.wdata = req.wdata | (tb_rng_word() & 32'hFFE0_0000);
     end else begin
       req.write = 1'b1;
-      offset = 8'(rnd(64) * 4);
-      req.addr = {8'h05, offset};
+      offset    = 8'(rnd(64) * 4);
+      req.addr  = {8'h05, offset};
     end
     req_valid = 1'b1;
   endtask
@@ -813,28 +827,28 @@ module tb_msl_pwr;
   task automatic preset_counter(int u);
     logic [31:0] value;
     // All ones would also raise the carry while forced
-    value = 32'hFFFF_FFFE - 32'(rnd(40));
+    value      = 32'hFFFF_FFFE - 32'(rnd(40));
     presetting = 1'b1;
     @(negedge clk);
     case (u)
-      0: force u_dut.u_regs.count_lo_q[0] = value;
-      1: force u_dut.u_regs.count_lo_q[1] = value;
-      2: force u_dut.u_regs.count_lo_q[2] = value;
-      3: force u_dut.u_regs.count_lo_q[3] = value;
-      4: force u_dut.u_regs.count_lo_q[4] = value;
-      5: force u_dut.u_regs.count_lo_q[5] = value;
+      0:       force u_dut.u_regs.count_lo_q[0] = value;
+      1:       force u_dut.u_regs.count_lo_q[1] = value;
+      2:       force u_dut.u_regs.count_lo_q[2] = value;
+      3:       force u_dut.u_regs.count_lo_q[3] = value;
+      4:       force u_dut.u_regs.count_lo_q[4] = value;
+      5:       force u_dut.u_regs.count_lo_q[5] = value;
       default: force u_dut.u_regs.count_lo_q[6] = value;
     endcase
     preset_index = u;
     preset_value = value;
     @(negedge clk);
     case (u)
-      0: release u_dut.u_regs.count_lo_q[0];
-      1: release u_dut.u_regs.count_lo_q[1];
-      2: release u_dut.u_regs.count_lo_q[2];
-      3: release u_dut.u_regs.count_lo_q[3];
-      4: release u_dut.u_regs.count_lo_q[4];
-      5: release u_dut.u_regs.count_lo_q[5];
+      0:       release u_dut.u_regs.count_lo_q[0];
+      1:       release u_dut.u_regs.count_lo_q[1];
+      2:       release u_dut.u_regs.count_lo_q[2];
+      3:       release u_dut.u_regs.count_lo_q[3];
+      4:       release u_dut.u_regs.count_lo_q[4];
+      5:       release u_dut.u_regs.count_lo_q[5];
       default: release u_dut.u_regs.count_lo_q[6];
     endcase
     // Read the pair once the low half has wrapped
@@ -847,9 +861,9 @@ module tb_msl_pwr;
     cov_carry++;
   endtask
 
-  logic [7:0] directed_reads[$];
+  logic [ 7:0] directed_reads    [$];
 
-  bit presetting = 1'b0;
+  bit          presetting = 1'b0;
 
   int          preset_index = -1;
   logic [31:0] preset_value;
@@ -859,10 +873,9 @@ module tb_msl_pwr;
     if (!rst_n) begin
       ref_reset();
       for (int k = 0; k < History; k++) begin
-        view_hist[k]  = '{state: PwrOn, default: '0};
-        acq_hist[k]   = 1'b0;
-        awake_hist[k] = 1'b1;
-        on_hist[k]    = 1'b1;
+        view_hist[k] = '{state: PwrOn, default: '0};
+        acq_hist[k]  = 1'b0;
+        on_hist[k]   = 1'b1;
       end
     end else begin
       ref_step();
@@ -881,10 +894,10 @@ module tb_msl_pwr;
   endfunction
 
   // Resets, each aimed at a state of the sequencer
-  int          reset_target;
-  int          reset_wait;
-  int          reset_hold;
-  longint      next_reset;
+  int     reset_target;
+  int     reset_wait;
+  int     reset_hold;
+  longint next_reset;
 
   task automatic drive_reset();
     if (reset_hold > 0) begin
@@ -893,17 +906,18 @@ module tb_msl_pwr;
       return;
     end
     if (cycle < next_reset || presetting) return;
-    if ((reset_target < 4 && int'(r_state) == reset_target && rnd(8) == 0) ||
-        (reset_target == 4 && (cycle - r_decided_at) <= DecisionLag) ||
-        (cycle > next_reset + 40000)) begin
+    if ((reset_target < 4 && int'(r_state) == reset_target && rnd(
+            8
+        ) == 0) || (reset_target == 4 && (cycle - r_decided_at) <= DecisionLag) ||
+            (cycle > next_reset + 40000)) begin
       if (reset_target < 4) cov_reset[int'(r_state)]++;
       else cov_reset_deciding++;
-      rst_n        = 1'b0;
+      rst_n            = 1'b0;
       track_awake_seen = MemWakeCycles;
       acq_awake_seen   = MemWakeCycles;
-      reset_hold   = 1 + int'(rnd(4));
-      reset_target = int'(rnd(5));
-      next_reset   = cycle + 8000 + longint'(rnd(30000));
+      reset_hold       = 1 + int'(rnd(4));
+      reset_target     = int'(rnd(5));
+      next_reset       = cycle + 8000 + longint'(rnd(30000));
     end
   endtask
 
@@ -921,9 +935,9 @@ module tb_msl_pwr;
     void'($value$plusargs("trace_to=%d", trace_to));
 
     case (seed % 4)
-      0: writer_block = longint'(tb_rng_word()) << 8;
-      1: writer_block = 1000;
-      2: writer_block = 64'h1_0000_0000 - 3000;
+      0:       writer_block = longint'(tb_rng_word()) << 8;
+      1:       writer_block = 1000;
+      2:       writer_block = 64'h1_0000_0000 - 3000;
       default: writer_block = (longint'(rnd(1024)) << 32) - 500;
     endcase
     block_timer       = 0;
@@ -955,8 +969,8 @@ module tb_msl_pwr;
     reset_hold        = 0;
     next_reset        = 20000;
 
-    track_awake_seen = MemWakeCycles;
-    acq_awake_seen   = MemWakeCycles;
+    track_awake_seen  = MemWakeCycles;
+    acq_awake_seen    = MemWakeCycles;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -965,11 +979,11 @@ module tb_msl_pwr;
         for (int n = 0; n < cycles; n++) begin
           @(negedge clk);
           if (cycle >= trace_from && cycle <= trace_to) begin
-            $display("trace %0d w %0d cand %0d/%0d state %0d/%0d valid %b duty %0b/%0b busy %0b rs %0b req %0b rst %0b wake %0b awake %0b/%0b sleep %b/%b acc %0b",
-                     cycle, write_block, block_t'(r_cand), u_dut.u_seq.candidate_q, u_dut.state,
-                     r_state, u_dut.u_seq.stage_valid_q, u_dut.cfg.duty_enable, r_duty, acq_busy,
-                     rs_armed, req_valid, rst_n, mem_wake_req, mem_awake, awake_hist[0], mem_sleep,
-                     r_sleep, acq_access);
+            $display(
+                "trace %0d w %0d cand %0d/%0d state %0d/%0d valid %b duty %0b/%0b busy %0b rs %0b req %0b rst %0b wake %0b awake %0b sleep %b/%b acc %0b",
+                cycle, write_block, block_t'(r_cand), u_dut.u_seq.candidate_q, u_dut.state, r_state,
+                u_dut.u_seq.stage_valid_q, u_dut.cfg.duty_enable, r_duty, acq_busy, rs_armed,
+                req_valid, rst_n, mem_wake_req, mem_awake, mem_sleep, r_sleep, acq_access);
           end
           if (rst_n) check_outputs();
           drive_reset();
@@ -995,15 +1009,17 @@ module tb_msl_pwr;
     join_any
 
     // Coverage that every run must reach
-    $display("seed %0d: uncut %0d cut %0d none %0d postponed %0d skipped-reach %0d", seed, cov_uncut,
-             cov_cut, cov_none, cov_postpone, cov_skip_reach);
-    $display("seed %0d: latch-after %0d clear-mid %0d host-wake-off %0d slverr %0d stats-clear %0d carry %0d",
-             seed, cov_latch_after, cov_clear_mid, cov_host_wake_off, cov_slverr, cov_stats_clear,
-             cov_carry);
+    $display("seed %0d: uncut %0d cut %0d none %0d postponed %0d skipped-reach %0d", seed,
+             cov_uncut, cov_cut, cov_none, cov_postpone, cov_skip_reach);
+    $display(
+        "seed %0d: latch-after %0d clear-mid %0d host-wake-off %0d slverr %0d stats-clear %0d carry %0d",
+        seed, cov_latch_after, cov_clear_mid, cov_host_wake_off, cov_slverr, cov_stats_clear,
+        cov_carry);
     $display("seed %0d: resets on %0d sleep %0d off %0d wake %0d deciding %0d", seed, cov_reset[0],
              cov_reset[1], cov_reset[2], cov_reset[3], cov_reset_deciding);
     check(cov_uncut > 0 && cov_cut > 0 && cov_none > 0 && cov_postpone > 0, "decision coverage");
-    check(cov_skip_reach > 0 && cov_latch_after > 0 && cov_clear_mid > 0, "decision corner coverage");
+    check(cov_skip_reach > 0 && cov_latch_after > 0 && cov_clear_mid > 0,
+          "decision corner coverage");
     check(cov_host_wake_off > 0 && cov_slverr > 0 && cov_stats_clear > 0 && cov_carry > 0,
           "host and register coverage");
     check((cov_reset[0] + cov_reset[1] + cov_reset[2] + cov_reset[3] + cov_reset_deciding) >= 3,
