@@ -271,6 +271,8 @@ cycles of the decision latency, and ``PWR_STATUS``, ``PWR_OFF_BLOCK`` and
 counters and the clock enables must match exactly. ``mem_awake_o`` is checked
 against the sleep bits seen at the ports. The counter carry is reached by
 forcing a low half close to its wrap and then reading the pair. A run fails
-unless it saw cut, uncut and skipped intervals, postponements, a latch found
-through S', a ``DUTY_ENABLE`` cleared in an interval, host wakes in OFF,
-SLVERR, ``STATS_CLEAR``, the carry and resets.
+unless it saw cut and uncut intervals, decisions without an interval, a
+candidate reached by a skip, postponements for a search and for a rate switch,
+latches at the start, middle and end of the window, a latch found through S', a
+``DUTY_ENABLE`` cleared in an interval, host wakes in OFF, SLVERR,
+``STATS_CLEAR``, the carry and resets.

@@ -174,6 +174,8 @@ module tb_msl_pwr;
   int               cov_cut;
   int               cov_none;
   int               cov_postpone;
+  int               cov_postpone_rs;
+  int               cov_window         [      3];
   int               cov_skip_reach;
   int               cov_clear_mid;
   int               cov_host_wake_off;
@@ -240,6 +242,12 @@ module tb_msl_pwr;
       latch     = (sample_s >= start) ? sample_s : sample_after;
       in_window = (latch >= start) && (latch < wblock * 1024 + r_guard);
       if (sample_s < start && in_window) cov_latch_after++;
+      // Where in the guarded window the latch lies: start, middle or end
+      if (in_window) begin
+        if (latch - start < 4096) cov_window[0]++;
+        else if (wblock * 1024 + r_guard - latch <= 4096) cov_window[2]++;
+        else cov_window[1]++;
+      end
     end
     if (in_window) begin
       cut = (latch - r_guard) >>> 10;
@@ -442,7 +450,8 @@ module tb_msl_pwr;
           if (writer_block > r_cand) cov_skip_reach++;
           if (acq_busy || rs_armed) begin
             cand_d = r_cand + 1;
-            cov_postpone++;
+            if (acq_busy) cov_postpone++;
+            else cov_postpone_rs++;
           end else begin
             ref_decide(take, next_cand);
             r_decided_at = cycle;
@@ -1015,6 +1024,10 @@ module tb_msl_pwr;
         "seed %0d: latch-after %0d clear-mid %0d host-wake-off %0d slverr %0d stats-clear %0d carry %0d",
         seed, cov_latch_after, cov_clear_mid, cov_host_wake_off, cov_slverr, cov_stats_clear,
         cov_carry);
+    $display("seed %0d: latch at window start %0d middle %0d end %0d, rate-switch postponed %0d",
+             seed, cov_window[0], cov_window[1], cov_window[2], cov_postpone_rs);
+    check(cov_window[0] > 0 && cov_window[1] > 0 && cov_window[2] > 0 && cov_postpone_rs > 0,
+          "window and rate-switch coverage");
     $display("seed %0d: resets on %0d sleep %0d off %0d wake %0d deciding %0d", seed, cov_reset[0],
              cov_reset[1], cov_reset[2], cov_reset[3], cov_reset_deciding);
     check(cov_uncut > 0 && cov_cut > 0 && cov_none > 0 && cov_postpone > 0, "decision coverage");
