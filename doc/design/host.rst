@@ -9,7 +9,8 @@ Register port
 -------------
 
 We handle one AXI4-Lite request at a time. A request is captured in one cycle,
-decoded into flops in the next, and then applied or read. When a write and a
+decoded into flops in the next, and then applied or read. Address bits 1:0 are
+captured as zero, so every register and unit sees a word address. When a write and a
 read wait together the port alternates between them, and the first such
 contest after reset goes to the write. The readies come from flops, so no
 handshake can happen in reset or in the first cycle after it.

@@ -92,6 +92,8 @@ MSL_TEST(smoke, 31250, 2222) {
                            static_cast<uint32_t>(MSL_CH_EPOCH(7))})
     expect_response(env, axil.write32(address, 0x5A5A5A5A), kSlverr, "write of RO " + tb::hex(address, 4));
   expect_read(env, MSL_ID, MSL_ID_RESET, "ID after write");
+  expect_read(env, MSL_ID + 2, MSL_ID_RESET, "ID read with address bits 1:0 set");
+  expect_read(env, 0x0513u, 10, "PWR_WAKE_BLOCKS read with address bits 1:0 set");
   expect_read(env, MSL_VERSION, MSL_VERSION_RESET, "VERSION after write");
 
   // Partial strobes are refused and change nothing

@@ -183,6 +183,11 @@ module msl_host
   assign addr_word      = addr_q[3+:CodeMemAddrW];
   assign addr_high_half = addr_q[2];
 
+  // Address bits 1:0 are ignored and captured as zero
+  logic unused_byte_addr;
+
+  assign unused_byte_addr = ^{s_axil_awaddr_i[1:0], s_axil_araddr_i[1:0]};
+
   // Address decode
   logic      [KindW-1:0] dec_kind;
   logic                  dec_read_only;
@@ -195,41 +200,39 @@ module msl_host
     dec_kind      = KindNone;
     dec_read_only = 1'b0;
     dec_static    = 1'b0;
-    if (addr_q[1:0] == 2'b00) begin
-      if (dec_unit != UnitNone) begin
-        dec_kind = KindUnit;
-      end else if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
+    if (dec_unit != UnitNone) begin
+      dec_kind = KindUnit;
+    end else if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
           RingBlockBase[AxilAddrW-1:RingStrideW+RingIndexW]) begin
-        if ((32'(addr_ring) < NumDmaRings) && (addr_ring_reg <= RingStatus)) begin
-          dec_kind      = KindRing;
-          dec_read_only = (addr_ring_reg == RingWriteIndex);
-        end
-      end else if (addr_q[AxilAddrW-1:ChanStrideW+ChanW] ==
+      if ((32'(addr_ring) < NumDmaRings) && (addr_ring_reg <= RingStatus)) begin
+        dec_kind      = KindRing;
+        dec_read_only = (addr_ring_reg == RingWriteIndex);
+      end
+    end else if (addr_q[AxilAddrW-1:ChanStrideW+ChanW] ==
                    ChanWindowBase[AxilAddrW-1:ChanStrideW+ChanW]) begin
-        dec_kind      = KindChan;
-        dec_read_only = addr_field inside {ChStatus, ChEpoch, ChData};
-        dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
-      end else if (addr_q[AxilAddrW-1:CodeMemWindowW] ==
+      dec_kind      = KindChan;
+      dec_read_only = addr_field inside {ChStatus, ChEpoch, ChData};
+      dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
+    end else if (addr_q[AxilAddrW-1:CodeMemWindowW] ==
                    CodeMemBase[AxilAddrW-1:CodeMemWindowW]) begin
-        dec_kind = KindCodeMem;
-      end else begin
-        unique case (addr_q)
-          AddrId, AddrVersion, AddrFeLost, AddrSampleIndexLo, AddrSampleIndexHi, AddrAgcSeq,
+      dec_kind = KindCodeMem;
+    end else begin
+      unique case (addr_q)
+        AddrId, AddrVersion, AddrFeLost, AddrSampleIndexLo, AddrSampleIndexHi, AddrAgcSeq,
           AddrAgcIMag, AddrAgcQMag, AddrAgcINeg, AddrAgcQNeg, AddrAgcBlanked, AddrMeasStatus,
           AddrMeasNextLo, AddrMeasNextHi, AddrCyclesLo, AddrCyclesHi, AddrLaneCyclesLo,
           AddrLaneCyclesHi, AddrChActiveLo, AddrChActiveHi: begin
-            dec_kind      = KindGlobal;
-            dec_read_only = 1'b1;
-          end
-          AddrFeCfg, AddrFeBlank, AddrFeRateK, AddrFeStallLimit, AddrFeStatus, AddrAgcWindow,
+          dec_kind      = KindGlobal;
+          dec_read_only = 1'b1;
+        end
+        AddrFeCfg, AddrFeBlank, AddrFeRateK, AddrFeStallLimit, AddrFeStatus, AddrAgcWindow,
           AddrCodeLfsr, AddrCodeLength, AddrMeasCtrl, AddrMeasPeriodInt, AddrMeasPeriodFrac,
           AddrMeasFirstLo, AddrMeasFirstHi, AddrIrqStatus, AddrIrqEnable, AddrChStoppedLo,
           AddrChStoppedHi: begin
-            dec_kind = KindGlobal;
-          end
-          default: ;
-        endcase
-      end
+          dec_kind = KindGlobal;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -471,7 +474,7 @@ module msl_host
         StAcceptWrite: begin
           awready_q  <= 1'b0;
           wready_q   <= 1'b0;
-          addr_q     <= s_axil_awaddr_i;
+          addr_q     <= {s_axil_awaddr_i[AxilAddrW-1:2], 2'b00};
           wdata_q    <= s_axil_wdata_i;
           wstrb_q    <= s_axil_wstrb_i;
           is_write_q <= 1'b1;
@@ -480,7 +483,7 @@ module msl_host
 
         StAcceptRead: begin
           arready_q  <= 1'b0;
-          addr_q     <= s_axil_araddr_i;
+          addr_q     <= {s_axil_araddr_i[AxilAddrW-1:2], 2'b00};
           is_write_q <= 1'b0;
           state_q    <= StDecode;
         end
