@@ -272,6 +272,11 @@ Unit testbenches
        stale record arriving the cycle after a record posts
    * - ``dv/unit/host``
      - register access rules and the DMA writer against an AXI slave model
+   * - ``dv/unit/pwr``
+     - duty-cycle decisions with the latch at either end and inside the guarded
+       window, postponements, skipped blocks, sleep groups, host wakes, power
+       registers, statistics with the counter carry, and core resets in every
+       state, against a sequencer reference in the testbench
    * - ``dv/unit/acq_trials``
      - seeded acquisition trials at 40 dB-Hz on the engine alone, results and
        hand-off fields against the model, hits against the synthesizer's
