@@ -172,6 +172,7 @@ void Env::bring_up() {
   tb.set_core_reset(false);
   tb.run_core_cycles(2);
   wait_fifo_ready();
+  if (tb.options().force_clocks) axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_FORCE_CLOCKS_MASK);
 }
 
 void Env::clear_status() {

@@ -34,8 +34,10 @@ int main(int argc, char** argv) {
   if (plus_arg(argc, argv, "core_ps", &value)) options.core_period_ps = std::strtoull(value.c_str(), nullptr, 0);
   if (plus_arg(argc, argv, "fe_ps", &value)) options.fe_period_ps = std::strtoull(value.c_str(), nullptr, 0);
   if (plus_arg(argc, argv, "watchdog", &value)) options.watchdog_cycles = std::strtoull(value.c_str(), nullptr, 0);
-  for (int index = 1; index < argc; index++)
+  for (int index = 1; index < argc; index++) {
     if (std::strcmp(argv[index], "+verbose") == 0) options.verbose = true;
+    if (std::strcmp(argv[index], "+force_clocks") == 0) options.force_clocks = true;
+  }
 
   const tb::TestEntry* entry = nullptr;
   for (const tb::TestEntry& candidate : tb::test_registry())

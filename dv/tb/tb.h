@@ -61,6 +61,7 @@ struct Options {
   uint64_t watchdog_cycles = 2000000;
   bool verbose = false;
   bool trace = false;
+  bool force_clocks = false;  // PWR_CTRL.FORCE_CLOCKS set at every bring-up
 };
 
 class Tb {
