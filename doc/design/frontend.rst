@@ -109,13 +109,21 @@ Sample k of the count is therefore sample k of block ``S0`` onwards, where
 The rate switch sends its target as ``rs_target_i``, which is ``(B - S0) mod
 256``, and raises ``rs_arm_i`` one core cycle later. The target passes a
 two-stage synchronizer and the arm level a three-stage one, so the target has
-settled when the port sees the level. The port then waits for the accepted
-sample whose count is ``1,024 x target - 1`` (modulo 2^18). In the next cycle
-``fe_rate_switch_o`` is high for one cycle and the event code moves to
-``RsEventLast``, and the next accepted sample moves it to ``RsEventFirst``. The
-code is Gray coded (00, 01, 11) and crosses to the core through one two-stage
-synchronizer, so both events see the same latency. It returns to 00 when the
-arm level falls.
+settled when the port sees the level. The port then waits for the sample whose
+count is ``1,024 x target - 1`` (modulo 2^18). The compare is made against
+``fe_valid_i`` at the pins and the count of the samples accepted before it, so
+the edge that takes this sample also sets ``fe_rate_switch_o``, which is high
+until the next edge, and moves the event code to ``RsEventLast``. The next edge
+that takes a sample moves the code to ``RsEventFirst``. Both events are thus
+registered by the edge that takes their sample, whatever the old and new clock
+periods are. The code is Gray coded (00, 01, 11) and crosses to the core
+through one two-stage synchronizer, so both events see the same latency. It
+returns to 00 when the arm level falls.
+
+For example, with the last old sample taken at edge c, the strobe is high from
+c to c+1. The clock mux may switch after edge c+1, which then takes no sample
+(``fe_valid_i`` low), and the first edge of the new clock takes sample
+``1,024 x B``.
 
 Any clear returns the port to idle and zeroes the count. After a clear the arm
 level must be seen low before the port arms again, so a level left over from

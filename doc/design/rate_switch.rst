@@ -165,10 +165,13 @@ the arm level of the previous switch fell.
 The dead interval
 -----------------
 
-The port moves its event code from 00 to 01 one sample cycle after it takes the
-last old sample, and from 01 to 11 one cycle after it takes the first new one.
-Both steps cross through the same two-stage synchronizer, so the core sees
-them with the same latency, and M (``RS_CYCLES``) is exact to one core cycle.
+The port moves its event code from 00 to 01 at the edge that takes the last
+old sample, and from 01 to 11 at the edge that takes the first new one. Both
+steps cross through the same two-stage synchronizer, so the core sees them with
+the same latency, and M (``RS_CYCLES``) is the time between the two edges,
+exact to one core cycle. Had the port registered each event one sample cycle
+after its sample, M would be off by the difference of the old and the new
+sample period.
 ``cycles_q`` is set to 1 in the cycle after the first step is seen and counts
 up to the cycle in which the second step is seen. It saturates at 2^32-1.
 

@@ -318,6 +318,9 @@ module msl_fe_port
   // level is high, and the level takes one stage more than the target, so the target is settled
   // when the level is seen. After any clear the level must be seen low again before the port
   // arms, so an arm left over from the old stream never applies to the new one.
+  // The strobe and both events are registered at the edge that takes their sample, straight
+  // from fe_valid_i, so the strobe is high before the next edge and both events have the same
+  // latency whatever the two clock periods are.
   localparam int unsigned SwitchCountW = RsTargetW + BlockSampleW;
 
   typedef enum logic [1:0] {
@@ -332,7 +335,8 @@ module msl_fe_port
   logic       [SwitchCountW-1:0] taken_q;
   logic                          arm_block_q;
   switch_e                       switch_q;
-  rs_target_t                    switch_target_q;
+  logic       [SwitchCountW-1:0] switch_last_q;
+  logic       [SwitchCountW-1:0] taken_now;
   logic                          last_old;
   logic                          strobe_q;
   rs_event_e                     event_q;
@@ -360,16 +364,18 @@ module msl_fe_port
       .q_o   (target_fe)
   );
 
-  assign last_old = accept && (taken_q == ({switch_target_q, BlockSampleW'(0)} - 1'b1));
+  // Samples accepted before the one at the pins
+  assign taken_now = taken_q + SwitchCountW'(accept);
+  assign last_old  = fe_valid_i && (taken_now == switch_last_q);
 
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
-      taken_q         <= '0;
-      arm_block_q     <= 1'b1;
-      switch_q        <= SwitchIdle;
-      switch_target_q <= '0;
-      strobe_q        <= 1'b0;
-      event_q         <= RsEventNone;
+      taken_q       <= '0;
+      arm_block_q   <= 1'b1;
+      switch_q      <= SwitchIdle;
+      switch_last_q <= '0;
+      strobe_q      <= 1'b0;
+      event_q       <= RsEventNone;
     end else begin
       strobe_q <= 1'b0;
       if (wr_clearing) begin
@@ -387,8 +393,8 @@ module msl_fe_port
           unique case (switch_q)
             SwitchIdle: begin
               if (!arm_block_q) begin
-                switch_target_q <= target_fe;
-                switch_q        <= SwitchArmed;
+                switch_last_q <= {target_fe, BlockSampleW'(0)} - 1'b1;
+                switch_q      <= SwitchArmed;
               end
             end
             SwitchArmed: begin
@@ -399,7 +405,7 @@ module msl_fe_port
               end
             end
             SwitchOld: begin
-              if (accept) begin
+              if (fe_valid_i) begin
                 event_q  <= RsEventFirst;
                 switch_q <= SwitchDone;
               end

@@ -18,7 +18,25 @@ module tb_msl_fe_switch;
   int unsigned fe_period = 5000;
 
   always #(CorePeriod / 2) core_clk = !core_clk;
-  always #(fe_period / 2) fe_clk = !fe_clk;
+  // Sample clock with a clock mux: once the strobe is seen, one more old edge comes without a
+  // sample, then the clock stops for the dead time and goes on at the new period
+  int unsigned switch_countdown;
+  int unsigned next_period;
+  longint      dead_time;
+
+  initial begin
+    forever begin
+      #(fe_period / 2) fe_clk = 1'b1;
+      #(fe_period / 2) fe_clk = 1'b0;
+      if (switch_countdown != 0) begin
+        switch_countdown--;
+        if (switch_countdown == 0) begin
+          #(dead_time);
+          fe_period = next_period;
+        end
+      end
+    end
+  end
 
   msl_sync_reset u_core_reset (
       .clk_i      (core_clk),
@@ -112,21 +130,27 @@ module tb_msl_fe_switch;
   int                      taken_at_edge [         3];
   int unsigned             gap_percent;
 
-  // The strobe is high in the second cycle after the edge that takes the last old sample, so
-  // we read it before the history moves
+  // The strobe is high in the cycle after the edge that takes the last old sample, so we read
+  // it before the history moves
   int                      strobe_sample;
   int                      strobes;
 
   always @(posedge fe_clk) begin
     if (fe_rst_n && fe_rate_switch) begin
       strobes++;
-      strobe_sample = taken_at_edge[1];
+      strobe_sample = taken_at_edge[0];
     end
     taken_at_edge[1] = taken_at_edge[0];
     taken_at_edge[0] = fe_valid ? driven - 1 : -1;
     if (fe_valid) taken_time[driven-1] = $time;
     #1;
     fe_valid = ($urandom_range(99, 0) >= gap_percent) && (driven < MaxSamples);
+    if (fe_rst_n && fe_rate_switch) begin
+      fe_valid         = 1'b0;
+      switch_countdown = 2;
+      next_period      = CorePeriod * $urandom_range(60, 15) / 10;
+      dead_time        = longint'($urandom_range(5_000_000, 0));
+    end
     if (fe_valid) begin
       fe_data             = SlotW'($urandom());
       driven_data[driven] = fe_data;
@@ -238,14 +262,15 @@ module tb_msl_fe_switch;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    fe_period   = CorePeriod * $urandom_range(60, 15) / 10;
-    gap_percent = (seed % 2 == 0) ? 20 : 0;
-    fe_valid    = 1'b0;
-    fe_data     = '0;
-    rs_arm      = 1'b0;
-    rs_target   = '0;
-    driven      = 0;
-    strobes     = 0;
+    fe_period        = CorePeriod * $urandom_range(60, 15) / 10;
+    gap_percent      = (seed % 2 == 0) ? 20 : 0;
+    fe_valid         = 1'b0;
+    fe_data          = '0;
+    switch_countdown = 0;
+    rs_arm           = 1'b0;
+    rs_target        = '0;
+    driven           = 0;
+    strobes          = 0;
     for (int i = 0; i < 2; i++) taken_at_edge[i] = -1;
     #1;
     fe_rst_n       = 1'b0;
