@@ -109,8 +109,11 @@ Ports
      - ``rs_meas_t``
      - go, B, ``RS_RATIO``, D and the new period to the measurement latch
 
-``sched_o.armed`` rises once B is known and stays high until the commit or the
-cancel, and ``sched_o.block`` is stable all that time. ``sched_o.go`` rises once
+``sched_o.armed`` is ``RS_CTRL.ARMED``. ``sched_o.block`` holds B from the
+cycle after it is taken until the next ARM, so it is stable while go is high.
+No channel can reach block B before go rises, because block B is complete only
+about 1,024 new-rate samples after the first new sample, while D is known a few
+dozen core cycles after it. ``sched_o.go`` rises once
 D is known. ``commit_o`` and ``irq_o`` are high in the cycle in which
 ``sched_done_i`` is seen during go, and go falls at the end of it. The host,
 the loop engine and the measurement unit therefore all change to the new

@@ -387,7 +387,7 @@ module msl_rate_switch
 
   // Scheduler, host and latch
   assign sched_o = '{
-          armed: state_q inside {StWaitStream, StWaitLast, StTiming, StCompute, StGo},
+          armed: state_q != StIdle,
           go: state_q == StGo,
           block: block_q,
           scale: '{inc_scale: run_inc_scale_q, dead: dead_q}
@@ -419,8 +419,8 @@ module msl_rate_switch
   // Assertions
   `MSL_ASSERT(GoHoldsScale, sched_o.go && $past(sched_o.go) |-> $stable(sched_o.scale), clk_i,
               rst_ni)
-  `MSL_ASSERT(GoHoldsBlock, sched_o.armed && $past(sched_o.armed) |-> $stable(sched_o.block),
-              clk_i, rst_ni)
+  `MSL_ASSERT(GoHoldsBlock, sched_o.go && $past(sched_o.armed) |-> $stable(sched_o.block), clk_i,
+              rst_ni)
   `MSL_ASSERT(CommitPulse, commit_o |=> !commit_o, clk_i, rst_ni)
   `MSL_ASSERT(CommitDuringGo, commit_o |-> sched_o.go, clk_i, rst_ni)
   `MSL_ASSERT(ArmHoldsTarget, fe_arm_o |-> $stable(fe_target_o), clk_i, rst_ni)

@@ -285,11 +285,11 @@ module tb_msl_rate_switch;
 
     // Waiting for the sequencer and acquisition
     repeat (hold) @(negedge clk);
-    check(!sched.armed && !fe_arm, "switch block taken before the sequencer is on");
+    check(sched.armed && armed && !fe_arm, "port armed before the sequencer is on");
     if ($urandom_range(1, 0)) begin
       pwr_on = 1'b1;
       repeat (5) @(negedge clk);
-      check(acq_busy ? !sched.armed : sched.armed, "acquisition busy ignored");
+      check(clear_first || (acq_busy ? !fe_arm : fe_arm), "acquisition busy ignored");
     end
     pwr_on   = 1'b1;
     acq_busy = 1'b0;
