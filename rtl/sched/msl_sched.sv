@@ -590,6 +590,7 @@ module msl_sched
   msl_sched_prop u_prop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .sleep_i      (mem_sleep_i),
       .req_valid_i  (prop_req_valid),
       .req_i        (prop_req),
       .code_length_i(code_length_i),

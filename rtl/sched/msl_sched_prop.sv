@@ -13,6 +13,7 @@ module msl_sched_prop
 (
     input  logic      clk_i,
     input  logic      rst_ni,
+    input  logic      sleep_i,
     input  logic      req_valid_i,
     input  prop_req_t req_i,
     input  chip_t     code_length_i,
@@ -124,6 +125,7 @@ module msl_sched_prop
   ) u_keep_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(req_valid_i),
       .data_i (keep_in),
       .valid_o(keep_valid),
@@ -206,6 +208,7 @@ module msl_sched_prop
   ) u_state_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(valid_q[1]),
       .data_i (state1_q),
       .valid_o(state6_valid),
@@ -310,6 +313,7 @@ module msl_sched_prop
   ) u_wake_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(wake8_q),
       .data_i (wake_result8_q),
       .valid_o(wake_result_valid),
@@ -368,6 +372,7 @@ module msl_sched_prop
   ) u_rescale_state_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(rescale6),
       .data_i (rescale_state6),
       .valid_o(rescale_state12_valid),
@@ -384,6 +389,7 @@ module msl_sched_prop
   ) u_scaled_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(rescale7_q),
       .data_i ({inc7_q, next_inc7_q}),
       .valid_o(scaled_out_valid),
@@ -454,6 +460,7 @@ module msl_sched_prop
   ) u_span_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(rescale9_q),
       .data_i (span9_q),
       .valid_o(span13_valid),
@@ -609,6 +616,7 @@ module msl_sched_prop
   ) u_rescale_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
       .valid_i(rescale16_q),
       .data_i (result16_q),
       .valid_o(rescale_result_valid),

@@ -12,6 +12,7 @@ module msl_sched_prop_delay #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             sleep_i,
     input  logic             valid_i,
     input  logic [Width-1:0] data_i,
     output logic             valid_o,
@@ -59,6 +60,7 @@ module msl_sched_prop_delay #(
       ) u_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
+          .sleep_i(sleep_i),
           .we_i   (valid_i),
           .waddr_i(ptr_q),
           .wdata_i(data_i[Low+:BitsHere]),
@@ -69,6 +71,10 @@ module msl_sched_prop_delay #(
     end
   end else begin : g_shift
     // Too short for a ring, so the values move with their valid
+    logic unused_sleep;
+
+    assign unused_sleep = sleep_i;
+
     logic [Width-1:0] stage_q[Depth];
 
     always_ff @(posedge clk_i) begin

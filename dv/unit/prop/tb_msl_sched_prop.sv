@@ -77,6 +77,7 @@ module tb_msl_sched_prop;
   msl_sched_prop dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .sleep_i      (1'b0),
       .req_valid_i  (req_valid),
       .req_i        (req),
       .code_length_i(code_length),

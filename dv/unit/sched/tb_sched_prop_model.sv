@@ -6,6 +6,9 @@ module msl_sched_prop
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      sleep_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      req_valid_i,
     input  prop_req_t req_i,
     input  chip_t     code_length_i,
