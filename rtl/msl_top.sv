@@ -496,7 +496,7 @@ module msl_top
   logic                        loop_clk;
 
   assign clk_req[PwrLoop] = loop_busy | rec_valid | start_valid | ol_valid | bit_sync_valid
-      | unit_req_valid[UnitLoop] | track_waking;
+      | unit_req_valid[UnitLoop] | rescale_valid | rs_commit | track_waking;
 
   msl_clock_gate u_loop_clock_gate (
       .clk_i      (core_clk_i),
@@ -577,7 +577,7 @@ module msl_top
   );
 
   assign clk_req[PwrMeas] = meas_busy | meas_near | slot_valid | data_valid | meas_enable_set
-      | track_waking;
+      | rs_meas.go | track_waking;
 
   msl_clock_gate u_meas_clock_gate (
       .clk_i      (core_clk_i),

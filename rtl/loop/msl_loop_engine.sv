@@ -895,7 +895,8 @@ module msl_loop_engine
   // Every strobe the engine sends is a register that clears on the next edge, so the clock must
   // run in a cycle in which one is high.
   assign busy_o = intake_valid_q || (pending_q != '0) || (busy_q != '0) || out_valid_q
-      || loss_of_lock_o || (start_state_q != StartIdle) || init_pending_q || reg_rsp_valid_o;
+      || loss_of_lock_o || (start_state_q != StartIdle) || init_pending_q || reg_rsp_valid_o
+      || (rescale_state_q != RescaleIdle);
 
   // Reserved
   logic unused_inputs;
