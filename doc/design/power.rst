@@ -170,8 +170,14 @@ which only a FIFO clear right after a block boundary can do.
 
 Two things can arrive while a decision is in the pipeline. A ``DUTY_ENABLE``
 set keeps its Bc against a decision without an interval. A host wake request
-is remembered and counts from the outcome when an interval is taken, as it
-would have in SLEEP.
+in the capture cycle or later is remembered and counts from the outcome when
+an interval is taken, as it would have in SLEEP.
+
+Normally the writer reaching Bon puts the sequencer back in step. When the
+writer has already passed Bon as OFF begins (a very short interval and slow
+sleeping channels), the three cycles carry on through WAKE and ON. A block
+start that falls inside them is then counted on the other side of the
+``fe_enable_o`` edge than a zero-latency sequencer would count it.
 
 Memory sleep groups
 -------------------
@@ -253,8 +259,9 @@ groups.
 Unit test
 ---------
 
-``dv/unit/pwr/run.sh`` builds ``tb_msl_pwr`` with Verilator and runs four
-seeds of 1.5 million cycles. The testbench has its own reference of the
+``dv/unit/pwr/run.sh`` builds ``tb_msl_pwr`` with Verilator and runs eight
+seeds of 1.5 million cycles (about ten seconds each). Blocks last 6 to 30
+cycles, so the testbench sees far more intervals than real time would give. The testbench has its own reference of the
 sequencer, written from :doc:`../power` with 64-bit sample indices and 64-bit
 block numbers. The stimulus is a writer that skips blocks now and then, latch
 positions placed at the start, middle and end of the next guarded window and
@@ -267,8 +274,11 @@ aimed at each state.
 The state, ``fe_enable_o``, the ring and tracking sleep bits, ``sched_o``,
 ``wake_irq_o`` and the ring hold must match the reference within the three
 cycles of the decision latency, and ``PWR_STATUS``, ``PWR_OFF_BLOCK`` and
-``PWR_WAKE_BLOCK`` reads the same way. Every other register read, the
-counters and the clock enables must match exactly. ``mem_awake_o`` is checked
+``PWR_WAKE_BLOCK`` reads the same way. ``fe_enable_o``, the acquisition sleep
+bit and ``wake_irq_o`` each have their own window, because they mix delayed
+and undelayed inputs. A block that starts while the reference enable is not
+the same over that window may count as on or off. Every other register read,
+the counters and the clock enables must match exactly. ``mem_awake_o`` is checked
 against the sleep bits seen at the ports. The counter carry is reached by
 forcing a low half close to its wrap and then reading the pair. A run fails
 unless it saw cut and uncut intervals, decisions without an interval, a

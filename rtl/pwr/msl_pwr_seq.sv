@@ -279,8 +279,9 @@ module msl_pwr_seq
     end
   end
 
-  // Host wake, held for the rest of the off interval. A request seen while a decision is in the
-  // pipeline counts once the decision takes an interval, as it would have in SLEEP.
+  // Host wake, held for the rest of the off interval. A request seen in the capture cycle or while
+  // the decision is in the pipeline counts once the decision takes an interval, as it would have
+  // in SLEEP.
   logic host_woken_q;
   logic host_woken_d;
   logic wake_seen_q;
@@ -292,7 +293,7 @@ module msl_pwr_seq
     if (!rst_ni) begin
       wake_seen_q <= 1'b0;
     end else if (capture) begin
-      wake_seen_q <= 1'b0;
+      wake_seen_q <= mem_wake_req_i;
     end else if (deciding && mem_wake_req_i) begin
       wake_seen_q <= 1'b1;
     end

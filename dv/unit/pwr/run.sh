@@ -4,7 +4,7 @@ set -euo pipefail
 
 root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
 build=${TEST_BUILD:-$root/build/pwr}
-seeds=${PWR_SEEDS:-"1 2 3 4"}
+seeds=${PWR_SEEDS:-"1 2 3 4 5 6 7 8"}
 mkdir -p "$build"
 cd "$root"
 

@@ -141,6 +141,7 @@ module tb_msl_pwr;
   longint unsigned r_hi_seen         [NumPwrCounts];
   int unsigned     r_on_count;
   int unsigned     r_off_count;
+  int unsigned     r_unsure_count;
   longint          r_last_block;
   bit              r_block_seen;
 
@@ -167,6 +168,9 @@ module tb_msl_pwr;
   bit               rsp_error;
   logic      [31:0] rsp_rdata;
   bit               rsp_lagged;
+  bit               rsp_ranged;
+  logic      [31:0] rsp_max;
+  logic      [15:0] rsp_addr;
   logic      [31:0] rsp_choices        [History];
 
   // Coverage
@@ -213,10 +217,11 @@ module tb_msl_pwr;
       r_count[u]   = 0;
       r_hi_seen[u] = 0;
     end
-    r_on_count   = 0;
-    r_off_count  = 0;
-    r_block_seen = 1'b0;
-    rsp_due      = 1'b0;
+    r_on_count     = 0;
+    r_off_count    = 0;
+    r_unsure_count = 0;
+    r_block_seen   = 1'b0;
+    rsp_due        = 1'b0;
   endtask
 
   function automatic bit reached(longint writer, longint target);
@@ -280,6 +285,7 @@ module tb_msl_pwr;
     read_only   = 1'b1;
     rsp_rdata   = '0;
     rsp_lagged  = 1'b0;
+    rsp_ranged  = 1'b0;
     stats_clear = 1'b0;
     duty_set    = 1'b0;
     case (offset)
@@ -315,8 +321,16 @@ module tb_msl_pwr;
         rsp_lagged = 1'b1;
         for (int k = 0; k < History; k++) rsp_choices[k] = view_hist[k].wake_block;
       end
-      RegOnCount:  rsp_rdata = r_on_count;
-      RegOffCount: rsp_rdata = r_off_count;
+      RegOnCount: begin
+        rsp_rdata  = r_on_count;
+        rsp_max    = r_on_count + r_unsure_count;
+        rsp_ranged = 1'b1;
+      end
+      RegOffCount: begin
+        rsp_rdata  = r_off_count;
+        rsp_max    = r_off_count + r_unsure_count;
+        rsp_ranged = 1'b1;
+      end
       default: begin
         known = 1'b0;
         for (int u = 0; u < NumPwrCounts; u++) begin
@@ -335,6 +349,7 @@ module tb_msl_pwr;
     if (rsp_error || access.write) begin
       rsp_rdata  = '0;
       rsp_lagged = 1'b0;
+      rsp_ranged = 1'b0;
     end
     if (rsp_error) cov_slverr++;
     if (access.write && !rsp_error) begin
@@ -382,6 +397,7 @@ module tb_msl_pwr;
     stats_clear = 1'b0;
     duty_set    = 1'b0;
     rsp_due     = req_valid;
+    rsp_addr    = req.addr;
     if (req_valid) ref_access(req, stats_clear, duty_set);
 
     // Sequencer on this cycle's settings
@@ -408,12 +424,19 @@ module tb_msl_pwr;
         r_count[u] += longint'((u == 0) || clk_req[u] || force_now);
       end
     end
+    // A block that starts while the enable is still moving through the decision latency may
+    // count either way
     if (stats_clear) begin
-      r_on_count  = 0;
-      r_off_count = 0;
+      r_on_count     = 0;
+      r_off_count    = 0;
+      r_unsure_count = 0;
       cov_stats_clear++;
     end else if (r_block_seen && (writer_block != r_last_block)) begin
-      if (fe_now) r_on_count++;
+      bit settled;
+      settled = 1'b1;
+      for (int k = 1; k < History; k++) if (view_hist[k].fe != fe_now) settled = 1'b0;
+      if (!settled) r_unsure_count++;
+      else if (fe_now) r_on_count++;
       else r_off_count++;
     end
     r_last_block = writer_block;
@@ -539,7 +562,7 @@ module tb_msl_pwr;
     bit        match;
     bit        hold_ok;
     seen.state      = pwr_state_e'(u_dut.state);
-    seen.fe         = fe_enable;
+    seen.fe         = 1'b0;
     seen.ring       = mem_sleep.ring;
     seen.track      = mem_sleep.track;
     seen.sleep      = sched.sleep;
@@ -557,6 +580,7 @@ module tb_msl_pwr;
       hold_ok          = expect_view.hold && !reached(writer_block, r_bon + 1);
       expect_view.hold = 1'b0;
       expect_view.irq  = 1'b0;
+      expect_view.fe   = 1'b0;
       if ((expect_view == seen) && (hold_ok == ring_write_hold)) match = 1'b1;
     end
     check(match, $sformatf(
@@ -579,6 +603,12 @@ module tb_msl_pwr;
           view_hist[0].wake_block,
           view_hist[0].hold
           ));
+
+    // FE_CFG changes reach fe_enable_o without the decision latency, so the enable has its own
+    // window; the assertions in msl_pwr tie it to the state
+    match = 1'b0;
+    for (int k = 0; k < History; k++) if (view_hist[k].fe == fe_enable) match = 1'b1;
+    check(match, $sformatf("fe_enable_o %0b, reference %0b", fe_enable, view_hist[0].fe));
 
     match = 1'b0;
     for (int k = 0; k < History; k++) if (view_hist[k].irq == wake_irq) match = 1'b1;
@@ -625,11 +655,14 @@ module tb_msl_pwr;
         any = 1'b0;
         for (int k = 0; k < History; k++) if (rsp.rdata == rsp_choices[k]) any = 1'b1;
         ok = ok && any;
+      end else if (rsp_ranged) begin
+        ok = ok && (rsp.rdata >= rsp_rdata) && (rsp.rdata <= rsp_max);
       end else begin
         ok = ok && (rsp.rdata == rsp_rdata);
       end
       check(ok, $sformatf(
-            "register response valid %0b error %0b rdata %h, expected error %0b rdata %h",
+            "register response at %h valid %0b error %0b rdata %h, expected error %0b rdata %h",
+            rsp_addr,
             rsp_valid,
             rsp.error,
             rsp.rdata,
