@@ -58,6 +58,11 @@ void sample_values(uint8_t slot, uint32_t format, int* i_value, int* q_value) {
   }
 }
 
+// Epoch m is at or after epoch e in 16-bit epoch numbers
+bool epoch_reached(int64_t epoch, uint16_t target) {
+  return static_cast<uint16_t>(static_cast<uint16_t>(epoch) - target) < 0x8000;
+}
+
 bool ol_update_lands(uint16_t update_epoch, uint64_t record_epoch) {
   const uint16_t target = static_cast<uint16_t>(update_epoch - 2);
   return static_cast<uint16_t>(static_cast<uint16_t>(record_epoch) - target) < 0x8000;
@@ -72,6 +77,7 @@ struct EpochSums {
 
 struct EpochInfo {
   int64_t epoch = INT64_MIN;
+  uint64_t sample = 0;
   ChTrack track;
   bool cfg_changed = false;
   bool marker = false;
@@ -115,6 +121,7 @@ class Engine {
     code_inc_ = table_.code_inc;
     carr_inc_ = table_.carr_inc;
     track_ = ChTrack::decode(run_.track);
+    written_track_ = track_;
   }
 
   bool legal_start() const { return length_ > 0 && spacing_legal(code_inc_, track_.spacing); }
@@ -130,6 +137,7 @@ class Engine {
     const uint64_t start = run_.start_block * kSamplesPerBlock;
     end_sample_ = start;
     info_[0].epoch = 0;
+    info_[0].sample = start;
     info_[0].track = track_;
     setup_latches(start);
     init_taps();
@@ -139,7 +147,11 @@ class Engine {
       if (store_.gap_between(first, first + kSamplesPerBlock - 1)) break;
 
       // Block-start reads
-      block_track_ = track_at(block);
+      take_track_writes(block);
+      block_written_ = written_track_;
+      block_pending_ = pending_;
+      block_pending_track_ = pending_track_;
+      block_pending_epoch_ = pending_epoch_;
       block_entry_ = table_;
       block_code_inc_ = code_inc_;
 
@@ -181,12 +193,19 @@ class Engine {
   }
 
  private:
-  ChTrack track_at(uint64_t block) const {
-    ChTrack track = ChTrack::decode(run_.track);
-    for (const TrackWrite& write : run_.track_writes) {
-      if (write.block <= block) track = ChTrack::decode(write.value);
+  // A write of either kind replaces a pending setting; a plain write also replaces the one in force
+  void take_track_writes(uint64_t block) {
+    while (next_write_ < run_.track_writes.size() && run_.track_writes[next_write_].block <= block) {
+      const uint32_t value = run_.track_writes[next_write_++].value;
+      if (value & kTrackAtEpoch) {
+        pending_ = true;
+        pending_track_ = ChTrack::decode(value);
+        pending_epoch_ = static_cast<uint16_t>(value >> kTrackApplyEpochShift);
+      } else {
+        pending_ = false;
+        written_track_ = ChTrack::decode(value);
+      }
     }
-    return track;
   }
 
   void setup_latches(uint64_t start) {
@@ -238,9 +257,12 @@ class Engine {
   void boundary(uint64_t sample) {
     EpochInfo info;
     info.epoch = epoch_;
-    if (block_track_ != track_) {
-      if (spacing_legal(block_code_inc_, block_track_.spacing)) {
-        track_ = block_track_;
+    info.sample = sample;
+    const bool due = block_pending_ && epoch_reached(epoch_, block_pending_epoch_);
+    const ChTrack& block_track = due ? block_pending_track_ : block_written_;
+    if (block_track != track_) {
+      if (spacing_legal(block_code_inc_, block_track.spacing)) {
+        track_ = block_track;
         info.cfg_changed = true;
       } else {
         spacing_refused_ = true;
@@ -365,6 +387,12 @@ class Engine {
     if (info.epoch == epoch) posted.info = info;
     posted.in_force.code_inc = code_inc_;
     posted.in_force.carr_inc = carr_inc_;
+
+    // The acknowledgement of a record at or after the pending epoch puts the pending setting in force
+    if (pending_ && epoch_reached(epoch, pending_epoch_)) {
+      written_track_ = pending_track_;
+      pending_ = false;
+    }
     on_epoch(posted);
   }
 
@@ -388,7 +416,15 @@ class Engine {
 
   // Tracking configuration and rate table
   ChTrack track_;
-  ChTrack block_track_;
+  ChTrack written_track_;
+  bool pending_ = false;
+  ChTrack pending_track_;
+  uint16_t pending_epoch_ = 0;
+  size_t next_write_ = 0;
+  ChTrack block_written_;
+  bool block_pending_ = false;
+  ChTrack block_pending_track_;
+  uint16_t block_pending_epoch_ = 0;
   RateEntry table_;
   RateEntry block_entry_;
   uint32_t block_code_inc_ = 0;
@@ -449,6 +485,7 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
     record.late_q = wrap_sum(posted.sums[2].q);
     record.track = posted.info.track.encode();
     record.post_sample = posted.sample;
+    record.boundary_sample = posted.info.sample;
 
     // Acknowledgement by the loop engine
     if (engine.open_loop()) {
@@ -510,7 +547,7 @@ Result run(const Scenario& input, const FrontEnd& front_end) {
   for (size_t index = 0; index < scenario.runs.size(); ++index) {
     ChannelRun& channel_run = scenario.runs[index];
     uint32_t& cause = causes[index];
-    if (channel_run.stop_block != UINT64_MAX) cause = kCauseHost;
+    if (channel_run.stop_block != UINT64_MAX || channel_run.stopped_anywhere) cause = kCauseHost;
     if (channel_run.start_index == kNoIndex) {
       for (uint64_t word : clears) {
         const uint64_t block = word / kWordsPerBlock;

@@ -132,8 +132,11 @@ struct MeasConfig {
 // Host events of one channel run, positioned in sample time
 struct TrackWrite {
   uint64_t block = 0;  // seen by the block-start reads of this block and later
-  uint32_t value = 0;  // CH_TRACK
+  uint32_t value = 0;  // CH_TRACK, AT_EPOCH and APPLY_EPOCH included
 };
+
+constexpr uint32_t kTrackAtEpoch = 1u << 15;
+constexpr int kTrackApplyEpochShift = 16;
 
 struct OpenLoopUpdate {
   uint16_t epoch = 0;  // CH_OL_EPOCH; lands when record epoch - 2 (mod 2^16) or later is acknowledged
@@ -160,6 +163,9 @@ struct ChannelRun {
   int32_t carr_freq = 0;   // 1/256 Hz
   uint32_t code_freq = 0;  // 1/256 chip/s
   uint64_t stop_block = UINT64_MAX;  // first block the channel no longer processes
+  // Stopped by the host at a block the model does not know. The model runs the channel to the end of the
+  // stream, and the design's records must be a prefix of the model's.
+  bool stopped_anywhere = false;
   bool stream_break_at_start = false;  // FE_STATUS.STREAM_BREAK was set when the start was written
 
   // Host timing of the start for the overrun rule: SAMPLE_INDEX when the start was taken, and the number of
@@ -221,6 +227,7 @@ struct EpochRecord {
   LoopFields fields;
   RateEntry rates;     // rate-table entry after this record
   uint64_t post_sample = 0;  // sample at which the late tap entered the next epoch (not encoded)
+  uint64_t boundary_sample = 0;  // prompt boundary of this epoch, the start sample for record 0 (not encoded)
   bool operator==(const EpochRecord& other) const;
 };
 

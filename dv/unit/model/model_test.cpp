@@ -695,6 +695,103 @@ void test_rules() {
         "restart after stop advances the generation, start while active is refused");
 }
 
+// CH_TRACK with AT_EPOCH and host stops at an unknown block
+
+void test_at_epoch() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.012;
+  const std::vector<model::PinSample> pins = setup.pins();
+  const uint32_t wide = 7;
+  const uint32_t narrow = 2 | (4 << 3) | (1 << 8);
+  auto at_epoch = [](uint32_t value, uint32_t epoch) { return value | model::kTrackAtEpoch | epoch << model::kTrackApplyEpochShift; };
+  auto flagged = [](const model::ChannelResult& channel) {
+    std::vector<uint32_t> epochs;
+    for (const model::EpochRecord& record : channel.records)
+      if (record.cfg_changed) epochs.push_back(record.epoch);
+    return epochs;
+  };
+
+  // Written early: applies exactly at boundary 6, whatever the block of the write
+  for (uint64_t block : {1ull, 20ull, 40ull}) {
+    model::Scenario scenario = setup.scenario();
+    scenario.runs[0].track_writes.push_back({block, at_epoch(narrow, 6)});
+    const model::Result result = model::run(scenario, pins);
+    const model::ChannelResult& channel = result.channels[0];
+    bool tracks = channel.records.size() > 9;
+    for (const model::EpochRecord& record : channel.records)
+      tracks &= record.track == (record.epoch >= 6 ? narrow : wide);
+    check(tracks && flagged(channel) == std::vector<uint32_t>{6},
+          format("AT_EPOCH write in block %lld applies at boundary 6", block));
+    check(channel.records.size() > 6 && channel.records[6].boundary_sample / 1024 > block,
+          "boundary 6 lies after the write");
+  }
+
+  // Written after the block of boundary 6 started: the next boundary whose block reads it
+  {
+    model::Scenario scenario = setup.scenario();
+    const model::Result plain = model::run(scenario, pins);
+    const uint64_t late = plain.channels[0].records.at(6).boundary_sample / 1024 + 1;
+    scenario.runs[0].track_writes.push_back({late, at_epoch(narrow, 6)});
+    const model::Result result = model::run(scenario, pins);
+    const std::vector<uint32_t> epochs = flagged(result.channels[0]);
+    check(epochs.size() == 1 && epochs[0] == 7, "late AT_EPOCH write applies at the next boundary");
+  }
+
+  // A plain write replaces a pending setting before it takes effect
+  {
+    model::Scenario scenario = setup.scenario();
+    scenario.runs[0].track_writes.push_back({2, at_epoch(narrow, 8)});
+    scenario.runs[0].track_writes.push_back({4, 5});
+    const model::Result result = model::run(scenario, pins);
+    const model::ChannelResult& channel = result.channels[0];
+    bool tracks = !channel.records.empty();
+    for (const model::EpochRecord& record : channel.records) tracks &= record.track == (record.epoch >= 1 ? 5u : wide);
+    check(tracks && flagged(channel) == std::vector<uint32_t>{1}, "plain write cancels the pending setting");
+  }
+
+  // Once in force, the setting stays when a later AT_EPOCH write waits for its own epoch
+  {
+    model::Scenario scenario = setup.scenario();
+    scenario.runs[0].track_writes.push_back({2, at_epoch(narrow, 3)});
+    const model::Result first = model::run(scenario, pins);
+    const uint64_t after = first.channels[0].records.at(4).post_sample / 1024 + 1;
+    scenario.runs[0].track_writes.push_back({after, at_epoch(wide, 9)});
+    const model::Result result = model::run(scenario, pins);
+    const model::ChannelResult& channel = result.channels[0];
+    bool tracks = channel.records.size() > 10;
+    for (const model::EpochRecord& record : channel.records)
+      tracks &= record.track == (record.epoch >= 9 ? wide : record.epoch >= 3 ? narrow : wide);
+    check(tracks && flagged(channel) == (std::vector<uint32_t>{3, 9}), "two AT_EPOCH changes in turn");
+  }
+
+  // An illegal setting at its epoch is ignored and flagged
+  {
+    SingleSatellite slow;
+    slow.rate = 4.092e6;
+    slow.spacing = 0;
+    slow.samples = 4.092e6 * 0.008;
+    model::Scenario scenario = slow.scenario();
+    scenario.runs[0].track_writes.push_back({1, at_epoch(3, 4)});
+    const model::Result result = model::run(scenario, slow.pins());
+    bool unchanged = !result.channels[0].records.empty();
+    for (const model::EpochRecord& record : result.channels[0].records) unchanged &= !record.cfg_changed && record.track == 0;
+    check(unchanged && result.channels[0].spacing_refused, "illegal AT_EPOCH spacing ignored and flagged");
+  }
+
+  // A stop at an unknown block ends the run for the generation count, and the model runs on
+  {
+    model::Scenario scenario = setup.scenario();
+    scenario.runs[0].stopped_anywhere = true;
+    scenario.runs.push_back(scenario.runs[0]);
+    scenario.runs[1].stopped_anywhere = false;
+    scenario.runs[1].start_block = 60;
+    const model::Result result = model::run(scenario, pins);
+    check(result.channels[0].cause == model::kCauseHost && result.channels[0].records.size() > 10 &&
+              !result.channels[1].refused && result.channels[1].generation == 2,
+          "stop at an unknown block");
+  }
+}
+
 // Taps and sums recomputed from the traced NCO state
 
 void test_taps_and_sums() {
@@ -924,6 +1021,7 @@ int main() {
   test_overrun();
   test_epoch_count();
   test_rules();
+  test_at_epoch();
   test_taps_and_sums();
   test_measurement();
   test_navigation();
