@@ -245,6 +245,83 @@ from 80 ms after the handoff.
      - each reset alone during a search with an access in the first cycle
        after it, reset values, and a search after the core reset
 
+Run-time change
+---------------
+
+Use case 5 asks that adding or dropping channels, or changing spacing or
+integration length, leaves the accumulations of every untouched channel
+bit-exact. These tests never pause the samples. Host commands go out over
+AXI4-Lite while the front-end driver keeps feeding the pins, and each command
+fires either at a sample count or right after a given record of its channel
+has been read from the ring, so that the channel's next record is in flight.
+
+The model places each command where the specification puts it. A start begins
+at its start block. A ``CH_TRACK`` write with AT_EPOCH is held pending and
+taken by the block whose prompt boundary reaches APPLY_EPOCH, and it goes in
+force when the record of that epoch is acknowledged. An open-loop update lands
+with the acknowledgement of record ``CH_OL_EPOCH - 2``. The test then checks
+that each command was in time, from ``SAMPLE_INDEX`` read after the write
+response: a timed ``CH_TRACK`` must be answered before the block holding its
+boundary is complete, and an open-loop update before record ``CH_OL_EPOCH - 2``
+is posted. A late command is reported as a test fault and not as a design
+fault.
+
+A stop lands at a block that scheduling decides, so the model runs the stopped
+channel on to the end of the stream and the design's records of that run must
+be a prefix of the model's. The specification also lets us check the
+following:
+
+- no record comes from a block at or after the writer's block when the stop
+  was answered, plus one block for a record posted at the first sample of a
+  block;
+- the channel becomes idle with cause ``HOST``, its own generation and no
+  ``REFUSED``, and neither ``CH_STOPPED`` nor ``IRQ_STATUS.CHAN_STOP`` is set;
+- ``CH_EPOCH`` shows the last record of the run that reached the ring;
+- records of a later run of the channel carry the next generation and are
+  bit-exact from its start block, and no record of the earlier run follows
+  them.
+
+A ``CH_TRACK`` write without AT_EPOCH is read when the scheduler picks a block,
+which is some time after the block's samples are written. If record n of the
+channel was on the ring before the write was issued, the block holding
+boundary n + 1 had already started, so the change cannot come before epoch
+n + 2. Every block from the writer's block at the write response on was still
+incomplete then, so the change comes at the latest at the first boundary in
+those blocks. The test takes the boundaries from a model run without the
+write, which agrees with the design up to two epochs after the change. It
+requires ``CFG_CHANGED`` inside that window, and then reruns the model with the
+write placed in the block of the observed boundary and compares the rest of the
+run with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``uc5_add_drop``
+     - eight closed-loop channels at 40/7 MHz. Three drops and two adds in one
+       go at 30 ms, then a drop, an add and a restart back to back, a second
+       wave at 60 ms, a channel dropped shortly after its add, channel 1
+       restarted twice, and one ``CH_TRACK`` write without AT_EPOCH on
+       channel 7
+   * - ``uc5_spacing``
+     - at 4.092, 5.0, 40/7, 8 and 16 MHz, one channel narrowed, widened and
+       set halfway, another widened to the largest legal spacing and then
+       past it where the rate allows, all with AT_EPOCH. Refused settings set
+       ``SPACING_REFUSED`` and change no record
+   * - ``uc5_int_len``
+     - integration lengths of 1, 20, 1, 5, 20, 2, 10 and 1 ms in turn on two
+       closed-loop channels, each with its own profile, with AT_EPOCH, next to
+       four channels that keep their windows
+   * - ``uc5_mixed``
+     - sixteen channels, two in open loop, under a seeded mix of adds, drops,
+       spacing and length changes and open-loop updates, each issued right
+       after a record of its channel was read
+
+In every test the untouched channels are compared record for record, added
+channels from their start block, and changed channels across the change. The
+tests also require no ring drop, no lost sample and no stopped channel.
+
 Unit testbenches
 ----------------
 
