@@ -310,9 +310,10 @@ run with it.
        past it where the rate allows, all with AT_EPOCH. Refused settings set
        ``SPACING_REFUSED`` and change no record
    * - ``uc5_int_len``
-     - integration lengths of 1, 20, 1, 5, 20, 2, 10 and 1 ms in turn on two
-       closed-loop channels, each with its own profile, with AT_EPOCH, next to
-       four channels that keep their windows
+     - seven length changes with AT_EPOCH on each of two closed-loop channels
+       (1, 20, 1, 5, 20, 2, 10 and 1 ms, and 20, 1, 10, 20, 2, 5, 20 and 1 ms),
+       each length with its own profile, next to four channels that keep
+       their windows
    * - ``uc5_mixed``
      - sixteen channels, two in open loop, under a seeded mix of adds, drops,
        spacing and length changes and open-loop updates, each issued right

@@ -121,6 +121,7 @@ class Bench {
     bool dropped = false;
     bool untimed = false;
     bool closed = false;
+    bool diverged = false;
     size_t matched = 0;
     int64_t last_epoch = -1;
 
@@ -169,6 +170,7 @@ class Bench {
   std::vector<RunState> states_;
   std::vector<std::vector<size_t>> by_channel_ = std::vector<std::vector<size_t>>(msl::model::kChannels);
   std::vector<bool> fired_;
+  std::vector<size_t> previous_;  // the command before each one on the same run
   std::vector<Timing> timings_;
   std::unique_ptr<tb::RingReader> ring_;
   uint64_t complete_samples_ = 0;
@@ -255,8 +257,7 @@ bool Bench::ready(size_t index) const {
     return false;
 
   // Commands on one run keep their order
-  for (size_t earlier = 0; earlier < index; earlier++)
-    if (!fired_[earlier] && plan_.commands[earlier].run == command.run) return false;
+  if (previous_[index] != kNone && !fired_[previous_[index]]) return false;
   if (command.kind != Kind::kStart) return states_[command.run].started;
 
   // A channel is started again only once its earlier run is idle and checked
@@ -391,7 +392,12 @@ void Bench::seen(const RecordImage& image) {
     return;
   }
 
-  tb::compare_record(tb_, tb::kEpochFields, msl::model::encode_epoch_record(want), image, where);
+  // After the first difference a run is only counted, so that each diverging run is reported once
+  if (!state.diverged &&
+      !tb::compare_record(tb_, tb::kEpochFields, msl::model::encode_epoch_record(want), image, where)) {
+    state.diverged = true;
+    tb_.error(where + ": run " + std::to_string(owner) + " differs from the model from here on");
+  }
   state.matched++;
   if (state.stop_sent && want.post_sample >= (state.stop_block + 1) * kSamplesPerBlock)
     tb_.error(where + ": posted at sample " + std::to_string(want.post_sample) +
@@ -401,6 +407,12 @@ void Bench::seen(const RecordImage& image) {
 
 void Bench::stream() {
   fired_.assign(plan_.commands.size(), false);
+  previous_.assign(plan_.commands.size(), kNone);
+  std::vector<size_t> last(plan_.runs.size(), kNone);
+  for (size_t index = 0; index < plan_.commands.size(); index++) {
+    previous_[index] = last[plan_.commands[index].run];
+    last[plan_.commands[index].run] = index;
+  }
   env_.fe.load(plan_.pins);
   env_.fe.set_gap_probability(plan_.gap);
   env_.fe.run();
@@ -521,6 +533,8 @@ void Bench::finish() {
     }
     if (state.dropped) {
       tb_.check(state.epoch_checked, where + " stop never completed");
+      std::printf("%s stopped with the writer in block %llu, %zu of %zu model records arrived\n", where.c_str(),
+                  static_cast<unsigned long long>(state.stop_block), state.matched, state.model->records.size());
       continue;
     }
     size_t required = 0;
@@ -731,14 +745,15 @@ MSL_TEST(uc5_spacing, 175000, 87500) {
 MSL_TEST(uc5_int_len, 175000, 87500) {
   const double rate = 40e6 / 7;
   Plan plan = plan_at(rate, env.tb.options().seed + 700, 190.0);
-  const uint32_t lengths[] = {1, 20, 1, 5, 20, 2, 10, 1};
+  const uint32_t first[] = {20, 1, 5, 20, 2, 10, 1};
+  const uint32_t second[] = {1, 10, 20, 2, 5, 20, 1};
   auto window = [](uint32_t milliseconds) { return track_word(7, milliseconds, profile_for(milliseconds)); };
   plan.runs = {closed(plan, 0, 0, 1, window(1)), closed(plan, 1, 1, 2, window(20)), closed(plan, 2, 2, 1, window(1)),
                closed(plan, 3, 3, 2, window(5)), closed(plan, 4, 4, 3, window(20)), closed(plan, 5, 5, 4, window(2))};
-  for (size_t step = 1; step < 8; step++) {
-    uint32_t epoch = static_cast<uint32_t>(22 * step);
-    plan.commands.push_back(timed_track(0, epoch - 4, epoch, window(lengths[step])));
-    plan.commands.push_back(timed_track(1, epoch + 6, epoch + 10, window(lengths[(step + 1) % 8])));
+  for (size_t step = 0; step < 7; step++) {
+    uint32_t epoch = static_cast<uint32_t>(22 * step + 22);
+    plan.commands.push_back(timed_track(0, epoch - 4, epoch, window(first[step])));
+    plan.commands.push_back(timed_track(1, epoch + 6, epoch + 10, window(second[step])));
   }
   plan.check_model = [&env](const msl::model::Scenario&, const msl::model::Result& result) {
     int updates = 0;
@@ -754,14 +769,15 @@ MSL_TEST(uc5_int_len, 175000, 87500) {
   bench.run();
 }
 
+namespace {
+
 // Sixteen channels, two of them open loop, under a seeded mix of drops, adds, spacing and length changes
 // and open-loop updates. Each command on a running channel goes out right after one of its records is read,
 // so that its next record is in flight when the command lands.
-MSL_TEST(uc5_mixed, 175000, 87500) {
+void run_mixed(tb::Env& env, double milliseconds, uint64_t seed) {
   const double rate = 40e6 / 7;
-  const double milliseconds = 200.0;
-  Plan plan = plan_at(rate, env.tb.options().seed + 800, milliseconds);
-  tb::Rng random(env.tb.options().seed * 7919 + 16);
+  Plan plan = plan_at(rate, seed + 800, milliseconds);
+  tb::Rng random(seed * 7919 + 16);
   uint32_t rate_k = msl::model::fe_rate_k_from_rate(rate);
 
   struct Slot {
@@ -855,3 +871,9 @@ MSL_TEST(uc5_mixed, 175000, 87500) {
   Bench bench(env, plan);
   bench.run();
 }
+
+}  // namespace
+
+MSL_TEST(uc5_mixed, 175000, 87500) { run_mixed(env, 200.0, env.tb.options().seed); }
+
+MSL_TEST(uc5_mixed_long, 175000, 87500) { run_mixed(env, 1500.0, env.tb.options().seed + 1); }
