@@ -181,9 +181,9 @@ and TOW.
 Long runs
 ---------
 
-Frame sync needs two preambles 300 bits apart, so these tests need 8 to 20 s of
-signal and 15 to 35 minutes of simulation each. ``make test-long`` runs them
-from ``dv/tests_long.list``, outside CI.
+Frame sync needs two preambles 300 bits apart, so the navigation tests need 8
+to 20 s of signal and 15 to 35 minutes of simulation each. ``make test-long``
+runs them from ``dv/tests_long.list``, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +201,9 @@ from ``dv/tests_long.list``, outside CI.
      - a false preamble at the start of a data word, which passes the parity
        and fails the 300-bit confirmation, so that the true preamble after it
        is confirmed one subframe later
+   * - ``uc5_mixed_long``
+     - the seeded mix of ``uc5_mixed`` over 1.5 s of signal on another seed,
+       with about 590 commands
 
 Use case 1
 ----------
