@@ -203,7 +203,7 @@ runs them from ``dv/tests_long.list``, outside CI.
        is confirmed one subframe later
    * - ``uc5_mixed_long``
      - the seeded mix of ``uc5_mixed`` over 1.5 s of signal on another seed,
-       with about 590 commands
+       with several hundred commands
 
 Use case 1
 ----------
@@ -318,9 +318,9 @@ run with it.
        each length with its own profile, next to four channels that keep
        their windows
    * - ``uc5_mixed``
-     - sixteen channels, two in open loop, under a seeded mix of adds, drops,
-       spacing and length changes and open-loop updates, each issued right
-       after a record of its channel was read
+     - sixteen channels, two in open loop, over 350 ms under a seeded mix of
+       adds, drops, spacing and length changes and open-loop updates, each
+       issued right after a record of its channel was read
 
 In every test the untouched channels are compared record for record, added
 channels from their start block, and changed channels across the change. The

@@ -874,6 +874,6 @@ void run_mixed(tb::Env& env, double milliseconds, uint64_t seed) {
 
 }  // namespace
 
-MSL_TEST(uc5_mixed, 175000, 87500) { run_mixed(env, 200.0, env.tb.options().seed); }
+MSL_TEST(uc5_mixed, 175000, 87500) { run_mixed(env, 350.0, env.tb.options().seed); }
 
 MSL_TEST(uc5_mixed_long, 175000, 87500) { run_mixed(env, 1500.0, env.tb.options().seed + 1); }
