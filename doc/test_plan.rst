@@ -309,9 +309,9 @@ run with it.
        channel 7
    * - ``uc5_spacing``
      - at 4.092, 5.0, 40/7, 8 and 16 MHz, one channel narrowed, widened and
-       set halfway, another widened to the largest legal spacing and then
-       past it where the rate allows, all with AT_EPOCH. Refused settings set
-       ``SPACING_REFUSED`` and change no record
+       set halfway, another widened to the largest legal spacing and, at
+       4.092 and 5.0 MHz, twice past it, all with AT_EPOCH. Refused settings
+       set ``SPACING_REFUSED`` and change no record
    * - ``uc5_int_len``
      - seven length changes with AT_EPOCH on each of two closed-loop channels
        (1, 20, 1, 5, 20, 2, 10 and 1 ms, and 20, 1, 10, 20, 2, 5, 20 and 1 ms),
