@@ -315,8 +315,9 @@ run with it.
    * - ``uc5_int_len``
      - seven length changes with AT_EPOCH on each of two closed-loop channels
        (1, 20, 1, 5, 20, 2, 10 and 1 ms, and 20, 1, 10, 20, 2, 5, 20 and 1 ms),
-       each length with its own profile, next to four channels that keep
-       their windows
+       each length with its own profile, then a pending 5 ms setting replaced
+       by a 2 ms one before its epoch, next to four channels that keep their
+       windows
    * - ``uc5_mixed``
      - sixteen channels, two in open loop, over 350 ms under a seeded mix of
        adds, drops, spacing and length changes and open-loop updates, each

@@ -755,13 +755,24 @@ MSL_TEST(uc5_int_len, 175000, 87500) {
     plan.commands.push_back(timed_track(0, epoch - 4, epoch, window(first[step])));
     plan.commands.push_back(timed_track(1, epoch + 6, epoch + 10, window(second[step])));
   }
-  plan.check_model = [&env](const msl::model::Scenario&, const msl::model::Result& result) {
+
+  // A second write replaces the pending one before its epoch comes
+  plan.commands.push_back(timed_track(0, 170, 176, window(5)));
+  plan.commands.push_back(timed_track(0, 170, 178, window(2)));
+
+  plan.check_model = [&env, window](const msl::model::Scenario&, const msl::model::Result& result) {
     int updates = 0;
     for (const EpochRecord& record : result.channels[0].records) updates += record.fields.update;
     std::printf("%d and %d length changes, %d window updates on channel 0 in the model\n",
                 count_changes(result, 0), count_changes(result, 1), updates);
-    env.tb.check(count_changes(result, 0) == 7 && count_changes(result, 1) == 7,
-                 "the model does not change the two channels seven times each");
+    env.tb.check(count_changes(result, 0) == 8 && count_changes(result, 1) == 7,
+                 "the model does not change the two channels eight and seven times");
+    bool replaced = false;
+    for (const EpochRecord& record : result.channels[0].records) {
+      if (record.epoch == 176) env.tb.check(!record.cfg_changed, "the replaced setting lands in the model");
+      if (record.epoch == 178) replaced = record.cfg_changed && record.track == window(2);
+    }
+    env.tb.check(replaced, "the replacing setting does not land at epoch 178 in the model");
     for (size_t run = 2; run < result.channels.size(); run++)
       env.tb.check(count_changes(result, run) == 0, "an untouched channel changes in the model");
   };
