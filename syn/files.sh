@@ -8,12 +8,13 @@ unit=${1:?usage: files.sh <top module>}
 case "$unit" in
   msl_top) lists="rtl/msl_top.f" ;;
   msl_corr_lane) lists="rtl/lane.f" ;;
-  msl_sched) lists="rtl/sched.f" ;;
+  msl_sched | msl_sched_prop) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
   msl_data) lists="rtl/data.f" ;;
   msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
   msl_acq) lists="rtl/acq.f" ;;
   msl_host | msl_dma_writer) lists="rtl/host.f" ;;
+  msl_pwr) lists="rtl/pwr.f" ;;
   *)
     echo "files.sh: no file list known for $unit" >&2
     exit 1

@@ -17,6 +17,7 @@ namespace {
 constexpr int kStatusBits = 9;
 constexpr int kCodeCfgBits = 25;
 constexpr int kTrackBits = 10;
+constexpr int kPendBits = 27;
 constexpr int kUnitRspBits = 33;
 constexpr int kChanDataBits = 8;
 
@@ -142,6 +143,7 @@ class Bench {
   void reset() {
     dut_->rst_ni = 0;
     dut_->clk_i = 0;
+    dut_->mem_awake_i = 1;
     dut_->s_axil_awvalid_i = 1;
     dut_->s_axil_wvalid_i = 1;
     dut_->s_axil_arvalid_i = 1;
@@ -971,6 +973,129 @@ int main(int argc, char** argv) {
     tb.expect_read(MSL_CH_START_BLOCK(c), tb.handoff.block, "read waiting behind a hand-off sees its write");
     tb.check(tb.handoffs_taken == 6 && !tb.handoff_during_access, "hand-off goes ahead of a waiting read");
     wait_handoff_done(6);
+  }
+
+  {
+    // Accesses that reach sleeping memories wait for mem_awake_i, others go ahead
+    int wake_cycles = 0;
+    bool early = false;
+    tb.each_cycle = [&]() {
+      if (tb.dut_->mem_wake_req_o && ++wake_cycles == 20) tb.dut_->mem_awake_i = 1;
+      if (!tb.dut_->mem_awake_i && (tb.dut_->unit_req_valid_o || tb.dut_->cm_req_o || tb.dut_->start_valid_o ||
+                                    tb.dut_->stop_valid_o))
+        early = true;
+    };
+    tb.dut_->mem_awake_i = 0;
+    tb.check(tb.write(MSL_FE_STALL_LIMIT, 0x33) == MSL_RESP_OKAY && wake_cycles == 0,
+             "global write needs no wake");
+    tb.expect_read(MSL_CH_START_BLOCK(9), tb.read(MSL_CH_START_BLOCK(9)).data, "channel field read needs no wake");
+    tb.check(wake_cycles == 0, "channel field access raises no wake request");
+    tb.unit_regs[MSL_LOOP_IF] = 0x1234;
+    tb.unit_regs[MSL_DE_CTRL] = 0x1;
+    const uint32_t held[] = {MSL_LOOP_IF, MSL_ACQ_CTRL, MSL_DE_CTRL, MSL_CODE_MEM_LO(3), MSL_CH_CMD(9)};
+    for (uint32_t addr : held) {
+      tb.dut_->mem_awake_i = 0;
+      wake_cycles = 0;
+      early = false;
+      if (addr == MSL_CH_CMD(9)) {
+        tb.write(addr, MSL_CH_CMD_STOP);
+      } else {
+        tb.read(addr);
+      }
+      tb.check(wake_cycles >= 20 && !early, "access held until the memories are awake");
+    }
+    tb.each_cycle = nullptr;
+    tb.dut_->mem_awake_i = 1;
+  }
+  {
+    // Starts and hand-offs are refused while a rate switch is armed
+    const int c = 30;
+    tb.set_state(c, MSL_CH_STATE_IDLE);
+    tb.dut_->rs_armed_i = 1;
+    int refusals = tb.decisions_refused;
+    tb.check(tb.write(MSL_CH_CMD(c), MSL_CH_CMD_START) == MSL_RESP_OKAY, "start while armed answered OKAY");
+    for (int i = 0; i < 20; i++) tb.cycle();
+    tb.check(tb.last_start.chan == c && tb.last_start.refuse && tb.decisions_refused == refusals + 1,
+             "start while armed goes out refused");
+    uint32_t block = tb.read(MSL_CH_START_BLOCK(c)).data;
+    tb.handoff = random_handoff(c);
+    tb.handoff_pending = true;
+    wait_handoff_done(tb.handoff_dones + 1);
+    tb.check(tb.handoff_refused, "hand-off while armed refused");
+    tb.expect_read(MSL_CH_START_BLOCK(c), block, "refused hand-off leaves the window");
+    tb.dut_->rs_armed_i = 0;
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+  }
+  {
+    // A completed switch loads FE_RATE_K and MEAS_PERIOD, and both new interrupt bits latch
+    tb.dut_->rs_rate_k_i = 0x0431BDE8;
+    tb.dut_->rs_period_int_i = 16000000;
+    tb.dut_->rs_period_frac_i = 0x8000;
+    tb.dut_->rs_commit_i = 1;
+    tb.dut_->rs_irq_i = 1;
+    tb.cycle();
+    tb.dut_->rs_commit_i = 0;
+    tb.dut_->rs_irq_i = 0;
+    tb.expect_read(MSL_FE_RATE_K, 0x0431BDE8, "commit loads FE_RATE_K");
+    tb.expect_read(MSL_MEAS_PERIOD_INT, 16000000, "commit loads MEAS_PERIOD_INT");
+    tb.expect_read(MSL_MEAS_PERIOD_FRAC, 0x8000, "commit loads MEAS_PERIOD_FRAC");
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK, "rate switch sets IRQ bit 11");
+    tb.dut_->wake_irq_i = 1;
+    tb.cycle();
+    tb.dut_->wake_irq_i = 0;
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK | MSL_IRQ_WAKE_MASK, "wake sets IRQ bit 12");
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    tb.expect_read(MSL_IRQ_STATUS, 0, "both bits clear");
+    // CH_TRACK with AT_EPOCH: pending until an acknowledgement reaches its epoch
+    const int c = 21;
+    const uint32_t at_epoch = 1u << 15;
+    auto word = [](uint32_t spacing, uint32_t int_len, uint32_t profile) {
+      return (spacing << MSL_CH_TRACK_SPACING_SHIFT) | (int_len << MSL_CH_TRACK_INT_LEN_SHIFT) |
+             (profile << MSL_CH_TRACK_PROFILE_SHIFT);
+    };
+    auto packed = [](uint32_t w) {
+      return uint64_t(((w & 7) << 7) | (((w >> 3) & 31) << 2) | ((w >> 8) & 3));
+    };
+    auto in_force = [&]() { return getf(tb.dut_->track_cfg_o, kTrackBits * c, kTrackBits); };
+    auto pending = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c + 26, 1) != 0; };
+    auto pend_epoch = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c + 10, 16); };
+    auto pend_cfg = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c, kTrackBits); };
+    auto ack = [&](int chan, int gen, uint32_t epoch) {
+      tb.dut_->ack_valid_i = 1;
+      tb.dut_->ack_i = (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF);
+      tb.cycle();
+      tb.dut_->ack_valid_i = 0;
+      tb.cycle();
+    };
+    const uint32_t a = word(1, 4, 2), b = word(3, 19, 1), d = word(6, 0, 3), e = word(2, 9, 0);
+    tb.write(MSL_CH_TRACK(c), a);
+    tb.check(in_force() == packed(a) && !pending(), "plain CH_TRACK write in force at once");
+    tb.write(MSL_CH_TRACK(c), b | at_epoch | (0xFFF0u << 16));
+    tb.check(in_force() == packed(a), "AT_EPOCH write leaves the setting in force");
+    tb.check(pending() && pend_epoch() == 0xFFF0 && pend_cfg() == packed(b),
+             "AT_EPOCH write held as pending with its epoch");
+    tb.expect_read(MSL_CH_TRACK(c), b, "CH_TRACK reads the latest setting written");
+    const int gen = tb.gen_of(c);
+    ack(c, gen, 0xFFEF);
+    ack(c, gen + 1, 0xFFF0);
+    ack(c + 1, gen, 0xFFF0);
+    ack(c, gen, 0x7FF0);
+    tb.check(pending() && in_force() == packed(a),
+             "earlier epoch, other generation or channel, or half a cycle on, commits nothing");
+    ack(c, gen, 0x0003);
+    tb.check(!pending() && in_force() == packed(b), "acknowledgement past the epoch commits");
+    tb.write(MSL_CH_TRACK(c), d | at_epoch | (0x0010u << 16));
+    tb.write(MSL_CH_TRACK(c), e);
+    tb.check(!pending() && in_force() == packed(e), "plain write replaces a pending setting");
+    tb.write(MSL_CH_TRACK(c), d | at_epoch | (0x0020u << 16));
+    tb.write(MSL_CH_TRACK(c), a | at_epoch | (0x0030u << 16));
+    ack(c, gen, 0x0020);
+    tb.check(pending() && pend_epoch() == 0x0030 && in_force() == packed(e),
+             "AT_EPOCH write replaces a pending setting");
+    setf(tb.dut_->chan_status_i, kStatusBits * c + 5, 2, (gen + 1) & 3);
+    tb.cycle();
+    tb.cycle();
+    tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");
   }
 
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
