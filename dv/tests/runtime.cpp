@@ -289,10 +289,14 @@ void Bench::fire(const Command& command) {
       state.stop_cycle = tb_.core_cycles();
       state.stop_block = env_.sample_index() / kSamplesPerBlock;
       break;
-    case Kind::kTrack:
+    case Kind::kTrack: {
       env_.axil.write_ok(MSL_CH_TRACK(channel), at_epoch(command.value, command.epoch));
       timings_.push_back({command.run, command.kind, command.epoch, env_.sample_index()});
+      uint32_t seen = env_.axil.read_ok(MSL_CH_TRACK(channel));
+      tb_.check(seen == command.value, where + " CH_TRACK reads " + tb::hex(seen) + " after writing " +
+                                           tb::hex(at_epoch(command.value, command.epoch)));
       break;
+    }
     case Kind::kTrackNow:
       state.seen_before_write = state.last_epoch;
       env_.axil.write_ok(MSL_CH_TRACK(channel), command.value);
