@@ -267,7 +267,8 @@ that each command was in time, from ``SAMPLE_INDEX`` read after the write
 response: a timed ``CH_TRACK`` must be answered before the block holding its
 boundary is complete, and an open-loop update before record ``CH_OL_EPOCH - 2``
 is posted. A late command is reported as a test fault and not as a design
-fault.
+fault. After each timed write ``CH_TRACK`` must read back bits 9:0 of the
+setting with AT_EPOCH and APPLY_EPOCH at 0.
 
 A stop lands at a block that scheduling decides, so the model runs the stopped
 channel on to the end of the stream and the design's records of that run must
