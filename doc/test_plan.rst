@@ -262,7 +262,11 @@ The model places each command where the specification puts it. A start begins
 at its start block. A ``CH_TRACK`` write with AT_EPOCH is held pending and
 taken by the block whose prompt boundary reaches APPLY_EPOCH, and it goes in
 force when the record of that epoch is acknowledged. An open-loop update lands
-with the acknowledgement of record ``CH_OL_EPOCH - 2``. The test then checks
+with the acknowledgement of record ``CH_OL_EPOCH - 2``. ``dv/unit/model``
+checks the timed rules on one channel: a timed write lands at its epoch
+whichever block it was written in, a late one at the next boundary whose block
+reads it, a plain write cancels a pending one, and an illegal spacing is
+refused at its epoch. The test then checks
 that each command was in time, from ``SAMPLE_INDEX`` read after the write
 response: a timed ``CH_TRACK`` must be answered before the block holding its
 boundary is complete, and an open-loop update before record ``CH_OL_EPOCH - 2``

@@ -111,7 +111,6 @@ class Bench {
   Bench(tb::Env& env, Plan& plan) : env_(env), tb_(env.tb), plan_(plan) {}
 
   void run();
-  const msl::model::Result& result() const { return result_; }
 
  private:
   struct RunState {
