@@ -152,6 +152,9 @@ module msl_top
   agc_stats_t                                                         agc_stats;
   logic           [            31:0]                                  agc_seq;
   logic                                                               agc_done;
+  logic                                                               rs_fe_arm;
+  msl_rs_pkg::rs_target_t                                             rs_fe_target;
+  msl_rs_pkg::rs_event_e                                              rs_fe_event;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -168,7 +171,10 @@ module msl_top
       .word_o          (fe_word),
       .clearing_o      (fifo_clearing),
       .clear_start_o   (fifo_clear_start),
-      .lost_count_o    (lost_count)
+      .lost_count_o    (lost_count),
+      .rs_arm_i        (rs_fe_arm),
+      .rs_target_i     (rs_fe_target),
+      .rs_event_o      (rs_fe_event)
   );
 
   // Acquisition capture port
@@ -296,6 +302,7 @@ module msl_top
   pwr_sched_t   pwr_sched;
   pwr_sched_t   sched_pwr;
   rs_sched_t    sched_rs;
+  logic         pwr_on;
   logic         sched_mem_sleep;
   logic         sched_asleep;
   logic         sched_prop_done;
@@ -303,7 +310,6 @@ module msl_top
   logic         rescale_valid;
   logic         rescale_ready;
   rescale_req_t rescale;
-  logic         unused_sched_power;
 
   msl_sched u_sched (
       .clk_i                 (core_clk_i),
@@ -377,15 +383,12 @@ module msl_top
     end
   end
 
-  assign track_waking = track_wake_q != '0;
-  assign acq_waking   = acq_wake_q != '0;
+  assign track_waking = !mem_sleep.track && (track_wake_q != '0);
+  assign acq_waking   = !mem_sleep.acq && (acq_wake_q != '0);
 
-  // Scheduler and power controller. The rate switch stays idle until it is connected.
+  // Scheduler and power controller
   assign sched_pwr       = pwr_sched;
   assign sched_mem_sleep = mem_sleep.track;
-  assign sched_rs        = '0;
-  assign rescale_ready   = 1'b1;
-  assign unused_sched_power = ^{sched_rs_done, rescale_valid, rescale};
 
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
   // code memory through it. The power controller also opens every gate during reset so that
@@ -447,6 +450,41 @@ module msl_top
   assign unit_rsp_valid[UnitNone] = 1'b0;
   assign unit_rsp[UnitNone]       = '0;
 
+  // Rate switch
+  rs_sched_t              rs_sched;
+  logic                   rs_sched_done;
+  msl_rs_pkg::rs_meas_t   rs_meas;
+
+  msl_rate_switch u_rate_switch (
+      .clk_i               (core_clk_i),
+      .rst_ni              (core_rst_n),
+      .reg_req_valid_i     (unit_req_valid[UnitRateSwitch]),
+      .reg_req_i           (unit_req),
+      .reg_rsp_valid_o     (unit_rsp_valid[UnitRateSwitch]),
+      .reg_rsp_o           (unit_rsp[UnitRateSwitch]),
+      .write_block_i       (write_block),
+      .stream_start_block_i(stream_start_block),
+      .clearing_i          (fifo_clearing),
+      .stream_break_i      (stream_break_pulse),
+      .pwr_on_i            (pwr_on),
+      .acq_busy_i          (acq_busy),
+      .fe_arm_o            (rs_fe_arm),
+      .fe_target_o         (rs_fe_target),
+      .fe_event_i          (rs_fe_event),
+      .sched_o             (rs_sched),
+      .sched_done_i        (rs_sched_done),
+      .commit_o            (rs_commit),
+      .rate_k_o            (rs_rate_k),
+      .period_int_o        (rs_period_int),
+      .period_frac_o       (rs_period_frac),
+      .armed_o             (rs_armed),
+      .irq_o               (rs_irq),
+      .meas_o              (rs_meas)
+  );
+
+  assign sched_rs      = rs_sched;
+  assign rs_sched_done = sched_rs_done;
+
   // Loss of lock to the host, and bit sync from data extraction
   logic                        loss_of_lock;
   logic                        bit_sync_valid;
@@ -472,6 +510,12 @@ module msl_top
       .rst_ni          (core_rst_n),
       .mem_sleep_i     (mem_sleep.track),
       .rate_k_i        (rate_k),
+      .rs_rate_k_i     (rs_rate_k),
+      .rs_scale_i      (rs_sched.scale),
+      .rs_commit_i     (rs_commit),
+      .rescale_valid_i (rescale_valid),
+      .rescale_ready_o (rescale_ready),
+      .rescale_i       (rescale),
       .code_gen_cfg_i  (code_gen_cfg),
       .start_valid_i   (start_valid),
       .start_ready_o   (start_ready),
@@ -548,6 +592,7 @@ module msl_top
       .mem_sleep_i   (mem_sleep.track),
       .cfg_i         (meas_cfg),
       .enable_set_i  (meas_enable_set),
+      .rs_i          (rs_meas),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
@@ -580,18 +625,7 @@ module msl_top
   logic         acq_handoff_refused;
   logic         acq_done;
 
-  // The rate switch is not built and answers every access with SLVERR
-  msl_reg_unit_absent u_rate_switch_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitRateSwitch]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitRateSwitch]),
-      .rsp_o      (unit_rsp[UnitRateSwitch])
-  );
-
   // Power control
-  logic       pwr_on;
 
   msl_pwr u_pwr (
       .clk_i            (core_clk_i),
@@ -621,14 +655,6 @@ module msl_top
       .wake_irq_o       (wake_irq),
       .on_o             (pwr_on)
   );
-
-  // Without the rate switch nothing is armed or committed
-  assign rs_armed        = 1'b0;
-  assign rs_commit       = 1'b0;
-  assign rs_rate_k       = '0;
-  assign rs_period_int   = '0;
-  assign rs_period_frac  = '0;
-  assign rs_irq          = 1'b0;
 
   // Acquisition engine, gated inside
   assign clk_req[PwrAcq] = acq_clk_req | acq_waking;
@@ -885,11 +911,6 @@ module msl_top
   logic unused_unit_slot;
 
   assign unused_unit_slot = unit_req_valid[UnitNone];
-
-  // Power outputs that no unit takes yet
-  logic unused_pwr;
-
-  assign unused_pwr = ^{pwr_sched, pwr_on};
 
 `ifndef SYNTHESIS
   // Every loop update lands within one code period of its record: the acknowledgement comes

@@ -54,6 +54,7 @@ module tb_msl_meas;
       .mem_sleep_i   (1'b0),
       .cfg_i         (cfg),
       .enable_set_i  (enable_set),
+      .rs_i          ('0),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
