@@ -903,7 +903,7 @@ caller's to keep; the hardware does not check them.
    * - 0x0514
      - PWR_LATCH_GUARD
      - RW
-     - 65,536
+     - 67,584
      - guard G around each off interval, samples
    * - 0x0518
      - PWR_OFF_BLOCK
@@ -1087,8 +1087,9 @@ an epoch at or after e, the pending setting becomes the one in force. So the
 change takes effect exactly at boundary e, provided the write is answered before
 the channel's block holding boundary e starts. Tests write at least three
 epochs ahead. A later write of either kind replaces a pending setting that has
-not yet taken effect, and a start takes the latest written setting as the one
-in force. A read of ``CH_TRACK`` returns the latest setting written in bits 9:0,
+not yet been put in force, so software writes the next setting of a channel
+only after ``CH_EPOCH`` has reached e. A start takes the latest written setting
+as the one in force. A read of ``CH_TRACK`` returns the latest setting written in bits 9:0,
 and AT_EPOCH and APPLY_EPOCH read as 0.
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a

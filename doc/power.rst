@@ -130,12 +130,12 @@ States
        (below).
    * - 1 SLEEP
      - ``fe_enable_o`` is low. Channels finish their blocks before ``Boff``
-       and then sleep. When every channel that is not idle is asleep the
-       state moves to OFF.
+       and then sleep. When every channel that is not idle is asleep and the
+       lane, loop engine, data extraction, measurement and DMA writer have no
+       work left, the state moves to OFF.
    * - 2 OFF
      - The ring and tracking memories sleep. When the writer reaches ``Bon``,
-       the memories wake, and after ``WakeCycles`` the state moves to WAKE
-       and ``fe_enable_o`` rises.
+       the memories wake, and after ``WakeCycles`` the state moves to WAKE.
    * - 3 WAKE
      - Every sleeping channel is propagated to ``W`` (below). When the last
        propagation has been written back, the channels are active again and
@@ -144,8 +144,10 @@ States
 Setting ``DUTY_ENABLE`` while it is clear starts an on interval at the writer's
 current block w, so ``Bc = w + PWR_ON_BLOCKS``. Clearing it lets a running off
 interval finish, and the sequencer then stays in ON. ``fe_enable_o`` is
-``FE_CFG.FE_ENABLE`` while the sequencer is in ON or WAKE, and low in SLEEP
-and OFF. A SLEEP entered while every channel is already idle goes to OFF in
+``FE_CFG.FE_ENABLE`` while the sequencer is in ON or WAKE, and in SLEEP and
+OFF once the writer has reached ``Bon``. Before that it is low, so the front
+end always gets ``PWR_WAKE_BLOCKS`` blocks to settle, even when SLEEP lasts
+past ``Bon``. A SLEEP entered while every channel is already idle goes to OFF in
 the next cycle.
 
 Deciding an off interval
@@ -176,8 +178,15 @@ that starts at or after ``latch + G``, that is ``Bc = floor((latch + G) /
 The guard keeps every latch at least G samples from either end of an off
 interval, so the lane passes every latch sample and posts the marked record
 while the channel is awake. G must be at least two code periods plus 2,048
-samples. The reset value, 65,536 samples, is enough at every rate up to
+samples. The reset value, 67,584 samples, is enough at every rate up to
 32 MHz.
+
+Software keeps two limits that the sequencer does not check. An off interval
+with its settling time must span at least two code periods, so that the gap
+always shows in the epoch number, and it must stay below 2^15 code periods
+(about 32 s), because the loop engine and data extraction take epoch distances
+modulo 2^16. A search must not be started while the sequencer is outside ON,
+because its snapshot would hold samples of the switched-off front end.
 
 Channels
 ~~~~~~~~
@@ -219,6 +228,9 @@ flags are cleared. The configuration of the current prompt epoch (``cfg``) is
 kept. The channel's next block becomes W, and its next block holds a prompt
 boundary when ``code_phase' + 1,024 x code_inc >= L x 2^32``, the rule of a new
 start.
+
+A channel whose next block is already at or after W (a start block beyond
+the interval) is not propagated and wakes with its context unchanged.
 
 The first record after the wake is therefore epoch ``epoch_count'``, and it
 covers the samples from W to the next prompt boundary. Records in between are
@@ -297,7 +309,12 @@ first sample of block B. Otherwise ``code_phase' = T`` and the flags are kept.
 Running sums, dumps and every other field are kept, so the records on both
 sides of the switch are continuous and the loops keep their lock. ``A_code``
 must stay below half a code period, which holds for dead intervals up to 10 µs
-at every rate and code length of the specification.
+with the C/A code at every rate of the specification. Software keeps the dead
+interval below 10 µs and below half a code period for short codes, sets
+``FE_STALL_LIMIT`` above the dead interval or to 0, and arms a switch only when
+the spacing of every active channel is legal at the new rate (the spacing
+table of :doc:`numerics`), because the rescale does not check it. Open-loop
+increments are written in the units of the rate in force at ``CH_OL_EPOCH``.
 
 A channel whose next block lies after B (a start block beyond B) has only its
 increments and rate-table entry scaled, with no phase advance. A channel

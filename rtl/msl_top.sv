@@ -76,85 +76,85 @@ module msl_top
   );
 
   // Power control
-  logic           [NumPwrCounts-1:1]                                  clk_req;
-  logic           [NumPwrCounts-1:1]                                  clk_en;
-  mem_sleep_t                                                         mem_sleep;
-  logic                                                               mem_wake_req;
-  logic                                                               mem_awake;
-  logic                                                               ring_write_hold;
-  logic                                                               wake_irq;
-  logic                                                               fe_enable_cfg;
-  logic                                                               acq_clk_req;
-  logic                                                               acq_busy;
+  logic                   [NumPwrCounts-1:1]                                  clk_req;
+  logic                   [NumPwrCounts-1:1]                                  clk_en;
+  mem_sleep_t                                                                 mem_sleep;
+  logic                                                                       mem_wake_req;
+  logic                                                                       mem_awake;
+  logic                                                                       ring_write_hold;
+  logic                                                                       wake_irq;
+  logic                                                                       fe_enable_cfg;
+  logic                                                                       acq_clk_req;
+  logic                                                                       acq_busy;
 
   // Rate switch hooks
-  logic                                                               rs_armed;
-  logic                                                               rs_commit;
-  logic           [            31:0]                                  rs_rate_k;
-  logic           [            31:0]                                  rs_period_int;
-  logic           [            15:0]                                  rs_period_frac;
-  logic                                                               rs_irq;
+  logic                                                                       rs_armed;
+  logic                                                                       rs_commit;
+  logic                   [            31:0]                                  rs_rate_k;
+  logic                   [            31:0]                                  rs_period_int;
+  logic                   [            15:0]                                  rs_period_frac;
+  logic                                                                       rs_irq;
 
   // Register outputs
-  fe_cfg_t                                                            fe_cfg;
-  logic           [            31:0]                                  rate_k;
-  logic           [            31:0]                                  stall_limit;
-  logic           [            15:0]                                  agc_window;
-  logic                                                               agc_restart;
-  logic                                                               stream_clear;
-  code_gen_cfg_t                                                      code_gen_cfg;
-  track_cfg_t     [ NumChannels-1:0]                                  track_cfg;
-  track_pend_t    [ NumChannels-1:0]                                  track_pend;
-  chan_code_cfg_t [ NumChannels-1:0]                                  code_cfg;
-  logic           [ NumChannels-1:0]                                  open_loop;
-  logic                                                               start_valid;
-  logic                                                               start_ready;
-  loop_start_t                                                        start;
-  logic                                                               stop_valid;
-  chan_t                                                              stop_chan;
-  logic                                                               ol_valid;
-  ol_update_t                                                         ol_update;
-  meas_cfg_t                                                          meas_cfg;
-  logic                                                               meas_enable_set;
-  logic                                                               cm_req;
-  logic                                                               cm_we;
-  logic           [CodeMemAddrW-1:0]                                  cm_addr;
-  logic           [CodeMemWordW-1:0]                                  cm_wdata;
-  logic                                                               cm_ack;
-  logic           [CodeMemWordW-1:0]                                  cm_rdata;
-  logic           [ NumDmaRings-1:0]                                  ring_enable;
-  logic           [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
-  logic           [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
-  logic           [ NumDmaRings-1:0][                           31:0] ring_read_index;
-  logic           [ NumDmaRings-1:0]                                  ring_sync;
-  logic           [ NumDmaRings-1:0]                                  ring_restart;
-  logic           [ NumDmaRings-1:0]                                  ring_drops_clear;
-  logic           [ NumDmaRings-1:0][                           31:0] ring_write_index;
-  logic           [ NumDmaRings-1:0][                           31:0] ring_drops;
-  logic           [ NumDmaRings-1:0]                                  ring_halted;
-  logic           [ NumDmaRings-1:0][                            1:0] ring_resp;
-  logic                                                               ring_full;
-  logic                                                               ring_error;
+  fe_cfg_t                                                                    fe_cfg;
+  logic                   [            31:0]                                  rate_k;
+  logic                   [            31:0]                                  stall_limit;
+  logic                   [            15:0]                                  agc_window;
+  logic                                                                       agc_restart;
+  logic                                                                       stream_clear;
+  code_gen_cfg_t                                                              code_gen_cfg;
+  track_cfg_t             [ NumChannels-1:0]                                  track_cfg;
+  track_pend_t            [ NumChannels-1:0]                                  track_pend;
+  chan_code_cfg_t         [ NumChannels-1:0]                                  code_cfg;
+  logic                   [ NumChannels-1:0]                                  open_loop;
+  logic                                                                       start_valid;
+  logic                                                                       start_ready;
+  loop_start_t                                                                start;
+  logic                                                                       stop_valid;
+  chan_t                                                                      stop_chan;
+  logic                                                                       ol_valid;
+  ol_update_t                                                                 ol_update;
+  meas_cfg_t                                                                  meas_cfg;
+  logic                                                                       meas_enable_set;
+  logic                                                                       cm_req;
+  logic                                                                       cm_we;
+  logic                   [CodeMemAddrW-1:0]                                  cm_addr;
+  logic                   [CodeMemWordW-1:0]                                  cm_wdata;
+  logic                                                                       cm_ack;
+  logic                   [CodeMemWordW-1:0]                                  cm_rdata;
+  logic                   [ NumDmaRings-1:0]                                  ring_enable;
+  logic                   [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
+  logic                   [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
+  logic                   [ NumDmaRings-1:0][                           31:0] ring_read_index;
+  logic                   [ NumDmaRings-1:0]                                  ring_sync;
+  logic                   [ NumDmaRings-1:0]                                  ring_restart;
+  logic                   [ NumDmaRings-1:0]                                  ring_drops_clear;
+  logic                   [ NumDmaRings-1:0][                           31:0] ring_write_index;
+  logic                   [ NumDmaRings-1:0][                           31:0] ring_drops;
+  logic                   [ NumDmaRings-1:0]                                  ring_halted;
+  logic                   [ NumDmaRings-1:0][                            1:0] ring_resp;
+  logic                                                                       ring_full;
+  logic                                                                       ring_error;
 
   // Front end and ring
-  logic                                                               fe_word_valid;
-  ring_word_t                                                         fe_word;
-  logic                                                               fifo_clearing;
-  logic                                                               fifo_clear_start;
-  logic           [            31:0]                                  lost_count;
-  sample_index_t                                                      sample_index;
-  block_t                                                             write_block;
-  block_t                                                             stream_start_block;
-  logic                                                               word_strobe;
-  ring_word_t                                                         word_written;
-  logic                                                               stream_break;
-  logic                                                               stream_break_pulse;
-  agc_stats_t                                                         agc_stats;
-  logic           [            31:0]                                  agc_seq;
-  logic                                                               agc_done;
-  logic                                                               rs_fe_arm;
-  msl_rs_pkg::rs_target_t                                             rs_fe_target;
-  msl_rs_pkg::rs_event_e                                              rs_fe_event;
+  logic                                                                       fe_word_valid;
+  ring_word_t                                                                 fe_word;
+  logic                                                                       fifo_clearing;
+  logic                                                                       fifo_clear_start;
+  logic                   [            31:0]                                  lost_count;
+  sample_index_t                                                              sample_index;
+  block_t                                                                     write_block;
+  block_t                                                                     stream_start_block;
+  logic                                                                       word_strobe;
+  ring_word_t                                                                 word_written;
+  logic                                                                       stream_break;
+  logic                                                                       stream_break_pulse;
+  agc_stats_t                                                                 agc_stats;
+  logic                   [            31:0]                                  agc_seq;
+  logic                                                                       agc_done;
+  logic                                                                       rs_fe_arm;
+  msl_rs_pkg::rs_target_t                                                     rs_fe_target;
+  msl_rs_pkg::rs_event_e                                                      rs_fe_event;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -299,17 +299,18 @@ module msl_top
   epoch_out_t                        out;
 
   // Scheduler side of the duty cycle and the rate switch
-  pwr_sched_t   pwr_sched;
-  pwr_sched_t   sched_pwr;
-  rs_sched_t    sched_rs;
-  logic         pwr_on;
-  logic         sched_mem_sleep;
-  logic         sched_asleep;
-  logic         sched_prop_done;
-  logic         sched_rs_done;
-  logic         rescale_valid;
-  logic         rescale_ready;
-  rescale_req_t rescale;
+  pwr_sched_t                        pwr_sched;
+  pwr_sched_t                        sched_pwr;
+  rs_sched_t                         sched_rs;
+  logic                              pwr_on;
+  logic                              units_busy;
+  logic                              sched_mem_sleep;
+  logic                              sched_asleep;
+  logic                              sched_prop_done;
+  logic                              sched_rs_done;
+  logic                              rescale_valid;
+  logic                              rescale_ready;
+  rescale_req_t                      rescale;
 
   msl_sched u_sched (
       .clk_i                 (core_clk_i),
@@ -383,8 +384,8 @@ module msl_top
     end
   end
 
-  assign track_waking = !mem_sleep.track && (track_wake_q != '0);
-  assign acq_waking   = !mem_sleep.acq && (acq_wake_q != '0);
+  assign track_waking    = !mem_sleep.track && (track_wake_q != '0);
+  assign acq_waking      = !mem_sleep.acq && (acq_wake_q != '0);
 
   // Scheduler and power controller
   assign sched_pwr       = pwr_sched;
@@ -451,9 +452,9 @@ module msl_top
   assign unit_rsp[UnitNone]       = '0;
 
   // Rate switch
-  rs_sched_t              rs_sched;
-  logic                   rs_sched_done;
-  msl_rs_pkg::rs_meas_t   rs_meas;
+  rs_sched_t            rs_sched;
+  logic                 rs_sched_done;
+  msl_rs_pkg::rs_meas_t rs_meas;
 
   msl_rate_switch u_rate_switch (
       .clk_i               (core_clk_i),
@@ -645,6 +646,7 @@ module msl_top
       .rs_armed_i       (rs_armed),
       .sched_o          (pwr_sched),
       .sched_asleep_i   (sched_asleep),
+      .units_idle_i     (!units_busy),
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
@@ -853,6 +855,9 @@ module msl_top
   logic dma_clk;
 
   assign clk_req[PwrDma] = dma_busy | data_valid | meas_rec_valid | nav_valid;
+
+  // Work still inside the tracking path, for the power controller's entry to OFF
+  assign units_busy      = job_valid | lane_busy | loop_busy | data_busy | meas_busy | dma_busy;
 
   msl_clock_gate u_dma_clock_gate (
       .clk_i      (core_clk_i),

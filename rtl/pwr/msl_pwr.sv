@@ -31,6 +31,7 @@ module msl_pwr
     // Scheduler
     output pwr_sched_t                       sched_o,
     input  logic                             sched_asleep_i,
+    input  logic                             units_idle_i,
     input  logic                             sched_prop_done_i,
     // Clock enables
     input  logic          [NumPwrCounts-1:1] clk_req_i,
@@ -82,6 +83,7 @@ module msl_pwr
       .acq_access_i     (acq_access_i),
       .rs_armed_i       (rs_armed_i),
       .sched_asleep_i   (sched_asleep_i),
+      .units_idle_i     (units_idle_i),
       .sched_prop_done_i(sched_prop_done_i),
       .mem_wake_req_i   (mem_wake_req_i),
       .state_o          (state),

@@ -24,6 +24,7 @@ module msl_pwr_seq
     input  logic          acq_access_i,
     input  logic          rs_armed_i,
     input  logic          sched_asleep_i,
+    input  logic          units_idle_i,
     input  logic          sched_prop_done_i,
     input  logic          mem_wake_req_i,
     output pwr_state_e    state_o,
@@ -220,7 +221,9 @@ module msl_pwr_seq
         end
       end
       PwrSleep: begin
-        if (sched_asleep_i) begin
+        // The last records may still be on their way through the loop engine, data extraction,
+        // measurement and DMA writer, which write tracking memories, so those must drain first
+        if (sched_asleep_i && units_idle_i) begin
           state_d = PwrOff;
         end
       end
@@ -389,11 +392,12 @@ module msl_pwr_seq
       wake_irq_q    <= 1'b0;
       on_q          <= 1'b1;
     end else begin
-      fe_enable_q   <= fe_enable_cfg_i && ((state_d == PwrOn) || (state_d == PwrWake));
+      fe_enable_q   <= fe_enable_cfg_i && ((state_d == PwrOn) || (state_d == PwrWake)
+          || (((state_q == PwrSleep) || (state_q == PwrOff)) && on_reached));
       sleep_sched_q <= state_d != PwrOn;
-      propagate_q   <= state_d == PwrWake;
-      wake_irq_q    <= (state_q == PwrWake) && (state_d == PwrOn);
-      on_q          <= (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1];
+      propagate_q <= state_d == PwrWake;
+      wake_irq_q <= (state_q == PwrWake) && (state_d == PwrOn);
+      on_q <= (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1];
     end
   end
 

@@ -64,6 +64,7 @@ module tb_msl_pwr;
       .rs_armed_i       (rs_armed),
       .sched_o          (sched),
       .sched_asleep_i   (sched_asleep),
+      .units_idle_i     (1'b1),
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
@@ -198,7 +199,7 @@ module tb_msl_pwr;
     r_on         = 100;
     r_off        = 890;
     r_wake       = 10;
-    r_guard      = 65536;
+    r_guard      = 67584;
     r_state      = PwrOn;
     r_cand       = 0;
     r_boff       = 0;
