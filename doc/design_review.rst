@@ -285,3 +285,109 @@ Found during design
        hold.
      - ``dv/unit/data`` (false preambles rejected); ``nav_false_preamble`` in
        ``make test-long``
+
+Power and rate-switch review
+----------------------------
+
+The plan for power control, duty cycling, propagation, the rate switch and
+epoch-timed ``CH_TRACK`` (:doc:`power`) was worked through in the same way by a
+reviewer who had no part in it. Rows whose fix is a rule for software name the
+rule's place in :doc:`power` or :doc:`interface`. The hardware does not check
+those rules, and no test breaks them on purpose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - sev.
+     - fix
+     - covered by
+   * - P1
+     - The last channel falls asleep while its last record is still in data
+       extraction, and OFF puts the data-extraction state to sleep under the
+       record's write.
+     - high
+     - OFF is entered only when the lane, loop engine, data extraction,
+       measurement and DMA writer are idle as well.
+     - the RAM wrappers' sleep assertions in every duty-cycle test; no test
+       places the last record inside data extraction at the entry to OFF
+   * - P2
+     - An off interval of 2^15 code periods or more makes the 16-bit epoch
+       distance alias, so frame sync and bit position survive a gap they
+       should not.
+     - high
+     - Rule for software: an off interval stays below 2^15 code periods.
+     - not covered
+   * - P3
+     - A switch to a lower rate leaves a spacing in force that is illegal at
+       the new rate, because only changes of spacing are checked.
+     - high
+     - Rule for software: every active channel's spacing is legal at the new
+       rate before ``ARM``.
+     - not covered
+   * - P4
+     - SLEEP lasts past ``Bon`` (a channel started late), and the front end is
+       enabled only at WAKE, so block W is sampled before it settles.
+     - medium
+     - ``fe_enable_o`` rises when the writer reaches ``Bon`` in SLEEP or OFF.
+     - ``dv/unit/pwr``
+   * - P5
+     - A channel whose next block lies at or after W would be moved backwards.
+     - medium
+     - Such a channel wakes unchanged, now stated in the specification.
+     - ``dv/unit/sched`` (start after the wake block)
+   * - P6
+     - A search started outside ON captures samples of the switched-off front
+       end without an error.
+     - medium
+     - Rule for software: searches start in ON only.
+     - not covered
+   * - P7
+     - An armed open-loop update applied after the rescale runs at the old
+       rate's units.
+     - medium
+     - Rule for software: open-loop increments are in the units of the rate in
+       force at ``CH_OL_EPOCH``.
+     - not covered
+   * - P8
+     - A long dead interval or a short code moves the code phase past a whole
+       code period in the rescale.
+     - medium
+     - Rule for software: dead interval below 10 µs and half a code period,
+       ``FE_STALL_LIMIT`` above it. The propagation unit asserts the bound.
+     - ``dv/unit/prop`` (assertion on the advance)
+   * - P9
+     - A latch just before B advances after the switch and may take the new
+       period instead of the old one before its conversion.
+     - medium
+     - None needed in the specification, which converts the old latch plus the
+       old period. Whether the measurement unit does so at this edge is open.
+     - not covered at this edge
+   * - P10
+     - A second ``AT_EPOCH`` write before the first is acknowledged drops a
+       setting that boundaries already use.
+     - medium
+     - Rule for software: the next setting is written after ``CH_EPOCH`` has
+       reached the pending epoch.
+     - not covered
+   * - P11
+     - A reset after the strobe cancels the switch, and software cannot tell
+       whether the front end switched.
+     - medium
+     - None yet.
+     - open
+   * - P12
+     - The guard's reset value is 512 samples short of two code periods plus
+       2,048 samples at 32 MHz.
+     - low
+     - Reset value 67,584.
+     - ``pwr_regs`` (reset values)
+   * - P13
+     - A one-block gap may skip no prompt boundary, so the gap does not show
+       in the epoch number.
+     - low
+     - Rule for software: an off interval with its settling time spans at
+       least two code periods.
+     - not covered
