@@ -9,7 +9,8 @@ OBJECTS := $(patsubst $(REPO)/dv/%.cpp,$(BUILD)/%.o,$(SOURCES))
 INCLUDES := -I$(REPO)/dv/model -I$(REPO)/dv/synth
 
 .PHONY: all test clean
-all: $(BUILD)/libmsl_model.a $(BUILD)/model_test $(BUILD)/loops_test $(BUILD)/data_test $(BUILD)/acq_model_test
+all: $(BUILD)/libmsl_model.a $(BUILD)/model_test $(BUILD)/loops_test $(BUILD)/data_test $(BUILD)/acq_model_test \
+     $(BUILD)/power_test
 
 $(BUILD)/%.o: $(REPO)/dv/%.cpp $(wildcard $(REPO)/dv/model/*.h) $(wildcard $(REPO)/dv/synth/*.h)
 	@mkdir -p $(dir $@)
@@ -31,11 +32,15 @@ $(BUILD)/data_test: $(REPO)/dv/unit/model/data_test.cpp $(BUILD)/libmsl_model.a
 $(BUILD)/acq_model_test: $(REPO)/dv/unit/model/acq_model_test.cpp $(BUILD)/libmsl_model.a
 	$(CXX) $(CXXFLAGS) $(INCLUDES) $< $(BUILD)/libmsl_model.a -o $@
 
-test: $(BUILD)/model_test $(BUILD)/loops_test $(BUILD)/data_test $(BUILD)/acq_model_test
+$(BUILD)/power_test: $(REPO)/dv/unit/model/power_test.cpp $(BUILD)/libmsl_model.a
+	$(CXX) $(CXXFLAGS) $(INCLUDES) $< $(BUILD)/libmsl_model.a -o $@
+
+test: $(BUILD)/model_test $(BUILD)/loops_test $(BUILD)/data_test $(BUILD)/acq_model_test $(BUILD)/power_test
 	$(BUILD)/model_test
 	$(BUILD)/loops_test
 	$(BUILD)/data_test
 	$(BUILD)/acq_model_test
+	$(BUILD)/power_test
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,7 @@
 #include <cmath>
 
 #include "msl_model.h"
+#include "msl_power.h"
 
 namespace msl {
 namespace model {
@@ -135,6 +136,13 @@ class Engine {
     init_taps();
 
     for (uint64_t block = run_.start_block; block < run_.stop_block; ++block) {
+      if (const SleepInterval* interval = sleep_at(block)) {
+        sleep_blocks_.push_back(block);
+        wake(block, interval->wake_block);
+        block = interval->wake_block;
+        end_sample_ = block * kSamplesPerBlock;
+        if (block >= run_.stop_block) break;
+      }
       const uint64_t first = block * kSamplesPerBlock;
       if (store_.gap_between(first, first + kSamplesPerBlock - 1)) break;
 
@@ -151,6 +159,7 @@ class Engine {
   }
 
   uint64_t end_sample() const { return end_sample_; }
+  const std::vector<uint64_t>& sleep_blocks() const { return sleep_blocks_; }
   bool spacing_refused() const { return spacing_refused_; }
   std::vector<MeasRecord>& meas_records() { return meas_records_; }
   RateEntry* table() { return &table_; }
@@ -187,6 +196,44 @@ class Engine {
       if (write.block <= block) track = ChTrack::decode(write.value);
     }
     return track;
+  }
+
+  const SleepInterval* sleep_at(uint64_t block) const {
+    for (const SleepInterval& interval : scenario_.sleeps)
+      if (block >= interval.off_block && block < interval.wake_block) return &interval;
+    return nullptr;
+  }
+
+  // Propagation to the wake block, after which the channel restarts like a new start with the moved phases
+  void wake(uint64_t next, uint64_t wake_block) {
+    RateEntry in_force;
+    in_force.code_inc = code_inc_;
+    in_force.carr_inc = carr_inc_;
+    if (rates_at_ == next * kSamplesPerBlock) in_force = pending_rates_;
+    const PropagatedPhase phase =
+        propagate(chip_, frac_, static_cast<uint64_t>(epoch_), carr_, in_force.code_inc, in_force.carr_inc, length_,
+                  wake_block - next);
+    chip_ = phase.code_chip;
+    frac_ = phase.code_frac;
+    epoch_ = static_cast<int64_t>(phase.epoch);
+    carr_ = phase.carr;
+    code_inc_ = in_force.code_inc;
+    carr_inc_ = in_force.carr_inc;
+    rates_at_ = UINT64_MAX;
+    boundary_next_ = false;
+
+    // Sums, tap flags and latch flags start afresh, the configuration stays
+    first_epoch_ = epoch_;
+    for (EpochInfo& info : info_) info = EpochInfo();
+    info_[epoch_ & (kEpochSlots - 1)].epoch = epoch_;
+    info_[epoch_ & (kEpochSlots - 1)].track = track_;
+    for (auto& slots : finished_)
+      for (EpochSums<Sum>& sums : slots) sums = EpochSums<Sum>();
+    latches_.clear();
+    if (scenario_.meas.enable) {
+      while (next_latch_ < wake_block * kSamplesPerBlock) next_latch_ = latch_sample(scenario_.meas, ++latch_count_);
+    }
+    init_taps();
   }
 
   void setup_latches(uint64_t start) {
@@ -277,7 +324,7 @@ class Engine {
     for (int tap = 0; tap < kTaps; ++tap) {
       if (epoch[tap] == tap_epoch_[tap]) continue;
       finished_[tap][tap_epoch_[tap] & (kEpochSlots - 1)] = tap_sums_[tap];
-      if (tap == kLate && tap_epoch_[tap] >= 0) post(tap_epoch_[tap], sample, on_epoch);
+      if (tap == kLate && tap_epoch_[tap] >= first_epoch_) post(tap_epoch_[tap], sample, on_epoch);
       tap_epoch_[tap] = epoch[tap];
       tap_sums_[tap] = EpochSums<Sum>();
       tap_sums_[tap].epoch = epoch[tap];
@@ -293,7 +340,7 @@ class Engine {
     Replica::wipe(i_value, q_value, carr_, &wiped_i, &wiped_q, &octant);
     if (!store_.blanked(sample)) {
       for (int tap = 0; tap < kTaps; ++tap) {
-        if (epoch[tap] < 0) continue;
+        if (epoch[tap] < first_epoch_) continue;
         const int chip_value = chips_[chip[tap]];
         tap_sums_[tap].i += wiped_i * chip_value;
         tap_sums_[tap].q += wiped_q * chip_value;
@@ -385,6 +432,8 @@ class Engine {
   uint32_t code_inc_ = 0;
   uint32_t carr_inc_ = 0;
   bool boundary_next_ = false;
+  int64_t first_epoch_ = 0;  // taps before this epoch are discarded, 0 or the epoch after a wake
+  std::vector<uint64_t> sleep_blocks_;
 
   // Tracking configuration and rate table
   ChTrack track_;
@@ -463,6 +512,7 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
 
   engine.run(on_epoch, trace);
   result.end_sample = engine.end_sample();
+  result.sleep_blocks = engine.sleep_blocks();
   result.spacing_refused = engine.spacing_refused();
   result.meas_records = engine.meas_records();
   return result;

@@ -342,6 +342,7 @@ struct ChannelResult {
   bool spacing_refused = false;  // CH_STATUS.SPACING_REFUSED at the end
   uint32_t generation = 0;
   uint64_t end_sample = 0;       // one past the last sample processed
+  std::vector<uint64_t> sleep_blocks;  // next block of the channel at each off interval it slept through
   uint32_t cause = kCauseNone;   // how the run ended, kCauseNone while it is still active or when refused
   bool stopped() const { return cause == kCauseOverrun || cause == kCauseStreamBreak; }  // CH_STOPPED, CHAN_STOP
   std::vector<EpochRecord> records;
@@ -362,10 +363,19 @@ struct SampleTrace {
   int64_t epoch_early = 0, epoch_prompt = 0, epoch_late = 0;
 };
 
+// Off interval of the duty-cycle sequencer: channels process blocks before off_block, sleep, and are
+// propagated to wake_block, where they go on as if they had tracked through the gap
+struct SleepInterval {
+  uint64_t off_block = 0;   // Boff
+  uint64_t on_block = 0;    // Bon
+  uint64_t wake_block = 0;  // W
+};
+
 struct Scenario {
   GlobalConfig global;
   MeasConfig meas;
   std::vector<ChannelRun> runs;  // in host order; a run of a channel with an earlier run lacking a stop is refused
+  std::vector<SleepInterval> sleeps;  // in block order
   LoopEngine loop;
   DoubleLoopEngine loop_double;
 };
