@@ -46,6 +46,25 @@ from the synthesizer's navigation bits and checks bit edges, bits, bit counts
 and TOW against those bits, across gaps, slips, the epoch-number wrap and
 false preambles that fail the parity, the TOW or the 300-bit confirmation.
 
+The duty cycle is modelled in ``dv/model/msl_power.*`` from :doc:`power`. The
+sequencer part takes the host's writes of ``DUTY_ENABLE``, each placed by the
+writer's block when it landed, the power settings and the latch settings, and
+gives every candidate block with its outcome (taken, cut by a latch or skipped)
+and each off interval as ``Boff``, ``Bon`` and ``W``. Every decision of
+:doc:`power` depends only on block numbers, except where a latch advances
+within about a block of the candidate, because the advance is sample-exact. The
+model flags such decisions and the tests are placed so that none occurs. The
+channel part lets a channel process every block before ``Boff`` and post the
+records whose late tap enters the next epoch inside those blocks, which is the
+rule the model already applies at a host stop. It then moves the phases to the
+first sample of ``W`` with the closed form of :doc:`power` and goes on as after
+a new start, with the epoch count moved on and the configuration kept, so the
+loop and data-extraction models see the gap in the epoch numbers. The
+self-test (``power_test``) checks the closed form against a sample-by-sample
+advance, the sequencer against hand-worked cases, and that an open-loop channel
+with a gap gives the continuous channel's records except the first one after
+each wake.
+
 The acquisition model (``msl_acq.h``) follows :doc:`acquisition` from the ring
 words to the result registers and the hand-off fields. It correlates each
 millisecond through a 4,096-point transform, which is exact here because every
@@ -201,6 +220,72 @@ from ``dv/tests_long.list``, outside CI.
      - a false preamble at the start of a data word, which passes the parity
        and fails the 300-bit confirmation, so that the true preamble after it
        is confirmed one subframe later
+   * - ``uc4_power_long``
+     - use case 4 with the reset on, off and wake times, about 130 ms of signal
+
+Power control and duty cycle
+----------------------------
+
+The power tests run twelve or fewer closed-loop channels at 8 MHz complex and
+compare every epoch record with the model, which is told the off intervals that
+its own sequencer predicts. The host enables the sequencer and reads the
+statistics at pauses in the middle of a block, where the writer's block is
+known, so ``PWR_ON_COUNT`` and ``PWR_OFF_COUNT`` are compared with the model
+exactly. ``PWR_OFF_BLOCK`` and ``PWR_WAKE_BLOCK`` are read in every off
+interval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``pwr_regs``
+     - reset values, RW and RO behaviour, SLVERR on every hole and on a partial
+       strobe, ``STATS_CLEAR``, counter 0 against the core clock, monotonic
+       counters, idle units gated, ``FORCE_CLOCKS`` opening every gate, on
+       blocks counted, an off interval with no channel, ``WAKE`` as W1C and on
+       ``irq_o``
+   * - ``duty_12ch``
+     - twelve channels with the core at 450 MHz through three off intervals,
+       one cut by a latch, and a skipped candidate; ``PWR_STATUS`` watched
+       through ON, SLEEP, OFF, WAKE and ON, every channel sleeping in OFF,
+       ``IRQ_STATUS.WAKE`` after each wake, epoch, measurement and
+       navigation-bit records, on and off block counts, and the lane share
+       (at most 3 %)
+   * - ``duty_latch``
+     - latches at the start, in the middle and at the end of the guarded
+       window of a candidate (postponed by one block, skipped, cut by one
+       block) and a case where the next latch S' is the one checked; every
+       measurement record and each latch completing on time
+   * - ``duty_resets``
+     - a core reset and a front-end reset, each in OFF and in WAKE, with an
+       access in the first cycle after the reset; the core reset returns the
+       sequencer to ON with the statistics cleared, the front-end reset stops
+       sleeping channels with ``STREAM_BREAK``; restarted channels (one set
+       started while the sequencer is in OFF) track bit-exact through the
+       next off interval
+   * - ``uc4_power``
+     - use case 4, below
+
+Use case 4
+----------
+
+``uc4_power`` runs twelve closed-loop channels at 8 MHz complex with the core at
+450 MHz, first continuously for 12 blocks and then duty-cycled with 5 on,
+44 off and 1 wake block, a tenth of the reset times. ``uc4_power_long``
+(``make test-long``) runs the reset times of 100, 890 and 10 blocks. The test
+reads ``PWR_COUNT`` over each part and prints the share of cycles in which each
+unit's clock was enabled. The lane share must be at most 3 % in both parts, as
+the requirements ask.
+
+It also prints the estimate ``F + (1 - F) x D`` of :doc:`power`. D is
+``PWR_ON_COUNT`` over the blocks of the duty-cycled part. For F we weigh every
+unit by its cell count from :doc:`synthesis`: the always-clocked units (host,
+scheduler, sample ring and front-end port, 193,147 cells) count on every cycle,
+and each gated unit counts its cells times its share of enabled cycles in the
+continuous part. F is the always-clocked weight over the total. The power
+controller itself is left out. This is an estimate from enable counts, not a
+power analysis, and the test does not check it against a limit.
 
 Use case 1
 ----------
