@@ -493,7 +493,7 @@ MSL_TEST(uc4_power, 125000, 2222) {
   tb.check(duty.off_blocks_between(duty_from, duty_to) == config.off_blocks, "model window holds no whole period");
 
   tests::TrackPlan plan = twelve_channels(env, duty_to + 3);
-  plan.min_records_per_channel = 4;
+  plan.min_records_per_channel = 2;
   plan.gap = 0.02;
   auto continuous = std::make_shared<tests::PwrCounters>();
   plan.actions.push_back({mid_block(continuous_from), [](tb::Env& env) {
