@@ -620,8 +620,10 @@ MSL_TEST(pwr_regs, 125000, 15625) {
   check(holes == 40, "holes 0x0560 to 0x05FC answering SLVERR with zero data: " + std::to_string(holes) + " of 40");
   check(env.axil.write32(tests::kPwrOnBlocks, 77, 0x3) == 2, "partial-strobe write not refused");
   check(env.axil.read_ok(tests::kPwrOnBlocks) == 0x5A5A5, "partial-strobe write changed PWR_ON_BLOCKS");
-  uint32_t aliased = env.axil.read_ok(tests::kPwrWakeBlocks + 2);
-  check(aliased == 1, "address bits 1:0 are not ignored: " + tb::hex(aliased));
+  uint32_t alias_response = 0;
+  uint32_t aliased = env.axil.read32(tests::kPwrWakeBlocks + 2, &alias_response);
+  check(alias_response == 0 && aliased == 1, "read of PWR_WAKE_BLOCKS + 2 answered " + std::to_string(alias_response) +
+                                                 " with " + tb::hex(aliased) + ", address bits 1:0 are not ignored");
 
   // Counter 0 follows the core clock, reads capture the high half, every counter is monotonic
   uint64_t first = env.axil.read64_ok(tests::pwr_count_lo(0));
