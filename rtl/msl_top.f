@@ -18,6 +18,7 @@ rtl/sched/msl_sched_prop_delay.sv
 rtl/sched/msl_sched_prop_mul.sv
 rtl/sched/msl_sched_prop_div.sv
 rtl/sched/msl_sched_prop.sv
+rtl/sched/msl_sched_prop_issue.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv
@@ -43,6 +44,7 @@ rtl/data/msl_data_pkg.sv
 rtl/data/msl_data_regs.sv
 rtl/data/msl_data_step.sv
 rtl/data/msl_data.sv
+rtl/meas/msl_meas_wake.sv
 rtl/meas/msl_meas.sv
 rtl/acq/msl_acq_pkg.sv
 rtl/acq/msl_acq_regs.sv
