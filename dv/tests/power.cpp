@@ -494,6 +494,11 @@ MSL_TEST(uc4_power, 125000, 2222) {
 
   tests::TrackPlan plan = twelve_channels(env, duty_to + 3);
   plan.min_records_per_channel = 2;
+
+  // No record arrives during an off interval, so the watchdog must outlast one
+  const uint64_t ratio = tb.fe_clock().period_ps / tb.core_clock().period_ps + 1;
+  tb.set_watchdog(std::max<uint64_t>(tb.options().watchdog_cycles,
+                                     (config.off_blocks + config.wake_blocks + 8) * kSamplesPerBlock * ratio));
   plan.gap = 0.02;
   auto continuous = std::make_shared<tests::PwrCounters>();
   plan.actions.push_back({mid_block(continuous_from), [](tb::Env& env) {
