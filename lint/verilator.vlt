@@ -38,3 +38,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/msl_sched_prop.sv" -match "*'carr_
 // Scaled increments are kept modulo 2^32 and the skipped chip count stays below 2^35, so the top
 // bits of these products never reach a result
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/msl_sched_prop.sv" -match "*'*_product'*"
+
+// Rate-switch package constants; the front-end port and the measurement unit use only a few
+lint_off -rule UNUSEDPARAM -file "*rtl/rs/msl_rs_pkg.sv"
