@@ -249,9 +249,10 @@ interval.
      - twelve channels with the core at 450 MHz through three off intervals,
        one cut by a latch, and a skipped candidate; ``PWR_STATUS`` watched
        through ON, SLEEP, OFF, WAKE and ON, every channel sleeping in OFF,
-       ``IRQ_STATUS.WAKE`` after each wake, epoch, measurement and
-       navigation-bit records, on and off block counts, and the lane share
-       (at most 3 %)
+       ``IRQ_STATUS.WAKE`` after each wake, epoch and measurement records
+       with data extraction on (no channel reaches bit sync in 12 ms, so the
+       navigation-bit ring must stay empty), on and off block counts, and the
+       lane share (at most 3 %)
    * - ``duty_latch``
      - latches at the start, in the middle and at the end of the guarded
        window of a candidate (postponed by one block, skipped, cut by one
