@@ -14,7 +14,7 @@ namespace model {
 constexpr uint32_t kPwrOnBlocksReset = 100;
 constexpr uint32_t kPwrOffBlocksReset = 890;
 constexpr uint32_t kPwrWakeBlocksReset = 10;
-constexpr uint32_t kPwrLatchGuardReset = 65536;
+constexpr uint32_t kPwrLatchGuardReset = 67584;
 constexpr uint64_t kLatchAdvanceSamples = 67584;
 
 enum PwrState : uint32_t { kPwrOn = 0, kPwrSleep = 1, kPwrOff = 2, kPwrWake = 3 };

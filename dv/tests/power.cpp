@@ -574,7 +574,7 @@ MSL_TEST(pwr_regs, 125000, 15625) {
   };
   const Reset resets[] = {{tests::kPwrCtrl, "PWR_CTRL", 0},        {tests::kPwrOnBlocks, "PWR_ON_BLOCKS", 100},
                           {tests::kPwrOffBlocks, "PWR_OFF_BLOCKS", 890}, {kPwrStatus, "PWR_STATUS", 0},
-                          {tests::kPwrWakeBlocks, "PWR_WAKE_BLOCKS", 10}, {tests::kPwrLatchGuard, "PWR_LATCH_GUARD", 65536},
+                          {tests::kPwrWakeBlocks, "PWR_WAKE_BLOCKS", 10}, {tests::kPwrLatchGuard, "PWR_LATCH_GUARD", 67584},
                           {tests::kPwrOffBlock, "PWR_OFF_BLOCK", 0},  {tests::kPwrWakeBlock, "PWR_WAKE_BLOCK", 0},
                           {tests::kPwrOnCount, "PWR_ON_COUNT", 0},    {tests::kPwrOffCount, "PWR_OFF_COUNT", 0}};
   for (const Reset& reset : resets) {
