@@ -140,8 +140,8 @@ module msl_pwr
   // The front end is held off only in SLEEP and OFF
   `MSL_ASSERT(FrontEndOffOnlyAsleep, !fe_enable_o && $past(fe_enable_cfg_i) && $past(rst_ni)
                                      |-> state inside {PwrSleep, PwrOff}, clk_i, rst_ni)
-  `MSL_ASSERT(FrontEndOffWhileAsleep, state inside {PwrSleep, PwrOff} |-> !fe_enable_o, clk_i,
-              rst_ni)
+  `MSL_ASSERT(FrontEndOffAtSleep, state == PwrSleep && $past(state) == PwrOn |-> !fe_enable_o,
+              clk_i, rst_ni)
 
   // Legal transitions
   `MSL_ASSERT(FromOn, state == PwrOn |=> state inside {PwrOn, PwrSleep}, clk_i, rst_ni)

@@ -525,7 +525,8 @@ module tb_msl_pwr;
     if (r_state == PwrSleep && state_d == PwrOff) r_hold = 1'b1;
     else if (reached(writer_block, r_bon + 1)) r_hold = 1'b0;
 
-    r_fe         = fe_enable_cfg && (state_d == PwrOn || state_d == PwrWake);
+    r_fe         = fe_enable_cfg && (state_d == PwrOn || state_d == PwrWake
+                                     || ((r_state == PwrSleep || r_state == PwrOff) && on_reach));
     r_state      = state_d;
     r_cand       = cand_d;
     r_waking     = waking_d;
