@@ -288,9 +288,16 @@ module msl_pwr_seq
   logic host_woken_q;
   logic host_woken_d;
   logic wake_seen_q;
+  logic wake_pending;
 
   assign host_woken_d = (state_d != PwrOn) &&
       (host_woken_q || mem_wake_req_i || (outcome_take && wake_seen_q));
+
+  // Until the outcome such a request stops the acquisition group from falling asleep, because a
+  // taken interval would wake it again at once. It does not wake a sleeping group, because the
+  // decision may take no interval.
+  assign wake_pending = (capture && mem_wake_req_i) ||
+      ((stage_valid_q[0] || stage_valid_q[1]) && (wake_seen_q || mem_wake_req_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,7 +333,7 @@ module msl_pwr_seq
 
   assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached;
   assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
-  assign sleep_d.acq   = acq_idle && !host_woken_d;
+  assign sleep_d.acq   = acq_idle && !host_woken_d && (sleep_q.acq || !wake_pending);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
