@@ -94,8 +94,9 @@ comparison is the sign of a 32-bit difference, so "w reaches b" is
      - ``fe_enable_o`` follows ``FE_CFG.FE_ENABLE``
      - a decision takes an off interval (to SLEEP)
    * - SLEEP
-     - ``fe_enable_o`` low, ``sched_o.sleep`` high
-     - ``sched_asleep_i`` is high (to OFF in the next cycle)
+     - ``fe_enable_o`` low until w reaches Bon, ``sched_o.sleep`` high
+     - ``sched_asleep_i`` and ``units_idle_i`` are high (to OFF in the next
+       cycle)
    * - OFF
      - ring and tracking groups asleep until w reaches Bon
      - ``MemWakeCycles`` cycles after w reaches Bon (to WAKE)
@@ -106,9 +107,9 @@ comparison is the sign of a 32-bit difference, so "w reaches b" is
 
 When the writer reaches Bon in OFF, both groups wake in the next cycle and we
 count ``MemWakeCycles`` (4) cycles before entering WAKE, so the scheduler may
-read contexts in the first cycle of WAKE. ``fe_enable_o`` rises with WAKE. The
-wake blocks give the front end its settling time, so the four cycles do not
-matter to it.
+read contexts in the first cycle of WAKE. ``fe_enable_o`` rises in the cycle
+after the writer reaches Bon, in SLEEP or OFF, so the front end gets its whole
+settling time even when the channels were slow to fall asleep.
 
 A write of ``PWR_CTRL`` with ``DUTY_ENABLE`` set while the bit is clear loads
 ``Bc = w + PWR_ON_BLOCKS``. A WAKE that ends in the same cycle overrides it.
@@ -250,7 +251,8 @@ Assertions
 
 ``msl_pwr`` checks that ``mem_awake_o`` and ``sched_o.propagate`` never come
 before the groups have been awake for ``MemWakeCycles`` cycles, that
-``fe_enable_o`` is low only in SLEEP and OFF (given the enable was set), that
+``fe_enable_o`` is low only in SLEEP and OFF (given the enable was set) and
+low on entry to SLEEP, that
 every state change is one of the four legal ones, and that ``sched_o`` and
 ``wake_irq_o`` agree with the state. ``msl_pwr_regs`` checks one response per
 request and ``msl_pwr_seq`` the internal invariants of the pipeline and the
