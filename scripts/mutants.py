@@ -46,7 +46,7 @@ UNITS = {
     "fifo": Unit(["rtl/common/msl_async_fifo.sv"], "dv/unit/fifo", 1, 0),
     "acq": Unit(["rtl/acq/*.sv"], "dv/unit/acq", 1, 2),
     "dext": Unit(["rtl/data/*.sv"], "dv/unit/data", 1, 0),
-    "power": Unit([], "", 0, 1),
+    "power": Unit(["rtl/pwr/*.sv"], "dv/unit/pwr", 0, 1),
 }
 
 CONTROL_WORDS = (
