@@ -148,7 +148,7 @@ package msl_pkg;
 
   // Channel context, stored in the context RAM (2 x 256 bits)
   localparam int unsigned ContextW = 512;
-  localparam int unsigned ContextUsedW = ChipW + PhaseFracW + 4 * NcoW + 2 * LfsrW + 1 + 10 * AccW
+  localparam int unsigned ContextUsedW = ChipW + PhaseFracW + 4 * NcoW + 2 * LfsrW + 2 + 10 * AccW
     + 4 + EpochCountW + 1 + 2 * NcoW + 2 * (SpacingW + IntLenW + ProfileW) + 5;
   localparam int unsigned ContextSpareW = ContextW - ContextUsedW;
 
@@ -164,6 +164,9 @@ package msl_pkg;
     logic [LfsrW-1:0] lfsr1;
     logic [LfsrW-1:0] lfsr2;
     logic fresh;
+    // The code phase moved without the generator, so the lane reloads it from the seeds and
+    // steps to the chip at the next block's start. Tap epochs are kept, unlike a fresh context.
+    logic reslew;
     // Running sum of the epoch each tap is in, and dumps waiting for the late crossing
     epl_acc_t acc;
     iq_acc_t early_dump;
@@ -590,13 +593,13 @@ package msl_pkg;
   // Increment scale (UQ8.24) and dead interval (UQ24.8) of a rate switch
   typedef struct packed {
     logic [RsScaleW-1:0] inc_scale;
-    logic [RsDeadW-1:0] dead;
+    logic [RsDeadW-1:0]  dead;
   } rs_scale_t;
 
   // Sequencer to scheduler. Sleep is high in SLEEP, OFF and WAKE, propagate in WAKE only.
   typedef struct packed {
-    logic sleep;
-    logic propagate;
+    logic   sleep;
+    logic   propagate;
     block_t off_block;
     block_t wake_block;
   } pwr_sched_t;
@@ -613,7 +616,7 @@ package msl_pkg;
   // rate constant from now on
   typedef struct packed {
     chan_t chan;
-    gen_t gen;
+    gen_t  gen;
   } rescale_req_t;
 
   // CH_TRACK setting written with AT_EPOCH, waiting for its boundary

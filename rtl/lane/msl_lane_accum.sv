@@ -88,7 +88,7 @@ module msl_lane_accum
   // Context fields that the front of the lane owns
   logic unused_ctx;
   assign unused_ctx = ^{ctx_i.code_phase, ctx_i.code_inc, ctx_i.carr_phase, ctx_i.carr_inc,
-                        ctx_i.carr_cycles, ctx_i.lfsr1, ctx_i.lfsr2, ctx_i.fresh, ctx_i.early_ahead,
+                        ctx_i.carr_cycles, ctx_i.lfsr1, ctx_i.lfsr2, ctx_i.fresh, ctx_i.reslew, ctx_i.early_ahead,
                         ctx_i.prompt_behind, ctx_i.late_behind, ctx_i.late_discard,
                         ctx_i.epoch_count, ctx_i.rates_pending, ctx_i.rates_next, ctx_i.spare};
 

@@ -289,7 +289,7 @@ module msl_lane_front
       .cfg_i          (code_gen_cfg_i),
       .load_i         (front_q == FrontLoad),
       .code_cfg_i     (job_q.code_cfg),
-      .fresh_i        (job_q.ctx.fresh),
+      .fresh_i        (job_q.ctx.fresh || job_q.ctx.reslew),
       .base_i         (start_base),
       .lfsr1_i        (job_q.ctx.lfsr1),
       .lfsr2_i        (job_q.ctx.lfsr2),
@@ -493,6 +493,7 @@ module msl_lane_front
         wb_o.ctx.lfsr1 <= front_state_q.lfsr1;
         wb_o.ctx.lfsr2 <= front_state_q.lfsr2;
         wb_o.ctx.fresh <= 1'b0;
+        wb_o.ctx.reslew <= 1'b0;
         wb_o.ctx.early_ahead <= writeback_info_i.early_ahead;
         wb_o.ctx.prompt_behind <= front_state_q.prompt_behind;
         wb_o.ctx.late_behind <= writeback_info_i.late_behind;

@@ -84,6 +84,7 @@ module msl_sched_prop
       keep_in.lfsr1             = req_i.ctx.lfsr1;
       keep_in.lfsr2             = req_i.ctx.lfsr2;
       keep_in.fresh             = req_i.ctx.fresh;
+      keep_in.reslew            = req_i.ctx.reslew || req_i.dead_advance;
       keep_in.acc               = req_i.ctx.acc;
       keep_in.early_dump        = req_i.ctx.early_dump;
       keep_in.prompt_dump       = req_i.ctx.prompt_dump;
@@ -636,6 +637,7 @@ module msl_sched_prop
       rsp_o.ctx.lfsr1             <= keep_out.lfsr1;
       rsp_o.ctx.lfsr2             <= keep_out.lfsr2;
       rsp_o.ctx.fresh             <= keep_out.fresh;
+      rsp_o.ctx.reslew            <= keep_out.reslew;
       rsp_o.ctx.acc               <= keep_out.acc;
       rsp_o.ctx.early_dump        <= keep_out.early_dump;
       rsp_o.ctx.prompt_dump       <= keep_out.prompt_dump;

@@ -17,6 +17,7 @@ package msl_sched_prop_pkg;
     logic [LfsrW-1:0] lfsr1;
     logic [LfsrW-1:0] lfsr2;
     logic fresh;
+    logic reslew;
     epl_acc_t acc;
     iq_acc_t early_dump;
     iq_acc_t prompt_dump;

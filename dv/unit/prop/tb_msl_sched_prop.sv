@@ -261,6 +261,7 @@ module tb_msl_sched_prop;
     e.ctx.epoch_count         = 16'(epoch_o);
     e.ctx.prompt_behind       = 1'(prompt_behind_o);
     e.ctx.late_behind         = 1'(late_behind_o);
+    e.ctx.reslew              = r.ctx.reslew || r.dead_advance;
     e.ctx.rates_next.code_inc = 32'(next_code_o);
     e.ctx.rates_next.carr_inc = 32'(next_carr_o);
     e.has_epoch               = 1'(has_epoch_o);
@@ -528,6 +529,7 @@ module tb_msl_sched_prop;
           `CHECK_FIELD("lfsr1", rsp.ctx.lfsr1, x.rsp.ctx.lfsr1)
           `CHECK_FIELD("lfsr2", rsp.ctx.lfsr2, x.rsp.ctx.lfsr2)
           `CHECK_FIELD("fresh", rsp.ctx.fresh, x.rsp.ctx.fresh)
+          `CHECK_FIELD("reslew", rsp.ctx.reslew, x.rsp.ctx.reslew)
           `CHECK_FIELD("acc", rsp.ctx.acc, x.rsp.ctx.acc)
           `CHECK_FIELD("early_dump", rsp.ctx.early_dump, x.rsp.ctx.early_dump)
           `CHECK_FIELD("prompt_dump", rsp.ctx.prompt_dump, x.rsp.ctx.prompt_dump)

@@ -73,6 +73,7 @@ package tb_prop_ref_pkg;
     end
     phase  = wide_t'({ctx.code_phase.chip, ctx.code_phase.frac});
     period = wide_t'(length) << 32;
+    next.reslew = ctx.reslew || dead_advance;
     if (dead_advance) begin
       advance = (wide_t'(next.code_inc) * wide_t'(scale.dead)) >> 8;
       carr = longint'({32'b0, ctx.carr_phase})
