@@ -306,8 +306,12 @@ When ``T >= L x 2^32`` the prompt boundary fell inside the dead interval. Then
 ``code_phase' = T - L x 2^32``, ``epoch_count`` and ``late_behind`` each go up
 by one and ``prompt_behind`` is set, so the lane ends the prompt epoch at the
 first sample of block B. Otherwise ``code_phase' = T`` and the flags are kept.
-Running sums, dumps and every other field are kept, so the records on both
-sides of the switch are continuous and the loops keep their lock. ``A_code``
+Running sums, dumps and the other fields are kept, so the records on both
+sides of the switch are continuous and the loops keep their lock. The code
+generator's LFSR state no longer matches the moved chip, so a rescale with the
+phase advance sets ``reslew`` in the context, and the lane reloads the
+generator from the seeds and steps it to the new chip at the start of block B
+(as for a new start, but with the tap epochs kept). ``A_code``
 must stay below half a code period, which holds for dead intervals up to 10 µs
 with the C/A code at every rate of the specification. Software keeps the dead
 interval below 10 µs and below half a code period for short codes, sets

@@ -167,6 +167,10 @@ Context fields
      - the late tap is still in epoch -1
    * - ``lfsr1``, ``lfsr2``, ``fresh``
      - LFSR state at chip ``code_phase.chip - 1``, or none yet
+   * - ``reslew``
+     - the LFSR state is stale after a rescale: the generator is slewed from
+       the seeds as for a fresh context, but the tap epochs come from the
+       context
    * - ``cfg``, ``cfg_changed``, ``latch_marker``
      - flags of the current prompt epoch
    * - ``dump_cfg``, ``dump_cfg_changed``, ``dump_latch_marker``
