@@ -127,6 +127,9 @@ class Engine {
     carr_ = run_.carr_phase;
     boundary_next_ = false;
 
+    for (const RateSwitch& change : scenario_.switches)
+      if (change.block < run_.start_block) rescale(change, false);
+
     const uint64_t start = run_.start_block * kSamplesPerBlock;
     end_sample_ = start;
     info_[0].epoch = 0;
@@ -137,6 +140,9 @@ class Engine {
     for (uint64_t block = run_.start_block; block < run_.stop_block; ++block) {
       const uint64_t first = block * kSamplesPerBlock;
       if (store_.gap_between(first, first + kSamplesPerBlock - 1)) break;
+
+      for (const RateSwitch& change : scenario_.switches)
+        if (change.block == block) rescale(change, true);
 
       // Block-start reads
       block_track_ = track_at(block);
@@ -152,6 +158,9 @@ class Engine {
 
   uint64_t end_sample() const { return end_sample_; }
   bool spacing_refused() const { return spacing_refused_; }
+  uint32_t rescales() const { return rescales_; }
+  uint32_t carried_rescales() const { return carried_rescales_; }
+  uint32_t dead_boundaries() const { return dead_boundaries_; }
   std::vector<MeasRecord>& meas_records() { return meas_records_; }
   RateEntry* table() { return &table_; }
   bool open_loop() const { return open_loop_; }
@@ -332,6 +341,35 @@ class Engine {
     }
   }
 
+  // Increments in use, the carried copy and the rate-table entry move to the new rate. With the advance the
+  // phases also cross the dead interval, which may end the prompt epoch at the first sample of the block.
+  void rescale(const RateSwitch& change, bool advance) {
+    code_inc_ = rs_scale_code(code_inc_, change.inc_scale);
+    carr_inc_ = rs_scale_carr(carr_inc_, change.inc_scale);
+    if (rates_at_ != UINT64_MAX) {
+      pending_rates_.code_inc = rs_scale_code(pending_rates_.code_inc, change.inc_scale);
+      pending_rates_.carr_inc = rs_scale_carr(pending_rates_.carr_inc, change.inc_scale);
+    }
+    table_.code_inc = rs_scale_code(table_.code_inc, change.inc_scale);
+    table_.carr_inc = rs_scale_carr(table_.carr_inc, change.inc_scale);
+    ++rescales_;
+    if (!advance) return;
+
+    const uint64_t code_advance = (static_cast<uint64_t>(code_inc_) * change.dead) >> 8;
+    const int64_t carr_advance = (static_cast<int64_t>(static_cast<int32_t>(carr_inc_)) * change.dead) >> 8;
+    uint64_t phase = (static_cast<uint64_t>(chip_) << 32 | frac_) + code_advance;
+    if (phase >= static_cast<uint64_t>(length_) << 32) {
+      phase -= static_cast<uint64_t>(length_) << 32;
+      ++epoch_;
+      boundary_next_ = true;
+      ++dead_boundaries_;
+    }
+    chip_ = static_cast<uint32_t>(phase >> 32);
+    frac_ = static_cast<uint32_t>(phase);
+    carr_ += static_cast<uint64_t>(carr_advance);
+    if (rates_at_ != UINT64_MAX) ++carried_rescales_;
+  }
+
   void latch(uint64_t sample) {
     PendingLatch latch;
     latch.record.channel = static_cast<uint32_t>(run_.channel);
@@ -410,14 +448,58 @@ class Engine {
   std::vector<MeasRecord> meas_records_;
 
   uint64_t end_sample_ = 0;
+  uint32_t rescales_ = 0;
+  uint32_t carried_rescales_ = 0;
+  uint32_t dead_boundaries_ = 0;
 };
 
 }  // namespace
 
-uint64_t latch_sample(const MeasConfig& meas, uint64_t k) {
-  const unsigned __int128 period = (static_cast<unsigned __int128>(meas.period_int) << 16) | (meas.period_frac & 0xFFFF);
-  const unsigned __int128 sum = (static_cast<unsigned __int128>(meas.first) << 16) + period * k;
-  return static_cast<uint64_t>(sum >> 16);
+namespace {
+
+// Running sum of latch k in 2^-16 samples
+unsigned __int128 latch_sum(const MeasConfig& meas, uint64_t k) {
+  unsigned __int128 base = static_cast<unsigned __int128>(meas.first) << 16;
+  uint64_t base_k = 0;
+  uint32_t period_int = meas.period_int;
+  uint32_t period_frac = meas.period_frac;
+  for (const MeasConfig::Restart& restart : meas.restarts) {
+    if (restart.k > k) break;
+    base = static_cast<unsigned __int128>(restart.sum_int) << 16 | (restart.sum_frac & 0xFFFF);
+    base_k = restart.k;
+    period_int = restart.period_int;
+    period_frac = restart.period_frac;
+  }
+  const unsigned __int128 period = (static_cast<unsigned __int128>(period_int) << 16) | (period_frac & 0xFFFF);
+  return base + period * (k - base_k);
+}
+
+}  // namespace
+
+uint64_t latch_sample(const MeasConfig& meas, uint64_t k) { return static_cast<uint64_t>(latch_sum(meas, k) >> 16); }
+
+MeasConfig convert_latches(const MeasConfig& meas, const std::vector<RateSwitch>& switches) {
+  MeasConfig result = meas;
+  if (!meas.enable) return result;
+  for (const RateSwitch& change : switches) {
+    const unsigned __int128 start = static_cast<unsigned __int128>(change.block * kSamplesPerBlock) << 16;
+    uint64_t k = 0;
+    while (latch_sum(result, k) < start) ++k;
+    const unsigned __int128 offset = latch_sum(result, k) - start;
+    const __int128 moved = static_cast<__int128>(start + ((offset * change.ratio) >> 24)) -
+                           (static_cast<__int128>(change.dead) << 8);
+    const unsigned __int128 sum = moved < static_cast<__int128>(start) ? start : static_cast<unsigned __int128>(moved);
+
+    MeasConfig::Restart restart;
+    restart.k = k;
+    restart.sum_int = static_cast<uint64_t>(sum >> 16);
+    restart.sum_frac = static_cast<uint32_t>(sum & 0xFFFF);
+    restart.period_int = change.period_int;
+    restart.period_frac = change.period_frac;
+    while (!result.restarts.empty() && result.restarts.back().k >= k) result.restarts.pop_back();
+    result.restarts.push_back(restart);
+  }
+  return result;
 }
 
 ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& store, uint32_t generation,
@@ -465,6 +547,9 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
   result.end_sample = engine.end_sample();
   result.spacing_refused = engine.spacing_refused();
   result.meas_records = engine.meas_records();
+  result.rescales = engine.rescales();
+  result.carried_rescales = engine.carried_rescales();
+  result.dead_boundaries = engine.dead_boundaries();
   return result;
 }
 
@@ -505,6 +590,7 @@ Result run(const Scenario& input, const FrontEnd& front_end) {
   // finish every readable block before the writer completes the next one, so only a start can be overrun.
   // Overruns from lane load depend on scheduling and are not modeled.
   Scenario scenario = input;
+  scenario.meas = convert_latches(input.meas, input.switches);
   const std::vector<uint64_t> clears = front_end.clear_words();
   std::vector<uint32_t> causes(scenario.runs.size(), kCauseNone);
   for (size_t index = 0; index < scenario.runs.size(); ++index) {

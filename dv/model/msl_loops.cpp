@@ -364,6 +364,8 @@ class LoopEngineModel {
 
   LoopEngineModel(const LoopRegisters& registers, uint32_t fe_rate_k) : registers_(registers), fe_rate_k_(fe_rate_k) {}
 
+  void set_rate_switches(const std::vector<RateSwitch>& switches) { switches_ = switches; }
+
   void process(const ChannelRun& run, Record* record, RateEntry* entry, const BitSyncInput& bit_sync) {
     State& state = state_for(run);
     const uint32_t n = Policy::epoch(*record);
@@ -436,7 +438,8 @@ class LoopEngineModel {
       const typename Policy::Prompt current = Policy::reduce(state.window);
       nu_valid = state.window_complete && state.previous_valid;
       values = Policy::discriminate(state.window, state.previous, current, nu_valid);
-      update = Policy::filter(state.mode, profile, values, nu_valid, registers_, fe_rate_k_, &state.doppler, entry);
+      update = Policy::filter(state.mode, profile, values, nu_valid, registers_, rate_k_at(record->post_sample),
+                              &state.doppler, entry);
 
       const uint32_t count = profile.count();
       if (nu_valid) step_counter(Policy::fll_pass(values, profile), count, &state.fll_count, &state.fll_lock);
@@ -552,8 +555,16 @@ class LoopEngineModel {
     epoch->lock = state.mode == kLoopModePll ? state.pll_lock : state.fll_lock;
   }
 
+  uint32_t rate_k_at(uint64_t post_sample) const {
+    uint32_t rate_k = fe_rate_k_;
+    for (const RateSwitch& change : switches_)
+      if (post_sample >= change.block * kSamplesPerBlock) rate_k = change.rate_k;
+    return rate_k;
+  }
+
   LoopRegisters registers_;
   uint32_t fe_rate_k_;
+  std::vector<RateSwitch> switches_;
   std::map<int, State> states_;
 };
 
@@ -570,6 +581,8 @@ LoopEngine FixedLoops::hook() {
   };
 }
 
+void FixedLoops::set_rate_switches(const std::vector<RateSwitch>& switches) { engine_->set_rate_switches(switches); }
+
 DoubleLoops::DoubleLoops(const LoopRegisters& registers, uint32_t fe_rate_k)
     : engine_(std::make_unique<LoopEngineModel<DoubleLoopPolicy>>(registers, fe_rate_k)) {}
 
@@ -580,6 +593,8 @@ DoubleLoopEngine DoubleLoops::hook() {
     engine_->process(run, epoch, entry, bit_sync);
   };
 }
+
+void DoubleLoops::set_rate_switches(const std::vector<RateSwitch>& switches) { engine_->set_rate_switches(switches); }
 
 }  // namespace model
 }  // namespace msl

@@ -6,6 +6,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <vector>
 
 #include "msl_model.h"
 
@@ -75,6 +76,8 @@ class FixedLoops {
   ~FixedLoops();
   LoopEngine hook();
   BitSyncSource bit_sync;  // unset means no report ever comes
+  // Records posted at or after each switch block convert frequencies with its RS_RATE_K
+  void set_rate_switches(const std::vector<RateSwitch>& switches);
 
  private:
   std::unique_ptr<LoopEngineModel<FixedLoopPolicy>> engine_;
@@ -87,6 +90,7 @@ class DoubleLoops {
   DoubleLoops(const LoopRegisters& registers, uint32_t fe_rate_k);
   ~DoubleLoops();
   DoubleLoopEngine hook();
+  void set_rate_switches(const std::vector<RateSwitch>& switches);
   // Bit sync for the double channel; reports leave the generation at 0
   std::function<bool(const ChannelRun& run, const DoubleEpoch& epoch, LoopBitSync* report)> bit_sync;
 

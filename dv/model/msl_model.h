@@ -127,6 +127,28 @@ struct MeasConfig {
   uint64_t first = 0;
   uint32_t period_int = kMeasPeriodIntReset;
   uint32_t period_frac = 0;
+
+  // Latch k and later ones restart from a running sum with another period, as a rate switch leaves them
+  struct Restart {
+    uint64_t k = 0;
+    uint64_t sum_int = 0;
+    uint32_t sum_frac = 0;
+    uint32_t period_int = 0;
+    uint32_t period_frac = 0;
+  };
+  std::vector<Restart> restarts;  // in k order
+};
+
+// One sample-rate switch as the design carried it out, with D as RS_DEAD reports it. Every run of a
+// scenario with switches is taken as started before the first one was armed.
+struct RateSwitch {
+  uint64_t block = 0;        // B, the first block at the new rate
+  uint32_t inc_scale = 0;    // RS_INC_SCALE
+  uint32_t ratio = 0;        // RS_RATIO
+  uint32_t dead = 0;         // RS_DEAD
+  uint32_t rate_k = 0;       // RS_RATE_K
+  uint32_t period_int = 0;   // RS_PERIOD_INT
+  uint32_t period_frac = 0;  // RS_PERIOD_FRAC
 };
 
 // Host events of one channel run, positioned in sample time
@@ -267,6 +289,9 @@ uint32_t code_inc_from_freq(uint32_t code_freq, uint32_t fe_rate_k);
 uint32_t carr_inc_from_freq(int32_t carr_freq, uint32_t fe_rate_k);
 uint32_t fe_rate_k_from_rate(double sample_rate_hz);
 bool spacing_legal(uint32_t code_inc, uint32_t spacing);
+uint32_t rs_scale_code(uint32_t increment, uint32_t inc_scale);
+uint32_t rs_scale_carr(uint32_t increment, uint32_t inc_scale);
+uint32_t rs_dead(uint64_t cycles, uint32_t core_ratio, uint32_t ratio);  // RS_DEAD from M
 int cos_table(uint32_t octant);
 int sin_table(uint32_t octant);
 int32_t wrap_sum(int64_t sum);  // to 20-bit signed
@@ -335,6 +360,10 @@ class SampleStore {
 // Latch sample k
 uint64_t latch_sample(const MeasConfig& meas, uint64_t k);
 
+// Latch restarts of a list of switches: the first latch at or after each switch block is moved to the new
+// time line and later ones add the new period
+MeasConfig convert_latches(const MeasConfig& meas, const std::vector<RateSwitch>& switches);
+
 struct ChannelResult {
   int run = 0;
   int channel = 0;
@@ -346,6 +375,9 @@ struct ChannelResult {
   bool stopped() const { return cause == kCauseOverrun || cause == kCauseStreamBreak; }  // CH_STOPPED, CHAN_STOP
   std::vector<EpochRecord> records;
   std::vector<MeasRecord> meas_records;
+  uint32_t rescales = 0;          // rate switches applied to the channel
+  uint32_t carried_rescales = 0;  // of them with a carried rate copy (rates_next) pending
+  uint32_t dead_boundaries = 0;   // prompt boundaries that fell inside a dead interval
 };
 
 // Per-sample trace of one channel, for debugging and for the double-precision comparison
@@ -365,6 +397,7 @@ struct SampleTrace {
 struct Scenario {
   GlobalConfig global;
   MeasConfig meas;
+  std::vector<RateSwitch> switches;  // in block order
   std::vector<ChannelRun> runs;  // in host order; a run of a channel with an earlier run lacking a stop is refused
   LoopEngine loop;
   DoubleLoopEngine loop_double;

@@ -128,6 +128,22 @@ bool spacing_legal(uint32_t code_inc, uint32_t spacing) {
   return span < (1ull << 34);
 }
 
+uint32_t rs_scale_code(uint32_t increment, uint32_t inc_scale) {
+  const unsigned __int128 product = static_cast<unsigned __int128>(increment) * inc_scale;
+  return static_cast<uint32_t>((product + (1u << 23)) >> 24);
+}
+
+uint32_t rs_scale_carr(uint32_t increment, uint32_t inc_scale) {
+  const __int128 product = static_cast<__int128>(static_cast<int32_t>(increment)) * inc_scale;
+  return static_cast<uint32_t>((product + (1 << 23)) >> 24);
+}
+
+uint32_t rs_dead(uint64_t cycles, uint32_t core_ratio, uint32_t ratio) {
+  const unsigned __int128 x = static_cast<unsigned __int128>(cycles) * core_ratio;
+  const unsigned __int128 y = static_cast<unsigned __int128>(ratio) << 8;
+  return x > y ? static_cast<uint32_t>((x - y) >> 24) : 0;
+}
+
 int cos_table(uint32_t octant) {
   static const int table[8] = {2, 1, -1, -2, -2, -1, 1, 2};
   return table[octant & 7];

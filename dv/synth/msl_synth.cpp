@@ -220,6 +220,28 @@ uint32_t code_freq_word(double doppler_hz) {
   return static_cast<uint32_t>(std::llround(kChipRate * (1.0 + doppler_hz / kL1Hz) * 256.0));
 }
 
+// Time line
+
+double sample_position(const Config& config, uint64_t sample) {
+  double base = 0;
+  uint64_t first = 0;
+  double step = 1.0;
+  for (const RateChange& change : config.rate_changes) {
+    if (change.first > sample) break;
+    base += step * static_cast<double>(change.first - 1 - first) + 1.0 + change.dead_s * config.sample_rate_hz;
+    first = change.first;
+    step = config.sample_rate_hz / change.sample_rate_hz;
+  }
+  return base + step * static_cast<double>(sample - first);
+}
+
+double sample_rate_at(const Config& config, uint64_t sample) {
+  double rate = config.sample_rate_hz;
+  for (const RateChange& change : config.rate_changes)
+    if (change.first <= sample) rate = change.sample_rate_hz;
+  return rate;
+}
+
 // Synthesis
 
 Output synthesize(const Config& config, size_t count) {
@@ -254,22 +276,38 @@ Output synthesize(const Config& config, size_t count) {
   output.blank.assign(count, 0);
   size_t pulse = 0;
 
+  // Rate segments: position = base + step x (n - first), in periods of the first rate
+  size_t change = 0;
+  double base = 0;
+  uint64_t first = 0;
+  double step = 1.0;
+  double scale = 1.0;
+
   for (size_t n = 0; n < count; ++n) {
     double i_value = 0;
     double q_value = 0;
 
+    while (change < config.rate_changes.size() && config.rate_changes[change].first == n) {
+      const RateChange& next = config.rate_changes[change++];
+      base += step * static_cast<double>(n - 1 - first) + 1.0 + next.dead_s * config.sample_rate_hz;
+      first = n;
+      step = config.sample_rate_hz / next.sample_rate_hz;
+      scale = std::sqrt(step);
+    }
+    const double position = base + step * static_cast<double>(n - first);
+
     // Satellites
     for (Source& source : sources) {
-      const double phase = source.code_phase + source.code_step * static_cast<double>(n);
+      const double phase = source.code_phase + source.code_step * position;
       const double length = static_cast<double>(source.chips.size());
       const double wrapped = phase - length * std::floor(phase / length);
-      double value = source.amplitude * source.chips[static_cast<size_t>(wrapped) % source.chips.size()];
+      double value = scale * source.amplitude * source.chips[static_cast<size_t>(wrapped) % source.chips.size()];
       if (source.data) {
         const double bit_chips = length * kEpochsPerBit;
         const uint64_t bit = source.first_bit + static_cast<uint64_t>(std::floor(phase / bit_chips));
         if (source.nav.bit(bit)) value = -value;
       }
-      const double carrier = source.carrier_phase + source.carrier_step * static_cast<double>(n);
+      const double carrier = source.carrier_phase + source.carrier_step * position;
       const double angle = kTwoPi * (carrier - std::floor(carrier));
       i_value += value * std::cos(angle);
       q_value += value * std::sin(angle);

@@ -77,6 +77,14 @@ struct Pulse {
   bool pin = false;       // also raise fe_blank_i over the pulse
 };
 
+// Sample `first` is the first one at the new rate. It comes dead_s later than one old sample
+// period after the sample before it, and later samples follow at the new rate.
+struct RateChange {
+  uint64_t first = 0;
+  double sample_rate_hz = 0;
+  double dead_s = 0;
+};
+
 struct Config {
   Format format = Format::kComplex2;
   double sample_rate_hz = 8e6;
@@ -87,6 +95,7 @@ struct Config {
   uint64_t seed = 1;
   std::vector<Satellite> satellites;
   std::vector<Pulse> pulses;  // in start order
+  std::vector<RateChange> rate_changes;  // in sample order
 };
 
 struct Output {
@@ -102,6 +111,12 @@ std::vector<uint8_t> ca_code(int prn);
 
 // Quantizes one complex value to the 4-bit pin format
 uint8_t quantize(double i_value, double q_value, Format format, double threshold);
+
+// Time of a sample in periods of the first sample rate, so sample n is at n without rate changes
+double sample_position(const Config& config, uint64_t sample);
+
+// Sample rate in force at a sample
+double sample_rate_at(const Config& config, uint64_t sample);
 
 // Produces count samples starting at sample 0
 Output synthesize(const Config& config, size_t count);

@@ -73,6 +73,13 @@ void Tb::start_fe_clock() {
   fe_.next_toggle_ps = now_ps_ + fe_.period_ps / 2;
 }
 
+void Tb::switch_fe_clock(uint64_t first_rise_ps, uint64_t period_ps) {
+  uint64_t fall_ps = fe_.level ? fe_.next_toggle_ps : fe_.next_toggle_ps + fe_.period_ps / 2;
+  if (first_rise_ps <= fall_ps) fail("sample clock switch to a rising edge before the falling one");
+  fe_.resume_ps = first_rise_ps;
+  fe_.resume_period_ps = period_ps;
+}
+
 void Tb::set_core_reset(bool asserted) {
   top_->core_rst_ni = asserted ? 0 : 1;
   eval();
@@ -105,6 +112,11 @@ void Tb::toggle(Clock& clock, uint8_t& pin) {
   pin = clock.level;
   uint64_t high = clock.period_ps / 2;
   clock.next_toggle_ps += clock.level ? high : clock.period_ps - high;
+  if (!clock.level && clock.resume_ps) {
+    clock.next_toggle_ps = clock.resume_ps;
+    clock.period_ps = clock.resume_period_ps;
+    clock.resume_ps = 0;
+  }
   if (!clock.level && clock.stop_requested) {
     clock.running = false;
     clock.stop_requested = false;

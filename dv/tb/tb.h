@@ -51,6 +51,8 @@ struct Clock {
   bool running = true;
   bool stop_requested = false;
   uint64_t rises = 0;
+  uint64_t resume_ps = 0;  // held low after the next falling edge until this rising edge, then resume_period_ps
+  uint64_t resume_period_ps = 0;
 };
 
 struct Options {
@@ -88,6 +90,9 @@ class Tb {
   bool fe_in_reset() const { return top_->fe_rst_ni == 0; }
   void stop_fe_clock() { fe_.stop_requested = true; }
   void start_fe_clock();
+  // Clock mux: the sample clock stays low after its next falling edge, rises at first_rise_ps and then runs at
+  // period_ps
+  void switch_fe_clock(uint64_t first_rise_ps, uint64_t period_ps);
 
   // One-off actions at an absolute time
   void at(uint64_t time_ps, std::function<void()> action) { events_.emplace(time_ps, std::move(action)); }

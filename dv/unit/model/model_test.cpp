@@ -912,6 +912,121 @@ void test_performance() {
   check(seconds < 10, "64 channels at 32 MHz run in seconds");
 }
 
+
+// Rate switch: scaling, dead interval, latch conversion, and a channel carried across a switch of the synthesizer
+
+void test_rate_switch() {
+  check(model::rs_scale_code(1001, 1u << 23) == 501 && model::rs_scale_code(1000, 1u << 23) == 500,
+        "code increment scaled by one half, rounded half up");
+  check(model::rs_scale_carr(static_cast<uint32_t>(-3), 1u << 23) == static_cast<uint32_t>(-1) &&
+            model::rs_scale_carr(static_cast<uint32_t>(-4), 1u << 23) == static_cast<uint32_t>(-2),
+        "carrier increment scaled signed");
+  check(model::rs_scale_code(0x80000000u, 1u << 25) == 0, "scaled code increment keeps 32 bits");
+
+  // 16 to 32 MHz at 450 MHz: 28 cycles are short of one old period, 29 are 15.93/256 sample over it
+  const uint32_t core_ratio = 305419897;
+  const uint32_t ratio = 1u << 25;
+  check(model::rs_dead(28, core_ratio, ratio) == 0, "RS_DEAD 0 below one old period");
+  check(model::rs_dead(29, core_ratio, ratio) == 15, "RS_DEAD 15 at 29 cycles");
+
+  // Latch 1,000 samples after B doubles and loses half a sample; one at B with a whole dead sample stays at B
+  model::MeasConfig meas;
+  meas.enable = true;
+  meas.first = 100 * 1024 + 1000;
+  meas.period_int = 200000;
+  model::RateSwitch change;
+  change.block = 100;
+  change.ratio = ratio;
+  change.dead = 0x80;
+  change.period_int = 400000;
+  change.period_frac = 0x4000;
+  model::MeasConfig moved = model::convert_latches(meas, {change});
+  check(model::latch_sample(moved, 0) == 104399 && moved.restarts.size() == 1 && moved.restarts[0].sum_frac == 0x8000,
+        "converted latch 104399.5");
+  check(model::latch_sample(moved, 2) == 904400, "later latches add the new period");
+  meas.first = 100 * 1024;
+  change.dead = 0x100;
+  check(model::latch_sample(model::convert_latches(meas, {change}), 0) == 102400, "converted latch floor at B");
+  change.block = 1000;
+  meas.first = 1000 * 1024 - 150000;
+  moved = model::convert_latches(meas, {change});
+  check(model::latch_sample(moved, 0) == 1000 * 1024 - 150000 &&
+            model::latch_sample(moved, 1) == 1000 * 1024 + 2 * 50000 - 1,
+        "latch before B kept, the next one converted");
+
+  // 8 to 16 MHz with 5 us of dead time; the channel must stay on the signal with D from the truth. Without
+  // noise the samples are signs only, so the prompt amplitude doubles with the samples per epoch.
+  const double old_rate = 8e6;
+  const double new_rate = 16e6;
+  const double dead_s = 5e-6;
+  const uint64_t block = 30;
+  synth::Config config;
+  config.format = synth::Format::kComplex2;
+  config.sample_rate_hz = old_rate;
+  config.noise = false;
+  config.seed = 7;
+  synth::Satellite satellite;
+  satellite.prn = 5;
+  satellite.doppler_hz = 1000;
+  satellite.data = false;
+  satellite.cn0_dbhz = 50;
+  config.satellites.push_back(satellite);
+  config.rate_changes.push_back({block * 1024, new_rate, dead_s});
+  const size_t samples = block * 1024 + static_cast<size_t>(new_rate * 0.006);
+  const synth::Output output = synth::synthesize(config, samples);
+  std::vector<model::PinSample> pins(samples);
+  for (size_t n = 0; n < samples; ++n) pins[n] = {output.data[n], output.blank[n] != 0};
+  const double position = synth::sample_position(config, block * 1024);
+  check(std::fabs(position - (block * 1024.0 + dead_s * old_rate)) < 1e-6, "synthesizer time line jumps by the dead time");
+
+  SingleSatellite setup;
+  model::Scenario scenario = setup.scenario();
+  change = model::RateSwitch();
+  change.block = block;
+  change.inc_scale = 1u << 23;
+  change.ratio = ratio;
+  change.dead = static_cast<uint32_t>(std::lround(dead_s * new_rate * 256));
+  change.rate_k = sample_rate_k(new_rate);
+  scenario.switches.push_back(change);
+  const model::Result result = model::run(scenario, pins);
+  const model::ChannelResult& channel = result.channels[0];
+  check(channel.rescales == 1, "one rescale");
+
+  bool consecutive = true;
+  double before = 0;
+  double after = 0;
+  double before_angle = 0;
+  double after_angle = 0;
+  bool strong = true;
+  for (size_t n = 1; n < channel.records.size(); ++n) {
+    const model::EpochRecord& record = channel.records[n];
+    consecutive &= record.epoch == channel.records[n - 1].epoch + 1;
+    const double prompt = power(record.prompt_i, record.prompt_q);
+    strong &= prompt > 3 * power(record.early_i, record.early_q) && prompt > 3 * power(record.late_i, record.late_q);
+    if (record.post_sample < block * 1024) {
+      before = prompt;
+      before_angle = std::atan2(record.prompt_q, record.prompt_i);
+    } else if (after == 0 && record.post_sample > block * 1024 + 20000) {
+      after = prompt;
+      after_angle = std::atan2(record.prompt_q, record.prompt_i);
+    }
+  }
+  double turn = std::fabs(after_angle - before_angle);
+  turn = std::min(turn, 2 * M_PI - turn);
+  check(consecutive && channel.records.size() >= 8, format("epochs consecutive across the switch (%lld)", channel.records.size()));
+  check(strong, "prompt stays far above early and late across the switch");
+  check(after > 3.5 * before && after < 4.5 * before, "prompt amplitude doubles with twice the samples per epoch");
+  check(turn < 0.2, "carrier phase continuous across the switch");
+
+  // D = 0 leaves the channel 80 samples, five chips, behind the signal
+  scenario.switches[0].dead = 0;
+  const model::ChannelResult& wrong = model::run(scenario, pins).channels[0];
+  bool lost = !wrong.records.empty();
+  for (const model::EpochRecord& record : wrong.records)
+    if (record.post_sample > block * 1024 + 20000) lost &= power(record.prompt_i, record.prompt_q) < 0.05 * before;
+  check(lost, "without the dead interval the channel loses the code");
+}
+
 }  // namespace
 
 int main() {
@@ -928,6 +1043,7 @@ int main() {
   test_measurement();
   test_navigation();
   test_synth_levels();
+  test_rate_switch();
   test_performance();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
