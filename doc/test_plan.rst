@@ -37,6 +37,20 @@ channel, so a running channel never falls behind in the model. An overrun
 caused by lane load depends on scheduling. ``overrun_load`` creates such
 overruns and checks them only against what scheduling cannot change.
 
+A rate switch (:doc:`power`) enters the model as the switch block B, the
+register values and D as the design reports it in ``RS_DEAD``. D is a
+measurement, like a time stamp the host reads, so the test first checks it
+against the gap the testbench made and then hands it to the model. At the first
+sample of block B the model scales the increments in use, the carried rate copy
+when a prompt boundary fell in the last word of block B - 1, and the rate-table
+entry, and advances both phases over D. A channel that starts after B has only
+its increments scaled. The loop model converts the frequencies of every record
+posted at or after sample 1,024 x B with ``RS_RATE_K``, and the first latch at
+or after B is moved to the new time line. ``dv/unit/model`` checks the
+arithmetic against worked values and carries an open-loop channel across a
+switch of the synthesizer from 8 to 16 MHz with 5 µs of dead time, where it
+must stay on the code and carrier, and must lose the code when D is left out.
+
 Data extraction has its own model in ``dv/model/msl_data.*``, written from
 :doc:`navigation` alone. It takes a channel's epoch records in the order they
 leave the loop engine and gives the data-extraction fields of every record,
@@ -170,6 +184,62 @@ software would. Each record is compared field for field with the model.
      - each reset alone after bit sync with a data-extraction access in the
        first cycle after it, reset values, bit sync found again on the
        restarted channels
+
+Rate switch
+~~~~~~~~~~~
+
+The synthesizer places every sample k at a time t(k) that is piecewise linear,
+with a jump of the dead interval at sample 1,024 x B, and evaluates code phase,
+carrier phase and data bits at t(k). The amplitude follows the rate so that
+C/N0 is kept. The front-end driver behaves as a glitch-free clock mux. It keeps
+the old period through the cycle in which ``fe_rate_switch_o`` must be high,
+which is the cycle after sample 1,024 x B - 1 is taken. With no dead time the
+edge that ends that cycle takes sample 1,024 x B and the new period starts
+there. Otherwise that edge carries no sample, the clock is held low, and the
+first edge of the new clock comes the dead time later and takes sample
+1,024 x B. The driver counts the strobes in that cycle and anywhere else.
+
+The test arms each switch with the stream paused in the middle of a block, so
+the writer's block w, and with it B = w + 4, is exact and the samples can be
+synthesized before the run. It then checks ``RS_BLOCK`` against B,
+``RS_CYCLES`` against the core edges counted between the two samples (within
+one), and ``RS_DEAD`` against the gap in new samples, within two core cycles
+times ``RS_CORE_RATIO`` plus 2/256. Records are collected during the run and
+compared with the model once every D is known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``rs_switch``
+     - 12 closed-loop channels locked at 16 MHz, switched to 32 MHz, back to
+       16 MHz and to 32 MHz again with dead times of 0, 0.3 and 5 µs, the core
+       at 50 MHz. Prompt boundaries lie in blocks B - 2 to B of the first
+       switch. Every epoch and measurement record bit-exact, PLL lock held
+       (``LOOP_LOL`` 0), ``MEAS_NEXT`` at each arm, ``FE_RATE_K``,
+       ``MEAS_PERIOD``, ``DONE``, ``IRQ_STATUS.RATE_SWITCH`` and ``irq_o``
+   * - ``rs_switch_450``
+     - the same with the core at 450 MHz (long list)
+   * - ``rs_carried``
+     - open-loop channels with prompt boundaries in the word before the last of
+       block B - 1, at the first, middle and last sample of the last word (the
+       carried rate copy is scaled), at the first samples of B, and inside a
+       5 µs dead interval, plus starts at B and at B + 2
+   * - ``rs_off``
+     - a switch armed in an off interval decides B only when the sequencer is
+       back in ON with every channel awake, and the candidate block that falls
+       while it is armed is postponed until it completes. Records after a wake
+       are not compared, because the model has no propagation
+   * - ``rs_resets``
+     - core and front-end reset alone after ARM and in the dead interval after
+       the strobe, with a read of ``RS_CTRL`` at the release. A core reset
+       leaves no trace, a front-end reset sets ``CANCELLED`` and stops the
+       channels, and nothing completes afterwards
+   * - ``rs_regs``
+     - reset values, read-write and read-only registers, holes, ``ARM`` while
+       ``ARMED`` (SLVERR), a start refused while armed, a cancel by a
+       front-end reset
 
 The data-extraction tests run at 4.092 MHz complex with the core at 1.5 times
 the sample clock, open loop with the synthesizer's frequencies and carrier
@@ -317,12 +387,6 @@ units. Each must run against the model.
      - 8 MHz, bit sync found, off time of 500 blocks; epoch numbers in records
        after the wake advance by the skipped count and 20 ms sums start on the
        true bit edge
-   * - rate switch armed during off time
-     - channels asleep across a switch from 8 to 12 MHz; every channel rescaled
-       and bit-exact after wake
-   * - rate copy carried across the switch block
-     - prompt boundary in the last word of block B-1 of a switch; the carried
-       rate is converted
    * - latch in off time, rescale racing a record
      - as in the design review rows R3, R4 and R8
    * - bit sync and frame sync across a duty-cycle gap whose length is not a

@@ -27,7 +27,11 @@ class FeDriver : public Agent {
   void load(const std::vector<msl::model::PinSample>& samples) {
     samples_ = samples;
     position_ = 0;
+    switches_.clear();
+    stage_ = kIdle;
   }
+  // New stream contents from the next sample on, for a time line decided while the stream runs
+  void replace(const std::vector<msl::model::PinSample>& samples) { samples_ = samples; }
   void append(const std::vector<msl::model::PinSample>& samples) {
     samples_.insert(samples_.end(), samples.begin(), samples.end());
   }

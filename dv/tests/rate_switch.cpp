@@ -1,0 +1,794 @@
+// Sample-rate switch against the model: rescale, dead interval, latch conversion, completion, registers, resets
+#include <algorithm>
+#include <cmath>
+#include <memory>
+
+#include "loops.h"
+
+namespace {
+
+using msl::model::kSamplesPerBlock;
+using tb::hex;
+
+// Registers of the rate switch and power control that include/msl_regs.h does not name yet
+constexpr uint32_t kRsIncScale = 0x00E0u;
+constexpr uint32_t kRsCycles = 0x00E4u;
+constexpr uint32_t kRsArm = 1u << 0;
+constexpr uint32_t kRsArmed = 1u << 1;
+constexpr uint32_t kRsDone = 1u << 2;
+constexpr uint32_t kRsCancelled = 1u << 3;
+constexpr uint32_t kIrqRateSwitch = 1u << 11;
+constexpr uint32_t kPwrDutyEnable = 1u << 0;
+constexpr uint32_t kPwrWakeBlocks = 0x0510u;
+constexpr uint32_t kPwrOffBlock = 0x0518u;
+constexpr uint32_t kPwrWakeBlock = 0x051Cu;
+constexpr uint32_t kPwrStateOn = 0;
+constexpr uint32_t kPwrStateOff = 2;
+
+constexpr uint64_t kAdvanceSamples = 67584;
+constexpr double kLatchSeconds = 0.01;
+constexpr uint64_t kCoreResetPs = 150000;
+
+uint64_t period_ps(double rate) { return static_cast<uint64_t>(std::llround(1e12 / rate)); }
+
+uint32_t fixed24(double value) { return static_cast<uint32_t>(std::llround(std::ldexp(value, 24))); }
+
+// Latch period at a rate, 32 integer and 16 fraction bits of samples
+void latch_period(double rate, uint32_t* period_int, uint32_t* period_frac) {
+  double samples = kLatchSeconds * rate;
+  *period_int = static_cast<uint32_t>(std::floor(samples));
+  *period_frac = static_cast<uint32_t>(std::llround(std::ldexp(samples - std::floor(samples), 16))) & 0xFFFF;
+}
+
+struct SwitchStep {
+  uint64_t arm_sample = 0;  // the stream pauses here, in the middle of a block, while the host arms
+  double rate = 0;
+  double dead_s = 0;
+  uint64_t block = 0;
+  uint32_t core_ratio = 0;
+  msl::model::RateSwitch constants;  // dead is the truth until RS_DEAD is read
+};
+
+struct SwitchPlan {
+  msl::synth::Config synth;
+  size_t samples = 0;
+  std::vector<tb::ChannelSetup> channels;
+  std::vector<SwitchStep> steps;
+  bool closed_loop = false;
+  msl::model::LoopRegisters loops;
+  msl::model::MeasConfig meas;
+  std::function<void(const msl::model::Result&)> check_model;
+};
+
+// Switch blocks, register values and the synthesizer's time line from the arm points
+void place_switches(tb::Env& env, SwitchPlan& plan) {
+  double rate = plan.synth.sample_rate_hz;
+  plan.synth.rate_changes.clear();
+  for (SwitchStep& step : plan.steps) {
+    uint64_t offset = step.arm_sample % kSamplesPerBlock;
+    if (offset < 256 || offset > 768) env.tb.fail("arm sample " + std::to_string(step.arm_sample) + " not mid-block");
+    step.block = step.arm_sample / kSamplesPerBlock + 4;
+    step.constants.block = step.block;
+    step.constants.inc_scale = fixed24(rate / step.rate);
+    step.constants.ratio = fixed24(step.rate / rate);
+    step.constants.rate_k = msl::model::fe_rate_k_from_rate(step.rate);
+    step.constants.dead = static_cast<uint32_t>(std::llround(step.dead_s * step.rate * 256));
+    latch_period(step.rate, &step.constants.period_int, &step.constants.period_frac);
+    double core_samples = static_cast<double>(env.tb.core_clock().period_ps) / static_cast<double>(period_ps(step.rate));
+    step.core_ratio = static_cast<uint32_t>(std::llround(std::ldexp(core_samples, 32)));
+    plan.synth.rate_changes.push_back({step.block * kSamplesPerBlock, step.rate, step.dead_s});
+    rate = step.rate;
+  }
+}
+
+msl::model::Scenario scenario_for(tb::Env& env, const SwitchPlan& plan) {
+  msl::model::Scenario scenario;
+  scenario.global.fe_cfg = MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK;
+  scenario.global.fe_rate_k = msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz);
+  scenario.meas = plan.meas;
+  for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
+  for (const SwitchStep& step : plan.steps) scenario.switches.push_back(step.constants);
+  return scenario;
+}
+
+msl::model::Result run_model(tb::Env& env, const SwitchPlan& plan, const std::vector<msl::model::PinSample>& pins) {
+  msl::model::Scenario scenario = scenario_for(env, plan);
+  std::unique_ptr<msl::model::FixedLoops> loops;
+  if (plan.closed_loop) {
+    loops = std::make_unique<msl::model::FixedLoops>(plan.loops, scenario.global.fe_rate_k);
+    loops->set_rate_switches(scenario.switches);
+    scenario.loop = loops->hook();
+  }
+  return msl::model::run(scenario, pins);
+}
+
+// Satellite whose code crosses an epoch boundary at a position of the time line, in old sample periods
+msl::synth::Satellite boundary_satellite(const msl::synth::Config& synth, int prn, double doppler_hz, double position) {
+  msl::synth::Satellite satellite = tests::loop_satellite(prn, 0.0, doppler_hz, 50.0, 0.1 * prn);
+  double chips_per_position = msl::synth::kChipRate * (1.0 + doppler_hz / msl::synth::kL1Hz) / synth.sample_rate_hz;
+  double phase = -chips_per_position * position;
+  satellite.code_phase_chips = phase - 1023.0 * std::floor(phase / 1023.0);
+  return satellite;
+}
+
+// Boundary a quarter of an old sample period before a sample
+double before_sample(const msl::synth::Config& synth, uint64_t sample) {
+  return msl::synth::sample_position(synth, sample) - 0.25;
+}
+
+// Channel on a satellite at its start block, with the code phase taken on the switched time line. A start beyond
+// a switch block is written in the old rate's units, which the switch scales.
+tb::ChannelSetup channel_on(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
+                            uint64_t start_block, uint32_t track) {
+  tb::ChannelSetup setup = tests::channel_for(channel, synth, satellite, start_block, track);
+  double chips_per_position = msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / synth.sample_rate_hz;
+  double chips = satellite.code_phase_chips +
+                 chips_per_position * msl::synth::sample_position(synth, start_block * kSamplesPerBlock);
+  chips -= 1023.0 * std::floor(chips / 1023.0);
+  setup.code_chip = static_cast<uint32_t>(std::floor(chips));
+  setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
+  return setup;
+}
+
+// Current latch while the writer is at `index`: the first that has not yet advanced
+uint64_t current_latch(const msl::model::MeasConfig& meas, uint64_t index) {
+  uint64_t k = 0;
+  while (msl::model::latch_sample(meas, k) + kAdvanceSamples <= index) ++k;
+  return msl::model::latch_sample(meas, k);
+}
+
+void write_constants(tb::Env& env, const SwitchStep& step) {
+  env.axil.write_ok(MSL_RS_RATE_K, step.constants.rate_k);
+  env.axil.write_ok(MSL_RS_RATIO, step.constants.ratio);
+  env.axil.write_ok(kRsIncScale, step.constants.inc_scale);
+  env.axil.write_ok(MSL_RS_PERIOD_INT, step.constants.period_int);
+  env.axil.write_ok(MSL_RS_PERIOD_FRAC, step.constants.period_frac);
+  env.axil.write_ok(MSL_RS_CORE_RATIO, step.core_ratio);
+}
+
+void write_meas(tb::Env& env, const msl::model::MeasConfig& meas) {
+  env.axil.write_ok(MSL_MEAS_PERIOD_INT, meas.period_int);
+  env.axil.write_ok(MSL_MEAS_PERIOD_FRAC, meas.period_frac);
+  env.axil.write_ok(MSL_MEAS_FIRST_LO, static_cast<uint32_t>(meas.first));
+  env.axil.write_ok(MSL_MEAS_FIRST_HI, static_cast<uint32_t>(meas.first >> 32));
+  env.axil.write_ok(MSL_MEAS_CTRL, MSL_MEAS_CTRL_ENABLE_MASK);
+}
+
+// Waits for DONE with the stream running, then checks the dead interval and the completion
+void complete_switch(tb::Env& env, SwitchStep& step, const std::vector<tb::RingReader*>& readers) {
+  tb::Tb& tb = env.tb;
+  std::string where = "switch at block " + std::to_string(step.block) + ": ";
+  uint64_t limit = (step.block + 12) * kSamplesPerBlock;
+  uint32_t control = 0;
+  while (!((control = env.axil.read_ok(MSL_RS_CTRL)) & kRsDone)) {
+    if (env.fe.taken() > limit) tb.fail(where + "no DONE 12 blocks after B, RS_CTRL " + hex(control));
+    env.run_polling(500, readers);
+  }
+  const tb::FeDriver::RateSwitch& seen = env.fe.switches().back();
+  tb.check(seen.done, where + "DONE before the first new sample");
+  tb.check(!(control & (kRsArmed | kRsCancelled)), where + "RS_CTRL " + hex(control));
+  tb.check(seen.strobes == 1 && seen.stray_strobes == 0,
+           where + std::to_string(seen.strobes) + " strobes after the last old sample, " +
+               std::to_string(seen.stray_strobes) + " elsewhere");
+
+  // M against the core edges counted between the two samples, D against the clock the testbench made
+  uint32_t cycles = env.axil.read_ok(kRsCycles);
+  uint32_t dead = env.axil.read_ok(MSL_RS_DEAD);
+  int64_t counted = static_cast<int64_t>(seen.first_new_core - seen.last_old_core);
+  tb.check(std::llabs(static_cast<int64_t>(cycles) - counted) <= 1,
+           where + "RS_CYCLES " + std::to_string(cycles) + ", counted " + std::to_string(counted));
+  double truth = static_cast<double>(seen.first_new_ps - seen.last_old_ps - seen.old_period_ps) /
+                 static_cast<double>(seen.period_ps);
+  double tolerance = 2.0 * std::ldexp(step.core_ratio, -32) + 2.0 / 256;
+  tb.check(std::fabs(dead / 256.0 - truth) <= tolerance,
+           where + "RS_DEAD " + hex(dead) + " is " + std::to_string(dead / 256.0) + " samples, the gap was " +
+               std::to_string(truth));
+  std::printf("switch at block %llu: RS_CYCLES %u (counted %lld), RS_DEAD %.3f samples (truth %.3f)\n",
+              static_cast<unsigned long long>(step.block), cycles, static_cast<long long>(counted), dead / 256.0, truth);
+  step.constants.dead = dead;
+
+  // Host loads and the interrupt
+  uint32_t rate_k = env.axil.read_ok(MSL_FE_RATE_K);
+  tb.check(rate_k == step.constants.rate_k, where + "FE_RATE_K " + hex(rate_k));
+  uint32_t period_int = env.axil.read_ok(MSL_MEAS_PERIOD_INT);
+  uint32_t period_frac = env.axil.read_ok(MSL_MEAS_PERIOD_FRAC);
+  tb.check(period_int == step.constants.period_int && period_frac == step.constants.period_frac,
+           where + "MEAS_PERIOD " + std::to_string(period_int) + " + " + hex(period_frac, 4));
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(irq & kIrqRateSwitch, where + "IRQ_STATUS " + hex(irq));
+  tb.check(tb.top()->irq_o == 1, where + "irq_o low with RATE_SWITCH enabled");
+  env.axil.write_ok(MSL_RS_CTRL, kRsDone);
+  env.axil.write_ok(MSL_IRQ_STATUS, kIrqRateSwitch);
+  tb.run_core_cycles(4);
+  control = env.axil.read_ok(MSL_RS_CTRL);
+  tb.check(control == 0, where + "RS_CTRL after the DONE clear " + hex(control));
+  tb.check(tb.top()->irq_o == 0, where + "irq_o high after the clear");
+}
+
+// Streams a plan through its switches and compares every record with the model run on the reported dead intervals
+void run_switches(tb::Env& env, SwitchPlan& plan) {
+  tb::Tb& tb = env.tb;
+  place_switches(env, plan);
+  std::vector<msl::model::PinSample> pins = tb::pins_from(msl::synth::synthesize(plan.synth, plan.samples));
+
+  // The planned cases must appear on the true dead intervals
+  msl::model::Result truth = run_model(env, plan, pins);
+  if (plan.check_model) plan.check_model(truth);
+
+  // Bring-up and starts
+  env.bring_up();
+  env.clear_status();
+  env.memory.set_backpressure(0.7, 0.7, 0.6);
+  env.axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz));
+  env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+  if (plan.closed_loop) tests::write_loop_registers(env, plan.loops);
+  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+
+  std::vector<msl::model::RecordImage> epoch_images;
+  std::vector<msl::model::RecordImage> meas_images;
+  tb::RingReader epoch_ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
+  epoch_ring.configure(0x12'3456'0000ull, 8);
+  epoch_ring.on_record = [&](const msl::model::RecordImage& image) {
+    epoch_images.push_back(image);
+    tb.progress();
+  };
+  tb::RingReader meas_ring(tb, env.axil, env.memory, MSL_RING_MEAS);
+  meas_ring.configure(0x55'6600'0000ull, 6);
+  meas_ring.on_record = [&](const msl::model::RecordImage& image) { meas_images.push_back(image); };
+  std::vector<tb::RingReader*> readers = {&epoch_ring, &meas_ring};
+  if (plan.meas.enable) write_meas(env, plan.meas);
+
+  for (const tb::ChannelSetup& setup : plan.channels) {
+    uint32_t status = env.start_channel(setup);
+    tb.check(!(status & MSL_CH_STATUS_REFUSED_MASK), "channel " + std::to_string(setup.channel) + " refused");
+  }
+
+  // Each switch: pause mid-block so that the writer's block, and with it B, is exact
+  env.fe.load(pins);
+  env.fe.set_gap_probability(0.0);
+  std::vector<msl::model::RateSwitch> done_switches;
+  for (SwitchStep& step : plan.steps) {
+    env.fe.run_to(step.arm_sample);
+    while (env.fe.taken() < step.arm_sample) env.run_polling(2000, readers);
+    env.run_polling(2000, readers);
+
+    if (plan.meas.enable) {
+      msl::model::MeasConfig meas = msl::model::convert_latches(plan.meas, done_switches);
+      uint64_t expected = current_latch(meas, env.sample_index());
+      uint64_t next = env.axil.read64_ok(MSL_MEAS_NEXT_LO);
+      tb.check(next == expected, "MEAS_NEXT " + std::to_string(next) + " before the switch at block " +
+                                     std::to_string(step.block) + ", expected " + std::to_string(expected));
+    }
+
+    write_constants(env, step);
+    env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+    uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
+    tb.check((control & (kRsArmed | kRsDone | kRsCancelled)) == kRsArmed, "RS_CTRL after ARM " + hex(control));
+    uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
+    tb.check(block == static_cast<uint32_t>(step.block),
+             "RS_BLOCK " + std::to_string(block) + ", expected " + std::to_string(step.block));
+    env.fe.switch_at(step.block * kSamplesPerBlock, period_ps(step.rate), static_cast<uint64_t>(std::llround(step.dead_s * 1e12)));
+    env.fe.run();
+    complete_switch(env, step, readers);
+    done_switches.push_back(step.constants);
+  }
+  env.stream_all(readers);
+  env.run_polling(20000, readers);
+  tb.check(env.fe.stray_strobes() == 0, "fe_rate_switch_o high before any switch");
+
+  // Expected records on the reported dead intervals
+  msl::model::Result result = run_model(env, plan, pins);
+  tb::RecordChecker epochs(tb, "epoch", tb::kEpochFields, 8);
+  tb::RecordChecker measurements(tb, "meas", tb::kMeasFields, 8);
+  uint64_t complete = (pins.size() - 64) / kSamplesPerBlock * kSamplesPerBlock;
+  for (const msl::model::ChannelResult& channel : result.channels) {
+    for (const msl::model::EpochRecord& record : channel.records)
+      epochs.expect(channel.channel, msl::model::encode_epoch_record(record),
+                    record.post_sample + kSamplesPerBlock <= complete);
+    for (const msl::model::MeasRecord& record : channel.meas_records)
+      measurements.expect(channel.channel, msl::model::encode_meas_record(record),
+                          record.sample + kAdvanceSamples + 2 * kSamplesPerBlock <= complete);
+  }
+  for (const msl::model::RecordImage& image : epoch_images) epochs.seen(image);
+  for (const msl::model::RecordImage& image : meas_images) measurements.seen(image);
+  epochs.finish();
+  measurements.finish();
+  tb.check(epochs.matched() > 0, "no epoch record matched");
+  if (plan.meas.enable) tb.check(measurements.matched() > 0, "no measurement record matched");
+  std::printf("%llu epoch and %llu measurement records matched over %zu channels and %zu switches\n",
+              static_cast<unsigned long long>(epochs.matched()), static_cast<unsigned long long>(measurements.matched()),
+              plan.channels.size(), plan.steps.size());
+
+  // Nothing lost, nothing stopped, no loss of lock
+  for (unsigned ring : {MSL_RING_EPOCH, MSL_RING_MEAS}) {
+    uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(ring));
+    tb.check(drops == 0, "RING_DROPS(" + std::to_string(ring) + ") = " + std::to_string(drops));
+  }
+  uint32_t lost = env.axil.read_ok(MSL_FE_LOST);
+  tb.check(lost == 0, "FE_LOST = " + std::to_string(lost));
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(!(irq & (MSL_IRQ_CHAN_STOP_MASK | MSL_IRQ_STREAM_BREAK_MASK | MSL_IRQ_LOSS_OF_LOCK_MASK |
+                    MSL_IRQ_REFUSED_MASK)),
+           "IRQ_STATUS " + hex(irq));
+  uint64_t lol = env.axil.read_ok(MSL_LOOP_LOL_LO) | uint64_t{env.axil.read_ok(MSL_LOOP_LOL_HI)} << 32;
+  tb.check(lol == 0, "LOOP_LOL " + hex(lol, 16));
+  for (const tb::ChannelSetup& setup : plan.channels) {
+    uint32_t status = env.channel_status(setup.channel);
+    tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE,
+             "channel " + std::to_string(setup.channel) + " CH_STATUS " + hex(status));
+  }
+}
+
+// Block of a record's prompt boundary, close enough to sort boundaries into blocks B - 1 and B
+uint64_t boundary_block(const msl::model::EpochRecord& record) {
+  return (record.post_sample - 16) / kSamplesPerBlock;
+}
+
+uint32_t track_word(uint32_t spacing, uint32_t window_ms, uint32_t profile) {
+  return spacing | (window_ms - 1) << MSL_CH_TRACK_INT_LEN_SHIFT | profile << 8;
+}
+
+msl::model::LoopRegisters switch_profiles() {
+  tests::LoopGains one;
+  one.handoff_start_ms = 30;
+  one.count = 10;
+  tests::LoopGains two = one;
+  two.k1 = 8.48;
+  two.k2 = 0.452;
+  two.kf = 1.5;
+  two.assist = true;
+  msl::model::LoopRegisters registers;
+  registers.profiles = {one.profile(), two.profile(), one.profile(), two.profile()};
+  return registers;
+}
+
+// Twelve closed-loop channels switched up, down and up again with dead intervals of 0, 0.3 and 5 us. Doppler
+// stays within 2.3 kHz, because channels on profile 0 at larger positive Doppler lose lock in the model.
+void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s, double hold_s) {
+  tb::Tb& tb = env.tb;
+  SwitchPlan plan;
+  plan.synth.format = msl::synth::Format::kComplex2;
+  plan.synth.sample_rate_hz = low_rate;
+  plan.synth.seed = tb.options().seed + 211;
+  plan.closed_loop = true;
+  plan.loops = switch_profiles();
+
+  // Arm points: lock first, then one switch per hold time. A hold of whole milliseconds in whole blocks at both
+  // rates brings the prompt boundaries back to the same places around every switch block.
+  struct Leg {
+    double rate;
+    double dead_s;
+  };
+  const Leg legs[] = {{high_rate, 0.0}, {low_rate, 0.3e-6}, {high_rate, 5e-6}};
+  uint64_t block = static_cast<uint64_t>(lock_s * low_rate) / kSamplesPerBlock + 4;
+  for (const Leg& leg : legs) {
+    SwitchStep step;
+    step.arm_sample = (block - 4) * kSamplesPerBlock + 512;
+    step.rate = leg.rate;
+    step.dead_s = leg.dead_s;
+    plan.steps.push_back(step);
+    block += static_cast<uint64_t>(std::llround(hold_s * leg.rate / kSamplesPerBlock));
+  }
+  uint64_t sample = (block - 4) * kSamplesPerBlock + 512;
+  plan.samples = sample - 512 + 4 * kSamplesPerBlock;
+  place_switches(env, plan);
+
+  // Six satellites whose boundaries fall near the first switch block: in B - 2, B - 1, the last word of B - 1,
+  // the first sample of B, and B
+  uint64_t first = plan.steps[0].block * kSamplesPerBlock;
+  const int64_t offsets[] = {-1100, -600, -8, 0, 40, 400};
+  const int prns[] = {3, 8, 14, 19, 25, 31};
+  const double dopplers[] = {-2300.0, 1250.0, 420.0, -1730.0, 880.0, -75.0};
+  for (int index = 0; index < 6; index++)
+    plan.synth.satellites.push_back(boundary_satellite(
+        plan.synth, prns[index], dopplers[index], before_sample(plan.synth, first + static_cast<uint64_t>(offsets[index]))));
+  for (int channel = 0; channel < 12; channel++) {
+    const msl::synth::Satellite& satellite = plan.synth.satellites[channel % 6];
+    uint32_t track = track_word(channel < 6 ? 7 : 3, 2 + 2 * (channel / 6), channel / 6 * 2 + channel % 2);
+    plan.channels.push_back(
+        tests::closed_channel(2 * channel + 1, plan.synth, satellite, 2 + channel % 3, track, 0.04, 4.0));
+  }
+
+  // Latches every 10 ms from 5 ms before the first switch
+  plan.meas.enable = true;
+  plan.meas.first = first - static_cast<uint64_t>(0.005 * low_rate);
+  latch_period(low_rate, &plan.meas.period_int, &plan.meas.period_frac);
+
+  plan.check_model = [&](const msl::model::Result& result) {
+    int locked = 0;
+    std::vector<int> before(plan.steps.size(), 0);
+    std::vector<int> after(plan.steps.size(), 0);
+    size_t meas = 0;
+    for (const msl::model::ChannelResult& channel : result.channels) {
+      tb.check(channel.rescales == plan.steps.size(), "channel " + std::to_string(channel.channel) + " rescaled " +
+                                                          std::to_string(channel.rescales) + " times in the model");
+      bool held = true;
+      bool seen = false;
+      for (const msl::model::EpochRecord& record : channel.records) {
+        if (record.post_sample + 2 * kSamplesPerBlock < first) continue;
+        seen = true;
+        held &= record.loop.mode == msl::model::kLoopModePll && record.loop.lock && !record.fields.loss_of_lock;
+        for (size_t index = 0; index < plan.steps.size(); index++) {
+          before[index] += boundary_block(record) + 1 == plan.steps[index].block;
+          after[index] += boundary_block(record) == plan.steps[index].block;
+        }
+      }
+      locked += seen && held;
+      meas += channel.meas_records.size();
+    }
+    std::printf("model: %d of 12 channels hold PLL lock from before the first switch on, %zu measurement records\n",
+                locked, meas);
+    for (size_t index = 0; index < plan.steps.size(); index++)
+      std::printf("switch %zu at block %llu: %d boundaries in B - 1, %d in B\n", index,
+                  static_cast<unsigned long long>(plan.steps[index].block), before[index], after[index]);
+    if (locked != 12) tb.fail("the model loses PLL lock, so the plan does not test a switch under lock");
+    if (before[0] < 3 || after[0] < 3) tb.fail("fewer than three boundaries in blocks B - 1 and B of the first switch");
+    if (meas < 12 * 3) tb.fail("fewer than three latches with records");
+  };
+  run_switches(env, plan);
+}
+
+}  // namespace
+
+// 16 and 32 MHz with the core at 50 MHz, 1.56 times the fast sample clock
+MSL_TEST(rs_switch, 62500, 20000) { switch_test(env, 16e6, 32e6, 0.055, 0.008); }
+
+// The same at 450 MHz, where M is about 28 cycles for 16 MHz
+MSL_TEST(rs_switch_450, 62500, 2222) { switch_test(env, 16e6, 32e6, 0.055, 0.016); }
+
+// Prompt boundaries around B of one 16 -> 32 MHz switch with 5 us dead time, open loop
+MSL_TEST(rs_carried, 62500, 20000) {
+  tb::Tb& tb = env.tb;
+  SwitchPlan plan;
+  plan.synth.format = msl::synth::Format::kComplex2;
+  plan.synth.sample_rate_hz = 16e6;
+  plan.synth.seed = tb.options().seed + 212;
+  SwitchStep step;
+  step.arm_sample = 40 * kSamplesPerBlock + 300;
+  step.rate = 32e6;
+  step.dead_s = 5e-6;
+  plan.steps.push_back(step);
+  place_switches(env, plan);
+  uint64_t block = plan.steps[0].block;
+  uint64_t first = block * kSamplesPerBlock;
+  plan.samples = first + static_cast<size_t>(0.008 * 32e6);
+
+  // Boundaries in the word before the last of B - 1, at the first, middle and last sample of the last word, at the
+  // first samples of B, and one half way through the dead interval (80 old sample periods long)
+  const int prns[] = {2, 7, 12, 17, 23, 27, 30};
+  const double positions[] = {before_sample(plan.synth, first - 17), before_sample(plan.synth, first - 16),
+                              before_sample(plan.synth, first - 8),  before_sample(plan.synth, first - 1),
+                              before_sample(plan.synth, first),      before_sample(plan.synth, first + 3),
+                              static_cast<double>(first) + 40.0};
+  for (int index = 0; index < 7; index++) {
+    msl::synth::Satellite satellite = boundary_satellite(plan.synth, prns[index], 500.0 * index - 1500.0, positions[index]);
+    plan.synth.satellites.push_back(satellite);
+    plan.channels.push_back(channel_on(4 * index, plan.synth, satellite, block - 3, index % 8));
+  }
+
+  // A start at B and one two blocks after it
+  plan.channels.push_back(channel_on(40, plan.synth, plan.synth.satellites[2], block, 5));
+  plan.channels.push_back(channel_on(41, plan.synth, plan.synth.satellites[4], block + 2, 6));
+  for (tb::ChannelSetup& setup : plan.channels) setup.open_loop = true;
+
+  plan.check_model = [&](const msl::model::Result& result) {
+    int carried = 0;
+    int dead = 0;
+    for (const msl::model::ChannelResult& channel : result.channels) {
+      carried += channel.carried_rescales;
+      dead += channel.dead_boundaries;
+      tb.check(channel.rescales == 1, "channel " + std::to_string(channel.channel) + " not rescaled in the model");
+      tb.check(channel.records.size() >= 6, "channel " + std::to_string(channel.channel) + " has few records");
+    }
+    std::printf("model: %d rescales with a carried rate copy, %d boundaries inside the dead interval\n", carried, dead);
+    if (carried < 3 || dead < 1) tb.fail("the placement misses the carried copy or the dead-interval boundary");
+  };
+  run_switches(env, plan);
+}
+
+// Register reset values, access rules, ARM while armed, refused starts, and a cancel by stream break
+MSL_TEST(rs_regs, 62500, 20000) {
+  tb::Tb& tb = env.tb;
+  env.bring_up();
+  env.clear_status();
+
+  const uint32_t registers[] = {MSL_RS_CTRL,       MSL_RS_RATE_K,  MSL_RS_RATIO, MSL_RS_PERIOD_INT,
+                                MSL_RS_PERIOD_FRAC, MSL_RS_CORE_RATIO, MSL_RS_BLOCK, MSL_RS_DEAD,
+                                kRsIncScale,       kRsCycles};
+  for (uint32_t address : registers) {
+    uint32_t response = 0;
+    uint32_t value = env.axil.read32(address, &response);
+    tb.check(response == 0 && value == 0, "reset value of " + hex(address, 4) + ": " + hex(value) + " resp " +
+                                              std::to_string(response));
+  }
+
+  // Holes answer SLVERR with zero data
+  for (uint32_t address = 0x00C0; address <= 0x00FC; address += 4) {
+    if (std::find(std::begin(registers), std::end(registers), address) != std::end(registers)) continue;
+    uint32_t response = 0;
+    uint32_t value = env.axil.read32(address, &response);
+    tb.check(response == 2 && value == 0, "hole " + hex(address, 4) + " read " + hex(value) + " resp " +
+                                              std::to_string(response));
+    response = env.axil.write32(address, 0xFFFFFFFF);
+    tb.check(response == 2, "hole " + hex(address, 4) + " write resp " + std::to_string(response));
+  }
+
+  // Read-write registers keep what is written, RO ones refuse writes
+  struct Field {
+    uint32_t address;
+    uint32_t mask;
+  };
+  const Field writable[] = {{MSL_RS_RATE_K, 0xFFFFFFFF}, {MSL_RS_RATIO, 0xFFFFFFFF},      {MSL_RS_PERIOD_INT, 0xFFFFFFFF},
+                            {MSL_RS_PERIOD_FRAC, 0xFFFF}, {MSL_RS_CORE_RATIO, 0xFFFFFFFF}, {kRsIncScale, 0xFFFFFFFF}};
+  for (const Field& field : writable) {
+    for (uint32_t pattern : {0xA5A5A5A5u, 0x5A5A5A5Au}) {
+      env.axil.write_ok(field.address, pattern);
+      uint32_t value = env.axil.read_ok(field.address);
+      tb.check(value == (pattern & field.mask), hex(field.address, 4) + " reads " + hex(value) + " after " + hex(pattern));
+    }
+  }
+  for (uint32_t address : {MSL_RS_BLOCK, MSL_RS_DEAD, kRsCycles}) {
+    uint32_t response = env.axil.write32(address, 0x1234);
+    tb.check(response == 2, "RO " + hex(address, 4) + " write resp " + std::to_string(response));
+    tb.check(env.axil.read_ok(address) == 0, "RO " + hex(address, 4) + " changed by a write");
+  }
+  env.axil.write_ok(MSL_RS_CTRL, kRsDone | kRsCancelled | kRsArmed);
+  tb.check(env.axil.read_ok(MSL_RS_CTRL) == 0, "RS_CTRL W1C and RO bits set by a write");
+
+  // Arm with the stream paused mid-block 5: B is 9, and a second ARM is refused
+  msl::synth::Config synth;
+  synth.sample_rate_hz = 16e6;
+  synth.seed = tb.options().seed + 213;
+  env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  env.fe.load(tb::pins_from(msl::synth::synthesize(synth, 40 * kSamplesPerBlock)));
+  env.fe.run_to(5 * kSamplesPerBlock + 400);
+  while (env.fe.taken() < 5 * kSamplesPerBlock + 400) tb.run_core_cycles(500);
+  tb.run_core_cycles(2000);
+  env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+  uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
+  tb.check(control == kRsArmed, "RS_CTRL after ARM " + hex(control));
+  tb.check(env.axil.read_ok(MSL_RS_BLOCK) == 9, "RS_BLOCK after ARM at block 5");
+  uint32_t response = env.axil.write32(MSL_RS_CTRL, kRsArm);
+  tb.check(response == 2, "ARM while ARMED answered " + std::to_string(response));
+  tb.check(env.axil.read_ok(MSL_RS_CTRL) == kRsArmed, "RS_CTRL changed by a refused ARM");
+
+  // Starts are refused while armed
+  tb::ChannelSetup setup;
+  setup.channel = 6;
+  setup.seeds = msl::model::ca_seeds(6);
+  setup.start_block = 7;
+  setup.code_freq = msl::synth::code_freq_word(0.0);
+  uint32_t status = env.start_channel(setup);
+  tb.check((status & MSL_CH_STATUS_REFUSED_MASK) && (status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE,
+           "start while ARMED gave CH_STATUS " + hex(status));
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(irq & MSL_IRQ_REFUSED_MASK, "IRQ_STATUS.REFUSED not set by the refused start: " + hex(irq));
+
+  // A front-end reset cancels: no strobe, no DONE, no interrupt
+  tb.set_fe_reset(true);
+  tb.run_fe_cycles(3);
+  tb.set_fe_reset(false);
+  env.wait_fifo_ready();
+  control = env.axil.read_ok(MSL_RS_CTRL);
+  tb.check(control == kRsCancelled, "RS_CTRL after a front-end reset while ARMED " + hex(control));
+  env.fe.run();
+  while (!env.fe.exhausted()) tb.run_core_cycles(2000);
+  tb.check(env.fe.stray_strobes() == 0, "fe_rate_switch_o after a cancelled switch");
+  irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(!(irq & kIrqRateSwitch) && tb.top()->irq_o == 0, "RATE_SWITCH after a cancel: IRQ_STATUS " + hex(irq));
+  env.axil.write_ok(MSL_RS_CTRL, kRsCancelled);
+  tb.check(env.axil.read_ok(MSL_RS_CTRL) == 0, "CANCELLED survives W1C");
+}
+
+namespace {
+
+enum class ResetKind { kCore, kFrontEnd };
+
+// One reset during a switch, armed at block 20 so that B is 24, either before or after the strobe
+void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
+  tb::Tb& tb = env.tb;
+  std::string where = std::string(kind == ResetKind::kCore ? "core" : "front-end") + " reset " +
+                      (after_strobe ? "in the dead interval" : "after ARM");
+  std::printf("%s\n", where.c_str());
+  tb.fe_clock().period_ps = 62500;
+
+  SwitchPlan plan;
+  plan.synth.sample_rate_hz = 16e6;
+  plan.synth.seed = tb.options().seed + 214;
+  plan.synth.satellites = {tests::loop_satellite(9, 100.0, 800.0, 47.0)};
+  SwitchStep step;
+  step.arm_sample = 20 * kSamplesPerBlock + 500;
+  step.rate = 32e6;
+  step.dead_s = 5e-6;
+  plan.steps.push_back(step);
+  place_switches(env, plan);
+  plan.samples = 48 * kSamplesPerBlock;
+  std::vector<msl::model::PinSample> pins = tb::pins_from(msl::synth::synthesize(plan.synth, plan.samples));
+
+  env.bring_up();
+  env.clear_status();
+  env.axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(16e6));
+  env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  for (int channel : {12, 50}) {
+    tb::ChannelSetup setup = tests::channel_for(channel, plan.synth, plan.synth.satellites[0], 2, 7);
+    env.start_channel(setup);
+  }
+  env.fe.load(pins);
+  env.fe.set_gap_probability(0.0);
+  env.fe.run_to(step.arm_sample);
+  while (env.fe.taken() < step.arm_sample) tb.run_core_cycles(500);
+  tb.run_core_cycles(2000);
+  write_constants(env, plan.steps[0]);
+  env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+  tb.check(env.axil.read_ok(MSL_RS_BLOCK) == 24, where + ": RS_BLOCK");
+
+  // The front end switches only once it has seen the strobe
+  if (after_strobe) {
+    env.fe.switch_at(plan.steps[0].block * kSamplesPerBlock, period_ps(32e6), 5000000);
+    env.fe.run();
+    while (env.fe.switches().back().strobes == 0) {
+      if (env.fe.taken() > 26 * kSamplesPerBlock) tb.fail(where + ": no strobe after sample 1,024 B - 1");
+      tb.run_core_cycles(8);
+    }
+    tb.run_core_cycles(10 + tb.rng().below(40));
+  } else {
+    tb.run_core_cycles(1 + tb.rng().below(6));
+  }
+
+  // Reset at a random phase, a read of RS_CTRL in the first cycle after the release
+  bool released = false;
+  uint64_t first_cycles = env.reset_monitor.first_cycles_checked();
+  uint64_t at = tb.now_ps() + 1 + tb.rng().below(tb.core_clock().period_ps);
+  uint64_t length = kind == ResetKind::kCore ? kCoreResetPs : 3 * 62500;
+  tb.at(at, [&] {
+    if (kind == ResetKind::kCore) tb.set_core_reset(true); else tb.set_fe_reset(true);
+  });
+  tb.at(at + length, [&] {
+    if (kind == ResetKind::kCore) tb.set_core_reset(false); else tb.set_fe_reset(false);
+    env.axil.issue_read(MSL_RS_CTRL);
+    released = true;
+  });
+  tb.run_until([&] { return released; }, 100000, where + " release");
+  const tb::AxilAccess& access = env.axil.wait();
+  uint32_t expected = kind == ResetKind::kCore ? 0 : kRsCancelled;
+  bool answer = kind == ResetKind::kCore ? access.read_data == 0
+                                         : access.read_data == kRsArmed || access.read_data == kRsCancelled;
+  tb.check(access.response == 0 && answer,
+           where + ": RS_CTRL at the release " + hex(access.read_data) + " resp " + std::to_string(access.response));
+  if (kind == ResetKind::kCore)
+    tb.check(env.reset_monitor.first_cycles_checked() == first_cycles + 1, where + ": first cycle after reset not seen");
+  env.wait_fifo_ready();
+  uint32_t settled = env.axil.read_ok(MSL_RS_CTRL);
+  tb.check(settled == expected, where + ": RS_CTRL after the reset " + hex(settled));
+
+  // Nothing completes afterwards
+  env.fe.run();
+  while (!env.fe.exhausted()) tb.run_core_cycles(2000);
+  tb.run_core_cycles(4000);
+  uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
+  tb.check(control == expected, where + ": RS_CTRL at the end " + hex(control));
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(!(irq & kIrqRateSwitch), where + ": IRQ_STATUS " + hex(irq));
+  if (kind == ResetKind::kCore) {
+    for (uint32_t address : {MSL_RS_RATE_K, MSL_RS_RATIO, MSL_RS_BLOCK, MSL_RS_DEAD, kRsCycles}) {
+      uint32_t value = env.axil.read_ok(address);
+      tb.check(value == 0, where + ": " + hex(address, 4) + " reads " + hex(value) + " after the core reset");
+    }
+    uint32_t rate_k = env.axil.read_ok(MSL_FE_RATE_K);
+    tb.check(rate_k == msl::model::kFeRateKReset, where + ": FE_RATE_K " + hex(rate_k));
+  } else {
+    tb.check(irq & MSL_IRQ_STREAM_BREAK_MASK, where + ": no stream break");
+    for (int channel : {12, 50}) {
+      uint32_t status = env.channel_status(channel);
+      uint32_t cause = (status & MSL_CH_STATUS_CAUSE_MASK) >> MSL_CH_STATUS_CAUSE_SHIFT;
+      tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE && cause == msl::model::kCauseStreamBreak,
+               where + ": channel " + std::to_string(channel) + " CH_STATUS " + hex(status));
+    }
+  }
+  if (!after_strobe) tb.check(env.fe.stray_strobes() == 0, where + ": strobe after the switch was cancelled");
+}
+
+}  // namespace
+
+MSL_TEST(rs_resets, 62500, 20000) {
+  reset_case(env, ResetKind::kCore, false);
+  reset_case(env, ResetKind::kFrontEnd, false);
+  reset_case(env, ResetKind::kCore, true);
+  reset_case(env, ResetKind::kFrontEnd, true);
+}
+
+// A switch armed in an off interval waits for the wake, and the next off interval waits for the rescale
+MSL_TEST(rs_off, 62500, 20000) {
+  tb::Tb& tb = env.tb;
+  msl::synth::Config synth;
+  synth.sample_rate_hz = 16e6;
+  synth.seed = tb.options().seed + 215;
+  synth.satellites = {tests::loop_satellite(4, 300.0, -900.0, 48.0), tests::loop_satellite(21, 40.0, 1700.0, 48.0)};
+  size_t samples = 160 * kSamplesPerBlock;
+  env.fe.load(tb::pins_from(msl::synth::synthesize(synth, samples)));
+
+  env.bring_up();
+  env.clear_status();
+  env.axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(16e6));
+  env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  for (int index = 0; index < 2; index++)
+    env.start_channel(tests::channel_for(10 + index, synth, synth.satellites[index], 2, 7));
+
+  // On 10 blocks from block 8, off 20, wake 2; on again for 2 blocks after the wake
+  env.fe.set_gap_probability(0.0);
+  env.fe.run_to(8 * kSamplesPerBlock + 500);
+  while (env.fe.taken() < 8 * kSamplesPerBlock + 500) tb.run_core_cycles(500);
+  tb.run_core_cycles(2000);
+  env.axil.write_ok(MSL_PWR_ON_BLOCKS, 10);
+  env.axil.write_ok(MSL_PWR_OFF_BLOCKS, 20);
+  env.axil.write_ok(kPwrWakeBlocks, 2);
+  env.axil.write_ok(MSL_PWR_CTRL, kPwrDutyEnable);
+  env.fe.run();
+  while (env.axil.read_ok(MSL_PWR_STATUS) != kPwrStateOff) {
+    if (env.fe.taken() > 40 * kSamplesPerBlock) tb.fail("the sequencer never reached OFF");
+    tb.run_core_cycles(500);
+  }
+  uint32_t wake_block = env.axil.read_ok(kPwrWakeBlock);
+  uint64_t on_block = wake_block - 2;
+  tb.check(wake_block == 18 + 20 + 2, "PWR_WAKE_BLOCK " + std::to_string(wake_block));
+  env.axil.write_ok(MSL_PWR_ON_BLOCKS, 2);
+
+  // Arm in OFF: nothing moves until the sequencer is back in ON
+  SwitchPlan plan;
+  plan.synth = synth;
+  SwitchStep step;
+  step.arm_sample = on_block * kSamplesPerBlock + 512;
+  step.rate = 32e6;
+  step.dead_s = 0.3e-6;
+  plan.steps.push_back(step);
+  place_switches(env, plan);
+  write_constants(env, plan.steps[0]);
+  env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+  uint64_t seen_on = 0;
+  while (true) {
+    uint32_t state = env.axil.read_ok(MSL_PWR_STATUS);
+    uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
+    if (state == kPwrStateOn) {
+      seen_on = env.sample_index() / kSamplesPerBlock;
+      if (block) break;
+    } else {
+      tb.check(block == 0, "RS_BLOCK " + std::to_string(block) + " decided in power state " + std::to_string(state));
+    }
+    if (env.fe.taken() > (on_block + 6) * kSamplesPerBlock) tb.fail("no switch block after the wake");
+    tb.run_core_cycles(200);
+  }
+
+  // B follows from the writer block at the return to ON; the stream is regenerated on that time line
+  uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
+  tb.check(block >= wake_block && block >= seen_on + 4 && block <= seen_on + 5,
+           "RS_BLOCK " + std::to_string(block) + " with the sequencer back in ON at block " + std::to_string(seen_on));
+  for (int channel : {10, 11}) {
+    uint32_t status = env.channel_status(channel);
+    tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE,
+             "channel " + std::to_string(channel) + " not awake when B is decided: " + hex(status));
+  }
+  synth.rate_changes = {{uint64_t{block} * kSamplesPerBlock, 32e6, 0.3e-6}};
+  if (env.fe.taken() >= uint64_t{block} * kSamplesPerBlock) tb.fail("the stream passed B before it was read");
+  env.fe.replace(tb::pins_from(msl::synth::synthesize(synth, samples)));
+  env.fe.switch_at(uint64_t{block} * kSamplesPerBlock, period_ps(32e6), 300000);
+  plan.steps[0].block = block;
+  plan.steps[0].constants.block = block;
+
+  // The candidate block (W + 2) comes while ARMED, so the off interval is postponed past the completion
+  complete_switch(env, plan.steps[0], {});
+  uint64_t done_block = env.sample_index() / kSamplesPerBlock;
+  while (env.axil.read_ok(MSL_PWR_STATUS) == kPwrStateOn) {
+    if (env.fe.exhausted()) tb.fail("no second off interval");
+    tb.run_core_cycles(500);
+  }
+  uint32_t off_block = env.axil.read_ok(kPwrOffBlock);
+  tb.check(off_block > wake_block + 2 && off_block + 1 >= done_block && off_block <= done_block + 1,
+           "second off interval at block " + std::to_string(off_block) + ", switch done at block " +
+               std::to_string(done_block) + ", candidate " + std::to_string(wake_block + 2));
+  env.axil.write_ok(MSL_PWR_CTRL, 0);
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(!(irq & (MSL_IRQ_CHAN_STOP_MASK | MSL_IRQ_STREAM_BREAK_MASK)), "IRQ_STATUS " + hex(irq));
+}
