@@ -236,6 +236,10 @@ compared with the model once every D is known.
        the strobe, with a read of ``RS_CTRL`` at the release. A core reset
        leaves no trace, a front-end reset sets ``CANCELLED`` and stops the
        channels, and nothing completes afterwards
+   * - ``rs_clock``
+     - the driver's clock switch alone, with no switch armed: first new edge
+       one old period plus the dead time after the last old sample, the new
+       period after it, no lost sample and no strobe
    * - ``rs_regs``
      - reset values, read-write and read-only registers, holes, ``ARM`` while
        ``ARMED`` (SLVERR), a start refused while armed, a cancel by a

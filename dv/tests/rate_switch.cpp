@@ -453,12 +453,13 @@ MSL_TEST(rs_carried, 62500, 20000) {
   uint64_t first = block * kSamplesPerBlock;
   plan.samples = first + static_cast<size_t>(0.008 * 32e6);
 
-  // Boundaries in the word before the last of B - 1, at the first, middle and last sample of the last word, at the
-  // first samples of B, and one half way through the dead interval (80 old sample periods long)
+  // Boundaries in the word before the last of B - 1, at the first, middle and last sample of the last word, on the
+  // first sample of B from the last old sample, at the fourth sample of B, and half way through the dead interval
+  // (80 old sample periods long)
   const int prns[] = {2, 7, 12, 17, 23, 27, 30};
   const double positions[] = {before_sample(plan.synth, first - 17), before_sample(plan.synth, first - 16),
                               before_sample(plan.synth, first - 8),  before_sample(plan.synth, first - 1),
-                              before_sample(plan.synth, first),      before_sample(plan.synth, first + 3),
+                              static_cast<double>(first) - 0.25,     before_sample(plan.synth, first + 3),
                               static_cast<double>(first) + 40.0};
   for (int index = 0; index < 7; index++) {
     msl::synth::Satellite satellite = boundary_satellite(plan.synth, prns[index], 500.0 * index - 1500.0, positions[index]);
@@ -791,4 +792,46 @@ MSL_TEST(rs_off, 62500, 20000) {
   env.axil.write_ok(MSL_PWR_CTRL, 0);
   uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
   tb.check(!(irq & (MSL_IRQ_CHAN_STOP_MASK | MSL_IRQ_STREAM_BREAK_MASK)), "IRQ_STATUS " + hex(irq));
+}
+
+// The driver's clock switch alone, with no switch armed: edges at the planned times, no sample lost, no strobe
+MSL_TEST(rs_clock, 62500, 20000) {
+  tb::Tb& tb = env.tb;
+  msl::synth::Config synth;
+  synth.sample_rate_hz = 16e6;
+  synth.seed = tb.options().seed + 216;
+  env.bring_up();
+  env.clear_status();
+  env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+  env.fe.load(tb::pins_from(msl::synth::synthesize(synth, 40 * kSamplesPerBlock)));
+  env.fe.set_gap_probability(0.1);
+
+  struct Change {
+    uint64_t block;
+    uint64_t period_ps;
+    uint64_t dead_ps;
+  };
+  const Change changes[] = {{10, 31250, 0}, {20, 62500, 5000000}, {30, 31250, 300000}};
+  env.fe.run();
+  for (const Change& change : changes) {
+    uint64_t old_period = tb.fe_clock().period_ps;
+    env.fe.switch_at(change.block * kSamplesPerBlock, change.period_ps, change.dead_ps);
+    while (!env.fe.switches().back().done) tb.run_core_cycles(100);
+    const tb::FeDriver::RateSwitch& seen = env.fe.switches().back();
+    tb.check(seen.first_new_ps - seen.last_old_ps == old_period + change.dead_ps,
+             "block " + std::to_string(change.block) + ": first new sample " +
+                 std::to_string(seen.first_new_ps - seen.last_old_ps) + " ps after the last old one");
+    uint64_t rises = tb.fe_cycles();
+    uint64_t start = tb.now_ps();
+    tb.run_fe_cycles(4);
+    tb.check(tb.now_ps() - start <= 4 * change.period_ps && tb.now_ps() - start > 3 * change.period_ps &&
+                 tb.fe_cycles() == rises + 4,
+             "block " + std::to_string(change.block) + ": period after the switch");
+    tb.check(seen.strobes == 0 && seen.stray_strobes == 0, "fe_rate_switch_o with no switch armed");
+  }
+  env.stream_all({});
+  uint32_t lost = env.axil.read_ok(MSL_FE_LOST);
+  tb.check(lost == 0, "FE_LOST = " + std::to_string(lost));
+  uint32_t status = env.axil.read_ok(MSL_FE_STATUS);
+  tb.check(!(status & MSL_FE_STATUS_STREAM_BREAK_MASK), "FE_STATUS " + hex(status));
 }
