@@ -342,8 +342,9 @@ msl::model::LoopRegisters switch_profiles() {
   return registers;
 }
 
-// Twelve closed-loop channels switched up, down and up again with dead intervals of 0, 0.3 and 5 us. Doppler
-// stays within 2.3 kHz, because channels on profile 0 at larger positive Doppler lose lock in the model.
+// Twelve closed-loop channels switched up, down and up again with dead intervals of 0, 0.3 and 5 us. Positive
+// Doppler stays below 1.3 kHz, because channels on profile 0 lost lock in the model at 1.9 kHz and above on these
+// samples.
 void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s, double hold_s) {
   tb::Tb& tb = env.tb;
   SwitchPlan plan;
