@@ -225,7 +225,8 @@ compared with the model once every D is known.
      - open-loop channels with prompt boundaries in the word before the last of
        block B - 1, at the first, middle and last sample of the last word (the
        carried rate copy is scaled), at the first samples of B, and inside a
-       5 µs dead interval, plus starts at B and at B + 2
+       5 µs dead interval, plus starts at B and at B + 2, with the core at
+       200 MHz so that the check of ``RS_DEAD`` is tighter than one sample
    * - ``rs_off``
      - a switch armed in an off interval decides B only when the sequencer is
        back in ON with every channel awake, and the candidate block that falls

@@ -437,8 +437,9 @@ MSL_TEST(rs_switch, 62500, 20000) { switch_test(env, 16e6, 32e6, 0.055, 0.008); 
 // The same at 450 MHz, where M is about 28 cycles for 16 MHz
 MSL_TEST(rs_switch_450, 62500, 2222) { switch_test(env, 16e6, 32e6, 0.055, 0.016); }
 
-// Prompt boundaries around B of one 16 -> 32 MHz switch with 5 us dead time, open loop
-MSL_TEST(rs_carried, 62500, 20000) {
+// Prompt boundaries around B of one 16 -> 32 MHz switch with 5 us dead time, open loop. The core runs at 200 MHz,
+// so the check of RS_DEAD is tighter than one new sample.
+MSL_TEST(rs_carried, 62500, 5000) {
   tb::Tb& tb = env.tb;
   SwitchPlan plan;
   plan.synth.format = msl::synth::Format::kComplex2;
