@@ -57,6 +57,8 @@ class FeDriver : public Agent {
     uint64_t first_new_core = 0;
     int strobes = 0;        // fe_rate_switch_o cycles seen in the cycle after sample first - 1
     int stray_strobes = 0;  // and anywhere else
+    uint64_t last_old_edge = 0;  // sample-clock edge numbers of the last old sample and of the last strobe seen
+    uint64_t strobe_edge = 0;
     bool done = false;
   };
   void switch_at(uint64_t first, uint64_t period_ps, uint64_t dead_ps) {
@@ -80,6 +82,7 @@ class FeDriver : public Agent {
 
     // Strobe in the cycle after the last old sample only
     if (tb.top()->fe_rate_switch_o) {
+      if (!switches_.empty()) switches_.back().strobe_edge = tb.fe_cycles();
       if (stage_ == kStrobe)
         switches_.back().strobes++;
       else if (!switches_.empty())
@@ -100,6 +103,7 @@ class FeDriver : public Agent {
       RateSwitch& change = switches_.back();
       change.last_old_ps = tb.now_ps();
       change.last_old_core = tb.core_cycles();
+      change.last_old_edge = tb.fe_cycles();
       change.old_period_ps = tb.fe_clock().period_ps;
       stage_ = kStrobe;
     }

@@ -168,8 +168,10 @@ void complete_switch(tb::Env& env, SwitchStep& step, const std::vector<tb::RingR
   tb.check(seen.done, where + "DONE before the first new sample");
   tb.check(!(control & (kRsArmed | kRsCancelled)), where + "RS_CTRL " + hex(control));
   tb.check(seen.strobes == 1 && seen.stray_strobes == 0,
-           where + std::to_string(seen.strobes) + " strobes after the last old sample, " +
-               std::to_string(seen.stray_strobes) + " elsewhere");
+           where + std::to_string(seen.strobes) + " strobes in the cycle after the last old sample, " +
+               std::to_string(seen.stray_strobes) + " elsewhere, the last one ending " +
+               std::to_string(static_cast<int64_t>(seen.strobe_edge - seen.last_old_edge)) +
+               " sample-clock edges after the one that took sample 1,024 B - 1");
 
   // M against the core edges counted between the two samples, D against the clock the testbench made
   uint32_t cycles = env.axil.read_ok(kRsCycles);
