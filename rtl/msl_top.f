@@ -13,6 +13,11 @@ rtl/fe/msl_fe_stats.sv
 rtl/fe/msl_stream_monitor.sv
 rtl/ring/msl_sample_ring.sv
 rtl/sched/msl_sched_pick.sv
+rtl/sched/msl_sched_prop_pkg.sv
+rtl/sched/msl_sched_prop_delay.sv
+rtl/sched/msl_sched_prop_mul.sv
+rtl/sched/msl_sched_prop_div.sv
+rtl/sched/msl_sched_prop.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv
@@ -38,6 +43,7 @@ rtl/data/msl_data_pkg.sv
 rtl/data/msl_data_regs.sv
 rtl/data/msl_data_step.sv
 rtl/data/msl_data.sv
+rtl/meas/msl_meas_wake.sv
 rtl/meas/msl_meas.sv
 rtl/acq/msl_acq_pkg.sv
 rtl/acq/msl_acq_regs.sv
@@ -61,4 +67,8 @@ rtl/host/msl_host_regs.sv
 rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
+rtl/pwr/msl_pwr_pkg.sv
+rtl/pwr/msl_pwr_regs.sv
+rtl/pwr/msl_pwr_seq.sv
+rtl/pwr/msl_pwr.sv
 rtl/msl_top.sv

@@ -10,21 +10,6 @@ namespace {
 using msl::model::kSamplesPerBlock;
 using tb::hex;
 
-// Registers of the rate switch and power control that include/msl_regs.h does not name yet
-constexpr uint32_t kRsIncScale = 0x00E0u;
-constexpr uint32_t kRsCycles = 0x00E4u;
-constexpr uint32_t kRsArm = 1u << 0;
-constexpr uint32_t kRsArmed = 1u << 1;
-constexpr uint32_t kRsDone = 1u << 2;
-constexpr uint32_t kRsCancelled = 1u << 3;
-constexpr uint32_t kIrqRateSwitch = 1u << 11;
-constexpr uint32_t kPwrDutyEnable = 1u << 0;
-constexpr uint32_t kPwrWakeBlocks = 0x0510u;
-constexpr uint32_t kPwrOffBlock = 0x0518u;
-constexpr uint32_t kPwrWakeBlock = 0x051Cu;
-constexpr uint32_t kPwrStateOn = 0;
-constexpr uint32_t kPwrStateOff = 2;
-
 constexpr uint64_t kAdvanceSamples = 67584;
 constexpr double kLatchSeconds = 0.01;
 constexpr uint64_t kCoreResetPs = 150000;
@@ -140,7 +125,7 @@ uint64_t current_latch(const msl::model::MeasConfig& meas, uint64_t index) {
 void write_constants(tb::Env& env, const SwitchStep& step) {
   env.axil.write_ok(MSL_RS_RATE_K, step.constants.rate_k);
   env.axil.write_ok(MSL_RS_RATIO, step.constants.ratio);
-  env.axil.write_ok(kRsIncScale, step.constants.inc_scale);
+  env.axil.write_ok(MSL_RS_INC_SCALE, step.constants.inc_scale);
   env.axil.write_ok(MSL_RS_PERIOD_INT, step.constants.period_int);
   env.axil.write_ok(MSL_RS_PERIOD_FRAC, step.constants.period_frac);
   env.axil.write_ok(MSL_RS_CORE_RATIO, step.core_ratio);
@@ -160,13 +145,13 @@ void complete_switch(tb::Env& env, SwitchStep& step, const std::vector<tb::RingR
   std::string where = "switch at block " + std::to_string(step.block) + ": ";
   uint64_t limit = (step.block + 12) * kSamplesPerBlock;
   uint32_t control = 0;
-  while (!((control = env.axil.read_ok(MSL_RS_CTRL)) & kRsDone)) {
+  while (!((control = env.axil.read_ok(MSL_RS_CTRL)) & MSL_RS_CTRL_DONE_MASK)) {
     if (env.fe.taken() > limit) tb.fail(where + "no DONE 12 blocks after B, RS_CTRL " + hex(control));
     env.run_polling(500, readers);
   }
   const tb::FeDriver::RateSwitch& seen = env.fe.switches().back();
   tb.check(seen.done, where + "DONE before the first new sample");
-  tb.check(!(control & (kRsArmed | kRsCancelled)), where + "RS_CTRL " + hex(control));
+  tb.check(!(control & (MSL_RS_CTRL_ARMED_MASK | MSL_RS_CTRL_CANCELLED_MASK)), where + "RS_CTRL " + hex(control));
   tb.check(seen.strobes == 1 && seen.stray_strobes == 0,
            where + std::to_string(seen.strobes) + " strobes in the cycle after the last old sample, " +
                std::to_string(seen.stray_strobes) + " elsewhere, the last one ending " +
@@ -174,7 +159,7 @@ void complete_switch(tb::Env& env, SwitchStep& step, const std::vector<tb::RingR
                " sample-clock edges after the one that took sample 1,024 B - 1");
 
   // M against the core edges counted between the two samples, D against the clock the testbench made
-  uint32_t cycles = env.axil.read_ok(kRsCycles);
+  uint32_t cycles = env.axil.read_ok(MSL_RS_CYCLES);
   uint32_t dead = env.axil.read_ok(MSL_RS_DEAD);
   int64_t counted = static_cast<int64_t>(seen.first_new_core - seen.last_old_core);
   tb.check(std::llabs(static_cast<int64_t>(cycles) - counted) <= 1,
@@ -197,10 +182,10 @@ void complete_switch(tb::Env& env, SwitchStep& step, const std::vector<tb::RingR
   tb.check(period_int == step.constants.period_int && period_frac == step.constants.period_frac,
            where + "MEAS_PERIOD " + std::to_string(period_int) + " + " + hex(period_frac, 4));
   uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
-  tb.check(irq & kIrqRateSwitch, where + "IRQ_STATUS " + hex(irq));
+  tb.check(irq & MSL_IRQ_RATE_SWITCH_MASK, where + "IRQ_STATUS " + hex(irq));
   tb.check(tb.top()->irq_o == 1, where + "irq_o low with RATE_SWITCH enabled");
-  env.axil.write_ok(MSL_RS_CTRL, kRsDone);
-  env.axil.write_ok(MSL_IRQ_STATUS, kIrqRateSwitch);
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK);
+  env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK);
   tb.run_core_cycles(4);
   control = env.axil.read_ok(MSL_RS_CTRL);
   tb.check(control == 0, where + "RS_CTRL after the DONE clear " + hex(control));
@@ -224,7 +209,7 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
   env.axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz));
   env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
   if (plan.closed_loop) tests::write_loop_registers(env, plan.loops);
-  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_RATE_SWITCH_MASK);
 
   std::vector<msl::model::RecordImage> epoch_images;
   std::vector<msl::model::RecordImage> meas_images;
@@ -263,9 +248,9 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
     }
 
     write_constants(env, step);
-    env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+    env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
     uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
-    tb.check((control & (kRsArmed | kRsDone | kRsCancelled)) == kRsArmed, "RS_CTRL after ARM " + hex(control));
+    tb.check((control & (MSL_RS_CTRL_ARMED_MASK | MSL_RS_CTRL_DONE_MASK | MSL_RS_CTRL_CANCELLED_MASK)) == MSL_RS_CTRL_ARMED_MASK, "RS_CTRL after ARM " + hex(control));
     uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
     tb.check(block == static_cast<uint32_t>(step.block),
              "RS_BLOCK " + std::to_string(block) + ", expected " + std::to_string(step.block));
@@ -499,7 +484,7 @@ MSL_TEST(rs_regs, 62500, 20000) {
 
   const uint32_t registers[] = {MSL_RS_CTRL,       MSL_RS_RATE_K,  MSL_RS_RATIO, MSL_RS_PERIOD_INT,
                                 MSL_RS_PERIOD_FRAC, MSL_RS_CORE_RATIO, MSL_RS_BLOCK, MSL_RS_DEAD,
-                                kRsIncScale,       kRsCycles};
+                                MSL_RS_INC_SCALE,       MSL_RS_CYCLES};
   for (uint32_t address : registers) {
     uint32_t response = 0;
     uint32_t value = env.axil.read32(address, &response);
@@ -524,7 +509,7 @@ MSL_TEST(rs_regs, 62500, 20000) {
     uint32_t mask;
   };
   const Field writable[] = {{MSL_RS_RATE_K, 0xFFFFFFFF}, {MSL_RS_RATIO, 0xFFFFFFFF},      {MSL_RS_PERIOD_INT, 0xFFFFFFFF},
-                            {MSL_RS_PERIOD_FRAC, 0xFFFF}, {MSL_RS_CORE_RATIO, 0xFFFFFFFF}, {kRsIncScale, 0xFFFFFFFF}};
+                            {MSL_RS_PERIOD_FRAC, 0xFFFF}, {MSL_RS_CORE_RATIO, 0xFFFFFFFF}, {MSL_RS_INC_SCALE, 0xFFFFFFFF}};
   for (const Field& field : writable) {
     for (uint32_t pattern : {0xA5A5A5A5u, 0x5A5A5A5Au}) {
       env.axil.write_ok(field.address, pattern);
@@ -532,12 +517,12 @@ MSL_TEST(rs_regs, 62500, 20000) {
       tb.check(value == (pattern & field.mask), hex(field.address, 4) + " reads " + hex(value) + " after " + hex(pattern));
     }
   }
-  for (uint32_t address : {MSL_RS_BLOCK, MSL_RS_DEAD, kRsCycles}) {
+  for (uint32_t address : {MSL_RS_BLOCK, MSL_RS_DEAD, MSL_RS_CYCLES}) {
     uint32_t response = env.axil.write32(address, 0x1234);
     tb.check(response == 2, "RO " + hex(address, 4) + " write resp " + std::to_string(response));
     tb.check(env.axil.read_ok(address) == 0, "RO " + hex(address, 4) + " changed by a write");
   }
-  env.axil.write_ok(MSL_RS_CTRL, kRsDone | kRsCancelled | kRsArmed);
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK | MSL_RS_CTRL_CANCELLED_MASK | MSL_RS_CTRL_ARMED_MASK);
   tb.check(env.axil.read_ok(MSL_RS_CTRL) == 0, "RS_CTRL W1C and RO bits set by a write");
 
   // Arm with the stream paused mid-block 5: B is 9, and a second ARM is refused
@@ -545,18 +530,18 @@ MSL_TEST(rs_regs, 62500, 20000) {
   synth.sample_rate_hz = 16e6;
   synth.seed = tb.options().seed + 213;
   env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
-  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_RATE_SWITCH_MASK);
   env.fe.load(tb::pins_from(msl::synth::synthesize(synth, 40 * kSamplesPerBlock)));
   env.fe.run_to(5 * kSamplesPerBlock + 400);
   while (env.fe.taken() < 5 * kSamplesPerBlock + 400) tb.run_core_cycles(500);
   tb.run_core_cycles(2000);
-  env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
   uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
-  tb.check(control == kRsArmed, "RS_CTRL after ARM " + hex(control));
+  tb.check(control == MSL_RS_CTRL_ARMED_MASK, "RS_CTRL after ARM " + hex(control));
   tb.check(env.axil.read_ok(MSL_RS_BLOCK) == 9, "RS_BLOCK after ARM at block 5");
-  uint32_t response = env.axil.write32(MSL_RS_CTRL, kRsArm);
+  uint32_t response = env.axil.write32(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
   tb.check(response == 2, "ARM while ARMED answered " + std::to_string(response));
-  tb.check(env.axil.read_ok(MSL_RS_CTRL) == kRsArmed, "RS_CTRL changed by a refused ARM");
+  tb.check(env.axil.read_ok(MSL_RS_CTRL) == MSL_RS_CTRL_ARMED_MASK, "RS_CTRL changed by a refused ARM");
 
   // Starts are refused while armed
   tb::ChannelSetup setup;
@@ -576,13 +561,13 @@ MSL_TEST(rs_regs, 62500, 20000) {
   tb.set_fe_reset(false);
   env.wait_fifo_ready();
   control = env.axil.read_ok(MSL_RS_CTRL);
-  tb.check(control == kRsCancelled, "RS_CTRL after a front-end reset while ARMED " + hex(control));
+  tb.check(control == MSL_RS_CTRL_CANCELLED_MASK, "RS_CTRL after a front-end reset while ARMED " + hex(control));
   env.fe.run();
   while (!env.fe.exhausted()) tb.run_core_cycles(2000);
   tb.check(env.fe.stray_strobes() == 0, "fe_rate_switch_o after a cancelled switch");
   irq = env.axil.read_ok(MSL_IRQ_STATUS);
-  tb.check(!(irq & kIrqRateSwitch) && tb.top()->irq_o == 0, "RATE_SWITCH after a cancel: IRQ_STATUS " + hex(irq));
-  env.axil.write_ok(MSL_RS_CTRL, kRsCancelled);
+  tb.check(!(irq & MSL_IRQ_RATE_SWITCH_MASK) && tb.top()->irq_o == 0, "RATE_SWITCH after a cancel: IRQ_STATUS " + hex(irq));
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_CANCELLED_MASK);
   tb.check(env.axil.read_ok(MSL_RS_CTRL) == 0, "CANCELLED survives W1C");
 }
 
@@ -615,7 +600,7 @@ void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   env.clear_status();
   env.axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(16e6));
   env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
-  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_RATE_SWITCH_MASK);
   for (int channel : {12, 50}) {
     tb::ChannelSetup setup = tests::channel_for(channel, plan.synth, plan.synth.satellites[0], 2, 7);
     env.start_channel(setup);
@@ -626,7 +611,7 @@ void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   while (env.fe.taken() < step.arm_sample) tb.run_core_cycles(500);
   tb.run_core_cycles(2000);
   write_constants(env, plan.steps[0]);
-  env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
   tb.check(env.axil.read_ok(MSL_RS_BLOCK) == 24, where + ": RS_BLOCK");
 
   // The front end switches only once it has seen the strobe
@@ -657,9 +642,9 @@ void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   });
   tb.run_until([&] { return released; }, 100000, where + " release");
   const tb::AxilAccess& access = env.axil.wait();
-  uint32_t expected = kind == ResetKind::kCore ? 0 : kRsCancelled;
+  uint32_t expected = kind == ResetKind::kCore ? 0 : MSL_RS_CTRL_CANCELLED_MASK;
   bool answer = kind == ResetKind::kCore ? access.read_data == 0
-                                         : access.read_data == kRsArmed || access.read_data == kRsCancelled;
+                                         : access.read_data == MSL_RS_CTRL_ARMED_MASK || access.read_data == MSL_RS_CTRL_CANCELLED_MASK;
   tb.check(access.response == 0 && answer,
            where + ": RS_CTRL at the release " + hex(access.read_data) + " resp " + std::to_string(access.response));
   if (kind == ResetKind::kCore)
@@ -675,9 +660,9 @@ void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
   tb.check(control == expected, where + ": RS_CTRL at the end " + hex(control));
   uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
-  tb.check(!(irq & kIrqRateSwitch), where + ": IRQ_STATUS " + hex(irq));
+  tb.check(!(irq & MSL_IRQ_RATE_SWITCH_MASK), where + ": IRQ_STATUS " + hex(irq));
   if (kind == ResetKind::kCore) {
-    for (uint32_t address : {MSL_RS_RATE_K, MSL_RS_RATIO, MSL_RS_BLOCK, MSL_RS_DEAD, kRsCycles}) {
+    for (uint32_t address : {MSL_RS_RATE_K, MSL_RS_RATIO, MSL_RS_BLOCK, MSL_RS_DEAD, MSL_RS_CYCLES}) {
       uint32_t value = env.axil.read_ok(address);
       tb.check(value == 0, where + ": " + hex(address, 4) + " reads " + hex(value) + " after the core reset");
     }
@@ -718,7 +703,7 @@ MSL_TEST(rs_off, 62500, 20000) {
   env.clear_status();
   env.axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(16e6));
   env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
-  env.axil.write_ok(MSL_IRQ_ENABLE, kIrqRateSwitch);
+  env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_RATE_SWITCH_MASK);
   for (int index = 0; index < 2; index++)
     env.start_channel(tests::channel_for(10 + index, synth, synth.satellites[index], 2, 7));
 
@@ -729,14 +714,14 @@ MSL_TEST(rs_off, 62500, 20000) {
   tb.run_core_cycles(2000);
   env.axil.write_ok(MSL_PWR_ON_BLOCKS, 10);
   env.axil.write_ok(MSL_PWR_OFF_BLOCKS, 20);
-  env.axil.write_ok(kPwrWakeBlocks, 2);
-  env.axil.write_ok(MSL_PWR_CTRL, kPwrDutyEnable);
+  env.axil.write_ok(MSL_PWR_WAKE_BLOCKS, 2);
+  env.axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK);
   env.fe.run();
-  while (env.axil.read_ok(MSL_PWR_STATUS) != kPwrStateOff) {
+  while (env.axil.read_ok(MSL_PWR_STATUS) != MSL_PWR_STATE_OFF) {
     if (env.fe.taken() > 40 * kSamplesPerBlock) tb.fail("the sequencer never reached OFF");
     tb.run_core_cycles(500);
   }
-  uint32_t wake_block = env.axil.read_ok(kPwrWakeBlock);
+  uint32_t wake_block = env.axil.read_ok(MSL_PWR_WAKE_BLOCK);
   uint64_t on_block = wake_block - 2;
   tb.check(wake_block == 18 + 20 + 2, "PWR_WAKE_BLOCK " + std::to_string(wake_block));
   env.axil.write_ok(MSL_PWR_ON_BLOCKS, 2);
@@ -751,12 +736,12 @@ MSL_TEST(rs_off, 62500, 20000) {
   plan.steps.push_back(step);
   place_switches(env, plan);
   write_constants(env, plan.steps[0]);
-  env.axil.write_ok(MSL_RS_CTRL, kRsArm);
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
   uint64_t seen_on = 0;
   while (true) {
     uint32_t state = env.axil.read_ok(MSL_PWR_STATUS);
     uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
-    if (state == kPwrStateOn) {
+    if (state == MSL_PWR_STATE_ON) {
       seen_on = env.sample_index() / kSamplesPerBlock;
       if (block) break;
     } else {
@@ -785,11 +770,11 @@ MSL_TEST(rs_off, 62500, 20000) {
   // The candidate block (W + 2) comes while ARMED, so the off interval is postponed past the completion
   complete_switch(env, plan.steps[0], {});
   uint64_t done_block = env.sample_index() / kSamplesPerBlock;
-  while (env.axil.read_ok(MSL_PWR_STATUS) == kPwrStateOn) {
+  while (env.axil.read_ok(MSL_PWR_STATUS) == MSL_PWR_STATE_ON) {
     if (env.fe.exhausted()) tb.fail("no second off interval");
     tb.run_core_cycles(500);
   }
-  uint32_t off_block = env.axil.read_ok(kPwrOffBlock);
+  uint32_t off_block = env.axil.read_ok(MSL_PWR_OFF_BLOCK);
   tb.check(off_block > wake_block + 2 && off_block + 1 >= done_block && off_block <= done_block + 1,
            "second off interval at block " + std::to_string(off_block) + ", switch done at block " +
                std::to_string(done_block) + ", candidate " + std::to_string(wake_block + 2));
