@@ -737,14 +737,17 @@ MSL_TEST(rs_off, 62500, 20000) {
   place_switches(env, plan);
   write_constants(env, plan.steps[0]);
   env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
-  uint64_t seen_on = 0;
+  uint64_t last_off = 0;
+  uint64_t first_on = UINT64_MAX;
   while (true) {
+    uint64_t writer = env.sample_index() / kSamplesPerBlock;
     uint32_t state = env.axil.read_ok(MSL_PWR_STATUS);
     uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
     if (state == MSL_PWR_STATE_ON) {
-      seen_on = env.sample_index() / kSamplesPerBlock;
+      first_on = std::min(first_on, writer);
       if (block) break;
     } else {
+      last_off = writer;
       tb.check(block == 0, "RS_BLOCK " + std::to_string(block) + " decided in power state " + std::to_string(state));
     }
     if (env.fe.taken() > (on_block + 6) * kSamplesPerBlock) tb.fail("no switch block after the wake");
@@ -753,8 +756,9 @@ MSL_TEST(rs_off, 62500, 20000) {
 
   // B follows from the writer block at the return to ON; the stream is regenerated on that time line
   uint32_t block = env.axil.read_ok(MSL_RS_BLOCK);
-  tb.check(block >= wake_block && block >= seen_on + 4 && block <= seen_on + 5,
-           "RS_BLOCK " + std::to_string(block) + " with the sequencer back in ON at block " + std::to_string(seen_on));
+  tb.check(block >= wake_block && block >= last_off + 4 && block <= first_on + 4,
+           "RS_BLOCK " + std::to_string(block) + " with the sequencer back in ON between blocks " +
+               std::to_string(last_off) + " and " + std::to_string(first_on));
   for (int channel : {10, 11}) {
     uint32_t status = env.channel_status(channel);
     tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE,
