@@ -575,7 +575,8 @@ namespace {
 
 enum class ResetKind { kCore, kFrontEnd };
 
-// One reset during a switch, armed at block 20 so that B is 24, either before or after the strobe
+// One reset during a switch, armed at block 20 so that B is 24, either before the last old sample or in the dead
+// interval after the strobe
 void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   tb::Tb& tb = env.tb;
   std::string where = std::string(kind == ResetKind::kCore ? "core" : "front-end") + " reset " +
@@ -614,15 +615,16 @@ void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
   tb.check(env.axil.read_ok(MSL_RS_BLOCK) == 24, where + ": RS_BLOCK");
 
-  // The front end switches only once it has seen the strobe
+  // Into the 5 us hold, one old period and a microsecond or so after the last old sample
   if (after_strobe) {
     env.fe.switch_at(plan.steps[0].block * kSamplesPerBlock, period_ps(32e6), 5000000);
     env.fe.run();
-    while (env.fe.switches().back().strobes == 0) {
-      if (env.fe.taken() > 26 * kSamplesPerBlock) tb.fail(where + ": no strobe after sample 1,024 B - 1");
+    while (!env.fe.switches().back().last_old_ps) {
+      if (env.fe.taken() > 26 * kSamplesPerBlock) tb.fail(where + ": stream stuck before sample 1,024 B - 1");
       tb.run_core_cycles(8);
     }
-    tb.run_core_cycles(10 + tb.rng().below(40));
+    tb.run_core_cycles((62500 + 1000000) / tb.core_clock().period_ps + tb.rng().below(40));
+    tb.check(env.fe.switches().back().strobes == 1, where + ": no strobe in the cycle after sample 1,024 B - 1");
   } else {
     tb.run_core_cycles(1 + tb.rng().below(6));
   }
