@@ -109,8 +109,11 @@ Ports
      - ``rs_meas_t``
      - go, B, ``RS_RATIO``, D and the new period to the measurement latch
 
-``sched_o.armed`` rises once B is known and stays high until the commit or the
-cancel, and ``sched_o.block`` is stable all that time. ``sched_o.go`` rises once
+``sched_o.armed`` is ``RS_CTRL.ARMED``. ``sched_o.block`` holds B from the
+cycle after it is taken until the next ARM, so it is stable while go is high.
+No channel can reach block B before go rises, because block B is complete only
+about 1,024 new-rate samples after the first new sample, while D is known a few
+dozen core cycles after it. ``sched_o.go`` rises once
 D is known. ``commit_o`` and ``irq_o`` are high in the cycle in which
 ``sched_done_i`` is seen during go, and go falls at the end of it. The host,
 the loop engine and the measurement unit therefore all change to the new
@@ -165,10 +168,13 @@ the arm level of the previous switch fell.
 The dead interval
 -----------------
 
-The port moves its event code from 00 to 01 one sample cycle after it takes the
-last old sample, and from 01 to 11 one cycle after it takes the first new one.
-Both steps cross through the same two-stage synchronizer, so the core sees
-them with the same latency, and M (``RS_CYCLES``) is exact to one core cycle.
+The port moves its event code from 00 to 01 at the edge that takes the last
+old sample, and from 01 to 11 at the edge that takes the first new one. Both
+steps cross through the same two-stage synchronizer, so the core sees them with
+the same latency, and M (``RS_CYCLES``) is the time between the two edges,
+exact to one core cycle. Had the port registered each event one sample cycle
+after its sample, M would be off by the difference of the old and the new
+sample period.
 ``cycles_q`` is set to 1 in the cycle after the first step is seen and counts
 up to the cycle in which the second step is seen. It saturates at 2^32-1.
 
