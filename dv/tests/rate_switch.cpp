@@ -146,7 +146,15 @@ void complete_switch(tb::Env& env, SwitchStep& step, const std::vector<tb::RingR
   uint64_t limit = (step.block + 12) * kSamplesPerBlock;
   uint32_t control = 0;
   while (!((control = env.axil.read_ok(MSL_RS_CTRL)) & MSL_RS_CTRL_DONE_MASK)) {
-    if (env.fe.taken() > limit) tb.fail(where + "no DONE 12 blocks after B, RS_CTRL " + hex(control));
+    if (env.fe.taken() > limit) {
+      const tb::FeDriver::RateSwitch& seen = env.fe.switches().back();
+      tb.fail(where + "no DONE 12 blocks after B, RS_CTRL " + hex(control) + ", RS_CYCLES " +
+              std::to_string(env.axil.read_ok(MSL_RS_CYCLES)) + ", " + std::to_string(seen.strobes) +
+              " strobes in the cycle after the last old sample and " + std::to_string(seen.stray_strobes) +
+              " elsewhere, the last one ending " +
+              std::to_string(static_cast<int64_t>(seen.strobe_edge - seen.last_old_edge)) +
+              " sample-clock edges after the one that took sample 1,024 B - 1");
+    }
     env.run_polling(500, readers);
   }
   const tb::FeDriver::RateSwitch& seen = env.fe.switches().back();
