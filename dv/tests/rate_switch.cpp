@@ -288,6 +288,22 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
   for (const msl::model::RecordImage& image : meas_images) measurements.seen(image);
   epochs.finish();
   measurements.finish();
+
+  // On a mismatch, tell whether the records after a switch fit a rescale without the dead-interval advance
+  if (tb.error_count()) {
+    SwitchPlan still = plan;
+    for (SwitchStep& step : still.steps) step.constants.dead = 0;
+    msl::model::Result alternative = run_model(env, still, pins);
+    std::vector<msl::model::RecordImage> images;
+    for (const msl::model::ChannelResult& channel : alternative.channels)
+      for (const msl::model::EpochRecord& record : channel.records)
+        if (record.post_sample >= plan.steps[0].block * kSamplesPerBlock)
+          images.push_back(msl::model::encode_epoch_record(record));
+    size_t fits = 0;
+    for (const msl::model::RecordImage& image : epoch_images)
+      fits += std::find(images.begin(), images.end(), image) != images.end();
+    std::printf("%zu of %zu epoch records seen fit a rescale with D = 0\n", fits, epoch_images.size());
+  }
   tb.check(epochs.matched() > 0, "no epoch record matched");
   if (plan.meas.enable) tb.check(measurements.matched() > 0, "no measurement record matched");
   std::printf("%llu epoch and %llu measurement records matched over %zu channels and %zu switches\n",
