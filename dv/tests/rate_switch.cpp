@@ -289,7 +289,7 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
   epochs.finish();
   measurements.finish();
 
-  // On a mismatch, tell whether the records after a switch fit a rescale without the dead-interval advance
+  // On a mismatch, tell whether the records after the switches fit a rescale without the dead-interval advance
   if (tb.error_count()) {
     SwitchPlan still = plan;
     for (SwitchStep& step : still.steps) step.constants.dead = 0;
