@@ -1,10 +1,9 @@
 // Sample-rate switch: registers, switch block, dead-interval timer and completion
 //
-// An ARM write latches the new constants and waits until the sequencer is on and no
-// acquisition search runs. The switch block B is then taken four blocks past the writer and
-// sent to the front-end port relative to the first block of the stream. The port reports the
-// last old and the first new sample, we count the core cycles M between the two and convert
-// them to the dead interval D, and the scheduler rescales every channel while go is high.
+// An ARM write latches the new constants, and once the sequencer is on and no search runs we
+// take B four blocks past the writer and send it to the front-end port relative to the stream
+// start. We count the core cycles M between the port's last old and first new sample and turn
+// them into the dead interval D, and the scheduler rescales every channel while go is high.
 // Its done signal commits the switch, and a stream break at any point cancels it.
 `include "msl_assert.svh"
 
@@ -152,7 +151,7 @@ module msl_rate_switch
   logic       dead_valid;
   word_t      dead;
 
-  // The ring takes the stream's first block one cycle after the clear ends
+  // The ring takes the stream's first block one cycle after the clear ends.
   assign stream_running = !clearing_i && !clearing_q;
   assign commit         = (state_q == StGo) && sched_done_i;
   assign cancel         = (state_q != StIdle) && stream_break_i && !commit;
@@ -217,7 +216,7 @@ module msl_rate_switch
   end
 
   // The port is armed one cycle after the target is set, so the target is stable whenever the
-  // port sees the level
+  // port sees the level.
   logic fe_arm_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,7 +277,7 @@ module msl_rate_switch
     end
   end
 
-  // A borrow out of the high half means X < Y, and a zero difference gives D = 0 as well
+  // A borrow out of the high half means X < Y, and a zero difference gives D = 0 as well.
   always_comb begin
     dead = {high_diff_q[DeadShift-1:0], low_top_q};
     if (high_diff_q[WordW]) begin
