@@ -368,7 +368,7 @@ module msl_loop_engine
     end
   end
 
-  // Switched channels convert frequencies with the new rate constant until the commit
+  // Switched channels convert frequencies with the new rate constant until the commit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switched_q <= '0;

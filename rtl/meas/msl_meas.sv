@@ -161,7 +161,7 @@ module msl_meas
   assign period_frac     = new_period_q ? rs_i.period_frac : cfg_i.period_frac;
 
   // The writer is within a few blocks of B at go, so B's upper bits are those of the writer's
-  // block, corrected when the low 32 bits wrap between the two
+  // block, corrected when the low 32 bits wrap between the two.
   assign index_block_low = sample_index_i[LatchBlockShift+:WordW];
   assign block_ahead     = conv_block_q - index_block_low;
 
@@ -180,7 +180,7 @@ module msl_meas
         conv_pending_q <= 1'b0;
         new_period_q   <= 1'b0;
       end else begin
-        // After the commit MEAS_PERIOD holds the new period
+        // After the commit MEAS_PERIOD holds the new period.
         if (!rs_i.go) begin
           new_period_q <= 1'b0;
         end
@@ -197,7 +197,7 @@ module msl_meas
               conv_q         <= ConvBase;
             end
           end
-          // A latch before 1,024 B waits for the next advance
+          // A latch before 1,024 B waits for the next advance.
           ConvDiffHigh: begin
             if (diff_top[FracW]) begin
               conv_pending_q <= 1'b1;
@@ -242,7 +242,7 @@ module msl_meas
     end
   end
 
-  // Carry_q holds the borrow of the subtractions and the carry of the additions
+  // Carry_q holds the borrow of the subtractions and the carry of the additions.
   always_ff @(posedge clk_i) begin
     unique case (conv_q)
       ConvBase: begin
