@@ -104,7 +104,9 @@ The port counts the samples it accepts since the last clear in ``taken_q``
 block of the stream on, because packing restarts with the first sample after a
 clear and the ring rounds the index up to a block boundary at the same point.
 Sample k of the count is therefore sample k of block ``S0`` onwards, where
-``S0`` is the ring's ``stream_start_block_o``.
+``S0`` is the ring's ``stream_start_block_o``. A finished word that finds the
+FIFO full never reaches the ring, so its 16 samples are taken off the count
+again.
 
 The rate switch sends its target as ``rs_target_i``, which is ``(B - S0) mod
 256``, and raises ``rs_arm_i`` one core cycle later. The target passes a

@@ -364,9 +364,11 @@ module msl_fe_port
       .q_o   (target_fe)
   );
 
-  // Samples accepted before the one at the pins
-  assign taken_now = taken_q + SwitchCountW'(accept);
-  assign last_old  = fe_valid_i && (taken_now == switch_last_q);
+  // Samples accepted before the one at the pins. A word that finds the FIFO full never reaches
+  // the ring, so its 16 samples are taken off again to keep the count on the ring's index.
+  assign taken_now = taken_q + SwitchCountW'(accept)
+      - ((word_valid_q && !wr_ready) ? SwitchCountW'(SamplesPerWord) : '0);
+  assign last_old = fe_valid_i && (taken_now == switch_last_q);
 
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
@@ -384,7 +386,7 @@ module msl_fe_port
         switch_q    <= SwitchIdle;
         event_q     <= RsEventNone;
       end else begin
-        taken_q <= taken_q + SwitchCountW'(accept);
+        taken_q <= taken_now;
         if (!arm_fe) begin
           arm_block_q <= 1'b0;
           switch_q    <= SwitchIdle;
