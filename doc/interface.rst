@@ -884,12 +884,12 @@ caller's to keep; the hardware does not check them.
      - PWR_ON_BLOCKS
      - RW
      - 100
-     - on time in blocks, 1 to 2^20
+     - 20:0 on time in blocks, 1 to 2^20
    * - 0x0508
      - PWR_OFF_BLOCKS
      - RW
      - 890
-     - front-end off time in blocks, 1 to 2^20
+     - 20:0 front-end off time in blocks, 1 to 2^20
    * - 0x050C
      - PWR_STATUS
      - RO
@@ -899,11 +899,11 @@ caller's to keep; the hardware does not check them.
      - PWR_WAKE_BLOCKS
      - RW
      - 10
-     - front-end settling time in blocks, 1 to 255
+     - 7:0 front-end settling time in blocks, 1 to 255
    * - 0x0514
      - PWR_LATCH_GUARD
      - RW
-     - 65,536
+     - 67,584
      - guard G around each off interval, samples
    * - 0x0518
      - PWR_OFF_BLOCK
@@ -1087,8 +1087,10 @@ an epoch at or after e, the pending setting becomes the one in force. So the
 change takes effect exactly at boundary e, provided the write is answered before
 the channel's block holding boundary e starts. Tests write at least three
 epochs ahead. A later write of either kind replaces a pending setting that has
-not yet taken effect, and a start takes the latest written setting as the one
-in force.
+not yet been put in force, so software writes the next setting of a channel
+only after ``CH_EPOCH`` has reached e. A start takes the latest written setting
+as the one in force. A read of ``CH_TRACK`` returns the latest setting written in bits 9:0,
+and AT_EPOCH and APPLY_EPOCH read as 0.
 
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half

@@ -75,65 +75,86 @@ module msl_top
       .rst_no     (core_rst_n)
   );
 
+  // Power control
+  logic                   [NumPwrCounts-1:1]                                  clk_req;
+  logic                   [NumPwrCounts-1:1]                                  clk_en;
+  mem_sleep_t                                                                 mem_sleep;
+  logic                                                                       mem_wake_req;
+  logic                                                                       mem_awake;
+  logic                                                                       ring_write_hold;
+  logic                                                                       wake_irq;
+  logic                                                                       fe_enable_cfg;
+  logic                                                                       acq_clk_req;
+  logic                                                                       acq_busy;
+
+  // Rate switch hooks
+  logic                                                                       rs_armed;
+  logic                                                                       rs_commit;
+  logic                   [            31:0]                                  rs_rate_k;
+  logic                   [            31:0]                                  rs_period_int;
+  logic                   [            15:0]                                  rs_period_frac;
+  logic                                                                       rs_irq;
+
   // Register outputs
-  fe_cfg_t                                                            fe_cfg;
-  logic           [            31:0]                                  rate_k;
-  logic           [            31:0]                                  stall_limit;
-  logic           [            15:0]                                  agc_window;
-  logic                                                               agc_restart;
-  logic                                                               stream_clear;
-  code_gen_cfg_t                                                      code_gen_cfg;
-  track_cfg_t     [ NumChannels-1:0]                                  track_cfg;
-  chan_code_cfg_t [ NumChannels-1:0]                                  code_cfg;
-  logic           [ NumChannels-1:0]                                  open_loop;
-  logic                                                               start_valid;
-  logic                                                               start_ready;
-  loop_start_t                                                        start;
-  logic                                                               stop_valid;
-  chan_t                                                              stop_chan;
-  logic                                                               ol_valid;
-  ol_update_t                                                         ol_update;
-  meas_cfg_t                                                          meas_cfg;
-  logic                                                               meas_enable_set;
-  logic                                                               cm_req;
-  logic                                                               cm_we;
-  logic           [CodeMemAddrW-1:0]                                  cm_addr;
-  logic           [CodeMemWordW-1:0]                                  cm_wdata;
-  logic                                                               cm_ack;
-  logic           [CodeMemWordW-1:0]                                  cm_rdata;
-  logic           [ NumDmaRings-1:0]                                  ring_enable;
-  logic           [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
-  logic           [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
-  logic           [ NumDmaRings-1:0][                           31:0] ring_read_index;
-  logic           [ NumDmaRings-1:0]                                  ring_sync;
-  logic           [ NumDmaRings-1:0]                                  ring_restart;
-  logic           [ NumDmaRings-1:0]                                  ring_drops_clear;
-  logic           [ NumDmaRings-1:0][                           31:0] ring_write_index;
-  logic           [ NumDmaRings-1:0][                           31:0] ring_drops;
-  logic           [ NumDmaRings-1:0]                                  ring_halted;
-  logic           [ NumDmaRings-1:0][                            1:0] ring_resp;
-  logic                                                               ring_full;
-  logic                                                               ring_error;
+  fe_cfg_t                                                                    fe_cfg;
+  logic                   [            31:0]                                  rate_k;
+  logic                   [            31:0]                                  stall_limit;
+  logic                   [            15:0]                                  agc_window;
+  logic                                                                       agc_restart;
+  logic                                                                       stream_clear;
+  code_gen_cfg_t                                                              code_gen_cfg;
+  track_cfg_t             [ NumChannels-1:0]                                  track_cfg;
+  track_pend_t            [ NumChannels-1:0]                                  track_pend;
+  chan_code_cfg_t         [ NumChannels-1:0]                                  code_cfg;
+  logic                   [ NumChannels-1:0]                                  open_loop;
+  logic                                                                       start_valid;
+  logic                                                                       start_ready;
+  loop_start_t                                                                start;
+  logic                                                                       stop_valid;
+  chan_t                                                                      stop_chan;
+  logic                                                                       ol_valid;
+  ol_update_t                                                                 ol_update;
+  meas_cfg_t                                                                  meas_cfg;
+  logic                                                                       meas_enable_set;
+  logic                                                                       cm_req;
+  logic                                                                       cm_we;
+  logic                   [CodeMemAddrW-1:0]                                  cm_addr;
+  logic                   [CodeMemWordW-1:0]                                  cm_wdata;
+  logic                                                                       cm_ack;
+  logic                   [CodeMemWordW-1:0]                                  cm_rdata;
+  logic                   [ NumDmaRings-1:0]                                  ring_enable;
+  logic                   [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
+  logic                   [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
+  logic                   [ NumDmaRings-1:0][                           31:0] ring_read_index;
+  logic                   [ NumDmaRings-1:0]                                  ring_sync;
+  logic                   [ NumDmaRings-1:0]                                  ring_restart;
+  logic                   [ NumDmaRings-1:0]                                  ring_drops_clear;
+  logic                   [ NumDmaRings-1:0][                           31:0] ring_write_index;
+  logic                   [ NumDmaRings-1:0][                           31:0] ring_drops;
+  logic                   [ NumDmaRings-1:0]                                  ring_halted;
+  logic                   [ NumDmaRings-1:0][                            1:0] ring_resp;
+  logic                                                                       ring_full;
+  logic                                                                       ring_error;
 
   // Front end and ring
-  logic                                                               fe_word_valid;
-  ring_word_t                                                         fe_word;
-  logic                                                               fifo_clearing;
-  logic                                                               fifo_clear_start;
-  logic           [            31:0]                                  lost_count;
-  sample_index_t                                                      sample_index;
-  block_t                                                             write_block;
-  block_t                                                             stream_start_block;
-  logic                                                               word_strobe;
-  ring_word_t                                                         word_written;
-  logic                                                               stream_break;
-  logic                                                               stream_break_pulse;
-  agc_stats_t                                                         agc_stats;
-  logic           [            31:0]                                  agc_seq;
-  logic                                                               agc_done;
-  logic                                                               rs_fe_arm;
-  msl_rs_pkg::rs_target_t                                             rs_fe_target;
-  msl_rs_pkg::rs_event_e                                              rs_fe_event;
+  logic                                                                       fe_word_valid;
+  ring_word_t                                                                 fe_word;
+  logic                                                                       fifo_clearing;
+  logic                                                                       fifo_clear_start;
+  logic                   [            31:0]                                  lost_count;
+  sample_index_t                                                              sample_index;
+  block_t                                                                     write_block;
+  block_t                                                                     stream_start_block;
+  logic                                                                       word_strobe;
+  ring_word_t                                                                 word_written;
+  logic                                                                       stream_break;
+  logic                                                                       stream_break_pulse;
+  agc_stats_t                                                                 agc_stats;
+  logic                   [            31:0]                                  agc_seq;
+  logic                                                                       agc_done;
+  logic                                                                       rs_fe_arm;
+  msl_rs_pkg::rs_target_t                                                     rs_fe_target;
+  msl_rs_pkg::rs_event_e                                                      rs_fe_event;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -173,8 +194,8 @@ module msl_top
   msl_sample_ring u_sample_ring (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
-      .sleep_i             (1'b0),
-      .write_enable_i      (1'b1),
+      .sleep_i             (mem_sleep.ring),
+      .write_enable_i      (!ring_write_hold),
       .word_valid_i        (fe_word_valid),
       .word_i              (fe_word),
       .clearing_i          (fifo_clearing),
@@ -277,6 +298,20 @@ module msl_top
   logic                              out_valid;
   epoch_out_t                        out;
 
+  // Scheduler side of the duty cycle and the rate switch
+  pwr_sched_t                        pwr_sched;
+  pwr_sched_t                        sched_pwr;
+  rs_sched_t                         sched_rs;
+  logic                              pwr_on;
+  logic                              units_busy;
+  logic                              sched_mem_sleep;
+  logic                              sched_asleep;
+  logic                              sched_prop_done;
+  logic                              sched_rs_done;
+  logic                              rescale_valid;
+  logic                              rescale_ready;
+  rescale_req_t                      rescale;
+
   msl_sched u_sched (
       .clk_i                 (core_clk_i),
       .rst_ni                (core_rst_n),
@@ -308,17 +343,63 @@ module msl_top
       .status_o              (chan_status),
       .active_o              (chan_active),
       .stopped_o             (chan_stopped),
-      .refused_o             (start_refused)
+      .refused_o             (start_refused),
+      .pwr_i                 (sched_pwr),
+      .asleep_o              (sched_asleep),
+      .prop_done_o           (sched_prop_done),
+      .mem_sleep_i           (sched_mem_sleep),
+      .rs_i                  (sched_rs),
+      .rs_done_o             (sched_rs_done),
+      .rescale_valid_o       (rescale_valid),
+      .rescale_ready_i       (rescale_ready),
+      .rescale_o             (rescale),
+      .track_pend_i          (track_pend)
   );
 
+  // Memory wake windows
+  // A unit whose memories wake is clocked for the MemWakeCycles cycles after its group's sleep
+  // falls, so that the wake counters in the RAM wrappers run down in step with the core.
+  localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
+
+  logic [WakeCountW-1:0] track_wake_q;
+  logic [WakeCountW-1:0] acq_wake_q;
+  logic                  track_waking;
+  logic                  acq_waking;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      track_wake_q <= '0;
+      acq_wake_q   <= '0;
+    end else begin
+      if (mem_sleep.track) begin
+        track_wake_q <= WakeCountW'(MemWakeCycles);
+      end else if (track_wake_q != '0) begin
+        track_wake_q <= track_wake_q - 1'b1;
+      end
+      if (mem_sleep.acq) begin
+        acq_wake_q <= WakeCountW'(MemWakeCycles);
+      end else if (acq_wake_q != '0) begin
+        acq_wake_q <= acq_wake_q - 1'b1;
+      end
+    end
+  end
+
+  assign track_waking    = !mem_sleep.track && (track_wake_q != '0);
+  assign acq_waking      = !mem_sleep.acq && (acq_wake_q != '0);
+
+  // Scheduler and power controller
+  assign sched_pwr       = pwr_sched;
+  assign sched_mem_sleep = mem_sleep.track;
+
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
-  // code memory through it. It also runs during reset so that the lane's checkers see the
-  // reset at a clock edge; Verilator does not abort a pending |=> attempt at a disable that
-  // comes and goes between two edges of a stopped clock.
+  // code memory through it. The power controller also opens every gate during reset so that
+  // the checkers see the reset at a clock edge; Verilator does not abort a pending |=> attempt
+  // at a disable that comes and goes between two edges of a stopped clock.
   logic lane_clk_en;
   logic lane_clk;
 
-  assign lane_clk_en = job_valid | lane_busy | lane_cm_req | !core_rst_n;
+  assign clk_req[PwrLane] = job_valid | lane_busy | lane_cm_req | track_waking;
+  assign lane_clk_en      = clk_en[PwrLane];
 
   msl_clock_gate u_lane_clock_gate (
       .clk_i      (core_clk_i),
@@ -330,6 +411,7 @@ module msl_top
   msl_corr_lane u_corr_lane (
       .clk_i                 (lane_clk),
       .rst_ni                (core_rst_n),
+      .mem_sleep_i           (mem_sleep.track),
       .format_i              (fe_cfg.format),
       .code_gen_cfg_i        (code_gen_cfg),
       .job_valid_i           (job_valid),
@@ -370,18 +452,9 @@ module msl_top
   assign unit_rsp[UnitNone]       = '0;
 
   // Rate switch
-  logic                   rs_commit;
-  logic [           31:0] rs_rate_k;
-  logic [           31:0] rs_period_int;
-  logic [           15:0] rs_period_frac;
-  logic                   rs_armed;
-  logic                   rs_irq;
-  rs_sched_t              rs_sched;
-  logic                   rs_sched_done;
-  msl_rs_pkg::rs_meas_t   rs_meas;
-  logic                   rescale_valid;
-  logic                   rescale_ready;
-  rescale_req_t           rescale;
+  rs_sched_t            rs_sched;
+  logic                 rs_sched_done;
+  msl_rs_pkg::rs_meas_t rs_meas;
 
   msl_rate_switch u_rate_switch (
       .clk_i               (core_clk_i),
@@ -394,8 +467,8 @@ module msl_top
       .stream_start_block_i(stream_start_block),
       .clearing_i          (fifo_clearing),
       .stream_break_i      (stream_break_pulse),
-      .pwr_on_i            (1'b1),
-      .acq_busy_i          (1'b0),
+      .pwr_on_i            (pwr_on),
+      .acq_busy_i          (acq_busy),
       .fe_arm_o            (rs_fe_arm),
       .fe_target_o         (rs_fe_target),
       .fe_event_i          (rs_fe_event),
@@ -410,24 +483,8 @@ module msl_top
       .meas_o              (rs_meas)
   );
 
-  // Placeholder until the scheduler rescales: done one cycle after go, with no channel rescaled
-  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      rs_sched_done <= 1'b0;
-    end else begin
-      rs_sched_done <= rs_sched.go && !rs_sched_done;
-    end
-  end
-
-  assign rescale_valid = 1'b0;
-  assign rescale       = '0;
-
-  logic unused_rate_switch;
-
-  assign unused_rate_switch = ^{
-      rs_period_int, rs_period_frac, rs_armed, rs_irq, rs_sched.armed, rs_sched.block,
-      rescale_ready
-  };
+  assign sched_rs      = rs_sched;
+  assign rs_sched_done = sched_rs_done;
 
   // Loss of lock to the host, and bit sync from data extraction
   logic                        loss_of_lock;
@@ -435,9 +492,24 @@ module msl_top
   bit_sync_t                   bit_sync;
   logic      [NumChannels-1:0] data_in_flight;
 
+  // Loop engine clock
+  logic                        loop_busy;
+  logic                        loop_clk;
+
+  assign clk_req[PwrLoop] = loop_busy | rec_valid | start_valid | ol_valid | bit_sync_valid
+      | unit_req_valid[UnitLoop] | rescale_valid | rs_commit | track_waking;
+
+  msl_clock_gate u_loop_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrLoop]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (loop_clk)
+  );
+
   msl_loop_engine u_loop_engine (
-      .clk_i           (core_clk_i),
+      .clk_i           (loop_clk),
       .rst_ni          (core_rst_n),
+      .mem_sleep_i     (mem_sleep.track),
       .rate_k_i        (rate_k),
       .rs_rate_k_i     (rs_rate_k),
       .rs_scale_i      (rs_sched.scale),
@@ -470,34 +542,62 @@ module msl_top
       .reg_rsp_o       (unit_rsp[UnitLoop]),
       .bit_sync_valid_i(bit_sync_valid),
       .bit_sync_i      (bit_sync),
-      .loss_of_lock_o  (loss_of_lock)
+      .loss_of_lock_o  (loss_of_lock),
+      .busy_o          (loop_busy)
   );
 
   // Data extraction
-  logic                                                     data_valid;
-  data_out_t                                                data_out;
-  logic                                                     nav_valid;
-  record_t                                                  nav_rec;
-  logic                                                     frame_sync;
-  logic                                                     frame_loss;
-  logic      [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+  logic                                                         data_valid;
+  data_out_t                                                    data_out;
+  logic                                                         nav_valid;
+  record_t                                                      nav_rec;
+  logic                                                         frame_sync;
+  logic                                                         frame_loss;
+  logic          [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic                                                     meas_rec_valid;
-  record_t                                                  meas_rec;
-  logic      [           15:0]                              meas_done_seq;
-  logic      [            6:0]                              meas_done_count;
-  logic                                                     meas_done;
+  logic                                                         meas_rec_valid;
+  record_t                                                      meas_rec;
+  logic          [           15:0]                              meas_done_seq;
+  logic          [            6:0]                              meas_done_count;
+  logic                                                         meas_done;
 
-  msl_meas u_meas (
+  // Measurement clock, also open while the writer nears or passes the latch
+  sample_index_t                                                latch_after;
+  logic                                                         meas_near;
+  logic                                                         meas_busy;
+  logic                                                         meas_clk;
+
+  msl_meas_wake u_meas_wake (
       .clk_i         (core_clk_i),
       .rst_ni        (core_rst_n),
+      .enable_i      (meas_cfg.enable),
+      .latch_sample_i(latch_sample),
+      .sample_index_i(sample_index),
+      .near_o        (meas_near)
+  );
+
+  assign clk_req[PwrMeas] = meas_busy | meas_near | slot_valid | data_valid | meas_enable_set
+      | rs_meas.go | track_waking;
+
+  msl_clock_gate u_meas_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrMeas]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (meas_clk)
+  );
+
+  msl_meas u_meas (
+      .clk_i         (meas_clk),
+      .rst_ni        (core_rst_n),
+      .mem_sleep_i   (mem_sleep.track),
       .cfg_i         (meas_cfg),
       .enable_set_i  (meas_enable_set),
       .rs_i          (rs_meas),
       .sample_index_i(sample_index),
       .latch_valid_o (latch_valid),
       .latch_sample_o(latch_sample),
+      .latch_after_o (latch_after),
       .latch_seq_o   (latch_seq),
       .slot_valid_i  (slot_valid),
       .slot_i        (slot),
@@ -509,7 +609,8 @@ module msl_top
       .rec_o         (meas_rec),
       .done_seq_o    (meas_done_seq),
       .done_count_o  (meas_done_count),
-      .done_o        (meas_done)
+      .done_o        (meas_done),
+      .busy_o        (meas_busy)
   );
 
   // A start is done when the scheduler takes or refuses its Init command
@@ -525,21 +626,49 @@ module msl_top
   logic         acq_handoff_refused;
   logic         acq_done;
 
-  // Power control is not built and answers every access with SLVERR
-  msl_reg_unit_absent u_power_regs (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
-      .req_valid_i(unit_req_valid[UnitPower]),
-      .req_i      (unit_req),
-      .rsp_valid_o(unit_rsp_valid[UnitPower]),
-      .rsp_o      (unit_rsp[UnitPower])
+  // Power control
+
+  msl_pwr u_pwr (
+      .clk_i            (core_clk_i),
+      .rst_ni           (core_rst_n),
+      .reg_req_valid_i  (unit_req_valid[UnitPower]),
+      .reg_req_i        (unit_req),
+      .reg_rsp_valid_o  (unit_rsp_valid[UnitPower]),
+      .reg_rsp_o        (unit_rsp[UnitPower]),
+      .write_block_i    (write_block),
+      .fe_enable_cfg_i  (fe_enable_cfg),
+      .fe_enable_o      (fe_enable_o),
+      .meas_enable_i    (meas_cfg.enable),
+      .latch_sample_i   (latch_sample),
+      .latch_after_i    (latch_after),
+      .acq_busy_i       (acq_busy),
+      .acq_access_i     (unit_req_valid[UnitAcq]),
+      .rs_armed_i       (rs_armed),
+      .sched_o          (pwr_sched),
+      .sched_asleep_i   (sched_asleep),
+      .units_idle_i     (!units_busy),
+      .sched_prop_done_i(sched_prop_done),
+      .clk_req_i        (clk_req),
+      .clk_en_o         (clk_en),
+      .mem_sleep_o      (mem_sleep),
+      .mem_wake_req_i   (mem_wake_req),
+      .mem_awake_o      (mem_awake),
+      .ring_write_hold_o(ring_write_hold),
+      .wake_irq_o       (wake_irq),
+      .on_o             (pwr_on)
   );
 
-  // Acquisition engine
+  // Acquisition engine, gated inside
+  assign clk_req[PwrAcq] = acq_clk_req | acq_waking;
+
   msl_acq u_acq (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
       .test_mode_i         (test_mode_i),
+      .mem_sleep_i         (mem_sleep.acq),
+      .clk_req_o           (acq_clk_req),
+      .clk_en_i            (clk_en[PwrAcq]),
+      .busy_o              (acq_busy),
       .format_i            (fe_cfg.format),
       .rate_k_i            (rate_k),
       .code_gen_cfg_i      (code_gen_cfg),
@@ -571,9 +700,22 @@ module msl_top
 
 
   // Data extraction, inline between the loop engine and the record writer
+  logic data_busy;
+  logic data_clk;
+
+  assign clk_req[PwrData] = data_busy | out_valid | unit_req_valid[UnitData] | track_waking;
+
+  msl_clock_gate u_data_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrData]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (data_clk)
+  );
+
   msl_data u_data (
-      .clk_i           (core_clk_i),
+      .clk_i           (data_clk),
       .rst_ni          (core_rst_n),
+      .mem_sleep_i     (mem_sleep.track),
       .in_valid_i      (out_valid),
       .in_i            (out),
       .status_i        (chan_status),
@@ -590,7 +732,8 @@ module msl_top
       .chan_data_o     (chan_data),
       .frame_sync_o    (frame_sync),
       .frame_loss_o    (frame_loss),
-      .in_flight_o     (data_in_flight)
+      .in_flight_o     (data_in_flight),
+      .busy_o          (data_busy)
   );
 
   // Host port
@@ -618,7 +761,7 @@ module msl_top
       .s_axil_rready_i      (s_axil_rready_i),
       .irq_o                (irq_o),
       .fe_cfg_o             (fe_cfg),
-      .fe_enable_o          (fe_enable_o),
+      .fe_enable_o          (fe_enable_cfg),
       .rate_k_o             (rate_k),
       .stall_limit_o        (stall_limit),
       .agc_window_o         (agc_window),
@@ -634,6 +777,7 @@ module msl_top
       .agc_done_i           (agc_done),
       .code_gen_cfg_o       (code_gen_cfg),
       .track_cfg_o          (track_cfg),
+      .track_pend_o         (track_pend),
       .code_cfg_o           (code_cfg),
       .open_loop_o          (open_loop),
       .start_valid_o        (start_valid),
@@ -656,6 +800,15 @@ module msl_top
       .loss_of_lock_i       (loss_of_lock),
       .frame_sync_i         (frame_sync),
       .frame_loss_i         (frame_loss),
+      .rs_armed_i           (rs_armed),
+      .rs_commit_i          (rs_commit),
+      .rs_rate_k_i          (rs_rate_k),
+      .rs_period_int_i      (rs_period_int),
+      .rs_period_frac_i     (rs_period_frac),
+      .rs_irq_i             (rs_irq),
+      .wake_irq_i           (wake_irq),
+      .mem_wake_req_o       (mem_wake_req),
+      .mem_awake_i          (mem_awake),
       .acq_handoff_valid_i  (acq_handoff_valid),
       .acq_handoff_ready_o  (acq_handoff_ready),
       .acq_handoff_i        (acq_handoff),
@@ -697,8 +850,24 @@ module msl_top
 
   assign epoch_image = encode_epoch_record(data_out.epoch);
 
+  // Record writer clock
+  logic dma_busy;
+  logic dma_clk;
+
+  assign clk_req[PwrDma] = dma_busy | data_valid | meas_rec_valid | nav_valid;
+
+  // Work still inside the tracking path, for the power controller's entry to OFF
+  assign units_busy      = job_valid | lane_busy | loop_busy | data_busy | meas_busy | dma_busy;
+
+  msl_clock_gate u_dma_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrDma]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (dma_clk)
+  );
+
   msl_dma_writer u_dma_writer (
-      .clk_i             (core_clk_i),
+      .clk_i             (dma_clk),
       .rst_ni            (core_rst_n),
       .epoch_valid_i     (data_valid),
       .epoch_rec_i       (epoch_image),
@@ -737,7 +906,8 @@ module msl_top
       .m_axi_bid_i       (m_axi_bid_i),
       .m_axi_bresp_i     (m_axi_bresp_i),
       .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o)
+      .m_axi_bready_o    (m_axi_bready_o),
+      .busy_o            (dma_busy)
   );
 
   assign m_axi_awqos_o = '0;
@@ -780,6 +950,22 @@ module msl_top
 `endif
 
   `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
+              core_clk_i, core_rst_n)
+
+  // A unit whose clock stops holds no strobe high
+  `MSL_ASSERT(GateOpenOnRequest, (clk_req & ~clk_en) == '0, core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      LoopQuietWhenGated,
+      !clk_en[PwrLoop] |-> !ack_valid && !out_valid && !sched_cmd_valid && !loss_of_lock && !unit_rsp_valid[UnitLoop],
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      DataQuietWhenGated,
+      !clk_en[PwrData] |-> !data_valid && !nav_valid && !bit_sync_valid && !frame_sync && !frame_loss && !unit_rsp_valid[UnitData],
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(MeasQuietWhenGated, !clk_en[PwrMeas] |-> !meas_rec_valid && !meas_done, core_clk_i,
+              core_rst_n)
+  `MSL_ASSERT(DmaQuietWhenGated,
+              !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,
               core_clk_i, core_rst_n)
 
 endmodule

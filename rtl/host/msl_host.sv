@@ -53,6 +53,7 @@ module msl_host
     // code generator and channels
     output code_gen_cfg_t                                        code_gen_cfg_o,
     output track_cfg_t     [ NumChannels-1:0]                    track_cfg_o,
+    output track_pend_t    [ NumChannels-1:0]                    track_pend_o,
     output chan_code_cfg_t [ NumChannels-1:0]                    code_cfg_o,
     output logic           [ NumChannels-1:0]                    open_loop_o,
     output logic                                                 start_valid_o,
@@ -76,6 +77,16 @@ module msl_host
     input  logic                                                 loss_of_lock_i,
     input  logic                                                 frame_sync_i,
     input  logic                                                 frame_loss_i,
+    // rate switch and power control
+    input  logic                                                 rs_armed_i,
+    input  logic                                                 rs_commit_i,
+    input  logic           [            31:0]                    rs_rate_k_i,
+    input  logic           [            31:0]                    rs_period_int_i,
+    input  logic           [            15:0]                    rs_period_frac_i,
+    input  logic                                                 rs_irq_i,
+    input  logic                                                 wake_irq_i,
+    output logic                                                 mem_wake_req_o,
+    input  logic                                                 mem_awake_i,
     // acquisition hand-off
     input  logic                                                 acq_handoff_valid_i,
     output logic                                                 acq_handoff_ready_o,
@@ -183,6 +194,11 @@ module msl_host
   assign addr_word      = addr_q[3+:CodeMemAddrW];
   assign addr_high_half = addr_q[2];
 
+  // Address bits 1:0 are ignored and captured as zero
+  logic unused_byte_addr;
+
+  assign unused_byte_addr = ^{s_axil_awaddr_i[1:0], s_axil_araddr_i[1:0]};
+
   // Address decode
   logic      [KindW-1:0] dec_kind;
   logic                  dec_read_only;
@@ -195,41 +211,39 @@ module msl_host
     dec_kind      = KindNone;
     dec_read_only = 1'b0;
     dec_static    = 1'b0;
-    if (addr_q[1:0] == 2'b00) begin
-      if (dec_unit != UnitNone) begin
-        dec_kind = KindUnit;
-      end else if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
+    if (dec_unit != UnitNone) begin
+      dec_kind = KindUnit;
+    end else if (addr_q[AxilAddrW-1:RingStrideW+RingIndexW] ==
           RingBlockBase[AxilAddrW-1:RingStrideW+RingIndexW]) begin
-        if ((32'(addr_ring) < NumDmaRings) && (addr_ring_reg <= RingStatus)) begin
-          dec_kind      = KindRing;
-          dec_read_only = (addr_ring_reg == RingWriteIndex);
-        end
-      end else if (addr_q[AxilAddrW-1:ChanStrideW+ChanW] ==
+      if ((32'(addr_ring) < NumDmaRings) && (addr_ring_reg <= RingStatus)) begin
+        dec_kind      = KindRing;
+        dec_read_only = (addr_ring_reg == RingWriteIndex);
+      end
+    end else if (addr_q[AxilAddrW-1:ChanStrideW+ChanW] ==
                    ChanWindowBase[AxilAddrW-1:ChanStrideW+ChanW]) begin
-        dec_kind      = KindChan;
-        dec_read_only = addr_field inside {ChStatus, ChEpoch, ChData};
-        dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
-      end else if (addr_q[AxilAddrW-1:CodeMemWindowW] ==
+      dec_kind      = KindChan;
+      dec_read_only = addr_field inside {ChStatus, ChEpoch, ChData};
+      dec_static    = addr_field inside {ChCfg, ChSeeds, [ChStartBlock : ChCodeFreq]};
+    end else if (addr_q[AxilAddrW-1:CodeMemWindowW] ==
                    CodeMemBase[AxilAddrW-1:CodeMemWindowW]) begin
-        dec_kind = KindCodeMem;
-      end else begin
-        unique case (addr_q)
-          AddrId, AddrVersion, AddrFeLost, AddrSampleIndexLo, AddrSampleIndexHi, AddrAgcSeq,
+      dec_kind = KindCodeMem;
+    end else begin
+      unique case (addr_q)
+        AddrId, AddrVersion, AddrFeLost, AddrSampleIndexLo, AddrSampleIndexHi, AddrAgcSeq,
           AddrAgcIMag, AddrAgcQMag, AddrAgcINeg, AddrAgcQNeg, AddrAgcBlanked, AddrMeasStatus,
           AddrMeasNextLo, AddrMeasNextHi, AddrCyclesLo, AddrCyclesHi, AddrLaneCyclesLo,
           AddrLaneCyclesHi, AddrChActiveLo, AddrChActiveHi: begin
-            dec_kind      = KindGlobal;
-            dec_read_only = 1'b1;
-          end
-          AddrFeCfg, AddrFeBlank, AddrFeRateK, AddrFeStallLimit, AddrFeStatus, AddrAgcWindow,
+          dec_kind      = KindGlobal;
+          dec_read_only = 1'b1;
+        end
+        AddrFeCfg, AddrFeBlank, AddrFeRateK, AddrFeStallLimit, AddrFeStatus, AddrAgcWindow,
           AddrCodeLfsr, AddrCodeLength, AddrMeasCtrl, AddrMeasPeriodInt, AddrMeasPeriodFrac,
           AddrMeasFirstLo, AddrMeasFirstHi, AddrIrqStatus, AddrIrqEnable, AddrChStoppedLo,
           AddrChStoppedHi: begin
-            dec_kind = KindGlobal;
-          end
-          default: ;
-        endcase
-      end
+          dec_kind = KindGlobal;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -295,7 +309,7 @@ module msl_host
   logic                         handoff_we;
   acq_handoff_t                 handoff_q;
 
-  assign handoff_we = (state_q == StHandoff) && chan_idle_q;
+  assign handoff_we = (state_q == StHandoff) && chan_idle_q && !rs_armed_i;
 
   msl_host_chan u_chan (
       .clk_i       (clk_i),
@@ -314,6 +328,7 @@ module msl_host
       .ack_i       (ack_i),
       .data_i      (chan_data_i),
       .track_cfg_o (track_cfg_o),
+      .track_pend_o(track_pend_o),
       .code_cfg_o  (code_cfg_o),
       .open_loop_o (open_loop_o)
   );
@@ -369,6 +384,14 @@ module msl_host
   logic                            handoff_done_q;
   logic                            handoff_refused_q;
   logic                            gen_changed_q;
+
+  // Accesses that reach a sleeping memory wait in decode until the memories are awake
+  logic                            needs_wake;
+
+  assign needs_wake = handoff_active_q || (dec_kind == KindCodeMem)
+      || ((dec_kind == KindChan) && (addr_field == ChCmd))
+      || ((dec_kind == KindUnit) && (dec_unit inside {UnitLoop, UnitAcq, UnitData}));
+  assign mem_wake_req_o = (state_q == StDecode) && needs_wake;
 
   always_comb begin
     unit_select         = '0;
@@ -471,7 +494,7 @@ module msl_host
         StAcceptWrite: begin
           awready_q  <= 1'b0;
           wready_q   <= 1'b0;
-          addr_q     <= s_axil_awaddr_i;
+          addr_q     <= {s_axil_awaddr_i[AxilAddrW-1:2], 2'b00};
           wdata_q    <= s_axil_wdata_i;
           wstrb_q    <= s_axil_wstrb_i;
           is_write_q <= 1'b1;
@@ -480,14 +503,16 @@ module msl_host
 
         StAcceptRead: begin
           arready_q  <= 1'b0;
-          addr_q     <= s_axil_araddr_i;
+          addr_q     <= {s_axil_araddr_i[AxilAddrW-1:2], 2'b00};
           is_write_q <= 1'b0;
           state_q    <= StDecode;
         end
 
         StDecode: begin
           rd_field_q <= addr_field;
-          if (handoff_active_q) begin
+          if (needs_wake && !mem_awake_i) begin
+            state_q <= StDecode;
+          end else if (handoff_active_q) begin
             state_q <= StHandoff;
           end else begin
             state_q <= is_write_q ? StApply : StReadLaunch;
@@ -497,9 +522,9 @@ module msl_host
         // The window is written only when the channel is idle, but the start is sent either
         // way so that the scheduler refuses it and sets REFUSED as for a host start.
         StHandoff: begin
-          handoff_refused_q <= !chan_idle_q;
+          handoff_refused_q <= !chan_idle_q || rs_armed_i;
           start_q.chan      <= addr_chan;
-          start_q.refuse    <= !chan_idle_q;
+          start_q.refuse    <= !chan_idle_q || rs_armed_i;
           gather_ol_q       <= 1'b0;
           gather_issue_q    <= 1'b1;
           gather_index_q    <= GatherIndexW'(1);
@@ -528,7 +553,7 @@ module msl_host
           end else if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) &&
                        (cmd == CmdStart)) begin
             start_q.chan   <= addr_chan;
-            start_q.refuse <= 1'b0;
+            start_q.refuse <= rs_armed_i;
             gather_ol_q    <= 1'b0;
             gather_issue_q <= 1'b1;
             gather_index_q <= GatherIndexW'(1);
@@ -748,6 +773,12 @@ module msl_host
       .loss_of_lock_i    (loss_of_lock_i),
       .frame_sync_i      (frame_sync_i),
       .frame_loss_i      (frame_loss_i),
+      .rs_commit_i       (rs_commit_i),
+      .rs_rate_k_i       (rs_rate_k_i),
+      .rs_period_int_i   (rs_period_int_i),
+      .rs_period_frac_i  (rs_period_frac_i),
+      .rs_irq_i          (rs_irq_i),
+      .wake_irq_i        (wake_irq_i),
       .meas_cfg_o        (meas_cfg_o),
       .meas_enable_set_o (meas_enable_set_o),
       .meas_next_i       (meas_next_i),

@@ -114,9 +114,12 @@ module tb_msl_loop_engine;
   logic                            rescale_ready;
   rescale_req_t                    rescale;
 
+  logic loop_busy;
+
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .mem_sleep_i     (1'b0),
       .rate_k_i        (rate_k),
       .rs_rate_k_i     (rs_rate_k),
       .rs_scale_i      (rs_scale),
@@ -149,7 +152,8 @@ module tb_msl_loop_engine;
       .reg_rsp_o       (reg_rsp),
       .bit_sync_valid_i(bit_sync_valid),
       .bit_sync_i      (bit_sync),
-      .loss_of_lock_o  (loss_of_lock)
+      .loss_of_lock_o  (loss_of_lock),
+      .busy_o          (loop_busy)
   );
 
   // Scheduler and host model
