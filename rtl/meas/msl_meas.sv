@@ -714,7 +714,7 @@ module msl_meas
 
   assign busy_o = (prep_q != PrepIdle) || (settle_q != '0) || advance
       || slot_write_q || (join_count_q != '0) || emit_q || rec_valid_o || done_pending_q || done_q
-      || (discard != '0) || (enabled_q && !cfg_i.enable);
+      || (discard != '0) || (enabled_q && !cfg_i.enable) || converting || conv_request_q;
 
   // Reserved bits
   logic unused_inputs;
