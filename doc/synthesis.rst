@@ -216,6 +216,20 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 829.1
      - 1380.6
      - 0
+   * - ``msl_pwr``
+     - ``make synth UNIT=msl_pwr``
+     - 9,925
+     - not recorded
+     - 43.4
+     - 1002.7
+     - 0
+   * - ``msl_sched_prop``
+     - ``make synth UNIT=msl_sched_prop``
+     - 109,154
+     - 14,991
+     - 580.0
+     - 580.0
+     - 0
    * - ``msl_top``
      - ``make synth``
      - 345,813
@@ -234,6 +248,16 @@ added, and the top has not been synthesized with them. Every unit meets
 450 MHz at synthesis. The top then contained the nine macros and the lane
 clock gate (``ICGx1_ASAP7_75t_R``), and its ten worst paths were all inside
 the lane.
+
+The ``msl_pwr`` row was measured before the last sequencer changes (the
+wake-request fixes, the front-end enable at ``Bon`` and the drain check before
+OFF). Its worst path is a deliberate combinational one from ``write_block_i``
+to ``ring_write_hold_o``, so that the first word of block ``Bon + 1`` is
+written, and at the top it joins the ring's own paths, which has not been
+timed. The ``msl_sched_prop`` row is for four quotient bits per divider stage
+(latency 18). Most of its area is the delay rings that carry the untouched
+context fields and its six multipliers, which is large for a unit that works
+only at a wake or a rate switch. ``msl_rate_switch`` has not been synthesized.
 
 The loop-engine row is from the closed-loop engine. Its pipeline registers were
 first written as unpacked arrays, which Yosys inferred as memories above the
