@@ -8,8 +8,11 @@ channels has the earliest deadline. A shared, pipelined loop engine closes the
 DLL, FLL and PLL of every channel once per coherent window, data extraction
 finds bit and frame sync, and an acquisition engine searches 512 code-phase
 hypotheses at a time out of the same ring. Epoch, measurement and
-navigation-bit records reach system memory through an AXI4 write master. The
-core clock is 450 MHz on ASAP7.
+navigation-bit records reach system memory through an AXI4 write master. Every
+unit after the ring runs on its own clock gate, open only while it has work,
+and a duty-cycle sequencer can switch the front end off between short on
+intervals, moving every channel across the gap. The core clock is 450 MHz on
+ASAP7.
 
 ```
  fe_clk                    core_clk (450 MHz)
@@ -34,7 +37,8 @@ core clock is 450 MHz on ASAP7.
 The specification is in `doc/`: `interface.rst` (ports, registers, records,
 resets), `numerics.rst` (every number the tracking path and the loops
 compute), `navigation.rst` (bit sync, frame sync and navigation-bit records),
-`acquisition.rst` (every number the acquisition engine computes),
+`acquisition.rst` (every number the acquisition engine computes), `power.rst`
+(clock gates, memory sleep, duty cycle, propagation and the rate switch),
 `architecture.rst` and the unit notes in `doc/design/`. The register map for
 software is `include/msl_regs.h`.
 
@@ -72,6 +76,17 @@ software is `include/msl_regs.h`.
   threshold test and hand-off to a channel through the host.
 - AXI4-Lite registers with unit register ports, interrupts, counters, and the
   AXI4 write master with three record rings.
+- Power control: clock gates for the lane, acquisition engine, loop engine,
+  data extraction, measurement unit and DMA writer, each open only while the
+  unit has work; memory sleep in three groups with a wake handshake for host
+  accesses; the duty-cycle sequencer with whole-block on, off and settling
+  intervals and a guard that keeps every measurement latch in on time;
+  propagation of every sleeping channel to the first block after the wake
+  (code, carrier and epoch number); per-unit enable-cycle and on and off block
+  counters.
+- Tracking settings that take effect at a named prompt boundary (`CH_TRACK`
+  with `AT_EPOCH`), so spacing, integration length and profile change while
+  every other channel keeps tracking.
 
 ## Building and testing
 
@@ -86,7 +101,7 @@ whole run took 30 minutes.
 | `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model |
 | `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded), the ring reader, the loop-engine grant and the scheduler pick |
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
-| `make test-long` | the frame-sync tests of `dv/tests_long.list` (8 to 20 s of signal each), outside CI |
+| `make test-long` | the tests of `dv/tests_long.list` (frame sync over 8 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
 | `make formal-long` | the sample-FIFO check with both clocks at their slowest, outside CI |
 | `make uc1` | use case 1 at full length, outside CI |
 | `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
@@ -108,7 +123,10 @@ repository. Targets are the requirements' figures.
 |---|---|---|---|
 | epoch, measurement and navigation-bit records against the reference model | bit-exact | every record of every passing top-level test bit-exact, loop fields included | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`); 448 closed-loop records with the one-code-period update assertion (`loop_64ch`) | `make test` |
-| lane enable, 12 channels at 8 MHz complex | at most 3% of core cycles | 1.28% (16,700 of 1,302,846 cycles, `lane_duty`) | `make test` |
+| lane enable, 12 channels at 8 MHz complex (use case 4) | at most 3% of core cycles | continuous tracking 1.38% and duty-cycled tracking 0.17% of core cycles from `PWR_COUNT` (`uc4_power`); 1.28% from `LANE_CYCLES` (`lane_duty`) | `make test` |
+| duty-cycled against continuous dynamic power, same scenario | below 40% | not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 99.5%, because the always-clocked host, scheduler, ring and front-end port dominate the cell count (`uc4_power` prints it; an estimate, not a power analysis) | `make test` |
+| duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them (`duty_12ch`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
+| use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
 | use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model; measured on the loop engine before data extraction was merged beside it and its pipeline arrays were packed, and not yet repeated on this revision (`uc1_short` passes on it) | `make uc1` |
