@@ -5,6 +5,7 @@ module msl_sched_prop
 (
     input  logic      clk_i,
     input  logic      rst_ni,
+    input  logic      sleep_i,
     input  logic      req_valid_i,
     input  prop_req_t req_i,
     input  chip_t     code_length_i,
@@ -19,7 +20,8 @@ module msl_sched_prop
   prop_rsp_t rsp_q         [2];
   logic      unused_inputs;
 
-  assign unused_inputs = ^{req_i.mode, req_i.blocks, req_i.dead_advance, code_length_i, scale_i};
+  assign unused_inputs = ^{sleep_i, req_i.mode, req_i.blocks, req_i.dead_advance, code_length_i,
+                           scale_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
