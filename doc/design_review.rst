@@ -50,7 +50,8 @@ Plan review
      - high
      - Off intervals end so that every latch falls at least one code period
        into on time.
-     - not built yet (duty cycle)
+     - top-level ``duty_latch`` (latches at the start, middle and end of the
+       guarded window); ``dv/unit/pwr``
    * - R5
      - Prompt epoch in a block's last word. The loop engine overwrites the rate
        entry before the next block applies it, so results depend on scheduling.
@@ -89,7 +90,8 @@ Plan review
      - On and off time in whole blocks, propagation to the first block written
        after wake, and a channel sleeps until its own propagation is written
        back.
-     - not built yet (duty cycle)
+     - top-level ``duty_12ch`` (12 channels over several off intervals, every
+       record bit-exact, no overrun); ``dv/unit/sched``; ``dv/unit/prop``
    * - R10
      - Spacing changed at an early or late epoch makes a tap cross its boundary
        backwards. The lowest rate for each spacing was unstated.
@@ -120,7 +122,8 @@ Plan review
      - Separate short FLL re-entry time, and power from short weighted VCD
        windows.
      - ``dv/unit/loop`` (wake after an epoch gap, handoff after the wake
-       time); the power run is not built yet
+       time); ``uc4_power`` gives an estimate from the enable counters. The
+       power run from VCD windows is not built.
    * - R14
      - A front end whose clock stops freezes the sample count and the
        sequencer never wakes.
@@ -163,8 +166,8 @@ Second review
        its epoch counter, and the loop engine and data extraction take bit
        position from the epoch number in each record.
      - ``dv/unit/loop`` (loop windows and C/N0 cells after gaps of up to 60
-       epochs). Propagation is not built yet, and the case stands in the test
-       plan.
+       epochs); ``dv/unit/prop``; top-level ``duty_12ch`` (propagated
+       channels bit-exact with the model after every wake)
    * - S2
      - A rate switch taken in duty-cycle off time is never applied to sleeping
        channels.
