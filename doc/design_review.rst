@@ -43,7 +43,9 @@ Plan review
      - high
      - Switched bit per channel, and a rescale only when the next block is the
        switch block and the mailbox is empty.
-     - not built yet (rate switch)
+     - top-level ``rs_switch`` (12 channels, three switches, epochs in blocks
+       B-1 and B, every record bit-exact); ``dv/unit/sched`` (rescale held with
+       a record outstanding)
    * - R4
      - Latch sample in duty-cycle off time. No lane passes it, so the
        measurement is missing or the unit waits for ever.
@@ -82,7 +84,9 @@ Plan review
      - high
      - ``fe_rate_switch_o`` strobe at the boundary, the dead interval timed and
        propagated, the latch distance rescaled.
-     - not built yet (rate switch)
+     - top-level ``rs_switch`` (dead intervals of 0, 0.3 and 5 µs, records and
+       latch bit-exact, ``RS_CYCLES`` and ``RS_DEAD`` against the testbench's
+       gap); ``dv/unit/rs``. Lock across the switch is not checked.
    * - R9
      - Wake inside a block reads old words, and channels are flagged as overrun
        at every wake.
@@ -175,13 +179,16 @@ Second review
      - An armed switch is held until every channel has woken and been
        propagated, and the next off interval waits until every active channel
        has been rescaled.
-     - not built yet (rate switch, duty cycle)
+     - top-level ``rs_off``, which fails: after an off interval the front-end
+       port's sample count is one word behind, so the switch strobes late
+       (known issue)
    * - S3
      - A rescale converts the rate table and the increments in use but not the
        copy carried in the context, so old-rate increments return at block B.
      - high
      - The rescale also converts the carried rates whenever a copy is waiting.
-     - not built yet (rate switch)
+     - top-level ``rs_carried`` (prompt epochs spanning B, records bit-exact);
+       ``dv/unit/prop``
    * - S4
      - Front-end and core block boundaries disagree unless both resets end
        together, so a switch block mixes two rates.

@@ -84,6 +84,13 @@ software is `include/msl_regs.h`.
   propagation of every sleeping channel to the first block after the wake
   (code, carrier and epoch number); per-unit enable-cycle and on and off block
   counters.
+- Sample-rate switch: the switch block, the `fe_rate_switch_o` strobe, the dead
+  interval timed in core cycles, and the rescale of every channel at the
+  switch block (increments in use, the carried copy and the rate-table entry,
+  phases advanced over the dead interval, the code generator reloaded), the
+  loops' rate constant per channel and the measurement latch moved to the new
+  time line, while the channels keep tracking. A switch armed during an off
+  interval does not work yet (known issues).
 - Tracking settings that take effect at a named prompt boundary (`CH_TRACK`
   with `AT_EPOCH`), so spacing, integration length and profile change while
   every other channel keeps tracking.
@@ -126,6 +133,7 @@ repository. Targets are the requirements' figures.
 | lane enable, 12 channels at 8 MHz complex (use case 4) | at most 3% of core cycles | continuous tracking 1.38% and duty-cycled tracking 0.17% of core cycles from `PWR_COUNT` (`uc4_power`); 1.28% from `LANE_CYCLES` (`lane_duty`) | `make test` |
 | duty-cycled against continuous dynamic power, same scenario | below 40% | not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 99.5%, because the always-clocked host, scheduler, ring and front-end port dominate the cell count (`uc4_power` prints it; an estimate, not a power analysis) | `make test` |
 | duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them (`duty_12ch`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
+| sample-rate switch 16 to 32 MHz and back with 12 channels tracking, dead intervals of 0, 0.3 and 5 µs | records bit-exact, PLL lock held, latch on time | 948 epoch and 36 measurement records bit-exact over three switches, dead interval measured within 0.56 sample of the truth (`rs_switch`); prompt epochs spanning block B with the carried rates rescaled (`rs_carried`). The test does not check the lock flags across the switch, so PLL lock held is not shown | `make test` |
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
@@ -142,7 +150,7 @@ repository. Targets are the requirements' figures.
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks: the closed-loop engine with 424.9 ps (282,455 cells), the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps; the whole top with every unit has not been synthesized (`doc/synthesis.rst`) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
-| mutants | 30 in total, at most two waived | 29 live rows of the built units (one is kept for power control): 28 killed, M01 waived as proven equivalent | `make mutants` |
+| mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr` | `make mutants` |
 
 Not measured, because power control is not built: duty-cycled power below 40%
 of continuous.
@@ -152,14 +160,39 @@ of continuous.
 Each line is a feature not yet built, a target not met or not measured, or a
 weakness found by a test, a proof or by reading the design.
 
-- Power control beyond the lane and acquisition clock gates (per-unit clock
-  enables, SRAM sleep of the tracking RAMs, the duty-cycle sequencer), the
-  sample-rate switch and the propagation and rescale commands are not built.
-  Their registers answer SLVERR and `fe_rate_switch_o` is never asserted. The
-  rules they must follow are in `doc/architecture.rst` and their cases in
-  `doc/test_plan.rst`. Skipped epochs therefore reach the loop engine and data
-  extraction only in their unit tests, and bit and frame sync across a
-  duty-cycle gap is not tested.
+- A rate switch armed during a duty-cycle off interval fails: after the off
+  interval the front-end port's sample count runs one word behind the core's
+  sample index, so the strobe comes 16 samples after block B starts and
+  `RS_CYCLES` and `RS_DEAD` are wrong (`rs_off`, listed as known). Switches
+  armed in on time, with no off interval before them, are correct
+  (`rs_switch`, `rs_carried`). The rate switch has not been synthesized.
+- The power review (`doc/design_review.rst`, rows P1 to P13) left rules for
+  software that the hardware does not check: an off interval shorter than 2^15
+  code periods and at least two code periods long, searches started in on time
+  only, spacings legal at the new rate before a switch, open-loop increments in
+  the units of the rate at their epoch, dead intervals below 10 µs, and one
+  pending `AT_EPOCH` setting per channel at a time. After a reset cancels a
+  switch past its strobe, software cannot tell whether the front end switched
+  (P11), and the latch conversion at a latch just before the switch block is
+  not tested (P9).
+- Use case 4's power target (duty-cycled below 40% of continuous dynamic power,
+  from VCD windows in `make pnr`) is not measured. The estimate that
+  `uc4_power` prints, 99.5%, weights the enable counters by cell counts and
+  shows that the always-clocked host, scheduler, ring and front-end port, not
+  the gated units, set the power of duty-cycled tracking. Gating those units
+  or the ring writer during off intervals has not been tried.
+- The propagation unit `msl_sched_prop` takes 109,154 cells (most of them
+  delay rings and six multipliers) for work done only at a wake or a rate
+  switch. A serial datapath would be far smaller and fast enough, because 64
+  propagations have at least a block of settling time.
+- Bit sync and frame sync across a duty-cycle gap are not tested at top level:
+  `duty_12ch` runs for 12 ms, too short for bit sync, so it checks the epoch
+  and measurement records only.
+- The sequencer decides on block numbers, but a few outcomes also depend on
+  timing: the measurement latch advancing within a block or two of the
+  decision with a guard above about 66,560 samples (the reset guard is now
+  67,584), a search or switch ending during a postponement, and entry to OFF
+  after the writer has already reached `Bon`. Records do not depend on them.
 - The reset loop profile (1 ms windows, FLL of about 10 Hz) does not hold PLL
   lock at 35 dB-Hz with 1-bit samples in the model, because the FLL hands over
   several hertz of error, more than the PLL's lock-in range. Use case 1
