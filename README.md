@@ -137,7 +137,7 @@ repository. Targets are the requirements' figures.
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
-| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model; measured on the loop engine before data extraction was merged beside it and its pipeline arrays were packed, and not yet repeated on this revision (`uc1_short` passes on it) | `make uc1` |
+| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model; measured on the revision before power control was added (data extraction and the packed loop pipeline included) and not repeated since (`uc1_short` passes on this revision) | `make uc1` |
 | use case 1 shortened: 150 ms of FLL time, 200 ms held | as above | 1,918 records bit-exact, every channel locked, largest excursion 0.120 cycle, code-phase ratio 1.064 (`uc1_short`) | `make test` |
 | cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438) in `acq_cold_64ch`, results and 200 tracking records bit-exact | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
@@ -215,8 +215,11 @@ weakness found by a test, a proof or by reading the design.
   index, so a snapshot start more than about 1,070 s ahead of the writer is
   not supported.
 - Data extraction follows one frame-sync candidate at a time, and a gap of
-  6,000 epochs or more drops frame sync. `nav_slip` (20 s of signal, in
-  `make test-long`) has not been run to the end.
+  6,000 epochs or more drops frame sync. `make test-long` was run on the
+  revision before power control was added, but all three frame-sync tests
+  (`nav_frame`, `nav_false_preamble`, `nav_slip`) hit its 3,600 s time-out on
+  a machine shared with eight builds, so none of them has finished on a recent
+  revision and `nav_slip` has never finished.
 - Frame sync needs several seconds of signal, so the frame-sync tests are in
   `make test-long`, outside CI. `nav_bits`, `nav_ring_full` and `nav_resets`
   run in CI.
@@ -259,10 +262,10 @@ weakness found by a test, a proof or by reading the design.
   position at the start, but it takes the lane to keep up with every channel.
   An overrun of a running channel through lane load depends on scheduling and
   is not modeled. `overrun_load` checks such overruns only by their status
-  bits and by records that are a prefix of the model's. Top-level tests pause
-  the samples before most host actions, so host writes racing the lane are
-  stressed only by the starts that `overrun` and `stream_gap` make while
-  samples flow.
+  bits and by records that are a prefix of the model's. Most top-level tests
+  pause the samples before host actions. The use-case-5 tests and the starts
+  of `overrun` and `stream_gap` are the ones that race host writes against the
+  lane while samples flow.
 - The lane matches the latch sample on the low 32 bits of the block number,
   and the measurement unit offers a latch only while it lies within 2^26
   blocks ahead of the writer. No test reaches a 38-hour sample index to show
