@@ -37,6 +37,8 @@ for seed in $seeds; do
     echo "seed $seed failed, see $log"
     grep -m 8 -E "%Error|ERROR|FAIL|passed" "$log" || tail -5 "$log"
     failed=1
+    # The first failing seed ends the run, so a planted fault is reported within the time-out
+    break
   fi
 done
 exit "$failed"
