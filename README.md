@@ -99,7 +99,7 @@ software is `include/msl_regs.h`.
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools and
 runs `make lint elab test formal mutants`. On a clean clone on eight cores the
-whole run took 30 minutes.
+whole run took 37 minutes (see the known issues).
 
 | target | what it does |
 |---|---|
@@ -276,8 +276,11 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- `.ci/run` took 30 minutes (1,799 s) on a clean clone on eight cores, with a
-  place-and-route run and a `make test-long` test sharing the machine, which
-  is at the half-hour aim with no margin. Its longest tests are `nav_bits`,
-  `nav_ring_full` and `nav_resets` (7 to 8 minutes each there). On a
-  two-core machine it will take well over half an hour.
+- `.ci/run` on a clean clone on eight cores took 37 minutes (2,229 s), over
+  the half-hour aim: `make test` passed 73 tests with `rs_off` as the one
+  known failure, and `make formal` passed its 4 jobs. Its mutants job failed
+  on that run, because mutant M21 ran the scheduler testbench's four seeds
+  past the 600 s time-out. The testbench now stops at the first failing seed,
+  so M21 is killed in about 190 s, and `make mutants` was run again on a clean
+  clone after that change (the rest of `.ci/run` was not repeated). On a
+  two-core machine CI will take well over an hour.
