@@ -915,14 +915,15 @@ caller's to keep; the hardware does not check them.
      - RO
      - 0
      - W of the last off interval decided
-   * - 0x0520 + 8u
+   * - 0x0520 + 8u (u = 0 to 6), 0x0528 + 8u (u = 7 to 10)
      - PWR_COUNT_LO
      - RO
      - 0
      - counter u, low half: 0 core cycles, 1 lane, 2 acquisition,
-       3 loop engine, 4 data extraction, 5 measurement, 6 DMA writer
+       3 loop engine, 4 data extraction, 5 measurement, 6 DMA writer,
+       7 scheduler, 8 sample ring, 9 AGC statistics, 10 host channel windows
        (cycles with the unit's clock enabled)
-   * - 0x0524 + 8u
+   * - 0x0524 + 8u (u = 0 to 6), 0x052C + 8u (u = 7 to 10)
      - PWR_COUNT_HI
      - RO
      - 0

@@ -20,36 +20,76 @@ Clock gates
 -----------
 
 Each of these units sits behind its own ``msl_clock_gate``. Its enable is the
-OR of the unit's own busy output, the valid signals of its inputs and
-``PWR_CTRL.FORCE_CLOCKS``. It is also open while the core is in reset, so that
-the unit's checkers see the reset at a clock edge.
+OR of the unit's own clock request and ``PWR_CTRL.FORCE_CLOCKS``, and it is also
+open while the core is in reset, so that the unit's checkers see the reset at a
+clock edge. A request is formed from the unit's inputs in the cycle they
+arrive, so a unit is never handed a request, a handshake or a RAM access on a
+stopped clock.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - unit (``PWR_COUNT`` index)
      - enable
-   * - correlator lane
-     - a job is offered, a block is in flight, or the host reaches the code
-       memory
-   * - acquisition engine
+   * - correlator lane (1)
+     - a job is offered, a block is in flight, the host reaches the code
+       memory, or the tracking memories are settling after a wake
+   * - acquisition engine (2)
      - a search is running, or a register access is in progress
-   * - loop engine
+   * - loop engine (3)
      - an epoch record, start, open-loop update, rescale or register access
        arrives, or a record is in the pipeline
-   * - data extraction
+   * - data extraction (4)
      - a loop-engine output or register access arrives, or a record is in its
        pipeline
-   * - measurement
+   * - measurement (5)
      - the latch is enabled and the writer is within 67,584 samples of the
        latch sample or past it, or a slot, record or configuration change
        arrives
-   * - DMA writer
+   * - DMA writer (6)
      - a record is offered or a burst is outstanding
+   * - scheduler (7)
+     - a command, stop, write-back, record, acknowledgement, spacing refusal or
+       stream break arrives, or a level it samples has moved (below), or work
+       is pending, and then for 8 more cycles
+   * - sample ring (8)
+     - a word arrives from the FIFO or is being written, a capture or lane read
+       is requested or returning, the FIFO clear begins or ends, the ring's
+       sleep changes, or the ring memories are settling after a wake
+   * - AGC statistics (9)
+     - a word is written, a window closes, or a restart arrives
+   * - host channel windows (10)
+     - a channel-window write, an acquisition hand-off, an acknowledgement, or a
+       new generation of any channel
 
-The host, the scheduler, the ring, the sequencer and the front-end port are
-always clocked. Gating is invisible at the ports and in the records, so every
-test passes with ``FORCE_CLOCKS`` set or clear.
+The scheduler's levels are the writer's block, the stream start block, the
+stream-break level, the sequencer's sleep, Boff, propagate and W, the rate
+switch's armed, go and B, and the tracking group's sleep and settled-awake
+levels. Each is compared with the copy the scheduler took at its last clocked
+edge, so a change opens the gate in the cycle it arrives. Work pending means a
+job in the job register or the settling count after it, a command or
+write-back in its buffer, an eligible or overrun channel, a start still inside
+the pick tree's latency, a propagation or rescale candidate or answer, or a
+channel about to go to sleep, wake or become idle. The 8 further cycles let
+the eligibility flops and the four-stage pick tree drain, so that a stopped
+scheduler holds exactly the state it would reach with a running clock. Between
+the last job of one block and the first of the next the scheduler is gated,
+and during an off interval it wakes only for host commands.
+
+These parts stay on the free-running core clock:
+
+* the power controller, its counters and its register bank,
+* the host's AXI4-Lite front, its global registers, counters, interrupt logic
+  and the two read stages of the channel windows (status and data fields
+  change at any time),
+* the sample FIFO's read side, the lost-count crossing and every other
+  synchronizer, because they must see every edge of the other domain,
+* the stream monitor, which counts core cycles without a word, the rate
+  switch, which counts core cycles across the dead interval, and the
+  measurement unit's latch watch.
+
+Gating is invisible at the ports and in the records, so every test passes with
+``FORCE_CLOCKS`` set or clear.
 
 Statistics
 ----------
@@ -69,7 +109,11 @@ Memory sleep
 Every RAM wrapper has a ``sleep_i`` input from the power controller. While it is
 high the contents are kept, no access may arrive, and read data are zero. After
 ``sleep_i`` falls, no access may arrive for ``WakeCycles`` = 4 core cycles. The
-wrappers assert both rules. The ASAP7 ``fakeram`` macros have no sleep pin, so
+wrappers assert both rules with their own counters. The power controller counts
+the same cycles once per group on the free-running clock and gives each group a
+settled-awake level, which the ring, the scheduler and the wake windows of the
+gated tracking units use, so that no gated unit needs a running clock to count
+them. The ASAP7 ``fakeram`` macros have no sleep pin, so
 the wrappers keep this behaviour in their model only and the macro sees no
 access.
 

@@ -3,8 +3,8 @@ Power controller
 
 ``msl_pwr`` runs the duty cycle of :doc:`../power`. It decides when the front
 end goes off, tells the scheduler when channels must sleep and be propagated,
-drives the sleep inputs of the three memory groups, and holds the power
-registers and statistics. It is always clocked. The registers themselves are
+drives the sleep inputs of the three memory groups with a settled-awake level
+for each, and holds the power registers and statistics. It is always clocked. The registers themselves are
 listed in :doc:`../interface`.
 
 The unit has three files besides its package ``msl_pwr_pkg``:
@@ -64,6 +64,10 @@ Ports
    * - ``mem_sleep_o``
      - out
      - ``mem_sleep_t``: ring, tracking and acquisition groups, flops
+   * - ``mem_settled_o``
+     - out
+     - ``mem_awake_t``: per group, asleep no longer and awake for at least
+       ``MemWakeCycles`` cycles
    * - ``mem_wake_req_i``, ``mem_awake_o``
      - in/out
      - host wake handshake
@@ -201,8 +205,18 @@ The three ``mem_sleep_o`` bits are flops computed from the next state:
        this off interval
 
 The tracking group follows ``sched_asleep_i``, so it also wakes when the
-scheduler has a command or write-back pending during OFF. The scheduler keeps
-its own ``MemWakeCycles`` rule after the fall.
+scheduler has a command or write-back pending during OFF.
+
+Each group has a saturating count of the cycles since its sleep bit was last
+high, and ``mem_settled_o`` is high for a group whose sleep bit is low and
+whose count has reached ``MemWakeCycles``. With the sleep bit falling at the
+edge that starts cycle t, the level rises at the edge that starts cycle
+t + 4, the first cycle in which a RAM wrapper accepts an access. The ring
+grants its port, and the scheduler reads and writes contexts, only while the
+level of their group is high. ``msl_top`` keeps the lane, loop engine, data
+extraction and measurement gates open while the tracking group is awake but
+not settled, and the acquisition gate likewise for its group, so that the
+wrappers' own counters run down in step.
 
 A host access that needs the memories raises ``mem_wake_req_i`` and holds it
 until ``mem_awake_o``. Outside ON a request sets a flag that keeps the
@@ -245,6 +259,10 @@ counts as an on block and block Bon as an off block, which gives exactly
 
 ``clk_en_o`` is ``clk_req_i | FORCE_CLOCKS``, and all ones while ``rst_ni`` is
 low so that every gated unit sees its reset at a clock edge.
+
+Counters 0 to 6 sit at offsets 0x20 to 0x57 and counters 7 and up at 0x60
+onward, so that ``PWR_ON_COUNT`` and ``PWR_OFF_COUNT`` keep their addresses. For
+example the scheduler's counter (7) is read at 0x0560 and 0x0564.
 
 Assertions
 ----------
