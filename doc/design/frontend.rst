@@ -150,9 +150,21 @@ level drives it low with the power controller's ``ring_write_hold``, from the
 entry to OFF until the writer reaches the block after the on block.
 
 The RAM port is given to a word write first, then to capture, then to the lane.
-Grants are combinational in the request cycle. While ``sleep_i`` is high, and
-for ``MemWakeCycles`` (4) cycles after it falls, the port is closed: no word is
-written and neither capture nor the lane is granted. Read data comes back exactly
+Grants are combinational in the request cycle. Until the power controller's
+settled-awake level of the ring group (``awake_i``) rises, which is while
+``sleep_i`` is high and for ``MemWakeCycles`` (4) cycles after it falls, the
+port is closed: no word is written and neither capture nor the lane is
+granted.
+
+The ring and the AGC statistics each run on a gated clock and raise
+``clk_req_o`` for it. The ring asks while a word arrives or waits in its input
+register, a capture or lane read is requested or on its way back, the FIFO's
+clear level differs from the ring's registered copy, ``sleep_i`` differs from
+its copy, or the ring memories are awake but not settled. The statistics ask
+while a word is written, its counts are in the second stage, a window has just
+closed, or a restart arrives. The time base only moves on a word or at the end
+of a clear, so the sample index and the writer's block are correct on a
+stopped clock. Read data comes back exactly
 ``RingReadLatency`` (2) cycles after the grant from an output register that
 both read ports share.
 

@@ -113,8 +113,10 @@ Context RAM and forwarding
 
 The RAM has one port. An answer of ``msl_sched_prop`` is written in the cycle
 it arrives and comes first, then a commit read, the write-back buffer, an Init
-and last a propagation read. Every access waits while ``mem_sleep_i`` is high
-and for ``MemWakeCycles`` cycles after it falls, and so does ``cmd_ready_o``. Write-backs are held in a one-entry buffer until the port is
+and last a propagation read. Every access waits until the power controller's
+settled-awake level of the tracking group (``awake_i``) is high, that is while
+``mem_sleep_i`` is high and for ``MemWakeCycles`` cycles after it falls, and so
+does ``cmd_ready_o``. Write-backs are held in a one-entry buffer until the port is
 free, and a read of the channel in that buffer takes its context from the
 buffer instead. Init commands are registered first and applied when the port
 is free, so the state change and the RAM write happen in the same cycle, and
@@ -123,6 +125,29 @@ is free, so the state change and the RAM write happen in the same cycle, and
 In simulation a shadow copy of the RAM contents is kept, and every job shown
 to the lane must carry exactly the shadow context of its channel. This covers
 both the RAM path and the two forwarding paths.
+
+
+Clock request
+-------------
+
+The scheduler runs on its own gated clock, and ``clk_req_o`` asks for it. The
+request is the OR of three things. Event inputs (command, stop, write-back,
+record, acknowledgement, spacing refusal, stream break) raise it in the cycle
+they arrive. Level inputs that a flop here samples (``write_block_i``,
+``stream_start_block_i``, ``stream_break_i``, the fields of ``pwr_i`` and the
+armed, go and block fields of ``rs_i``, ``mem_sleep_i`` and ``awake_i``) raise
+it while they differ from the copy taken at the last clocked edge. Pending
+work raises it: the job register, the settling count, the command and
+write-back buffers, any eligible or overrun channel, a start inside the pick
+latency, propagation and rescale candidates, requests and answers, stop and
+refusal pulses, and a channel about to sleep, wake or become idle. After the
+last of these the request stays up for ``LingerCycles`` (8) cycles, which is
+more than the eligibility stage and the four tree stages need to drain.
+
+With the request low, every flop would keep its value on a running clock, so
+the gate changes no cycle of the behaviour. The unit testbench runs the
+scheduler behind a gate driven by ``clk_req_o`` and fails when the clock was
+stopped on less than a tenth of the cycles.
 
 Starting and stopping
 ---------------------
