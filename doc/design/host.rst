@@ -59,6 +59,16 @@ channel's generation in ``status_i`` changes, because a start takes the latest
 setting written. Reads of CH_TRACK, and so the start gather, return the pending
 setting while there is one.
 
+The window flops are the bulk of the host and run on their own clock gate
+(``u_chan_clock_gate``, ``PWR_COUNT`` 10). ``msl_host_chan`` asks for that clock
+with ``clk_req_o`` in the cycle of a window write, a hand-off write or an
+acknowledgement, and while a channel's generation in ``status_i`` differs from
+the copy the windows took at their last clocked edge. Nothing else changes
+them. The two read stages stay on the free-running clock, because the status,
+epoch and data fields they select can change in any cycle, and so do the AXI
+front, the global registers, the counters and the interrupt logic. The unit
+testbench drives the gate from the request, as the power controller does.
+
 CH_DATA is not stored in the host. Data extraction drives ``chan_data_i`` (eight
 bits per channel) and the read goes through the same two-stage mux as the
 other fields.
