@@ -64,8 +64,8 @@ The window flops are the bulk of the host and run on their own clock gate
 with ``clk_req_o`` in the cycle of a window write, a hand-off write or an
 acknowledgement, and while a channel's generation in ``status_i`` differs from
 the copy the windows took at their last clocked edge. Nothing else changes
-them. The two read stages stay on the free-running clock, because the status,
-epoch and data fields they select can change in any cycle, and so do the AXI
+them. The two read stages stay on the free-running clock, because the status
+and data fields they select can change in any cycle, and so do the AXI
 front, the global registers, the counters and the interrupt logic. The unit
 testbench drives the gate from the request, as the power controller does.
 
