@@ -372,8 +372,9 @@
 #define MSL_PWR_LATCH_GUARD        0x0514u
 #define MSL_PWR_OFF_BLOCK          0x0518u
 #define MSL_PWR_WAKE_BLOCK         0x051Cu
-#define MSL_PWR_COUNT_LO(u)        (0x0520u + 8u * (unsigned)(u))
-#define MSL_PWR_COUNT_HI(u)        (0x0524u + 8u * (unsigned)(u))
+/* Counters 0 to 6 lie below PWR_ON_COUNT, counters 7 and up from 0x0560 */
+#define MSL_PWR_COUNT_LO(u)        (((unsigned)(u) < 7u ? 0x0520u : 0x0528u) + 8u * (unsigned)(u))
+#define MSL_PWR_COUNT_HI(u)        (MSL_PWR_COUNT_LO(u) + 4u)
 #define MSL_PWR_ON_COUNT           0x0558u
 #define MSL_PWR_OFF_COUNT          0x055Cu
 
@@ -392,7 +393,7 @@
 #define MSL_PWR_WAKE_BLOCKS_MASK           0x000000FFu
 
 /* PWR_COUNT counters */
-#define MSL_NUM_PWR_COUNTS                 7u
+#define MSL_NUM_PWR_COUNTS                 11u
 #define MSL_PWR_COUNT_CYCLES               0u
 #define MSL_PWR_COUNT_LANE                 1u
 #define MSL_PWR_COUNT_ACQ                  2u
@@ -400,6 +401,10 @@
 #define MSL_PWR_COUNT_DATA                 4u
 #define MSL_PWR_COUNT_MEAS                 5u
 #define MSL_PWR_COUNT_DMA                  6u
+#define MSL_PWR_COUNT_SCHED                7u
+#define MSL_PWR_COUNT_RING                 8u
+#define MSL_PWR_COUNT_FE_CORE              9u
+#define MSL_PWR_COUNT_HOST_CHAN            10u
 
 #define MSL_PWR_CTRL_RESET                 0x00000000u
 #define MSL_PWR_ON_BLOCKS_RESET            100u

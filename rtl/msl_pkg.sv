@@ -633,20 +633,27 @@ package msl_pkg;
     logic acq;
   } mem_sleep_t;
 
+  // Groups whose sleep fell at least MemWakeCycles cycles ago, same fields as mem_sleep_t
+  typedef mem_sleep_t mem_awake_t;
+
   localparam int unsigned MemWakeCycles = 4;
 
   // Power statistics, counter u of PWR_COUNT
-  typedef enum logic [2:0] {
-    PwrCycles = 3'd0,
-    PwrLane   = 3'd1,
-    PwrAcq    = 3'd2,
-    PwrLoop   = 3'd3,
-    PwrData   = 3'd4,
-    PwrMeas   = 3'd5,
-    PwrDma    = 3'd6
+  typedef enum logic [3:0] {
+    PwrCycles   = 4'd0,
+    PwrLane     = 4'd1,
+    PwrAcq      = 4'd2,
+    PwrLoop     = 4'd3,
+    PwrData     = 4'd4,
+    PwrMeas     = 4'd5,
+    PwrDma      = 4'd6,
+    PwrSched    = 4'd7,
+    PwrRing     = 4'd8,
+    PwrFeCore   = 4'd9,
+    PwrHostChan = 4'd10
   } pwr_count_e;
 
-  localparam int unsigned NumPwrCounts = 7;
+  localparam int unsigned NumPwrCounts = 11;
 
   // Interrupt sources, bit positions of IRQ_STATUS
   localparam int unsigned IrqChanStop = 0;

@@ -20,9 +20,12 @@ constexpr uint32_t kPwrOffBlock = 0x0518;
 constexpr uint32_t kPwrWakeBlock = 0x051C;
 constexpr uint32_t kPwrOnCount = 0x0558;
 constexpr uint32_t kPwrOffCount = 0x055C;
-constexpr uint32_t pwr_count_lo(int unit) { return 0x0520 + 8 * static_cast<uint32_t>(unit); }
-constexpr uint32_t pwr_count_hi(int unit) { return 0x0524 + 8 * static_cast<uint32_t>(unit); }
-constexpr int kPwrUnits = 7;
+// Counters 0 to 6 below PWR_ON_COUNT, 7 and up from 0x0560
+constexpr uint32_t pwr_count_lo(int unit) {
+  return (unit < 7 ? 0x0520 : 0x0528) + 8 * static_cast<uint32_t>(unit);
+}
+constexpr uint32_t pwr_count_hi(int unit) { return pwr_count_lo(unit) + 4; }
+constexpr int kPwrUnits = 11;
 
 constexpr uint32_t kDutyEnable = 1u << 0;
 constexpr uint32_t kForceClocks = 1u << 1;
@@ -31,8 +34,9 @@ constexpr uint32_t kIrqWake = 1u << 12;
 constexpr uint32_t kIrqRateSwitch = 1u << 11;
 
 inline const char* unit_name(int unit) {
-  static const char* const names[kPwrUnits] = {"core",        "lane",        "acquisition", "loop engine",
-                                               "data extraction", "measurement", "DMA writer"};
+  static const char* const names[kPwrUnits] = {"core",           "lane",        "acquisition", "loop engine",
+                                               "data extraction", "measurement", "DMA writer",  "scheduler",
+                                               "sample ring",     "AGC statistics", "host channel windows"};
   return names[unit];
 }
 

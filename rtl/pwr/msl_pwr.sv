@@ -38,6 +38,7 @@ module msl_pwr
     output logic          [NumPwrCounts-1:1] clk_en_o,
     // Memories and host wake
     output mem_sleep_t                       mem_sleep_o,
+    output mem_awake_t                       mem_settled_o,
     input  logic                             mem_wake_req_i,
     output logic                             mem_awake_o,
     output logic                             ring_write_hold_o,
@@ -101,8 +102,10 @@ module msl_pwr
   // Clock enables stay open in reset so that every unit's checkers see the reset at an edge.
   assign clk_en_o = clk_req_i | {(NumPwrCounts - 1) {cfg.force_clocks || !rst_ni}};
 
-`ifndef SYNTHESIS
-  // Cycles since each group last slept, saturating past the wake time
+  // Settled-awake levels
+  // One count per group of the cycles since its sleep fell, saturating past the wake time. Units
+  // that access a group's memories wait for its level, and the RAM wrappers check the same rule
+  // with their own counters.
   localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
 
   logic [AwakeW-1:0] track_awake_q;
@@ -124,6 +127,11 @@ module msl_pwr
     end
   end
 
+  assign mem_settled_o.ring  = !mem_sleep_o.ring && (ring_awake_q >= AwakeW'(MemWakeCycles));
+  assign mem_settled_o.track = !mem_sleep_o.track && (track_awake_q >= AwakeW'(MemWakeCycles));
+  assign mem_settled_o.acq   = !mem_sleep_o.acq && (acq_awake_q >= AwakeW'(MemWakeCycles));
+
+`ifndef SYNTHESIS
   // No wake grant, and no propagation, before MemWakeCycles have passed
   `MSL_ASSERT(HostWakeAfterTrackSettles,
               mem_awake_o |-> !mem_sleep_o.track && track_awake_q >= AwakeW'(MemWakeCycles), clk_i,

@@ -46,6 +46,17 @@ package msl_pwr_pkg;
   localparam logic [7:0] RegCountBase = 8'h20;
   localparam logic [7:0] RegOnCount = 8'h58;
   localparam logic [7:0] RegOffCount = 8'h5C;
+  localparam logic [7:0] RegCountUpperBase = 8'h60;
+
+  // Counters 0 to 6 sit below PWR_ON_COUNT and the later ones from 0x60 on
+  localparam int unsigned CountsBelowOn = 7;
+
+  function automatic logic [7:0] count_offset(int unsigned u);
+    if (u < CountsBelowOn) begin
+      return RegCountBase + 8'(8 * u);
+    end
+    return RegCountUpperBase + 8'(8 * (u - CountsBelowOn));
+  endfunction
 
   // PWR_CTRL bits
   localparam int unsigned CtrlDutyEnable = 0;

@@ -80,8 +80,8 @@ module msl_pwr_regs
   assign count_en = {clk_en_i, 1'b1};
 
   for (genvar u = 0; u < NumPwrCounts; u++) begin : gen_count
-    assign read_lo[u] = offset == (RegCountBase + 8'(8 * u));
-    assign read_hi[u] = offset == (RegCountBase + 8'(8 * u + 4));
+    assign read_lo[u] = offset == count_offset(u);
+    assign read_hi[u] = offset == (count_offset(u) + 8'd4);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

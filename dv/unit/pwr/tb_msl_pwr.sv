@@ -38,6 +38,7 @@ module tb_msl_pwr;
   logic          [NumPwrCounts-1:1] clk_req;
   logic          [NumPwrCounts-1:1] clk_en;
   mem_sleep_t                       mem_sleep;
+  mem_awake_t                       mem_settled;
   logic                             mem_wake_req;
   logic                             mem_awake;
   logic                             ring_write_hold;
@@ -69,6 +70,7 @@ module tb_msl_pwr;
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
       .mem_sleep_o      (mem_sleep),
+      .mem_settled_o    (mem_settled),
       .mem_wake_req_i   (mem_wake_req),
       .mem_awake_o      (mem_awake),
       .ring_write_hold_o(ring_write_hold),
@@ -89,6 +91,11 @@ module tb_msl_pwr;
         $display("FAIL t=%0t %s", $time, what);
       end
     end
+  endfunction
+
+  // PWR_COUNT u: counters 0 to 6 from offset 0x20, the later ones from 0x60
+  function automatic logic [7:0] counter_offset(int unsigned u);
+    return (u < 7) ? 8'(32 + 8 * u) : 8'(96 + 8 * (u - 7));
   endfunction
 
   function automatic int unsigned rnd(int unsigned bound);
@@ -335,11 +342,11 @@ module tb_msl_pwr;
       default: begin
         known = 1'b0;
         for (int u = 0; u < NumPwrCounts; u++) begin
-          if (offset == 8'(32 + 8 * u)) begin
+          if (offset == counter_offset(u)) begin
             known     = 1'b1;
             rsp_rdata = r_count[u][31:0];
             if (!access.write) r_hi_seen[u] = r_count[u] >> 32;
-          end else if (offset == 8'(36 + 8 * u)) begin
+          end else if (offset == counter_offset(u) + 8'd4) begin
             known     = 1'b1;
             rsp_rdata = r_hi_seen[u][31:0];
           end
@@ -527,12 +534,12 @@ module tb_msl_pwr;
 
     r_fe         = fe_enable_cfg && (state_d == PwrOn || state_d == PwrWake
                                      || ((r_state == PwrSleep || r_state == PwrOff) && on_reach));
-    r_state      = state_d;
-    r_cand       = cand_d;
-    r_waking     = waking_d;
+    r_state = state_d;
+    r_cand = cand_d;
+    r_waking = waking_d;
     r_wake_count = wake_count_d;
     r_host_woken = host_woken_d;
-    r_sleep      = sleep_d;
+    r_sleep = sleep_d;
 
     // Expected view of the next cycle
     for (int k = History - 1; k > 0; k--) begin
@@ -557,6 +564,7 @@ module tb_msl_pwr;
 
   int track_awake_seen;
   int acq_awake_seen;
+  int ring_awake_seen;
 
   // Compare the DUT against the reference window
   task automatic check_outputs();
@@ -633,8 +641,18 @@ module tb_msl_pwr;
         acq_awake_seen,
         u_dut.state
         ));
+
+    // Each settled level follows its own group's sleep bit
+    check(mem_settled.ring == (!mem_sleep.ring && (ring_awake_seen >= MemWakeCycles)), $sformatf(
+          "ring settled %0b after %0d awake cycles", mem_settled.ring, ring_awake_seen));
+    check(mem_settled.track == (!mem_sleep.track && (track_awake_seen >= MemWakeCycles)), $sformatf(
+          "tracking settled %0b after %0d awake cycles", mem_settled.track, track_awake_seen));
+    check(mem_settled.acq == (!mem_sleep.acq && (acq_awake_seen >= MemWakeCycles)), $sformatf(
+          "acquisition settled %0b after %0d awake cycles", mem_settled.acq, acq_awake_seen));
+
     track_awake_seen = mem_sleep.track ? 0 : track_awake_seen + 1;
     acq_awake_seen   = mem_sleep.acq ? 0 : acq_awake_seen + 1;
+    ring_awake_seen  = mem_sleep.ring ? 0 : ring_awake_seen + 1;
 
     // on_o may also drop while a decision is in the pipeline
     if (pwr_on) begin
@@ -732,7 +750,7 @@ module tb_msl_pwr;
       req.addr      = {8'h05, offset};
       req.addr[1:0] = 2'(rnd(4));
     end else if (pick < 60) begin
-      offset   = 8'(32 + 8 * rnd(NumPwrCounts) + 4 * rnd(2));
+      offset   = counter_offset(rnd(NumPwrCounts)) + 8'(4 * rnd(2));
       req.addr = {8'h05, offset};
     end else if (pick < 68) begin
       wdata    = '0;
@@ -881,7 +899,11 @@ module tb_msl_pwr;
       3:       force u_dut.u_regs.count_lo_q[3] = value;
       4:       force u_dut.u_regs.count_lo_q[4] = value;
       5:       force u_dut.u_regs.count_lo_q[5] = value;
-      default: force u_dut.u_regs.count_lo_q[6] = value;
+      6:       force u_dut.u_regs.count_lo_q[6] = value;
+      7:       force u_dut.u_regs.count_lo_q[7] = value;
+      8:       force u_dut.u_regs.count_lo_q[8] = value;
+      9:       force u_dut.u_regs.count_lo_q[9] = value;
+      default: force u_dut.u_regs.count_lo_q[10] = value;
     endcase
     preset_index = u;
     preset_value = value;
@@ -893,12 +915,16 @@ module tb_msl_pwr;
       3:       release u_dut.u_regs.count_lo_q[3];
       4:       release u_dut.u_regs.count_lo_q[4];
       5:       release u_dut.u_regs.count_lo_q[5];
-      default: release u_dut.u_regs.count_lo_q[6];
+      6:       release u_dut.u_regs.count_lo_q[6];
+      7:       release u_dut.u_regs.count_lo_q[7];
+      8:       release u_dut.u_regs.count_lo_q[8];
+      9:       release u_dut.u_regs.count_lo_q[9];
+      default: release u_dut.u_regs.count_lo_q[10];
     endcase
     // Read the pair once the low half has wrapped
     repeat (60) @(negedge clk);
-    directed_reads.push_back(8'(32 + 8 * u));
-    directed_reads.push_back(8'(36 + 8 * u));
+    directed_reads.push_back(counter_offset(u));
+    directed_reads.push_back(counter_offset(u) + 8'd4);
     wait (directed_reads.size() == 0);
     repeat (4) @(negedge clk);
     presetting = 1'b0;
@@ -959,6 +985,7 @@ module tb_msl_pwr;
       rst_n            = 1'b0;
       track_awake_seen = MemWakeCycles;
       acq_awake_seen   = MemWakeCycles;
+      ring_awake_seen  = MemWakeCycles;
       reset_hold       = 1 + int'(rnd(4));
       reset_target     = int'(rnd(5));
       next_reset       = cycle + 8000 + longint'(rnd(30000));
@@ -1014,6 +1041,7 @@ module tb_msl_pwr;
     next_reset        = 20000;
 
     track_awake_seen  = MemWakeCycles;
+    ring_awake_seen   = MemWakeCycles;
     acq_awake_seen    = MemWakeCycles;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
