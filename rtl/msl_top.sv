@@ -79,6 +79,7 @@ module msl_top
   logic                   [NumPwrCounts-1:1]                                  clk_req;
   logic                   [NumPwrCounts-1:1]                                  clk_en;
   mem_sleep_t                                                                 mem_sleep;
+  mem_awake_t                                                                 mem_settled;
   logic                                                                       mem_wake_req;
   logic                                                                       mem_awake;
   logic                                                                       ring_write_hold;
@@ -191,10 +192,22 @@ module msl_top
   logic       lane_ring_valid;
   ring_word_t lane_ring_data;
 
+  // Ring clock
+  logic       ring_clk;
+
+  msl_clock_gate u_ring_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrRing]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (ring_clk)
+  );
+
   msl_sample_ring u_sample_ring (
-      .clk_i               (core_clk_i),
+      .clk_i               (ring_clk),
       .rst_ni              (core_rst_n),
       .sleep_i             (mem_sleep.ring),
+      .awake_i             (mem_settled.ring),
+      .clk_req_o           (clk_req[PwrRing]),
       .write_enable_i      (!ring_write_hold),
       .word_valid_i        (fe_word_valid),
       .word_i              (fe_word),
@@ -216,8 +229,18 @@ module msl_top
       .lane_data_o         (lane_ring_data)
   );
 
+  // AGC statistics clock
+  logic fe_stats_clk;
+
+  msl_clock_gate u_fe_stats_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrFeCore]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (fe_stats_clk)
+  );
+
   msl_fe_stats u_fe_stats (
-      .clk_i        (core_clk_i),
+      .clk_i        (fe_stats_clk),
       .rst_ni       (core_rst_n),
       .word_strobe_i(word_strobe),
       .word_i       (word_written),
@@ -225,7 +248,8 @@ module msl_top
       .restart_i    (agc_restart),
       .stats_o      (agc_stats),
       .seq_o        (agc_seq),
-      .done_o       (agc_done)
+      .done_o       (agc_done),
+      .clk_req_o    (clk_req[PwrFeCore])
   );
 
   msl_stream_monitor u_stream_monitor (
@@ -312,8 +336,18 @@ module msl_top
   logic                              rescale_ready;
   rescale_req_t                      rescale;
 
+  // Scheduler clock
+  logic                              sched_clk;
+
+  msl_clock_gate u_sched_clock_gate (
+      .clk_i      (core_clk_i),
+      .en_i       (clk_en[PwrSched]),
+      .test_mode_i(test_mode_i),
+      .clk_o      (sched_clk)
+  );
+
   msl_sched u_sched (
-      .clk_i                 (core_clk_i),
+      .clk_i                 (sched_clk),
       .rst_ni                (core_rst_n),
       .write_block_i         (write_block),
       .stream_start_block_i  (stream_start_block),
@@ -348,6 +382,8 @@ module msl_top
       .asleep_o              (sched_asleep),
       .prop_done_o           (sched_prop_done),
       .mem_sleep_i           (sched_mem_sleep),
+      .awake_i               (mem_settled.track),
+      .clk_req_o             (clk_req[PwrSched]),
       .rs_i                  (sched_rs),
       .rs_done_o             (sched_rs_done),
       .rescale_valid_o       (rescale_valid),
@@ -357,35 +393,13 @@ module msl_top
   );
 
   // Memory wake windows
-  // A unit whose memories wake is clocked for the MemWakeCycles cycles after its group's sleep
-  // falls, so that the wake counters in the RAM wrappers run down in step with the core.
-  localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
+  // A unit whose memories wake is clocked until the power controller reports its group
+  // settled, so that the wake counters in the RAM wrappers run down in step with the core.
+  logic track_waking;
+  logic acq_waking;
 
-  logic [WakeCountW-1:0] track_wake_q;
-  logic [WakeCountW-1:0] acq_wake_q;
-  logic                  track_waking;
-  logic                  acq_waking;
-
-  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      track_wake_q <= '0;
-      acq_wake_q   <= '0;
-    end else begin
-      if (mem_sleep.track) begin
-        track_wake_q <= WakeCountW'(MemWakeCycles);
-      end else if (track_wake_q != '0) begin
-        track_wake_q <= track_wake_q - 1'b1;
-      end
-      if (mem_sleep.acq) begin
-        acq_wake_q <= WakeCountW'(MemWakeCycles);
-      end else if (acq_wake_q != '0) begin
-        acq_wake_q <= acq_wake_q - 1'b1;
-      end
-    end
-  end
-
-  assign track_waking    = !mem_sleep.track && (track_wake_q != '0);
-  assign acq_waking      = !mem_sleep.acq && (acq_wake_q != '0);
+  assign track_waking    = !mem_sleep.track && !mem_settled.track;
+  assign acq_waking      = !mem_sleep.acq && !mem_settled.acq;
 
   // Scheduler and power controller
   assign sched_pwr       = pwr_sched;
@@ -651,6 +665,7 @@ module msl_top
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
       .mem_sleep_o      (mem_sleep),
+      .mem_settled_o    (mem_settled),
       .mem_wake_req_i   (mem_wake_req),
       .mem_awake_o      (mem_awake),
       .ring_write_hold_o(ring_write_hold),
@@ -740,6 +755,9 @@ module msl_top
   msl_host u_host (
       .clk_i                (core_clk_i),
       .rst_ni               (core_rst_n),
+      .test_mode_i          (test_mode_i),
+      .chan_clk_req_o       (clk_req[PwrHostChan]),
+      .chan_clk_en_i        (clk_en[PwrHostChan]),
       .s_axil_awaddr_i      (s_axil_awaddr_i),
       .s_axil_awprot_i      (s_axil_awprot_i),
       .s_axil_awvalid_i     (s_axil_awvalid_i),
@@ -963,6 +981,17 @@ module msl_top
       !clk_en[PwrData] |-> !data_valid && !nav_valid && !bit_sync_valid && !frame_sync && !frame_loss && !unit_rsp_valid[UnitData],
       core_clk_i, core_rst_n)
   `MSL_ASSERT(MeasQuietWhenGated, !clk_en[PwrMeas] |-> !meas_rec_valid && !meas_done, core_clk_i,
+              core_rst_n)
+  `MSL_ASSERT(
+      SchedQuietWhenGated,
+      !clk_en[PwrSched] |-> !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid && !spacing_refused && !stream_break_pulse && !job_valid && !rescale_valid,
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      RingQuietWhenGated,
+      !clk_en[PwrRing] |-> !fe_word_valid && !word_strobe && !cap_req && !lane_ring_req && !cap_valid && !lane_ring_valid,
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(FeStatsQuietWhenGated,
+              !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart && !agc_done, core_clk_i,
               core_rst_n)
   `MSL_ASSERT(DmaQuietWhenGated,
               !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,

@@ -11,10 +11,10 @@ case "$unit" in
   msl_sched | msl_sched_prop) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
   msl_data) lists="rtl/data.f" ;;
-  msl_fe_port | msl_sample_ring) lists="rtl/fe.f" ;;
+  msl_fe_port | msl_sample_ring | msl_fe_stats) lists="rtl/fe.f" ;;
   msl_acq) lists="rtl/acq.f" ;;
   msl_rate_switch) lists="rtl/rs.f" ;;
-  msl_host | msl_dma_writer) lists="rtl/host.f" ;;
+  msl_host | msl_host_chan | msl_dma_writer) lists="rtl/host.f" ;;
   msl_pwr) lists="rtl/pwr.f" ;;
   *)
     echo "files.sh: no file list known for $unit" >&2

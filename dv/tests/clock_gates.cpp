@@ -15,8 +15,9 @@ msl::synth::Satellite satellite(int prn, double chips, double doppler_hz, double
   return result;
 }
 
-const std::array<const char*, MSL_NUM_PWR_COUNTS> kCountNames = {"cycles", "lane", "acq", "loop",
-                                                                 "data",   "meas", "dma"};
+const std::array<const char*, MSL_NUM_PWR_COUNTS> kCountNames = {"cycles", "lane",  "acq",  "loop",
+                                                                 "data",   "meas",  "dma",  "sched",
+                                                                 "ring",   "agc",   "chan"};
 
 // PWR_COUNT u, the high half as captured by the low read
 uint64_t pwr_count(tb::Env& env, unsigned unit) {

@@ -77,7 +77,7 @@ MSL_TEST(smoke, 31250, 2222) {
 
   // Unmapped addresses and reserved unit blocks
   for (uint32_t address : {0x0008u, 0x000Cu, 0x004Cu, 0x0068u, 0x00A0u, 0x0160u, 0x0188u, 0x01D0u, 0x021Cu, 0x02FCu,
-                           0x04FCu, 0x0560u, 0x0610u, 0x06FCu, 0x0800u, 0x2800u, 0x3000u, 0xFFFCu}) {
+                           0x04FCu, 0x0580u, 0x0610u, 0x06FCu, 0x0800u, 0x2800u, 0x3000u, 0xFFFCu}) {
     uint32_t response = 0;
     uint32_t data = axil.read32(address, &response);
     expect_response(env, response, kSlverr, "read of unmapped " + tb::hex(address, 4));

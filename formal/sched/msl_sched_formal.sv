@@ -50,6 +50,24 @@ module msl_sched_formal
   logic                        rescale_valid;
   rescale_req_t                rescale;
 
+  // Settled-awake level of the contexts, as the power controller derives it
+  localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
+
+  logic [AwakeW-1:0] awake_count_q;
+  logic              awake;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_count_q <= AwakeW'(MemWakeCycles);
+    end else if (mem_sleep_i) begin
+      awake_count_q <= '0;
+    end else if (awake_count_q < AwakeW'(MemWakeCycles)) begin
+      awake_count_q <= awake_count_q + AwakeW'(1);
+    end
+  end
+
+  assign awake = !mem_sleep_i && (awake_count_q >= AwakeW'(MemWakeCycles));
+
   msl_sched #(
       .NumChannels(Channels)
   ) u_dut (
@@ -88,6 +106,8 @@ module msl_sched_formal
       .asleep_o              (asleep),
       .prop_done_o           (prop_done),
       .mem_sleep_i           (mem_sleep_i),
+      .awake_i               (awake),
+      .clk_req_o             (),
       .rs_i                  (rs_i),
       .rs_done_o             (rs_done),
       .rescale_valid_o       (rescale_valid),

@@ -17,7 +17,8 @@ module msl_fe_stats
     input  logic              restart_i,
     output agc_stats_t        stats_o,
     output logic       [31:0] seq_o,
-    output logic              done_o
+    output logic              done_o,
+    output logic              clk_req_o
 );
 
   localparam int unsigned WordCountW = $clog2(SamplesPerWord + 1);
@@ -113,9 +114,12 @@ module msl_fe_stats
     end
   end
 
-  assign stats_o = stats_q;
-  assign seq_o   = seq_q;
-  assign done_o  = done_q;
+  // We run on a gated clock, needed only while a word or a restart is under way
+  assign clk_req_o = word_strobe_i || counts_valid_q || done_q || restart_i;
+
+  assign stats_o   = stats_q;
+  assign seq_o     = seq_q;
+  assign done_o    = done_q;
 
   `MSL_ASSERT(WindowNotPassed, counting && !restart_i && $stable(window_i) |-> words_q < window_i,
               clk_i, rst_ni)

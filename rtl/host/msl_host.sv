@@ -13,6 +13,10 @@ module msl_host
 (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
+    input  logic                                                 test_mode_i,
+    // Clock of the channel windows
+    output logic                                                 chan_clk_req_o,
+    input  logic                                                 chan_clk_en_i,
     // AXI4-Lite slave
     input  logic           [   AxilAddrW-1:0]                    s_axil_awaddr_i,
     input  logic           [             2:0]                    s_axil_awprot_i,
@@ -311,9 +315,20 @@ module msl_host
 
   assign handoff_we = (state_q == StHandoff) && chan_idle_q && !rs_armed_i;
 
+  logic chan_store_clk;
+
+  msl_clock_gate u_chan_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (chan_clk_en_i),
+      .test_mode_i(test_mode_i),
+      .clk_o      (chan_store_clk)
+  );
+
   msl_host_chan u_chan (
       .clk_i       (clk_i),
+      .store_clk_i (chan_store_clk),
       .rst_ni      (rst_ni),
+      .clk_req_o   (chan_clk_req_o),
       .wr_valid_i  (chan_we),
       .wr_chan_i   (addr_chan),
       .wr_field_i  (addr_field),
@@ -855,5 +870,9 @@ module msl_host
       HandoffNotDuringAccess,
       handoff_active_q |-> !(awready_q || arready_q || bvalid_q || rvalid_q || (unit_req_valid_q != '0)),
       clk_i, rst_ni)
+
+  // No write, hand-off or acknowledgement reaches the channel windows while their clock stops
+  `MSL_ASSERT(ChanQuietWhenGated, !chan_clk_en_i |-> !chan_we && !handoff_we && !ack_valid_i,
+              clk_i, rst_ni)
 
 endmodule

@@ -11,7 +11,9 @@ module msl_host_chan
   import msl_host_pkg::*;
 (
     input  logic                                            clk_i,
+    input  logic                                            store_clk_i,
     input  logic                                            rst_ni,
+    output logic                                            clk_req_o,
     input  logic                                            wr_valid_i,
     input  chan_t                                           wr_chan_i,
     input  chan_field_t                                     wr_field_i,
@@ -59,7 +61,7 @@ module msl_host_chan
   gen_t        [NumChannels-1:0]                  seen_gen_q;
 
   // Host writes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge store_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q        <= '0;
       source_q      <= '0;
@@ -114,7 +116,7 @@ module msl_host_chan
   // Tracking setting in force and pending
   // Reads and the start gather see the latest setting written. A start takes that setting, so
   // a pending one is put in force when the channel's generation moves on.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge store_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_q    <= '0;
       pend_q     <= '0;
@@ -146,10 +148,27 @@ module msl_host_chan
 
   assign track_pend_o = pend_q;
 
+  // Storage clock request
+  // The windows change only on a host write, a hand-off, an acknowledgement or a new
+  // generation of a channel, so their clock is gated on exactly these. The read stages below
+  // stay on the free-running clock because status and data fields change at any time.
+  logic gen_moved;
+
+  always_comb begin
+    gen_moved = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (seen_gen_q[c] != status_i[c].gen) begin
+        gen_moved = 1'b1;
+      end
+    end
+  end
+
+  assign clk_req_o = wr_valid_i || handoff_we_i || ack_valid_i || gen_moved;
+
   // Last acknowledged epoch
   // Acknowledgements of an older generation are ignored so that nothing from
   // before a restart shows up in CH_EPOCH.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge store_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
     end else if (ack_valid_i && (ack_i.gen == status_i[ack_i.chan].gen)) begin

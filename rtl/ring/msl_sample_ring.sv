@@ -19,6 +19,8 @@ module msl_sample_ring
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          sleep_i,
+    input  logic          awake_i,
+    output logic          clk_req_o,
     input  logic          write_enable_i,
     input  logic          word_valid_i,
     input  ring_word_t    word_i,
@@ -144,26 +146,15 @@ module msl_sample_ring
   assign word_written_o       = word_q;
 
   // Port arbitration
-  logic                               ram_write;
-  logic                               ram_access;
-  logic [                  AddrW-1:0] ram_addr;
-  logic [                  WordW-1:0] ram_rdata;
+  logic             ram_write;
+  logic             ram_access;
+  logic [AddrW-1:0] ram_addr;
+  logic [WordW-1:0] ram_rdata;
 
-  // The port stays closed while the RAM sleeps and for MemWakeCycles cycles after it wakes
-  logic [$clog2(MemWakeCycles+1)-1:0] wake_count_q;
-  logic                               awake;
+  // The port stays closed until the power controller reports the RAM settled after a wake
+  logic             awake;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wake_count_q <= '0;
-    end else if (sleep_i) begin
-      wake_count_q <= $bits(wake_count_q)'(MemWakeCycles);
-    end else if (wake_count_q != '0) begin
-      wake_count_q <= wake_count_q - 1'b1;
-    end
-  end
-
-  assign awake      = !sleep_i && (wake_count_q == '0);
+  assign awake      = awake_i;
 
   // A word with write_enable_i low still advances the pointer but leaves the port free.
   assign ram_write  = word_valid_q && write_enable_i && awake;
@@ -225,6 +216,24 @@ module msl_sample_ring
   assign cap_data_o   = read_data_q;
   assign lane_valid_o = lane_valid_q;
   assign lane_data_o  = read_data_q;
+
+  // Clock request
+  // We run on a gated clock. It must be open whenever a word, a read request or a read return
+  // is under way, the FIFO enters or leaves a clear, or the RAM is settling after a wake, so
+  // that its wrapper counts the wake cycles in step with the power controller.
+  logic sleep_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_seen_q <= 1'b0;
+    end else begin
+      sleep_seen_q <= sleep_i;
+    end
+  end
+
+  assign clk_req_o = word_valid_i || word_valid_q || cap_req_i || lane_req_i || cap_read_q
+      || lane_read_q || cap_valid_q || lane_valid_q || (clearing_i != round_pending_q)
+      || (sleep_i != sleep_seen_q) || (!sleep_i && !awake_i);
 
   // Time base checks
   `MSL_ASSERT(PointerFollowsIndex, pointer_q == index_q[WordShift+:AddrW], clk_i, rst_ni)

@@ -52,6 +52,8 @@ module msl_sched
     output logic                              asleep_o,
     output logic                              prop_done_o,
     input  logic                              mem_sleep_i,
+    input  logic                              awake_i,
+    output logic                              clk_req_o,
     input  rs_sched_t                         rs_i,
     output logic                              rs_done_o,
     output logic                              rescale_valid_o,
@@ -79,7 +81,9 @@ module msl_sched
   // Contexts in msl_sched_prop at once. Its answers take the RAM port as they arrive, so this
   // also bounds how long they can hold off the write-back buffer.
   localparam int unsigned PropSlots = 8;
-  localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
+  // Clocked cycles after the last event or work before the request drops
+  localparam int unsigned LingerCycles = 8;
+  localparam int unsigned LingerW = $clog2(LingerCycles + 1);
 
   // Job register states
   localparam logic [1:0] JobEmpty = 2'd0;
@@ -199,7 +203,6 @@ module msl_sched
   logic                                    prop_write_rescale;
   logic                                    rescale_take;
   logic                                    pick_rescaled_late;
-  logic        [ WakeCountW-1:0]           mem_wake_q;
   logic                                    ram_awake;
   track_pend_t                             job_pend_q;
   logic                                    job_boundary_q;
@@ -521,18 +524,8 @@ module msl_sched
     end
   end
 
-  // Memory wake
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_wake_q <= '0;
-    end else if (mem_sleep_i) begin
-      mem_wake_q <= WakeCountW'(MemWakeCycles);
-    end else if (mem_wake_q != '0) begin
-      mem_wake_q <= mem_wake_q - WakeCountW'(1);
-    end
-  end
-
-  assign ram_awake = !mem_sleep_i && (mem_wake_q == '0);
+  // The power controller tells when the contexts have settled after a wake
+  assign ram_awake = awake_i;
 
   // Propagation and rescale candidates
   // A sleeping channel already at or past the wake block needs no propagation.
@@ -853,6 +846,82 @@ module msl_sched
     prop_done_o = propagated;
     rs_done_o   = rs_i.go && rescaled_all;
   end
+
+  // Clock request
+  // We run on a gated clock. The request covers every event input, every level input that a
+  // flop here samples and that differs from its copy at the last clocked edge, and any work
+  // still pending, so that a stopped clock never holds back a change of state. It then stays
+  // up for LingerCycles so that the eligibility flops and the pick tree drain before the
+  // clock stops.
+  block_t               block_seen_q;
+  block_t               start_seen_q;
+  block_t               wake_seen_q;
+  logic                 break_seen_q;
+  logic                 propagate_seen_q;
+  logic                 armed_seen_q;
+  logic                 sleep_seen_q;
+  logic                 awake_seen_q;
+  logic   [LingerW-1:0] linger_q;
+  logic                 clk_events;
+  logic                 inputs_moved;
+  logic                 work_pending;
+  logic                 chan_moving;
+
+  always_comb begin
+    chan_moving = 1'b0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (((state_q[chan] == ChStopping) && quiet[chan] && !prop_busy_q[chan])
+          || ((state_q[chan] == ChSleeping) && woken_q[chan] && !pwr_i.sleep)) begin
+        chan_moving = 1'b1;
+      end
+    end
+  end
+
+  assign clk_events = cmd_valid_i || stop_valid_i || wb_valid_i || rec_valid_i
+      || spacing_refused_i || ack_valid_i || break_i;
+
+  assign inputs_moved = (write_block_i != block_seen_q) || (stream_start_block_i != start_seen_q)
+      || (stream_break_i != break_seen_q) || (pwr_i.sleep != pwr_sleep_q)
+      || (pwr_i.off_block != pwr_off_block_q) || (pwr_i.propagate != propagate_seen_q)
+      || (pwr_i.wake_block != wake_seen_q) || (rs_i.go != rs_go_q) || (rs_i.block != rs_block_q)
+      || (rs_i.armed != armed_seen_q) || (mem_sleep_i != sleep_seen_q)
+      || (awake_i != awake_seen_q);
+
+  assign work_pending = (job_state_q != JobEmpty) || (settle_q != '0) || cmd_pending_q
+      || wb_pending_q || (prop_busy_q != '0) || (prop_cand != '0) || (wake_skip != '0)
+      || prop_req_valid || prop_rsp_valid || rescale_valid_o || (eligible_q != '0)
+      || (overrun_q != '0) || (recent_start_q != '0) || (stopped_q != '0) || refused_o
+      || (go_sleep != '0) || chan_moving || (!mem_sleep_i && !awake_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_seen_q     <= '0;
+      start_seen_q     <= '0;
+      wake_seen_q      <= '0;
+      break_seen_q     <= 1'b0;
+      propagate_seen_q <= 1'b0;
+      armed_seen_q     <= 1'b0;
+      sleep_seen_q     <= 1'b0;
+      awake_seen_q     <= 1'b1;
+      linger_q         <= LingerW'(LingerCycles);
+    end else begin
+      block_seen_q     <= write_block_i;
+      start_seen_q     <= stream_start_block_i;
+      wake_seen_q      <= pwr_i.wake_block;
+      break_seen_q     <= stream_break_i;
+      propagate_seen_q <= pwr_i.propagate;
+      armed_seen_q     <= rs_i.armed;
+      sleep_seen_q     <= mem_sleep_i;
+      awake_seen_q     <= awake_i;
+      if (clk_events || inputs_moved || work_pending) begin
+        linger_q <= LingerW'(LingerCycles);
+      end else if (linger_q != '0) begin
+        linger_q <= linger_q - LingerW'(1);
+      end
+    end
+  end
+
+  assign clk_req_o = clk_events || inputs_moved || work_pending || (linger_q != '0);
 
   // Assertions
   `MSL_ASSERT_HANDSHAKE(JobHandshake, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)

@@ -378,6 +378,7 @@ class Bench {
   uint64_t ol_epoch = 0, ol_carr = 0, ol_code = 0, ol_chan = 0;
 
   uint64_t cycle_count() { return cycle_; }
+  uint64_t chan_gated_cycles = 0;
 
  private:
   std::mt19937_64 rng_;
@@ -394,6 +395,10 @@ class Bench {
   bool axi_busy_ = false;
 
   void tick() {
+    // The channel windows' gate opens on the host's own request, as the power controller does
+    dut_->chan_clk_en_i = dut_->chan_clk_req_o || !dut_->rst_ni;
+    if (!dut_->chan_clk_en_i) chan_gated_cycles++;
+    dut_->eval();
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
@@ -1098,6 +1103,10 @@ int main(int argc, char** argv) {
     tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");
   }
 
+  // The channel windows must have run with their clock stopped for a good part of the run
+  tb.check(tb.chan_gated_cycles * 10 > tb.cycle_count(), "channel windows gated on too few cycles");
+  std::printf("channel windows gated on %llu of %llu cycles\n", (unsigned long long)tb.chan_gated_cycles,
+              (unsigned long long)tb.cycle_count());
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
   return tb.failed ? 1 : 0;
 }

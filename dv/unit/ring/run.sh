@@ -9,7 +9,7 @@ mkdir -p "$build"
 cd "$root"
 
 verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-  -j "$(nproc)" -Irtl/include rtl/msl_pkg.sv -f rtl/common.f -f rtl/fe.f lint/verilator.vlt \
+  -j "${RING_JOBS:-$(nproc)}" -Irtl/include rtl/msl_pkg.sv -f rtl/common.f -f rtl/fe.f lint/verilator.vlt \
   dv/unit/ring/tb_msl_fe_ring.sv --top-module tb_msl_fe_ring \
   --Mdir "$build/obj" -o tb >"$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"

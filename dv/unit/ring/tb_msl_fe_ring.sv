@@ -112,10 +112,32 @@ module tb_msl_fe_ring;
       .rs_event_o      ()
   );
 
+  // The ring and the AGC statistics run on their own gates, open on their requests and in reset
+  logic ring_clk_req;
+  logic ring_clk;
+  logic stats_clk_req;
+  logic stats_clk;
+
+  msl_clock_gate u_ring_gate (
+      .clk_i      (core_clk),
+      .en_i       (ring_clk_req || !core_rst_n),
+      .test_mode_i(1'b0),
+      .clk_o      (ring_clk)
+  );
+
+  msl_clock_gate u_stats_gate (
+      .clk_i      (core_clk),
+      .en_i       (stats_clk_req || !core_rst_n),
+      .test_mode_i(1'b0),
+      .clk_o      (stats_clk)
+  );
+
   msl_sample_ring u_ring (
-      .clk_i               (core_clk),
+      .clk_i               (ring_clk),
       .rst_ni              (core_rst_n),
       .sleep_i             (1'b0),
+      .awake_i             (1'b1),
+      .clk_req_o           (ring_clk_req),
       .write_enable_i      (1'b1),
       .word_valid_i        (word_valid),
       .word_i              (word),
@@ -138,7 +160,7 @@ module tb_msl_fe_ring;
   );
 
   msl_fe_stats u_stats (
-      .clk_i        (core_clk),
+      .clk_i        (stats_clk),
       .rst_ni       (core_rst_n),
       .word_strobe_i(word_strobe),
       .word_i       (word_written),
@@ -146,7 +168,8 @@ module tb_msl_fe_ring;
       .restart_i    (agc_restart),
       .stats_o      (stats),
       .seq_o        (stats_seq),
-      .done_o       (stats_done)
+      .done_o       (stats_done),
+      .clk_req_o    (stats_clk_req)
   );
 
   msl_stream_monitor u_monitor (

@@ -79,8 +79,37 @@ module tb_msl_sched;
 
   always #1 clk = ~clk;
 
+  // Settled-awake level of the contexts, as the power controller derives it
+  int   awake_count = MemWakeCycles;
+  logic awake;
+
+  always @(posedge clk) begin
+    awake_count <= mem_sleep ? 0 : ((awake_count > MemWakeCycles) ? awake_count : awake_count + 1);
+  end
+
+  assign awake = !mem_sleep && (awake_count >= MemWakeCycles);
+
+  // The scheduler runs on its own gate, open on its request and during reset
+  logic clk_req;
+  logic sched_clk;
+
+  msl_clock_gate u_gate (
+      .clk_i      (clk),
+      .en_i       (clk_req || !rst_n),
+      .test_mode_i(1'b0),
+      .clk_o      (sched_clk)
+  );
+
+  int unsigned gated_cycles = 0;
+  int unsigned total_cycles = 0;
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (!clk_req && rst_n) gated_cycles <= gated_cycles + 1;
+  end
+
   msl_sched u_dut (
-      .clk_i                 (clk),
+      .clk_i                 (sched_clk),
       .rst_ni                (rst_n),
       .write_block_i         (write_block),
       .stream_start_block_i  (write_block - block_t'(RingBlocks - 1)),
@@ -115,6 +144,8 @@ module tb_msl_sched;
       .asleep_o              (asleep),
       .prop_done_o           (prop_done),
       .mem_sleep_i           (mem_sleep),
+      .awake_i               (awake),
+      .clk_req_o             (clk_req),
       .rs_i                  (rs),
       .rs_done_o             (rs_done),
       .rescale_valid_o       (rescale_valid),
@@ -1435,6 +1466,10 @@ module tb_msl_sched;
 
     check(refusals_seen == refusals_expected, $sformatf(
           "%0d refusals seen, %0d expected", refusals_seen, refusals_expected));
+    // The run must actually stop the clock for a good part of the time
+    check(gated_cycles * 10 > total_cycles, $sformatf(
+          "clock gated on %0d of %0d cycles", gated_cycles, total_cycles));
+    $display("seed %0d: clock gated on %0d of %0d cycles", seed, gated_cycles, total_cycles);
     $display(
         "seed %0d: %0d jobs, %0d back-to-back, %0d overrun stops, %0d break stops, max gap %0d",
         seed, jobs, back_to_back, overrun_stops, break_stops, max_gap);
