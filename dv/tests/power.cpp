@@ -470,6 +470,13 @@ MSL_TEST(duty_latch, 125000, 41666) {
                                                  " measurement records, expected one per channel and latch");
 }
 
+// Cell counts from make synth UNIT=msl_host, msl_host_chan, msl_fe_stats and msl_pwr. The host without its
+// channel windows is the difference of the first two runs.
+constexpr double kHostCells = 134168.0;
+constexpr double kHostChanCells = 128492.0;
+constexpr double kFeStatsCells = 2984.0;
+constexpr double kPwrCells = 9925.0;
+
 // Use case 4: twelve channels at 8 MHz complex with the core at 450 MHz, first tracking continuously and then
 // duty-cycled. +full=1 runs the reset on, off and wake times instead of a tenth of them.
 MSL_TEST(uc4_power, 125000, 2222) {
@@ -529,11 +536,14 @@ MSL_TEST(uc4_power, 125000, 2222) {
                                          "PWR_ON_COUNT " + std::to_string(cycled.on_blocks) + " PWR_OFF_COUNT " +
                                              std::to_string(cycled.off_blocks));
 
-                            // Power estimate: always-clocked units weigh their synthesized cell count on every
-                            // cycle, gated units their cell count times the share of cycles they were enabled
-                            const double always = 116074.0 + 66436.0 + 1522.0 + 9115.0;
+                            // Power estimate: always-clocked parts weigh their synthesized cell count on every
+                            // cycle, gated units their cell count times the share of cycles they were enabled. The
+                            // host is split into its channel windows (gated) and the rest, and the front-end port,
+                            // whose core side is FIFO read logic and synchronizers, stays always clocked.
+                            const double always = (kHostCells - kHostChanCells) + 9115.0 + kPwrCells;
                             const double gated[tests::kPwrUnits] = {0.0,     51738.0, 341314.0, 282455.0,
-                                                                    25614.0, 7363.0,  51426.0};
+                                                                    25614.0, 7363.0,  51426.0,  66436.0,
+                                                                    1522.0,  kFeStatsCells, kHostChanCells};
                             double load = always;
                             double cycled_load = always;
                             for (int unit = 1; unit < tests::kPwrUnits; unit++) {
@@ -605,24 +615,26 @@ MSL_TEST(pwr_regs, 125000, 15625) {
 
   // RO registers refuse writes and keep their value
   for (uint32_t address : {kPwrStatus, tests::kPwrOffBlock, tests::kPwrWakeBlock, tests::kPwrOnCount, tests::kPwrOffCount,
-                           tests::pwr_count_lo(0), tests::pwr_count_hi(0), tests::pwr_count_lo(6), tests::pwr_count_hi(6)}) {
+                           tests::pwr_count_lo(0), tests::pwr_count_hi(0), tests::pwr_count_lo(6), tests::pwr_count_hi(6),
+                           tests::pwr_count_lo(7), tests::pwr_count_hi(10)}) {
     uint32_t before = env.axil.read_ok(address);
     uint32_t response = env.axil.write32(address, 0x5A5A5A5A);
     uint32_t after = env.axil.read_ok(address);
-    bool counter = address >= tests::pwr_count_lo(0) && address <= tests::pwr_count_hi(6);
+    bool counter = (address >= tests::pwr_count_lo(0) && address <= tests::pwr_count_hi(6)) ||
+                   (address >= tests::pwr_count_lo(7) && address <= tests::pwr_count_hi(10));
     check(response == 2, "write to RO " + tb::hex(address, 4) + " answered " + std::to_string(response));
     check(after != 0x5A5A5A5A && (counter || after == before), "RO " + tb::hex(address, 4) + " changed to " + tb::hex(after));
   }
 
   // Holes answer SLVERR with zero data, and a partial strobe is refused
   int holes = 0;
-  for (uint32_t address = 0x0560; address < 0x0600; address += 4) {
+  for (uint32_t address = 0x0580; address < 0x0600; address += 4) {
     uint32_t response = 0;
     uint32_t value = env.axil.read32(address, &response);
     uint32_t write_response = env.axil.write32(address, 0xFFFFFFFF);
     holes += response == 2 && value == 0 && write_response == 2;
   }
-  check(holes == 40, "holes 0x0560 to 0x05FC answering SLVERR with zero data: " + std::to_string(holes) + " of 40");
+  check(holes == 32, "holes 0x0580 to 0x05FC answering SLVERR with zero data: " + std::to_string(holes) + " of 32");
   check(env.axil.write32(tests::kPwrOnBlocks, 77, 0x3) == 2, "partial-strobe write not refused");
   check(env.axil.read_ok(tests::kPwrOnBlocks) == 0x5A5A5, "partial-strobe write changed PWR_ON_BLOCKS");
   uint32_t alias_response = 0;
