@@ -152,9 +152,6 @@ repository. Targets are the requirements' figures.
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr` | `make mutants` |
 
-Not measured, because power control is not built: duty-cycled power below 40%
-of continuous.
-
 ## Known issues
 
 Each line is a feature not yet built, a target not met or not measured, or a
