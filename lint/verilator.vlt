@@ -31,13 +31,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/data/msl_data_pkg.sv"
 // Propagation package constants; a build without the propagation unit uses none of them
 lint_off -rule UNUSEDPARAM -file "*rtl/sched/msl_sched_prop_pkg.sv"
 
-// The dead-interval advance is the product shifted right by eight, so its low byte is dropped
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/msl_sched_prop.sv" -match "*'code_advance'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/msl_sched_prop.sv" -match "*'carr_advance'*"
-
-// Scaled increments are kept modulo 2^32 and the skipped chip count stays below 2^35, so the top
-// bits of these products never reach a result
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/msl_sched_prop.sv" -match "*'*_product'*"
-
 // Rate-switch package constants; the front-end port and the measurement unit use only a few
 lint_off -rule UNUSEDPARAM -file "*rtl/rs/msl_rs_pkg.sv"

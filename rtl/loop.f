@@ -2,7 +2,7 @@
 rtl/msl_pkg.sv
 rtl/loop/msl_loop_pkg.sv
 rtl/rs/msl_rs_pkg.sv
-rtl/rs/msl_rs_mul32.sv
+rtl/common/msl_mul32.sv
 rtl/common/msl_ram_1p.sv
 rtl/loop/msl_loop_rate_mul.sv
 rtl/loop/msl_loop_mul16.sv

@@ -8,6 +8,7 @@ rtl/common/msl_clock_gate.sv
 rtl/common/msl_ram_1p.sv
 rtl/common/msl_ram_1r1w.sv
 rtl/common/msl_async_fifo.sv
+rtl/common/msl_mul32.sv
 rtl/rs/msl_rs_pkg.sv
 rtl/fe/msl_fe_port.sv
 rtl/fe/msl_fe_stats.sv
@@ -15,8 +16,6 @@ rtl/fe/msl_stream_monitor.sv
 rtl/ring/msl_sample_ring.sv
 rtl/sched/msl_sched_pick.sv
 rtl/sched/msl_sched_prop_pkg.sv
-rtl/sched/msl_sched_prop_delay.sv
-rtl/sched/msl_sched_prop_mul.sv
 rtl/sched/msl_sched_prop_div.sv
 rtl/sched/msl_sched_prop.sv
 rtl/sched/msl_sched_prop_issue.sv
@@ -73,6 +72,5 @@ rtl/pwr/msl_pwr_pkg.sv
 rtl/pwr/msl_pwr_regs.sv
 rtl/pwr/msl_pwr_seq.sv
 rtl/pwr/msl_pwr.sv
-rtl/rs/msl_rs_mul32.sv
 rtl/rs/msl_rate_switch.sv
 rtl/msl_top.sv

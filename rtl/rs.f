@@ -1,5 +1,5 @@
 +incdir+rtl/include
 rtl/msl_pkg.sv
 rtl/rs/msl_rs_pkg.sv
-rtl/rs/msl_rs_mul32.sv
+rtl/common/msl_mul32.sv
 rtl/rs/msl_rate_switch.sv

@@ -227,14 +227,15 @@ module msl_meas
   assign diff_top = {1'b0, latch_q[2*WordW-1:WordW+FracW]} - {1'b0, base[2*WordW-1:WordW+FracW]}
       - (FracW + 1)'(carry_q);
 
-  msl_rs_mul32 u_conv_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  ((conv_q == ConvMulLow) || (conv_q == ConvMulHigh)),
-      .a_i      ((conv_q == ConvMulHigh) ? diff_q[2*WordW-1:WordW] : diff_q[WordW-1:0]),
-      .b_i      (conv_ratio_q),
-      .valid_o  (product_valid),
-      .product_o(product)
+  msl_mul32 u_conv_mul (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   ((conv_q == ConvMulLow) || (conv_q == ConvMulHigh)),
+      .a_signed_i(1'b0),
+      .a_i       ((conv_q == ConvMulHigh) ? diff_q[2*WordW-1:WordW] : diff_q[WordW-1:0]),
+      .b_i       (conv_ratio_q),
+      .valid_o   (product_valid),
+      .product_o (product)
   );
 
   always_ff @(posedge clk_i) begin

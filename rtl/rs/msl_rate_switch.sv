@@ -243,14 +243,15 @@ module msl_rate_switch
   logic [WordW-DeadShift-1:0] low_top_q;
   logic [          WordW-1:0] ratio_high;
 
-  msl_rs_mul32 u_dead_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  ((state_q == StTiming) && (fe_event_i == RsEventFirst) && !cancel),
-      .a_i      (cycles_q),
-      .b_i      (run_core_ratio_q),
-      .valid_o  (product_valid),
-      .product_o(product)
+  msl_mul32 u_dead_mul (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   ((state_q == StTiming) && (fe_event_i == RsEventFirst) && !cancel),
+      .a_signed_i(1'b0),
+      .a_i       (cycles_q),
+      .b_i       (run_core_ratio_q),
+      .valid_o   (product_valid),
+      .product_o (product)
   );
 
   assign ratio_high = WordW'(run_ratio_q >> (WordW - RatioShift));

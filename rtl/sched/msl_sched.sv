@@ -76,9 +76,6 @@ module msl_sched
   // The tree is always built for the full channel count. A smaller build leaves the upper
   // inputs invalid, so the winner and its latency stay those of the full tree.
   localparam int unsigned TreeInputs = msl_pkg::NumChannels;
-  // Contexts in msl_sched_prop at once. Its answers take the RAM port as they arrive, so this
-  // also bounds how long they can hold off the write-back buffer.
-  localparam int unsigned PropSlots = 8;
   localparam int unsigned WakeCountW = $clog2(MemWakeCycles + 1);
 
   // Job register states
@@ -191,6 +188,7 @@ module msl_sched
   logic        [NumChannels-1:0]           sleeping;
   logic                                    prop_port_free;
   logic                                    prop_req_valid;
+  logic                                    prop_req_ready;
   prop_req_t                               prop_req;
   logic                                    prop_rsp_valid;
   prop_rsp_t                               prop_rsp;
@@ -561,8 +559,7 @@ module msl_sched
   assign prop_port_free = ram_awake && !ram_read && !ram_write_wb && !init_accept && !prop_write;
 
   msl_sched_prop_issue #(
-      .NumChannels(NumChannels),
-      .PropSlots  (PropSlots)
+      .NumChannels(NumChannels)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -573,11 +570,11 @@ module msl_sched
       .wake_block_i   (pwr_i.wake_block),
       .switch_block_i (rs_i.block),
       .port_free_i    (prop_port_free),
-      .answer_i       (prop_rsp_valid),
       .read_o         (prop_read),
       .read_chan_o    (prop_sel_chan),
       .rdata_i        (ram_rdata),
       .req_valid_o    (prop_req_valid),
+      .req_ready_i    (prop_req_ready),
       .req_o          (prop_req),
       .rescale_valid_o(rescale_valid_o),
       .rescale_ready_i(rescale_ready_i),
@@ -590,8 +587,8 @@ module msl_sched
   msl_sched_prop u_prop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .sleep_i      (mem_sleep_i),
       .req_valid_i  (prop_req_valid),
+      .req_ready_o  (prop_req_ready),
       .req_i        (prop_req),
       .code_length_i(code_length_i),
       .scale_i      (rs_i.scale),

@@ -1,9 +1,9 @@
 // Context reads for msl_sched_prop and rescale requests to the loop engine
 //
 // We register the lowest channel that waits for propagation or a rescale and read its context
-// in the next cycle in which the scheduler leaves the RAM port free. The context goes to
-// msl_sched_prop one cycle after the read, and a rescale also loads the channel's request for
-// the loop engine. At most PropSlots contexts are in msl_sched_prop at once.
+// in the next cycle in which the scheduler leaves the RAM port free and msl_sched_prop is ready.
+// The context goes to msl_sched_prop one cycle after the read, and a rescale also loads the
+// channel's request for the loop engine.
 `include "msl_assert.svh"
 
 module msl_sched_prop_issue
@@ -11,9 +11,8 @@ module msl_sched_prop_issue
 #(
     // The formal proof narrows the channel count, so the package constant is shadowed here
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NumChannels = msl_pkg::NumChannels,
+    parameter int unsigned NumChannels = msl_pkg::NumChannels
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned PropSlots   = 8
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -24,11 +23,11 @@ module msl_sched_prop_issue
     input  block_t                         wake_block_i,
     input  block_t                         switch_block_i,
     input  logic                           port_free_i,
-    input  logic                           answer_i,
     output logic                           read_o,
     output chan_t                          read_chan_o,
     input  context_t                       rdata_i,
     output logic                           req_valid_o,
+    input  logic                           req_ready_i,
     output prop_req_t                      req_o,
     output logic                           rescale_valid_o,
     input  logic                           rescale_ready_i,
@@ -38,13 +37,10 @@ module msl_sched_prop_issue
     output logic                           pick_late_o
 );
 
-  localparam int unsigned CountW = $clog2(PropSlots + 1);
-
   logic                           sel_valid_q;
   chan_t                          sel_chan_q;
   logic                           sel_sleeping;
   logic                           read;
-  logic         [     CountW-1:0] count_q;
   logic                           rd_valid_q;
   prop_mode_e                     rd_mode_q;
   chan_t                          rd_chan_q;
@@ -79,20 +75,12 @@ module msl_sched_prop_issue
     end
   end
 
-  // A rescale also loads the loop-engine request, so it waits until that register is free
+  // The context comes straight from the RAM and cannot wait, so we read only while the unit is
+  // ready and no request is on its way to it. Its ready falls only when it takes a request.
+  // A rescale also loads the loop-engine request, so it waits until that register is free.
   assign sel_sleeping = sleeping_i[sel_chan_q];
-  assign read = sel_valid_q && cand_i[sel_chan_q] && port_free_i
-      && (count_q < CountW'(PropSlots)) && (sel_sleeping || !rescale_valid_q || rescale_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else if (read && !answer_i) begin
-      count_q <= count_q + CountW'(1);
-    end else if (!read && answer_i) begin
-      count_q <= count_q - CountW'(1);
-    end
-  end
+  assign read = sel_valid_q && cand_i[sel_chan_q] && port_free_i && req_ready_i && !rd_valid_q
+      && (sel_sleeping || !rescale_valid_q || rescale_ready_i);
 
   // Request fields, sent with the context one cycle after the read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,8 +158,7 @@ module msl_sched_prop_issue
 
   `MSL_ASSERT_HANDSHAKE(RescaleHandshake, rescale_valid_o, rescale_ready_i, rescale_o, clk_i,
                         rst_ni)
-  `MSL_ASSERT(SlotsKept, count_q <= CountW'(PropSlots), clk_i, rst_ni)
-  `MSL_ASSERT(AnswerCounted, answer_i |-> (count_q != '0), clk_i, rst_ni)
+  `MSL_ASSERT(RequestTaken, req_valid_o |-> req_ready_i, clk_i, rst_ni)
   `MSL_ASSERT(ReadOnlyCandidate, read |-> cand_i[sel_chan_q], clk_i, rst_ni)
 
 endmodule

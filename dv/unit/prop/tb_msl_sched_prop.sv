@@ -4,8 +4,9 @@
 module tb_msl_sched_prop;
   import msl_pkg::*;
 
-  // Response latency given in doc/design/propagation.rst
-  localparam int unsigned ExpectedLatency = 18;
+  // Cycles from the request to the response, from doc/design/propagation.rst
+  localparam int unsigned WakeLatency = 45;
+  localparam int unsigned RescaleLatency = 19;
   localparam int unsigned MaxBlocks = (1 << PropBlocksW) - 1;
 
   import "DPI-C" function void prop_seed(input int seed);
@@ -68,6 +69,7 @@ module tb_msl_sched_prop;
   logic      clk;
   logic      rst_n;
   logic      req_valid;
+  logic      req_ready;
   prop_req_t req;
   chip_t     code_length;
   rs_scale_t scale;
@@ -77,8 +79,8 @@ module tb_msl_sched_prop;
   msl_sched_prop dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .sleep_i      (1'b0),
       .req_valid_i  (req_valid),
+      .req_ready_o  (req_ready),
       .req_i        (req),
       .code_length_i(code_length),
       .scale_i      (scale),
@@ -103,6 +105,7 @@ module tb_msl_sched_prop;
   int      dropped;
   int      wraps;
   int      wake_epochs;
+  int      held;
   int      case_hits   [string];
 
   function automatic longint unsigned rand64();
@@ -275,7 +278,6 @@ module tb_msl_sched_prop;
     if (hit) case_hits[name]++;
   endfunction
 
-  // Drive one request for the next edge and queue its expected response
   // Stimulus changes a little after the edge, clear of the sampling
   task automatic step();
     @(posedge clk);
@@ -326,16 +328,23 @@ module tb_msl_sched_prop;
       cover_bin("wake negative carrier increment in force", e.ctx.carr_inc[31]);
       cover_bin("wake epoch count wraps", e.ctx.epoch_count < r.ctx.epoch_count);
     end
-    cover_bin("back-to-back request", req_valid);
+    // Hold the request until the unit takes it, then queue its expected response
     req_valid   = 1'b1;
     req         = r;
     code_length = length;
     scale       = s;
-    x.due       = cycle + ExpectedLatency;
-    x.rsp       = e;
-    x.req       = r;
+    cover_bin("request held while the unit is busy", !req_ready);
+    while (!req_ready) begin
+      held++;
+      step();
+    end
+    x.due = cycle + ((r.mode == PropWake) ? WakeLatency : RescaleLatency);
+    x.rsp = e;
+    x.req = r;
     expected.push_back(x);
     issued++;
+    step();
+    idle();
   endtask
 
   task automatic idle();
@@ -384,7 +393,6 @@ module tb_msl_sched_prop;
       r.ctx.carr_inc      = 32'h8000_0000;
       r.ctx.code_phase    = '{chip: length - 1, frac: '1};
       issue(r, length, s);
-      step();
     end
 
     // No gap: phases stay, the epoch stays
@@ -392,7 +400,6 @@ module tb_msl_sched_prop;
     r.mode   = PropWake;
     r.blocks = '0;
     issue(r, 10'd1023, s);
-    step();
 
     // Rescale with no dead time, with the largest dead time, and without advance
     foreach (Deads[i]) begin
@@ -404,7 +411,6 @@ module tb_msl_sched_prop;
       s.inc_scale       = 32'h0080_0000;
       s.dead            = Deads[i];
       issue(r, 10'd1023, s);
-      step();
     end
 
     // Wrap across the epoch boundary from epoch 0xffff, with and without pending rates
@@ -421,7 +427,6 @@ module tb_msl_sched_prop;
       s.inc_scale         = 32'h0080_0000;
       s.dead              = 32'(256 * 16);
       issue(r, 10'd1023, s);
-      step();
     end
 
     // Same on a short code
@@ -434,30 +439,29 @@ module tb_msl_sched_prop;
     s.inc_scale       = 32'h0100_0000;
     s.dead            = 32'h0000_0400;
     issue(r, 10'd3, s);
-    step();
     idle();
   endtask
 
-  // Reset with requests in flight: nothing of them may come out afterwards
+  // Reset with a request in the unit and the next one waiting: neither may come out afterwards
   task automatic reset_in_flight();
-    for (int k = 0; k < ExpectedLatency / 2; k++) begin
-      chip_t     length;
-      prop_req_t r;
-      rs_scale_t s;
-      length      = pick_length();
-      r           = random_request(length);
-      s.inc_scale = pick_scale();
-      s.dead      = pick_dead();
-      issue(r, length, s);
-      step();
-    end
-    idle();
-    rst_n = 1'b0;
+    chip_t     length;
+    prop_req_t r;
+    rs_scale_t s;
+    length      = pick_length();
+    r           = random_request(length);
+    s.inc_scale = pick_scale();
+    s.dead      = pick_dead();
+    issue(r, length, s);
+    repeat (below(RescaleLatency - 2)) step();
+    req_valid = 1'b1;
+    req       = random_request(length);
+    rst_n     = 1'b0;
     dropped += expected.size();
     expected.delete();
     repeat (3) step();
+    idle();
     rst_n = 1'b1;
-    repeat (2 * ExpectedLatency) step();
+    repeat (2 * WakeLatency) step();
   endtask
 
   task automatic random_traffic(int count);
@@ -481,7 +485,6 @@ module tb_msl_sched_prop;
         end
         issue(r, length, s);
         sent++;
-        step();
       end
       idle();
       repeat (below(4)) step();
@@ -573,6 +576,7 @@ module tb_msl_sched_prop;
     dropped     = 0;
     wraps       = 0;
     wake_epochs = 0;
+    held        = 0;
     rst_n       = 1'b0;
     idle();
     repeat (4) step();
@@ -584,7 +588,7 @@ module tb_msl_sched_prop;
     random_traffic(count / 2);
     reset_in_flight();
     random_traffic(count - count / 2);
-    repeat (ExpectedLatency + 8) step();
+    repeat (WakeLatency + 8) step();
 
     foreach (case_hits[name]) begin
       $display("case %-45s %0d", name, case_hits[name]);
@@ -598,7 +602,8 @@ module tb_msl_sched_prop;
       $display("ERROR %0d responses missing", expected.size());
       failed += expected.size();
     end
-    $display("seed %0d: %0d rescale wraps, %0d wakes across an epoch", seed, wraps, wake_epochs);
+    $display("seed %0d: %0d rescale wraps, %0d wakes across an epoch, %0d cycles held", seed, wraps,
+             wake_epochs, held);
     if (failed == 0 && passed == issued - dropped && passed >= count)
       $display("PASS seed %0d", seed);
     else $display("FAIL seed %0d", seed);
