@@ -5,14 +5,12 @@ Propagation unit
 at a time for the scheduler. A wake (``PropWake``) moves a sleeping channel to
 the first sample of block W, and a rescale (``PropRescale``) scales the
 increments at a rate switch and advances the phases over the dead interval.
-The unit is a plain pipeline: it takes a request in every cycle, answers every
-request exactly ``Latency`` = 18 cycles later, in order, and has no
-backpressure. A request in cycle t gives ``rsp_valid_o`` in cycle t + 18.
-
-The scheduler sends the whole context and gets the whole context back, but
-only a few fields are computed. The rest wait in delay rings (below), so the
-wide part of the context is written once and read once instead of moving
-through 18 stages.
+This work is needed only at a wake or a rate switch, so the unit is a small
+serial datapath. It takes a request into one context register, sends its
+products through one shared ``msl_mul32`` and divides by the code length one
+quotient bit per cycle. A request taken in cycle t is answered in cycle t + 45
+(wake) or t + 19 (rescale), and ``req_ready_o`` is low from the cycle after the
+handshake to the end of the response cycle.
 
 Ports
 -----
@@ -27,6 +25,10 @@ Ports
      - in
      - request (``prop_req_t``): mode, channel, generation, context, W - n
        in ``blocks`` for a wake, ``dead_advance`` for a rescale at block B
+   * - ``req_ready_o``
+     - out
+     - the unit takes a request in this cycle. It falls only after a
+       handshake, so a source may commit to a request one cycle ahead.
    * - ``code_length_i``
      - in
      - code length L in chips, 1 to 1,023
@@ -36,11 +38,11 @@ Ports
    * - ``rsp_valid_o``, ``rsp_o``
      - out
      - response (``prop_rsp_t``): channel, generation, new context and
-       ``has_epoch``
+       ``has_epoch``, valid for one cycle
 
-``code_length_i`` and ``scale_i`` are sampled with the request and carried
-along, so they may change between requests. ``scale_i`` is not read for a
-wake.
+``code_length_i`` and ``scale_i`` are sampled with the request, so they may
+change between requests. ``scale_i`` is not read for a wake. The response has
+no ready, because the scheduler writes it in the cycle it arrives.
 
 What is computed
 ----------------
@@ -68,158 +70,130 @@ unchanged and no wrap is checked. ``has_epoch`` is the lane's rule for the
 rescaled context: ``prompt_behind``, or the phase plus 1,023 times the
 increment in force reaches L chips.
 
-Pipeline
+Schedule
 --------
 
-The cycle numbers count from the request (cycle 0). Each stage holds at most
-one carry chain of about 32 bits, or one level of 8 x 16 partial products.
+The unit counts steps from the cycle after the handshake (step 0). Every
+action happens at a fixed step, and the multiplier's latency of six cycles and
+the divider's 35 cycles are built into the step numbers. In simulation the unit
+checks that every product and the quotient arrive exactly on the step that
+reads them. No step holds more than one carry chain of about 32 bits.
 
 .. list-table::
    :header-rows: 1
 
-   * - cycle
+   * - step
      - wake
      - rescale
-   * - 1
-     - operands: increments in force, blocks
-     - operands: in-use increments, ``rates_next``, R
-   * - 2 to 6
-     - ``msl_sched_prop_mul``: code and carrier products
-     - four products by R (two of them shared with the wake)
-   * - 7
-     - phase fractions plus the low product words
-     - rounded, scaled increments
-   * - 8
-     - C, ``carr_cycles'``, carry of the boundary test
-     - 1,023 x increment in force, low word
-   * - 9
-     - ``msl_sched_prop_div`` starts, four quotient bits per stage
-     - 1,023 x increment in force, high word
-   * - 8 to 12
+   * - 0, 1
+     - multiply ``code_inc`` and ``carr_inc`` (in force) by ``blocks``
+     - multiply the in-use ``code_inc`` and ``carr_inc`` by R
+   * - 2, 3
      -
-     - ``msl_sched_prop_mul``: advance products by D
+     - multiply ``rates_next`` by R
+   * - 6
+     - code fraction plus the low product word, whole-chip part kept
+     - rounded ``code_inc'``
+   * - 7
+     - carrier fraction, boundary carry, divider starts with C
+     - rounded ``carr_inc'``, multiply ``code_inc'`` by D
+   * - 8
+     - ``carr_cycles'``
+     - rounded ``rates_next`` code increment, multiply ``carr_inc'`` by D
+   * - 9
+     -
+     - rounded ``rates_next`` carrier increment, multiply the scaled
+       increment in force by 1,023
    * - 13
      -
-     - phase fractions plus the low words of the advance
+     - code fraction plus the advance, whole-chip part kept
    * - 14
      -
-     - whole chips, ``carr_cycles'``, carry of the boundary test
+     - carrier fraction, whole chips of T
    * - 15
      -
-     - wrap: subtract L, epoch and flags
+     - wrap (subtract L, epoch and flags), ``carr_cycles'``, span kept
    * - 16
      -
-     - ``has_epoch``
+     - carry of the boundary test
    * - 17
-     - quotient and remainder out of the divider
-     - results held one cycle
+     -
+     - ``has_epoch``
+   * - 43
+     - remainder, ``epoch_count'`` and ``has_epoch``
+     -
+   * - 44
+     - response
+     -
    * - 18
-     - ``epoch_count'``, ``has_epoch``, response register
-     - response register
+     -
+     - response
 
-The multiplier builds a 32 x 32 product from eight 8 x 16 products, then four
-16 x 16 sums, the middle sum, the low word with its carry, and the high word.
-A signed x is multiplied as unsigned and y is subtracted from the high word,
-which gives the signed product modulo 2^64. That is all the carrier needs,
-because only the low 64 bits of Q reach the context. There are six
-multipliers in all.
+The fields that are not computed stay in the context register from the
+request to the response. For a wake the register is loaded with the fields of
+a new start and the increments in force, and for a rescale with the request's
+context and ``reslew`` already set.
 
-The divider is restoring, with the dividend and the quotient sharing one shift
-register. The dividend is 35 bits, so it takes nine stages of four steps.
-Each step is an 11-bit compare and subtract, and the four steps in a row are
-the longest path of the unit. The number of steps per stage is the localparam
-``DivStepsPerStage``, and ``Latency`` follows from it. With three steps the
-unit needs 12 stages and a latency of 21. The rescale path ends in cycle 16,
-so five steps per stage would make it the longer path, and an elaboration check
-rejects that.
+Throughput
+----------
 
-Delay rings
------------
-
-``msl_sched_prop_delay`` holds values that are only waiting. It is a ring of
-``Depth - 1`` slots in ``msl_ram_1r1w`` flop RAM, split into banks of at most
-4,096 bits. One free-running pointer is both the write and the read address.
-A slot is read in the cycle in which the next request writes it again, and the
-RAM returns the old word, which appears at the output ``Depth`` cycles after it
-went in. A delay of one or two cycles is a plain register chain that moves
-with its valid. We chose the ring over carrying the fields stage by stage because
-each value is then written once and read once, so the wide, untouched part of
-the context does not switch through 18 stages.
+The scheduler reads the next context in the cycle after a response, because the
+response takes the RAM port in its own cycle, and the request follows one cycle
+later. A wake therefore costs 47 cycles and a rescale 21 cycles per channel.
+We design for these worst cases:
 
 .. list-table::
    :header-rows: 1
 
-   * - ring
-     - depth
-     - contents
-   * - keep
-     - 17
-     - channel, generation, mode, untouched context fields (new-start values
-       for a wake), and the increments in force (wake) or ``rates_next``
-       (rescale)
-   * - state
-     - 5
-     - phases, epoch and flags until the first products
-   * - rescale state
-     - 6
-     - the same until the advance products
-   * - scaled increments
-     - 10
-     - the four scaled increments until the response
-   * - span
-     - 4
-     - 1,023 x increment in force until the boundary test
-   * - wake results
-     - 9
-     - fractions, carrier and epoch while the divider runs
-   * - rescale results
-     - 1
-     - finished rescale fields until cycle 17
-
-Synthesis
----------
-
-``make synth UNIT=msl_sched_prop`` (ASAP7, slow corner, 2,220 ps) gave the
-figures below. The second row is the same RTL with ``DivStepsPerStage`` = 3.
-Flops are counted as ``DFFHQx4`` cells in the Yosys statistics.
-
-.. list-table::
-   :header-rows: 1
-
-   * - divider steps per stage
-     - latency
-     - cells
-     - flops
-     - area (µm²)
-     - worst setup slack (ps)
-   * - 4
-     - 18
-     - 109,154
-     - 14,598
-     - 14,991
-     - 580.0
-   * - 3
+   * - case
+     - cycles per request
+     - 64 channels
+     - time allowed
+   * - wake
+     - 47
+     - 3,008 (6.7 µs)
+     - ``PWR_WAKE_BLOCKS`` of at least one block, 14,400 cycles at 32 MHz
+   * - rescale
      - 21
-     - 122,215
-     - 16,695
-     - 16,707
-     - 798.2
+     - 1,344 (3.0 µs)
+     - block B, 14,400 cycles at 32 MHz, shared with the lane's 64 blocks of
+       at most 72 cycles each (4,608)
 
-The worst paths with four steps are all in the divider. With three steps the
-divider and the first multiplier stage are about level. We use four steps,
-because they save three cycles and about 2,100 flops of rings. Most of the area
-is the rings and the six multipliers.
+So 64 wakes use about a fifth of the shortest settling time, and the channels
+are active again well before the writer reaches W. A rescale holds only its
+own channel, and the lane works on channels already rescaled in the meantime.
+RAM port contention and loop-engine handshakes add a few cycles per request.
+
+Multiplier and divider
+----------------------
+
+``msl_mul32`` (``rtl/common``) is the project's one 32 x 32 multiplier, also
+used by the rate switch and the measurement unit. It takes an operand pair in
+every cycle and gives the 64-bit product six cycles later with ``valid_o``. The
+low half of a is multiplied in the first two stages and the high half in the
+next two, each 16 x 16 partial product as two 8 x 16 products summed a stage
+later, so no stage holds more than two 16 x 16 partial products. With
+``a_signed_i`` set, b is taken off the upper product word, which gives the
+signed product modulo 2^64. That is all the carrier needs, because only the
+low 64 bits of Q reach the context. b is always unsigned.
+
+``msl_sched_prop_div`` is an iterative restoring divider. The 35-bit dividend
+and the quotient share one shift register, and each cycle makes one 11-bit
+compare and subtract. The number of quotient bits per cycle is the parameter
+``StepsPerCycle`` (``PropDivSteps`` in ``msl_sched_prop_pkg``). We keep one,
+because the wake already fits its time with a wide margin and each further bit
+per cycle adds another compare and subtract to the longest path.
 
 Checks
 ------
 
-The module asserts that ``req_valid_i`` is known and that a valid request,
-its code length and (for a rescale) its scale are known, with L not zero.
-For a rescale with ``dead_advance`` the advance ``(code_inc' x D) >> 8`` must
-be below L x 2^31 (half a code period), and a wrap requires ``late_behind``
-clear before it. Every ring carries a valid bit, which is checked against the
-valid of the stage that reads it. Each multiplier compares its product with a
-plain multiplication in simulation.
+The module asserts that ``req_valid_i`` is known, that a request it takes
+has a known context, code length and (for a rescale) scale, with L not zero,
+and that ``req_ready_o`` stays high until a handshake. For a rescale with
+``dead_advance`` the advance ``(code_inc' x D) >> 8`` must be below L x 2^31
+(half a code period), and a wrap requires ``late_behind`` clear before it.
+Products and the quotient must arrive on their steps, and ``msl_mul32``
+compares every product with a plain multiplication in simulation.
 
 Testbench
 ---------
@@ -229,15 +203,17 @@ seeds 1 to 4, each with 40,000 random requests after a few directed ones. The
 expected context comes from ``tb_prop_ref.cpp``, a separate implementation of
 the two formulas in 128-bit integers, and the testbench fills in the kept and
 new-start fields. Every field of the response is compared, as well as the
-whole response and its cycle.
+whole response and its cycle (45 cycles after the handshake for a wake, 19
+for a rescale).
 
-The requests mix both modes, mostly back to back with short gaps, with
+The testbench holds each request until ``req_ready_o`` takes it, and most
+requests wait behind the one before. The requests mix both modes, with
 ``blocks`` from 0 to 2^24 - 1, code lengths 1 to 1,023 with many short codes,
 negative carrier increments, ``rates_pending`` set and clear, D from 0 to
 large values, and phases just short of the epoch end so that a rescale wraps
 (about 5,800 wraps per seed), also from epoch 0xFFFF. When the random D would
 break the half-period limit, the testbench halves it until it fits, and it
 clears ``late_behind`` before a wrap. Halfway through, the unit is reset with
-ten requests in flight, and none of them may come out. The log lists how
+one request inside and the next one waiting, and neither may come out. The log lists how
 often each case was reached, and a case that was never reached fails the
 seed. The test prints ``N passed, N failed`` last.

@@ -179,7 +179,7 @@ sample period.
 up to the cycle in which the second step is seen. It saturates at 2^32-1.
 
 D is then computed over 8 cycles. The 32 x 32 product ``X = M x RS_CORE_RATIO``
-comes from ``msl_rs_mul32`` after 6 cycles, and ``X - RS_RATIO x 2^8`` is taken
+comes from ``msl_mul32`` after 6 cycles, and ``X - RS_RATIO x 2^8`` is taken
 in two 32-bit halves. A borrow out of the high half means X < Y, and D is 0.
 Otherwise D is bits 55:24 of the difference, saturated at 2^32-1, which only a
 dead interval of more than 2^24 samples reaches. For example, a switch from 16
@@ -229,7 +229,7 @@ samples, and an assertion checks it.
 
 The conversion takes 15 cycles, with one 32-bit add or subtract per cycle and
 the two partial products of the difference and ``RS_RATIO`` through one
-``msl_rs_mul32``. While it runs the latch is not offered to the lane and does
+``msl_mul32``. While it runs the latch is not offered to the lane and does
 not advance. Afterwards the next latch is prepared again, and from then on
 until go falls it uses ``RS_PERIOD_INT`` and ``RS_PERIOD_FRAC``. After the
 commit ``MEAS_PERIOD`` holds the same values. A cancel drops a pending

@@ -161,12 +161,14 @@ as for an active one.
 
 While ``pwr_i.propagate`` is high, every sleeping channel that has not been
 propagated is a candidate. ``msl_sched_prop_issue`` keeps the lowest
-candidate in a register, leaving out the one read in the current cycle, so a
-read can go out in every cycle in which the RAM port is free. The context read in cycle t goes to
+candidate in a register, leaving out the one read in the current cycle. A
+read goes out when the RAM port is free, ``msl_sched_prop`` is ready and no
+request is on its way to it. The context read in cycle t goes to
 ``msl_sched_prop`` in cycle t+1 as a ``PropWake`` request with
-``blocks = wake_block - n``. At most 8 requests are in the unit at once. Its
-answers take the RAM port as they arrive, and the cap bounds how long they can
-delay the write-back buffer. An answer is written only while the channel is
+``blocks = wake_block - n``, and the unit takes it in that cycle, because its
+ready falls only after a handshake. The unit works on one request at a time
+(47 cycles per wake and 21 per rescale, :doc:`propagation`), so its answers
+hold off the write-back buffer for at most one cycle in that time. An answer is written only while the channel is
 still sleeping with the same generation, and it sets the next block to
 ``wake_block`` and ``has_epoch_q`` to the answer's ``has_epoch``. A sleeping
 channel already at or after ``wake_block`` is marked propagated without a
@@ -278,7 +280,7 @@ Verification
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator and runs it over
 fixed seeds. It uses the RTL ``msl_sched_prop``, and with ``SCHED_PROP=model``
 a stand-in from the testbench that applies the testbench's own propagation and
-rescale arithmetic at a fixed latency. The testbench contains a lane model, which returns a write-back
+rescale arithmetic one request at a time at a fixed latency. The testbench contains a lane model, which returns a write-back
 64 to 70 cycles after taking a job and posts a record in every block that
 holds a boundary, and a loop-engine model, which acknowledges records in order
 after a random delay. Its own reference state of every channel is used to
@@ -351,8 +353,8 @@ the blocks in ``pwr_i`` and ``rs_i`` are stable while they are in use, that
 propagate is high only during sleep, that go is high only while armed and falls
 only after ``rs_done_o`` or with a stream break, and that the memories go to
 sleep only while ``asleep_o`` is high. ``msl_sched_prop`` is replaced by a
-stand-in that answers every request two cycles later with a free
-``has_epoch``. Its lane model can hold blocks of several channels for any
+stand-in that takes one request at a time and answers it two cycles later
+with a free ``has_epoch``. Its lane model can hold blocks of several channels for any
 time, and a write-back comes only for a block the lane holds, with that
 block's generation.
 
@@ -402,8 +404,8 @@ and its blocks match ``in_flight_q`` and the channel's generation. A cover task
 reaches a commit that passes over two lower channels with younger blocks, a
 commit of the channel in the lane, a wait that ends in a job and one that ends
 in a drop, a context taken from the write-back buffer, a propagation written
-back, a rescale written back after its loop-engine handshake, and a read
-while another context is in ``msl_sched_prop``.
+back, a rescale written back after its loop-engine handshake, and a second
+propagation written back after a first one.
 
 The proof found the restart case described under the pick. Without that
 check ``PickWasSeen`` fails, and with ties sent to the higher channel in the

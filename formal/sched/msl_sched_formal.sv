@@ -215,7 +215,7 @@ module msl_sched_formal
       cover (u_dut.can_pick && u_dut.forward_hit);
       cover (u_dut.prop_write_wake);
       cover (u_dut.prop_write_rescale && u_dut.loop_told_q[u_dut.prop_rsp.chan]);
-      cover (u_dut.prop_read && u_dut.prop_busy_q != '0);
+      cover (u_dut.prop_write_wake && (u_dut.woken_q != '0));
     end
   end
 

@@ -9,7 +9,7 @@ cd "$root"
 
 # The propagation unit is the RTL one, or the testbench stand-in with SCHED_PROP=model
 if [[ ${SCHED_PROP:-rtl} == model ]]; then
-  mapfile -t sched_files < <(grep -v msl_sched_prop rtl/sched.f)
+  mapfile -t sched_files < <(grep -v -E 'msl_sched_prop(_div)?\.sv' rtl/sched.f)
   sched_files+=(dv/unit/sched/tb_sched_prop_model.sv)
   build=$build-model
 else

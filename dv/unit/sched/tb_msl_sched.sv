@@ -472,6 +472,9 @@ module tb_msl_sched;
   // Propagation and rescale requests and answers, seen at the arithmetic unit's ports
   function automatic void observe_prop();
     if (u_dut.u_prop.req_valid_i) begin
+      check(u_dut.u_prop.req_ready_o, "propagation request offered while the unit is busy");
+    end
+    if (u_dut.u_prop.req_valid_i && u_dut.u_prop.req_ready_o) begin
       prop_req_t request;
       int        chan;
       context_t  model_ctx;

@@ -1,4 +1,5 @@
-// Stand-in for msl_sched_prop in the scheduler testbench: the reference arithmetic at a fixed latency
+// Stand-in for msl_sched_prop in the scheduler testbench: the reference arithmetic, one request at
+// a time, answered a fixed number of cycles after it was taken
 module msl_sched_prop
   import msl_pkg::*;
 #(
@@ -6,10 +7,8 @@ module msl_sched_prop
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      sleep_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      req_valid_i,
+    output logic      req_ready_o,
     input  prop_req_t req_i,
     input  chip_t     code_length_i,
     input  rs_scale_t scale_i,
@@ -17,13 +16,17 @@ module msl_sched_prop
     output prop_rsp_t rsp_o
 );
 
-  logic      valid_q[Latency];
-  prop_rsp_t rsp_q  [Latency];
+  logic      busy_q;
+  int        count_q;
+  prop_rsp_t rsp_q;
+
+  assign req_ready_o = !busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int stage = 0; stage < Latency; stage++) valid_q[stage] <= 1'b0;
-    end else begin
+      busy_q  <= 1'b0;
+      count_q <= 0;
+    end else if (req_valid_i && req_ready_o) begin
       prop_rsp_t answer;
       logic      has_epoch;
       answer.chan = req_i.chan;
@@ -35,16 +38,16 @@ module msl_sched_prop
                                               has_epoch);
       end
       answer.has_epoch = has_epoch;
-      valid_q[0] <= req_valid_i;
-      rsp_q[0]   <= answer;
-      for (int stage = 1; stage < Latency; stage++) begin
-        valid_q[stage] <= valid_q[stage-1];
-        rsp_q[stage]   <= rsp_q[stage-1];
-      end
+      busy_q  <= 1'b1;
+      count_q <= Latency - 1;
+      rsp_q   <= answer;
+    end else if (busy_q) begin
+      if (count_q == 0) busy_q <= 1'b0;
+      else count_q <= count_q - 1;
     end
   end
 
-  assign rsp_valid_o = valid_q[Latency-1];
-  assign rsp_o       = rsp_q[Latency-1];
+  assign rsp_valid_o = busy_q && (count_q == 0);
+  assign rsp_o       = rsp_q;
 
 endmodule
