@@ -203,6 +203,15 @@ module msl_sched_formal
     end
   end
 
+  // A propagation has been written back before
+  logic wake_written_q;
+
+  initial wake_written_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    wake_written_q <= rst_ni && (wake_written_q || u_dut.prop_write_wake);
+  end
+
   // Reachability
   // A commit that passes over two lower channels with younger blocks, a commit of the channel
   // in the lane, a wait that ends in a job and one that ends in a drop, and a forwarded context
@@ -215,7 +224,7 @@ module msl_sched_formal
       cover (u_dut.can_pick && u_dut.forward_hit);
       cover (u_dut.prop_write_wake);
       cover (u_dut.prop_write_rescale && u_dut.loop_told_q[u_dut.prop_rsp.chan]);
-      cover (u_dut.prop_write_wake && (u_dut.woken_q != '0));
+      cover (u_dut.prop_write_wake && wake_written_q);
     end
   end
 
