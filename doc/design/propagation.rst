@@ -217,3 +217,10 @@ clears ``late_behind`` before a wrap. Halfway through, the unit is reset with
 one request inside and the next one waiting, and neither may come out. The log lists how
 often each case was reached, and a case that was never reached fails the
 seed. The test prints ``N passed, N failed`` last.
+
+``dv/unit/mul/run.sh`` checks ``msl_mul32`` on its own over seeds 1 and 2,
+each with 200,000 operand pairs (random, with random widths, and the corners 0,
+1, 2^31 - 1, 2^31, 2^32 - 1 and 2^16 - 1) in both signed and unsigned mode,
+issued in most cycles with random gaps. Each product is compared with the
+simulator's own 64-bit product and must come exactly six cycles after its
+``valid_i``.
