@@ -59,8 +59,8 @@ module msl_mul32 (
   end
 
   // Low half summed, high half: byte by half-word products
-  word_t low_product2_q [2];
-  part_t high_part2_q   [2][2];
+  word_t low_product2_q[2];
+  part_t high_part2_q  [2] [2];
   word_t b2_q;
   logic  negative2_q;
 
@@ -84,8 +84,9 @@ module msl_mul32 (
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      low_span3_q <= {low_product2_q[1] + WordW'(low_product2_q[0][WordW-1:HalfW]),
-                      low_product2_q[0][HalfW-1:0]};
+      low_span3_q <= {
+        low_product2_q[1] + WordW'(low_product2_q[0][WordW-1:HalfW]), low_product2_q[0][HalfW-1:0]
+      };
       for (int j = 0; j < 2; j++) begin
         high_product3_q[j] <= WordW'(high_part2_q[0][j]) + (WordW'(high_part2_q[1][j]) << ByteW);
       end
@@ -99,16 +100,18 @@ module msl_mul32 (
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      low_span4_q  <= low_span3_q;
-      high_span4_q <= {high_product3_q[1] + WordW'(high_product3_q[0][WordW-1:HalfW])
-                       - correction3_q, high_product3_q[0][HalfW-1:0]};
+      low_span4_q <= low_span3_q;
+      high_span4_q <= {
+        high_product3_q[1] + WordW'(high_product3_q[0][WordW-1:HalfW]) - correction3_q,
+        high_product3_q[0][HalfW-1:0]
+      };
     end
   end
 
   // Middle word with its carry
-  logic [WordW:0] middle5_q;
-  half_t          low5_q;
-  half_t          high5_q;
+  logic  [WordW:0] middle5_q;
+  half_t           low5_q;
+  half_t           high5_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin

@@ -55,19 +55,19 @@ module msl_sched_prop
   end
 
   // Request and step
-  logic                     busy_q;
-  logic [        StepW-1:0] step_q;
-  logic                     wake_q;
-  logic                     advance_q;
-  chan_t                    chan_q;
-  gen_t                     gen_q;
-  context_t                 ctx_q;
-  chip_t                    length_q;
-  logic [  PropBlocksW-1:0] blocks_q;
-  logic [     RsScaleW-1:0] scale_q;
-  logic [      RsDeadW-1:0] dead_q;
-  logic                     accept;
-  logic                     last_step;
+  logic                       busy_q;
+  logic     [      StepW-1:0] step_q;
+  logic                       wake_q;
+  logic                       advance_q;
+  chan_t                      chan_q;
+  gen_t                       gen_q;
+  context_t                   ctx_q;
+  chip_t                      length_q;
+  logic     [PropBlocksW-1:0] blocks_q;
+  logic     [   RsScaleW-1:0] scale_q;
+  logic     [    RsDeadW-1:0] dead_q;
+  logic                       accept;
+  logic                       last_step;
 
   assign req_ready_o = !busy_q;
   assign accept      = req_valid_i && req_ready_o;
@@ -92,21 +92,21 @@ module msl_sched_prop
   logic   wake_in;
   rates_t force_in;
 
-  assign wake_in  = (req_i.mode == PropWake);
+  assign wake_in = (req_i.mode == PropWake);
   assign force_in = req_i.ctx.rates_pending ? req_i.ctx.rates_next : '{
           code_inc: req_i.ctx.code_inc,
           carr_inc: req_i.ctx.carr_inc
       };
 
   // Products
-  logic                  mul_valid;
-  logic                  mul_signed;
-  logic [      NcoW-1:0] mul_a;
-  logic [      NcoW-1:0] mul_b;
-  logic                  product_valid;
-  logic [    2*NcoW-1:0] product;
-  logic [      NcoW-1:0] force_inc;
-  logic [      NcoW-1:0] scaled;
+  logic              mul_valid;
+  logic              mul_signed;
+  logic [  NcoW-1:0] mul_a;
+  logic [  NcoW-1:0] mul_b;
+  logic              product_valid;
+  logic [2*NcoW-1:0] product;
+  logic [  NcoW-1:0] force_inc;
+  logic [  NcoW-1:0] scaled;
 
   assign force_inc = ctx_q.rates_pending ? ctx_q.rates_next.code_inc : ctx_q.code_inc;
 
@@ -171,11 +171,11 @@ module msl_sched_prop
   assign scaled = product[ScaleShift+:NcoW] + NcoW'(product[ScaleShift-1]);
 
   // Skipped chips by the code length
-  logic                     div_start;
-  logic [PropDividendW-1:0] dividend;
-  logic                     div_valid;
-  logic [  EpochCountW-1:0] quotient;
-  chip_t                    remainder;
+  logic                      div_start;
+  logic  [PropDividendW-1:0] dividend;
+  logic                      div_valid;
+  logic  [  EpochCountW-1:0] quotient;
+  chip_t                     remainder;
 
   msl_sched_prop_div #(
       .DividendW    (PropDividendW),
@@ -208,12 +208,12 @@ module msl_sched_prop
   logic [       ReachW-1:0] wake_reach;
   logic [       ReachW-1:0] rescale_reach;
 
-  assign wake_step    = busy_q && wake_q;
+  assign wake_step = busy_q && wake_q;
   assign rescale_step = busy_q && !wake_q;
-  assign div_start    = wake_step && (step_q == StepW'(WakeCarrStep));
+  assign div_start = wake_step && (step_q == StepW'(WakeCarrStep));
   assign dividend     = code_high_q + PropDividendW'(ctx_q.code_phase.chip)
       + PropDividendW'(code_carry_q);
-  assign wrap         = advance_q && (chip_sum_q >= ChipSumW'(length_q));
+  assign wrap = advance_q && (chip_sum_q >= ChipSumW'(length_q));
   assign wake_reach   = ReachW'(remainder) + ReachW'(ctx_q.code_inc[NcoW-1:PropIncLowW])
       + ReachW'(reach_carry_q);
   assign rescale_reach = ReachW'(ctx_q.code_phase.chip) + ReachW'(span_q[SpanW-1:PhaseFracW])
@@ -299,12 +299,12 @@ module msl_sched_prop
 
     // Rescale: a prompt boundary inside the dead interval ends the epoch at the first sample
     if (rescale_step && (step_q == StepW'(SpanStep))) begin
-      span_q                 <= product[SpanW-1:0];
+      span_q <= product[SpanW-1:0];
       ctx_q.code_phase.chip  <= wrap ? ChipW'(chip_sum_q - ChipSumW'(length_q))
           : chip_sum_q[ChipW-1:0];
-      ctx_q.epoch_count      <= ctx_q.epoch_count + EpochCountW'(wrap);
-      ctx_q.prompt_behind    <= ctx_q.prompt_behind || wrap;
-      ctx_q.late_behind      <= 1'(ctx_q.late_behind + wrap);
+      ctx_q.epoch_count <= ctx_q.epoch_count + EpochCountW'(wrap);
+      ctx_q.prompt_behind <= ctx_q.prompt_behind || wrap;
+      ctx_q.late_behind <= 1'(ctx_q.late_behind + wrap);
     end
 
     // Rescale: next block holds a boundary at its first sample or at one of samples 1 to 1023
@@ -341,8 +341,9 @@ module msl_sched_prop
       AdvanceBelowHalfCode,
       rescale_step && advance_q && step_q == StepW'(AdvanceCodeStep) |-> product[2*NcoW-1:DeadShift+PhaseFracW-1] < (AdvanceHighW + 1)'(length_q),
       clk_i, rst_ni)
-  `MSL_ASSERT(WrapFromLateCurrent, rescale_step && step_q == StepW'(SpanStep) && wrap |-> !ctx_q.late_behind,
-              clk_i, rst_ni)
+  `MSL_ASSERT(WrapFromLateCurrent,
+              rescale_step && step_q == StepW'(SpanStep) && wrap |-> !ctx_q.late_behind, clk_i,
+              rst_ni)
 
   // Products and the quotient arrive on the steps the schedule reads them
   logic product_step;

@@ -602,8 +602,8 @@ module tb_msl_sched_prop;
       $display("ERROR %0d responses missing", expected.size());
       failed += expected.size();
     end
-    $display("seed %0d: %0d rescale wraps, %0d wakes across an epoch, %0d cycles held", seed, wraps,
-             wake_epochs, held);
+    $display("seed %0d: %0d rescale wraps, %0d wakes across an epoch, %0d cycles held", seed,
+             wraps, wake_epochs, held);
     if (failed == 0 && passed == issued - dropped && passed >= count)
       $display("PASS seed %0d", seed);
     else $display("FAIL seed %0d", seed);
