@@ -225,10 +225,10 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 0
    * - ``msl_sched_prop``
      - ``make synth UNIT=msl_sched_prop``
-     - 109,154
-     - 14,991
-     - 580.0
-     - 580.0
+     - 13,461
+     - 1,858.8
+     - 870.9
+     - 870.9
      - 0
    * - ``msl_top``
      - ``make synth``
@@ -254,10 +254,10 @@ wake-request fixes, the front-end enable at ``Bon`` and the drain check before
 OFF). Its worst path is a deliberate combinational one from ``write_block_i``
 to ``ring_write_hold_o``, so that the first word of block ``Bon + 1`` is
 written, and at the top it joins the ring's own paths, which has not been
-timed. The ``msl_sched_prop`` row is for four quotient bits per divider stage
-(latency 18). Most of its area is the delay rings that carry the untouched
-context fields and its six multipliers, which is large for a unit that works
-only at a wake or a rate switch. ``msl_rate_switch`` has not been synthesized.
+timed. The ``msl_sched_prop`` row is the serial datapath with one multiplier
+and one quotient bit per cycle. The pipelined unit it replaced had 109,154
+cells (14,991 µm²), most of them delay rings and six multipliers.
+``msl_rate_switch`` has not been synthesized.
 
 The loop-engine row is from the closed-loop engine. Its pipeline registers were
 first written as unpacked arrays, which Yosys inferred as memories above the

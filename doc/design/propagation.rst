@@ -184,6 +184,36 @@ compare and subtract. The number of quotient bits per cycle is the parameter
 because the wake already fits its time with a wide margin and each further bit
 per cycle adds another compare and subtract to the longest path.
 
+Synthesis
+---------
+
+``make synth UNIT=msl_sched_prop`` (ASAP7, slow corner, 2,220 ps, ideal
+clocks) gave the figures below. Flops are the ``DFFHQx4`` and ``DFFASRHQNx1``
+cells of the Yosys statistics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - flops
+     - area (µm²)
+     - worst setup slack (ps)
+   * - serial, one quotient bit per cycle
+     - 13,461
+     - 1,538
+     - 1,858.8
+     - 870.9
+   * - pipelined, for comparison
+     - 109,154
+     - 14,598
+     - 14,991
+     - 580.0
+
+About a third of the flops are the context register, and most of the rest are
+the multiplier's stages. The worst paths run from the step counter through the
+operand select into the first 8 x 16 products of the multiplier.
+
 Checks
 ------
 
