@@ -210,8 +210,8 @@ cells of the Yosys statistics.
      - 14,991
      - 580.0
 
-About a third of the flops are the context register, and most of the rest are
-the multiplier's stages. The worst paths run from the step counter through the
+The multiplier holds 697 of the flops and the context register 512, and the
+divider 61. The worst paths run from the step counter through the
 operand select into the first 8 x 16 products of the multiplier.
 
 Checks
