@@ -724,6 +724,8 @@ MSL_TEST(rs_off, 62500, 20000) {
   synth.satellites = {tests::loop_satellite(4, 300.0, -900.0, 48.0), tests::loop_satellite(21, 40.0, 1700.0, 48.0)};
   size_t samples = 160 * kSamplesPerBlock;
   env.fe.load(tb::pins_from(msl::synth::synthesize(synth, samples)));
+  // Samples driven during the bring-up clear are lost, and the driver's count would run ahead of the ring
+  env.fe.run_to(0);
 
   env.bring_up();
   env.clear_status();
@@ -738,6 +740,10 @@ MSL_TEST(rs_off, 62500, 20000) {
   env.fe.run_to(8 * kSamplesPerBlock + 500);
   while (env.fe.taken() < 8 * kSamplesPerBlock + 500) tb.run_core_cycles(500);
   tb.run_core_cycles(2000);
+  uint64_t whole = env.fe.taken() / 16 * 16;
+  uint64_t index = env.sample_index();
+  tb.check(index == whole || index + 2 * 16 == whole,
+           "SAMPLE_INDEX " + std::to_string(index) + " after " + std::to_string(env.fe.taken()) + " samples");
   env.axil.write_ok(MSL_PWR_ON_BLOCKS, 10);
   env.axil.write_ok(MSL_PWR_OFF_BLOCKS, 20);
   env.axil.write_ok(MSL_PWR_WAKE_BLOCKS, 2);
