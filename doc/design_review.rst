@@ -179,9 +179,9 @@ Second review
      - An armed switch is held until every channel has woken and been
        propagated, and the next off interval waits until every active channel
        has been rescaled.
-     - top-level ``rs_off``, which fails: after an off interval the front-end
-       port's sample count is one word behind, so the switch strobes late
-       (known issue)
+     - top-level ``rs_off`` (B taken after the wake, the strobe after sample
+       1,024 B - 1, ``RS_CYCLES`` and ``RS_DEAD`` against the testbench's
+       clock, the next off interval after the completion)
    * - S3
      - A rescale converts the rate table and the increments in use but not the
        copy carried in the context, so old-rate increments return at block B.
