@@ -217,6 +217,11 @@ edge that ends that cycle takes sample 1,024 x B and the new period starts
 there. Otherwise that edge carries no sample, the clock is held low, and the
 first edge of the new clock comes the dead time later and takes sample
 1,024 x B. The driver counts the strobes in that cycle and anywhere else.
+The driver's sample k is the ring's sample k only when no sample reaches the
+pins before the bring-up clear has ended, because samples taken during the
+clear are dropped. Every rate-switch test therefore starts its stream after
+the bring-up, and ``rs_off`` checks ``SAMPLE_INDEX`` against the driver's
+count before it arms.
 
 The test arms each switch with the stream paused in the middle of a block, so
 the writer's block w, and with it B = w + 4, is exact and the samples can be
