@@ -386,8 +386,12 @@ those rules, and no test breaks them on purpose.
      - A reset after the strobe cancels the switch, and software cannot tell
        whether the front end switched.
      - medium
-     - None yet.
-     - open
+     - ``RS_CTRL.STROBED`` shows a strobe that was issued for a switch that
+       did not complete, and a cancel keeps it. A core reset clears it, so
+       after a core reset software takes the rate from the clock source.
+     - ``dv/unit/rs`` (cancels before and after the last-old event, the
+       event's return through ``RsEventLast``); top-level ``rs_resets``
+       (front-end reset in the dead interval)
    * - P12
      - The guard's reset value is 512 samples short of two code periods plus
        2,048 samples at 32 MHz.

@@ -819,7 +819,8 @@ caller's to keep; the hardware does not check them.
      - RW
      - 0
      - 0 ARM (write 1 to arm, SLVERR while ARMED), 1 ARMED (RO), 2 DONE
-       (W1C), 3 CANCELLED (W1C)
+       (W1C), 3 CANCELLED (W1C), 4 STROBED (RO, the front end was told to
+       switch and the switch has not completed)
    * - 0x00C4
      - RS_RATE_K
      - RW

@@ -349,11 +349,27 @@ and the ``RATE_SWITCH`` interrupt is raised. A stream break while ``ARMED`` is
 set cancels the switch: ``ARMED`` clears, ``CANCELLED`` is set and nothing is
 rescaled. The sequencer takes no off interval while ``ARMED`` is set.
 
+``RS_CTRL.STROBED`` tells software whether the front end was told to switch.
+It is set when the core sees the port's last-old event, which follows the
+strobe by a few core cycles, and it is cleared by the commit and by the next
+ARM. A cancel leaves it as it is. After a cancel with ``STROBED`` set, the
+front end runs at the new rate, and software loads ``FE_RATE_K`` and
+``MEAS_PERIOD`` itself before it restarts channels. With ``STROBED`` clear the
+front end was not told to switch, with two exceptions. A front-end reset that
+lands in the core cycle after the strobe edge can clear the port's event
+before the core has seen it. A stall that cancels the switch less than three
+sample clocks before the port takes sample ``1,024 x B - 1`` can still let
+the strobe out, because the port sees the arm level fall only three sample
+clocks after the cancel, and the core no longer watches for the event.
+
 Resets
 ------
 
 A core reset returns the sequencer to ON with ``DUTY_ENABLE`` clear, wakes every
-memory, clears the statistics and cancels a switch without a trace. A front-end
-reset alone during an off interval raises a stream break as at any other time,
-which stops every channel, and the sequencer goes on counting blocks from the
-writer. A front-end reset during a switch cancels it.
+memory, clears the statistics and cancels a switch without a trace, so
+``STROBED`` reads 0 afterwards even when the front end has switched. Software
+that resets the core during a switch takes the rate from the clock source,
+which lies outside the block. A front-end reset alone during an off interval
+raises a stream break as at any other time, which stops every channel, and the
+sequencer goes on counting blocks from the writer. A front-end reset during a
+switch cancels it.

@@ -354,6 +354,8 @@
 #define MSL_RS_CTRL_DONE_MASK              0x00000004u
 #define MSL_RS_CTRL_CANCELLED_SHIFT        3u
 #define MSL_RS_CTRL_CANCELLED_MASK         0x00000008u
+#define MSL_RS_CTRL_STROBED_SHIFT          4u
+#define MSL_RS_CTRL_STROBED_MASK           0x00000010u
 #define MSL_RS_PERIOD_FRAC_MASK            0x0000FFFFu
 #define MSL_RS_CTRL_RESET                  0x00000000u
 #define MSL_RS_RATE_K_RESET                0x00000000u

@@ -49,6 +49,12 @@ but ``StIdle`` cancels the switch and sets ``CANCELLED``, unless the scheduler
 reports done in the same cycle, in which case the switch commits. A core reset
 returns to ``StIdle`` with every register at its reset value.
 
+``STROBED`` is set when ``fe_event_i`` shows ``RsEventLast`` in
+``StWaitLast``, also in a cycle that cancels. We set it in no other state,
+because the port's return from ``RsEventFirst`` to ``RsEventNone`` changes
+both bits at once and may show ``RsEventLast`` for a cycle in the
+synchronizer. The commit and the next ARM clear it, and a cancel keeps it.
+
 An ARM write copies ``RS_RATE_K``, ``RS_RATIO``, ``RS_PERIOD_*``,
 ``RS_CORE_RATIO`` and ``RS_INC_SCALE`` into working registers, and the switch
 runs on those copies. Firmware can therefore write the registers for the next
