@@ -260,7 +260,8 @@ compared with the model once every D is known.
      - core and front-end reset alone after ARM and in the dead interval after
        the strobe, with a read of ``RS_CTRL`` at the release. A core reset
        leaves no trace, a front-end reset sets ``CANCELLED`` and stops the
-       channels, and nothing completes afterwards
+       channels, ``STROBED`` is set after a front-end reset in the dead
+       interval only, and nothing completes afterwards
    * - ``rs_clock``
      - the driver's clock switch alone, with no switch armed: first new edge
        one old period plus the dead time after the last old sample, the new

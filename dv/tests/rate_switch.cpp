@@ -546,7 +546,8 @@ MSL_TEST(rs_regs, 62500, 20000) {
     tb.check(response == 2, "RO " + hex(address, 4) + " write resp " + std::to_string(response));
     tb.check(env.axil.read_ok(address) == 0, "RO " + hex(address, 4) + " changed by a write");
   }
-  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK | MSL_RS_CTRL_CANCELLED_MASK | MSL_RS_CTRL_ARMED_MASK);
+  env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK | MSL_RS_CTRL_CANCELLED_MASK | MSL_RS_CTRL_ARMED_MASK |
+                                     MSL_RS_CTRL_STROBED_MASK);
   tb.check(env.axil.read_ok(MSL_RS_CTRL) == 0, "RS_CTRL W1C and RO bits set by a write");
 
   // Arm with the stream paused mid-block 5: B is 9, and a second ARM is refused
@@ -668,9 +669,12 @@ void reset_case(tb::Env& env, ResetKind kind, bool after_strobe) {
   });
   tb.run_until([&] { return released; }, 100000, where + " release");
   const tb::AxilAccess& access = env.axil.wait();
-  uint32_t expected = kind == ResetKind::kCore ? 0 : MSL_RS_CTRL_CANCELLED_MASK;
+  // A front-end reset keeps STROBED when the strobe went out, a core reset clears every bit
+  uint32_t strobed = after_strobe ? MSL_RS_CTRL_STROBED_MASK : 0;
+  uint32_t expected = kind == ResetKind::kCore ? 0 : MSL_RS_CTRL_CANCELLED_MASK | strobed;
   bool answer = kind == ResetKind::kCore ? access.read_data == 0
-                                         : access.read_data == MSL_RS_CTRL_ARMED_MASK || access.read_data == MSL_RS_CTRL_CANCELLED_MASK;
+                                         : access.read_data == (MSL_RS_CTRL_ARMED_MASK | strobed) ||
+                                               access.read_data == (MSL_RS_CTRL_CANCELLED_MASK | strobed);
   tb.check(access.response == 0 && answer,
            where + ": RS_CTRL at the release " + hex(access.read_data) + " resp " + std::to_string(access.response));
   if (kind == ResetKind::kCore)

@@ -313,14 +313,23 @@ module msl_rate_switch
   end
 
   // Status bits
+  // STROBED is taken only in StWaitLast. The port's return from RsEventFirst to RsEventNone
+  // changes both bits, so the synchronizer may show RsEventLast for a cycle after a switch.
   logic done_q;
   logic cancelled_q;
+  logic strobed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q      <= 1'b0;
       cancelled_q <= 1'b0;
+      strobed_q   <= 1'b0;
     end else begin
+      if (commit || arm_taken) begin
+        strobed_q <= 1'b0;
+      end else if ((state_q == StWaitLast) && (fe_event_i == RsEventLast)) begin
+        strobed_q <= 1'b1;
+      end
       if (commit) begin
         done_q <= 1'b1;
       end else if (clear_done) begin
@@ -349,6 +358,7 @@ module msl_rate_switch
         read_data[CtrlArmed]     = state_q != StIdle;
         read_data[CtrlDone]      = done_q;
         read_data[CtrlCancelled] = cancelled_q;
+        read_data[CtrlStrobed]   = strobed_q;
       end
       RegRsRateK:      read_data = rate_k_q;
       RegRsRatio:      read_data = ratio_q;
@@ -423,6 +433,8 @@ module msl_rate_switch
   `MSL_ASSERT(CommitPulse, commit_o |=> !commit_o, clk_i, rst_ni)
   `MSL_ASSERT(CommitDuringGo, commit_o |-> sched_o.go, clk_i, rst_ni)
   `MSL_ASSERT(ArmHoldsTarget, fe_arm_o |-> $stable(fe_target_o), clk_i, rst_ni)
+  `MSL_ASSERT(StrobedPastLast, state_q inside {StTiming, StCompute, StGo} |-> strobed_q, clk_i,
+              rst_ni)
   `MSL_ASSERT(DeadAfterTiming, low_valid_q |-> $past(state_q) == StCompute || !armed_o, clk_i,
               rst_ni)
   `MSL_ASSERT_KNOWN(RequestKnown, reg_req_valid_i, clk_i, rst_ni)

@@ -20,6 +20,7 @@ package msl_rs_pkg;
   localparam int unsigned CtrlArmed = 1;
   localparam int unsigned CtrlDone = 2;
   localparam int unsigned CtrlCancelled = 3;
+  localparam int unsigned CtrlStrobed = 4;
 
   // B is taken this many blocks past the writer's current block
   localparam int unsigned SwitchLead = 4;

@@ -68,6 +68,7 @@ module tb_msl_rate_switch;
   int unsigned passed;
   int unsigned failed;
   int unsigned seed;
+  bit          ref_strobed;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -96,9 +97,11 @@ module tb_msl_rate_switch;
   task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                          output logic [31:0] rdata, output bit error);
     int unsigned waited;
+    bit          strobed;
     @(negedge clk);
     reg_req_valid = 1'b1;
     reg_req       = '{write: write, addr: addr, wdata: wdata};
+    strobed       = ref_strobed;
     @(negedge clk);
     reg_req_valid = 1'b0;
     waited        = 0;
@@ -112,6 +115,10 @@ module tb_msl_rate_switch;
     end
     rdata = reg_rsp.rdata;
     error = reg_rsp.error;
+    if (!write && addr[7:2] == Base[7:2]) begin
+      check(rdata[CtrlStrobed] == strobed, $sformatf(
+            "STROBED %0d, expected %0d", rdata[CtrlStrobed], strobed));
+    end
     check(!write || rdata == '0, $sformatf("write of %h returned data", addr));
     check(!error || rdata == '0, $sformatf("error response of %h with data", addr));
   endtask
@@ -150,6 +157,7 @@ module tb_msl_rate_switch;
   int unsigned plan_cycles;
   int unsigned plan_delay;
   bit          fe_saw_arm;
+  bit          fe_returning;
   rs_target_t  fe_seen_target;
   block_t      fe_seen_start;
   longint      fe_last_cycle;
@@ -158,8 +166,9 @@ module tb_msl_rate_switch;
   always @(posedge clk) cycle++;
 
   initial begin
-    fe_event   = RsEventNone;
-    fe_saw_arm = 1'b0;
+    fe_event     = RsEventNone;
+    fe_saw_arm   = 1'b0;
+    fe_returning = 1'b0;
     forever begin
       @(negedge clk);
       if (fe_arm && fe_event == RsEventNone && !fe_saw_arm) begin
@@ -180,26 +189,38 @@ module tb_msl_rate_switch;
         end
         while (fe_arm) @(negedge clk);
         repeat (3) @(negedge clk);
-        fe_event = RsEventNone;
+        // Both bits fall together, and the synchronizer may resolve one of them a cycle late
+        if (fe_event == RsEventFirst) begin
+          fe_returning = 1'b1;
+          fe_event     = RsEventLast;
+          @(negedge clk);
+        end
+        fe_event     = RsEventNone;
+        fe_returning = 1'b0;
       end
     end
   end
 
   // Reference of the arming rule: after an ARM write taken while not armed, B is the writer's
-  // block plus 4 in the first cycle with the sequencer on and no acquisition search
+  // block plus 4 in the first cycle with the sequencer on and no acquisition search. STROBED
+  // follows the port's last-old event of an armed switch, is kept by a cancel and cleared by the
+  // commit and the next ARM.
   bit     ref_armed;
   bit     ref_waiting;
   block_t ref_block;
 
   always @(posedge clk) begin
+    if (rst_n && ref_armed && fe_event == RsEventLast && !fe_returning) ref_strobed = 1'b1;
     if (!rst_n) begin
       ref_armed   = 1'b0;
       ref_waiting = 1'b0;
+      ref_strobed = 1'b0;
     end else if (stream_break && ref_armed) begin
       ref_armed   = 1'b0;
       ref_waiting = 1'b0;
     end else if (commit) begin
-      ref_armed = 1'b0;
+      ref_armed   = 1'b0;
+      ref_strobed = 1'b0;
     end else if (ref_waiting && pwr_on && !acq_busy) begin
       ref_block   = write_block + block_t'(SwitchLead);
       ref_waiting = 1'b0;
@@ -207,6 +228,7 @@ module tb_msl_rate_switch;
                  && reg_req.wdata[0] && !ref_armed) begin
       ref_armed   = 1'b1;
       ref_waiting = 1'b1;
+      ref_strobed = 1'b0;
     end
   end
 
@@ -334,7 +356,7 @@ module tb_msl_rate_switch;
         "latch constants");
     read_expect(Base + 16'h1C, expected_dead, "RS_DEAD");
     read_expect(Base + 16'h24, cycles, "RS_CYCLES");
-    read_expect(Base, 32'h2, "ARMED during go");
+    read_expect(Base, 32'h12, "ARMED and STROBED during go");
 
     // Constants written during the switch do not reach it
     write_ok(Base + 16'h20, ~k.inc_scale);
@@ -359,12 +381,15 @@ module tb_msl_rate_switch;
     read_expect(Base, 32'h0, "DONE cleared");
     repeat (6) @(negedge clk);
     check(!fe_arm, "port still armed after commit");
+    wait (fe_event == RsEventNone);
+    read_expect(Base, 32'h0, "STROBED set by the event's return");
   endtask
 
   // A stream break in one of the phases cancels
   task automatic run_cancel(int unsigned phase);
     constants_t  k;
     int unsigned commits_before;
+    bit          strobed;
     k = random_constants();
     load_constants(k);
     plan_cycles    = 200;
@@ -391,11 +416,24 @@ module tb_msl_rate_switch;
     pwr_on       = 1'b1;
     check(!armed && !sched.armed && !sched.go, $sformatf("armed after a break in phase %0d", phase
           ));
-    read_expect(Base, 32'h8, $sformatf("CANCELLED after a break in phase %0d", phase));
+    strobed = phase >= 2;
+    read_expect(Base, {strobed, 4'h8}, $sformatf("CANCELLED after a break in phase %0d", phase));
     repeat (300) @(negedge clk);
     check(commits == commits_before && !fe_arm, "cancelled switch went on");
     write_ok(Base, 32'h8);
-    read_expect(Base, 32'h0, "CANCELLED cleared");
+    read_expect(Base, {strobed, 4'h0}, "CANCELLED cleared");
+    wait (fe_event == RsEventNone);
+
+    // The next ARM clears STROBED, and a break before the strobe leaves it clear
+    write_ok(Base, 32'h1);
+    read_expect(Base, 32'h2, "ARMED after a cancelled switch");
+    stream_break = 1'b1;
+    @(negedge clk);
+    stream_break = 1'b0;
+    read_expect(Base, 32'h8, "CANCELLED before the strobe");
+    write_ok(Base, 32'h8);
+    repeat (300) @(negedge clk);
+    check(commits == commits_before && !fe_arm, "second cancelled switch went on");
     wait (fe_event == RsEventNone);
   endtask
 
