@@ -217,6 +217,11 @@ edge that ends that cycle takes sample 1,024 x B and the new period starts
 there. Otherwise that edge carries no sample, the clock is held low, and the
 first edge of the new clock comes the dead time later and takes sample
 1,024 x B. The driver counts the strobes in that cycle and anywhere else.
+The driver's sample k is the ring's sample k only when no sample reaches the
+pins before the bring-up clear has ended, because samples taken during the
+clear are dropped. Every rate-switch test therefore starts its stream after
+the bring-up, and ``rs_off`` checks ``SAMPLE_INDEX`` against the driver's
+count before it arms.
 
 The test arms each switch with the stream paused in the middle of a block, so
 the writer's block w, and with it B = w + 4, is exact and the samples can be
@@ -255,7 +260,8 @@ compared with the model once every D is known.
      - core and front-end reset alone after ARM and in the dead interval after
        the strobe, with a read of ``RS_CTRL`` at the release. A core reset
        leaves no trace, a front-end reset sets ``CANCELLED`` and stops the
-       channels, and nothing completes afterwards
+       channels, ``STROBED`` is set after a front-end reset in the dead
+       interval only, and nothing completes afterwards
    * - ``rs_clock``
      - the driver's clock switch alone, with no switch armed: first new edge
        one old period plus the dead time after the last old sample, the new
