@@ -2,8 +2,8 @@
 //
 // A start loads the dividend into a shift register that the quotient shares. Each cycle takes
 // StepsPerCycle dividend bits from the top, most significant first, and subtracts the divisor
-// from the partial remainder when it fits, so the quotient fills in from the bottom. The result
-// is ready Cycles cycles after the start and holds until the next start.
+// from the partial remainder when it fits, so the quotient fills in from the bottom. valid_o is
+// high Cycles + 1 cycles after the start, and the result holds until the next start.
 `include "msl_assert.svh"
 
 module msl_sched_prop_div #(
