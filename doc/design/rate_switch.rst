@@ -226,8 +226,14 @@ converted at once::
 
     S_new = 1,024 B + ((S - 1,024 B) x RS_RATIO >> 24) - D x 2^8
 
-in units of 2^-16 sample over all 80 bits. Otherwise the conversion is applied
-to the next latch right after the latch advances. If that latch still lies
+in units of 2^-16 sample over all 80 bits. When the dead interval carries the
+latch back before B, the subtraction of ``D x 2^8`` borrows out of the top
+word, and we then load ``1,024 x B`` with a zero fraction instead. For
+example, a latch two samples into B at a ratio of 2 with D of 159.9 samples
+lands at B's first sample.
+
+When S lies before ``1,024 x B``, the conversion is applied to the next latch
+right after the latch advances. If that latch still lies
 before ``1,024 x B`` it waits for the next advance again, which never happens
 with a legal period, because a period of at least 131,072 samples carries S
 past the switch block. The difference ``S - 1,024 x B`` must be below 2^48

@@ -152,6 +152,7 @@ module msl_meas
   logic   [          WordW-1:0] work_low_q;
   logic   [          WordW-1:0] work_middle_q;
   logic   [          FracW-1:0] work_high_q;
+  logic                         floor_q;
   logic   [          WordW-1:0] index_block_low;
   logic   [          WordW-1:0] block_ahead;
   logic   [          WordW-1:0] period_int;
@@ -292,8 +293,10 @@ module msl_meas
                                      sum_middle_q[WordW-1:DeadShift]}
             - (WordW + 1)'(conv_dead_q[WordW-1:WordW-DeadFracW]) - (WordW + 1)'(carry_q);
       end
+      // A borrow out of the top means the dead interval reaches back before B.
       ConvDeadHigh: begin
-        work_high_q <= FracW'(sum_high_q[WordW-1:DeadShift]) - FracW'(carry_q);
+        {floor_q, work_high_q} <= {1'b0, FracW'(sum_high_q[WordW-1:DeadShift])}
+            - (FracW + 1)'(carry_q);
       end
       ConvAddLow: begin
         {carry_q, work_low_q} <= {1'b0, work_low_q} + {1'b0, base[FracW-1:0], FracW'(0)};
@@ -336,7 +339,11 @@ module msl_meas
           work_low_q[WordW-1:FracW]
         };
         latch_frac_q <= work_low_q[FracW-1:0];
-        prep_q <= PrepLow;
+        if (floor_q) begin
+          latch_q      <= base;
+          latch_frac_q <= '0;
+        end
+        prep_q  <= PrepLow;
         armed_q <= 1'b0;
       end else if (advance) begin
         prev_latch_q <= latch_q;

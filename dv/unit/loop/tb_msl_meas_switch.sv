@@ -68,9 +68,13 @@ module tb_msl_meas_switch;
                                    logic [31:0] dead);
     logic [159:0] base;
     logic [159:0] scaled;
-    base   = 160'(block) << 26;
-    scaled = ((160'(sum) - base) * 160'(ratio)) >> 24;
-    return sum_t'(base + scaled - (160'(dead) << 8));
+    logic [159:0] dead_units;
+    base       = 160'(block) << 26;
+    scaled     = ((160'(sum) - base) * 160'(ratio)) >> 24;
+    dead_units = 160'(dead) << 8;
+    // A latch that the dead interval carries back before B is taken as the first sample of B
+    if (scaled < dead_units) return sum_t'(base);
+    return sum_t'(base + scaled - dead_units);
   endfunction
 
   function automatic sum_t add_period(sum_t sum, logic [31:0] period_int, logic [15:0] period_frac);
@@ -162,6 +166,13 @@ module tb_msl_meas_switch;
              16'd0, 32'h0200_0000, 32'd15);
     run_case(64'd5000, (sum_t'(5000) << 26) - 80'hBB8_0000, 32'd16_000_000, 16'd0, 32'd32_000_000,
              16'd0, 32'h0200_0000, 32'd15);
+
+    // Latches two samples into B with 159.9 samples of dead time, and one that lands exactly on
+    // B, are taken as the first sample of B
+    run_case(64'd6000, (sum_t'(6000) << 26) + 80'h2_0000, 32'd16_000_000, 16'd0, 32'd32_000_000,
+             16'd0, 32'h0200_0000, 32'd40_939);
+    run_case(64'd6100, (sum_t'(6100) << 26) + 80'h50_0000, 32'd16_000_000, 16'd0, 32'd32_000_000,
+             16'd0, 32'h0200_0000, 32'd40_960);
 
     // Scaled differences that are whole multiples of 2^16 samples, so subtracting D borrows
     // through the low word
