@@ -229,8 +229,8 @@ converted at once::
 in units of 2^-16 sample over all 80 bits. When the dead interval carries the
 latch back before B, the subtraction of ``D x 2^8`` borrows out of the top
 word, and we then load ``1,024 x B`` with a zero fraction instead. For
-example, a latch two samples into B at a ratio of 2 with D of 159.9 samples
-lands at B's first sample.
+example, a latch two samples into B at a ratio of 2 with a dead interval of
+159.9 samples lands at B's first sample.
 
 When S lies before ``1,024 x B``, the conversion is applied to the next latch
 right after the latch advances. If that latch still lies
