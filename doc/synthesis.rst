@@ -71,6 +71,8 @@ fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1, 1
                      ``msl_data``
 fakeram_256x64       ``msl_corr_lane`` (code       1
                      memory)
+fakeram_32x46        ``msl_loop_engine`` (delay    26
+                     rings)
 ===================  ============================  =========================
 
 Two corners are defined for place and route: WC (slow, the default for

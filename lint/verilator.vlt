@@ -12,7 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/host/msl_host_pkg.sv"
 // context_init takes the whole command and reads only the fields of a channel start
 lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_pkg.sv" -match "*'cmd'*"
 
-// The loop datapath carries one work word whole from stage to stage, and each stage reads only
+// Each loop datapath section moves its own stage word from stage to stage, and a stage reads only
 // the fields it computes with. Product and quotient helpers keep their full width for the same
 // reason.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_window.sv"

@@ -37,6 +37,7 @@ rtl/loop/msl_loop_window.sv
 rtl/loop/msl_loop_disc.sv
 rtl/loop/msl_loop_lock.sv
 rtl/loop/msl_loop_filter.sv
+rtl/loop/msl_loop_delay.sv
 rtl/loop/msl_loop_datapath.sv
 rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv

@@ -19,7 +19,7 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
 # RAM macros
-FAKERAMS = fakeram7_2048x39 fakeram7_64x256 fakeram_256x64 fakeram_256x128
+FAKERAMS = fakeram7_2048x39 fakeram7_64x256 fakeram_256x64 fakeram_256x128 fakeram_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(FAKERAMS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(FAKERAMS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -204,6 +204,51 @@ and returns it a fixed number of cycles later. Every stage holds at most one
 32-bit add or one half of a 16 x 16 multiply. Open-loop records go through the
 same stages, and the loop stage then ignores the results.
 
+Each section below moves its own stage word (``window_work_t``,
+``disc_work_t``, ``lock_work_t``, ``filter_work_t`` in ``msl_loop_pkg``) and
+hands the next section only what it reads. The stage registers load on every
+cycle without an enable, and the valid bit beside them says which stages hold a
+record. Words that would pass many stages unchanged wait in three delay rings
+(``msl_loop_delay``) instead:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ring
+     - written
+     - read
+     - contents
+     - bits
+   * - record
+     - datapath entry
+     - 53 cycles later, at the datapath output
+     - the lane record and the armed bit-sync report
+     - 178
+   * - window
+     - window output, 10 cycles after entry
+     - 43 cycles later, at the datapath output
+     - window and cell sums with their complete flags, grid position, epoch
+       of the record
+     - 177
+   * - settings
+     - datapath entry
+     - 35 cycles later, at the discriminator output
+     - the profile of the record, ``LOOP_IF``, ``LOOP_CODE_FREQ`` and the
+       rate constant
+     - 213
+
+A ring is two single-port banks of 32 words, built from ``fakeram_32x46``
+macros in the ASAP7 build. Slots follow a free-running cycle count, with even
+slots in one bank and odd slots in the other. Every delay is odd, so the write
+and the read of a cycle always fall in different banks and the pipeline never
+waits. Read data appear in the cycle after the read. The record and window
+rings therefore deliver in the loop stage itself, and the settings ring one
+cycle after the record enters the lock section. The settings are still the
+values of the data stage, so a register write while a record is in flight
+takes effect with the channel's next record, as before. The rings belong to the
+tracking sleep group and are only accessed while a record is in flight, which
+never happens while that group sleeps.
+
 .. list-table::
    :header-rows: 1
 
@@ -403,6 +448,8 @@ Verification
        every result
      - assertions in ``msl_loop_divider``, ``msl_loop_mul16``,
        ``msl_loop_window``
+   * - every delay-ring read comes exactly its delay after a write
+     - assertion in ``msl_loop_delay``
    * - grant within 4N + 4 cycles, one record per channel in flight, busy flags
        match the pipeline including every datapath stage, no read and write
        on one state macro in a cycle

@@ -36,6 +36,7 @@ module msl_ram_1p #(
       "fakeram7_64x256":  return 64;
       "fakeram_256x128":  return 256;
       "fakeram_256x64":   return 256;
+      "fakeram_32x46":    return 32;
       default:            return 0;
     endcase
   endfunction
@@ -46,6 +47,7 @@ module msl_ram_1p #(
       "fakeram7_64x256":  return 256;
       "fakeram_256x128":  return 128;
       "fakeram_256x64":   return 64;
+      "fakeram_32x46":    return 46;
       default:            return 0;
     endcase
   endfunction
@@ -133,6 +135,15 @@ module msl_ram_1p #(
           );
         end else if (MACRO == "fakeram_256x128") begin : gen_256x128
           fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (tile_ce),
+              .we_in  (we_i),
+              .addr_in(addr_i[MacroAddrW-1:0]),
+              .wd_in  (wdata_padded[Lsb+:MacroWidth]),
+              .rd_out (row_rdata[r][Lsb+:MacroWidth])
+          );
+        end else if (MACRO == "fakeram_32x46") begin : gen_32x46
+          fakeram_32x46 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce),
               .we_in  (we_i),

@@ -1,24 +1,36 @@
 // Closed-loop datapath of the loop engine: window sums, discriminators, lock and mode, filters
+//
+// The stages only carry what a later stage computes with. Words that pass through unchanged for
+// many stages wait in delay rings instead: the record and its bit-sync report until the loop
+// stage, the finished window and cell sums from the window end, and the register values until
+// the lock stage.
 `include "msl_assert.svh"
 
 module msl_loop_datapath
   import msl_pkg::*;
   import msl_loop_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       valid_i,
-    input  loop_work_t work_i,
-    output logic       valid_o,
-    output loop_work_t work_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         sleep_i,
+    input  logic         valid_i,
+    input  loop_in_t     work_i,
+    output logic         valid_o,
+    output loop_result_t work_o,
+    output loop_late_t   late_o
 );
 
-  logic       window_valid;
-  loop_work_t window_work;
-  logic       disc_valid;
-  loop_work_t disc_work;
-  logic       lock_valid;
-  loop_work_t lock_work;
+  localparam int unsigned WindowLatency = 10;
+  localparam int unsigned LockStart = 35;
+  localparam int unsigned Latency = 53;
+
+  settings_t   settings;
+  logic        window_valid;
+  window_out_t window_work;
+  logic        disc_valid;
+  disc_out_t   disc_work;
+  logic        lock_valid;
+  lock_out_t   lock_work;
 
   msl_loop_window u_window (
       .clk_i  (clk_i),
@@ -39,12 +51,13 @@ module msl_loop_datapath
   );
 
   msl_loop_lock u_lock (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(disc_valid),
-      .work_i (disc_work),
-      .valid_o(lock_valid),
-      .work_o (lock_work)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (disc_valid),
+      .work_i    (disc_work),
+      .settings_i(settings),
+      .valid_o   (lock_valid),
+      .work_o    (lock_work)
   );
 
   msl_loop_filter u_filter (
@@ -54,6 +67,50 @@ module msl_loop_datapath
       .work_i (lock_work),
       .valid_o(valid_o),
       .work_o (work_o)
+  );
+
+  // Delay rings
+  record_slot_t record_slot;
+
+  assign record_slot = '{rec: work_i.rec, sync: work_i.sync};
+
+  msl_loop_delay #(
+      .WIDTH($bits(record_slot_t)),
+      .DELAY(Latency)
+  ) u_record_ring (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
+      .write_i(valid_i),
+      .data_i (record_slot),
+      .read_i (valid_o),
+      .data_o (late_o.record)
+  );
+
+  msl_loop_delay #(
+      .WIDTH($bits(window_slot_t)),
+      .DELAY(Latency - WindowLatency)
+  ) u_window_ring (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
+      .write_i(window_valid),
+      .data_i (window_work.sums),
+      .read_i (valid_o),
+      .data_o (late_o.window)
+  );
+
+  msl_loop_delay #(
+      .WIDTH($bits(settings_t)),
+      .DELAY(LockStart)
+  ) u_settings_ring (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(sleep_i),
+      .write_i(valid_i),
+      .data_i (work_i.settings),
+      .read_i (disc_valid),
+      .data_o (settings)
   );
 
 endmodule

@@ -392,24 +392,26 @@ module msl_loop_engine
   // current copy and the write-back to the other macro when both meet, so neither ever waits.
   localparam int unsigned NumCopies = 2;
 
-  logic        [NumChannels-1:0]             copy_q;
-  logic                                      read_copy_q;
-  logic        [  NumCopies-1:0]             state_ce;
-  logic        [  NumCopies-1:0]             state_we;
-  index_t      [  NumCopies-1:0]             state_addr;
-  logic        [  NumCopies-1:0][StateW-1:0] state_wdata;
-  logic        [  NumCopies-1:0][StateW-1:0] state_rdata;
-  logic                                      state_write;
-  logic                                      write_copy;
-  logic                                      init_pending_q;
-  index_t                                    init_index_q;
-  logic signed [      FreqW-1:0]             init_doppler_q;
-  logic        [  NumCopies-1:0]             init_free;
-  logic                                      init_done;
-  logic                                      init_copy;
-  loop_state_t                               init_state;
-  loop_work_t                                loop_work_q;
-  logic                                      read_copy;
+  logic         [NumChannels-1:0]             copy_q;
+  logic                                       read_copy_q;
+  logic         [  NumCopies-1:0]             state_ce;
+  logic         [  NumCopies-1:0]             state_we;
+  index_t       [  NumCopies-1:0]             state_addr;
+  logic         [  NumCopies-1:0][StateW-1:0] state_wdata;
+  logic         [  NumCopies-1:0][StateW-1:0] state_rdata;
+  logic                                       state_write;
+  logic                                       write_copy;
+  logic                                       init_pending_q;
+  index_t                                     init_index_q;
+  logic signed  [      FreqW-1:0]             init_doppler_q;
+  logic         [  NumCopies-1:0]             init_free;
+  logic                                       init_done;
+  logic                                       init_copy;
+  loop_state_t                                init_state;
+  loop_result_t                               loop_result_q;
+  loop_late_t                                 datapath_late;
+  loop_state_t                                loop_state;
+  logic                                       read_copy;
 
   assign read_copy  = copy_q[read_index_q];
   assign write_copy = read_issue ? !read_copy : !copy_q[loop_index_q];
@@ -430,7 +432,7 @@ module msl_loop_engine
       state_ce[m]    = 1'b0;
       state_we[m]    = 1'b0;
       state_addr[m]  = read_index_q;
-      state_wdata[m] = loop_work_q.next;
+      state_wdata[m] = loop_state;
       if (read_issue && (read_copy == m[0])) begin
         state_ce[m] = 1'b1;
       end else if (state_write && (write_copy == m[0])) begin
@@ -530,8 +532,8 @@ module msl_loop_engine
 
   assign sync_index = bit_sync_i.chan[IndexW-1:0];
   assign sync_current = bit_sync_valid_i && (bit_sync_i.gen == status_i[sync_index].gen);
-  assign sync_taken   = state_update && loop_work_q.sync_apply
-      && (sync_q[loop_index_q] == loop_work_q.sync);
+  assign sync_taken   = state_update && loop_result_q.sync_apply
+      && (sync_q[loop_index_q] == datapath_late.record.sync);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -544,7 +546,7 @@ module msl_loop_engine
           sync_q[c].armed <= 1'b0;
         end else begin
           if (state_update && (loop_index_q == index_t'(c))) begin
-            flags_q[c] <= loop_work_q.flags_next;
+            flags_q[c] <= loop_result_q.flags_next;
           end
           if (sync_current && (sync_index == index_t'(c))) begin
             sync_q[c] <= '{armed: 1'b1, epoch: bit_sync_i.epoch, edge_pos: bit_sync_i.edge_pos};
@@ -559,45 +561,46 @@ module msl_loop_engine
   // Datapath
   // The engine tracks the channel of every datapath stage itself, so the busy flags and the
   // formal proof never depend on the arithmetic.
-  loop_work_t                       data_work;
-  epoch_rec_t                       data_rec;
-  logic                             datapath_valid;
-  loop_work_t                       datapath_work;
-  logic       [DatapathLatency-1:0] track_valid_q;
-  index_t     [DatapathLatency-1:0] track_index_q;
+  loop_in_t                           data_work;
+  epoch_rec_t                         data_rec;
+  logic                               datapath_valid;
+  loop_result_t                       datapath_work;
+  logic         [DatapathLatency-1:0] track_valid_q;
+  index_t       [DatapathLatency-1:0] track_index_q;
 
   assign data_rec = mailbox_rdata[RecW-1:0];
 
   always_comb begin
-    data_work              = '0;
-    data_work.rec          = data_rec;
-    data_work.open         = open_loop_i[data_index_q];
-    data_work.state        = state_rdata[read_copy_q];
-    data_work.flags        = flags_q[data_index_q];
-    data_work.sync         = sync_q[data_index_q];
-    data_work.profile      = profiles[data_rec.cfg.profile];
-    data_work.if_freq      = if_freq;
-    data_work.code_nominal = code_nominal;
-    data_work.rate_k       = switched_q[data_index_q] ? rs_rate_k_i : rate_k_i;
+    data_work                       = '0;
+    data_work.rec                   = data_rec;
+    data_work.open                  = open_loop_i[data_index_q];
+    data_work.state                 = state_rdata[read_copy_q];
+    data_work.flags                 = flags_q[data_index_q];
+    data_work.sync                  = sync_q[data_index_q];
+    data_work.settings.profile      = profiles[data_rec.cfg.profile];
+    data_work.settings.if_freq      = if_freq;
+    data_work.settings.code_nominal = code_nominal;
+    data_work.settings.rate_k       = switched_q[data_index_q] ? rs_rate_k_i : rate_k_i;
   end
 
 `ifndef FORMAL
   msl_loop_datapath u_datapath (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .sleep_i(mem_sleep_i),
       .valid_i(data_valid_q),
       .work_i (data_work),
       .valid_o(datapath_valid),
-      .work_o (datapath_work)
+      .work_o (datapath_work),
+      .late_o (datapath_late)
   );
 `else
   // The proof only needs the channel of each stage, which the engine tracks below
   assign datapath_valid = track_valid_q[DatapathLatency-1];
   always_comb begin
-    datapath_work          = '0;
-    datapath_work.rec      = '0;
-    datapath_work.rec.chan = chan_t'(track_index_q[DatapathLatency-1]);
-    datapath_work.open     = 1'b1;
+    datapath_work                 = '0;
+    datapath_late                 = '0;
+    datapath_late.record.rec.chan = chan_t'(loop_index_q);
   end
 `endif
 
@@ -613,7 +616,7 @@ module msl_loop_engine
 
   // Loop stage inputs
   index_t     datapath_index;
-  epoch_rec_t loop_rec_q;
+  epoch_rec_t loop_rec;
   logic       loop_armed_q;
   logic       loop_open_q;
   armed_t     loop_update_q;
@@ -637,8 +640,7 @@ module msl_loop_engine
   // stay armed after the copy is applied.
   always_ff @(posedge clk_i) begin
     if (track_valid_q[DatapathLatency-1]) begin
-      loop_work_q        <= datapath_work;
-      loop_rec_q         <= datapath_work.rec;
+      loop_result_q      <= datapath_work;
       loop_armed_q       <= armed_q[datapath_index];
       loop_open_q        <= open_loop_i[datapath_index];
       loop_update_q      <= armed_update_q[datapath_index];
@@ -647,24 +649,49 @@ module msl_loop_engine
     end
   end
 
+  // The record and the window sums come out of their delay rings in this cycle
+  assign loop_rec = datapath_late.record.rec;
+
+  always_comb begin
+    loop_state                 = '0;
+    loop_state.prev_i          = loop_result_q.rest.prev_i;
+    loop_state.prev_q          = loop_result_q.rest.prev_q;
+    loop_state.prev_valid      = loop_result_q.rest.prev_valid;
+    loop_state.doppler         = loop_result_q.rest.doppler;
+    loop_state.pll_count       = loop_result_q.rest.pll_count;
+    loop_state.fll_count       = loop_result_q.rest.fll_count;
+    loop_state.entry_epoch     = loop_result_q.rest.entry_epoch;
+    loop_state.sum_early       = datapath_late.window.sum_early;
+    loop_state.sum_late        = datapath_late.window.sum_late;
+    loop_state.sum_i           = datapath_late.window.sum_i;
+    loop_state.sum_q           = datapath_late.window.sum_q;
+    loop_state.window_complete = datapath_late.window.window_complete;
+    loop_state.cell_i          = datapath_late.window.cell_i;
+    loop_state.cell_q          = datapath_late.window.cell_q;
+    loop_state.cell_wide       = datapath_late.window.cell_wide;
+    loop_state.cell_complete   = datapath_late.window.cell_complete;
+    loop_state.grid            = datapath_late.window.grid;
+    loop_state.last_epoch      = datapath_late.window.last_epoch;
+  end
+
   // Open loop and closed-loop updates
   logic [EpochCountW-1:0] epochs_past;
   logic                   closed_update;
 
-  assign epochs_past = loop_rec_q.epoch - loop_update_q.first_epoch;
+  assign epochs_past = loop_rec.epoch - loop_update_q.first_epoch;
   assign apply = loop_valid_q && loop_open_q && loop_armed_q && !epochs_past[EpochCountW-1];
   assign state_update = loop_valid_q && !loop_open_q;
   assign state_write = state_update;
-  assign closed_update = state_update && loop_work_q.update;
+  assign closed_update = state_update && loop_result_q.update;
   assign table_write = apply || closed_update;
   assign rates_after   = apply ? loop_update_q.rates
-      : closed_update ? loop_work_q.rates : loop_rates_q;
+      : closed_update ? loop_result_q.rates : loop_rates_q;
 
   // Loss of lock
   always_comb begin
     lol_set   = '0;
     lol_clear = '0;
-    if (state_update && loop_work_q.loss) begin
+    if (state_update && loop_result_q.loss) begin
       lol_set[loop_index_q] = 1'b1;
     end
     if (init_write) begin
@@ -676,7 +703,7 @@ module msl_loop_engine
     if (!rst_ni) begin
       loss_of_lock_o <= 1'b0;
     end else begin
-      loss_of_lock_o <= state_update && loop_work_q.loss;
+      loss_of_lock_o <= state_update && loop_result_q.loss;
     end
   end
 
@@ -686,28 +713,28 @@ module msl_loop_engine
   loop_trace_t trace;
   loop_flags_t flags_after;
 
-  assign flags_after = loop_work_q.flags_next;
+  assign flags_after = loop_result_q.flags_next;
 
   always_comb begin
     trace           = '0;
-    trace.update    = loop_work_q.update;
-    trace.nu_valid  = loop_work_q.update && loop_work_q.nu_valid;
+    trace.update    = loop_result_q.update;
+    trace.nu_valid  = loop_result_q.update && loop_result_q.nu_valid;
     trace.fll_lock  = flags_after.fll_lock;
     trace.pll_lock  = flags_after.pll_lock;
-    trace.loss      = loop_work_q.loss;
+    trace.loss      = loop_result_q.loss;
     trace.bit_sync  = flags_after.synced;
     trace.wake      = flags_after.wake;
-    trace.grid      = loop_work_q.next.grid;
-    trace.pll_count = loop_work_q.next.pll_count;
-    trace.fll_count = loop_work_q.next.fll_count;
-    trace.doppler   = loop_work_q.next.doppler;
-    trace.cn0_ratio = loop_work_q.cn0_ratio;
-    if (loop_work_q.update) begin
-      trace.tau       = loop_work_q.tau;
-      trace.phi       = loop_work_q.phi;
-      trace.nu        = loop_work_q.nu;
-      trace.code_freq = loop_work_q.code_freq;
-      trace.carr_freq = loop_work_q.carr_freq;
+    trace.grid      = loop_state.grid;
+    trace.pll_count = loop_result_q.rest.pll_count;
+    trace.fll_count = loop_result_q.rest.fll_count;
+    trace.doppler   = loop_result_q.rest.doppler;
+    trace.cn0_ratio = loop_result_q.cn0_ratio;
+    if (loop_result_q.update) begin
+      trace.tau       = loop_result_q.tau;
+      trace.phi       = loop_result_q.phi;
+      trace.nu        = loop_result_q.nu;
+      trace.code_freq = loop_result_q.code_freq;
+      trace.carr_freq = loop_result_q.carr_freq;
     end
   end
 
@@ -721,7 +748,7 @@ module msl_loop_engine
 
   always_ff @(posedge clk_i) begin
     if (loop_valid_q) begin
-      out_q.rec <= loop_rec_q;
+      out_q.rec <= loop_rec;
       if (loop_open_q) begin
         out_q.loop <= '{mode: LoopOpen, lock: 1'b0, cn0: '0, rates: rates_after, trace: '0};
       end else begin
@@ -912,7 +939,7 @@ module msl_loop_engine
       rs_scale_i.dead,
       mailbox_rdata[MailboxW-1:RecW],
       datapath_valid,
-      loop_work_q
+      loop_result_q
   };
 
   // Assertions
@@ -931,9 +958,6 @@ module msl_loop_engine
   `MSL_ASSERT(DatapathHoldsBusy, track_valid_q[DatapathLatency-1] |-> busy_q[datapath_index],
               clk_i, rst_ni)
   `MSL_ASSERT(DatapathAligned, datapath_valid == track_valid_q[DatapathLatency-1], clk_i, rst_ni)
-  `MSL_ASSERT(DatapathChannel,
-              datapath_valid |-> datapath_work.rec.chan[IndexW-1:0] == datapath_index, clk_i,
-              rst_ni)
   `MSL_ASSERT(InitBeforeGrant, !(grant_valid && init_pending_q && grant_index == init_index_q),
               clk_i, rst_ni)
   `MSL_ASSERT(InitNotBusy, init_write |-> !busy_q[init_index] && !pending_q[init_index], clk_i,
@@ -942,7 +966,7 @@ module msl_loop_engine
       OneInFlight,
       !(read_valid_q && data_valid_q && read_index_q == data_index_q) && !(read_valid_q && loop_valid_q && read_index_q == loop_index_q) && !(data_valid_q && loop_valid_q && data_index_q == loop_index_q),
       clk_i, rst_ni)
-  `MSL_ASSERT(MailboxMatchesChannel, loop_valid_q |-> loop_rec_q.chan[IndexW-1:0] == loop_index_q,
+  `MSL_ASSERT(MailboxMatchesChannel, loop_valid_q |-> loop_rec.chan[IndexW-1:0] == loop_index_q,
               clk_i, rst_ni)
   `MSL_ASSERT(TableWritesApart, !(init_write && apply && start_q.chan[IndexW-1:0] == loop_index_q),
               clk_i, rst_ni)

@@ -14,12 +14,12 @@ module msl_loop_filter
     localparam int unsigned RateLatency  = 6,
     localparam int unsigned Latency      = FrontLatency + RateLatency
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       valid_i,
-    input  loop_work_t work_i,
-    output logic       valid_o,
-    output loop_work_t work_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         valid_i,
+    input  lock_out_t    work_i,
+    output logic         valid_o,
+    output loop_result_t work_o
 );
 
   localparam int unsigned ProductW = 34;
@@ -36,8 +36,8 @@ module msl_loop_filter
     return FreqW'(value);
   endfunction
 
-  logic       [Latency-1:0] valid_q;
-  loop_work_t [Latency-1:0] work_q;
+  logic         [Latency-1:0] valid_q;
+  filter_work_t [Latency-1:0] work_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,7 +61,7 @@ module msl_loop_filter
   msl_loop_mul16 u_k1_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.profile.pll_k1})),
+      .a_i      ($signed({2'b00, work_i.settings.profile.pll_k1})),
       .b_i      (17'(work_i.phi)),
       .product_o(product_k1)
   );
@@ -69,7 +69,7 @@ module msl_loop_filter
   msl_loop_mul16 u_k2_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.profile.pll_k2})),
+      .a_i      ($signed({2'b00, work_i.settings.profile.pll_k2})),
       .b_i      (17'(work_i.phi)),
       .product_o(product_k2)
   );
@@ -77,7 +77,7 @@ module msl_loop_filter
   msl_loop_mul16 u_fll_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.profile.fll_gain})),
+      .a_i      ($signed({2'b00, work_i.settings.profile.fll_gain})),
       .b_i      (17'(work_i.nu)),
       .product_o(product_fll)
   );
@@ -85,68 +85,61 @@ module msl_loop_filter
   msl_loop_mul16 u_dll_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.profile.dll_gain})),
+      .a_i      ($signed({2'b00, work_i.settings.profile.dll_gain})),
       .b_i      (17'(work_i.tau)),
       .product_o(product_dll)
   );
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      work_q[0] <= work_i;
-    end
-    if (valid_q[0]) begin
-      work_q[1] <= work_q[0];
-    end
+    work_q[0].lock <= work_i;
+    work_q[1]      <= work_q[0];
   end
 
   // PLL integrator term
-  loop_work_t              w2;
-  logic                    use_pll;
-  logic signed [FreqW-1:0] term_k2;
+  filter_work_t             w2;
+  logic                     use_pll;
+  logic signed  [FreqW-1:0] term_k2;
 
   assign w2      = work_q[1];
-  assign use_pll = w2.update && (w2.mode == LoopPll);
+  assign use_pll = w2.lock.update && (w2.lock.mode == LoopPll);
   assign term_k2 = FreqW'(product_k2 >>> 9);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      work_q[2] <= w2;
-      work_q[2].term_k1 <= FreqW'(product_k1 >>> 9);
-      work_q[2].term_fll <= FreqW'(product_fll >>> 9);
-      work_q[2].term_dll <= FreqW'(product_dll >>> 17);
-      work_q[2].doppler_mid <= saturate(
-          WideW33'(w2.next.doppler) + (use_pll ? WideW33'(term_k2) : '0)
-      );
-    end
+    work_q[2] <= w2;
+    work_q[2].term_k1 <= FreqW'(product_k1 >>> 9);
+    work_q[2].term_fll <= FreqW'(product_fll >>> 9);
+    work_q[2].term_dll <= FreqW'(product_dll >>> 17);
+    work_q[2].doppler_mid <= saturate(
+        WideW33'(w2.lock.rest.doppler) + (use_pll ? WideW33'(term_k2) : '0)
+    );
   end
 
   // FLL term
-  loop_work_t w3;
-  logic       use_fll;
+  filter_work_t w3;
+  logic         use_fll;
 
-  assign w3      = work_q[2];
-  assign use_fll = w3.update && w3.nu_valid && ((w3.mode == LoopFll) || w3.profile.assist);
+  assign w3 = work_q[2];
+  assign use_fll = w3.lock.update && w3.lock.nu_valid
+      && ((w3.lock.mode == LoopFll) || w3.lock.settings.profile.assist);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      work_q[3] <= w3;
-      work_q[3].next.doppler <= saturate(
-          WideW33'(w3.doppler_mid) + (use_fll ? WideW33'(w3.term_fll) : '0)
-      );
-    end
+    work_q[3] <= w3;
+    work_q[3].lock.rest.doppler <= saturate(
+        WideW33'(w3.doppler_mid) + (use_fll ? WideW33'(w3.term_fll) : '0)
+    );
   end
 
   // Carrier Doppler and code aiding products
-  loop_work_t                 w4;
-  logic signed [ProductW-1:0] aid_high;
-  logic signed [ProductW-1:0] aid_low;
+  filter_work_t                w4;
+  logic signed  [ProductW-1:0] aid_high;
+  logic signed  [ProductW-1:0] aid_low;
 
   assign w4 = work_q[3];
 
   msl_loop_mul16 u_aid_high (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      (17'($signed(w4.next.doppler[FreqW-1:16]))),
+      .a_i      (17'($signed(w4.lock.rest.doppler[FreqW-1:16]))),
       .b_i      ($signed({1'b0, AidRatio})),
       .product_o(aid_high)
   );
@@ -154,54 +147,45 @@ module msl_loop_filter
   msl_loop_mul16 u_aid_low (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      ($signed({1'b0, w4.next.doppler[15:0]})),
+      .a_i      ($signed({1'b0, w4.lock.rest.doppler[15:0]})),
       .b_i      ($signed({1'b0, AidRatio})),
       .product_o(aid_low)
   );
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      work_q[4] <= w4;
-      work_q[4].carrier_doppler <= (w4.update && (w4.mode == LoopPll)) ? saturate(
-          WideW33'(w4.next.doppler) + WideW33'(w4.term_k1)
-      ) : w4.next.doppler;
-    end
+    work_q[4] <= w4;
+    work_q[4].carrier_doppler <= (w4.lock.update && (w4.lock.mode == LoopPll)) ? saturate(
+        WideW33'(w4.lock.rest.doppler) + WideW33'(w4.term_k1)
+    ) : w4.lock.rest.doppler;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      work_q[5]           <= work_q[4];
-      work_q[5].carr_freq <= FreqW'(work_q[4].if_freq + (work_q[4].carrier_doppler >>> 8));
-    end
+    work_q[5] <= work_q[4];
+    work_q[5].carr_freq <= FreqW'(work_q[4].lock.settings.if_freq
+        + (work_q[4].carrier_doppler >>> 8));
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
-      work_q[6]     <= work_q[5];
-      work_q[6].aid <= $signed(FreqW'(aid_high) + FreqW'(aid_low[ProductW-1:16])) >>> 16;
-    end
+    work_q[6]     <= work_q[5];
+    work_q[6].aid <= $signed(FreqW'(aid_high) + FreqW'(aid_low[ProductW-1:16])) >>> 16;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[6]) begin
-      work_q[7]           <= work_q[6];
-      work_q[7].code_base <= work_q[6].code_nominal + work_q[6].aid;
-    end
+    work_q[7]           <= work_q[6];
+    work_q[7].code_base <= work_q[6].lock.settings.code_nominal + work_q[6].aid;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[7]) begin
-      work_q[8]           <= work_q[7];
-      work_q[8].code_freq <= work_q[7].code_base + work_q[7].term_dll;
-    end
+    work_q[8]           <= work_q[7];
+    work_q[8].code_freq <= work_q[7].code_base + work_q[7].term_dll;
   end
 
   // Increments
-  loop_work_t            w9;
-  logic                  code_valid;
-  logic                  carr_valid;
-  logic       [NcoW-1:0] code_inc;
-  logic       [NcoW-1:0] carr_inc;
+  filter_work_t            w9;
+  logic                    code_valid;
+  logic                    carr_valid;
+  logic         [NcoW-1:0] code_inc;
+  logic         [NcoW-1:0] carr_inc;
 
   assign w9 = work_q[8];
 
@@ -211,7 +195,7 @@ module msl_loop_filter
       .valid_i (valid_q[8]),
       .signed_i(1'b0),
       .freq_i  (w9.code_freq),
-      .rate_k_i(w9.rate_k),
+      .rate_k_i(w9.lock.settings.rate_k),
       .valid_o (code_valid),
       .inc_o   (code_inc)
   );
@@ -222,23 +206,33 @@ module msl_loop_filter
       .valid_i (valid_q[8]),
       .signed_i(1'b1),
       .freq_i  (w9.carr_freq),
-      .rate_k_i(w9.rate_k),
+      .rate_k_i(w9.lock.settings.rate_k),
       .valid_o (carr_valid),
       .inc_o   (carr_inc)
   );
 
   always_ff @(posedge clk_i) begin
     for (int s = FrontLatency; s < Latency; s++) begin
-      if (valid_q[s-1]) begin
-        work_q[s] <= work_q[s-1];
-      end
+      work_q[s] <= work_q[s-1];
     end
   end
 
   always_comb begin
-    work_o                = work_q[Latency-1];
-    work_o.rates.code_inc = code_inc;
-    work_o.rates.carr_inc = carr_inc;
+    work_o = '{
+        rest: work_q[Latency-1].lock.rest,
+        flags_next: work_q[Latency-1].lock.flags_next,
+        sync_apply: work_q[Latency-1].lock.sync_apply,
+        update: work_q[Latency-1].lock.update,
+        nu_valid: work_q[Latency-1].lock.nu_valid,
+        loss: work_q[Latency-1].lock.loss,
+        tau: work_q[Latency-1].lock.tau,
+        phi: work_q[Latency-1].lock.phi,
+        nu: work_q[Latency-1].lock.nu,
+        cn0_ratio: work_q[Latency-1].lock.cn0_ratio,
+        code_freq: work_q[Latency-1].code_freq,
+        carr_freq: work_q[Latency-1].carr_freq,
+        rates: '{code_inc: code_inc, carr_inc: carr_inc}
+    };
   end
 
   assign valid_o = valid_q[Latency-1];

@@ -11,12 +11,13 @@ module msl_loop_lock
 #(
     localparam int unsigned Latency = 3
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       valid_i,
-    input  loop_work_t work_i,
-    output logic       valid_o,
-    output loop_work_t work_o
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      valid_i,
+    input  disc_out_t work_i,
+    input  settings_t settings_i,
+    output logic      valid_o,
+    output lock_out_t work_o
 );
 
   function automatic logic [CountW-1:0] count_step(logic pass, logic [CountW-1:0] count,
@@ -38,7 +39,7 @@ module msl_loop_lock
   endfunction
 
   logic       [Latency-1:0] valid_q;
-  loop_work_t [Latency-1:0] work_q;
+  lock_work_t [Latency-1:0] work_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,35 +57,32 @@ module msl_loop_lock
   // Wake and magnitudes
   logic wake;
 
-  assign wake = !work_i.open && !work_i.first && (work_i.gap >= EpochCountW'(2));
+  assign wake = !work_i.pass.open && !work_i.pass.first && (work_i.pass.gap >= EpochCountW'(2));
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      work_q[0]                    <= work_i;
-      work_q[0].flags_next         <= work_i.flags;
-      work_q[0].flags_next.started <= 1'b1;
-      if (work_i.sync_apply) begin
-        work_q[0].flags_next.synced <= 1'b1;
-      end
-      work_q[0].wake_now <= wake;
-      work_q[0].mode     <= wake ? LoopFll : work_i.flags.mode;
-      work_q[0].elapsed  <= wake ? '0 : work_i.rec.epoch - work_i.next.entry_epoch;
-      if (wake) begin
-        work_q[0].flags_next.mode     <= LoopFll;
-        work_q[0].flags_next.wake     <= 1'b1;
-        work_q[0].flags_next.pll_lock <= 1'b0;
-        work_q[0].next.pll_count      <= '0;
-        work_q[0].next.entry_epoch    <= work_i.rec.epoch;
-      end
-      work_q[0].update  <= !work_i.open && work_i.window_end;
-      work_q[0].phi_abs <= work_i.phi[DiscW-1] ? -work_i.phi : work_i.phi;
-      work_q[0].nu_abs  <= work_i.nu[DiscW-1] ? -work_i.nu : work_i.nu;
-      work_q[0].mu_step <= 17'(work_i.cn0_ratio) - 17'(work_i.flags.mu);
+    work_q[0].disc               <= work_i;
+    work_q[0].flags_next         <= work_i.pass.flags;
+    work_q[0].flags_next.started <= 1'b1;
+    if (work_i.pass.sync_apply) begin
+      work_q[0].flags_next.synced <= 1'b1;
     end
+    work_q[0].mode    <= wake ? LoopFll : work_i.pass.flags.mode;
+    work_q[0].elapsed <= wake ? '0 : work_i.pass.epoch - work_i.rest.entry_epoch;
+    if (wake) begin
+      work_q[0].flags_next.mode       <= LoopFll;
+      work_q[0].flags_next.wake       <= 1'b1;
+      work_q[0].flags_next.pll_lock   <= 1'b0;
+      work_q[0].disc.rest.pll_count   <= '0;
+      work_q[0].disc.rest.entry_epoch <= work_i.pass.epoch;
+    end
+    work_q[0].update  <= !work_i.pass.open && work_i.pass.window_end;
+    work_q[0].phi_abs <= work_i.phi[DiscW-1] ? -work_i.phi : work_i.phi;
+    work_q[0].nu_abs  <= work_i.nu[DiscW-1] ? -work_i.nu : work_i.nu;
+    work_q[0].mu_step <= 17'(work_i.cn0_ratio) - 17'(work_i.pass.flags.mu);
   end
 
   // Lock counters and C/N0
-  loop_work_t              w1;
+  lock_work_t              w1;
   logic                    fll_test;
   logic                    pll_test;
   logic                    fll_pass;
@@ -93,66 +91,81 @@ module msl_loop_lock
   logic       [CountW-1:0] pll_count;
   logic                    pll_lock;
 
-  assign w1        = work_q[0];
-  assign fll_test  = w1.update && w1.nu_valid;
+  // The settings ring delivers the register values a cycle after the record enters
+  always_comb begin
+    w1          = work_q[0];
+    w1.settings = settings_i;
+  end
+
+  assign fll_test  = w1.update && w1.disc.nu_valid;
   assign pll_test  = w1.update && (w1.mode == LoopPll);
-  assign fll_pass  = w1.nu_abs <= (DiscW'(w1.profile.fll_threshold) << 7);
-  assign pll_pass  = w1.phi_abs <= (DiscW'(w1.profile.pll_threshold) << 7);
-  assign fll_count = count_step(fll_pass, w1.next.fll_count, w1.profile.count);
-  assign pll_count = count_step(pll_pass, w1.next.pll_count, w1.profile.count);
-  assign pll_lock  = lock_step(pll_count, w1.profile.count, w1.flags_next.pll_lock);
+  assign fll_pass  = w1.nu_abs <= (DiscW'(w1.settings.profile.fll_threshold) << 7);
+  assign pll_pass  = w1.phi_abs <= (DiscW'(w1.settings.profile.pll_threshold) << 7);
+  assign fll_count = count_step(fll_pass, w1.disc.rest.fll_count, w1.settings.profile.count);
+  assign pll_count = count_step(pll_pass, w1.disc.rest.pll_count, w1.settings.profile.count);
+  assign pll_lock  = lock_step(pll_count, w1.settings.profile.count, w1.flags_next.pll_lock);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      work_q[1] <= w1;
-      if (fll_test) begin
-        work_q[1].next.fll_count <= fll_count;
-        work_q[1].flags_next.fll_lock <= lock_step(
-            fll_count, w1.profile.count, w1.flags_next.fll_lock
-        );
-      end
-      if (pll_test) begin
-        work_q[1].next.pll_count      <= pll_count;
-        work_q[1].flags_next.pll_lock <= pll_lock;
-      end
-      work_q[1].loss <= pll_test && w1.flags_next.pll_lock && !pll_lock;
-      if (!w1.open && w1.cn0_valid) begin
-        work_q[1].flags_next.mu_valid <= 1'b1;
-        work_q[1].flags_next.mu <= w1.flags.mu_valid ? 16'($signed(
-            17'(w1.flags.mu)
-        ) + (w1.mu_step >>> w1.profile.cn0_shift)) : w1.cn0_ratio;
-      end
+    work_q[1] <= w1;
+    if (fll_test) begin
+      work_q[1].disc.rest.fll_count <= fll_count;
+      work_q[1].flags_next.fll_lock <= lock_step(
+          fll_count, w1.settings.profile.count, w1.flags_next.fll_lock
+      );
+    end
+    if (pll_test) begin
+      work_q[1].disc.rest.pll_count <= pll_count;
+      work_q[1].flags_next.pll_lock <= pll_lock;
+    end
+    work_q[1].loss <= pll_test && w1.flags_next.pll_lock && !pll_lock;
+    if (!w1.disc.pass.open && w1.disc.cn0_valid) begin
+      work_q[1].flags_next.mu_valid <= 1'b1;
+      work_q[1].flags_next.mu <= w1.disc.pass.flags.mu_valid ? 16'($signed(
+          17'(w1.disc.pass.flags.mu)
+      ) + (w1.mu_step >>> w1.settings.profile.cn0_shift)) : w1.disc.cn0_ratio;
     end
   end
 
   // Handoff and loss of lock
-  loop_work_t        w2;
+  lock_work_t        w2;
   logic       [15:0] handoff;
 
-  assign w2      = work_q[1];
-  assign handoff = w2.flags_next.wake ? w2.profile.handoff_wake : w2.profile.handoff_start;
+  assign w2 = work_q[1];
+  assign handoff = w2.flags_next.wake ? w2.settings.profile.handoff_wake
+      : w2.settings.profile.handoff_start;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      work_q[2] <= w2;
-      if (w2.update && (w2.mode == LoopFll) && (w2.elapsed >= handoff) && w2.flags_next.fll_lock)
-      begin
-        work_q[2].flags_next.mode     <= LoopPll;
-        work_q[2].flags_next.pll_lock <= 1'b1;
-        work_q[2].flags_next.wake     <= 1'b0;
-        work_q[2].next.pll_count      <= w2.profile.count;
-      end
-      if (w2.loss) begin
-        work_q[2].flags_next.mode     <= LoopFll;
-        work_q[2].flags_next.wake     <= 1'b0;
-        work_q[2].flags_next.fll_lock <= 1'b0;
-        work_q[2].next.fll_count      <= '0;
-        work_q[2].next.entry_epoch    <= w2.rec.epoch;
-      end
+    work_q[2] <= w2;
+    if (w2.update && (w2.mode == LoopFll) && (w2.elapsed >= handoff) && w2.flags_next.fll_lock)
+    begin
+      work_q[2].flags_next.mode     <= LoopPll;
+      work_q[2].flags_next.pll_lock <= 1'b1;
+      work_q[2].flags_next.wake     <= 1'b0;
+      work_q[2].disc.rest.pll_count <= w2.settings.profile.count;
+    end
+    if (w2.loss) begin
+      work_q[2].flags_next.mode       <= LoopFll;
+      work_q[2].flags_next.wake       <= 1'b0;
+      work_q[2].flags_next.fll_lock   <= 1'b0;
+      work_q[2].disc.rest.fll_count   <= '0;
+      work_q[2].disc.rest.entry_epoch <= w2.disc.pass.epoch;
     end
   end
 
   assign valid_o = valid_q[Latency-1];
-  assign work_o  = work_q[Latency-1];
+  assign work_o = '{
+          settings: work_q[Latency-1].settings,
+          rest: work_q[Latency-1].disc.rest,
+          flags_next: work_q[Latency-1].flags_next,
+          mode: work_q[Latency-1].mode,
+          sync_apply: work_q[Latency-1].disc.pass.sync_apply,
+          update: work_q[Latency-1].update,
+          nu_valid: work_q[Latency-1].disc.nu_valid,
+          loss: work_q[Latency-1].loss,
+          tau: work_q[Latency-1].disc.tau,
+          phi: work_q[Latency-1].disc.phi,
+          nu: work_q[Latency-1].disc.nu,
+          cn0_ratio: work_q[Latency-1].disc.cn0_ratio
+      };
 
 endmodule

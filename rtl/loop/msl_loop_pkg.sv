@@ -72,31 +72,88 @@ package msl_loop_pkg;
     logic [2:0] cn0_shift;
   } profile_t;
 
-  // One record on its way through the datapath
+  // Record and bit-sync report, held in the record ring until the loop stage
   typedef struct packed {
     epoch_rec_t rec;
-    logic open;
-    loop_state_t state;
-    loop_state_t next;
-    loop_flags_t flags;
-    loop_flags_t flags_next;
-    sync_arm_t sync;
+    sync_arm_t  sync;
+  } record_slot_t;
+
+  // Loop-state fields that no stage after the window changes, held in the window ring
+  typedef struct packed {
+    logic [SumW-1:0] sum_early;
+    logic [SumW-1:0] sum_late;
+    logic signed [SumW-1:0] sum_i;
+    logic signed [SumW-1:0] sum_q;
+    logic window_complete;
+    logic signed [CellW-1:0] cell_i;
+    logic signed [CellW-1:0] cell_q;
+    logic [WideW-1:0] cell_wide;
+    logic cell_complete;
+    logic [GridW-1:0] grid;
+    logic [EpochCountW-1:0] last_epoch;
+  } window_slot_t;
+
+  // Register values taken with the record, held in the settings ring until the lock stage
+  typedef struct packed {
     profile_t profile;
     logic signed [FreqW-1:0] if_freq;
     logic [FreqW-1:0] code_nominal;
     logic [NcoW-1:0] rate_k;
-    // Window
+  } settings_t;
+
+  // Ring outputs at the loop stage, the cycle after the datapath result
+  typedef struct packed {
+    record_slot_t record;
+    window_slot_t window;
+  } loop_late_t;
+
+  // Record, loop state and settings as the engine hands them to the datapath
+  typedef struct packed {
+    epoch_rec_t rec;
+    logic open;
+    loop_state_t state;
+    loop_flags_t flags;
+    sync_arm_t sync;
+    settings_t settings;
+  } loop_in_t;
+
+  // Loop-state fields that a section after the window still changes
+  typedef struct packed {
+    logic signed [PrevW-1:0] prev_i;
+    logic signed [PrevW-1:0] prev_q;
+    logic prev_valid;
+    logic signed [FreqW-1:0] doppler;
+    logic [CountW-1:0] pll_count;
+    logic [CountW-1:0] fll_count;
+    logic [EpochCountW-1:0] entry_epoch;
+  } state_rest_t;
+
+  // Window results that the lock stage reads
+  typedef struct packed {
+    logic [EpochCountW-1:0] epoch;
+    logic open;
+    loop_flags_t flags;
     logic first;
     logic sync_apply;
     logic [EpochCountW-1:0] gap;
+    logic window_end;
+  } loop_pass_t;
+
+  // Window section
+  typedef struct packed {
+    iq_acc_t prompt;
+    track_cfg_t cfg;
+    logic cfg_changed;
+    loop_state_t state;
+    window_slot_t sums;
+    state_rest_t rest;
+    loop_pass_t pass;
     logic [16:0] sync_base;
     logic [EpochCountW-1:0] sync_offset;
     logic [17:0] grid_sum;
-    logic [31:0] grid_product;
     logic [13:0] grid_quotient;
     logic [17:0] grid_twenty;
     logic [GridW-1:0] window_pos;
-    logic window_end;
     logic restart;
     logic cell_end;
     logic cell_restart;
@@ -112,7 +169,20 @@ package msl_loop_pkg;
     logic [2*TermW-1:0] square_i;
     logic [2*TermW-1:0] square_q;
     logic [2*TermW-1:0] term_wide;
-    // Discriminators
+  } window_work_t;
+
+  typedef struct packed {
+    loop_pass_t pass;
+    logic cell_end;
+    window_slot_t sums;
+    state_rest_t rest;
+  } window_out_t;
+
+  // Discriminator section
+  typedef struct packed {
+    loop_pass_t pass;
+    state_rest_t rest;
+    window_slot_t sums;
     logic nu_valid;
     logic cn0_valid;
     logic signed [PrevW-1:0] fll_i1;
@@ -139,34 +209,78 @@ package msl_loop_pkg;
     logic [31:0] fll_den;
     logic signed [31:0] cn0_num;
     logic [31:0] cn0_den;
+  } disc_work_t;
+
+  typedef struct packed {
+    loop_pass_t pass;
+    state_rest_t rest;
+    logic nu_valid;
+    logic cn0_valid;
     disc_t tau;
     disc_t phi;
     disc_t nu;
     disc_t cn0_ratio;
-    // Lock and mode
+  } disc_out_t;
+
+  // Lock section
+  typedef struct packed {
+    disc_out_t disc;
+    settings_t settings;
+    loop_flags_t flags_next;
     loop_mode_e mode;
-    logic wake_now;
     logic update;
     logic loss;
     logic [EpochCountW-1:0] elapsed;
     logic [DiscW-1:0] phi_abs;
     logic [DiscW-1:0] nu_abs;
     logic signed [16:0] mu_step;
-    // Filters
+  } lock_work_t;
+
+  typedef struct packed {
+    settings_t settings;
+    state_rest_t rest;
+    loop_flags_t flags_next;
+    loop_mode_e mode;
+    logic sync_apply;
+    logic update;
+    logic nu_valid;
+    logic loss;
+    disc_t tau;
+    disc_t phi;
+    disc_t nu;
+    disc_t cn0_ratio;
+  } lock_out_t;
+
+  // Filter section
+  typedef struct packed {
+    lock_out_t lock;
     logic signed [FreqW-1:0] term_k1;
-    logic signed [FreqW-1:0] term_k2;
     logic signed [FreqW-1:0] term_fll;
     logic signed [FreqW-1:0] term_dll;
     logic signed [FreqW-1:0] doppler_mid;
     logic signed [FreqW-1:0] carrier_doppler;
-    logic signed [FreqW-1:0] aid_high;
-    logic [FreqW-1:0] aid_low;
     logic signed [FreqW-1:0] aid;
     logic [FreqW-1:0] code_base;
     logic [FreqW-1:0] code_freq;
     logic [FreqW-1:0] carr_freq;
+  } filter_work_t;
+
+  // Datapath result at the loop stage
+  typedef struct packed {
+    state_rest_t rest;
+    loop_flags_t flags_next;
+    logic sync_apply;
+    logic update;
+    logic nu_valid;
+    logic loss;
+    disc_t tau;
+    disc_t phi;
+    disc_t nu;
+    disc_t cn0_ratio;
+    logic [FreqW-1:0] code_freq;
+    logic [FreqW-1:0] carr_freq;
     rates_t rates;
-  } loop_work_t;
+  } loop_result_t;
 
   // x mod 20 for x below 2^18, as x - 20 * ((x * 52429) >> 20)
   localparam logic [15:0] GridReciprocal = 16'd52429;

@@ -12,12 +12,12 @@ module msl_loop_window
 #(
     localparam int unsigned Latency = 10
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       valid_i,
-    input  loop_work_t work_i,
-    output logic       valid_o,
-    output loop_work_t work_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        valid_i,
+    input  loop_in_t    work_i,
+    output logic        valid_o,
+    output window_out_t work_o
 );
 
   localparam int unsigned ProductW = 34;
@@ -50,8 +50,8 @@ module msl_loop_window
     return GridW'(rest);
   endfunction
 
-  logic       [Latency-1:0] valid_q;
-  loop_work_t [Latency-1:0] work_q;
+  logic         [Latency-1:0] valid_q;
+  window_work_t [Latency-1:0] work_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,46 +72,57 @@ module msl_loop_window
   assign sync_late = work_i.rec.epoch - work_i.sync.epoch - EpochCountW'(2);
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      work_q[0] <= work_i;
-      work_q[0].next <= work_i.state;
-      work_q[0].first <= !work_i.flags.started;
-      work_q[0].gap <= work_i.rec.epoch - work_i.state.last_epoch;
-      work_q[0].sync_apply  <= work_i.sync.armed && work_i.flags.started && !sync_late[EpochCountW-1];
-      work_q[0].sync_base <= 17'(work_i.sync.epoch) + 17'(GridCells) - 17'(work_i.sync.edge_pos);
-      work_q[0].sync_offset <= work_i.rec.epoch - work_i.sync.epoch;
-      work_q[0].early_i <= magnitude(work_i.rec.acc.early.i);
-      work_q[0].early_q <= magnitude(work_i.rec.acc.early.q);
-      work_q[0].late_i <= magnitude(work_i.rec.acc.late.i);
-      work_q[0].late_q <= magnitude(work_i.rec.acc.late.q);
-      work_q[0].term_i <= reduce(work_i.rec.acc.prompt.i);
-      work_q[0].term_q <= reduce(work_i.rec.acc.prompt.q);
-    end
+    work_q[0].prompt <= work_i.rec.acc.prompt;
+    work_q[0].cfg <= work_i.rec.cfg;
+    work_q[0].cfg_changed <= work_i.rec.cfg_changed;
+    work_q[0].state <= work_i.state;
+    work_q[0].rest <= '{
+        prev_i: work_i.state.prev_i,
+        prev_q: work_i.state.prev_q,
+        prev_valid: work_i.state.prev_valid,
+        doppler: work_i.state.doppler,
+        pll_count: work_i.state.pll_count,
+        fll_count: work_i.state.fll_count,
+        entry_epoch: work_i.state.entry_epoch
+    };
+    work_q[0].pass.epoch <= work_i.rec.epoch;
+    work_q[0].pass.open <= work_i.open;
+    work_q[0].pass.flags <= work_i.flags;
+    work_q[0].pass.first <= !work_i.flags.started;
+    work_q[0].pass.gap <= work_i.rec.epoch - work_i.state.last_epoch;
+    work_q[0].pass.sync_apply <= work_i.sync.armed && work_i.flags.started
+        && !sync_late[EpochCountW-1];
+    work_q[0].sync_base <= 17'(work_i.sync.epoch) + 17'(GridCells) - 17'(work_i.sync.edge_pos);
+    work_q[0].sync_offset <= work_i.rec.epoch - work_i.sync.epoch;
+    work_q[0].early_i <= magnitude(work_i.rec.acc.early.i);
+    work_q[0].early_q <= magnitude(work_i.rec.acc.early.q);
+    work_q[0].late_i <= magnitude(work_i.rec.acc.late.i);
+    work_q[0].late_q <= magnitude(work_i.rec.acc.late.q);
+    work_q[0].term_i <= reduce(work_i.rec.acc.prompt.i);
+    work_q[0].term_q <= reduce(work_i.rec.acc.prompt.q);
   end
 
   // Grid sum, envelope order and term squares
-  loop_work_t w1;
+  window_work_t w1;
 
   assign w1 = work_q[0];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      work_q[1] <= w1;
-      if (w1.first) begin
-        work_q[1].grid_sum <= '0;
-      end else if (w1.sync_apply) begin
-        work_q[1].grid_sum <= 18'(w1.sync_base) + 18'(w1.sync_offset);
-      end else begin
-        work_q[1].grid_sum <= 18'(w1.state.grid) + 18'(w1.gap);
-      end
-      // early_i and late_i now hold the larger part, early_q and late_q the smaller
-      work_q[1].early_i  <= (w1.early_i >= w1.early_q) ? w1.early_i : w1.early_q;
-      work_q[1].early_q  <= (w1.early_i >= w1.early_q) ? w1.early_q : w1.early_i;
-      work_q[1].late_i   <= (w1.late_i >= w1.late_q) ? w1.late_i : w1.late_q;
-      work_q[1].late_q   <= (w1.late_i >= w1.late_q) ? w1.late_q : w1.late_i;
-      work_q[1].square_i <= (2 * TermW)'(w1.term_i) * (2 * TermW)'(w1.term_i);
-      work_q[1].square_q <= (2 * TermW)'(w1.term_q) * (2 * TermW)'(w1.term_q);
+    work_q[1] <= w1;
+    if (w1.pass.first) begin
+      work_q[1].grid_sum <= '0;
+    end else if (w1.pass.sync_apply) begin
+      work_q[1].grid_sum <= 18'(w1.sync_base) + 18'(w1.sync_offset);
+    end else begin
+      work_q[1].grid_sum <= 18'(w1.state.grid) + 18'(w1.pass.gap);
     end
+    // early_i and late_i now hold the larger part, early_q and late_q the smaller
+    work_q[1].early_i  <= (w1.early_i >= w1.early_q) ? w1.early_i : w1.early_q;
+    work_q[1].early_q  <= (w1.early_i >= w1.early_q) ? w1.early_q : w1.early_i;
+    work_q[1].late_i   <= (w1.late_i >= w1.late_q) ? w1.late_i : w1.late_q;
+    work_q[1].late_q   <= (w1.late_i >= w1.late_q) ? w1.late_q : w1.late_i;
+    work_q[1].square_i <= (2 * TermW)'(w1.term_i) * (2 * TermW)'(w1.term_i);
+    work_q[1].square_q <= (2 * TermW)'(w1.term_q) * (2 * TermW)'(w1.term_q);
   end
 
   // Grid quotient by the reciprocal of 20
@@ -125,28 +136,24 @@ module msl_loop_window
       .product_o(grid_product)
   );
 
-  loop_work_t w2;
+  window_work_t w2;
 
   assign w2 = work_q[1];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      work_q[2]           <= w2;
-      work_q[2].early_env <= w2.early_i + (w2.early_q >> 2);
-      work_q[2].late_env  <= w2.late_i + (w2.late_q >> 2);
-      work_q[2].term_wide <= w2.square_i + w2.square_q;
-    end
+    work_q[2]           <= w2;
+    work_q[2].early_env <= w2.early_i + (w2.early_q >> 2);
+    work_q[2].late_env  <= w2.late_i + (w2.late_q >> 2);
+    work_q[2].term_wide <= w2.square_i + w2.square_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      work_q[3] <= work_q[2];
-    end
+    work_q[3] <= work_q[2];
   end
 
   // The top two bits of the grid sum contribute a multiple of the reciprocal picked from a table
-  loop_work_t        w4;
-  logic       [17:0] high_part;
+  window_work_t        w4;
+  logic         [17:0] high_part;
 
   assign w4 = work_q[3];
 
@@ -160,94 +167,87 @@ module msl_loop_window
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      work_q[4]               <= w4;
-      work_q[4].grid_product  <= 32'(grid_product);
-      work_q[4].grid_quotient <= 14'((high_part + 18'(grid_product[31:16])) >> 4);
-    end
+    work_q[4]               <= w4;
+    work_q[4].grid_quotient <= 14'((high_part + 18'(grid_product[31:16])) >> 4);
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      work_q[5] <= work_q[4];
-      work_q[5].grid_twenty <= (18'(work_q[4].grid_quotient) << 4)
-          + (18'(work_q[4].grid_quotient) << 2);
-    end
+    work_q[5] <= work_q[4];
+    work_q[5].grid_twenty <= (18'(work_q[4].grid_quotient) << 4)
+        + (18'(work_q[4].grid_quotient) << 2);
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
-      work_q[6]           <= work_q[5];
-      work_q[6].next.grid <= GridW'(work_q[5].grid_sum - work_q[5].grid_twenty);
-    end
+    work_q[6]           <= work_q[5];
+    work_q[6].sums.grid <= GridW'(work_q[5].grid_sum - work_q[5].grid_twenty);
   end
 
   // Window position and cell decisions
-  loop_work_t             w7;
-  logic       [IntLenW:0] length7;
+  window_work_t             w7;
+  logic         [IntLenW:0] length7;
 
   assign w7      = work_q[6];
-  assign length7 = (IntLenW + 1)'(w7.rec.cfg.int_len_m1) + 1'b1;
+  assign length7 = (IntLenW + 1)'(w7.cfg.int_len_m1) + 1'b1;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[6]) begin
-      work_q[7]              <= w7;
-      work_q[7].window_pos   <= modulo(w7.next.grid, length7);
-      work_q[7].cell_end     <= w7.next.grid == GridW'(GridCells - 1);
-      work_q[7].cell_restart <= w7.first || w7.sync_apply || (w7.gap > EpochCountW'(w7.next.grid));
-    end
+    work_q[7] <= w7;
+    work_q[7].window_pos <= modulo(w7.sums.grid, length7);
+    work_q[7].cell_end <= w7.sums.grid == GridW'(GridCells - 1);
+    work_q[7].cell_restart <= w7.pass.first || w7.pass.sync_apply
+        || (w7.pass.gap > EpochCountW'(w7.sums.grid));
   end
 
   // Window end and restart
-  loop_work_t w8;
+  window_work_t w8;
 
   assign w8 = work_q[7];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[7]) begin
-      work_q[8] <= w8;
-      work_q[8].window_end <= (6'(w8.window_pos) == 6'(w8.rec.cfg.int_len_m1))
-          || (w8.next.grid == GridW'(GridCells - 1));
-      work_q[8].restart <= w8.first || w8.sync_apply || w8.rec.cfg_changed
-          || (w8.gap > EpochCountW'(w8.window_pos));
-      work_q[8].drop_prev <= w8.first || w8.sync_apply || w8.rec.cfg_changed
-          || (w8.gap != EpochCountW'(1));
-    end
+    work_q[8] <= w8;
+    work_q[8].pass.window_end <= (6'(w8.window_pos) == 6'(w8.cfg.int_len_m1))
+        || (w8.sums.grid == GridW'(GridCells - 1));
+    work_q[8].restart <= w8.pass.first || w8.pass.sync_apply || w8.cfg_changed
+        || (w8.pass.gap > EpochCountW'(w8.window_pos));
+    work_q[8].drop_prev <= w8.pass.first || w8.pass.sync_apply || w8.cfg_changed
+        || (w8.pass.gap != EpochCountW'(1));
   end
 
   // Window and cell sums
-  loop_work_t w9;
-  logic       in_window;
-  logic       in_cell;
+  window_work_t w9;
+  logic         in_window;
+  logic         in_cell;
 
   assign w9        = work_q[8];
   assign in_window = !w9.restart;
   assign in_cell   = !w9.cell_restart;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[8]) begin
-      work_q[9] <= w9;
-      work_q[9].next.sum_early <= (in_window ? w9.state.sum_early : '0) + SumW'(w9.early_env);
-      work_q[9].next.sum_late <= (in_window ? w9.state.sum_late : '0) + SumW'(w9.late_env);
-      work_q[9].next.sum_i <= (in_window ? w9.state.sum_i : '0) + SumW'(w9.rec.acc.prompt.i);
-      work_q[9].next.sum_q <= (in_window ? w9.state.sum_q : '0) + SumW'(w9.rec.acc.prompt.q);
-      work_q[9].next.window_complete <= in_window ? (w9.state.window_complete
-          && (w9.gap == EpochCountW'(1))) : (w9.window_pos == '0);
-      work_q[9].next.cell_i <= (in_cell ? w9.state.cell_i : '0) + CellW'(w9.term_i);
-      work_q[9].next.cell_q <= (in_cell ? w9.state.cell_q : '0) + CellW'(w9.term_q);
-      work_q[9].next.cell_wide <= (in_cell ? w9.state.cell_wide : '0) + WideW'(w9.term_wide);
-      work_q[9].next.cell_complete <= in_cell ? (w9.state.cell_complete
-          && (w9.gap == EpochCountW'(1))) : (w9.next.grid == '0);
-      work_q[9].next.prev_valid <= w9.state.prev_valid && !w9.drop_prev;
-      work_q[9].next.last_epoch <= w9.rec.epoch;
-    end
+    work_q[9] <= w9;
+    work_q[9].sums.sum_early <= (in_window ? w9.state.sum_early : '0) + SumW'(w9.early_env);
+    work_q[9].sums.sum_late <= (in_window ? w9.state.sum_late : '0) + SumW'(w9.late_env);
+    work_q[9].sums.sum_i <= (in_window ? w9.state.sum_i : '0) + SumW'(w9.prompt.i);
+    work_q[9].sums.sum_q <= (in_window ? w9.state.sum_q : '0) + SumW'(w9.prompt.q);
+    work_q[9].sums.window_complete <= in_window ? (w9.state.window_complete
+        && (w9.pass.gap == EpochCountW'(1))) : (w9.window_pos == '0);
+    work_q[9].sums.cell_i <= (in_cell ? w9.state.cell_i : '0) + CellW'(w9.term_i);
+    work_q[9].sums.cell_q <= (in_cell ? w9.state.cell_q : '0) + CellW'(w9.term_q);
+    work_q[9].sums.cell_wide <= (in_cell ? w9.state.cell_wide : '0) + WideW'(w9.term_wide);
+    work_q[9].sums.cell_complete <= in_cell ? (w9.state.cell_complete
+        && (w9.pass.gap == EpochCountW'(1))) : (w9.sums.grid == '0);
+    work_q[9].rest.prev_valid <= w9.state.prev_valid && !w9.drop_prev;
+    work_q[9].sums.last_epoch <= w9.pass.epoch;
   end
 
   assign valid_o = valid_q[Latency-1];
-  assign work_o  = work_q[Latency-1];
+  assign work_o = '{
+          pass: work_q[Latency-1].pass,
+          cell_end: work_q[Latency-1].cell_end,
+          sums: work_q[Latency-1].sums,
+          rest: work_q[Latency-1].rest
+      };
 
 `ifndef SYNTHESIS
-  `MSL_ASSERT(GridBelowTwenty, valid_q[7] |-> work_q[7].next.grid < GridW'(GridCells), clk_i,
+  `MSL_ASSERT(GridBelowTwenty, valid_q[7] |-> work_q[7].sums.grid < GridW'(GridCells), clk_i,
               rst_ni)
   `MSL_ASSERT(
       GridQuotientExact,
