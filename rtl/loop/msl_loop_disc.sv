@@ -202,7 +202,7 @@ module msl_loop_disc
       .quotient_o(ratio)
   );
 
-  // The work word waits beside the dividers and picks up their quotients on the way out
+  // The stage word waits beside the dividers and picks up their quotients on the way out
   always_ff @(posedge clk_i) begin
     for (int s = FrontLatency; s < Latency; s++) begin
       work_q[s] <= work_q[s-1];
