@@ -678,7 +678,9 @@ module msl_loop_engine
   logic [EpochCountW-1:0] epochs_past;
   logic                   closed_update;
 
-  assign epochs_past = loop_rec.epoch - loop_update_q.first_epoch;
+  // The epoch comes from a flop, because the ring output follows mem_sleep_i and would make a
+  // combinational path from that input to rescale_ready_o.
+  assign epochs_past = loop_result_q.epoch - loop_update_q.first_epoch;
   assign apply = loop_valid_q && loop_open_q && loop_armed_q && !epochs_past[EpochCountW-1];
   assign state_update = loop_valid_q && !loop_open_q;
   assign state_write = state_update;

@@ -221,6 +221,7 @@ module msl_loop_filter
     work_o = '{
         rest: work_q[Latency-1].lock.rest,
         flags_next: work_q[Latency-1].lock.flags_next,
+        epoch: work_q[Latency-1].lock.epoch,
         sync_apply: work_q[Latency-1].lock.sync_apply,
         update: work_q[Latency-1].lock.update,
         nu_valid: work_q[Latency-1].lock.nu_valid,

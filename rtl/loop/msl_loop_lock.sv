@@ -158,6 +158,7 @@ module msl_loop_lock
           rest: work_q[Latency-1].disc.rest,
           flags_next: work_q[Latency-1].flags_next,
           mode: work_q[Latency-1].mode,
+          epoch: work_q[Latency-1].disc.pass.epoch,
           sync_apply: work_q[Latency-1].disc.pass.sync_apply,
           update: work_q[Latency-1].update,
           nu_valid: work_q[Latency-1].disc.nu_valid,

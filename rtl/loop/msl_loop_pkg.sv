@@ -241,6 +241,7 @@ package msl_loop_pkg;
     state_rest_t rest;
     loop_flags_t flags_next;
     loop_mode_e mode;
+    logic [EpochCountW-1:0] epoch;
     logic sync_apply;
     logic update;
     logic nu_valid;
@@ -269,6 +270,7 @@ package msl_loop_pkg;
   typedef struct packed {
     state_rest_t rest;
     loop_flags_t flags_next;
+    logic [EpochCountW-1:0] epoch;
     logic sync_apply;
     logic update;
     logic nu_valid;
