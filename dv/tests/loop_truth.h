@@ -23,7 +23,8 @@ inline double wrap_to(double value, double period) { return value - period * std
 class TruthRecorder {
  public:
   TruthRecorder(const msl::synth::Satellite& satellite, const msl::synth::Config& config)
-      : code_start_(satellite.code_phase_chips),
+      : config_(config),
+        code_start_(satellite.code_phase_chips),
         code_step_(msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / config.sample_rate_hz),
         carrier_start_(satellite.carrier_phase_cycles),
         carrier_step_((config.if_hz + satellite.doppler_hz) / config.sample_rate_hz) {}
@@ -35,7 +36,8 @@ class TruthRecorder {
     EpochTruth truth;
     truth.epoch = row.prompt_epoch;
     truth.sample = row.sample;
-    const double sample = static_cast<double>(row.sample);
+    // Position in first-rate sample periods, so that rate switches and their dead intervals are on the time line
+    const double sample = msl::synth::sample_position(config_, row.sample);
     const double nco_code = row.code_chip + std::ldexp(static_cast<double>(row.code_frac), -32) +
                             static_cast<double>(msl::synth::kCodeLength) * static_cast<double>(row.prompt_epoch);
     truth.code_error = wrap_to(nco_code - (code_start_ + code_step_ * sample), msl::synth::kCodeLength);
@@ -50,6 +52,7 @@ class TruthRecorder {
   const std::vector<EpochTruth>& epochs() const { return epochs_; }
 
  private:
+  msl::synth::Config config_;
   double code_start_;
   double code_step_;
   double carrier_start_;

@@ -1,8 +1,10 @@
 // Sample-rate switch against the model: rescale, dead interval, latch conversion, completion, registers, resets
 #include <algorithm>
 #include <cmath>
+#include <map>
 #include <memory>
 
+#include "loop_truth.h"
 #include "loops.h"
 
 namespace {
@@ -19,8 +21,8 @@ uint64_t period_ps(double rate) { return static_cast<uint64_t>(std::llround(1e12
 uint32_t fixed24(double value) { return static_cast<uint32_t>(std::llround(std::ldexp(value, 24))); }
 
 // Latch period at a rate, 32 integer and 16 fraction bits of samples
-void latch_period(double rate, uint32_t* period_int, uint32_t* period_frac) {
-  double samples = kLatchSeconds * rate;
+void latch_period(double rate, uint32_t* period_int, uint32_t* period_frac, double seconds = kLatchSeconds) {
+  double samples = seconds * rate;
   *period_int = static_cast<uint32_t>(std::floor(samples));
   *period_frac = static_cast<uint32_t>(std::llround(std::ldexp(samples - std::floor(samples), 16))) & 0xFFFF;
 }
@@ -43,6 +45,11 @@ struct SwitchPlan {
   msl::model::LoopRegisters loops;
   msl::model::MeasConfig meas;
   std::function<void(const msl::model::Result&)> check_model;
+  double latch_s = kLatchSeconds;  // latch period after each switch
+  // Checks on the records the design wrote, against the model run on the reported dead intervals
+  std::function<void(const msl::model::Result&, const std::vector<msl::model::RecordImage>& epochs,
+                     const std::vector<msl::model::RecordImage>& meas)>
+      check_design;
 };
 
 // Switch blocks, register values and the synthesizer's time line from the arm points
@@ -58,7 +65,7 @@ void place_switches(tb::Env& env, SwitchPlan& plan) {
     step.constants.ratio = fixed24(step.rate / rate);
     step.constants.rate_k = msl::model::fe_rate_k_from_rate(step.rate);
     step.constants.dead = static_cast<uint32_t>(std::llround(step.dead_s * step.rate * 256));
-    latch_period(step.rate, &step.constants.period_int, &step.constants.period_frac);
+    latch_period(step.rate, &step.constants.period_int, &step.constants.period_frac, plan.latch_s);
     double core_samples = static_cast<double>(env.tb.core_clock().period_ps) / static_cast<double>(period_ps(step.rate));
     step.core_ratio = static_cast<uint32_t>(std::llround(std::ldexp(core_samples, 32)));
     plan.synth.rate_changes.push_back({step.block * kSamplesPerBlock, step.rate, step.dead_s});
@@ -306,6 +313,7 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
   }
   tb.check(epochs.matched() > 0, "no epoch record matched");
   if (plan.meas.enable) tb.check(measurements.matched() > 0, "no measurement record matched");
+  if (plan.check_design) plan.check_design(result, epoch_images, meas_images);
   std::printf("%llu epoch and %llu measurement records matched over %zu channels and %zu switches\n",
               static_cast<unsigned long long>(epochs.matched()), static_cast<unsigned long long>(measurements.matched()),
               plan.channels.size(), plan.steps.size());
@@ -351,6 +359,113 @@ msl::model::LoopRegisters switch_profiles() {
   msl::model::LoopRegisters registers;
   registers.profiles = {one.profile(), two.profile(), one.profile(), two.profile()};
   return registers;
+}
+
+constexpr double kSlipLimit = 0.25;  // cycles; a Costas slip is a step of half a cycle
+
+// Carrier phase of a satellite at a sample, in cycles, on the switched time line
+double true_carrier(const msl::synth::Config& synth, const msl::synth::Satellite& satellite, uint64_t sample) {
+  double step = (synth.if_hz + satellite.doppler_hz) / synth.sample_rate_hz;
+  return satellite.carrier_phase_cycles + step * msl::synth::sample_position(synth, sample);
+}
+
+// PLL lock through every switch, shown three ways: the lock flags in the records the design wrote, the model's
+// carrier NCO against the synthesizer's true carrier over every epoch, and the carrier phase that the design
+// latched in its measurement records against the same truth. The model's trace stands for the design's NCO only
+// because every record already matched bit for bit.
+void check_lock_held(tb::Env& env, const SwitchPlan& plan, const std::vector<size_t>& satellite_of,
+                     const msl::model::Result& result, const std::vector<msl::model::RecordImage>& epoch_images,
+                     const std::vector<msl::model::RecordImage>& meas_images) {
+  tb::Tb& tb = env.tb;
+  uint64_t from = plan.steps.front().block * kSamplesPerBlock - 2 * kSamplesPerBlock;
+  uint64_t last_switch = plan.steps.back().block * kSamplesPerBlock;
+
+  // Design flags on every record from two blocks before the first switch on
+  std::map<std::pair<uint32_t, uint16_t>, bool> window;  // channel and epoch, true once the design's record is in
+  size_t after_last = 0;
+  for (const msl::model::ChannelResult& channel : result.channels)
+    for (const msl::model::EpochRecord& record : channel.records)
+      if (record.post_sample >= from) window[{static_cast<uint32_t>(channel.channel), record.epoch}] = false;
+  size_t unlocked = 0;
+  for (const msl::model::RecordImage& image : epoch_images) {
+    msl::model::EpochRecord record;
+    if (!msl::model::decode_epoch_record(image, &record)) continue;
+    auto found = window.find({record.channel, record.epoch});
+    if (found == window.end()) continue;
+    found->second = true;
+    bool locked = record.loop.mode == msl::model::kLoopModePll && record.loop.lock && !record.fields.loss_of_lock;
+    if (!locked) {
+      unlocked++;
+      tb.error("channel " + std::to_string(record.channel) + " epoch " + std::to_string(record.epoch) +
+               " out of PLL lock in the design's record: " + msl::model::describe(record));
+    }
+  }
+  size_t seen = 0;
+  for (const auto& entry : window) seen += entry.second;
+  const msl::model::SampleStore store(result.words);
+  uint64_t complete = (store.end_sample() - 64) / kSamplesPerBlock * kSamplesPerBlock;
+  size_t missing = 0;
+  for (const msl::model::ChannelResult& channel : result.channels)
+    for (const msl::model::EpochRecord& record : channel.records)
+      missing += record.post_sample >= from && record.post_sample + kSamplesPerBlock <= complete &&
+                 !window[{static_cast<uint32_t>(channel.channel), record.epoch}];
+  tb.check(missing == 0, std::to_string(missing) + " records of complete blocks in the lock window did not come");
+  for (const msl::model::ChannelResult& channel : result.channels)
+    for (const msl::model::EpochRecord& record : channel.records)
+      after_last += record.post_sample >= last_switch + kSamplesPerBlock &&
+                    window[{static_cast<uint32_t>(channel.channel), record.epoch}];
+  tb.check(after_last >= 12 * 3, "only " + std::to_string(after_last) + " design records after the last switch");
+
+  // Model NCO against the true carrier, the model run again with its per-sample trace
+  msl::model::Scenario scenario = scenario_for(env, plan);
+  scenario.meas = msl::model::convert_latches(scenario.meas, scenario.switches);
+  msl::model::FixedLoops loops(plan.loops, scenario.global.fe_rate_k);
+  loops.set_rate_switches(scenario.switches);
+  scenario.loop = loops.hook();
+  double worst = 0;
+  double worst_step = 0;
+  for (size_t run = 0; run < result.channels.size(); run++) {
+    const msl::model::ChannelResult& channel = result.channels[run];
+    const msl::synth::Satellite& satellite = plan.synth.satellites[satellite_of[run]];
+    tests::TruthRecorder truth(satellite, plan.synth);
+    msl::model::ChannelResult traced = msl::model::run_channel(
+        scenario, static_cast<int>(run), store, channel.generation, [&](const msl::model::SampleTrace& row) { truth(row); });
+    std::string name = "channel " + std::to_string(channel.channel);
+    tb.check(traced.records == channel.records, name + ": the traced model run differs from the compared one");
+    std::vector<tests::EpochTruth> held;
+    for (const tests::EpochTruth& epoch : truth.epochs())
+      if (epoch.sample >= from) held.push_back(epoch);
+    double excursion = tests::carrier_excursion(held, INT64_MIN, INT64_MAX);
+    worst = std::max(worst, excursion);
+    tb.check(held.size() > 20 && excursion < kSlipLimit,
+             name + ": carrier excursion " + std::to_string(excursion) + " cycles against the truth over " +
+                 std::to_string(held.size()) + " epochs from two blocks before the first switch");
+
+    // Latched carrier phase, consecutive latches within the slip limit of each other
+    std::vector<std::pair<uint64_t, double>> latched;
+    for (const msl::model::RecordImage& image : meas_images) {
+      msl::model::MeasRecord record;
+      if (!msl::model::decode_meas_record(image, &record) || record.channel != static_cast<uint32_t>(channel.channel))
+        continue;
+      double carrier = true_carrier(plan.synth, satellite, record.sample);
+      double nco = std::ldexp(static_cast<double>(record.carr_phase), -32);
+      latched.push_back({record.sample, tests::wrap_to(carrier - std::floor(carrier) - nco, 1.0)});
+    }
+    std::sort(latched.begin(), latched.end());
+    tb.check(latched.size() >= 3, name + ": " + std::to_string(latched.size()) + " measurement records");
+    for (size_t index = 1; index < latched.size(); index++) {
+      double step = tests::wrap_to(latched[index].second - latched[index - 1].second, 1.0);
+      worst_step = std::max(worst_step, std::fabs(step));
+      tb.check(std::fabs(step) < kSlipLimit, name + ": latched carrier error moved by " + std::to_string(step) +
+                                                 " cycles between latches at samples " +
+                                                 std::to_string(latched[index - 1].first) + " and " +
+                                                 std::to_string(latched[index].first));
+    }
+  }
+  std::printf("lock held: %zu of %zu design records in PLL lock from block %llu on, %zu after the last switch, "
+              "largest carrier excursion against the truth %.3f cycles, largest step between latches %.3f cycles\n",
+              seen - unlocked, window.size(), static_cast<unsigned long long>(from / kSamplesPerBlock), after_last, worst,
+              worst_step);
 }
 
 // Twelve closed-loop channels switched up, down and up again with dead intervals of 0, 0.3 and 5 us. Positive
@@ -405,6 +520,13 @@ void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s,
   plan.meas.enable = true;
   plan.meas.first = first - static_cast<uint64_t>(0.005 * low_rate);
   latch_period(low_rate, &plan.meas.period_int, &plan.meas.period_frac);
+
+  std::vector<size_t> satellite_of;
+  for (int channel = 0; channel < 12; channel++) satellite_of.push_back(static_cast<size_t>(channel % 6));
+  plan.check_design = [&](const msl::model::Result& result, const std::vector<msl::model::RecordImage>& epochs,
+                          const std::vector<msl::model::RecordImage>& meas) {
+    check_lock_held(env, plan, satellite_of, result, epochs, meas);
+  };
 
   plan.check_model = [&](const msl::model::Result& result) {
     int locked = 0;
@@ -498,6 +620,125 @@ MSL_TEST(rs_carried, 62500, 5000) {
     if (carried < 3 || dead < 1) tb.fail("the placement misses the carried copy or the dead-interval boundary");
   };
   run_switches(env, plan);
+}
+
+namespace {
+
+struct LatchCase {
+  const char* name;
+  double from_rate;
+  double to_rate;
+  double dead_s;
+  int64_t latch_offset;  // first latch against sample 1,024 B
+};
+
+// Latch sum of the old time line taken to the new one, in 2^-16 sample, written out from the conversion rule
+unsigned __int128 moved_latch(unsigned __int128 sum, const msl::model::RateSwitch& change) {
+  const unsigned __int128 start = static_cast<unsigned __int128>(change.block * kSamplesPerBlock) << 16;
+  const unsigned __int128 scaled = start + (((sum - start) * change.ratio) >> 24);
+  const unsigned __int128 dead = static_cast<unsigned __int128>(change.dead) << 8;
+  return scaled < start + dead ? start : scaled - dead;
+}
+
+// One switch with the latch sequence placed against B. Every latch sample the design reports in its measurement
+// records must be the old sequence before B and the moved one from B on.
+void latch_case(tb::Env& env, const LatchCase& spec, uint64_t seed) {
+  tb::Tb& tb = env.tb;
+  std::printf("%s\n", spec.name);
+  tb.fe_clock().period_ps = period_ps(spec.from_rate);
+
+  SwitchPlan plan;
+  plan.synth.format = msl::synth::Format::kComplex2;
+  plan.synth.sample_rate_hz = spec.from_rate;
+  plan.synth.seed = seed;
+  SwitchStep step;
+  step.arm_sample = 76 * kSamplesPerBlock + 400;
+  step.rate = spec.to_rate;
+  step.dead_s = spec.dead_s;
+  plan.steps.push_back(step);
+  place_switches(env, plan);
+  const uint64_t first = plan.steps[0].block * kSamplesPerBlock;
+
+  plan.meas.enable = true;
+  plan.meas.first = static_cast<uint64_t>(static_cast<int64_t>(first) + spec.latch_offset);
+  latch_period(spec.from_rate, &plan.meas.period_int, &plan.meas.period_frac, plan.latch_s);
+  const double ratio = spec.to_rate / spec.from_rate;
+  const double old_period = static_cast<double>(plan.meas.period_int);
+  plan.samples = first + static_cast<size_t>(ratio * (old_period + 2000.0)) + 72 * kSamplesPerBlock;
+
+  // Four open-loop channels running well before the first latch
+  const int prns[] = {5, 11, 18, 29};
+  const double dopplers[] = {-1800.0, -250.0, 900.0, 2100.0};
+  for (int index = 0; index < 4; index++) {
+    msl::synth::Satellite satellite = tests::loop_satellite(prns[index], 170.0 * index + 3.3, dopplers[index], 48.0);
+    plan.synth.satellites.push_back(satellite);
+    tb::ChannelSetup setup = channel_on(3 + 17 * index, plan.synth, satellite, 2, static_cast<uint32_t>(1 + 2 * index));
+    setup.open_loop = true;
+    plan.channels.push_back(setup);
+  }
+
+  // Old sequence until B, the rule's conversion from there on
+  auto expected_latches = [&plan, first](const msl::model::RateSwitch& change) {
+    const unsigned __int128 period = uint64_t{plan.meas.period_int} << 16 | plan.meas.period_frac;
+    const unsigned __int128 start = static_cast<unsigned __int128>(first) << 16;
+    std::vector<uint64_t> latches;
+    unsigned __int128 sum = static_cast<unsigned __int128>(plan.meas.first) << 16;
+    for (; sum < start; sum += period) latches.push_back(static_cast<uint64_t>(sum >> 16));
+    latches.push_back(static_cast<uint64_t>(moved_latch(sum, change) >> 16));
+    return latches;
+  };
+
+  plan.check_model = [&](const msl::model::Result& result) {
+    std::vector<uint64_t> expected = expected_latches(plan.steps[0].constants);
+    for (uint64_t latch : expected)
+      if (std::find(result.latches.begin(), result.latches.end(), latch) == result.latches.end())
+        tb.fail(std::string(spec.name) + ": the model has no latch at " + std::to_string(latch));
+    for (const msl::model::ChannelResult& channel : result.channels)
+      if (channel.rescales != 1 || channel.meas_records.size() < expected.size())
+        tb.fail(std::string(spec.name) + ": channel " + std::to_string(channel.channel) + " has " +
+                std::to_string(channel.meas_records.size()) + " measurement records and " +
+                std::to_string(channel.rescales) + " rescales in the model");
+  };
+
+  plan.check_design = [&](const msl::model::Result&, const std::vector<msl::model::RecordImage>&,
+                          const std::vector<msl::model::RecordImage>& meas) {
+    std::vector<uint64_t> expected = expected_latches(plan.steps[0].constants);
+    std::map<uint32_t, std::vector<uint64_t>> seen;
+    for (const msl::model::RecordImage& image : meas) {
+      msl::model::MeasRecord record;
+      if (msl::model::decode_meas_record(image, &record)) seen[record.channel].push_back(record.sample);
+    }
+    for (const tb::ChannelSetup& setup : plan.channels) {
+      std::vector<uint64_t>& samples = seen[static_cast<uint32_t>(setup.channel)];
+      std::string text;
+      for (uint64_t sample : samples) text += " " + std::to_string(sample);
+      for (uint64_t latch : expected)
+        tb.check(std::find(samples.begin(), samples.end(), latch) != samples.end(),
+                 std::string(spec.name) + ": channel " + std::to_string(setup.channel) + " has no measurement at " +
+                     std::to_string(latch) + ", latch samples seen:" + text);
+    }
+    std::printf("%s: B = %llu, latches", spec.name, static_cast<unsigned long long>(plan.steps[0].block));
+    for (uint64_t latch : expected) std::printf(" %llu", static_cast<unsigned long long>(latch));
+    std::printf("\n");
+  };
+  run_switches(env, plan);
+}
+
+}  // namespace
+
+// Latches around the switch block. A latch just before B advances only after the switch, and the next latch must
+// still be the old latch plus the old period, converted.
+MSL_TEST(rs_latch, 62500, 20000) {
+  const LatchCase cases[] = {
+      {"latch in the last word of B - 1", 16e6, 32e6, 0.0, -16},
+      {"latch after ARM in block B - 4", 16e6, 32e6, 0.3e-6, -3000},
+      {"latch advancing in block B + 1", 16e6, 32e6, 5e-6, -66000},
+      {"latch advancing in block B - 1", 16e6, 32e6, 0.0, -(67584 + 300)},
+      {"latch two samples into B, moved back to B", 16e6, 32e6, 5e-6, 2},
+      {"latch in the last word of B - 1, switch down", 32e6, 16e6, 0.3e-6, -16},
+  };
+  uint64_t seed = env.tb.options().seed + 217;
+  for (const LatchCase& spec : cases) latch_case(env, spec, seed++);
 }
 
 // Register reset values, access rules, ARM while armed, refused starts, and a cancel by stream break
