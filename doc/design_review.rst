@@ -86,7 +86,8 @@ Plan review
        propagated, the latch distance rescaled.
      - top-level ``rs_switch`` (dead intervals of 0, 0.3 and 5 µs, records and
        latch bit-exact, ``RS_CYCLES`` and ``RS_DEAD`` against the testbench's
-       gap); ``dv/unit/rs``. Lock across the switch is not checked.
+       gap, PLL lock held through every switch against the true carrier);
+       ``dv/unit/rs``
    * - R9
      - Wake inside a block reads old words, and channels are flagged as overrun
        at every wake.
@@ -110,8 +111,8 @@ Plan review
        95% is out of reach.
      - high
      - The 40-trial run uses 1 ms coherent and 20 non-coherent dwells.
-     - ``make uc2`` (40 trials on ``dv/unit/acq_trials``, misses printed);
-       two trials over 8 bins in ``make test``
+     - ``make uc2`` outside CI (40 trials on ``dv/unit/acq_trials``, misses
+       printed); two trials over 8 bins in ``make test``
    * - R12
      - Non-coherent sums overflow the per-phase table field, and the hypothesis
        stores had no macro.
@@ -139,7 +140,9 @@ Plan review
      - The mailboxes exceed the flop limit.
      - low
      - Mailboxes in one 64 x 256 macro.
-     - ``make elab`` (memory map)
+     - not checked. The mailboxes are one ``msl_ram_1p`` instance in the
+       elaborated top, but no step of ``make elab`` lists the macros or
+       counts flops
    * - R16
      - Capture behind a 64-channel lane burst overruns the acquisition budget.
      - low
@@ -294,7 +297,7 @@ Found during design
      - A candidate also fails when the parity of its TLM or HOW word does not
        hold.
      - ``dv/unit/data`` (false preambles rejected); ``nav_false_preamble`` in
-       ``make test-long``
+       ``make test-long``, which has not finished on a recent revision
 
 Power and rate-switch review
 ----------------------------
@@ -373,8 +376,12 @@ those rules, and no test breaks them on purpose.
        period instead of the old one before its conversion.
      - medium
      - None needed in the specification, which converts the old latch plus the
-       old period. Whether the measurement unit does so at this edge is open.
-     - not covered at this edge
+       old period, and the measurement unit does so.
+     - top-level ``rs_latch`` (a latch in the last word of B - 1, after
+       ``ARM``, advancing in block B - 1 and in B + 1, and a switch down, every
+       measurement record against the model and the conversion rule);
+       ``dv/unit/loop`` (``tb_msl_meas_switch``). A latch that converts to a
+       sample before B is not moved to B (``rs_latch_floor``, which fails)
    * - P10
      - A second ``AT_EPOCH`` write before the first is acknowledged drops a
        setting that boundaries already use.

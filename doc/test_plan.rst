@@ -131,7 +131,10 @@ software would. Each record is compared field for field with the model.
      - 64 channels at 32 MHz with the core at 1.5 times the sample clock, more
        than the lane can serve. Every stopped channel must show ``OVERRUN`` and
        its ``CH_STOPPED`` bit, and its records must be a prefix of the model's.
-       Every channel still running must have all records of the complete blocks
+       Every channel still running must have all records of the complete
+       blocks. Which channels overrun, how many and at which block depends on
+       scheduling, which the model does not have, so the test asks only for at
+       least one overrun
    * - ``stream_gap``
      - starts on blocks written before the last FIFO clear (the block the reset
        cut, one written whole before it, and the cut block again while the new
@@ -226,6 +229,19 @@ one), and ``RS_DEAD`` against the gap in new samples, within two core cycles
 times ``RS_CORE_RATIO`` plus 2/256. Records are collected during the run and
 compared with the model once every D is known.
 
+Lock through a switch is judged as in use case 1, in three ways. Every epoch
+record the design writes from two blocks before the first switch must be in
+PLL mode with its lock flag set and no ``LOSS_OF_LOCK``, and ``LOOP_LOL`` must
+stay 0. The model's carrier NCO, which matches every record bit for bit, is
+compared with the synthesizer's true carrier, taken on the switched time line,
+at the first sample of every epoch, and the error may never move a quarter
+cycle from where it stood two blocks before the first switch. Finally the carrier phase that the design latched in its measurement
+records is compared with the true carrier at the latch sample, and it may move
+by less than a quarter cycle from one latch to the next. In ``rs_switch`` the
+three latches fall 5 ms before the first switch, between the first and the
+second, and between the second and the third, so this last check spans the
+first two switches.
+
 .. list-table::
    :header-rows: 1
 
@@ -235,11 +251,23 @@ compared with the model once every D is known.
      - 12 closed-loop channels locked at 16 MHz, switched to 32 MHz, back to
        16 MHz and to 32 MHz again with dead times of 0, 0.3 and 5 µs, the core
        at 50 MHz. Prompt boundaries lie in blocks B - 2 to B of the first
-       switch. Every epoch and measurement record bit-exact, PLL lock held
-       (``LOOP_LOL`` 0), ``MEAS_NEXT`` at each arm, ``FE_RATE_K``,
-       ``MEAS_PERIOD``, ``DONE``, ``IRQ_STATUS.RATE_SWITCH`` and ``irq_o``
+       switch. Every epoch and measurement record bit-exact, ``MEAS_NEXT`` at
+       each arm, ``FE_RATE_K``, ``MEAS_PERIOD``, ``DONE``,
+       ``IRQ_STATUS.RATE_SWITCH`` and ``irq_o``. PLL lock held, below
    * - ``rs_switch_450``
      - the same with the core at 450 MHz (long list)
+   * - ``rs_latch``
+     - one switch per case, with the latch sequence placed against B: a latch
+       in the last word of B - 1, one after ``ARM``, one that advances in
+       block B - 1 (so the latch current at the switch is already past B), one
+       that advances in block B + 1 while the switch may still be running, and
+       a switch down with a latch in the last word of B - 1. Besides the
+       model, every latch sample in the design's measurement records is
+       checked against the old sequence before B and the conversion rule of
+       :doc:`power` from B on
+   * - ``rs_latch_floor``
+     - a latch two samples into B with 5 µs of dead time, which converts to a
+       sample before B and must be taken as ``1,024 x B``
    * - ``rs_carried``
      - open-loop channels with prompt boundaries in the word before the last of
        block B - 1, at the first, middle and last sample of the last word (the
@@ -517,7 +545,10 @@ Unit testbenches
    * - ``dv/unit/loop``
      - grant bound, acknowledgements, start arithmetic, open-loop epochs,
        latch sequence and record join, and an open-loop update, a start and a
-       stale record arriving the cycle after a record posts
+       stale record arriving the cycle after a record posts. The latch
+       conversion of a rate switch runs on the measurement unit alone
+       (``tb_msl_meas_switch``), with the host's period load after the latch
+       advances
    * - ``dv/unit/host``
      - register access rules and the DMA writer against an AXI slave model
    * - ``dv/unit/pwr``

@@ -734,11 +734,15 @@ MSL_TEST(rs_latch, 62500, 20000) {
       {"latch after ARM in block B - 4", 16e6, 32e6, 0.3e-6, -3000},
       {"latch advancing in block B + 1", 16e6, 32e6, 5e-6, -66000},
       {"latch advancing in block B - 1", 16e6, 32e6, 0.0, -(67584 + 300)},
-      {"latch two samples into B, moved back to B", 16e6, 32e6, 5e-6, 2},
       {"latch in the last word of B - 1, switch down", 32e6, 16e6, 0.3e-6, -16},
   };
   uint64_t seed = env.tb.options().seed + 217;
   for (const LatchCase& spec : cases) latch_case(env, spec, seed++);
+}
+
+// A latch two samples into B with 5 us of dead time converts to a sample before B, which is taken as B
+MSL_TEST(rs_latch_floor, 62500, 20000) {
+  latch_case(env, {"latch two samples into B, moved back to B", 16e6, 32e6, 5e-6, 2}, env.tb.options().seed + 223);
 }
 
 // Register reset values, access rules, ARM while armed, refused starts, and a cancel by stream break
