@@ -21,8 +21,8 @@ uint64_t period_ps(double rate) { return static_cast<uint64_t>(std::llround(1e12
 uint32_t fixed24(double value) { return static_cast<uint32_t>(std::llround(std::ldexp(value, 24))); }
 
 // Latch period at a rate, 32 integer and 16 fraction bits of samples
-void latch_period(double rate, uint32_t* period_int, uint32_t* period_frac, double seconds = kLatchSeconds) {
-  double samples = seconds * rate;
+void latch_period(double rate, uint32_t* period_int, uint32_t* period_frac) {
+  double samples = kLatchSeconds * rate;
   *period_int = static_cast<uint32_t>(std::floor(samples));
   *period_frac = static_cast<uint32_t>(std::llround(std::ldexp(samples - std::floor(samples), 16))) & 0xFFFF;
 }
@@ -45,7 +45,6 @@ struct SwitchPlan {
   msl::model::LoopRegisters loops;
   msl::model::MeasConfig meas;
   std::function<void(const msl::model::Result&)> check_model;
-  double latch_s = kLatchSeconds;  // latch period after each switch
   // Checks on the records the design wrote, against the model run on the reported dead intervals
   std::function<void(const msl::model::Result&, const std::vector<msl::model::RecordImage>& epochs,
                      const std::vector<msl::model::RecordImage>& meas)>
@@ -65,7 +64,7 @@ void place_switches(tb::Env& env, SwitchPlan& plan) {
     step.constants.ratio = fixed24(step.rate / rate);
     step.constants.rate_k = msl::model::fe_rate_k_from_rate(step.rate);
     step.constants.dead = static_cast<uint32_t>(std::llround(step.dead_s * step.rate * 256));
-    latch_period(step.rate, &step.constants.period_int, &step.constants.period_frac, plan.latch_s);
+    latch_period(step.rate, &step.constants.period_int, &step.constants.period_frac);
     double core_samples = static_cast<double>(env.tb.core_clock().period_ps) / static_cast<double>(period_ps(step.rate));
     step.core_ratio = static_cast<uint32_t>(std::llround(std::ldexp(core_samples, 32)));
     plan.synth.rate_changes.push_back({step.block * kSamplesPerBlock, step.rate, step.dead_s});
@@ -382,7 +381,6 @@ void check_lock_held(tb::Env& env, const SwitchPlan& plan, const std::vector<siz
 
   // Design flags on every record from two blocks before the first switch on
   std::map<std::pair<uint32_t, uint16_t>, bool> window;  // channel and epoch, true once the design's record is in
-  size_t after_last = 0;
   for (const msl::model::ChannelResult& channel : result.channels)
     for (const msl::model::EpochRecord& record : channel.records)
       if (record.post_sample >= from) window[{static_cast<uint32_t>(channel.channel), record.epoch}] = false;
@@ -405,15 +403,16 @@ void check_lock_held(tb::Env& env, const SwitchPlan& plan, const std::vector<siz
   const msl::model::SampleStore store(result.words);
   uint64_t complete = (store.end_sample() - 64) / kSamplesPerBlock * kSamplesPerBlock;
   size_t missing = 0;
-  for (const msl::model::ChannelResult& channel : result.channels)
-    for (const msl::model::EpochRecord& record : channel.records)
-      missing += record.post_sample >= from && record.post_sample + kSamplesPerBlock <= complete &&
-                 !window[{static_cast<uint32_t>(channel.channel), record.epoch}];
+  size_t after_last = 0;
+  for (const msl::model::ChannelResult& channel : result.channels) {
+    for (const msl::model::EpochRecord& record : channel.records) {
+      if (record.post_sample < from) continue;
+      bool in = window[{static_cast<uint32_t>(channel.channel), record.epoch}];
+      missing += record.post_sample + kSamplesPerBlock <= complete && !in;
+      after_last += record.post_sample >= last_switch + kSamplesPerBlock && in;
+    }
+  }
   tb.check(missing == 0, std::to_string(missing) + " records of complete blocks in the lock window did not come");
-  for (const msl::model::ChannelResult& channel : result.channels)
-    for (const msl::model::EpochRecord& record : channel.records)
-      after_last += record.post_sample >= last_switch + kSamplesPerBlock &&
-                    window[{static_cast<uint32_t>(channel.channel), record.epoch}];
   tb.check(after_last >= 12 * 3, "only " + std::to_string(after_last) + " design records after the last switch");
 
   // Model NCO against the true carrier, the model run again with its per-sample trace
@@ -661,7 +660,7 @@ void latch_case(tb::Env& env, const LatchCase& spec, uint64_t seed) {
 
   plan.meas.enable = true;
   plan.meas.first = static_cast<uint64_t>(static_cast<int64_t>(first) + spec.latch_offset);
-  latch_period(spec.from_rate, &plan.meas.period_int, &plan.meas.period_frac, plan.latch_s);
+  latch_period(spec.from_rate, &plan.meas.period_int, &plan.meas.period_frac);
   const double ratio = spec.to_rate / spec.from_rate;
   const double old_period = static_cast<double>(plan.meas.period_int);
   plan.samples = first + static_cast<size_t>(ratio * (old_period + 2000.0)) + 72 * kSamplesPerBlock;
