@@ -270,7 +270,8 @@ Found during design
      - medium
      - The grid position is carried from record to record, and a bit-sync
        report is placed by its own epoch number.
-     - ``dv/unit/loop`` (epoch wraps with bit sync in force)
+     - ``dv/unit/loop`` (epoch wraps with bit sync in force, counted and
+       reached on three of the four seeds)
    * - D6
      - A channel stopped, idled and started again within four cycles is still
        in the pick tree with the age of its old block, and wins over older

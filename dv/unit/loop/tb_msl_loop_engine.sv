@@ -214,6 +214,7 @@ module tb_msl_loop_engine;
   int unsigned                       updates_applied;
   int unsigned                       updates_early_seen;
   int unsigned                       wraps;
+  int unsigned                       synced_wraps;
   int unsigned                       seed;
   bit                                posting;
 
@@ -758,6 +759,7 @@ module tb_msl_loop_engine;
           if (switched[c] && !open_loop[c]) rescales_switched_checked++;
           rec <= posted[c];
           if (next_epoch[c] == 16'hFFFF) wraps++;
+          if (next_epoch[c] == 16'hFFFF && last_synced[c]) synced_wraps++;
           next_epoch[c]   = next_epoch[c] + 1'b1;
           outstanding[c]  = 1'b1;
           posted_cycle[c] = cycle + 1;
@@ -917,8 +919,8 @@ module tb_msl_loop_engine;
     $display("seed %0d: %0d acks, max latency %0d (bound %0d), %0d stale, starts %0d/%0d/%0d,",
              seed, acks, max_latency, LatencyBound, stale_posted, starts_accepted,
              starts_refused_busy, starts_illegal);
-    $display("seed %0d: updates %0d armed %0d applied %0d held, %0d wraps", seed, updates_armed,
-             updates_applied, updates_early_seen, wraps);
+    $display("seed %0d: updates %0d armed %0d applied %0d held, %0d wraps, %0d with bit sync",
+             seed, updates_armed, updates_applied, updates_early_seen, wraps, synced_wraps);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
