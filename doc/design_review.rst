@@ -325,8 +325,12 @@ those rules, and no test breaks them on purpose.
      - high
      - OFF is entered only when the lane, loop engine, data extraction,
        measurement and DMA writer are idle as well.
-     - the RAM wrappers' sleep assertions in every duty-cycle test; no test
-       places the last record inside data extraction at the entry to OFF
+     - top-level ``duty_12ch`` (records of the last blocks before ``Boff``
+       written while the sequencer is in SLEEP, every write response before
+       ``PWR_STATUS`` reads OFF, no write from then until ``Bon``); the RAM
+       wrappers' sleep assertions in every duty-cycle test. Whether a record
+       is inside data extraction itself at that moment cannot be seen at the
+       ports
    * - P2
      - An off interval of 2^15 code periods or more makes the 16-bit epoch
        distance alias, so frame sync and bit position survive a gap they

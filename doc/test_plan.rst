@@ -355,7 +355,10 @@ interval.
      - twelve channels with the core at 450 MHz through three off intervals,
        one cut by a latch, and a skipped candidate; ``PWR_STATUS`` watched
        through ON, SLEEP, OFF, WAKE and ON, every channel sleeping in OFF,
-       ``IRQ_STATUS.WAKE`` after each wake, epoch and measurement records
+       ``IRQ_STATUS.WAKE`` after each wake, records of the last blocks
+       before the first ``Boff`` written while the sequencer is in SLEEP with
+       every write response before ``PWR_STATUS`` reads OFF and no write
+       from then until ``Bon``, epoch and measurement records
        with data extraction on (no channel reaches bit sync in 12 ms, so the
        navigation-bit ring must stay empty), on and off block counts, and the
        lane share (at most 3 %)

@@ -235,12 +235,37 @@ struct SideRings {
   }
 };
 
-// The first interval is watched cycle by cycle, so that every state shows in PWR_STATUS
+// The first interval is watched cycle by cycle, so that every state shows in PWR_STATUS. Records of the last
+// blocks before Boff still pass the loop engine, data extraction and the DMA writer while the sequencer is in
+// SLEEP, and OFF must wait for them: every burst has its write response before PWR_STATUS first reads OFF, and
+// none starts until the sequencer has left OFF.
 void add_state_watch(tests::TrackPlan& plan, const msl::model::SleepInterval& interval) {
+  struct Watch {
+    std::vector<tb::AxiBurst> bursts;
+    uint64_t first_sleep = 0;  // core cycle of the first read showing SLEEP
+    uint64_t first_off = 0;    // and of the first read showing OFF
+  };
+  auto watch = std::make_shared<Watch>();
   plan.actions.push_back({interval.off_block * kSamplesPerBlock - 700,
-                          [interval](tb::Env& env) {
+                          [interval, watch](tb::Env& env) {
+                            env.memory.on_complete = [watch](const tb::AxiBurst& burst) {
+                              watch->bursts.push_back(burst);
+                            };
                             env.fe.run_to(mid_block(interval.off_block + 1));
-                            std::vector<uint32_t> seen = watch_states(env, msl::model::kPwrOff, 200000);
+                            std::vector<uint32_t> seen;
+                            env.axil.set_ready_probability(1.0);
+                            uint64_t end = env.tb.core_cycles() + 200000;
+                            while (env.tb.core_cycles() < end) {
+                              uint32_t state = env.axil.read_ok(kPwrStatus) & 3;
+                              if (seen.empty() || seen.back() != state) seen.push_back(state);
+                              if (state == msl::model::kPwrSleep && !watch->first_sleep)
+                                watch->first_sleep = env.tb.core_cycles();
+                              if (state == msl::model::kPwrOff) {
+                                watch->first_off = env.tb.core_cycles();
+                                break;
+                              }
+                            }
+                            env.axil.set_ready_probability(0.7);
                             std::printf("PWR_STATUS around Boff %llu: %s\n",
                                         static_cast<unsigned long long>(interval.off_block), states_text(seen).c_str());
                             env.tb.check(seen == std::vector<uint32_t>({0, 1, 2}),
@@ -248,7 +273,24 @@ void add_state_watch(tests::TrackPlan& plan, const msl::model::SleepInterval& in
                           },
                           false});
   plan.actions.push_back({interval.on_block * kSamplesPerBlock - 700,
-                          [interval](tb::Env& env) {
+                          [interval, watch](tb::Env& env) {
+                            size_t in_sleep = 0;
+                            for (const tb::AxiBurst& burst : watch->bursts) {
+                              in_sleep += burst.b_cycle > watch->first_sleep && burst.b_cycle <= watch->first_off;
+                              env.tb.check(burst.b_cycle <= watch->first_off,
+                                           "burst to " + tb::hex(burst.address, 10) + " accepted at core cycle " +
+                                               std::to_string(burst.aw_cycle) + " answered at " +
+                                               std::to_string(burst.b_cycle) + ", after PWR_STATUS read OFF at " +
+                                               std::to_string(watch->first_off));
+                            }
+                            std::printf("%zu bursts answered while PWR_STATUS read SLEEP, the last %llu cycles before "
+                                        "it read OFF\n",
+                                        in_sleep,
+                                        static_cast<unsigned long long>(
+                                            watch->bursts.empty() ? 0 : watch->first_off - watch->bursts.back().b_cycle));
+                            env.tb.check(in_sleep > 0, "no record was written while the sequencer was in SLEEP, so "
+                                                       "the wait for the DMA writer is not shown");
+                            env.memory.on_complete = nullptr;
                             env.fe.run_to(mid_block(interval.on_block + 1));
                             std::vector<uint32_t> seen = watch_states(env, msl::model::kPwrOn, 200000);
                             std::printf("PWR_STATUS around Bon %llu: %s\n",
