@@ -45,7 +45,7 @@ Plan review
        switch block and the mailbox is empty.
      - top-level ``rs_switch`` (12 channels, three switches, epochs in blocks
        B-1 and B, every record bit-exact); ``dv/unit/sched`` (rescale held with
-       a record outstanding)
+       a record outstanding, counted on every seed)
    * - R4
      - Latch sample in duty-cycle off time. No lane passes it, so the
        measurement is missing or the unit waits for ever.

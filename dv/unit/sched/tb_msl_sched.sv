@@ -232,6 +232,8 @@ module tb_msl_sched;
   int                               wake_skips;
   int                               rescales;
   int                               dead_advances;
+  int                               held_rescales;
+  bit                               m_held              [NumChannels];
   int                               pending_taken;
   int                               pending_kept;
   int                               sleep_stops;
@@ -547,6 +549,15 @@ module tb_msl_sched;
 
     observe();
 
+    // Rescales held back by a record still outstanding
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (rs.go && m_state[chan] == TbActive && !m_rescaled[chan] && m_outstanding[chan]
+          && m_next[chan] == rs.block && !m_held[chan]) begin
+        m_held[chan] = 1'b1;
+        held_rescales++;
+      end
+    end
+
     // Sample time
     if (++w_count >= w_period) begin
       w_count     = 0;
@@ -578,6 +589,7 @@ module tb_msl_sched;
         m_woken[chan]       = 1'b0;
         m_switched[chan]    = 1'b0;
         m_rescaled[chan]    = 1'b0;
+        m_held[chan]        = 1'b0;
         m_told[chan]        = 1'b0;
         m_epoch[chan]       = '0;
       end
@@ -1314,6 +1326,7 @@ module tb_msl_sched;
     for (int other = 0; other < NumChannels; other++) begin
       m_switched[other]    = 1'b0;
       m_rescaled[other]    = 1'b0;
+      m_held[other]        = 1'b0;
       m_told[other]        = 1'b0;
       ack_delay_max[other] = 300;
     end
@@ -1397,6 +1410,7 @@ module tb_msl_sched;
       m_prop_busy[chan]   = 1'b0;
       m_switched[chan]    = 1'b0;
       m_rescaled[chan]    = 1'b0;
+      m_held[chan]        = 1'b0;
       m_told[chan]        = 1'b0;
       m_told_at[chan]     = 0;
       pend_snap[chan]     = '0;
@@ -1428,6 +1442,7 @@ module tb_msl_sched;
           ));
     check(rescales > 10 && dead_advances > 0, $sformatf(
           "%0d rescales, %0d at block B", rescales, dead_advances));
+    check(held_rescales > 0, "no rescale held back by an outstanding record");
     check(pending_taken > 10 && pending_kept > 10, $sformatf(
           "pending setting taken %0d times and kept back %0d times", pending_taken, pending_kept));
     check(prop_answers == prop_requests, $sformatf(
@@ -1441,8 +1456,9 @@ module tb_msl_sched;
     $display("seed %0d: %0d write-back races", seed, record_races);
     $display("seed %0d: %0d sleeps, %0d wakes, %0d skipped, %0d sleeping stops", seed, sleeps,
              wakes, wake_skips, sleep_stops);
-    $display("seed %0d: %0d rescales, %0d at block B, pending setting %0d taken %0d kept", seed,
-             rescales, dead_advances, pending_taken, pending_kept);
+    $display("seed %0d: %0d rescales, %0d at block B, %0d held by an outstanding record", seed,
+             rescales, dead_advances, held_rescales);
+    $display("seed %0d: pending setting %0d taken %0d kept", seed, pending_taken, pending_kept);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
