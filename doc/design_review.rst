@@ -182,9 +182,9 @@ Second review
      - An armed switch is held until every channel has woken and been
        propagated, and the next off interval waits until every active channel
        has been rescaled.
-     - top-level ``rs_off``, which fails: after an off interval the front-end
-       port's sample count is one word behind, so the switch strobes late
-       (known issue)
+     - top-level ``rs_off`` (B taken after the wake, the strobe after sample
+       1,024 B - 1, ``RS_CYCLES`` and ``RS_DEAD`` against the testbench's
+       clock, the next off interval after the completion)
    * - S3
      - A rescale converts the rate table and the increments in use but not the
        copy carried in the context, so old-rate increments return at block B.
@@ -398,8 +398,12 @@ those rules, and no test breaks them on purpose.
      - A reset after the strobe cancels the switch, and software cannot tell
        whether the front end switched.
      - medium
-     - None yet.
-     - open
+     - ``RS_CTRL.STROBED`` shows a strobe that was issued for a switch that
+       did not complete, and a cancel keeps it. A core reset clears it, so
+       after a core reset software takes the rate from the clock source.
+     - ``dv/unit/rs`` (cancels before and after the last-old event, the
+       event's return through ``RsEventLast``); top-level ``rs_resets``
+       (front-end reset in the dead interval)
    * - P12
      - The guard's reset value is 512 samples short of two code periods plus
        2,048 samples at 32 MHz.

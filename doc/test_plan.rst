@@ -220,6 +220,11 @@ edge that ends that cycle takes sample 1,024 x B and the new period starts
 there. Otherwise that edge carries no sample, the clock is held low, and the
 first edge of the new clock comes the dead time later and takes sample
 1,024 x B. The driver counts the strobes in that cycle and anywhere else.
+The driver's sample k is the ring's sample k only when no sample reaches the
+pins before the bring-up clear has ended, because samples taken during the
+clear are dropped. Every rate-switch test therefore starts its stream after
+the bring-up, and ``rs_off`` checks ``SAMPLE_INDEX`` against the driver's
+count before it arms.
 
 The test arms each switch with the stream paused in the middle of a block, so
 the writer's block w, and with it B = w + 4, is exact and the samples can be
@@ -283,7 +288,8 @@ first two switches.
      - core and front-end reset alone after ARM and in the dead interval after
        the strobe, with a read of ``RS_CTRL`` at the release. A core reset
        leaves no trace, a front-end reset sets ``CANCELLED`` and stops the
-       channels, and nothing completes afterwards
+       channels, ``STROBED`` is set after a front-end reset in the dead
+       interval only, and nothing completes afterwards
    * - ``rs_clock``
      - the driver's clock switch alone, with no switch armed: first new edge
        one old period plus the dead time after the last old sample, the new
@@ -390,12 +396,15 @@ the requirements ask.
 
 It also prints the estimate ``F + (1 - F) x D`` of :doc:`power`. D is
 ``PWR_ON_COUNT`` over the blocks of the duty-cycled part. For F we weigh every
-unit by its cell count from :doc:`synthesis`: the always-clocked units (host,
-scheduler, sample ring and front-end port, 193,147 cells) count on every cycle,
-and each gated unit counts its cells times its share of enabled cycles in the
-continuous part. F is the always-clocked weight over the total. The power
-controller itself is left out. This is an estimate from enable counts, not a
-power analysis, and the test does not check it against a limit.
+unit by its cell count from :doc:`synthesis`. The always-clocked parts (the
+host without its channel windows, the front-end port and the power controller)
+count on every cycle, and each gated unit, now including the scheduler, the
+sample ring, the AGC statistics and the host channel windows, counts its cells
+times its share of enabled cycles in the continuous part. F is the
+always-clocked weight over the total. The test also prints the weighted load
+of the duty-cycled part over that of the continuous part. Both are estimates
+from enable counts, not a power analysis, and the test does not check them
+against a limit.
 
 Use case 1
 ----------

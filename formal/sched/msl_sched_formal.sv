@@ -50,6 +50,24 @@ module msl_sched_formal
   logic                        rescale_valid;
   rescale_req_t                rescale;
 
+  // Settled-awake level of the contexts, as the power controller derives it
+  localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
+
+  logic [AwakeW-1:0] awake_count_q;
+  logic              awake;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_count_q <= AwakeW'(MemWakeCycles);
+    end else if (mem_sleep_i) begin
+      awake_count_q <= '0;
+    end else if (awake_count_q < AwakeW'(MemWakeCycles)) begin
+      awake_count_q <= awake_count_q + AwakeW'(1);
+    end
+  end
+
+  assign awake = !mem_sleep_i && (awake_count_q >= AwakeW'(MemWakeCycles));
+
   msl_sched #(
       .NumChannels(Channels)
   ) u_dut (
@@ -88,6 +106,8 @@ module msl_sched_formal
       .asleep_o              (asleep),
       .prop_done_o           (prop_done),
       .mem_sleep_i           (mem_sleep_i),
+      .awake_i               (awake),
+      .clk_req_o             (),
       .rs_i                  (rs_i),
       .rs_done_o             (rs_done),
       .rescale_valid_o       (rescale_valid),
@@ -203,6 +223,15 @@ module msl_sched_formal
     end
   end
 
+  // A propagation has been written back before
+  logic wake_written_q;
+
+  initial wake_written_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    wake_written_q <= rst_ni && (wake_written_q || u_dut.prop_write_wake);
+  end
+
   // Reachability
   // A commit that passes over two lower channels with younger blocks, a commit of the channel
   // in the lane, a wait that ends in a job and one that ends in a drop, and a forwarded context
@@ -215,7 +244,7 @@ module msl_sched_formal
       cover (u_dut.can_pick && u_dut.forward_hit);
       cover (u_dut.prop_write_wake);
       cover (u_dut.prop_write_rescale && u_dut.loop_told_q[u_dut.prop_rsp.chan]);
-      cover (u_dut.prop_read && u_dut.prop_busy_q != '0);
+      cover (u_dut.prop_write_wake && wake_written_q);
     end
   end
 
