@@ -381,12 +381,14 @@ those rules, and no test breaks them on purpose.
        period instead of the old one before its conversion.
      - medium
      - None needed in the specification, which converts the old latch plus the
-       old period, and the measurement unit does so.
+       old period, and the measurement unit does so. A latch that converts to a
+       sample before B is taken as ``1,024 x B``.
      - top-level ``rs_latch`` (a latch in the last word of B - 1, after
        ``ARM``, advancing in block B - 1 and in B + 1, and a switch down, every
        measurement record against the model and the conversion rule);
-       ``dv/unit/loop`` (``tb_msl_meas_switch``). A latch that converts to a
-       sample before B is not moved to B (``rs_latch_floor``, which fails)
+       ``dv/unit/loop`` (``tb_msl_meas_switch``); top-level
+       ``rs_latch_floor`` (a latch two samples into B that converts to a
+       sample before it)
    * - P10
      - A second ``AT_EPOCH`` write before the first is acknowledged drops a
        setting that boundaries already use.
