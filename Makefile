@@ -73,26 +73,61 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and place and route on ASAP7 (ORFS), outputs under build/syn/<unit>
-#   make synth [UNIT=<top module>]   netlist, WC timing report and per-clock summary
+#   make synth                       every unit of msl_top on its own, the glue, and WC timing
+#                                    of the linked top
+#   make synth UNIT=<top module>     netlist, WC timing report and per-clock summary of one unit
 #   make pnr [UNIT=msl_corr_lane]    full flow to route, DRC count and slack at WC and BC
 
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?= msl_top
 SYN_CORES ?= 2
+SYN_JOBS ?= 3
 SYN_DIR = $(CURDIR)/$(BUILD)/syn/$(UNIT)
 SYN_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSL_ROOT=$(CURDIR) UNIT=$(UNIT) \
   WORK_HOME=$(SYN_DIR)/orfs FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth pnr
+# Units of msl_top synthesized on their own, largest first so that the parallel runs end together.
+# Every other module of msl_top goes into the glue.
+SYN_UNITS := msl_acq msl_loop_engine msl_host msl_sched msl_corr_lane msl_dma_writer msl_data \
+  msl_pwr msl_fe_port msl_meas msl_rate_switch msl_sample_ring
 
-# Yosys abc hangs when TMPDIR is a long path, so it is pinned to /tmp
+syn_dir = $(CURDIR)/$(BUILD)/syn/$(1)
+syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSL_ROOT=$(CURDIR) UNIT=$(1) \
+  WORK_HOME=$(call syn_dir,$(1))/orfs FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES)
+syn_netlist = $(call syn_dir,$(1))/orfs/results/asap7/$(1)/base/1_2_yosys.v
+
+SYN_SINGLE := $(addprefix syn-unit-,$(sort $(SYN_UNITS) $(filter-out msl_top,$(UNIT))))
+
+.PHONY: synth pnr syn-glue $(SYN_SINGLE)
+
+ifeq ($(UNIT),msl_top)
 synth:
 	@mkdir -p $(SYN_DIR)
-	@echo "synth $(UNIT): ORFS log in $(SYN_DIR)/orfs_synth.log"
-	@TMPDIR=/tmp $(SYN_ORFS) synth > $(SYN_DIR)/orfs_synth.log 2>&1 || \
-	  { tail -30 $(SYN_DIR)/orfs_synth.log; exit 1; }
-	@syn/sta.sh $(UNIT) $(SYN_DIR) "$(SYN_ORFS)"
+	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix syn-unit-,$(SYN_UNITS)) syn-glue
+	@echo "synth msl_top: linking $(words $(SYN_UNITS)) units under the glue"
+	@syn/sta_top.sh $(CURDIR)/$(BUILD)/syn "$(SYN_ORFS)" $(SYN_UNITS)
+else
+synth: syn-unit-$(UNIT)
+endif
+
+# Yosys abc hangs when TMPDIR is a long path, so it is pinned to /tmp
+$(SYN_SINGLE): syn-unit-%:
+	@mkdir -p $(call syn_dir,$*)
+	@echo "synth $*: ORFS log in $(call syn_dir,$*)/orfs_synth.log"
+	@TMPDIR=/tmp nice -n 10 $(call syn_orfs,$*) $(call syn_netlist,$*) \
+	  > $(call syn_dir,$*)/orfs_synth.log 2>&1 || \
+	  { tail -30 $(call syn_dir,$*)/orfs_synth.log; exit 1; }
+	@syn/sta.sh $* $(call syn_dir,$*) "$(call syn_orfs,$*)"
+
+# The top alone cannot be linked, so its glue netlist is timed only inside the whole design
+syn-glue:
+	@mkdir -p $(call syn_dir,msl_top)
+	@echo "synth msl_top glue: ORFS log in $(call syn_dir,msl_top)/orfs_synth.log"
+	@TMPDIR=/tmp nice -n 10 $(call syn_orfs,msl_top) MSL_BLACKBOXES="$(SYN_UNITS)" \
+	  $(call syn_netlist,msl_top) > $(call syn_dir,msl_top)/orfs_synth.log 2>&1 || \
+	  { tail -30 $(call syn_dir,msl_top)/orfs_synth.log; exit 1; }
 
 pnr:
 	@mkdir -p $(SYN_DIR)

@@ -1,50 +1,87 @@
 Synthesis and timing
 ====================
 
-We synthesize every unit on its own with OpenROAD-flow-scripts (ORFS) on the
-ASAP7 PDK and time the netlist with OpenSTA at the slow corner. The same
-configuration takes one unit (the correlator lane) through placement and
-routing. All ASAP7 figures are in picoseconds and square micrometres.
+We synthesize the design hierarchically with OpenROAD-flow-scripts (ORFS) on
+the ASAP7 PDK. Every unit instantiated in ``msl_top`` gets its own ORFS
+synthesis run, the glue of ``msl_top`` is synthesized with those units as
+black boxes, and OpenSTA links the unit netlists under the glue netlist and
+times the whole design at the slow corner. Paths that cross unit boundaries
+are timed exactly as they are in the chip, without the port budgets a unit
+run has to assume. The same configuration takes one unit (the correlator
+lane) through placement and routing. All ASAP7 figures are in picoseconds and
+square micrometres.
 
 Running it
 ----------
 
-``make synth UNIT=<top module>`` runs the ORFS synthesis step for that top and
-then OpenSTA on the netlist. Without ``UNIT`` it builds ``msl_top``. It prints
-one line per clock, for example::
+``make synth`` builds the whole top. It runs the unit syntheses and the glue
+``SYN_JOBS`` at a time (default 3), each ORFS run with ``SYN_CORES`` threads
+(default 2) under ``nice``. After every unit run it times that unit alone,
+and when all runs are done it links and times the top. The unit list is
+``SYN_UNITS`` in the Makefile:
+
+=====================  =====================  =====================
+``msl_acq``            ``msl_loop_engine``    ``msl_host``
+``msl_sched``          ``msl_corr_lane``      ``msl_dma_writer``
+``msl_data``           ``msl_pwr``            ``msl_fe_port``
+``msl_meas``           ``msl_rate_switch``    ``msl_sample_ring``
+=====================  =====================  =====================
+
+Everything else in ``msl_top`` stays in the glue: the reset synchronizer, the
+clock gates, ``msl_fe_stats``, ``msl_stream_monitor``, ``msl_acq_cm_arb`` and
+``msl_meas_wake``. No unit in ``msl_top`` is instantiated with parameters
+other than its defaults, so each unit run elaborates the unit as its own top.
+A unit that is added to ``msl_top`` with parameter overrides needs them in
+``VERILOG_TOP_PARAMS`` for its run, and a new unit must be added to
+``SYN_UNITS`` or it is flattened into the glue.
+
+``make synth UNIT=<top module>`` runs one unit alone and prints one line per
+clock, for example::
 
    msl_sched clock core_clk: worst setup slack 524.3 ps, failing endpoints 0, reg-to-reg 1069.6 ps, cells 66436
 
-The first slack covers every path including the ports. The reg-to-reg figure
-leaves the port budgets out, because those are estimates until the top is
-closed. The target fails if synthesis fails or if no timing report can be
-read. Negative slack is printed but does not fail it.
+The first slack covers every path including the ports, with the port budgets
+of ``syn/constraint.sdc``. The reg-to-reg figure leaves them out.
 
-``make pnr UNIT=msl_corr_lane`` runs the full ORFS flow to detailed route and
-then prints whether the design routed, the DRC count, and WNS, TNS and the
-number of failing endpoints for setup and hold at both corners. Parasitics
-come from RC extraction of the routed wires.
+For the top, the target prints a table with one row per unit, the per-clock
+summary of the linked design and its worst path between two instances. The
+target fails on a failed synthesis run, a missing netlist or synthesis
+report, a link error, an instance that is left as a black box after linking
+(OpenSTA only warns about these), a unit of ``SYN_UNITS`` that is missing
+from the linked top, or a timing report that cannot be read. Negative slack
+is printed but does not fail it.
 
-Everything is written under ``build/syn/<unit>/``:
+Everything is written under ``build/syn/<unit>/``, and the top's files are
+in ``build/syn/msl_top/``:
 
 ==========================  ==================================================
 File                        Contents
 ==========================  ==================================================
 ``timing.rpt``              five worst setup paths per clock, three worst
-                            hold paths, slew and capacitance violators
-``worst_paths.tsv``         ten worst endpoints: slack, logic depth (cells),
-                            start point, end point
+                            hold paths, slew and capacitance violators, and
+                            for the top the worst path between instances
+``worst_paths.tsv``         worst endpoints (ten for a unit, twenty for the
+                            top): slack, logic depth (cells), start point,
+                            end point
+``units.tsv``               top only: cells, area and slack of every unit
 ``sta.log``                 OpenSTA log with the summary lines
 ``orfs_synth.log``          ORFS make output, the Yosys logs are under
                             ``orfs/logs/asap7/<unit>/base``
-``orfs/results/...``        netlist ``1_2_yosys.v`` and the ORFS databases
+``orfs/results/...``        netlist ``1_2_yosys.v``
+``orfs/reports/...``        Yosys cell statistics ``synth_stat.txt``
 ``pnr_report.log``          the routed-design summary of ``make pnr``
 ==========================  ==================================================
 
-Most of the synthesis time is spent in ABC. On a shared eight-core machine a
-unit took from under a minute (``msl_sample_ring``) to about eleven minutes
-(``msl_host``, 116,000 cells), and the top took about 24 minutes. The place-and-route steps use two threads,
-which ``SYN_CORES`` can change.
+In ``units.tsv`` the slack alone is the unit's own run with port budgets. In
+the top, inside is the worst path that ends in the instance, wherever it
+starts, and leaving is the worst path that starts in the instance and ends in
+another instance, in the glue or at an output port.
+
+ORFS rebuilds a netlist only when one of its sources, libraries or the clock
+period changes, so a second ``make synth`` after an RTL change in one unit
+repeats that unit and the timing runs only. Note that every unit reads
+``rtl/msl_pkg.sv`` and ``rtl/common.f``, so a change there repeats all of
+them.
 
 Flow setup
 ----------
@@ -52,9 +89,18 @@ Flow setup
 The configuration is ``syn/config.mk``. It selects the slang front end. With
 ``SYNTH_ARGS = -noabc`` the generic Yosys script skips ABC, and ORFS maps the
 netlist with its own ABC pass at the end. ``ADDER_MAP_FILE`` is empty, so
-adders are mapped by ABC as ordinary logic. The sources for a unit come from ``syn/files.sh``,
-which expands the unit's file list after ``rtl/msl_pkg.sv`` and
-``rtl/common.f``. A new top needs one line in its ``case`` table.
+adders are mapped by ABC as ordinary logic. The sources for a unit come from
+``syn/files.sh``, which expands the unit's file list after
+``rtl/msl_pkg.sv`` and ``rtl/common.f``. A new top needs one line in its
+``case`` table. The glue run passes the unit list as ``MSL_BLACKBOXES``,
+which ``syn/config.mk`` hands to ORFS as ``SYNTH_BLACKBOXES``. The slang front
+end then keeps only the port lists of those modules.
+
+Each unit netlist is flat and holds one module named after the unit, and the
+glue netlist holds ``msl_top`` with one instance per unit. Packed-struct ports
+become plain vectors of the same width on both sides, so the netlists link by
+port name. ``syn/sta_top.sh`` and ``syn/sta_top.tcl`` do the linking and the
+reports.
 
 ``MSL_ASAP7`` and ``SYNTHESIS`` are passed in ``VERILOG_DEFINES``. With
 ``MSL_ASAP7`` the RAM wrapper tiles the fakeram macros and the clock-gate
@@ -77,8 +123,8 @@ Two corners are defined for place and route: WC (slow, the default for
 optimization) and BC (fast, for hold). Each corner reads the standard-cell
 NLDM libraries plus the macro libraries. ``make synth`` times at WC only.
 
-Note that Yosys ABC can hang when ``TMPDIR`` is a long path, so both targets
-run ORFS with ``TMPDIR=/tmp``.
+Note that Yosys ABC can hang when ``TMPDIR`` is a long path, so every ORFS run
+has ``TMPDIR=/tmp``.
 
 Constraints
 -----------
@@ -99,10 +145,13 @@ crossing is the sample FIFO with its synchronizers, so no path between the
 domains is timed.
 
 Every input and output gets its own ``-max`` and ``-min`` delay. The maximum
-is 30 % of the period of the clock that owns the port and the minimum is zero.
-Ports whose names start with ``fe_`` belong to ``fe_clk`` when that clock
-exists, all others to ``core_clk``. A combinational path straight from an
-input to an output (for example a grant) therefore has 40 % of the cycle.
+is 30 % of the period of the clock that owns the port and the minimum is 10 %
+of it on core-clock ports and zero on sample-clock ports. Ports whose names
+start with ``fe_`` belong to ``fe_clk`` when that clock exists, all others to
+``core_clk``. A combinational path straight from an input to an output (for
+example a grant) therefore has 40 % of the cycle in a unit run. In the top
+these budgets apply only to the chip ports, and a path between two units is
+timed through both.
 
 The reset ports and ``test_mode_i`` are false paths. We also turn off
 recovery and removal checks in the synthesis timing run. The reset nets are
@@ -110,6 +159,11 @@ unbuffered until placement, and their slew would otherwise hide the data
 paths. Clocks are ideal with no uncertainty, and ASAP7 has no wire-load
 model, so synthesis slack is optimistic. A unit that only just meets timing
 here will probably fail once it is placed.
+
+Results
+-------
+
+RESULTS
 
 Place and route
 ---------------
@@ -130,175 +184,11 @@ utilization starts near 40 % and leaves room for the buffers that timing
 repair adds. ``GDS_ALLOW_EMPTY`` matches the fakeram macros, which have no
 layout.
 
-Results
--------
-
-All figures below were measured on the RTL as committed when the run was
-made. Cell counts include the macros. Slack is at WC with ideal clocks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Make target
-     - Cells
-     - Area (µm²)
-     - Worst setup slack (ps)
-     - Reg-to-reg slack (ps)
-     - Failing endpoints
-   * - ``msl_corr_lane``
-     - ``make synth UNIT=msl_corr_lane``
-     - 51,738
-     - not recorded
-     - 397.1
-     - 892.1
-     - 0
-   * - ``msl_sched``
-     - ``make synth UNIT=msl_sched``
-     - 66,436
-     - 10,935
-     - 524.3
-     - 1069.6
-     - 0
-   * - ``msl_loop_engine``
-     - ``make synth UNIT=msl_loop_engine``
-     - 282,455
-     - not recorded
-     - 424.9
-     - 798.0
-     - 0
-   * - ``msl_meas``
-     - ``make synth UNIT=msl_meas``
-     - 7,363
-     - 2,564
-     - 890.7
-     - 1442.0
-     - 0
-   * - ``msl_data``
-     - ``make synth UNIT=msl_data``
-     - 25,614
-     - 5,229
-     - 1038.3
-     - 1126.6
-     - 0
-   * - ``msl_acq``
-     - ``make synth UNIT=msl_acq``
-     - 341,314
-     - 62,424
-     - 366.6
-     - 819.6
-     - 0
-   * - ``msl_sample_ring``
-     - ``make synth UNIT=msl_sample_ring``
-     - 1,522
-     - 13,612
-     - 752.7
-     - 1499.7
-     - 0
-   * - ``msl_fe_port``
-     - ``make synth UNIT=msl_fe_port``
-     - 9,115
-     - 1,296
-     - 1139.6 (core), 21845.0 (fe)
-     - 1641.4 (core), 29556.8 (fe)
-     - 0
-   * - ``msl_dma_writer``
-     - ``make synth UNIT=msl_dma_writer``
-     - 51,426
-     - 7,160
-     - 542.1
-     - 1169.6
-     - 0
-   * - ``msl_host``
-     - ``make synth UNIT=msl_host``
-     - 116,074
-     - 16,271
-     - 829.1
-     - 1380.6
-     - 0
-   * - ``msl_pwr``
-     - ``make synth UNIT=msl_pwr``
-     - 9,925
-     - not recorded
-     - 43.4
-     - 1002.7
-     - 0
-   * - ``msl_sched_prop``
-     - ``make synth UNIT=msl_sched_prop``
-     - 109,154
-     - 14,991
-     - 580.0
-     - 580.0
-     - 0
-   * - ``msl_top``
-     - ``make synth``
-     - 345,813
-     - 66,899
-     - 41.0 (core), 21845.0 (fe)
-     - 41.0 (core), 29432.8 (fe)
-     - 0
-
-The lane row is from the RTL after its stage-5 split (masks and products
-registered ahead of tree-shaped sums, code-generator step selected last). Its
-worst path now runs from the ``code_gen_cfg_i`` port to the code-memory
-address. Before that change the lane had 56.4 ps (53,187 cells), and the
-``msl_top`` row and the place-and-route figures below were measured on that
-earlier lane, before the loop filters, acquisition and data extraction were
-added, and the top has not been synthesized with them. Every unit meets
-450 MHz at synthesis. The top then contained the nine macros and the lane
-clock gate (``ICGx1_ASAP7_75t_R``), and its ten worst paths were all inside
-the lane.
-
-The ``msl_pwr`` row was measured before the last sequencer changes (the
-wake-request fixes, the front-end enable at ``Bon`` and the drain check before
-OFF). Its worst path is a deliberate combinational one from ``write_block_i``
-to ``ring_write_hold_o``, so that the first word of block ``Bon + 1`` is
-written, and at the top it joins the ring's own paths, which has not been
-timed. The ``msl_sched_prop`` row is for four quotient bits per divider stage
-(latency 18). Most of its area is the delay rings that carry the untouched
-context fields and its six multipliers, which is large for a unit that works
-only at a wake or a rate switch. ``msl_rate_switch`` has not been synthesized.
-
-The loop-engine row is from the closed-loop engine. Its pipeline registers were
-first written as unpacked arrays, which Yosys inferred as memories above the
-flow's 4,096-bit limit, so they are now packed arrays and synthesize as
-flops.
-
-The lane is the one to watch. Its worst path runs from the stage 4 word registers (``s4_q``, the chip offsets
-and ``s4_to_end_q``) through the tap epoch compare (``rel``), the before and
-after masks and the 16-term masked sum of wiped products into
-``s5_before_q``. It has about 40 cells of logic depth and only 56 ps to spare
-before any wire or clock skew is added. In the top the same stage is worst,
-from ``s4_q`` to ``s5_after_q`` (41 ps) and from a context field of
-``job_q``, which seeds ``acc_rel`` on the first word, to ``s5_before_q``.
-Splitting the mask compare from the masked sum, or summing the 16 products as
-two registered halves, would give the placed design its margin back.
-
-In the other units the worst paths start or end at ports, for example
-``start_i`` to ``start_ready_o`` in the loop engine, a combinational
-feed-through that uses two port budgets at the top.
-
-What has been run
-~~~~~~~~~~~~~~~~~
-
-The README should describe the implementation status in these terms. Each of
-the eight unit tops was synthesized on its own with ``syn/config.mk`` and
-``syn/constraint.sdc`` as committed (slang front end, ASAP7 RVT cells, WC
-timing at 450 MHz) and met timing with ideal clocks. The full top
-(``rtl/msl_top.f``) was synthesized flat the same way and also met timing,
-before the loop filters, acquisition and data extraction were added.
-Only the lane has been taken further, through CTS and global routing, and its
-detailed routing has not finished. None of these figures
-is sign-off timing, and nothing was run at the typical corner.
-
-Lane place and route
-~~~~~~~~~~~~~~~~~~~~
-
 ``make pnr UNIT=msl_corr_lane`` was run on the lane with its stage 5 split
-and with the minimum port delays of ``syn/constraint.sdc`` (10% of the period
-on core-clock ports). The figures below are from the ORFS stage logs under
-``build/syn/msl_corr_lane/orfs/logs``, at WC. Parasitics are estimated from
-placement before global routing and from the global routes after it.
+and with the minimum port delays of ``syn/constraint.sdc``. The figures below
+are from the ORFS stage logs under ``build/syn/msl_corr_lane/orfs/logs``, at
+WC. Parasitics are estimated from placement before global routing and from
+the global routes after it.
 
 =============================  ====================================================
 Stage                          Result
@@ -318,4 +208,5 @@ at the flops, a zero minimum delay asks for a hold buffer on nearly every
 input, which no neighbouring unit on the same clock tree would need.
 
 Detailed routing has not finished, so there is no DRC count and no routed
-slack at either corner yet.
+slack at either corner yet. ``make pnr`` takes the lane from its own
+``1_synth.odb`` and does not use the hierarchical flow.

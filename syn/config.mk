@@ -18,6 +18,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Units kept as black boxes when the glue of msl_top is synthesized
+ifneq ($(MSL_BLACKBOXES),)
+export SYNTH_BLACKBOXES = $(MSL_BLACKBOXES)
+endif
+
 # RAM macros
 FAKERAMS = fakeram7_2048x39 fakeram7_64x256 fakeram_256x64 fakeram_256x128
 export ADDITIONAL_LEFS = $(foreach m,$(FAKERAMS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)

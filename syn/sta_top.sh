@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+# Link the unit netlists under the glue netlist of msl_top, time it at WC and tabulate the units
+set -euo pipefail
+
+syn=$1
+orfs=$2
+shift 2
+units=("$@")
+root=$(cd "$(dirname "$0")/.." && pwd)
+top=msl_top
+dir=$syn/$top
+
+netlist_of() {
+  echo "$syn/$1/orfs/results/asap7/$1/base/1_2_yosys.v"
+}
+
+# Every netlist must exist
+netlists=("$(netlist_of $top)")
+for unit in "${units[@]}"; do
+  netlists+=("$(netlist_of "$unit")")
+done
+for netlist in "${netlists[@]}"; do
+  [[ -s "$netlist" ]] || { echo "sta_top.sh: no netlist at $netlist" >&2; exit 1; }
+done
+
+libs=$($orfs print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+[[ -n "$libs" ]] || { echo "sta_top.sh: could not read WC_LIB_FILES" >&2; exit 1; }
+
+export MSL_TOP=$top
+export MSL_LIBS=$libs
+export MSL_NETLISTS="${netlists[*]}"
+export MSL_SDC=$root/syn/constraint.sdc
+export MSL_TIMING_RPT=$dir/timing.rpt
+export MSL_PATHS_RPT=$dir/worst_paths.tsv
+log=$dir/sta.log
+table=$dir/units.tsv
+rm -f "$MSL_TIMING_RPT" "$MSL_PATHS_RPT" "$table"
+
+sta -no_splash -exit "$root/syn/sta_top.tcl" > "$log" 2>&1 || {
+  tail -20 "$log" >&2
+  echo "sta_top.sh: OpenSTA failed for $top" >&2
+  exit 1
+}
+
+# Link problems, an unread report or a missing unit fail the run
+fail() {
+  echo "sta_top.sh: $1" >&2
+  exit 1
+}
+if grep -E 'Creating black box|^Error|^ERROR' "$log" >&2; then
+  fail "link of $top is incomplete, see $log"
+fi
+grep -q '^SUMMARY' "$log" || fail "no timing summary in $log"
+grep -q 'slack' "$MSL_TIMING_RPT" || fail "no slack in $MSL_TIMING_RPT"
+grep -q '^CROSSING' "$log" || fail "no path between instances in $log"
+[[ -s "$MSL_PATHS_RPT" ]] || fail "no worst paths in $MSL_PATHS_RPT"
+for unit in "${units[@]}"; do
+  grep -q "^INSTANCE [^ ]* $unit " "$log" || fail "$unit is not instantiated in the linked $top"
+done
+
+# Yosys cell count and area of one run
+stat_of() {
+  local stat=$syn/$1/orfs/reports/asap7/$1/base/synth_stat.txt
+  [[ -s "$stat" ]] || fail "no synthesis statistics at $stat"
+  local cells area
+  cells=$(grep -m1 -E '^ +[0-9]+ +[0-9.eE+-]+ +cells$|Number of cells:' "$stat" | grep -oE '[0-9]+' | head -1)
+  area=$(grep -m1 -E 'Chip area for (top )?module' "$stat" | grep -oE '[0-9]+(\.[0-9]+)?$')
+  [[ -n "$cells" && -n "$area" ]] || fail "could not read cells and area from $stat"
+  echo "$cells $area"
+}
+
+# Stand-alone worst core-clock slack of one unit
+alone_of() {
+  local slack
+  slack=$(grep -m1 "^SUMMARY $1 clock core_clk" "$syn/$1/sta.log" | sed -n 's/.*worst setup slack \([-0-9.]*\) ps.*/\1/p')
+  [[ -n "$slack" ]] || fail "no stand-alone summary in $syn/$1/sta.log"
+  echo "$slack"
+}
+
+rows=("unit\tinstance\tcells\tarea_um2\tslack_alone_ps\tslack_in_top_ps\tslack_leaving_ps")
+while read -r _ instance module inside leaving; do
+  stat=$(stat_of "$module")
+  alone=$(alone_of "$module")
+  rows+=("$module\t$instance\t${stat% *}\t${stat#* }\t$alone\t$inside\t$leaving")
+done < <(grep '^INSTANCE' "$log")
+stat=$(stat_of $top)
+rows+=("glue\t$top\t${stat% *}\t${stat#* }\t-\t-\t-")
+printf "%b\n" "${rows[@]}" > "$table"
+
+column -t -s $'\t' "$table"
+grep '^SUMMARY' "$log" | sed 's/^SUMMARY //'
+grep '^CROSSING' "$log" | sed 's/^CROSSING /worst path between instances: /'

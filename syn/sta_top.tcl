@@ -1,0 +1,167 @@
+# Worst-corner timing of msl_top linked from the unit netlists and the glue netlist
+
+set top $::env(MSL_TOP)
+set report $::env(MSL_TIMING_RPT)
+
+foreach lib $::env(MSL_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(MSL_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $top
+read_sdc $::env(MSL_SDC)
+
+set sta_recovery_removal_checks_enabled 0
+
+# Unresolved instances
+# OpenSTA turns a missing module into an empty black box and only warns, so every instance of
+# the top must be either a library cell or a linked unit netlist.
+set units {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend units [list [get_full_name $cell] [get_property $cell ref_name]]
+  } elseif {[get_property $cell liberty_cell] eq ""} {
+    puts "ERROR black box [get_full_name $cell] of [get_property $cell ref_name]"
+    exit 1
+  }
+}
+if {[llength $units] == 0} {
+  puts "ERROR no unit instance in $top"
+  exit 1
+}
+
+# Leaf cells per instance
+set leaf_count 0
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical]} {
+    incr leaf_count
+  }
+}
+
+# Register pins by instance
+# Pins are grouped by the first level of their hierarchical name, and glue registers go to the
+# top itself.
+set clock_pins [dict create]
+set data_pins [dict create]
+foreach pin [all_registers -clock_pins] {
+  set name [get_full_name $pin]
+  set owner [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : $top}]
+  dict lappend clock_pins $owner $pin
+}
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  set owner [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : $top}]
+  dict lappend data_pins $owner $pin
+}
+
+proc worst_slack {args} {
+  set paths [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
+  set worst ""
+  foreach path_end $paths {
+    set slack [get_property $path_end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+proc slack_text {slack} {
+  return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
+}
+
+proc owner_of {name} {
+  global top
+  return [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : $top}]
+}
+
+# Whole design
+set out [open $report w]
+puts $out "Design $top linked from [llength $units] unit netlists and the glue, WC corner, $leaf_count cells"
+close $out
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 >> $report
+report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
+report_check_types -max_slew -max_capacitance -max_fanout -violators >> $report
+
+foreach clock [get_clocks *] {
+  set name [get_name $clock]
+  set worst [worst_slack -path_group $name]
+  if {$worst eq ""} {
+    puts "SUMMARY $top clock $name: no constrained path, cells $leaf_count"
+    continue
+  }
+  set failing [find_timing_paths -path_delay max -path_group $name \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001]
+  set internal [worst_slack -path_group $name \
+    -from [all_registers -clock $name -clock_pins] -to [all_registers -clock $name -data_pins]]
+  puts [format "SUMMARY %s clock %s: worst setup slack %.1f ps, failing endpoints %d, reg-to-reg %s ps, cells %d" \
+    $top $name $worst [llength $failing] [slack_text $internal] $leaf_count]
+}
+
+# Per instance
+# Inside counts paths that end in the instance, leaving counts paths that start in it and end
+# in another instance, the glue or an output port.
+set outputs [all_outputs]
+foreach unit $units {
+  lassign $unit instance module
+  set ends [expr {[dict exists $data_pins $instance] ? [dict get $data_pins $instance] : {}}]
+  set starts [expr {[dict exists $clock_pins $instance] ? [dict get $clock_pins $instance] : {}}]
+  set others $outputs
+  dict for {owner pins} $data_pins {
+    if {$owner ne $instance} {
+      lappend others {*}$pins
+    }
+  }
+  set inside [expr {[llength $ends] ? [worst_slack -to $ends] : ""}]
+  set leaving [expr {[llength $starts] ? [worst_slack -from $starts -to $others] : ""}]
+  puts "INSTANCE $instance $module [slack_text $inside] [slack_text $leaving]"
+}
+
+# Worst path between instances
+set crossing ""
+foreach path_end [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1 \
+  -sort_by_slack] {
+  set points [get_property $path_end points]
+  set start [get_full_name [get_property [lindex $points 0] pin]]
+  set end [get_full_name [get_property [lindex $points end] pin]]
+  if {[llength [get_ports -quiet $start]] || [llength [get_ports -quiet $end]]} {
+    continue
+  }
+  if {[owner_of $start] ne [owner_of $end]} {
+    set crossing $path_end
+    break
+  }
+}
+if {$crossing eq ""} {
+  puts "CROSSING none in the 2000 worst endpoints"
+} else {
+  set points [get_property $crossing points]
+  set start [get_property [lindex $points 0] pin]
+  set end [get_property [lindex $points end] pin]
+  puts [format "CROSSING %.1f %s %s" [get_property $crossing slack] [get_full_name $start] \
+    [get_full_name $end]]
+  set out [open $report a]
+  puts $out "\nWorst path between instances"
+  close $out
+  report_checks -path_delay max -from $start -to $end \
+    -fields {fanout cap slew} -digits 1 >> $report
+}
+
+# Worst paths with logic depth
+set deep [open $::env(MSL_PATHS_RPT) w]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -sort_by_slack] {
+  set points [get_property $path_end points]
+  set start [get_full_name [get_property [lindex $points 0] pin]]
+  set end [get_full_name [get_property [lindex $points end] pin]]
+  set depth [expr {[llength [get_ports -quiet $start]] > 0 ? 0 : -1}]
+  foreach point [lrange $points 1 end] {
+    if {[get_property [get_property $point pin] direction] == "output"} {
+      incr depth
+    }
+  }
+  puts $deep [format "%.1f\t%d\t%s\t%s" [get_property $path_end slack] $depth $start $end]
+}
+close $deep
+exit 0
