@@ -14,8 +14,26 @@ netlist_of() {
   echo "$syn/$1/orfs/results/asap7/$1/base/1_2_yosys.v"
 }
 
+# A unit run elaborates the unit with its defaults, so overrides in the top would be lost
+for unit in "${units[@]}"; do
+  if grep -qE "^\s*$unit\s*#" "$root/rtl/$top.sv"; then
+    echo "sta_top.sh: $unit has parameter overrides in $top, which its own run does not apply" >&2
+    exit 1
+  fi
+done
+
+# OpenSTA cannot read parameter values on an instance, and the glue netlist lists them on every
+# black box. They are the unit defaults (checked above), so they are dropped.
+glue=$(netlist_of $top)
+[[ -s "$glue" ]] || { echo "sta_top.sh: no netlist at $glue" >&2; exit 1; }
+perl -0pe 's/^(  \w+) #\(\n(?:    \.\w+\([^\n]*\),?\n)+  \) /$1 /mg' "$glue" > "$dir/glue.v"
+if grep -q '#(' "$dir/glue.v"; then
+  echo "sta_top.sh: parameter values left in $dir/glue.v" >&2
+  exit 1
+fi
+
 # Every netlist must exist
-netlists=("$(netlist_of $top)")
+netlists=("$dir/glue.v")
 for unit in "${units[@]}"; do
   netlists+=("$(netlist_of "$unit")")
 done

@@ -21,7 +21,7 @@ set units {}
 foreach cell [get_cells *] {
   if {[get_property $cell is_hierarchical]} {
     lappend units [list [get_full_name $cell] [get_property $cell ref_name]]
-  } elseif {[get_property $cell liberty_cell] eq ""} {
+  } elseif {[get_property $cell liberty_cell] in {"" NULL}} {
     puts "ERROR black box [get_full_name $cell] of [get_property $cell ref_name]"
     exit 1
   }
@@ -55,25 +55,27 @@ foreach pin [all_registers -data_pins] {
   dict lappend data_pins $owner $pin
 }
 
-proc worst_slack {args} {
-  set paths [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
+# A path end object lives only until the next search, so the worst one is read out at once as
+# its slack and its first and last pins.
+proc worst_path {args} {
   set worst ""
-  foreach path_end $paths {
+  foreach path_end [find_timing_paths -path_delay max -group_path_count 1 {*}$args] {
     set slack [get_property $path_end slack]
-    if {$worst eq "" || $slack < $worst} {
-      set worst $slack
+    if {$worst eq "" || $slack < [lindex $worst 0]} {
+      set points [get_property $path_end points]
+      set worst [list $slack [get_property [lindex $points 0] pin] \
+        [get_property [lindex $points end] pin]]
     }
   }
   return $worst
 }
 
-proc slack_text {slack} {
-  return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
+proc worst_slack {args} {
+  return [lindex [worst_path {*}$args] 0]
 }
 
-proc owner_of {name} {
-  global top
-  return [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : $top}]
+proc slack_text {slack} {
+  return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
 }
 
 # Whole design
@@ -100,53 +102,57 @@ foreach clock [get_clocks *] {
 }
 
 # Per instance
-# Inside counts paths that end in the instance, leaving counts paths that start in it and end
-# in another instance, the glue or an output port.
+# Inside counts paths that end in the instance, wherever they start. Leaving counts paths that
+# start in the instance and end in another instance, in the glue or at an output port.
 set outputs [all_outputs]
+set crossing ""
+proc keep_worse {path} {
+  global crossing
+  if {$path ne "" && ($crossing eq "" || [lindex $path 0] < [lindex $crossing 0])} {
+    set crossing $path
+  }
+}
+set unit_ends {}
 foreach unit $units {
   lassign $unit instance module
   set ends [expr {[dict exists $data_pins $instance] ? [dict get $data_pins $instance] : {}}]
   set starts [expr {[dict exists $clock_pins $instance] ? [dict get $clock_pins $instance] : {}}]
-  set others $outputs
+  lappend unit_ends {*}$ends
+  set others {}
   dict for {owner pins} $data_pins {
     if {$owner ne $instance} {
       lappend others {*}$pins
     }
   }
   set inside [expr {[llength $ends] ? [worst_slack -to $ends] : ""}]
-  set leaving [expr {[llength $starts] ? [worst_slack -from $starts -to $others] : ""}]
+  set leaving ""
+  if {[llength $starts]} {
+    set path [worst_path -from $starts -to $others]
+    keep_worse $path
+    set leaving [lindex $path 0]
+    set to_port [worst_slack -from $starts -to $outputs]
+    if {$to_port ne "" && ($leaving eq "" || $to_port < $leaving)} {
+      set leaving $to_port
+    }
+  }
   puts "INSTANCE $instance $module [slack_text $inside] [slack_text $leaving]"
 }
 
-# Worst path between instances
-set crossing ""
-foreach path_end [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1 \
-  -sort_by_slack] {
-  set points [get_property $path_end points]
-  set start [get_full_name [get_property [lindex $points 0] pin]]
-  set end [get_full_name [get_property [lindex $points end] pin]]
-  if {[llength [get_ports -quiet $start]] || [llength [get_ports -quiet $end]]} {
-    continue
-  }
-  if {[owner_of $start] ne [owner_of $end]} {
-    set crossing $path_end
-    break
-  }
+# Glue registers into the units close the set of paths between instances
+if {[dict exists $clock_pins $top] && [llength $unit_ends]} {
+  keep_worse [worst_path -from [dict get $clock_pins $top] -to $unit_ends]
 }
+
 if {$crossing eq ""} {
-  puts "CROSSING none in the 2000 worst endpoints"
-} else {
-  set points [get_property $crossing points]
-  set start [get_property [lindex $points 0] pin]
-  set end [get_property [lindex $points end] pin]
-  puts [format "CROSSING %.1f %s %s" [get_property $crossing slack] [get_full_name $start] \
-    [get_full_name $end]]
-  set out [open $report a]
-  puts $out "\nWorst path between instances"
-  close $out
-  report_checks -path_delay max -from $start -to $end \
-    -fields {fanout cap slew} -digits 1 >> $report
+  puts "ERROR no timed path between instances"
+  exit 1
 }
+lassign $crossing slack start end
+puts [format "CROSSING %.1f %s %s" $slack [get_full_name $start] [get_full_name $end]]
+set out [open $report a]
+puts $out "\nWorst path between instances"
+close $out
+report_checks -path_delay max -through $start -to $end -fields {fanout cap slew} -digits 1 >> $report
 
 # Worst paths with logic depth
 set deep [open $::env(MSL_PATHS_RPT) w]
