@@ -10,7 +10,9 @@ foreach netlist $::env(MSL_NETLISTS) {
   read_verilog $netlist
 }
 link_design $top
-read_sdc $::env(MSL_SDC)
+foreach sdc $::env(MSL_SDC) {
+  read_sdc $sdc
+}
 
 set sta_recovery_removal_checks_enabled 0
 
@@ -103,8 +105,8 @@ foreach clock [get_clocks *] {
 
 # Per instance
 # Inside counts paths that end in the instance, wherever they start. Leaving counts paths that
-# start in the instance and end in another instance, in the glue or at an output port.
-set outputs [all_outputs]
+# start in the instance and leave it through one of its output pins, towards another instance,
+# the glue or an output port. Selecting them by the hierarchical pins keeps the searches small.
 set crossing ""
 proc keep_worse {path} {
   global crossing
@@ -112,35 +114,27 @@ proc keep_worse {path} {
     set crossing $path
   }
 }
-set unit_ends {}
+set unit_inputs {}
 foreach unit $units {
   lassign $unit instance module
+  set cell [get_cells $instance]
   set ends [expr {[dict exists $data_pins $instance] ? [dict get $data_pins $instance] : {}}]
   set starts [expr {[dict exists $clock_pins $instance] ? [dict get $clock_pins $instance] : {}}]
-  lappend unit_ends {*}$ends
-  set others {}
-  dict for {owner pins} $data_pins {
-    if {$owner ne $instance} {
-      lappend others {*}$pins
-    }
-  }
+  set outputs [get_pins -of_objects $cell -filter "direction == output"]
+  lappend unit_inputs {*}[get_pins -of_objects $cell -filter "direction == input"]
   set inside [expr {[llength $ends] ? [worst_slack -to $ends] : ""}]
   set leaving ""
-  if {[llength $starts]} {
-    set path [worst_path -from $starts -to $others]
+  if {[llength $starts] && [llength $outputs]} {
+    set path [worst_path -from $starts -through $outputs]
     keep_worse $path
     set leaving [lindex $path 0]
-    set to_port [worst_slack -from $starts -to $outputs]
-    if {$to_port ne "" && ($leaving eq "" || $to_port < $leaving)} {
-      set leaving $to_port
-    }
   }
   puts "INSTANCE $instance $module [slack_text $inside] [slack_text $leaving]"
 }
 
 # Glue registers into the units close the set of paths between instances
-if {[dict exists $clock_pins $top] && [llength $unit_ends]} {
-  keep_worse [worst_path -from [dict get $clock_pins $top] -to $unit_ends]
+if {[dict exists $clock_pins $top] && [llength $unit_inputs]} {
+  keep_worse [worst_path -from [dict get $clock_pins $top] -through $unit_inputs]
 }
 
 if {$crossing eq ""} {
