@@ -31,9 +31,10 @@ Everything else in ``msl_top`` stays in the glue: the reset synchronizer, the
 clock gates, ``msl_fe_stats``, ``msl_stream_monitor``, ``msl_acq_cm_arb`` and
 ``msl_meas_wake``. No unit in ``msl_top`` is instantiated with parameters
 other than its defaults, so each unit run elaborates the unit as its own top.
-A unit that is added to ``msl_top`` with parameter overrides needs them in
-``VERILOG_TOP_PARAMS`` for its run, and a new unit must be added to
-``SYN_UNITS`` or it is flattened into the glue.
+The target fails if ``msl_top`` overrides a parameter of a unit, because the
+unit run would not apply it. Such a unit needs the values in
+``VERILOG_TOP_PARAMS`` for its run and its own netlist name. A new unit must
+be added to ``SYN_UNITS`` or it is flattened into the glue.
 
 ``make synth UNIT=<top module>`` runs one unit alone and prints one line per
 clock, for example::
@@ -81,7 +82,9 @@ ORFS rebuilds a netlist only when one of its sources, libraries or the clock
 period changes, so a second ``make synth`` after an RTL change in one unit
 repeats that unit and the timing runs only. Note that every unit reads
 ``rtl/msl_pkg.sv`` and ``rtl/common.f``, so a change there repeats all of
-them.
+them. ORFS also takes the clock period from ``syn/constraint.sdc`` and
+rebuilds every netlist when that file is newer, so constraints that only the
+top needs go into ``syn/constraint_top.sdc``, which only OpenSTA reads.
 
 Flow setup
 ----------
@@ -97,7 +100,10 @@ which ``syn/config.mk`` hands to ORFS as ``SYNTH_BLACKBOXES``. The slang front
 end then keeps only the port lists of those modules.
 
 Each unit netlist is flat and holds one module named after the unit, and the
-glue netlist holds ``msl_top`` with one instance per unit. Packed-struct ports
+glue netlist holds ``msl_top`` with one instance per unit. Yosys writes the
+default parameter values on every black-box instance, which the OpenSTA
+Verilog reader rejects, so ``syn/sta_top.sh`` links a copy
+(``build/syn/msl_top/glue.v``) with those values removed. Packed-struct ports
 become plain vectors of the same width on both sides, so the netlists link by
 port name. ``syn/sta_top.sh`` and ``syn/sta_top.tcl`` do the linking and the
 reports.
@@ -153,7 +159,11 @@ example a grant) therefore has 40 % of the cycle in a unit run. In the top
 these budgets apply only to the chip ports, and a path between two units is
 timed through both.
 
-The reset ports and ``test_mode_i`` are false paths. We also turn off
+The reset ports and ``test_mode_i`` are false paths. In the top the core
+reset reaches the units from the synchronizer as the net ``core_rst_n``, so
+``syn/constraint_top.sdc`` cuts every path through that net as well. Part of
+it is data, because ``msl_pwr`` holds every clock enable open during reset,
+and those paths have to be timed once the reset tree exists. We also turn off
 recovery and removal checks in the synthesis timing run. The reset nets are
 unbuffered until placement, and their slew would otherwise hide the data
 paths. Clocks are ideal with no uncertainty, and ASAP7 has no wire-load
@@ -163,7 +173,153 @@ here will probably fail once it is placed.
 Results
 -------
 
-RESULTS
+All figures below come from one run of ``make synth`` on the RTL as committed
+with this page. Cell counts are Yosys counts and include the macros. Area is
+the Yosys cell area in µm², macros included. Slack is core-clock setup slack
+at WC with ideal clocks. The run time is the wall time of the unit's Yosys
+step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Slack alone (ps)
+     - Slack in the top, ending in the unit (ps)
+     - Slack in the top, leaving the unit (ps)
+     - Synthesis (min)
+   * - ``msl_acq``
+     - 342,678
+     - 62,103
+     - 234.2
+     - 634.4
+     - 932.1
+     - 73
+   * - ``msl_loop_engine``
+     - 306,863
+     - 49,523
+     - 364.2
+     - 663.2
+     - 302.2
+     - 47
+   * - ``msl_sched``
+     - 212,239
+     - 29,911
+     - -484.9
+     - 302.2
+     - 455.4
+     - 58
+   * - ``msl_host``
+     - 133,961
+     - 19,189
+     - 792.4
+     - 309.1
+     - 933.5
+     - 26
+   * - ``msl_dma_writer``
+     - 75,789
+     - 10,594
+     - 495.0
+     - 802.4
+     - 907.8
+     - 4
+   * - ``msl_corr_lane``
+     - 51,656
+     - 7,636
+     - 459.8
+     - 921.3
+     - 676.6
+     - 10
+   * - ``msl_data``
+     - 32,997
+     - 6,385
+     - 584.1
+     - 1127.0
+     - 852.7
+     - 5
+   * - ``msl_meas``
+     - 19,483
+     - 4,225
+     - 409.1
+     - 864.1
+     - 827.7
+     - 4
+   * - ``msl_rate_switch``
+     - 11,024
+     - 1,508
+     - 675.0
+     - 893.7
+     - 500.7
+     - 4
+   * - ``msl_pwr``
+     - 10,134
+     - 1,480
+     - 319.7
+     - 106.8
+     - 309.1
+     - 2
+   * - ``msl_fe_port``
+     - 9,416
+     - 1,341
+     - 1139.7 (core), 21573.3 (fe)
+     - 1641.4
+     - 937.7
+     - 1
+   * - ``msl_sample_ring``
+     - 1,700
+     - 13,637
+     - 740.6
+     - 914.1
+     - 420.1
+     - 0.5
+   * - glue of ``msl_top``
+     - 3,735 (12 of them the unit instances)
+     - 546
+     - not timed alone
+     - see below
+     - see below
+     - 1
+   * - ``msl_top`` linked
+     - 1,211,663
+     - 208,078
+     - 106.8 (core), 21573.3 (fe)
+     - 106.8
+     - 302.2 (worst path between instances)
+     - 9.5 for the unit timing runs and the linked top
+
+The linked top meets 450 MHz with no failing endpoint. Its worst path is
+inside ``msl_pwr``, from the ``force_clocks`` configuration bit
+(``u_regs.cfg_o[82]``) through the clock-enable logic into the clock-on
+counters (``u_regs.count_lo_q``), 15 cells with 106.8 ps to spare. The same
+path has about 1,000 ps in the unit run. In the top, the gate that merges
+``force_clocks`` with the reset also sees the slew of the unbuffered
+``core_rst_n`` net, and OpenSTA carries that slew down the path, so the top
+figure is pessimistic until the reset tree is built.
+
+The worst path between two instances runs from ``u_loop_engine``
+(``loop_update_q``) into the scheduler's issue stage
+(``u_sched/u_issue.read_chan_o``), 45 cells with 302.2 ps. The next ones
+leave ``msl_pwr`` for the host register bank (309.1 ps) and the ring for
+the lane and the acquisition engine (420.1 ps).
+
+``msl_sched`` fails its own run with eight endpoints, all fed from the
+``pwr_i`` port. The worst are ``pwr_i`` to ``asleep_o`` (-484.9 ps, a
+combinational path through the per-channel off-block compare) and ``pwr_i``
+to ``prop_done_o`` (-308.6 ps). The unit run gives each side of such a path
+30 % of the cycle. In the top the same paths start at ``msl_pwr`` registers
+and meet timing, so the top is closed, but the scheduler only meets its own
+budget once ``asleep_o`` is registered.
+
+``msl_acq``, ``msl_loop_engine`` and ``msl_sched`` dominate the run time.
+With every netlist up to date, ``make synth`` takes about ten minutes for the
+unit timing runs and the linked top. The syntheses above ran three at a time
+on a shared machine with a load of 20 to 35, so each took about three times
+its CPU time. The flat synthesis of the whole top did not finish in ABC
+within three hours, which is why the top is now built this way.
+
+No place and route was run on the top and nothing was run at the typical
+corner, so none of these figures is sign-off timing.
 
 Place and route
 ---------------
