@@ -173,8 +173,8 @@ here will probably fail once it is placed.
 Results
 -------
 
-All figures below come from one run of ``make synth`` on the RTL as committed
-with this page. Cell counts are Yosys counts and include the macros. Area is
+The netlists below were built from the RTL as committed with this page, and
+the timing figures come from one ``make synth`` over those netlists. Cell counts are Yosys counts and include the macros. Area is
 the Yosys cell area in µm², macros included. Slack is core-clock setup slack
 at WC with ideal clocks. The run time is the wall time of the unit's Yosys
 step.
