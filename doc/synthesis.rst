@@ -1,50 +1,90 @@
 Synthesis and timing
 ====================
 
-We synthesize every unit on its own with OpenROAD-flow-scripts (ORFS) on the
-ASAP7 PDK and time the netlist with OpenSTA at the slow corner. The same
-configuration takes one unit (the correlator lane) through placement and
-routing. All ASAP7 figures are in picoseconds and square micrometres.
+We synthesize the design hierarchically with OpenROAD-flow-scripts (ORFS) on
+the ASAP7 PDK. Every unit instantiated in ``msl_top`` gets its own ORFS
+synthesis run, the glue of ``msl_top`` is synthesized with those units as
+black boxes, and OpenSTA links the unit netlists under the glue netlist and
+times the whole design at the slow corner. Paths that cross unit boundaries
+are timed exactly as they are in the chip, without the port budgets a unit
+run has to assume. The same configuration takes one unit (the correlator
+lane) through placement and routing. All ASAP7 figures are in picoseconds and
+square micrometres.
 
 Running it
 ----------
 
-``make synth UNIT=<top module>`` runs the ORFS synthesis step for that top and
-then OpenSTA on the netlist. Without ``UNIT`` it builds ``msl_top``. It prints
-one line per clock, for example::
+``make synth`` builds the whole top. It runs the unit syntheses and the glue
+``SYN_JOBS`` at a time (default 3), each ORFS run with ``SYN_CORES`` threads
+(default 2) under ``nice``. After every unit run it times that unit alone,
+and when all runs are done it links and times the top. The unit list is
+``SYN_UNITS`` in the Makefile:
+
+=====================  =====================  =====================
+``msl_acq``            ``msl_loop_engine``    ``msl_host``
+``msl_sched``          ``msl_corr_lane``      ``msl_dma_writer``
+``msl_data``           ``msl_pwr``            ``msl_fe_port``
+``msl_meas``           ``msl_rate_switch``    ``msl_sample_ring``
+=====================  =====================  =====================
+
+Everything else in ``msl_top`` stays in the glue: the reset synchronizer, the
+clock gates, ``msl_fe_stats``, ``msl_stream_monitor``, ``msl_acq_cm_arb`` and
+``msl_meas_wake``. No unit in ``msl_top`` is instantiated with parameters
+other than its defaults, so each unit run elaborates the unit as its own top.
+The target fails if ``msl_top`` overrides a parameter of a unit, because the
+unit run would not apply it. Such a unit needs the values in
+``VERILOG_TOP_PARAMS`` for its run and its own netlist name. A new unit must
+be added to ``SYN_UNITS`` or it is flattened into the glue.
+
+``make synth UNIT=<top module>`` runs one unit alone and prints one line per
+clock, for example::
 
    msl_sched clock core_clk: worst setup slack 524.3 ps, failing endpoints 0, reg-to-reg 1069.6 ps, cells 66436
 
-The first slack covers every path including the ports. The reg-to-reg figure
-leaves the port budgets out, because those are estimates until the top is
-closed. The target fails if synthesis fails or if no timing report can be
-read. Negative slack is printed but does not fail it.
+The first slack covers every path including the ports, with the port budgets
+of ``syn/constraint.sdc``. The reg-to-reg figure leaves them out.
 
-``make pnr UNIT=msl_corr_lane`` runs the full ORFS flow to detailed route and
-then prints whether the design routed, the DRC count, and WNS, TNS and the
-number of failing endpoints for setup and hold at both corners. Parasitics
-come from RC extraction of the routed wires.
+For the top, the target prints a table with one row per unit, the per-clock
+summary of the linked design and its worst path between two instances. The
+target fails on a failed synthesis run, a missing netlist or synthesis
+report, a link error, an instance that is left as a black box after linking
+(OpenSTA only warns about these), a unit of ``SYN_UNITS`` that is missing
+from the linked top, or a timing report that cannot be read. Negative slack
+is printed but does not fail it.
 
-Everything is written under ``build/syn/<unit>/``:
+Everything is written under ``build/syn/<unit>/``, and the top's files are
+in ``build/syn/msl_top/``:
 
 ==========================  ==================================================
 File                        Contents
 ==========================  ==================================================
 ``timing.rpt``              five worst setup paths per clock, three worst
-                            hold paths, slew and capacitance violators
-``worst_paths.tsv``         ten worst endpoints: slack, logic depth (cells),
-                            start point, end point
+                            hold paths, slew and capacitance violators, and
+                            for the top the worst path between instances
+``worst_paths.tsv``         worst endpoints (ten for a unit, twenty for the
+                            top): slack, logic depth (cells), start point,
+                            end point
+``units.tsv``               top only: cells, area and slack of every unit
 ``sta.log``                 OpenSTA log with the summary lines
 ``orfs_synth.log``          ORFS make output, the Yosys logs are under
                             ``orfs/logs/asap7/<unit>/base``
-``orfs/results/...``        netlist ``1_2_yosys.v`` and the ORFS databases
+``orfs/results/...``        netlist ``1_2_yosys.v``
+``orfs/reports/...``        Yosys cell statistics ``synth_stat.txt``
 ``pnr_report.log``          the routed-design summary of ``make pnr``
 ==========================  ==================================================
 
-Most of the synthesis time is spent in ABC. On a shared eight-core machine a
-unit took from under a minute (``msl_sample_ring``) to about eleven minutes
-(``msl_host``, 116,000 cells), and the top took about 24 minutes. The place-and-route steps use two threads,
-which ``SYN_CORES`` can change.
+In ``units.tsv`` the slack alone is the unit's own run with port budgets. In
+the top, inside is the worst path that ends in the instance, wherever it
+starts, and leaving is the worst path that starts in the instance and ends in
+another instance, in the glue or at an output port.
+
+ORFS rebuilds a netlist only when one of its sources, libraries or the clock
+period changes, so a second ``make synth`` after an RTL change in one unit
+repeats that unit and the timing runs only. Note that every unit reads
+``rtl/msl_pkg.sv`` and ``rtl/common.f``, so a change there repeats all of
+them. ORFS also takes the clock period from ``syn/constraint.sdc`` and
+rebuilds every netlist when that file is newer, so constraints that only the
+top needs go into ``syn/constraint_top.sdc``, which only OpenSTA reads.
 
 Flow setup
 ----------
@@ -52,9 +92,21 @@ Flow setup
 The configuration is ``syn/config.mk``. It selects the slang front end. With
 ``SYNTH_ARGS = -noabc`` the generic Yosys script skips ABC, and ORFS maps the
 netlist with its own ABC pass at the end. ``ADDER_MAP_FILE`` is empty, so
-adders are mapped by ABC as ordinary logic. The sources for a unit come from ``syn/files.sh``,
-which expands the unit's file list after ``rtl/msl_pkg.sv`` and
-``rtl/common.f``. A new top needs one line in its ``case`` table.
+adders are mapped by ABC as ordinary logic. The sources for a unit come from
+``syn/files.sh``, which expands the unit's file list after
+``rtl/msl_pkg.sv`` and ``rtl/common.f``. A new top needs one line in its
+``case`` table. The glue run passes the unit list as ``MSL_BLACKBOXES``,
+which ``syn/config.mk`` hands to ORFS as ``SYNTH_BLACKBOXES``. The slang front
+end then keeps only the port lists of those modules.
+
+Each unit netlist is flat and holds one module named after the unit, and the
+glue netlist holds ``msl_top`` with one instance per unit. Yosys writes the
+default parameter values on every black-box instance, which the OpenSTA
+Verilog reader rejects, so ``syn/sta_top.sh`` links a copy
+(``build/syn/msl_top/glue.v``) with those values removed. Packed-struct ports
+become plain vectors of the same width on both sides, so the netlists link by
+port name. ``syn/sta_top.sh`` and ``syn/sta_top.tcl`` do the linking and the
+reports.
 
 ``MSL_ASAP7`` and ``SYNTHESIS`` are passed in ``VERILOG_DEFINES``. With
 ``MSL_ASAP7`` the RAM wrapper tiles the fakeram macros and the clock-gate
@@ -79,8 +131,8 @@ Two corners are defined for place and route: WC (slow, the default for
 optimization) and BC (fast, for hold). Each corner reads the standard-cell
 NLDM libraries plus the macro libraries. ``make synth`` times at WC only.
 
-Note that Yosys ABC can hang when ``TMPDIR`` is a long path, so both targets
-run ORFS with ``TMPDIR=/tmp``.
+Note that Yosys ABC can hang when ``TMPDIR`` is a long path, so every ORFS run
+has ``TMPDIR=/tmp``.
 
 Constraints
 -----------
@@ -101,17 +153,175 @@ crossing is the sample FIFO with its synchronizers, so no path between the
 domains is timed.
 
 Every input and output gets its own ``-max`` and ``-min`` delay. The maximum
-is 30 % of the period of the clock that owns the port and the minimum is zero.
-Ports whose names start with ``fe_`` belong to ``fe_clk`` when that clock
-exists, all others to ``core_clk``. A combinational path straight from an
-input to an output (for example a grant) therefore has 40 % of the cycle.
+is 30 % of the period of the clock that owns the port and the minimum is 10 %
+of it on core-clock ports and zero on sample-clock ports. Ports whose names
+start with ``fe_`` belong to ``fe_clk`` when that clock exists, all others to
+``core_clk``. A combinational path straight from an input to an output (for
+example a grant) therefore has 40 % of the cycle in a unit run. In the top
+these budgets apply only to the chip ports, and a path between two units is
+timed through both.
 
-The reset ports and ``test_mode_i`` are false paths. We also turn off
+The reset ports and ``test_mode_i`` are false paths. In the top the core
+reset reaches the units from the synchronizer as the net ``core_rst_n``, so
+``syn/constraint_top.sdc`` cuts every path through that net as well. Part of
+it is data, because ``msl_pwr`` holds every clock enable open during reset,
+and those paths have to be timed once the reset tree exists. We also turn off
 recovery and removal checks in the synthesis timing run. The reset nets are
 unbuffered until placement, and their slew would otherwise hide the data
 paths. Clocks are ideal with no uncertainty, and ASAP7 has no wire-load
 model, so synthesis slack is optimistic. A unit that only just meets timing
 here will probably fail once it is placed.
+
+Results
+-------
+
+The netlists below were built from the RTL as committed with this page, and
+the timing figures come from one ``make synth`` over those netlists. Cell counts are Yosys counts and include the macros. Area is
+the Yosys cell area in µm², macros included. Slack is core-clock setup slack
+at WC with ideal clocks. The run time is the wall time of the unit's Yosys
+step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Slack alone (ps)
+     - Slack in the top, ending in the unit (ps)
+     - Slack in the top, leaving the unit (ps)
+     - Synthesis (min)
+   * - ``msl_acq``
+     - 342,678
+     - 62,103
+     - 234.2
+     - 634.4
+     - 932.1
+     - 73
+   * - ``msl_loop_engine``
+     - 306,863
+     - 49,523
+     - 364.2
+     - 663.2
+     - 302.2
+     - 47
+   * - ``msl_sched``
+     - 212,239
+     - 29,911
+     - -484.9
+     - 302.2
+     - 455.4
+     - 58
+   * - ``msl_host``
+     - 133,961
+     - 19,189
+     - 792.4
+     - 309.1
+     - 933.5
+     - 26
+   * - ``msl_dma_writer``
+     - 75,789
+     - 10,594
+     - 495.0
+     - 802.4
+     - 907.8
+     - 4
+   * - ``msl_corr_lane``
+     - 51,656
+     - 7,636
+     - 459.8
+     - 921.3
+     - 676.6
+     - 10
+   * - ``msl_data``
+     - 32,997
+     - 6,385
+     - 584.1
+     - 1127.0
+     - 852.7
+     - 5
+   * - ``msl_meas``
+     - 19,483
+     - 4,225
+     - 409.1
+     - 864.1
+     - 827.7
+     - 4
+   * - ``msl_rate_switch``
+     - 11,024
+     - 1,508
+     - 675.0
+     - 893.7
+     - 500.7
+     - 4
+   * - ``msl_pwr``
+     - 10,134
+     - 1,480
+     - 319.7
+     - 106.8
+     - 309.1
+     - 2
+   * - ``msl_fe_port``
+     - 9,416
+     - 1,341
+     - 1139.7 (core), 21573.3 (fe)
+     - 1641.4
+     - 937.7
+     - 1
+   * - ``msl_sample_ring``
+     - 1,700
+     - 13,637
+     - 740.6
+     - 914.1
+     - 420.1
+     - 0.5
+   * - glue of ``msl_top``
+     - 3,735 (12 of them the unit instances)
+     - 546
+     - not timed alone
+     - see below
+     - see below
+     - 1
+   * - ``msl_top`` linked
+     - 1,211,663
+     - 208,078
+     - 106.8 (core), 21573.3 (fe)
+     - 106.8
+     - 302.2 (worst path between instances)
+     - 9.5 for the unit timing runs and the linked top
+
+The linked top meets 450 MHz with no failing endpoint. Its worst path is
+inside ``msl_pwr``, from the ``force_clocks`` configuration bit
+(``u_regs.cfg_o[82]``) through the clock-enable logic into the clock-on
+counters (``u_regs.count_lo_q``), 15 cells with 106.8 ps to spare. The same
+path has about 1,000 ps in the unit run. In the top, the gate that merges
+``force_clocks`` with the reset also sees the slew of the unbuffered
+``core_rst_n`` net, and OpenSTA carries that slew down the path, so the top
+figure is pessimistic until the reset tree is built.
+
+The worst path between two instances runs from ``u_loop_engine``
+(``loop_update_q``) into the scheduler's issue stage
+(``u_sched/u_issue.read_chan_o``), 45 cells with 302.2 ps. The next ones
+leave ``msl_pwr`` for the host register bank (309.1 ps) and the ring for
+the lane and the acquisition engine (420.1 ps).
+
+``msl_sched`` fails its own run with eight endpoints, all fed from the
+``pwr_i`` port. The worst are ``pwr_i`` to ``asleep_o`` (-484.9 ps, a
+combinational path through the per-channel off-block compare) and ``pwr_i``
+to ``prop_done_o`` (-308.6 ps). The unit run gives each side of such a path
+30 % of the cycle. In the top the same paths start at ``msl_pwr`` registers
+and meet timing, so the top is closed, but the scheduler only meets its own
+budget once ``asleep_o`` is registered.
+
+``msl_acq``, ``msl_loop_engine`` and ``msl_sched`` dominate the run time.
+With every netlist up to date, ``make synth`` takes about ten minutes for the
+unit timing runs and the linked top. The syntheses above ran three at a time
+on a shared machine with a load of 20 to 35, so each took about three times
+its CPU time. The flat synthesis of the whole top did not finish in ABC
+within three hours, which is why the top is now built this way.
+
+No place and route was run on the top and nothing was run at the typical
+corner, so none of these figures is sign-off timing.
 
 Place and route
 ---------------
@@ -132,175 +342,11 @@ utilization starts near 40 % and leaves room for the buffers that timing
 repair adds. ``GDS_ALLOW_EMPTY`` matches the fakeram macros, which have no
 layout.
 
-Results
--------
-
-All figures below were measured on the RTL as committed when the run was
-made. Cell counts include the macros. Slack is at WC with ideal clocks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Make target
-     - Cells
-     - Area (µm²)
-     - Worst setup slack (ps)
-     - Reg-to-reg slack (ps)
-     - Failing endpoints
-   * - ``msl_corr_lane``
-     - ``make synth UNIT=msl_corr_lane``
-     - 51,738
-     - not recorded
-     - 397.1
-     - 892.1
-     - 0
-   * - ``msl_sched``
-     - ``make synth UNIT=msl_sched``
-     - 66,436
-     - 10,935
-     - 524.3
-     - 1069.6
-     - 0
-   * - ``msl_loop_engine``
-     - ``make synth UNIT=msl_loop_engine``
-     - 282,455
-     - not recorded
-     - 424.9
-     - 798.0
-     - 0
-   * - ``msl_meas``
-     - ``make synth UNIT=msl_meas``
-     - 7,363
-     - 2,564
-     - 890.7
-     - 1442.0
-     - 0
-   * - ``msl_data``
-     - ``make synth UNIT=msl_data``
-     - 25,614
-     - 5,229
-     - 1038.3
-     - 1126.6
-     - 0
-   * - ``msl_acq``
-     - ``make synth UNIT=msl_acq``
-     - 341,314
-     - 62,424
-     - 366.6
-     - 819.6
-     - 0
-   * - ``msl_sample_ring``
-     - ``make synth UNIT=msl_sample_ring``
-     - 1,522
-     - 13,612
-     - 752.7
-     - 1499.7
-     - 0
-   * - ``msl_fe_port``
-     - ``make synth UNIT=msl_fe_port``
-     - 9,115
-     - 1,296
-     - 1139.6 (core), 21845.0 (fe)
-     - 1641.4 (core), 29556.8 (fe)
-     - 0
-   * - ``msl_dma_writer``
-     - ``make synth UNIT=msl_dma_writer``
-     - 51,426
-     - 7,160
-     - 542.1
-     - 1169.6
-     - 0
-   * - ``msl_host``
-     - ``make synth UNIT=msl_host``
-     - 116,074
-     - 16,271
-     - 829.1
-     - 1380.6
-     - 0
-   * - ``msl_pwr``
-     - ``make synth UNIT=msl_pwr``
-     - 9,925
-     - not recorded
-     - 43.4
-     - 1002.7
-     - 0
-   * - ``msl_sched_prop``
-     - ``make synth UNIT=msl_sched_prop``
-     - 13,461
-     - 1,858.8
-     - 870.9
-     - 870.9
-     - 0
-   * - ``msl_top``
-     - ``make synth``
-     - 345,813
-     - 66,899
-     - 41.0 (core), 21845.0 (fe)
-     - 41.0 (core), 29432.8 (fe)
-     - 0
-
-The lane row is from the RTL after its stage-5 split (masks and products
-registered ahead of tree-shaped sums, code-generator step selected last). Its
-worst path now runs from the ``code_gen_cfg_i`` port to the code-memory
-address. Before that change the lane had 56.4 ps (53,187 cells), and the
-``msl_top`` row and the place-and-route figures below were measured on that
-earlier lane, before the loop filters, acquisition and data extraction were
-added, and the top has not been synthesized with them. Every unit meets
-450 MHz at synthesis. The top then contained the nine macros and the lane
-clock gate (``ICGx1_ASAP7_75t_R``), and its ten worst paths were all inside
-the lane.
-
-The ``msl_pwr`` row was measured before the last sequencer changes (the
-wake-request fixes, the front-end enable at ``Bon`` and the drain check before
-OFF). Its worst path is a deliberate combinational one from ``write_block_i``
-to ``ring_write_hold_o``, so that the first word of block ``Bon + 1`` is
-written, and at the top it joins the ring's own paths, which has not been
-timed. The ``msl_sched_prop`` row is the serial datapath with one multiplier
-and one quotient bit per cycle. The pipelined unit it replaced had 109,154
-cells (14,991 µm²), most of them delay rings and six multipliers.
-``msl_rate_switch`` has not been synthesized.
-
-The loop-engine row is from the closed-loop engine. Its pipeline registers were
-first written as unpacked arrays, which Yosys inferred as memories above the
-flow's 4,096-bit limit, so they are now packed arrays and synthesize as
-flops.
-
-The lane is the one to watch. Its worst path runs from the stage 4 word registers (``s4_q``, the chip offsets
-and ``s4_to_end_q``) through the tap epoch compare (``rel``), the before and
-after masks and the 16-term masked sum of wiped products into
-``s5_before_q``. It has about 40 cells of logic depth and only 56 ps to spare
-before any wire or clock skew is added. In the top the same stage is worst,
-from ``s4_q`` to ``s5_after_q`` (41 ps) and from a context field of
-``job_q``, which seeds ``acc_rel`` on the first word, to ``s5_before_q``.
-Splitting the mask compare from the masked sum, or summing the 16 products as
-two registered halves, would give the placed design its margin back.
-
-In the other units the worst paths start or end at ports, for example
-``start_i`` to ``start_ready_o`` in the loop engine, a combinational
-feed-through that uses two port budgets at the top.
-
-What has been run
-~~~~~~~~~~~~~~~~~
-
-The README should describe the implementation status in these terms. Each of
-the eight unit tops was synthesized on its own with ``syn/config.mk`` and
-``syn/constraint.sdc`` as committed (slang front end, ASAP7 RVT cells, WC
-timing at 450 MHz) and met timing with ideal clocks. The full top
-(``rtl/msl_top.f``) was synthesized flat the same way and also met timing,
-before the loop filters, acquisition and data extraction were added.
-Only the lane has been taken further, through CTS and global routing, and its
-detailed routing has not finished. None of these figures
-is sign-off timing, and nothing was run at the typical corner.
-
-Lane place and route
-~~~~~~~~~~~~~~~~~~~~
-
 ``make pnr UNIT=msl_corr_lane`` was run on the lane with its stage 5 split
-and with the minimum port delays of ``syn/constraint.sdc`` (10% of the period
-on core-clock ports). The figures below are from the ORFS stage logs under
-``build/syn/msl_corr_lane/orfs/logs``, at WC. Parasitics are estimated from
-placement before global routing and from the global routes after it.
+and with the minimum port delays of ``syn/constraint.sdc``. The figures below
+are from the ORFS stage logs under ``build/syn/msl_corr_lane/orfs/logs``, at
+WC. Parasitics are estimated from placement before global routing and from
+the global routes after it.
 
 =============================  ====================================================
 Stage                          Result
@@ -320,4 +366,5 @@ at the flops, a zero minimum delay asks for a hold buffer on nearly every
 input, which no neighbouring unit on the same clock tree would need.
 
 Detailed routing has not finished, so there is no DRC count and no routed
-slack at either corner yet.
+slack at either corner yet. ``make pnr`` takes the lane from its own
+``1_synth.odb`` and does not use the hierarchical flow.
