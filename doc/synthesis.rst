@@ -164,10 +164,10 @@ made. Cell counts include the macros. Slack is at WC with ideal clocks.
      - 0
    * - ``msl_loop_engine``
      - ``make synth UNIT=msl_loop_engine``
-     - 282,455
-     - not recorded
-     - 424.9
-     - 798.0
+     - 200,375
+     - 35,750
+     - 401.7
+     - 740.1
      - 0
    * - ``msl_meas``
      - ``make synth UNIT=msl_meas``
