@@ -142,7 +142,7 @@ write-back buffers, any eligible or overrun channel, a start inside the pick
 latency, propagation and rescale candidates, requests and answers, stop and
 refusal pulses, and a channel about to sleep, wake or become idle. After the
 last of these the request stays up for ``LingerCycles`` (8) cycles, which is
-more than the eligibility stage and the four tree stages need to drain.
+more than the eligibility stage and the three tree levels need to drain.
 
 With the request low, every flop would keep its value on a running clock, so
 the gate changes no cycle of the behaviour. The unit testbench runs the
