@@ -111,7 +111,7 @@ inline void AxiMemory::reset() {
 }
 
 inline void AxiMemory::check_address(Tb& tb) {
-  Vmsl_top* top = tb.top();
+  Vmsl_top* top = tb.pins();
   uint64_t address = top->m_axi_awaddr_o;
   std::string where = "AW " + hex(address, 10) + " id " + std::to_string(top->m_axi_awid_o) + ": ";
   if (top->m_axi_awlen_o != kBeats - 1) tb.error(where + "awlen " + std::to_string(top->m_axi_awlen_o));
@@ -127,7 +127,7 @@ inline void AxiMemory::check_address(Tb& tb) {
 }
 
 inline void AxiMemory::before_edge(Tb& tb) {
-  Vmsl_top* top = tb.top();
+  Vmsl_top* top = tb.pins();
   if (tb.core_in_reset()) {
     reset();
     return;
@@ -211,7 +211,7 @@ inline void AxiMemory::before_edge(Tb& tb) {
 }
 
 inline void AxiMemory::after_edge(Tb& tb) {
-  Vmsl_top* top = tb.top();
+  Vmsl_top* top = tb.pins();
   if (tb.core_in_reset()) {
     top->m_axi_awready_i = 0;
     top->m_axi_wready_i = 0;

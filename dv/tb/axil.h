@@ -133,7 +133,7 @@ inline uint64_t AxilDriver::read64_ok(uint32_t low_address) {
 }
 
 inline void AxilDriver::before_edge(Tb& tb) {
-  Vmsl_top* top = tb.top();
+  Vmsl_top* top = tb.pins();
 
   // A core reset abandons the access in flight
   if (tb.core_in_reset()) {
@@ -193,7 +193,7 @@ inline void AxilDriver::after_edge(Tb& tb) {
 }
 
 inline void AxilDriver::drive() {
-  Vmsl_top* top = tb_.top();
+  Vmsl_top* top = tb_.pins();
   bool write = access_.active && access_.write;
   bool read = access_.active && !access_.write;
   top->s_axil_awvalid_i = write && !access_.address_done;

@@ -77,11 +77,11 @@ class FeDriver : public Agent {
   const std::vector<msl::model::PinSample>& samples() const { return samples_; }
 
   void before_edge(Tb& tb) override {
-    bool valid = tb.top()->fe_valid_i;
+    bool valid = tb.pins()->fe_valid_i;
     if (valid) position_++;
 
     // Strobe in the cycle after the last old sample only
-    if (tb.top()->fe_rate_switch_o) {
+    if (tb.pins()->fe_rate_switch_o) {
       if (!switches_.empty()) switches_.back().strobe_edge = tb.fe_cycles();
       if (stage_ == kStrobe)
         switches_.back().strobes++;
@@ -112,7 +112,7 @@ class FeDriver : public Agent {
   int stray_strobes() const { return stray_strobes_; }
 
   void after_edge(Tb& tb) override {
-    Vmsl_top* top = tb.top();
+    Vmsl_top* top = tb.pins();
     bool valid = position_ < samples_.size() && position_ < limit_ && !tb.rng().chance(gap_probability_);
     if (stage_ == kStrobe) {
       RateSwitch& change = switches_.back();

@@ -10,7 +10,7 @@ class ResetMonitor : public Agent {
   explicit ResetMonitor(Tb& tb) { tb.add_core_agent(this); }
 
   void before_edge(Tb& tb) override {
-    Vmsl_top* top = tb.top();
+    Vmsl_top* top = tb.pins();
     bool in_reset = tb.core_in_reset();
 
     // Verilator models an asynchronous reset only at its edge, so a flop whose random initial

@@ -53,6 +53,7 @@ struct Clock {
   uint64_t rises = 0;
   uint64_t resume_ps = 0;  // held low after the next falling edge until this rising edge, then resume_period_ps
   uint64_t resume_period_ps = 0;
+  bool fall_pending = false;  // low on the pin, not yet evaluated
 };
 
 struct Options {
@@ -71,7 +72,13 @@ class Tb {
   Tb(VerilatedContext* context, const Options& options);
   ~Tb();
 
-  Vmsl_top* top() { return top_.get(); }
+  // Inputs driven after an edge are settled lazily, at the next edge or when someone looks at the pins
+  Vmsl_top* top() {
+    if (inputs_pending_ || core_.fall_pending || fe_.fall_pending) eval();
+    return top_.get();
+  }
+  // The agents' own view, with no settling: an agent reads outputs only before an edge of its own clock
+  Vmsl_top* pins() { return top_.get(); }
   Rng& rng() { return rng_; }
   const Options& options() const { return options_; }
   uint64_t now_ps() const { return now_ps_; }
@@ -135,6 +142,8 @@ class Tb {
   uint64_t watchdog_;
   int errors_ = 0;
   std::string first_error_;
+  bool inputs_pending_ = false;
+  bool trace_enabled_ = false;
   class VerilatedFstC* trace_ = nullptr;
 };
 
