@@ -95,6 +95,16 @@ at any phase, answers the DMA master from a memory model with random
 backpressure and injected SLVERR and DECERR, and reads the record rings as
 software would. Each record is compared field for field with the model.
 
+Every evaluation of the Verilated design copies all sampled values for the
+assertions, so the harness evaluates as few times as it can. It evaluates at
+every rising edge, and at a falling edge only when no other evaluation comes
+before the same clock rises again, because nothing in the design is clocked on
+a falling edge. Inputs that the agents drive after an edge are settled by the
+next evaluation. An agent reads only the outputs of its own clock domain, and
+test code that reads a pin through ``Tb::top()`` gets a settled design. A build
+with ``MSL_TB_TRACE`` evaluates every edge, so that the waveforms keep their
+times.
+
 .. list-table::
    :header-rows: 1
 
@@ -203,6 +213,12 @@ software would. Each record is compared field for field with the model.
      - each reset alone after bit sync with a data-extraction access in the
        first cycle after it, reset values, bit sync found again on the
        restarted channels
+   * - ``nav_duty``
+     - bit sync across duty-cycle gaps: two channels, one of them inverted,
+       reach bit sync over four on intervals and keep their bit edges through
+       four more off intervals of 54 to 105 epochs, some cut by a latch.
+       Measurement and navigation-bit records after each wake, ``PWR_STATUS``
+       and sleeping channels in OFF, on and off block counts
 
 Rate switch
 ~~~~~~~~~~~
@@ -272,6 +288,15 @@ case (bit edge, frame sync at the planned bit, the false candidate and its
 failure), and they compare the model with the synthesizer's bits, bit counts
 and TOW.
 
+The duty-cycle data tests (``nav_duty``, ``nav_duty_frame``) take their off
+intervals from the sequencer model, with a latch guard of 12,288 samples, and
+hand them to the channel model. The records after a wake jump in epoch number,
+so the comparison with the synthesizer places every record by its epoch number
+with the 16-bit wrap undone. Before simulating, these tests also require that
+no gap is a whole number of bits, that bit sync comes only after at least two
+gaps, and that BIT_EPOCH of every record with bit sync is the synthesizer's
+epoch within its bit.
+
 Long runs
 ---------
 
@@ -295,6 +320,20 @@ runs them from ``dv/tests_long.list``, outside CI.
      - a false preamble at the start of a data word, which passes the parity
        and fails the 300-bit confirmation, so that the true preamble after it
        is confirmed one subframe later
+   * - ``nav_duty_frame``
+     - bit sync across the gaps of a periodic duty cycle, frame sync in both
+       polarities after 7 s of continuous tracking from the first preamble,
+       then on intervals of 1,200 blocks and off intervals of 733 blocks
+       (about 183 ms) with frame sync held across three gaps. BIT_COUNT,
+       BIT_EPOCH and TOW after each wake against the model and the
+       synthesizer, about 9.2 s of signal. No gap holds a subframe boundary,
+       because that needs more than 12 s
+   * - ``nav_frame_short``
+     - use case 3 with the least signal the frame-sync rules allow: one
+       channel, bit sync after 0.18 s, the first preamble right after it and
+       frame sync 347 bits later, about 7.2 s of signal. Epoch, measurement
+       and navigation-bit records by DMA against the model, and a measurement
+       record with BIT_COUNT and TOW after frame sync
    * - ``uc4_power_long``
      - use case 4 with the reset on, off and wake times, about 130 ms of signal
    * - ``uc5_mixed_long``
@@ -572,10 +611,3 @@ units. Each must run against the model.
        true bit edge
    * - latch in off time, rescale racing a record
      - as in the design review rows R3, R4 and R8
-   * - bit sync and frame sync across a duty-cycle gap whose length is not a
-       multiple of 20 ms
-     - 4.092 MHz, bit sync found before the gap and frame sync after it, an off
-       time of 733 blocks; BIT_EPOCH, BIT_COUNT and TOW in the measurement
-       records after the wake and the navigation bits match the model. The
-       model side is in the self-test (gaps of 1,234, 25 and 5,999 epochs), the
-       top-level test waits for the duty-cycle sequencer

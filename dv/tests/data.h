@@ -72,6 +72,14 @@ struct DataPlan {
   double gap = 0.02;
   uint32_t irq_enable = 0;
   std::vector<uint64_t> pauses;  // CH_DATA is compared at these samples
+  std::vector<msl::model::SleepInterval> sleeps;  // off intervals the duty-cycle sequencer takes
+
+  // Host actions in the middle of a block, with the stream paused and drained like a pause
+  struct Action {
+    uint64_t sample = 0;
+    std::function<void(tb::Env&)> action;
+  };
+  std::vector<Action> actions;
 
   // Checks that the model run gives the planned case, before any simulation time is spent
   std::function<void(tb::Tb&, const DataOutcome&)> check_model;
@@ -176,6 +184,19 @@ inline ChannelTruth truth_of(const DataPlan& plan, size_t run) {
   return truth;
 }
 
+// Epoch numbers of a channel's records without the 16-bit wrap, so that records after a duty-cycle gap keep
+// their place against the synthesizer
+inline std::vector<int64_t> unwrapped_epochs(const msl::model::ChannelResult& channel) {
+  std::vector<int64_t> epochs;
+  int64_t epoch = 0;
+  for (size_t index = 0; index < channel.records.size(); index++) {
+    uint16_t number = channel.records[index].epoch;
+    epoch = index == 0 ? number : epoch + static_cast<uint16_t>(number - channel.records[index - 1].epoch);
+    epochs.push_back(epoch);
+  }
+  return epochs;
+}
+
 // The model against the synthesizer: bit-sync edge, navigation bits, and BIT_COUNT, TOW and INVERTED with
 // frame sync. A mismatch means the stimulus does not do what the test needs, or the model is wrong.
 inline void check_truth(tb::Tb& tb, const DataPlan& plan, DataOutcome& outcome) {
@@ -184,6 +205,7 @@ inline void check_truth(tb::Tb& tb, const DataPlan& plan, DataOutcome& outcome) 
     ChannelTruth& truth = outcome.truth[run];
     const msl::model::ChannelResult& channel = outcome.result.channels[run];
     const msl::model::DataRun& data = outcome.data[run];
+    const std::vector<int64_t> epochs = unwrapped_epochs(channel);
     for (const msl::model::BitSyncReport& report : data.reports)
       tb.check(static_cast<int>(report.edge_pos) == truth.edge, name + "bit sync edge " + std::to_string(report.edge_pos) +
                                                                     ", synthesized " + std::to_string(truth.edge));
@@ -191,7 +213,7 @@ inline void check_truth(tb::Tb& tb, const DataPlan& plan, DataOutcome& outcome) 
     size_t bits = 0;
     for (const msl::model::NavRecord& record : data.nav) {
       const uint16_t last = channel.records[record.record_index].epoch;
-      int64_t last_epoch = static_cast<int64_t>(record.record_index);  // records are contiguous in open loop
+      int64_t last_epoch = epochs[record.record_index];
       for (uint32_t bit = 0; bit < record.count; bit++) {
         uint16_t first = static_cast<uint16_t>(record.first_epoch + kBitEpochs * bit);
         int64_t epoch = last_epoch - static_cast<uint16_t>(last - first);
@@ -208,7 +230,7 @@ inline void check_truth(tb::Tb& tb, const DataPlan& plan, DataOutcome& outcome) 
     uint64_t candidate_sample = 0;
     for (size_t index = 0; index < data.steps.size(); index++) {
       const msl::model::DataStatus& status = data.steps[index].status;
-      int64_t epoch = static_cast<int64_t>(index);
+      int64_t epoch = epochs[index];
       if (data.steps[index].frame_sync_event) candidate_sample = truth.sample_of(epoch - 346 * kBitEpochs);
       if (!status.frame_sync) continue;
       bool slipped = false;
@@ -305,6 +327,7 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
   scenario.global.fe_cfg = MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK;
   scenario.global.fe_rate_k = msl::model::fe_rate_k_from_rate(plan.synth.sample_rate_hz);
   scenario.meas = plan.meas;
+  scenario.sleeps = plan.sleeps;
   for (const tb::ChannelSetup& setup : plan.channels) scenario.runs.push_back(env.channel_run(setup));
   outcome.result = msl::model::run(scenario, pins);
   for (const msl::model::ChannelResult& channel : outcome.result.channels)
@@ -387,17 +410,24 @@ inline DataOutcome run_data(tb::Env& env, DataPlan& plan) {
              channel_name(setup.channel) + " start refused: CH_STATUS " + tb::hex(status));
   }
 
-  // Stream, with CH_DATA compared at each pause
+  // Stream, with CH_DATA compared at each pause and the actions run at theirs
   env.fe.load(pins);
   env.fe.set_gap_probability(plan.gap);
-  std::vector<uint64_t> pauses = plan.pauses;
-  std::sort(pauses.begin(), pauses.end());
-  for (uint64_t pause : pauses) {
+  std::vector<std::pair<uint64_t, const DataPlan::Action*>> stops;
+  for (uint64_t pause : plan.pauses) stops.push_back({pause, nullptr});
+  for (const DataPlan::Action& action : plan.actions) stops.push_back({action.sample, &action});
+  std::stable_sort(stops.begin(), stops.end(),
+                   [](const auto& a, const auto& b) { return a.first / kSamplesPerBlock < b.first / kSamplesPerBlock; });
+  for (const auto& [pause, action] : stops) {
     uint64_t position = pause / kSamplesPerBlock * kSamplesPerBlock + kSamplesPerBlock / 2;
     if (position + 2 * kSamplesPerBlock > pins.size()) tb.fail("pause at sample " + std::to_string(position) + " is past the stimulus");
     env.fe.run_to(position);
     while (env.fe.taken() < position) env.run_polling(4000, readers);
     env.run_polling(30000, readers);
+    if (action) {
+      action->action(env);
+      continue;
+    }
     uint64_t limit = position / kSamplesPerBlock * kSamplesPerBlock;
     compare_view(env, plan, model_view(plan, outcome, limit), "at sample " + std::to_string(position));
   }
