@@ -11,7 +11,7 @@ class IrqProbe : public tb::Agent {
  public:
   explicit IrqProbe(tb::Tb& tb) { tb.add_core_agent(this); }
   void before_edge(tb::Tb& tb) override {
-    if (recording_) levels_[tb.core_cycles()] = tb.top()->irq_o;
+    if (recording_) levels_[tb.core_cycles()] = tb.pins()->irq_o;
   }
   void start() {
     levels_.clear();

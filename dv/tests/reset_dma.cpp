@@ -27,7 +27,7 @@ class BusHold : public tb::Agent {
   bool responses_waiting() const { return w_bursts >= b_accepted + 2; }
 
   void before_edge(tb::Tb& tb) override {
-    Vmsl_top* top = tb.top();
+    Vmsl_top* top = tb.pins();
     if (tb.core_in_reset()) {
       aw_accepted = w_bursts = b_accepted = 0;
       beat = 0;
@@ -46,7 +46,7 @@ class BusHold : public tb::Agent {
 
   // Runs after the memory model has driven its ready, so it can only take ready away
   void after_edge(tb::Tb& tb) override {
-    if (hold_w && beat >= beats_before_hold) tb.top()->m_axi_wready_i = 0;
+    if (hold_w && beat >= beats_before_hold) tb.pins()->m_axi_wready_i = 0;
   }
 };
 

@@ -19,7 +19,7 @@ class SampleTimes : public tb::Agent {
  public:
   explicit SampleTimes(tb::Tb& tb) { tb.add_fe_agent(this); }
   void before_edge(tb::Tb& tb) override {
-    if (recording && tb.top()->fe_valid_i) times.push_back(tb.now_ps());
+    if (recording && tb.pins()->fe_valid_i) times.push_back(tb.now_ps());
   }
   uint64_t taken_by(uint64_t time_ps) const {
     return static_cast<uint64_t>(std::upper_bound(times.begin(), times.end(), time_ps) - times.begin());
