@@ -96,14 +96,11 @@ backpressure and injected SLVERR and DECERR, and reads the record rings as
 software would. Each record is compared field for field with the model.
 
 Every evaluation of the Verilated design copies all sampled values for the
-assertions, so the harness evaluates as few times as it can. It evaluates at
-every rising edge, and at a falling edge only when no other evaluation comes
-before the same clock rises again, because nothing in the design is clocked on
-a falling edge. Inputs that the agents drive after an edge are settled by the
-next evaluation. An agent reads only the outputs of its own clock domain, and
-test code that reads a pin through ``Tb::top()`` gets a settled design. A build
-with ``MSL_TB_TRACE`` evaluates every edge, so that the waveforms keep their
-times.
+assertions, so the harness evaluates once per clock edge. The inputs that the
+agents drive after a rising edge are settled by the next evaluation, at the
+latest the falling edge of the same clock. An agent reads only the outputs of
+its own clock domain, and test code that reads a pin through ``Tb::top()`` gets
+a settled design.
 
 .. list-table::
    :header-rows: 1

@@ -26,10 +26,7 @@ if [[ -n "${MSL_TB_TRACE:-}" ]]; then
   trace=(--trace-fst -CFLAGS -DMSL_TB_TRACE)
 fi
 
-# MSL_TB_OPT sets the compiler optimization of the design and testbench code
-opt=(-MAKEFLAGS "OPT_FAST=${MSL_TB_OPT:--Os}")
-
-verilator --cc --exe --build -j "${MSL_TB_JOBS:-8}" --assert "${trace[@]}" "${opt[@]}" --x-assign unique --x-initial unique \
+verilator --cc --exe --build -j "${MSL_TB_JOBS:-8}" --assert "${trace[@]}" --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module msl_top -Mdir "$out" -o msl_tb \
   -I"$repo/rtl/include" -I"$repo/rtl" \

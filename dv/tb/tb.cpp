@@ -36,9 +36,6 @@ Tb::Tb(VerilatedContext* context, const Options& options)
   top_->m_axi_awready_i = 0;
   top_->m_axi_wready_i = 0;
   top_->m_axi_bvalid_i = 0;
-#ifdef MSL_TB_TRACE
-  trace_enabled_ = true;
-#endif
   set_periods(options.core_period_ps, options.fe_period_ps ? options.fe_period_ps : 8 * options.core_period_ps);
   eval();
 
@@ -95,8 +92,6 @@ void Tb::set_fe_reset(bool asserted) {
 
 void Tb::eval() {
   inputs_pending_ = false;
-  core_.fall_pending = false;
-  fe_.fall_pending = false;
   top_->eval();
 #ifdef MSL_TB_TRACE
   if (!trace_) {
@@ -150,9 +145,6 @@ void Tb::step() {
   bool fe_edge = fe_time == time;
   bool core_rise = core_edge && !core_.level;
   bool fe_rise = fe_edge && !fe_.level;
-
-  // A clock must be seen low before it can rise
-  if ((core_rise && core_.fall_pending) || (fe_rise && fe_.fall_pending)) eval();
   if (core_rise)
     for (Agent* agent : core_agents_) agent->before_edge(*this);
   if (fe_rise)
@@ -162,20 +154,11 @@ void Tb::step() {
   if (fe_edge) toggle(fe_, top_->fe_clk_i);
   if (core_rise) core_.rises++;
   if (fe_rise) fe_.rises++;
+  if (core_edge || fe_edge) eval();
 
-  // Every eval copies all sampled values for the assertions, so we evaluate as few as the design allows.
-  // Nothing is clocked on a falling edge, so a fall waits for the next eval, which at the latest is the one
-  // just before the same clock rises again. Traces evaluate every edge so that the waveforms keep their times.
-  if (core_rise || fe_rise || trace_enabled_) {
-    eval();
-  } else {
-    core_.fall_pending |= core_edge;
-    fe_.fall_pending |= fe_edge;
-  }
-
-  // The inputs driven here are settled by the next eval, which comes before the next rising edge of the same
-  // clock. An agent reads only the outputs of its own clock domain, which the other domain's inputs reach
-  // through synchronizers alone.
+  // Every eval copies all sampled values for the assertions, so the inputs driven here wait for the next one,
+  // at the latest the falling edge of the same clock. An agent reads only the outputs of its own clock domain,
+  // which the other domain's inputs reach through synchronizers alone.
   if (core_rise)
     for (Agent* agent : core_agents_) agent->after_edge(*this);
   if (fe_rise)

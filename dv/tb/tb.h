@@ -53,7 +53,6 @@ struct Clock {
   uint64_t rises = 0;
   uint64_t resume_ps = 0;  // held low after the next falling edge until this rising edge, then resume_period_ps
   uint64_t resume_period_ps = 0;
-  bool fall_pending = false;  // low on the pin, not yet evaluated
 };
 
 struct Options {
@@ -74,7 +73,7 @@ class Tb {
 
   // Inputs driven after an edge are settled lazily, at the next edge or when someone looks at the pins
   Vmsl_top* top() {
-    if (inputs_pending_ || core_.fall_pending || fe_.fall_pending) eval();
+    if (inputs_pending_) eval();
     return top_.get();
   }
   // The agents' own view, with no settling: an agent reads outputs only before an edge of its own clock
@@ -143,7 +142,6 @@ class Tb {
   int errors_ = 0;
   std::string first_error_;
   bool inputs_pending_ = false;
-  bool trace_enabled_ = false;
   class VerilatedFstC* trace_ = nullptr;
 };
 
