@@ -297,7 +297,7 @@ epoch within its bit.
 Long runs
 ---------
 
-Frame sync needs two preambles 300 bits apart, so the navigation tests need 8
+Frame sync needs two preambles 300 bits apart, so the navigation tests need 7
 to 20 s of signal and 15 to 35 minutes of simulation each. ``make test-long``
 runs them from ``dv/tests_long.list``, outside CI.
 
