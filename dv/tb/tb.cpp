@@ -91,6 +91,7 @@ void Tb::set_fe_reset(bool asserted) {
 }
 
 void Tb::eval() {
+  inputs_pending_ = false;
   top_->eval();
 #ifdef MSL_TB_TRACE
   if (!trace_) {
@@ -155,11 +156,14 @@ void Tb::step() {
   if (fe_rise) fe_.rises++;
   if (core_edge || fe_edge) eval();
 
+  // Every eval copies all sampled values for the assertions, so the inputs driven here wait for the next one,
+  // at the latest the falling edge of the same clock. An agent reads only the outputs of its own clock domain,
+  // which the other domain's inputs reach through synchronizers alone.
   if (core_rise)
     for (Agent* agent : core_agents_) agent->after_edge(*this);
   if (fe_rise)
     for (Agent* agent : fe_agents_) agent->after_edge(*this);
-  if (core_rise || fe_rise) eval();
+  if (core_rise || fe_rise) inputs_pending_ = true;
 
   if (core_rise && core_.rises - last_progress_ > watchdog_)
     fail("watchdog: no progress for " + std::to_string(watchdog_) + " core cycles");

@@ -71,7 +71,13 @@ class Tb {
   Tb(VerilatedContext* context, const Options& options);
   ~Tb();
 
-  Vmsl_top* top() { return top_.get(); }
+  // Inputs driven after an edge are settled lazily, at the next edge or when someone looks at the pins
+  Vmsl_top* top() {
+    if (inputs_pending_) eval();
+    return top_.get();
+  }
+  // The agents' own view, with no settling: an agent reads outputs only before an edge of its own clock
+  Vmsl_top* pins() { return top_.get(); }
   Rng& rng() { return rng_; }
   const Options& options() const { return options_; }
   uint64_t now_ps() const { return now_ps_; }
@@ -135,6 +141,7 @@ class Tb {
   uint64_t watchdog_;
   int errors_ = 0;
   std::string first_error_;
+  bool inputs_pending_ = false;
   class VerilatedFstC* trace_ = nullptr;
 };
 
