@@ -36,9 +36,9 @@ elab:
 test:
 	@scripts/run_tests.sh dv/tests.list $(BUILD)/tests
 
-# Frame-sync tests need 8 to 20 s of signal each, 15 to 35 minutes of simulation
+# Frame-sync tests need 7 to 20 s of signal each, one to three hours of simulation
 test-long:
-	@TEST_TIMEOUT=3600 scripts/run_tests.sh dv/tests_long.list $(BUILD)/tests_long
+	@TEST_TIMEOUT=14400 scripts/run_tests.sh dv/tests_long.list $(BUILD)/tests_long
 
 formal:
 	@scripts/run_formal.sh $(BUILD)/formal

@@ -82,15 +82,19 @@ software is `include/msl_regs.h`.
   accesses; the duty-cycle sequencer with whole-block on, off and settling
   intervals and a guard that keeps every measurement latch in on time;
   propagation of every sleeping channel to the first block after the wake
-  (code, carrier and epoch number); per-unit enable-cycle and on and off block
-  counters.
+  (code, carrier and epoch number) by a small serial arithmetic unit; the
+  scheduler, sample ring, AGC statistics and host channel windows on clock
+  gates opened by each unit's own clock request, so they also stop between
+  blocks and through off intervals; one settled-awake level per memory group;
+  per-unit enable-cycle and on and off block counters.
 - Sample-rate switch: the switch block, the `fe_rate_switch_o` strobe, the dead
   interval timed in core cycles, and the rescale of every channel at the
   switch block (increments in use, the carried copy and the rate-table entry,
   phases advanced over the dead interval, the code generator reloaded), the
   loops' rate constant per channel and the measurement latch moved to the new
-  time line, while the channels keep tracking. A switch armed during an off
-  interval does not work yet (known issues).
+  time line, while the channels keep tracking, also when the switch is armed
+  during an off interval. `RS_CTRL.STROBED` tells software that the front end
+  was told to switch, also after a cancel.
 - Tracking settings that take effect at a named prompt boundary (`CH_TRACK`
   with `AT_EPOCH`), so spacing, integration length and profile change while
   every other channel keeps tracking.
@@ -108,7 +112,7 @@ whole run took 37 minutes (see the known issues).
 | `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model |
 | `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded), the ring reader, the loop-engine grant and the scheduler pick |
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
-| `make test-long` | the tests of `dv/tests_long.list` (frame sync over 8 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
+| `make test-long` | the tests of `dv/tests_long.list` (frame sync over 7 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
 | `make formal-long` | the sample-FIFO check with both clocks at their slowest, outside CI |
 | `make uc1` | use case 1 at full length, outside CI |
 | `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
@@ -131,9 +135,9 @@ repository. Targets are the requirements' figures.
 | epoch, measurement and navigation-bit records against the reference model | bit-exact | every record of every passing top-level test bit-exact, loop fields included | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`); 448 closed-loop records with the one-code-period update assertion (`loop_64ch`) | `make test` |
 | lane enable, 12 channels at 8 MHz complex (use case 4) | at most 3% of core cycles | continuous tracking 1.38% and duty-cycled tracking 0.17% of core cycles from `PWR_COUNT` (`uc4_power`); 1.28% from `LANE_CYCLES` (`lane_duty`) | `make test` |
-| duty-cycled against continuous dynamic power, same scenario | below 40% | not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 99.5%, because the always-clocked host, scheduler, ring and front-end port dominate the cell count (`uc4_power` prints it; an estimate, not a power analysis) | `make test` |
-| duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them (`duty_12ch`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
-| sample-rate switch 16 to 32 MHz and back with 12 channels tracking, dead intervals of 0, 0.3 and 5 µs | records bit-exact, PLL lock held, latch on time | 948 epoch and 36 measurement records bit-exact over three switches, dead interval measured within 0.56 sample of the truth (`rs_switch`); prompt epochs spanning block B with the carried rates rescaled (`rs_carried`). The test does not check the lock flags across the switch, so PLL lock held is not shown | `make test` |
+| duty-cycled against continuous dynamic power, same scenario | below 40% | not met as far as it is estimated, and not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 93.1% (99.5% before the scheduler, ring, AGC statistics and host channel windows were gated), because the power controller, the front-end port and the host's AXI front stay clocked on every cycle and outweigh the tracking path, which is enabled on a few percent of cycles (`uc4_power` prints it; an estimate, not a power analysis) | `make test` |
+| duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them, the last records before each off interval written before OFF (`duty_12ch`); bit sync across off intervals that are not whole bits, then four more such gaps, records and navigation bits bit-exact (`nav_duty`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
+| sample-rate switch 16 to 32 MHz and back with 12 channels tracking, dead intervals of 0, 0.3 and 5 µs | records bit-exact, PLL lock held, latch on time | 948 epoch and 36 measurement records bit-exact over three switches, dead interval measured within 0.56 sample of the truth, all 292 records from two blocks before the first switch in PLL lock and the carrier within 0.046 cycle of the truth (`rs_switch`); prompt epochs spanning block B with the carried rates rescaled (`rs_carried`); a switch armed during an off interval (`rs_off`); latches just before, at and after block B converted to the new time line (`rs_latch`, `rs_latch_floor`) | `make test` |
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
@@ -143,48 +147,58 @@ repository. Targets are the requirements' figures.
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
 | use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
-| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities (`nav_frame`), measured on the same data path and lane before the closed loops were merged and not yet repeated on this revision | `make test-long` |
+| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 4,284 s of simulation, run on revision 1561565); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`) | `make test-long` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks: the closed-loop engine with 424.9 ps (282,455 cells), the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps; the whole top with every unit has not been synthesized (`doc/synthesis.rst`) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
-| mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr` | `make mutants` |
+| mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
 
 ## Known issues
 
 Each line is a feature not yet built, a target not met or not measured, or a
 weakness found by a test, a proof or by reading the design.
 
-- A rate switch armed during a duty-cycle off interval fails: after the off
-  interval the front-end port's sample count runs one word behind the core's
-  sample index, so the strobe comes 16 samples after block B starts and
-  `RS_CYCLES` and `RS_DEAD` are wrong (`rs_off`, listed as known). Switches
-  armed in on time, with no off interval before them, are correct
-  (`rs_switch`, `rs_carried`). The rate switch has not been synthesized.
 - The power review (`doc/design_review.rst`, rows P1 to P13) left rules for
   software that the hardware does not check: an off interval shorter than 2^15
   code periods and at least two code periods long, searches started in on time
   only, spacings legal at the new rate before a switch, open-loop increments in
   the units of the rate at their epoch, dead intervals below 10 µs, and one
-  pending `AT_EPOCH` setting per channel at a time. After a reset cancels a
-  switch past its strobe, software cannot tell whether the front end switched
-  (P11), and the latch conversion at a latch just before the switch block is
-  not tested (P9).
+  pending `AT_EPOCH` setting per channel at a time. `RS_CTRL.STROBED` shows a
+  strobe for a switch that did not complete (P11), but a core reset clears it,
+  so after a core reset during a switch software takes the rate from the clock
+  source. A front-end reset in the core cycle after the strobe, or a stall
+  that cancels the switch less than three sample clocks before the last old
+  sample, can leave `STROBED` clear although the strobe went out.
 - Use case 4's power target (duty-cycled below 40% of continuous dynamic power,
-  from VCD windows in `make pnr`) is not measured. The estimate that
-  `uc4_power` prints, 99.5%, weights the enable counters by cell counts and
-  shows that the always-clocked host, scheduler, ring and front-end port, not
-  the gated units, set the power of duty-cycled tracking. Gating those units
-  or the ring writer during off intervals has not been tried.
-- The propagation unit `msl_sched_prop` takes 109,154 cells (most of them
-  delay rings and six multipliers) for work done only at a wake or a rate
-  switch. A serial datapath would be far smaller and fast enough, because 64
-  propagations have at least a block of settling time.
-- Bit sync and frame sync across a duty-cycle gap are not tested at top level:
-  `duty_12ch` runs for 12 ms, too short for bit sync, so it checks the epoch
-  and measurement records only.
+  from VCD windows in `make pnr`) is missed by the estimate and not measured.
+  Two attempts were made: the counter estimate with the tracking units gated
+  (99.5%), and with the scheduler, ring, AGC statistics and host channel
+  windows gated as well (93.1%, the best figure, `uc4_power`). What stays on
+  the free-running clock now sets the figure: the power controller (about
+  9,900 cells), the front-end port's core side (about 9,100) and the host
+  outside its channel windows (about 5,700, taken as the difference of two
+  synthesis runs). Gating the host's AXI front on its valids has not been
+  tried. The estimate weights cells equally, whether clocked idle or
+  switching, so it is no substitute for the VCD power run.
+- The clock requests of the newly gated units were read against every flop
+  they guard, and no missing term was found, but nothing would catch one: the
+  gated units' own assertions run on the gated clock, the formal harnesses
+  leave `clk_req_o` open, and the ring unit testbench holds the ring awake.
+  The RAM wrappers' four-cycle wake check also checks little for the lane,
+  loop engine, data extraction, measurement and acquisition memories, whose
+  clocks are usually stopped when their memories go to sleep. The sequencer
+  keeps its own wake counters for the host handshake beside the settled-awake
+  levels.
+- `msl_sched` alone fails timing on its inputs from the power controller
+  (`pwr_i` to `asleep_o` at -484.9 ps with the unit's port budgets); the same
+  paths meet in the linked top.
+- Design review row R15 (the loop mailboxes in one macro) is not checked by
+  any test or run.
+- No duty-cycle gap in the data tests holds a subframe boundary, because that
+  needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
   timing: the measurement latch advancing within a block or two of the
   decision with a guard above about 66,560 samples (the reset guard is now
@@ -212,24 +226,25 @@ weakness found by a test, a proof or by reading the design.
   index, so a snapshot start more than about 1,070 s ahead of the writer is
   not supported.
 - Data extraction follows one frame-sync candidate at a time, and a gap of
-  6,000 epochs or more drops frame sync. `make test-long` was run on the
-  revision before power control was added, but all three frame-sync tests
-  (`nav_frame`, `nav_false_preamble`, `nav_slip`) hit its 3,600 s time-out on
-  a machine shared with eight builds, so none of them has finished on a recent
-  revision and `nav_slip` has never finished.
-- Frame sync needs several seconds of signal, so the frame-sync tests are in
-  `make test-long`, outside CI. `nav_bits`, `nav_ring_full` and `nav_resets`
-  run in CI.
-- The closed-loop engine carries a 2,424-bit work word through its 53
-  stages, and after synthesis it has 282,455 cells against 80,320 for the
-  engine before the loops. Most of that is pipeline flops carrying fields
-  that a stage does not use. The pipeline has not been trimmed.
-- The whole top has not been synthesized with the loop filters, acquisition
-  and data extraction, and the lane's detailed routing has not finished
-  (`doc/synthesis.rst`). No unit has been routed to the end, so there is no
-  DRC count and no routed figure at either corner. The power run from VCD
-  windows does not exist, and the synthesized netlist has not been simulated
-  from unknown state in Icarus.
+  6,000 epochs or more drops frame sync.
+- Frame sync needs at least 7 s of signal, about an hour of simulation, so the
+  frame-sync tests are in `make test-long`, outside CI. `nav_bits`,
+  `nav_duty`, `nav_ring_full` and `nav_resets` run in CI. Of the long ones,
+  `nav_frame` passed on revision 1561565, and `nav_frame_short` and
+  `nav_duty_frame` passed on the testbench of this revision. NAV_LONG_STATUS
+- The closed-loop engine's pipeline now hands each section only the fields it
+  reads and keeps the long-lived ones in three delay rings of small single-port
+  macros, and alone it synthesizes to 200,375 cells with 401.7 ps of slack.
+  The 282,455 cells it is compared with were recorded earlier and not rerun.
+  About 37,000 flops remain, most of them in the dividers and the per-channel
+  arrays.
+- The lane's place and route was tried twice and stopped both times, once in
+  CTS at its buffer limit and once in detailed routing with half the work done
+  and 2,274 violations open. The best figure is 422.8 ps of slack after global
+  routing at the slow corner (`doc/synthesis.rst`). No unit has been routed to
+  the end, so there is no DRC count and no routed figure at either corner, and
+  the top has no floorplan. The power run from VCD windows does not exist, and
+  the synthesized netlist has not been simulated from unknown state in Icarus.
 - Coverage is measured from the top-level tests only, by `make coverage`, which
   is not part of CI, and it was last measured before the loop filters,
   acquisition and data extraction were added. The cover point for a
