@@ -151,7 +151,7 @@ repository. Targets are the requirements' figures.
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | every unit meets after synthesis with ideal clocks: the closed-loop engine with 424.9 ps (282,455 cells), the acquisition engine with 366.6 ps, data extraction with 1,038.3 ps, the lane with 397.1 ps; the whole top with every unit has not been synthesized (`doc/synthesis.rst`) | `make synth` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked, meets with ideal clocks: 106.8 ps worst slack (inside `msl_pwr`, pessimistic because of the unbuffered reset net) and 302.2 ps on the worst path between units, 1,211,663 cells, on revision 1561565 (`doc/synthesis.rst`); since then the loop engine alone meets with 401.7 ps (200,375 cells) and `msl_sched_prop` with 870.9 ps (13,461 cells) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
@@ -231,7 +231,8 @@ weakness found by a test, a proof or by reading the design.
   frame-sync tests are in `make test-long`, outside CI. `nav_bits`,
   `nav_duty`, `nav_ring_full` and `nav_resets` run in CI. Of the long ones,
   `nav_frame` passed on revision 1561565, and `nav_frame_short` and
-  `nav_duty_frame` passed on the testbench of this revision. NAV_LONG_STATUS
+  `nav_duty_frame` passed on the testbench of this revision. `nav_false_preamble` and `nav_slip` were started on
+  revision 1561565 and had not finished when this was written.
 - The closed-loop engine's pipeline now hands each section only the fields it
   reads and keeps the long-lived ones in three delay rings of small single-port
   macros, and alone it synthesizes to 200,375 cells with 401.7 ps of slack.
