@@ -175,8 +175,10 @@ here will probably fail once it is placed.
 Results
 -------
 
-The netlists below were built from the RTL as committed with this page, and
-the timing figures come from one ``make synth`` over those netlists. Cell counts are Yosys counts and include the macros. Area is
+The netlists below were built from the RTL of revision 1561565, before the
+loop engine's pipeline was trimmed, the propagation unit was made serial and
+the scheduler, ring and host channel windows were gated, and the timing
+figures come from one ``make synth`` over those netlists. Cell counts are Yosys counts and include the macros. Area is
 the Yosys cell area in µm², macros included. Slack is core-clock setup slack
 at WC with ideal clocks. The run time is the wall time of the unit's Yosys
 step.
