@@ -103,7 +103,7 @@ software is `include/msl_regs.h`.
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools and
 runs `make lint elab test formal mutants`. On a clean clone on eight cores the
-whole run took 37 minutes (see the known issues).
+whole run took 25 minutes (see the known issues).
 
 | target | what it does |
 |---|---|
@@ -147,7 +147,7 @@ repository. Targets are the requirements' figures.
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
 | use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
-| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 4,284 s of simulation, run on revision 1561565); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`) | `make test-long` |
+| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 4,284 s of simulation, run on revision 1561565); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`); a false preamble rejected by the 300-bit confirmation, 14,549 epoch and 12 navigation-bit records bit-exact (`nav_false_preamble`, 14.55 s of signal, 7,802 s); 180-degree carrier jumps before and after frame sync, the polarity found afresh, 39,498 epoch and 32 navigation-bit records bit-exact (`nav_slip`, 19.75 s of signal, 9,413 s); `nav_frame`, `nav_false_preamble` and `nav_slip` on revision 1561565 | `make test-long` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
@@ -230,9 +230,10 @@ weakness found by a test, a proof or by reading the design.
 - Frame sync needs at least 7 s of signal, about an hour of simulation, so the
   frame-sync tests are in `make test-long`, outside CI. `nav_bits`,
   `nav_duty`, `nav_ring_full` and `nav_resets` run in CI. Of the long ones,
-  `nav_frame` passed on revision 1561565, and `nav_frame_short` and
-  `nav_duty_frame` passed on the testbench of this revision. `nav_false_preamble` and `nav_slip` were started on
-  revision 1561565 and had not finished when this was written.
+  `nav_frame`, `nav_false_preamble` and `nav_slip` passed on revision
+  1561565, before the loop pipeline was trimmed and the scheduler gated, and
+  `nav_frame_short` and `nav_duty_frame` passed with the current testbench on
+  an intermediate revision. None has been run on this revision.
 - The closed-loop engine's pipeline now hands each section only the fields it
   reads and keeps the long-lived ones in three delay rings of small single-port
   macros, and alone it synthesizes to 200,375 cells with 401.7 ps of slack.
@@ -289,11 +290,7 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- `.ci/run` on a clean clone on eight cores took 37 minutes (2,229 s), over
-  the half-hour aim: `make test` passed 73 tests with `rs_off` as the one
-  known failure, and `make formal` passed its 4 jobs. Its mutants job failed
-  on that run, because mutant M21 ran the scheduler testbench's four seeds
-  past the 600 s time-out. The testbench now stops at the first failing seed,
-  so M21 is killed in about 190 s, and `make mutants` was run again on a clean
-  clone after that change (the rest of `.ci/run` was not repeated). On a
-  two-core machine CI will take well over an hour.
+- `.ci/run` on a clean clone of revision 85ee2aa on eight cores took 25
+  minutes (1,519 s) while three syntheses ran beside it: lint and elab clean,
+  `make test` 78 passed and 0 failed, `make formal` 4 passed, `make mutants`
+  29 killed and M01 waived. On a two-core machine CI will take over an hour.
