@@ -260,7 +260,9 @@ counts as an on block and block Bon as an off block, which gives exactly
 ``clk_en_o`` is ``clk_req_i | FORCE_CLOCKS``, and all ones while ``rst_ni`` is
 low so that every gated unit sees its reset at a clock edge.
 
-Counters 0 to 6 sit at offsets 0x20 to 0x57 and counters 7 and up at 0x60
+The counters add the enables of the previous cycle, because a clock request can
+reach ``msl_pwr`` late in the cycle from a unit's own compare logic, so every
+counter runs one cycle behind. Counters 0 to 6 sit at offsets 0x20 to 0x57 and counters 7 and up at 0x60
 onward, so that ``PWR_ON_COUNT`` and ``PWR_OFF_COUNT`` keep their addresses. For
 example the scheduler's counter (7) is read at 0x0560 and 0x0564.
 

@@ -77,7 +77,15 @@ module msl_pwr_regs
   logic [NumPwrCounts-1:0]            read_lo;
   logic [NumPwrCounts-1:0]            read_hi;
 
-  assign count_en = {clk_en_i, 1'b1};
+  // The enables are registered first, because a clock request can arrive late in the cycle
+  // from a unit's own compare logic. Every counter runs one cycle behind its enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_en <= '0;
+    end else begin
+      count_en <= {clk_en_i, 1'b1};
+    end
+  end
 
   for (genvar u = 0; u < NumPwrCounts; u++) begin : gen_count
     assign read_lo[u] = offset == count_offset(u);

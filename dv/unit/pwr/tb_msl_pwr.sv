@@ -146,6 +146,7 @@ module tb_msl_pwr;
 
   // Reference: statistics
   longint unsigned r_count           [NumPwrCounts];
+  logic            r_count_en        [NumPwrCounts];
   longint unsigned r_hi_seen         [NumPwrCounts];
   int unsigned     r_on_count;
   int unsigned     r_off_count;
@@ -222,8 +223,9 @@ module tb_msl_pwr;
     r_irq        = 1'b0;
     r_decided_at = -100;
     for (int u = 0; u < NumPwrCounts; u++) begin
-      r_count[u]   = 0;
-      r_hi_seen[u] = 0;
+      r_count[u]    = 0;
+      r_count_en[u] = 1'b0;
+      r_hi_seen[u]  = 0;
     end
     r_on_count     = 0;
     r_off_count    = 0;
@@ -423,14 +425,15 @@ module tb_msl_pwr;
     r_wake  = wake_new;
     r_guard = guard_new;
 
-    // Statistics
+    // Statistics, one cycle behind the enables
     for (int u = 0; u < NumPwrCounts; u++) begin
       if (stats_clear) begin
         r_count[u]   = 0;
         r_hi_seen[u] = 0;
       end else begin
-        r_count[u] += longint'((u == 0) || clk_req[u] || force_now);
+        r_count[u] += longint'(r_count_en[u]);
       end
+      r_count_en[u] = (u == 0) || clk_req[u] || force_now;
     end
     // A block that starts while the enable is still moving through the decision latency may
     // count either way
