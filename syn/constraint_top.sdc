@@ -8,3 +8,11 @@ if {[llength $core_reset_net] != 1} {
   error "constraint_top.sdc: no core_rst_n net in the glue netlist"
 }
 set_false_path -through $core_reset_net
+
+# The slew of that net would still reach every gate it feeds, and with no buffer tree it is tens
+# of nanoseconds. We disable its driver, so the reset is ideal until placement buffers it.
+set core_reset_driver [get_pins -quiet -of_objects $core_reset_net -filter "direction == output"]
+if {[llength $core_reset_driver] != 1} {
+  error "constraint_top.sdc: no single driver of core_rst_n"
+}
+set_disable_timing [get_cells -of_objects $core_reset_driver]
