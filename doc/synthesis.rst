@@ -175,13 +175,13 @@ here will probably fail once it is placed.
 Results
 -------
 
-The netlists below were built from the RTL of revision 1561565, before the
-loop engine's pipeline was trimmed, the propagation unit was made serial and
-the scheduler, ring and host channel windows were gated, and the timing
-figures come from one ``make synth`` over those netlists. Cell counts are Yosys counts and include the macros. Area is
-the Yosys cell area in µm², macros included. Slack is core-clock setup slack
-at WC with ideal clocks. The run time is the wall time of the unit's Yosys
-step.
+The netlists below were built from the RTL as committed with this page, and
+the timing figures come from one ``make synth`` over those netlists. Cell
+counts are Yosys counts and include the macros. Area is the Yosys cell area in
+µm², macros included. Slack is core-clock setup slack at WC with ideal clocks.
+The run times are the wall time of each unit's Yosys step in the first run of
+the flow, on the RTL of revision 1561565 under a machine load of 20 to 35.
+Units whose RTL has not changed since were not synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -197,123 +197,124 @@ step.
      - 342,678
      - 62,103
      - 234.2
-     - 634.4
-     - 932.1
+     - 513.8
+     - 1223.4
      - 73
    * - ``msl_loop_engine``
-     - 306,863
-     - 49,523
-     - 364.2
-     - 663.2
-     - 302.2
-     - 47
+     - 200,375
+     - 35,750
+     - 401.7
+     - 740.1
+     - 193.2
+     - 47 (before the trim)
    * - ``msl_sched``
-     - 212,239
-     - 29,911
-     - -484.9
-     - 302.2
-     - 455.4
-     - 58
+     - 127,552
+     - 17,707
+     - -555.0
+     - 193.2
+     - 445.1
+     - 58 (before the serial propagation unit)
    * - ``msl_host``
-     - 133,961
-     - 19,189
-     - 792.4
-     - 309.1
-     - 933.5
+     - 134,168
+     - 19,217
+     - 551.1
+     - 1154.2
+     - 932.1
      - 26
    * - ``msl_dma_writer``
      - 75,789
      - 10,594
      - 495.0
      - 802.4
-     - 907.8
+     - 1183.5
      - 4
    * - ``msl_corr_lane``
      - 51,656
      - 7,636
      - 459.8
-     - 921.3
-     - 676.6
+     - 921.2
+     - 775.6
      - 10
    * - ``msl_data``
      - 32,997
      - 6,385
      - 584.1
      - 1127.0
-     - 852.7
+     - 1309.6
      - 5
    * - ``msl_meas``
-     - 19,483
-     - 4,225
-     - 409.1
-     - 864.1
-     - 827.7
+     - 19,703
+     - 4,257
+     - 354.9
+     - 710.4
+     - 1256.7
      - 4
    * - ``msl_rate_switch``
-     - 11,024
-     - 1,508
-     - 675.0
-     - 893.7
-     - 500.7
+     - 10,999
+     - 1,506
+     - 793.5
+     - 913.7
+     - 531.1
      - 4
    * - ``msl_pwr``
-     - 10,134
-     - 1,480
-     - 319.7
-     - 106.8
-     - 309.1
+     - 11,342
+     - 1,736
+     - 287.1
+     - 271.1
+     - 422.1
      - 2
    * - ``msl_fe_port``
      - 9,416
      - 1,341
      - 1139.7 (core), 21573.3 (fe)
      - 1641.4
-     - 937.7
+     - 938.3
      - 1
    * - ``msl_sample_ring``
-     - 1,700
-     - 13,637
-     - 740.6
-     - 914.1
-     - 420.1
+     - 1,736
+     - 13,641
+     - 711.8
+     - 864.8
+     - 513.8
      - 0.5
    * - glue of ``msl_top``
-     - 3,735 (12 of them the unit instances)
-     - 546
+     - 3,621 (12 of them the unit instances)
+     - 536
      - not timed alone
      - see below
      - see below
      - 1
    * - ``msl_top`` linked
-     - 1,211,663
-     - 208,078
-     - 106.8 (core), 21573.3 (fe)
-     - 106.8
-     - 302.2 (worst path between instances)
-     - 9.5 for the unit timing runs and the linked top
+     - 1,022,020
+     - 182,409
+     - 193.2 (core), 21573.3 (fe)
+     - 193.2
+     - 193.2 (worst path between instances)
+     - about 10 for the unit timing runs and the linked top
 
-The linked top meets 450 MHz with no failing endpoint. Its worst path is
-inside ``msl_pwr``, from the ``force_clocks`` configuration bit
-(``u_regs.cfg_o[82]``) through the clock-enable logic into the clock-on
-counters (``u_regs.count_lo_q``), 15 cells with 106.8 ps to spare. The same
-path has about 1,000 ps in the unit run. In the top, the gate that merges
-``force_clocks`` with the reset also sees the slew of the unbuffered
-``core_rst_n`` net, and OpenSTA carries that slew down the path, so the top
-figure is pessimistic until the reset tree is built.
+The linked top meets 450 MHz with no failing endpoint. Its worst path runs
+from the loop engine's result register (``u_loop_engine/loop_result_q``) into
+the scheduler's issue stage (``u_sched/u_issue.read_chan_o``) with 193.2 ps to
+spare.
 
-The worst path between two instances runs from ``u_loop_engine``
-(``loop_update_q``) into the scheduler's issue stage
-(``u_sched/u_issue.read_chan_o``), 45 cells with 302.2 ps. The next ones
-leave ``msl_pwr`` for the host register bank (309.1 ps) and the ring for
-the lane and the acquisition engine (420.1 ps).
+The synchronized core reset ``core_rst_n`` is one unbuffered net of about
+46,000 loads until placement builds its tree. ``syn/constraint_top.sdc`` cuts
+it as a false path and disables its driver, so that its slew of tens of
+nanoseconds does not reach the data paths it feeds, for example the clock
+enables that ``msl_pwr`` holds open during reset.
 
-``msl_sched`` fails its own run with eight endpoints, all fed from the
-``pwr_i`` port. The worst are ``pwr_i`` to ``asleep_o`` (-484.9 ps, a
-combinational path through the per-channel off-block compare) and ``pwr_i``
-to ``prop_done_o`` (-308.6 ps). The unit run gives each side of such a path
-30 % of the cycle. In the top the same paths start at ``msl_pwr`` registers
-and meet timing, so the top is closed, but the scheduler only meets its own
-budget once ``asleep_o`` is registered.
+A first run with the scheduler, ring and host windows gated failed by
+163.1 ps on nine endpoints. Every one was a power counter, reached from a
+level that ``msl_pwr`` sends to the scheduler, through the scheduler's clock
+request (a compare of that level with its own copy, then an OR over the
+channels) and back into the enable of the counter's adder. The counters now
+take the registered enables and run one cycle behind.
+
+``msl_sched`` fails its own run with three endpoints, all fed from the
+``pwr_i`` port, the worst at -555.0 ps. The unit run gives each side of such a
+path 30 % of the cycle. In the top the same paths start at ``msl_pwr``
+registers and meet timing, so the top is closed, but the scheduler only meets
+its own budget once those outputs are registered.
 
 ``msl_acq``, ``msl_loop_engine`` and ``msl_sched`` dominate the run time.
 With every netlist up to date, ``make synth`` takes about ten minutes for the

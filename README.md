@@ -151,7 +151,7 @@ repository. Targets are the requirements' figures.
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked, meets with ideal clocks: 106.8 ps worst slack (inside `msl_pwr`, pessimistic because of the unbuffered reset net) and 302.2 ps on the worst path between units, 1,211,663 cells, on revision 1561565 (`doc/synthesis.rst`); since then the loop engine alone meets with 401.7 ps (200,375 cells) and `msl_sched_prop` with 870.9 ps (13,461 cells) | `make synth` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA, meets with ideal clocks: 193.2 ps worst slack, on the path from the loop engine into the scheduler, no failing endpoint, 1,022,020 cells; every unit alone meets its port budgets except `msl_sched` on its `pwr_i` inputs (`doc/synthesis.rst`) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
@@ -192,9 +192,10 @@ weakness found by a test, a proof or by reading the design.
   clocks are usually stopped when their memories go to sleep. The sequencer
   keeps its own wake counters for the host handshake beside the settled-awake
   levels.
-- `msl_sched` alone fails timing on its inputs from the power controller
-  (`pwr_i` to `asleep_o` at -484.9 ps with the unit's port budgets); the same
-  paths meet in the linked top.
+- `msl_sched` alone fails timing on three paths from its power-controller
+  inputs (`pwr_i`, worst -555.0 ps with the unit's port budgets); the same
+  paths meet in the linked top. The core reset is unbuffered until placement,
+  so the top's timing treats it as ideal.
 - Design review row R15 (the loop mailboxes in one macro) is not checked by
   any test or run.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
