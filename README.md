@@ -291,7 +291,7 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- `.ci/run` on a clean clone of revision 85ee2aa on eight cores took 25
-  minutes (1,519 s) while three syntheses ran beside it: lint and elab clean,
+- `.ci/run` on a clean clone of revision cb2b56a on eight cores took 25
+  minutes (1,483 s) while a synthesis run shared the machine: lint and elab clean,
   `make test` 78 passed and 0 failed, `make formal` 4 passed, `make mutants`
   29 killed and M01 waived. On a two-core machine CI will take over an hour.
