@@ -10,19 +10,6 @@ using tests::DataPlan;
 using tests::kDataCorePs;
 using tests::kDataFePs;
 
-msl::synth::Satellite nav_satellite(int prn, double chips, double doppler_hz, uint64_t data_seed, uint64_t first_bit,
-                                    uint32_t first_tow) {
-  msl::synth::Satellite satellite;
-  satellite.prn = prn;
-  satellite.code_phase_chips = chips;
-  satellite.doppler_hz = doppler_hz;
-  satellite.cn0_dbhz = 45.0;
-  satellite.data_seed = data_seed;
-  satellite.first_bit = first_bit;
-  satellite.first_tow = first_tow;
-  return satellite;
-}
-
 DataPlan base_plan(tb::Env& env, double seconds, uint32_t count, uint32_t margin) {
   const double rate = tests::kDataRate;
   DataPlan plan;
@@ -77,8 +64,8 @@ std::vector<uint64_t> pauses_every(double first, double step, double last) {
 MSL_TEST(nav_bits, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
   DataPlan plan = base_plan(env, 1.58, 6, 3);
-  plan.synth.satellites = {nav_satellite(3, 7 * 1023.0 + 211.4 - 512.0, 1500.0, 4, 20, 1000),
-                           nav_satellite(19, 12 * 1023.0 + 40.8 - 512.0, -2200.0, 10, 140, 2000)};
+  plan.synth.satellites = {tests::nav_satellite(3, 7 * 1023.0 + 211.4 - 512.0, 1500.0, 4, 20, 1000),
+                           tests::nav_satellite(19, 12 * 1023.0 + 40.8 - 512.0, -2200.0, 10, 140, 2000)};
   const uint32_t coherent_20ms = 19u << MSL_CH_TRACK_INT_LEN_SHIFT;
   add_channel(plan, 4, 0, 2, coherent_20ms);
   add_channel(plan, 37, 1, 2, coherent_20ms, 0.5);
@@ -103,8 +90,10 @@ MSL_TEST(nav_bits, kDataFePs, kDataCorePs) {
 MSL_TEST(nav_ring_full, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
   DataPlan plan = base_plan(env, 1.47, 4, 2);
-  plan.synth.satellites = {nav_satellite(3, 300.0, 1500.0, 10, 20, 1000), nav_satellite(19, 5000.0, -2200.0, 3, 140, 2000),
-                           nav_satellite(26, 9000.5, 700.0, 12, 77, 3000), nav_satellite(8, 15000.25, -300.0, 10, 5, 4000)};
+  plan.synth.satellites = {tests::nav_satellite(3, 300.0, 1500.0, 10, 20, 1000),
+                           tests::nav_satellite(19, 5000.0, -2200.0, 3, 140, 2000),
+                           tests::nav_satellite(26, 9000.5, 700.0, 12, 77, 3000),
+                           tests::nav_satellite(8, 15000.25, -300.0, 10, 5, 4000)};
   const int channels[] = {0, 21, 42, 63};
   for (int index = 0; index < 4; index++) add_channel(plan, channels[index], index, 1 + index, 0, 0.5 * (index % 2));
   plan.nav_ring_log2 = 0;
@@ -143,8 +132,8 @@ MSL_TEST(nav_ring_full, kDataFePs, kDataCorePs) {
 MSL_TEST(nav_frame, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
   DataPlan plan = base_plan(env, 7.9, 8, 4);
-  plan.synth.satellites = {nav_satellite(5, 400.0, 900.0, 2, 272, 1000),
-                           nav_satellite(24, 2500.0, -1800.0, 3, 275, 50000)};
+  plan.synth.satellites = {tests::nav_satellite(5, 400.0, 900.0, 2, 272, 1000),
+                           tests::nav_satellite(24, 2500.0, -1800.0, 3, 275, 50000)};
   add_channel(plan, 9, 0, 2, 0);
   add_channel(plan, 50, 1, 3, 19u << MSL_CH_TRACK_INT_LEN_SHIFT, 0.5);
   plan.data.mon_channel = 50;
@@ -176,8 +165,8 @@ MSL_TEST(nav_frame, kDataFePs, kDataCorePs) {
 MSL_TEST(nav_slip, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
   DataPlan plan = base_plan(env, 19.75, 8, 4);
-  plan.synth.satellites = {nav_satellite(11, 800.0, 1200.0, 10, 272, 7000),
-                           nav_satellite(30, 3100.0, -600.0, 11, 270, 100790)};
+  plan.synth.satellites = {tests::nav_satellite(11, 800.0, 1200.0, 10, 272, 7000),
+                           tests::nav_satellite(30, 3100.0, -600.0, 11, 270, 100790)};
   add_channel(plan, 12, 0, 2, 0);
   add_channel(plan, 44, 1, 2, 0);
   plan.jumps = {{sample_of_bit(plan, 0, 420) + 4092 * 7, 0, 0.5}, {sample_of_bit(plan, 1, 700) + 4092 * 3, 1, 0.5}};
@@ -215,7 +204,7 @@ MSL_TEST(nav_slip, kDataFePs, kDataCorePs) {
 MSL_TEST(nav_false_preamble, kDataFePs, kDataCorePs) {
   tb::Tb& tb = env.tb;
   DataPlan plan = base_plan(env, 14.55, 6, 3);
-  plan.synth.satellites = {nav_satellite(17, 650.0, 2100.0, 333, 225, 30000)};
+  plan.synth.satellites = {tests::nav_satellite(17, 650.0, 2100.0, 333, 225, 30000)};
   add_channel(plan, 30, 0, 2, 0);
   plan.data.mon_channel = 30;
   plan.pauses = pauses_every(2.0, 2.0, 14.0);

@@ -85,6 +85,20 @@ struct DataPlan {
   std::function<void(tb::Tb&, const DataOutcome&)> check_model;
 };
 
+// Data-test satellite at 45 dB-Hz with its navigation data
+inline msl::synth::Satellite nav_satellite(int prn, double chips, double doppler_hz, uint64_t data_seed,
+                                           uint64_t first_bit, uint32_t first_tow) {
+  msl::synth::Satellite satellite;
+  satellite.prn = prn;
+  satellite.code_phase_chips = chips;
+  satellite.doppler_hz = doppler_hz;
+  satellite.cn0_dbhz = 45.0;
+  satellite.data_seed = data_seed;
+  satellite.first_bit = first_bit;
+  satellite.first_tow = first_tow;
+  return satellite;
+}
+
 inline std::string channel_name(int channel) { return "channel " + std::to_string(channel); }
 
 // What the synthesizer put into one channel's epochs

@@ -17,19 +17,6 @@ using tests::kDataFePs;
 
 uint64_t mid_block(uint64_t block) { return block * kSamplesPerBlock + kSamplesPerBlock / 2; }
 
-msl::synth::Satellite duty_satellite(int prn, double chips, double doppler_hz, uint64_t data_seed, uint64_t first_bit,
-                                     uint32_t first_tow) {
-  msl::synth::Satellite satellite;
-  satellite.prn = prn;
-  satellite.code_phase_chips = chips;
-  satellite.doppler_hz = doppler_hz;
-  satellite.cn0_dbhz = 45.0;
-  satellite.data_seed = data_seed;
-  satellite.first_bit = first_bit;
-  satellite.first_tow = first_tow;
-  return satellite;
-}
-
 // Two open-loop channels at 4.092 MHz, the second with its carrier half a cycle off
 DataPlan duty_plan(tb::Env& env, double seconds, uint64_t first_bit_a, uint64_t first_bit_b) {
   DataPlan plan;
@@ -37,8 +24,8 @@ DataPlan duty_plan(tb::Env& env, double seconds, uint64_t first_bit_a, uint64_t 
   plan.synth.sample_rate_hz = tests::kDataRate;
   plan.synth.seed = env.tb.options().seed + 31;
   plan.samples = static_cast<size_t>(seconds * tests::kDataRate) / kSamplesPerBlock * kSamplesPerBlock + 64;
-  plan.synth.satellites = {duty_satellite(6, 300.0, 1100.0, 5, first_bit_a, 2000),
-                           duty_satellite(21, 4100.0, -1700.0, 8, first_bit_b, 9000)};
+  plan.synth.satellites = {tests::nav_satellite(6, 300.0, 1100.0, 5, first_bit_a, 2000),
+                           tests::nav_satellite(21, 4100.0, -1700.0, 8, first_bit_b, 9000)};
   const int channels[] = {3, 40};
   for (int source = 0; source < 2; source++) {
     tb::ChannelSetup setup = tests::data_channel(channels[source], plan.synth, plan.synth.satellites[source], 2);
@@ -292,7 +279,7 @@ MSL_TEST(nav_frame_short, kDataFePs, kDataCorePs) {
   plan.synth.sample_rate_hz = tests::kDataRate;
   plan.synth.seed = env.tb.options().seed + 31;
   plan.samples = static_cast<size_t>(7.225 * tests::kDataRate) / kSamplesPerBlock * kSamplesPerBlock + 64;
-  plan.synth.satellites = {duty_satellite(6, 300.0, 1100.0, 5, 288, 2000)};
+  plan.synth.satellites = {tests::nav_satellite(6, 300.0, 1100.0, 5, 288, 2000)};
   plan.channels.push_back(tests::data_channel(3, plan.synth, plan.synth.satellites[0], 2));
   plan.sources.push_back(0);
   plan.data.enable = true;
