@@ -69,7 +69,7 @@ module msl_pwr_regs
   assign cfg_o = cfg_q;
 
   // Cycle counters, counter 0 counts every core cycle
-  logic [NumPwrCounts-1:0]            count_en;
+  logic [NumPwrCounts-1:0]            count_en_q;
   logic [NumPwrCounts-1:0][HalfW-1:0] count_lo_q;
   logic [NumPwrCounts-1:0][HalfW-1:0] count_hi_q;
   logic [NumPwrCounts-1:0]            count_carry_q;
@@ -81,9 +81,9 @@ module msl_pwr_regs
   // from a unit's own compare logic. Every counter runs one cycle behind its enable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_en <= '0;
+      count_en_q <= '0;
     end else begin
-      count_en <= {clk_en_i, 1'b1};
+      count_en_q <= {clk_en_i, 1'b1};
     end
   end
 
@@ -103,8 +103,8 @@ module msl_pwr_regs
         count_carry_q[u]   <= 1'b0;
         count_hi_seen_q[u] <= '0;
       end else begin
-        count_lo_q[u]    <= count_lo_q[u] + HalfW'(count_en[u]);
-        count_carry_q[u] <= count_en[u] && (count_lo_q[u] == '1);
+        count_lo_q[u]    <= count_lo_q[u] + HalfW'(count_en_q[u]);
+        count_carry_q[u] <= count_en_q[u] && (count_lo_q[u] == '1);
         count_hi_q[u]    <= count_hi_q[u] + HalfW'(count_carry_q[u]);
         if (read && read_lo[u]) begin
           count_hi_seen_q[u] <= count_hi_q[u] + HalfW'(count_carry_q[u]);
