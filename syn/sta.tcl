@@ -1,5 +1,7 @@
 # Worst-corner timing of a synthesized Mesolite netlist
 
+source [file join [file dirname [info script]] sta_common.tcl]
+
 set top $::env(MSL_TOP)
 set report $::env(MSL_TIMING_RPT)
 
@@ -17,13 +19,7 @@ set sta_recovery_removal_checks_enabled 0
 set cell_count [llength [get_cells *]]
 
 # Full report
-set out [open $report w]
-puts $out "Design $top, WC corner, $cell_count cells"
-close $out
-report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
-  -digits 1 >> $report
-report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
-report_check_types -max_slew -max_capacitance -max_fanout -violators >> $report
+write_full_report $report "Design $top, WC corner, $cell_count cells"
 
 # One line per clock
 foreach clock [get_clocks *] {
@@ -45,19 +41,5 @@ foreach clock [get_clocks *] {
 }
 
 # Worst paths with logic depth
-set deep [open $::env(MSL_PATHS_RPT) w]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
-  set points [get_property $path_end points]
-  set start [get_full_name [get_property [lindex $points 0] pin]]
-  set end [get_full_name [get_property [lindex $points end] pin]]
-  # Logic depth counts cell outputs, leaving out the Q pin of a launching register
-  set depth [expr {[llength [get_ports -quiet $start]] > 0 ? 0 : -1}]
-  foreach point [lrange $points 1 end] {
-    if {[get_property [get_property $point pin] direction] == "output"} {
-      incr depth
-    }
-  }
-  puts $deep [format "%.1f\t%d\t%s\t%s" [get_property $path_end slack] $depth $start $end]
-}
-close $deep
+write_worst_paths $::env(MSL_PATHS_RPT) 10
 exit 0

@@ -1,5 +1,7 @@
 # Worst-corner timing of msl_top linked from the unit netlists and the glue netlist
 
+source [file join [file dirname [info script]] sta_common.tcl]
+
 set top $::env(MSL_TOP)
 set report $::env(MSL_TIMING_RPT)
 
@@ -81,12 +83,8 @@ proc slack_text {slack} {
 }
 
 # Whole design
-set out [open $report w]
-puts $out "Design $top linked from [llength $units] unit netlists and the glue, WC corner, $leaf_count cells"
-close $out
-report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 >> $report
-report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
-report_check_types -max_slew -max_capacitance -max_fanout -violators >> $report
+write_full_report $report \
+  "Design $top linked from [llength $units] unit netlists and the glue, WC corner, $leaf_count cells"
 
 foreach clock [get_clocks *] {
   set name [get_name $clock]
@@ -149,19 +147,5 @@ close $out
 report_checks -path_delay max -through $start -to $end -fields {fanout cap slew} -digits 1 >> $report
 
 # Worst paths with logic depth
-set deep [open $::env(MSL_PATHS_RPT) w]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 \
-  -sort_by_slack] {
-  set points [get_property $path_end points]
-  set start [get_full_name [get_property [lindex $points 0] pin]]
-  set end [get_full_name [get_property [lindex $points end] pin]]
-  set depth [expr {[llength [get_ports -quiet $start]] > 0 ? 0 : -1}]
-  foreach point [lrange $points 1 end] {
-    if {[get_property [get_property $point pin] direction] == "output"} {
-      incr depth
-    }
-  }
-  puts $deep [format "%.1f\t%d\t%s\t%s" [get_property $path_end slack] $depth $start $end]
-}
-close $deep
+write_worst_paths $::env(MSL_PATHS_RPT) 20
 exit 0
