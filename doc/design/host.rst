@@ -167,8 +167,33 @@ DMA writer
 ----------
 
 Epoch records feed ring 0, measurement records ring 1 and navigation-bit
-records ring 2, each through an 8-record FIFO (``msl_ram_1r1w``, 8 x 512 bits).
-A record that finds its FIFO full is dropped and counted in RING_DROPS.
+records ring 2, each through an 8-record FIFO. The three FIFOs share one
+24 x 512 ``msl_ram_1p`` (two ``fakeram7_64x256`` side by side in the ASAP7
+build), in which source s owns rows 8s to 8s + 7. Pointers and full flags are
+kept per source, so a record that finds its FIFO full is dropped and counted in
+RING_DROPS exactly as with three separate FIFOs.
+
+The RAM has one port and a source is never stalled, so an accepted record goes
+into its source's staging register first and reaches the RAM in a later cycle.
+The port serves, in this order, a staged record whose source offers the next
+record in the same cycle, the W fetch, and the oldest staged record. A 3 x 3 age
+matrix keeps the staged records in arrival order. The W fetch waits while its
+own record is still staged, and for one cycle when a staged record has to
+leave. A record cannot be fetched earlier than five cycles after it arrived
+(arbitration, two address stages and the AW handshake), so the fetch is only
+held when one source offers records in back-to-back cycles, and the W beats
+then start a cycle or two later.
+
+One staging register per source is enough as long as no two sources need their
+staged record written in the same cycle. This holds while the sources together
+offer about one record per cycle or less. In the top level, epoch and
+navigation records come at most every other cycle, in the same cycle, and a
+measurement record follows its marked epoch record three or more cycles later.
+A run of more than three such epoch records that all carry a navigation bit
+and a latch marker would overrun the staging, and a record would be lost. The
+assertion ``StagingNoOverflow`` catches this, and ``FetchAfterWrite`` checks
+against a per-row written flag that no record is fetched before it reaches the
+RAM.
 
 An arbiter visits the three FIFOs round-robin. For the oldest record not yet
 issued it either reserves a slot and sends the AW request, or drops the record

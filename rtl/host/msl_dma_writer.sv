@@ -73,7 +73,16 @@ module msl_dma_writer
   localparam int unsigned RingSlotW = RingSizeLog2Max;
   localparam int unsigned PageW = 12;
 
+  localparam int unsigned RamAddrW = SourceW + FifoAddrW;
+  localparam int unsigned RamDepth = NumSources * FIFO_DEPTH;
+
   typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [FifoAddrW-1:0] slot_t;
+
+  // Parameter checks
+  if (FIFO_DEPTH != (1 << FifoAddrW)) begin : gen_depth_check
+    $error("msl_dma_writer: FIFO_DEPTH must be a power of two");
+  end
 
   logic armed_q;
 
@@ -86,6 +95,9 @@ module msl_dma_writer
   end
 
   // Record FIFOs
+  // The three FIFOs share one RAM, source s owning rows 8s to 8s+7. Pointers and drops work as if
+  // each source had its own FIFO. An accepted record waits in its source's staging register for
+  // the RAM port, which serves the W fetch first, then the oldest staged record.
   logic    [NumSources-1:0] src_valid;
   record_t [NumSources-1:0] src_rec;
   ptr_t    [NumSources-1:0] wr_ptr_q;
@@ -94,8 +106,6 @@ module msl_dma_writer
   logic    [NumSources-1:0] fifo_full;
   logic    [NumSources-1:0] fifo_push;
   logic    [NumSources-1:0] fifo_overflow;
-  logic    [NumSources-1:0] fifo_re;
-  record_t [NumSources-1:0] fifo_rdata;
   logic                     w_fetch;
   logic    [   SourceW-1:0] order_head;
 
@@ -106,23 +116,102 @@ module msl_dma_writer
     assign fifo_full[s]     = (wr_ptr_q[s] - rd_ptr_q[s]) == ptr_t'(FIFO_DEPTH);
     assign fifo_push[s]     = src_valid[s] && !fifo_full[s];
     assign fifo_overflow[s] = src_valid[s] && fifo_full[s];
-    assign fifo_re[s]       = w_fetch && (order_head == SourceW'(s));
-
-    msl_ram_1r1w #(
-        .DEPTH(FIFO_DEPTH),
-        .WIDTH(RecordW)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .sleep_i(1'b0),
-        .we_i   (fifo_push[s]),
-        .waddr_i(wr_ptr_q[s][FifoAddrW-1:0]),
-        .wdata_i(src_rec[s]),
-        .re_i   (fifo_re[s]),
-        .raddr_i(rd_ptr_q[s][FifoAddrW-1:0]),
-        .rdata_o(fifo_rdata[s])
-    );
   end
+
+  // Staging registers
+  logic    [NumSources-1:0]                 stage_valid_q;
+  record_t [NumSources-1:0]                 stage_rec_q;
+  slot_t   [NumSources-1:0]                 stage_slot_q;
+  logic    [NumSources-1:0][NumSources-1:0] stage_older_q;
+  logic    [NumSources-1:0]                 stage_oldest;
+  logic    [NumSources-1:0]                 stage_urgent;
+  logic    [NumSources-1:0]                 stage_write;
+  logic                                     head_staged;
+  logic                                     ram_write;
+  logic    [   SourceW-1:0]                 write_src;
+
+  always_comb begin
+    for (int s = 0; s < NumSources; s++) begin
+      stage_urgent[s] = stage_valid_q[s] && fifo_push[s];
+      stage_oldest[s] = stage_valid_q[s];
+      for (int j = 0; j < NumSources; j++) begin
+        if (j != s && stage_valid_q[j] && stage_older_q[j][s]) begin
+          stage_oldest[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A staged record whose source offers the next one must leave this cycle, ahead of the W
+  // fetch, which then waits a cycle. The fetch also waits while its own record is still staged.
+  always_comb begin
+    stage_write = '0;
+    if (stage_urgent != '0) begin
+      stage_write = stage_urgent & ~(stage_urgent - 1'b1);
+    end else if (!w_fetch) begin
+      stage_write = stage_oldest;
+    end
+    write_src = '0;
+    for (int s = 0; s < NumSources; s++) begin
+      if (stage_write[s]) begin
+        write_src = SourceW'(s);
+      end
+    end
+  end
+
+  assign ram_write = stage_write != '0;
+  assign head_staged = stage_valid_q[order_head]
+      && (stage_slot_q[order_head] == rd_ptr_q[order_head][FifoAddrW-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_older_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSources; s++) begin
+        stage_valid_q[s] <= (stage_valid_q[s] && !stage_write[s]) || fifo_push[s];
+        // New records are younger than those left behind, and among themselves go in source order
+        for (int j = 0; j < NumSources; j++) begin
+          if (fifo_push[s]) begin
+            stage_older_q[s][j] <= fifo_push[j] && (s < j);
+          end else if (fifo_push[j]) begin
+            stage_older_q[s][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumSources; s++) begin
+      if (fifo_push[s]) begin
+        stage_rec_q[s]  <= src_rec[s];
+        stage_slot_q[s] <= wr_ptr_q[s][FifoAddrW-1:0];
+      end
+    end
+  end
+
+  // Record RAM
+  record_t                ram_rdata;
+  logic    [RamAddrW-1:0] ram_addr;
+
+  assign ram_addr = ram_write ? {write_src, stage_slot_q[write_src]} :
+      {order_head, rd_ptr_q[order_head][FifoAddrW-1:0]};
+
+  msl_ram_1p #(
+      .DEPTH(RamDepth),
+      .WIDTH(RecordW),
+      .MACRO("fakeram7_64x256")
+  ) u_records (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(1'b0),
+      .ce_i   (ram_write || w_fetch),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(stage_rec_q[write_src]),
+      .rdata_o(ram_rdata)
+  );
 
   // Ring occupancy
   // Occupancy is pipelined over two cycles (one add each). Only our own issue
@@ -304,8 +393,8 @@ module msl_dma_writer
   record_t                w_record;
   logic    [   BeatW-1:0] next_beat;
 
-  assign w_fetch   = (w_state_q == WIdle) && !order_empty;
-  assign w_record  = fifo_rdata[w_src_q];
+  assign w_fetch   = (w_state_q == WIdle) && !order_empty && (stage_urgent == '0) && !head_staged;
+  assign w_record  = ram_rdata;
   assign next_beat = beat_q + 1'b1;
   assign order_pop = wvalid_q && m_axi_wready_i && wlast_q;
 
@@ -442,8 +531,8 @@ module msl_dma_writer
   logic       work;
   logic [1:0] tail_q;
 
-  assign work = !armed_q || (wr_ptr_q != rd_ptr_q) || aw_busy_q || (outstanding_q != '0)
-      || (w_state_q != WIdle) || !order_empty || ring_full_q || ring_error_q
+  assign work = !armed_q || (wr_ptr_q != rd_ptr_q) || (stage_valid_q != '0) || aw_busy_q
+      || (outstanding_q != '0) || (w_state_q != WIdle) || !order_empty || ring_full_q || ring_error_q
       || (ring_sync_i != '0) || (ring_restart_i != '0) || (ring_drops_clear_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -496,6 +585,32 @@ module msl_dma_writer
               clk_i, rst_ni)
   `MSL_ASSERT(NoTransferAfterReset, !armed_q |-> !awvalid_q && !wvalid_q && !bready_q, clk_i,
               rst_ni)
+
+  // Record RAM port
+  `MSL_ASSERT(StagingNoOverflow, (fifo_push & stage_valid_q & ~stage_write) == '0, clk_i, rst_ni)
+  `MSL_ASSERT_ONEHOT0(OneOldestStaged, stage_oldest, clk_i, rst_ni)
+  `MSL_ASSERT(NoFetchOnWrite, !(ram_write && w_fetch), clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // Rows holding a record that has reached the RAM, kept apart from the staging logic
+  logic [RamDepth-1:0] row_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_written_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSources; s++) begin
+        if (fifo_push[s]) begin
+          row_written_q[s*FIFO_DEPTH+32'(wr_ptr_q[s][FifoAddrW-1:0])] <= 1'b0;
+        end
+      end
+      if (ram_write) begin
+        row_written_q[ram_addr] <= 1'b1;
+      end
+    end
+  end
+
+  `MSL_ASSERT(FetchAfterWrite, w_fetch |-> row_written_q[ram_addr], clk_i, rst_ni)
+`endif
   `MSL_ASSERT_KNOWN(StrobesKnown, {epoch_valid_i, meas_valid_i, m_axi_bvalid_i}, clk_i, rst_ni)
 
 endmodule

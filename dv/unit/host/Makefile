@@ -5,7 +5,7 @@ SEED ?= 1
 VFLAGS = --cc --exe --build --assert -Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
 	-O2 -CFLAGS "-O1 -std=c++17 -I$(ROOT)/include -I$(CURDIR)" \
 	-I$(ROOT)/rtl/include $(ROOT)/lint/verilator.vlt
-DMA_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/common/msl_ram_1r1w.sv \
+DMA_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/common/msl_ram_1p.sv \
 	$(ROOT)/rtl/host/msl_host_pkg.sv $(ROOT)/rtl/host/msl_dma_writer.sv
 HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
 	$(ROOT)/rtl/common/msl_clock_gate.sv \
