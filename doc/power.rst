@@ -43,11 +43,19 @@ stopped clock.
      - a loop-engine output or register access arrives, or a record is in its
        pipeline
    * - measurement (5)
-     - the latch is enabled and the writer is within 67,584 samples of the
-       latch sample or past it, or a slot, record or configuration change
-       arrives
+     - the latch is enabled and the latch watch finds the writer near the
+       latch sample or past it, the latch watch is taking in a moved latch, the
+       writer writes the first word of a block, or a slot, record or
+       configuration change arrives. The latch watch runs behind this gate and
+       is clocked at least once per block, so its window opens 69,632 samples
+       (68 blocks) before the latch sample, two blocks earlier than the 67,584
+       samples that a watch on the free-running clock would need.
    * - DMA writer (6)
-     - a record is offered or a burst is outstanding
+     - a record is offered, a record waits in a FIFO or staging register, a
+       burst is being issued, written or answered, a RING_FULL or RING_ERROR
+       strobe is up, or a ring register strobe arrives, and then for two more
+       cycles. BREADY is high only while a burst is outstanding, so the writer
+       takes no response on a stopped clock.
    * - scheduler (7)
      - a command, stop, write-back, record, acknowledgement, spacing refusal or
        stream break arrives, or a level it samples has moved (below), or work
@@ -84,9 +92,8 @@ These parts stay on the free-running core clock:
   change at any time),
 * the sample FIFO's read side, the lost-count crossing and every other
   synchronizer, because they must see every edge of the other domain,
-* the stream monitor, which counts core cycles without a word, the rate
-  switch, which counts core cycles across the dead interval, and the
-  measurement unit's latch watch.
+* the stream monitor, which counts core cycles without a word, and the rate
+  switch, which counts core cycles across the dead interval.
 
 Gating is invisible at the ports and in the records, so every test passes with
 ``FORCE_CLOCKS`` set or clear.

@@ -576,23 +576,29 @@ module msl_top
   logic          [            6:0]                              meas_done_count;
   logic                                                         meas_done;
 
-  // Measurement clock, also open while the writer nears or passes the latch
+  // Measurement clock, also open while the writer nears or passes the latch, and at the first word
+  // of every block so that the latch watch behind the same gate sees the writer move
   sample_index_t                                                latch_after;
   logic                                                         meas_near;
+  logic                                                         meas_wake_busy;
   logic                                                         meas_busy;
   logic                                                         meas_clk;
+  logic                                                         block_first_word;
+
+  assign block_first_word = word_strobe && (sample_index[SampleInWordW+:WordInBlockW] == '0);
 
   msl_meas_wake u_meas_wake (
-      .clk_i         (core_clk_i),
+      .clk_i         (meas_clk),
       .rst_ni        (core_rst_n),
       .enable_i      (meas_cfg.enable),
       .latch_sample_i(latch_sample),
       .sample_index_i(sample_index),
-      .near_o        (meas_near)
+      .near_o        (meas_near),
+      .busy_o        (meas_wake_busy)
   );
 
-  assign clk_req[PwrMeas] = meas_busy | meas_near | slot_valid | data_valid | meas_enable_set
-      | rs_meas.go | track_waking;
+  assign clk_req[PwrMeas] = meas_busy | meas_near | meas_wake_busy | block_first_word | slot_valid
+      | data_valid | meas_enable_set | rs_meas.go | track_waking;
 
   msl_clock_gate u_meas_clock_gate (
       .clk_i      (core_clk_i),
@@ -996,5 +1002,29 @@ module msl_top
   `MSL_ASSERT(DmaQuietWhenGated,
               !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,
               core_clk_i, core_rst_n)
+
+  // Record writer and measurement unit behind their gates
+  // While a gate is closed nothing may arrive that the unit would have to see on an edge, and
+  // nothing the unit drives may move. Levels that the units only sample when they run (ring
+  // configuration, read indices, sample index, channel status) are left out, and so is test mode,
+  // which forces every gate open.
+  `MSL_ASSERT(
+      DmaInputsQuietWhenGated,
+      !clk_en[PwrDma] |-> !data_valid && !meas_rec_valid && !nav_valid && !m_axi_bvalid_i && (ring_sync == '0) && (ring_restart == '0) && (ring_drops_clear == '0),
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(DmaOutputsHeldWhenGated,
+              !clk_en[PwrDma] && !test_mode_i |=> $stable
+              ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o,
+                m_axi_wvalid_o, m_axi_bready_o, ring_write_index, ring_drops, ring_halted,
+                ring_resp, ring_full, ring_error}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(DmaReadyOnlyWhenOpen, m_axi_bready_o |-> clk_en[PwrDma], core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      MeasInputsQuietWhenGated,
+      !clk_en[PwrMeas] |-> !slot_valid && !data_valid && !meas_enable_set && !rs_meas.go && !block_first_word,
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(MeasOutputsHeldWhenGated, !clk_en[PwrMeas] && !test_mode_i |=> $stable
+                                        ({latch_valid, latch_sample, latch_after, latch_seq,
+                                          meas_rec_valid, meas_rec, meas_done_seq, meas_done_count,
+                                          meas_done}), core_clk_i, core_rst_n)
 
 endmodule

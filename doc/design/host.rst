@@ -213,10 +213,21 @@ or DECERR sets HALTED and the response code and raises RING_ERROR, and later
 records for the ring are dropped until HALTED is written with one.
 
 The writer sits behind its own clock gate. ``busy_o`` is high while a record
-waits in a FIFO, a burst is being issued, written or answered, a RING_FULL or
-RING_ERROR strobe is up, or a ring register strobe arrives, and for two cycles
-after the last of these, because the occupancy pipeline needs two edges to
-catch up. The top level adds the three record valids to the gate's request.
+waits in a FIFO or staging register, a burst is being issued, written or
+answered, a RING_FULL or RING_ERROR strobe is up, or a ring register strobe
+arrives, and for two cycles after the last of these, because the occupancy
+pipeline needs two edges to catch up. The top level adds the three record
+valids to the gate's request.
+
+BREADY is a flop that is set while a burst is outstanding (from the issue
+until its response) and low otherwise. An outstanding burst keeps the gate
+open, so a response can only be taken on an edge that the writer sees. A
+BREADY held high between bursts would take a stray response on a stopped
+clock without counting it. The writer gives no ready to its record sources,
+which are never stalled. Assertions in ``msl_top`` check, on the free-running
+clock, that no record valid, BVALID or ring register strobe arrives while the
+gate is closed, that no output of the writer moves, and that BREADY is never
+high with the gate closed.
 
 Ports added for the top
 -----------------------

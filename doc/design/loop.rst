@@ -405,10 +405,24 @@ cycles after a load or advance (the nearness pipeline restarts there), while a
 slot write, join, record or completion is under way, while a slot waits to be
 discarded, and when ``MEAS_CTRL.ENABLE`` has been cleared but the latch is
 still on. The compare against the advance threshold only runs with the clock,
-so ``msl_meas_wake`` keeps the gate open, on the ungated clock, from 67,584
-samples before the latch sample until the latch advances. It compares the
-sample index with the latch minus 67,584 in registered 32-bit halves, four
-cycles behind, which is far inside the 4,224 ring words of that distance.
+so the latch watch ``msl_meas_wake`` keeps the gate open from before the latch
+sample until the latch advances. It compares the sample index with the window
+start in registered 32-bit halves, four stages behind.
+
+The latch watch runs behind the measurement gate too. The top level opens the
+gate in the cycle in which the ring writer writes the first word of a block,
+so the watch sees the sample index at least once per block. Its window
+therefore starts 69,632 samples before the latch, two blocks ahead of the
+67,584 samples that a watch on the free-running clock would use. The compare
+at the first word of block k - 2 then already passes for any window start up
+to 1,024k, and the window opens one edge later, before the writer reaches the
+start. When the latch sample moves, ``busy_o`` of the watch keeps the gate open
+until the new latch has passed all four stages, so a latch loaded inside its
+window opens the gate at once, as before.
+
+In the top level, assertions on the free-running clock check that no slot,
+record, enable or rate-switch strobe and no block start arrives while the gate
+is closed, and that no latch output or measurement record moves.
 
 Verification
 ------------

@@ -461,16 +461,21 @@ module msl_dma_writer
   end
 
   // Write responses and ring state
-  logic                         bready_q;
-  logic                         b_done;
-  logic                         b_error;
-  logic [NumDmaRings-1:0][ 1:0] resp_q;
-  logic [NumDmaRings-1:0][31:0] drops_q;
-  logic                         ring_full_q;
-  logic                         ring_error_q;
+  logic [OutstandingW-1:0]       outstanding_d;
+  logic                          bready_q;
+  logic                          b_done;
+  logic                          b_error;
+  logic [ NumDmaRings-1:0][ 1:0] resp_q;
+  logic [ NumDmaRings-1:0][31:0] drops_q;
+  logic                          ring_full_q;
+  logic                          ring_error_q;
 
-  assign b_done  = m_axi_bvalid_i && bready_q;
-  assign b_error = b_done && m_axi_bresp_i[1];
+  assign b_done        = m_axi_bvalid_i && bready_q;
+  assign b_error       = b_done && m_axi_bresp_i[1];
+
+  // BREADY is high only while a burst is outstanding, which also keeps our clock running, so no
+  // response can be taken on an edge that we do not see.
+  assign outstanding_d = outstanding_q + OutstandingW'(issue) - OutstandingW'(b_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,8 +489,8 @@ module msl_dma_writer
       ring_full_q   <= 1'b0;
       ring_error_q  <= 1'b0;
     end else begin
-      bready_q      <= 1'b1;
-      outstanding_q <= outstanding_q + OutstandingW'(issue) - OutstandingW'(b_done);
+      bready_q      <= outstanding_d != '0;
+      outstanding_q <= outstanding_d;
       ring_full_q   <= drop_full;
       ring_error_q  <= b_error;
       for (int r = 0; r < NumDmaRings; r++) begin
@@ -585,6 +590,7 @@ module msl_dma_writer
               clk_i, rst_ni)
   `MSL_ASSERT(NoTransferAfterReset, !armed_q |-> !awvalid_q && !wvalid_q && !bready_q, clk_i,
               rst_ni)
+  `MSL_ASSERT(BreadyWhileOutstanding, bready_q |-> outstanding_q != '0, clk_i, rst_ni)
 
   // Record RAM port
   `MSL_ASSERT(StagingNoOverflow, (fifo_push & stage_valid_q & ~stage_write) == '0, clk_i, rst_ni)

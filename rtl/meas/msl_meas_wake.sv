@@ -1,4 +1,9 @@
-// Measurement wake window: the writer is within LatchLead samples of the latch sample or past it
+// Measurement wake window: the writer is near the latch sample or past it
+//
+// We run on the measurement unit's gated clock, which opens at least at the first word of every
+// block. The window therefore starts two blocks ahead of LatchLead, so that near_o rises no later
+// than a watch on the free-running clock would raise it. After the latch moves, busy_o keeps the
+// clock open until the new latch has passed all four stages.
 `include "msl_assert.svh"
 
 module msl_meas_wake
@@ -9,29 +14,52 @@ module msl_meas_wake
     input  logic          enable_i,
     input  sample_index_t latch_sample_i,
     input  sample_index_t sample_index_i,
-    output logic          near_o
+    output logic          near_o,
+    output logic          busy_o
 );
 
   localparam int unsigned WordW = 32;
-  localparam logic [WordW-1:0] LatchLead = WordW'(67_584);
+  localparam int unsigned LatchLead = 67_584;
+  localparam int unsigned BlockLookahead = 2_048;
+  localparam logic [WordW-1:0] WindowLead = WordW'(LatchLead + BlockLookahead);
+  localparam int unsigned Stages = 3;
 
   // Window start, low half first
   logic [WordW-1:0] start_low_q;
   logic             borrow_q;
+  logic [WordW-1:0] latch_low_q;
   logic [WordW-1:0] latch_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_low_q  <= '0;
       borrow_q     <= 1'b0;
+      latch_low_q  <= '0;
       latch_high_q <= '0;
     end else begin
-      {borrow_q, start_low_q} <= {1'b0, latch_sample_i[WordW-1:0]} - {1'b0, LatchLead};
+      {borrow_q, start_low_q} <= {1'b0, latch_sample_i[WordW-1:0]} - {1'b0, WindowLead};
+      latch_low_q             <= latch_sample_i[WordW-1:0];
       latch_high_q            <= latch_sample_i[2*WordW-1:WordW];
     end
   end
 
-  // A latch closer than LatchLead to sample 0 opens the window at once
+  // Latch not yet through the stages
+  logic              moved;
+  logic [Stages-1:0] settle_q;
+
+  assign moved = latch_sample_i != {latch_high_q, latch_low_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= {settle_q[Stages-2:0], moved};
+    end
+  end
+
+  assign busy_o = moved || (settle_q != '0);
+
+  // A latch closer than WindowLead to sample 0 opens the window at once
   logic [WordW-1:0] start_high_q;
   logic [WordW-1:0] start_low_2q;
   logic             at_zero_q;
@@ -72,5 +100,7 @@ module msl_meas_wake
   end
 
   assign near_o = enable_i && near_q;
+
+  `MSL_ASSERT_KNOWN(LatchKnown, latch_sample_i, clk_i, rst_ni)
 
 endmodule
