@@ -118,9 +118,10 @@ front end from their Liberty views.
 Macro                Used by                       Instances per unit
 ===================  ============================  =========================
 fakeram7_2048x39     ``msl_sample_ring``           4
-fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1, 1
+fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1, 1, 2
                      ``msl_loop_engine``,
-                     ``msl_data``
+                     ``msl_data``,
+                     ``msl_dma_writer``
 fakeram_256x64       ``msl_corr_lane`` (code       1
                      memory)
 fakeram_32x46        ``msl_loop_engine`` (delay    26
@@ -222,12 +223,12 @@ Units whose RTL has not changed since were not synthesized again.
      - 932.1
      - 26
    * - ``msl_dma_writer``
-     - 75,789
-     - 10,594
-     - 495.0
-     - 802.4
-     - 1183.5
-     - 4
+     - 12,438 (75,789 with flop FIFOs)
+     - 4,776 (10,594)
+     - 399.1 (495.0)
+     - 802.4 (flop FIFOs)
+     - 1183.5 (flop FIFOs)
+     - 8 (4)
    * - ``msl_corr_lane``
      - 51,656
      - 7,636
@@ -291,6 +292,13 @@ Units whose RTL has not changed since were not synthesized again.
      - 193.2
      - 193.2 (worst path between instances)
      - about 10 for the unit timing runs and the linked top
+
+The ``msl_dma_writer`` row was measured again with ``make synth
+UNIT=msl_dma_writer`` after its three flop FIFOs moved into one shared RAM, and
+the figures of the flop FIFOs are given in parentheses. The top was not
+synthesized again, so both top columns of that row and the ``msl_top`` rows
+still describe the flop FIFOs. The Yosys step took 22 s of CPU time, and its
+wall time of 8 minutes reflects the machine load of that run.
 
 The linked top meets 450 MHz with no failing endpoint. Its worst path runs
 from the loop engine's result register (``u_loop_engine/loop_result_q``) into
