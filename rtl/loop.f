@@ -17,4 +17,6 @@ rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
 rtl/data/msl_data_pkg.sv
+rtl/meas/msl_meas_latch.sv
+rtl/meas/msl_meas_slots.sv
 rtl/meas/msl_meas.sv

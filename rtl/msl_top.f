@@ -43,9 +43,12 @@ rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_engine.sv
 rtl/data/msl_data_pkg.sv
 rtl/data/msl_data_regs.sv
+rtl/data/msl_data_place.sv
 rtl/data/msl_data_step.sv
 rtl/data/msl_data.sv
 rtl/meas/msl_meas_wake.sv
+rtl/meas/msl_meas_latch.sv
+rtl/meas/msl_meas_slots.sv
 rtl/meas/msl_meas.sv
 rtl/acq/msl_acq_pkg.sv
 rtl/acq/msl_acq_regs.sv

@@ -53,6 +53,10 @@ follow each other every other cycle without ever meeting at the port.
      - r + 7
      - RAM write, outputs registered
 
+The select, position and divide stages are in ``msl_data_place``, which hands
+the flops of the divide stage to ``msl_data_step``. The later stages and the
+write stage are in ``msl_data_step`` itself.
+
 The mod 20 uses the fact that 16 is 1 modulo 5. The sum of the hex digits of a
 number has the same remainder modulo 5, and a 6-bit remainder table with the
 two low bits gives the remainder modulo 20 as ``(5a + 16b) mod 20`` for the

@@ -334,6 +334,12 @@ harmless because the next accepted start writes it again.
 Measurement latch
 -----------------
 
+``msl_meas`` holds two modules. ``msl_meas_latch`` keeps the latch sequence,
+its rate-switch conversion, the nearness towards the lane and the latch after
+the current one. ``msl_meas_slots`` holds the slots, the join queue, the record
+assembly and the completion count. Each reports its own work, and
+``msl_meas`` raises ``busy_o`` when either does.
+
 ``enable_set_i`` loads the latch with ``MEAS_FIRST`` and sequence 0, and
 ``latch_valid_o`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
 kept as 64 integer and 16 fraction bits. After every load or advance we build

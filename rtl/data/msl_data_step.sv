@@ -1,9 +1,10 @@
 // Per-record step of data extraction, from the channel's state word to the new word
 //
 // The record and its state word enter together one cycle after the RAM read. Over six stages we
-// place the record within its bit, count sign changes or add it to the bit sum, run the frame
-// checks on a complete bit and pack the bit buffer. The new word and every output of the record
-// leave from flops in the seventh cycle, which is the RAM write cycle.
+// place the record within its bit (msl_data_place, stages one to three), count sign changes or add
+// it to the bit sum, run the frame checks on a complete bit and pack the bit buffer. The new word
+// and every output of the record leave from flops in the seventh cycle, which is the RAM write
+// cycle.
 `include "msl_assert.svh"
 
 module msl_data_step
@@ -41,167 +42,50 @@ module msl_data_step
 );
 
   localparam logic [PositionW-1:0] LastEpoch = PositionW'(BitEpochs - 1);
-  localparam logic [DistanceW-1:0] ContigMax = DistanceW'(BitEpochs);
-  localparam logic [16:0] NewBitMin = 17'(BitEpochs);
-  localparam int unsigned XW = 17;
-  localparam int unsigned ProductW = 32;
-  localparam logic [ProductW-1:0] InverseTwenty = 32'd3277;
-  localparam int unsigned InverseShift = 16;
-  localparam int unsigned QuotientInW = 13;
 
   typedef logic [AccW-1:0] prompt_t;
 
-  // Read to select
-  logic       s1_valid_q;
-  logic       s1_early_q;
-  logic       s1_enable_q;
-  epoch_out_t s1_rec_q;
+  // Read, select, position and divide
+  logic                       place_valid;
+  logic                       place_early;
+  logic                       place_enable;
+  epoch_out_t                 place_rec;
+  state_t                     place_state;
+  logic                       place_fresh;
+  logic                       place_synced;
+  logic       [PositionW-1:0] place_position;
+  logic       [PositionW-1:0] place_epoch_mod;
+  logic       [QuotientW-1:0] place_quotient;
+  logic                       place_new_bit;
+  logic                       place_contiguous;
+  logic                       place_big_gap;
+  logic                       place_next_epoch;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= read_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_valid_i) begin
-      s1_early_q  <= read_early_i;
-      s1_enable_q <= read_enable_i;
-      s1_rec_q    <= read_rec_i;
-    end
-  end
-
-  assign select_chan_o = s1_rec_q.rec.chan;
-
-  // Select: fresh state, distance and the digits of n
-  state_t stored;
-  bits_t  stored_bits;
-  logic   same_run;
-  logic   lock_loss;
-
-  assign stored      = state_t'(rdata_i[StateW-1:0]);
-  assign stored_bits = bits_t'(stored.body);
-  assign same_run    = select_live_i && (stored.gen == s1_rec_q.rec.gen);
-  assign lock_loss   = same_run && stored.lock && !s1_rec_q.loop.lock;
-
-  logic                       s2_valid_q;
-  logic                       s2_early_q;
-  logic                       s2_enable_q;
-  epoch_out_t                 s2_rec_q;
-  state_t                     s2_state_q;
-  logic                       s2_fresh_q;
-  logic                       s2_synced_q;
-  logic       [DistanceW-1:0] s2_distance_q;
-  logic       [          5:0] s2_epoch_digits_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_early_q        <= s1_early_q;
-      s2_enable_q       <= s1_enable_q;
-      s2_rec_q          <= s1_rec_q;
-      s2_state_q        <= stored;
-      s2_fresh_q        <= !same_run || lock_loss;
-      s2_synced_q       <= same_run && stored.bit_sync && (stored_bits.frame == FrameSynced);
-      s2_distance_q     <= s1_rec_q.rec.epoch - stored.epoch;
-      s2_epoch_digits_q <= digit_sum({1'b0, s1_rec_q.rec.epoch});
-    end
-  end
-
-  // Position: x = position + d
-  logic [XW-1:0] x_sum;
-
-  assign x_sum = XW'(s2_state_q.position) + XW'(s2_distance_q);
-
-  logic                       s3_valid_q;
-  logic                       s3_early_q;
-  logic                       s3_enable_q;
-  epoch_out_t                 s3_rec_q;
-  state_t                     s3_state_q;
-  logic                       s3_fresh_q;
-  logic                       s3_synced_q;
-  logic       [DistanceW-1:0] s3_distance_q;
-  logic       [       XW-1:0] s3_x_q;
-  logic       [          5:0] s3_x_digits_q;
-  logic       [PositionW-1:0] s3_epoch_mod_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_early_q     <= s2_early_q;
-      s3_enable_q    <= s2_enable_q;
-      s3_rec_q       <= s2_rec_q;
-      s3_state_q     <= s2_state_q;
-      s3_fresh_q     <= s2_fresh_q;
-      s3_synced_q    <= s2_synced_q;
-      s3_distance_q  <= s2_distance_q;
-      s3_x_q         <= x_sum;
-      s3_x_digits_q  <= digit_sum(x_sum);
-      s3_epoch_mod_q <= mod20(s2_epoch_digits_q, s2_rec_q.rec.epoch[1:0]);
-    end
-  end
-
-  // Divide: remainder and quotient by 20, bit-edge flags
-  logic [ProductW-1:0] quotient_product;
-
-  assign quotient_product = ProductW'(s3_x_q[QuotientInW-1:0]) * InverseTwenty;
-
-  logic                       s4_valid_q;
-  logic                       s4_early_q;
-  logic                       s4_enable_q;
-  epoch_out_t                 s4_rec_q;
-  state_t                     s4_state_q;
-  logic                       s4_fresh_q;
-  logic                       s4_synced_q;
-  logic       [PositionW-1:0] s4_position_q;
-  logic       [PositionW-1:0] s4_epoch_mod_q;
-  logic       [QuotientW-1:0] s4_quotient_q;
-  logic                       s4_new_bit_q;
-  logic                       s4_contiguous_q;
-  logic                       s4_big_gap_q;
-  logic                       s4_next_epoch_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_valid_q) begin
-      s4_early_q      <= s3_early_q;
-      s4_enable_q     <= s3_enable_q;
-      s4_rec_q        <= s3_rec_q;
-      s4_state_q      <= s3_state_q;
-      s4_fresh_q      <= s3_fresh_q;
-      s4_synced_q     <= s3_synced_q;
-      s4_position_q   <= s3_fresh_q ? s3_epoch_mod_q : mod20(s3_x_digits_q, s3_x_q[1:0]);
-      s4_epoch_mod_q  <= s3_epoch_mod_q;
-      s4_quotient_q   <= quotient_product[InverseShift+:QuotientW];
-      s4_new_bit_q    <= s3_x_q >= NewBitMin;
-      s4_contiguous_q <= (s3_state_q.position == LastEpoch) && (s3_distance_q <= ContigMax);
-      s4_big_gap_q    <= s3_distance_q >= GapLimit;
-      s4_next_epoch_q <= s3_distance_q == DistanceW'(1);
-    end
-  end
+  msl_data_place u_place (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_valid_i      (read_valid_i),
+      .read_early_i      (read_early_i),
+      .read_enable_i     (read_enable_i),
+      .read_rec_i        (read_rec_i),
+      .rdata_i           (rdata_i),
+      .select_chan_o     (select_chan_o),
+      .select_live_i     (select_live_i),
+      .place_valid_o     (place_valid),
+      .place_early_o     (place_early),
+      .place_enable_o    (place_enable),
+      .place_rec_o       (place_rec),
+      .place_state_o     (place_state),
+      .place_fresh_o     (place_fresh),
+      .place_synced_o    (place_synced),
+      .place_position_o  (place_position),
+      .place_epoch_mod_o (place_epoch_mod),
+      .place_quotient_o  (place_quotient),
+      .place_new_bit_o   (place_new_bit),
+      .place_contiguous_o(place_contiguous),
+      .place_big_gap_o   (place_big_gap),
+      .place_next_epoch_o(place_next_epoch)
+  );
 
   // Update: histogram bin, bit sum, run and the frame state moved by q
   prompt_t                   prompt;
@@ -219,23 +103,23 @@ module msl_data_step
   logic        [   TowW-1:0] tow_moved;
   logic                      gap_break;
 
-  assign prompt = s4_rec_q.rec.acc.prompt.i;
+  assign prompt = place_rec.rec.acc.prompt.i;
   assign sign = prompt[AccW-1];
-  assign histogram = histogram_t'(s4_state_q.body[HistogramW-1:0]);
-  assign bits = bits_t'(s4_state_q.body);
-  assign change = !s4_fresh_q && !s4_state_q.bit_sync && s4_next_epoch_q
-      && (s4_rec_q.loop.mode != LoopFll) && (sign != s4_state_q.sign);
-  assign bin_inc = (histogram[s4_position_q] == '1) ? '1 : histogram[s4_position_q] + 1'b1;
-  assign gap_break = s4_new_bit_q && !s4_contiguous_q;
-  assign bit_num_sum = {1'b0, bits.bit_num} + (BitNumW + 1)'(s4_quotient_q);
+  assign histogram = histogram_t'(place_state.body[HistogramW-1:0]);
+  assign bits = bits_t'(place_state.body);
+  assign change = !place_fresh && !place_state.bit_sync && place_next_epoch
+      && (place_rec.loop.mode != LoopFll) && (sign != place_state.sign);
+  assign bin_inc = (histogram[place_position] == '1) ? '1 : histogram[place_position] + 1'b1;
+  assign gap_break = place_new_bit && !place_contiguous;
+  assign bit_num_sum = {1'b0, bits.bit_num} + (BitNumW + 1)'(place_quotient);
 
   always_comb begin
     histogram_new = histogram;
     if (change) begin
-      histogram_new[s4_position_q] = bin_inc;
+      histogram_new[place_position] = bin_inc;
     end
 
-    sum_new       = (s4_new_bit_q ? '0 : bits.sum) + SumW'(signed'(prompt));
+    sum_new       = (place_new_bit ? '0 : bits.sum) + SumW'(signed'(prompt));
     run_moved     = gap_break ? '0 : bits.run;
 
     frame_moved   = bits.frame;
@@ -243,7 +127,7 @@ module msl_data_step
     tow_moved     = bits.tow;
     unique case (bits.frame)
       FrameSynced: begin
-        if (s4_big_gap_q) begin
+        if (place_big_gap) begin
           frame_moved = FrameSearch;
         end else if (bit_num_sum >= {1'b0, SubframeBits}) begin
           bit_num_moved = BitNumW'(bit_num_sum - {1'b0, SubframeBits});
@@ -287,20 +171,20 @@ module msl_data_step
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
     end else begin
-      s5_valid_q <= s4_valid_q;
+      s5_valid_q <= place_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s4_valid_q) begin
-      s5_early_q     <= s4_early_q;
-      s5_enable_q    <= s4_enable_q;
-      s5_rec_q       <= s4_rec_q;
-      s5_state_q     <= s4_state_q;
-      s5_fresh_q     <= s4_fresh_q;
-      s5_synced_q    <= s4_synced_q;
-      s5_position_q  <= s4_position_q;
-      s5_epoch_mod_q <= s4_epoch_mod_q;
+    if (place_valid) begin
+      s5_early_q     <= place_early;
+      s5_enable_q    <= place_enable;
+      s5_rec_q       <= place_rec;
+      s5_state_q     <= place_state;
+      s5_fresh_q     <= place_fresh;
+      s5_synced_q    <= place_synced;
+      s5_position_q  <= place_position;
+      s5_epoch_mod_q <= place_epoch_mod;
       s5_histogram_q <= histogram_new;
       s5_change_q    <= change;
       s5_threshold_q <= {1'b0, bin_inc} - {1'b0, cfg_i.margin};
@@ -310,7 +194,7 @@ module msl_data_step
       s5_frame_q     <= frame_moved;
       s5_bit_num_q   <= bit_num_moved;
       s5_tow_q       <= tow_moved;
-      s5_complete_q  <= !s4_fresh_q && s4_state_q.bit_sync && (s4_position_q == LastEpoch);
+      s5_complete_q  <= !place_fresh && place_state.bit_sync && (place_position == LastEpoch);
     end
   end
 
@@ -636,22 +520,17 @@ module msl_data_step
   // Spare RAM bits, settings of other stages and fields that only some stages read
   logic unused_fields;
 
-  assign unused_fields = ^{
-      rdata_i[StateRamW-1:StateW], cfg_i.enable, cfg_i.mon_chan, stored_bits, quotient_product,
-      bits, bits5, s6_state_q, bits_old
-  };
+  assign unused_fields = ^{cfg_i.enable, cfg_i.mon_chan, bits, bits5, s6_state_q, bits_old};
 
   // Assertions
   `MSL_ASSERT(
       SumFitsBit,
       s5_valid_q && s5_state_q.bit_sync && !s5_fresh_q |-> (s5_sum_q <= 25'sd10485740) && (s5_sum_q >= -25'sd10485760),
       clk_i, rst_ni)
-  `MSL_ASSERT(QuotientInRange, s4_valid_q && !s4_big_gap_q |-> s4_quotient_q <= QuotientW'(300),
-              clk_i, rst_ni)
   `MSL_ASSERT(
       BufferNeverFull,
       s6_valid_q && s6_state_q.bit_sync && !s6_fresh_q |-> 32'(bits_old.buffer_count) < BufferBits,
       clk_i, rst_ni)
-  `MSL_ASSERT(EpochsMove, s2_valid_q && !s2_fresh_q |-> s2_distance_q != '0, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(ValidKnown, {place_valid, s5_valid_q, s6_valid_q}, clk_i, rst_ni)
 
 endmodule

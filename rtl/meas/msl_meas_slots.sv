@@ -1,0 +1,332 @@
+// Measurement slots and records
+//
+// The lane leaves the NCO state of each channel at the latch in that channel's slot, and the
+// epoch record that carries the latch marker joins the slot into one measurement record. A latch
+// is complete when it has advanced and every slot it started has been joined or discarded.
+`include "msl_assert.svh"
+
+module msl_meas_slots
+  import msl_pkg::*;
+  import msl_data_pkg::status_beats;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            mem_sleep_i,
+    input  logic                            enable_set_i,
+    input  logic                            advance_i,
+    input  logic          [           15:0] seq_i,
+    input  sample_index_t                   latch_sample_i,
+    input  sample_index_t                   prev_latch_i,
+    input  logic                            slot_valid_i,
+    input  meas_slot_t                      slot_i,
+    input  logic                            out_valid_i,
+    input  data_out_t                       out_i,
+    input  chan_status_t  [NumChannels-1:0] status_i,
+    input  logic          [NumChannels-1:0] in_flight_i,
+    output logic                            rec_valid_o,
+    output record_t                         rec_o,
+    output logic          [           15:0] done_seq_o,
+    output logic          [            6:0] done_count_o,
+    output logic                            done_o,
+    output logic                            busy_o
+);
+
+  localparam int unsigned IndexW = $clog2(NumChannels);
+  localparam int unsigned SlotRamW = 256;
+  localparam int unsigned SlotDataW = $bits(meas_slot_t);
+  localparam int unsigned SeqW = 16;
+  localparam int unsigned CountW = 7;
+  localparam int unsigned JoinDepth = 2;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [NumChannels-1:0] mask_t;
+
+  typedef struct packed {
+    index_t index;
+    gen_t gen;
+    loop_mode_e mode;
+    logic lock;
+    logic [15:0] cn0;
+    logic [EpochCountW-1:0] epoch;
+    data_status_t data;
+  } join_t;
+
+  function automatic mask_t one_hot(index_t index);
+    mask_t mask;
+    mask        = '0;
+    mask[index] = 1'b1;
+    return mask;
+  endfunction
+
+  // Slot intake
+  index_t     slot_index;
+  logic       slot_current;
+  logic       slot_write_q;
+  meas_slot_t slot_q;
+  index_t     slot_write_index;
+
+  assign slot_index = slot_i.chan[IndexW-1:0];
+  assign slot_current     = slot_valid_i && (slot_i.gen == status_i[slot_index].gen)
+      && (status_i[slot_index].state != ChIdle);
+  assign slot_write_index = slot_q.chan[IndexW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_write_q <= 1'b0;
+    end else begin
+      slot_write_q <= slot_current;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_current) begin
+      slot_q <= slot_i;
+    end
+  end
+
+  // Join requests
+  index_t       out_index;
+  logic         claim;
+  mask_t        slot_valid_q;
+  mask_t        slot_live_q;
+  gen_t         slot_gen_q   [NumChannels];
+  join_t        join_fifo_q  [  JoinDepth];
+  logic   [1:0] join_count_q;
+  logic         join_issue;
+
+  assign out_index = out_i.epoch.rec.chan[IndexW-1:0];
+  assign claim      = out_valid_i && out_i.epoch.rec.latch_marker && slot_valid_q[out_index]
+      && (slot_gen_q[out_index] == out_i.epoch.rec.gen);
+
+  // Slot writes own the RAM port; joins are at most one every other cycle, so two entries cover
+  // the cycle lost to a slot write.
+  assign join_issue = (join_count_q != '0) && !slot_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_count_q <= '0;
+    end else begin
+      join_count_q <= join_count_q + 2'(claim) - 2'(join_issue);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (join_issue) begin
+      join_fifo_q[0] <= join_fifo_q[1];
+    end
+    if (claim) begin
+      join_fifo_q[1'(join_count_q-2'(join_issue))] <= '{
+          index: out_index,
+          gen: out_i.epoch.rec.gen,
+          mode: out_i.epoch.loop.mode,
+          lock: out_i.epoch.loop.lock,
+          cn0: out_i.epoch.loop.cn0,
+          epoch: out_i.epoch.rec.epoch,
+          data: out_i.data
+      };
+    end
+  end
+
+  // Slot RAM
+  logic [SlotRamW-1:0] slot_rdata;
+
+  msl_ram_1p #(
+      .DEPTH(NumChannels),
+      .WIDTH(SlotRamW),
+      .MACRO("fakeram7_64x256")
+  ) u_slots (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(mem_sleep_i),
+      .ce_i   (slot_write_q || join_issue),
+      .we_i   (slot_write_q),
+      .addr_i (slot_write_q ? slot_write_index : join_fifo_q[0].index),
+      .wdata_i(SlotRamW'(slot_q)),
+      .rdata_o(slot_rdata)
+  );
+
+  // Record assembly
+  logic       emit_q;
+  join_t      emit_join_q;
+  meas_slot_t emit_slot;
+  record_t    image;
+
+  assign emit_slot = meas_slot_t'(slot_rdata[SlotDataW-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_q <= 1'b0;
+    end else begin
+      emit_q <= join_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (join_issue) begin
+      emit_join_q <= join_fifo_q[0];
+    end
+  end
+
+  always_comb begin
+    image                   = '0;
+    image[7:0]              = RecMeas;
+    image[13:8]             = chan_t'(emit_join_q.index);
+    image[17:16]            = emit_join_q.gen;
+    image[21:20]            = emit_join_q.mode;
+    image[22]               = emit_join_q.lock;
+    image[47:32]            = emit_slot.latch_seq;
+    image[63:48]            = emit_join_q.cn0;
+    image[64+:64]           = (emit_slot.latch_seq == seq_i) ? latch_sample_i : prev_latch_i;
+    image[128+:ChipW]       = emit_slot.code_phase.chip;
+    image[160+:PhaseFracW]  = emit_slot.code_phase.frac;
+    image[192+:EpochCountW] = emit_slot.epoch_count;
+    image[224+:EpochCountW] = emit_join_q.epoch;
+    image[256+:NcoW]        = emit_slot.carr_phase;
+    image[288+:NcoW]        = emit_slot.carr_cycles;
+    image[320+:NcoW]        = emit_slot.code_inc;
+    image[352+:NcoW]        = emit_slot.carr_inc;
+    image[384+:128]         = status_beats(emit_join_q.data);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_o <= 1'b0;
+    end else begin
+      rec_valid_o <= emit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_q) begin
+      rec_o <= image;
+    end
+  end
+
+  // Slot flags
+  // A slot whose channel went idle or restarted will never see its marked record, so it is
+  // dropped here to let the latch complete. A channel can go idle while its last record is still
+  // in data extraction, so the slot is kept until that record has arrived.
+  mask_t discard;
+  mask_t slot_live_d;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      discard[c] = slot_valid_q[c] && !in_flight_i[c]
+          && ((status_i[c].state == ChIdle) || (status_i[c].gen != slot_gen_q[c]));
+    end
+    slot_live_d = (slot_live_q & ~discard & ~(emit_q ? one_hot(emit_join_q.index) : '0)) |
+        (slot_write_q ? one_hot(slot_write_index) : '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_live_q  <= '0;
+    end else begin
+      slot_valid_q <= (slot_valid_q & ~discard & ~(claim ? one_hot(
+          out_index
+      ) : '0)) | (slot_write_q ? one_hot(
+          slot_write_index
+      ) : '0);
+      slot_live_q <= slot_live_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_write_q) begin
+      slot_gen_q[slot_write_index] <= slot_q.gen;
+    end
+  end
+
+  // Completion
+  mask_t              waiting_q;
+  logic               done_pending_q;
+  logic  [  SeqW-1:0] done_pending_seq_q;
+  logic  [CountW-1:0] open_count_q;
+  logic  [CountW-1:0] closing_count_q;
+  logic               emit_closing;
+  logic               complete;
+  logic               done_q;
+  logic  [  SeqW-1:0] done_seq_q;
+  logic  [CountW-1:0] done_count_q;
+
+  assign emit_closing = emit_q && waiting_q[emit_join_q.index];
+  assign complete     = done_pending_q && (waiting_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q          <= '0;
+      done_pending_q     <= 1'b0;
+      done_pending_seq_q <= '0;
+      open_count_q       <= '0;
+      closing_count_q    <= '0;
+      done_q             <= 1'b0;
+      done_seq_q         <= '0;
+      done_count_q       <= '0;
+    end else begin
+      done_q <= complete;
+      if (complete) begin
+        done_seq_q     <= done_pending_seq_q;
+        done_count_q   <= closing_count_q;
+        done_pending_q <= 1'b0;
+      end
+
+      if (enable_set_i) begin
+        waiting_q       <= '0;
+        done_pending_q  <= 1'b0;
+        open_count_q    <= '0;
+        closing_count_q <= '0;
+      end else if (advance_i) begin
+        waiting_q          <= slot_live_d;
+        done_pending_q     <= 1'b1;
+        done_pending_seq_q <= seq_i;
+        open_count_q       <= '0;
+        closing_count_q    <= open_count_q + CountW'(emit_q && !emit_closing);
+      end else begin
+        waiting_q <= waiting_q & slot_live_d;
+        if (emit_closing) begin
+          closing_count_q <= closing_count_q + 1'b1;
+        end else if (emit_q) begin
+          open_count_q <= open_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign done_o = done_q;
+  assign done_seq_o = done_seq_q;
+  assign done_count_o = done_count_q;
+
+  // Work inside the slots
+  // A slot that must be dropped also needs an edge.
+  assign busy_o = slot_write_q || (join_count_q != '0) || emit_q || rec_valid_o || done_pending_q
+      || done_q || (discard != '0);
+
+  // Reserved bits
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+      out_i.epoch.rec.acc, out_i.epoch.rec.cfg, out_i.epoch.rec.cfg_changed, out_i.epoch.loop.rates,
+      slot_i.chan, out_i.epoch.rec.chan, slot_rdata[SlotRamW-1:SlotDataW], emit_slot.chan,
+      emit_slot.gen
+  };
+
+  // Assertions
+  `MSL_ASSERT(OneSlotPerChannel,
+              slot_current |-> !slot_live_q[slot_index] || (slot_gen_q[slot_index] != slot_i.gen),
+              clk_i, rst_ni)
+  `MSL_ASSERT(SlotOfCurrentLatch, slot_current |-> slot_i.latch_seq == seq_i, clk_i, rst_ni)
+  `MSL_ASSERT(JoinFifoNoOverflow, !(claim && !join_issue && join_count_q == 2'(JoinDepth)), clk_i,
+              rst_ni)
+  `MSL_ASSERT(JoinSlotOfKnownLatch,
+              emit_q |-> (emit_slot.latch_seq == seq_i) || (emit_slot.latch_seq == seq_i - 1'b1),
+              clk_i, rst_ni)
+  `MSL_ASSERT(
+      JoinSlotMatches,
+      emit_q |-> emit_slot.chan[IndexW-1:0] == emit_join_q.index && emit_slot.gen == emit_join_q.gen,
+      clk_i, rst_ni)
+  `MSL_ASSERT(CompleteBeforeNextAdvance, advance_i |-> !done_pending_q || complete, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, advance_i, slot_valid_i, out_valid_i}, clk_i,
+                    rst_ni)
+
+endmodule
