@@ -1009,22 +1009,16 @@ module msl_top
   // configuration, read indices, sample index, channel status) are left out, and so is test mode,
   // which forces every gate open.
   `MSL_ASSERT(
-      DmaInputsQuietWhenGated,
-      !clk_en[PwrDma] |-> !data_valid && !meas_rec_valid && !nav_valid && !m_axi_bvalid_i && (ring_sync == '0) && (ring_restart == '0) && (ring_drops_clear == '0),
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(DmaOutputsHeldWhenGated,
-              !clk_en[PwrDma] && !test_mode_i |=> $stable
-              ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o,
-                m_axi_wvalid_o, m_axi_bready_o, ring_write_index, ring_drops, ring_halted,
-                ring_resp, ring_full, ring_error}), core_clk_i, core_rst_n)
+      DmaQuietWhenClosed,
+      !clk_en[PwrDma] && !test_mode_i |-> !data_valid && !meas_rec_valid && !nav_valid && !m_axi_bvalid_i && (ring_sync == '0) && (ring_restart == '0) && (ring_drops_clear == '0) ##1 $stable
+      ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o, m_axi_wvalid_o,
+        m_axi_bready_o, ring_write_index, ring_drops, ring_halted, ring_resp, ring_full, ring_error}
+          ), core_clk_i, core_rst_n)
   `MSL_ASSERT(DmaReadyOnlyWhenOpen, m_axi_bready_o |-> clk_en[PwrDma], core_clk_i, core_rst_n)
   `MSL_ASSERT(
-      MeasInputsQuietWhenGated,
-      !clk_en[PwrMeas] |-> !slot_valid && !data_valid && !meas_enable_set && !rs_meas.go && !block_first_word,
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(MeasOutputsHeldWhenGated, !clk_en[PwrMeas] && !test_mode_i |=> $stable
-                                        ({latch_valid, latch_sample, latch_after, latch_seq,
-                                          meas_rec_valid, meas_rec, meas_done_seq, meas_done_count,
-                                          meas_done}), core_clk_i, core_rst_n)
+      MeasQuietWhenClosed,
+      !clk_en[PwrMeas] && !test_mode_i |-> !slot_valid && !data_valid && !meas_enable_set && !rs_meas.go && !block_first_word ##1 $stable
+      ({latch_valid, latch_sample, latch_after, latch_seq, meas_rec_valid, meas_rec, meas_done_seq,
+        meas_done_count, meas_done}), core_clk_i, core_rst_n)
 
 endmodule
