@@ -1,8 +1,8 @@
 // AXI4 write master that places epoch, measurement and navigation-bit records into their rings.
-// Each source feeds its own record FIFO. An arbiter visits the rings round-robin
-// and, for the record at the head, either reserves a ring slot and issues one
-// 8-beat burst or drops the record (ring disabled, halted or full). W beats follow
-// AW order, and write responses move the ring's write index or halt the ring.
+// Each source feeds its own record FIFO, and the three FIFOs share one RAM. An arbiter visits the
+// rings round-robin and, for the record at the head, either reserves a ring slot and issues one
+// 8-beat burst or drops the record (ring disabled, halted or full). W beats follow AW order, and
+// write responses move the ring's write index or halt the ring.
 `include "msl_assert.svh"
 
 module msl_dma_writer
@@ -95,9 +95,9 @@ module msl_dma_writer
   end
 
   // Record FIFOs
-  // The three FIFOs share one RAM, source s owning rows 8s to 8s+7. Pointers and drops work as if
-  // each source had its own FIFO. An accepted record waits in its source's staging register for
-  // the RAM port, which serves the W fetch first, then the oldest staged record.
+  // Source s owns rows 8s to 8s+7 of the shared RAM. Pointers and drops work as if each source
+  // had its own FIFO, and an accepted record waits in its source's staging register until the
+  // single RAM port takes it.
   logic    [NumSources-1:0] src_valid;
   record_t [NumSources-1:0] src_rec;
   ptr_t    [NumSources-1:0] wr_ptr_q;
