@@ -1363,7 +1363,9 @@ DMA writer
 Each record is written as one INCR burst of eight 64-bit beats (``awlen`` 7,
 ``awsize`` 3, ``awburst`` 1, all strobes set, ``awcache`` 0b0011, ``awprot`` 0)
 to ``base + 64 * (write index mod size)``, which is 64-byte aligned and never
-crosses 4 KB. Up to four bursts are outstanding. ``awid`` is the ring number.
+crosses 4 KB. Up to four bursts are outstanding. ``bready`` is low except while
+a burst is pending, from a few cycles before its AW handshake until its write
+response. ``awid`` is the ring number.
 Records of one ring are written and completed in order; rings are served
 round-robin.
 
