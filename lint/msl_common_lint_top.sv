@@ -41,7 +41,8 @@ module msl_common_lint_top #(
     output logic                  fifo_wr_clearing_o,
     output logic                  fifo_valid_o,
     output logic [ RingWordW-1:0] fifo_data_o,
-    output logic                  fifo_rd_clearing_o
+    output logic                  fifo_rd_clearing_o,
+    output logic                  fifo_rd_clk_req_o
 );
 
   msl_clock_gate u_gate (
@@ -131,6 +132,7 @@ module msl_common_lint_top #(
       .wr_clearing_o(fifo_wr_clearing_o),
       .rd_clk_i     (core_clk_i),
       .rd_rst_ni    (core_rst_ni),
+      .rd_clk_req_o (fifo_rd_clk_req_o),
       .rd_valid_o   (fifo_valid_o),
       .rd_data_o    (fifo_data_o),
       .rd_ready_i   (fifo_ready_i),

@@ -4,12 +4,15 @@
 // flushes both, because the read side then asks for a new 2-bit Gray request number and
 // reads again only once the write side has zeroed its pointer and echoed that number back.
 // The write side also publishes whether it is open and how often it has served, so the read
-// side sees every zeroing even when the write side reopens within one read cycle.
+// side sees every zeroing even when the write side reopens within one read cycle. With RD_GATED
+// the read side's state runs on a gated clock and asks for it while the FIFO holds a word or
+// the clear handshake runs, and only its synchronizers stay on the free-running read clock.
 `include "msl_assert.svh"
 
 module msl_async_fifo #(
-    parameter int unsigned WIDTH = 72,
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned WIDTH    = 72,
+    parameter int unsigned DEPTH    = 16,
+    parameter bit          RD_GATED = 1'b0
 ) (
     // Write side
     input  logic             wr_clk_i,
@@ -21,7 +24,9 @@ module msl_async_fifo #(
 
     // Read side
     input  logic             rd_clk_i,
+    input  logic             rd_gated_clk_i = 1'b0,
     input  logic             rd_rst_ni,
+    output logic             rd_clk_req_o,
     output logic             rd_valid_o,
     output logic [WIDTH-1:0] rd_data_o,
     input  logic             rd_ready_i,
@@ -120,6 +125,18 @@ module msl_async_fifo #(
   logic                rd_active;
   logic                rd_empty;
   logic                rd_pop;
+
+  // Read-side state clock
+  logic                rd_state_clk;
+
+  if (RD_GATED) begin : gen_rd_gated
+    assign rd_state_clk = rd_gated_clk_i;
+  end else begin : gen_rd_free
+    logic unused_gated_clk;
+
+    assign rd_state_clk     = rd_clk_i;
+    assign unused_gated_clk = rd_gated_clk_i;
+  end
 
   // Crossings into the write domain
   msl_sync_bit #(
@@ -304,6 +321,7 @@ module msl_async_fifo #(
         if (!rd_served) begin
           rd_state_d = RdWait;
         end else if (rd_count_q == CountW'(SettleCycles - 1)) begin
+          rd_count_d = '0;
           rd_state_d = RdRun;
         end
       end
@@ -317,7 +335,7 @@ module msl_async_fifo #(
     endcase
   end
 
-  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+  always_ff @(posedge rd_state_clk or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
       rd_state_q   <= RdBoot;
       rd_count_q   <= '0;
@@ -341,6 +359,12 @@ module msl_async_fifo #(
   assign rd_data_o     = mem_q[rd_bin_q[AddrW-1:0]];
   assign rd_clearing_o = !rd_active;
 
+  // Read clock request
+  // Only the synchronizers and these compares run while the read side is stopped. A word in
+  // the FIFO, a write side that closes or serves, and every state of the handshake keep the
+  // gated clock open, so the state never lags an edge of the write side.
+  assign rd_clk_req_o  = (rd_state_q != RdRun) || !rd_served || !rd_empty;
+
   always_comb begin
     if (rd_state_d != RdRun) begin
       rd_bin_d = '0;
@@ -349,7 +373,7 @@ module msl_async_fifo #(
     end
   end
 
-  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+  always_ff @(posedge rd_state_clk or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
       rd_bin_q  <= '0;
       rd_gray_q <= '0;
@@ -385,6 +409,9 @@ module msl_async_fifo #(
   `MSL_ASSERT(RdRequestSkipsAck, rd_state_q inside {RdWait, RdSettle} |-> req_q == seq_skip(base_q),
               rd_clk_i, rd_rst_ni)
   `MSL_ASSERT(RdRunOnlyWhenServed, rd_state_q == RdRun |-> $past(rd_served), rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(RdStillWithoutRequest, !rd_clk_req_o |=> $stable({rd_state_q, rd_count_q, req_q,
+                                                                base_q, serve_base_q, rd_bin_q}),
+              rd_clk_i, rd_rst_ni)
   `MSL_ASSERT_KNOWN(RdValidKnown, rd_valid_o, rd_clk_i, rd_rst_ni)
 
 `ifdef FORMAL
@@ -443,6 +470,11 @@ module msl_async_fifo #(
       end
       if (rd_valid_o) begin
         assert (!rd_empty);
+      end
+      if ($past(rd_rst_ni) && !$past(rd_clk_req_o)) begin
+        assert (rd_state_q == $past(rd_state_q) && rd_count_q == $past(rd_count_q));
+        assert (req_q == $past(req_q) && base_q == $past(base_q));
+        assert (serve_base_q == $past(serve_base_q) && rd_bin_q == $past(rd_bin_q));
       end
     end
   end
