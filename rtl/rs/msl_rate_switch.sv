@@ -4,7 +4,9 @@
 // take B four blocks past the writer and send it to the front-end port relative to the stream
 // start. We count the core cycles M between the port's last old and first new sample and turn
 // them into the dead interval D, and the scheduler rescales every channel while go is high.
-// Its done signal commits the switch, and a stream break at any point cancels it.
+// Its done signal commits the switch, and a stream break at any point cancels it. We run on our
+// own gated clock, held open from the ARM until the first new sample so that M is counted in
+// every cycle, and opened otherwise by register accesses, the commit and the cancel.
 `include "msl_assert.svh"
 
 module msl_rate_switch
@@ -13,6 +15,9 @@ module msl_rate_switch
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    input  logic                 test_mode_i = 1'b0,
+    input  logic                 clk_force_i = 1'b0,
+    output logic                 clk_en_o,
     // unit register port
     input  logic                 reg_req_valid_i,
     input  unit_reg_req_t        reg_req_i,
@@ -60,19 +65,34 @@ module msl_rate_switch
 
   typedef logic [WordW-1:0] word_t;
 
-  state_e       state_q;
-  logic         commit;
-  logic         cancel;
+  state_e state_q;
+  logic   commit;
+  logic   cancel;
+
+  // Clock gate
+  logic   gated_clk;
+  logic   clk_req;
+  logic   clk_en;
+
+  assign clk_en   = clk_req || clk_force_i || !rst_ni;
+  assign clk_en_o = clk_en;
+
+  msl_clock_gate u_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (clk_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (gated_clk)
+  );
 
   // Register decode
-  logic   [7:0] offset;
-  logic         reg_write;
-  logic         reg_read;
-  logic         arm_write;
-  logic         arm_refused;
-  logic         arm_taken;
-  logic         clear_done;
-  logic         clear_cancelled;
+  logic [7:0] offset;
+  logic       reg_write;
+  logic       reg_read;
+  logic       arm_write;
+  logic       arm_refused;
+  logic       arm_taken;
+  logic       clear_done;
+  logic       clear_cancelled;
 
   assign offset = {reg_req_i.addr[7:2], 2'b00};
   assign reg_write = reg_req_valid_i && reg_req_i.write;
@@ -93,7 +113,7 @@ module msl_rate_switch
   word_t                   core_ratio_q;
   word_t                   inc_scale_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_k_q      <= '0;
       ratio_q       <= '0;
@@ -124,7 +144,7 @@ module msl_rate_switch
   word_t                   run_core_ratio_q;
   word_t                   run_inc_scale_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       run_rate_k_q      <= '0;
       run_ratio_q       <= '0;
@@ -153,10 +173,10 @@ module msl_rate_switch
 
   // The ring takes the stream's first block one cycle after the clear ends.
   assign stream_running = !clearing_i && !clearing_q;
-  assign commit         = (state_q == StGo) && sched_done_i;
+  assign commit         = (state_q == StGo) && sched_done_i && clk_en;
   assign cancel         = (state_q != StIdle) && stream_break_i && !commit;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= StIdle;
       clearing_q <= 1'b1;
@@ -219,7 +239,7 @@ module msl_rate_switch
   // port sees the level.
   logic fe_arm_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_arm_q <= 1'b0;
     end else begin
@@ -242,11 +262,26 @@ module msl_rate_switch
   logic [            WordW:0] high_diff_q;
   logic [WordW-DeadShift-1:0] low_top_q;
   logic [          WordW-1:0] ratio_high;
+  logic                       product_start;
+  logic                       product_pending_q;
+
+  // A cancel can leave a product in the multiplier, which then drains before the gate shuts.
+  assign product_start = (state_q == StTiming) && (fe_event_i == RsEventFirst) && !cancel;
+
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_pending_q <= 1'b0;
+    end else if (product_start) begin
+      product_pending_q <= 1'b1;
+    end else if (product_valid) begin
+      product_pending_q <= 1'b0;
+    end
+  end
 
   msl_mul32 u_dead_mul (
-      .clk_i     (clk_i),
+      .clk_i     (gated_clk),
       .rst_ni    (rst_ni),
-      .valid_i   ((state_q == StTiming) && (fe_event_i == RsEventFirst) && !cancel),
+      .valid_i   (product_start),
       .a_signed_i(1'b0),
       .a_i       (cycles_q),
       .b_i       (run_core_ratio_q),
@@ -256,7 +291,7 @@ module msl_rate_switch
 
   assign ratio_high = WordW'(run_ratio_q >> (WordW - RatioShift));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       low_valid_q  <= 1'b0;
       high_valid_q <= 1'b0;
@@ -266,7 +301,7 @@ module msl_rate_switch
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge gated_clk) begin
     if (product_valid) begin
       low_diff_q <= {1'b0, product[WordW-1:0]} - {1'b0, run_ratio_q[WordW-RatioShift-1:0],
                                                   RatioShift'(0)};
@@ -295,7 +330,7 @@ module msl_rate_switch
   word_t  cycles_shown_q;
   block_t block_shown_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       dead_q         <= '0;
       cycles_shown_q <= '0;
@@ -320,7 +355,7 @@ module msl_rate_switch
   logic cancelled_q;
   logic strobed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q      <= 1'b0;
       cancelled_q <= 1'b0;
@@ -378,7 +413,7 @@ module msl_rate_switch
                                      RegRsPeriodFrac, RegRsCoreRatio, RegRsIncScale})
       && !arm_refused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_q       <= '0;
@@ -421,6 +456,15 @@ module msl_rate_switch
           period_frac: run_period_frac_q
       };
 
+  // Clock request
+  // From the ARM to the end of the dead-interval computation every cycle counts, so the gate
+  // stays open. Otherwise a register access and its response, a commit, a cancel and a change
+  // of the clear level that we keep a copy of open it.
+  assign clk_req = (state_q inside {StWaitOn, StWaitStream, StWaitLast, StTiming, StCompute})
+      || product_pending_q || low_valid_q || high_valid_q
+      || reg_req_valid_i || rsp_valid_q || ((state_q == StGo) && sched_done_i)
+      || ((state_q != StIdle) && stream_break_i) || (clearing_i != clearing_q);
+
   // Reserved
   logic unused_addr;
 
@@ -438,6 +482,10 @@ module msl_rate_switch
               rst_ni)
   `MSL_ASSERT(DeadAfterTiming, low_valid_q |-> $past(state_q) == StCompute || !armed_o, clk_i,
               rst_ni)
+  `MSL_ASSERT(StillWithoutRequest, !clk_req |=> $stable({state_q, fe_arm_q, done_q, cancelled_q,
+                                                         strobed_q, rsp_valid_q, rsp_q}), clk_i,
+              rst_ni)
+  `MSL_ASSERT(CommitThroughOpenGate, commit_o |-> clk_en && clk_req, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(RequestKnown, reg_req_valid_i, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(EventKnown, {fe_event_i, stream_break_i, sched_done_i}, clk_i, rst_ni)
 
