@@ -5,7 +5,9 @@
 // is marked before any of its pairs leaves the line. Pairs leaving the line are packed into
 // ring words and written into the asynchronous FIFO, whose read side feeds the ring writer
 // in the core domain. Every FIFO clear flushes the whole sample pipeline and restarts
-// packing, parity and the detector at the first sample after the clear.
+// packing, parity and the detector at the first sample after the clear. The core side runs on
+// its own gated clock, which is open while the FIFO holds a word, a clear handshake runs or a
+// lost-count snapshot arrives, and only the synchronizers stay on the free-running clock.
 `include "msl_assert.svh"
 
 module msl_fe_port
@@ -21,6 +23,8 @@ module msl_fe_port
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   test_mode_i,
+    input  logic                   clk_force_i = 1'b0,
+    output logic                   clk_en_o,
     input  fe_cfg_t                cfg_i,
     output logic                   word_valid_o,
     output ring_word_t             word_o,
@@ -48,6 +52,22 @@ module msl_fe_port
     sample_slot_t second;
     sample_slot_t first;
   } pair_t;
+
+  // Core-side clock gate
+  // The gate is also open in reset, so that the checkers on the gated clock see the reset.
+  logic core_clk;
+  logic core_clk_req;
+  logic core_clk_en;
+
+  assign core_clk_en = core_clk_req || clk_force_i || !rst_ni;
+  assign clk_en_o    = core_clk_en;
+
+  msl_clock_gate u_core_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (core_clk_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (core_clk)
+  );
 
   // Sample-clock reset and configuration
   logic    fe_rst_n;
@@ -435,27 +455,35 @@ module msl_fe_port
   assign rs_event_o = rs_event_e'(event_core);
 
   // Sample FIFO
+  // The ring takes every word that it is offered, and a word is offered and popped only while
+  // our own gate is open.
   logic rd_clearing;
+  logic rd_valid;
+  logic fifo_clk_req;
 
   msl_async_fifo #(
-      .WIDTH($bits(ring_word_t)),
-      .DEPTH(FifoDepth)
+      .WIDTH   ($bits(ring_word_t)),
+      .DEPTH   (FifoDepth),
+      .RD_GATED(1'b1)
   ) u_fifo (
-      .wr_clk_i     (fe_clk_i),
-      .wr_rst_ni    (fe_rst_n),
-      .wr_valid_i   (wr_valid),
-      .wr_data_i    (wr_word),
-      .wr_ready_o   (wr_ready),
-      .wr_clearing_o(wr_clearing),
-      .rd_clk_i     (clk_i),
-      .rd_rst_ni    (rst_ni),
-      .rd_valid_o   (word_valid_o),
-      .rd_data_o    (word_o),
-      .rd_ready_i   (1'b1),
-      .rd_clearing_o(rd_clearing)
+      .wr_clk_i      (fe_clk_i),
+      .wr_rst_ni     (fe_rst_n),
+      .wr_valid_i    (wr_valid),
+      .wr_data_i     (wr_word),
+      .wr_ready_o    (wr_ready),
+      .wr_clearing_o (wr_clearing),
+      .rd_clk_i      (clk_i),
+      .rd_gated_clk_i(core_clk),
+      .rd_rst_ni     (rst_ni),
+      .rd_clk_req_o  (fifo_clk_req),
+      .rd_valid_o    (rd_valid),
+      .rd_data_o     (word_o),
+      .rd_ready_i    (core_clk_en),
+      .rd_clearing_o (rd_clearing)
   );
 
-  assign clearing_o = rd_clearing;
+  assign word_valid_o = rd_valid && core_clk_en;
+  assign clearing_o   = rd_clearing;
 
   // Clear start
   // The previous-clearing flop resets to one. A core reset holds the read side in its
@@ -464,7 +492,7 @@ module msl_fe_port
   logic clearing_seen_q;
   logic clear_start_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge core_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       clearing_seen_q <= 1'b1;
       clear_start_q   <= 1'b0;
@@ -481,20 +509,35 @@ module msl_fe_port
   // so we cross a snapshot with a toggle handshake. The sample side reloads the snapshot
   // only when the core has acknowledged the previous one, so the core never samples it
   // while it changes. A reset of either side restarts the loop without a stale capture.
+  // We send only a changed count, so the core's gate stays shut in steady flow, and once
+  // more after every clear, because a core reset always starts one and has zeroed the core's
+  // copy.
   logic             snap_request_q;
   logic [LostW-1:0] snap_q;
+  logic             snap_resend_q;
+  logic             snap_send;
   logic             snap_ack_fe;
   logic             snap_request_core;
   logic             snap_ack_q;
   logic [LostW-1:0] lost_core_q;
 
+  assign snap_send = (snap_ack_fe == snap_request_q) && ((lost_q != snap_q) || snap_resend_q);
+
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
       snap_request_q <= 1'b0;
       snap_q         <= '0;
-    end else if (snap_ack_fe == snap_request_q) begin
-      snap_request_q <= !snap_request_q;
-      snap_q         <= lost_q;
+      snap_resend_q  <= 1'b1;
+    end else begin
+      if (snap_send) begin
+        snap_request_q <= !snap_request_q;
+        snap_q         <= lost_q;
+      end
+      if (wr_clearing) begin
+        snap_resend_q <= 1'b1;
+      end else if (snap_send) begin
+        snap_resend_q <= 1'b0;
+      end
     end
   end
 
@@ -509,7 +552,7 @@ module msl_fe_port
       .q_o   (snap_request_core)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge core_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_ack_q  <= 1'b0;
       lost_core_q <= '0;
@@ -531,6 +574,12 @@ module msl_fe_port
   );
 
   assign lost_count_o = lost_core_q;
+
+  // Core clock request
+  // Besides the FIFO's own request, a clear level that the edge detector has not seen, the
+  // clear-start pulse until it falls, and a snapshot that is not yet taken.
+  assign core_clk_req = fifo_clk_req || (rd_clearing != clearing_seen_q) || clear_start_q
+      || (snap_request_core != snap_ack_q);
 
 `ifndef SYNTHESIS
   // Pipeline occupancy, for the in-flight check
@@ -558,5 +607,9 @@ module msl_fe_port
   `MSL_ASSERT(SwitchEventGray, $onehot0(event_q ^ $past(event_q)) || (event_q == RsEventNone),
               fe_clk_i, fe_rst_n)
   `MSL_ASSERT_KNOWN(WordValidKnown, word_valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(CoreStillWithoutRequest, !core_clk_req |=> $stable({clearing_seen_q, clear_start_q,
+                                                                  snap_ack_q, lost_core_q}), clk_i,
+              rst_ni)
+  `MSL_ASSERT(WordOnlyThroughOpenGate, word_valid_o |-> core_clk_en && core_clk_req, clk_i, rst_ni)
 
 endmodule
