@@ -87,6 +87,7 @@ module msl_top
   logic                                                                       fe_enable_cfg;
   logic                                                                       acq_clk_req;
   logic                                                                       acq_busy;
+  logic                                                                       clk_force;
 
   // Rate switch hooks
   logic                                                                       rs_armed;
@@ -154,6 +155,7 @@ module msl_top
   logic                   [            31:0]                                  agc_seq;
   logic                                                                       agc_done;
   logic                                                                       rs_fe_arm;
+  logic                                                                       fe_core_clk_en;
   msl_rs_pkg::rs_target_t                                                     rs_fe_target;
   msl_rs_pkg::rs_event_e                                                      rs_fe_event;
 
@@ -167,6 +169,8 @@ module msl_top
       .clk_i           (core_clk_i),
       .rst_ni          (core_rst_n),
       .test_mode_i     (test_mode_i),
+      .clk_force_i     (clk_force),
+      .clk_en_o        (fe_core_clk_en),
       .cfg_i           (fe_cfg),
       .word_valid_o    (fe_word_valid),
       .word_o          (fe_word),
@@ -252,9 +256,14 @@ module msl_top
       .clk_req_o    (clk_req[PwrFeCore])
   );
 
+  logic monitor_clk_en;
+
   msl_stream_monitor u_stream_monitor (
       .clk_i         (core_clk_i),
       .rst_ni        (core_rst_n),
+      .test_mode_i   (test_mode_i),
+      .clk_force_i   (clk_force),
+      .clk_en_o      (monitor_clk_en),
       .clear_start_i (fifo_clear_start),
       .word_strobe_i (word_strobe),
       .fe_enable_i   (fe_enable_o),
@@ -470,9 +479,14 @@ module msl_top
   logic                 rs_sched_done;
   msl_rs_pkg::rs_meas_t rs_meas;
 
+  logic                 rs_clk_en;
+
   msl_rate_switch u_rate_switch (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
+      .test_mode_i         (test_mode_i),
+      .clk_force_i         (clk_force),
+      .clk_en_o            (rs_clk_en),
       .reg_req_valid_i     (unit_req_valid[UnitRateSwitch]),
       .reg_req_i           (unit_req),
       .reg_rsp_valid_o     (unit_rsp_valid[UnitRateSwitch]),
@@ -664,6 +678,7 @@ module msl_top
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
+      .clk_force_o      (clk_force),
       .mem_sleep_o      (mem_sleep),
       .mem_settled_o    (mem_settled),
       .mem_wake_req_i   (mem_wake_req),
@@ -996,5 +1011,77 @@ module msl_top
   `MSL_ASSERT(DmaQuietWhenGated,
               !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,
               core_clk_i, core_rst_n)
+
+  // Front-end core side, stream monitor and rate switch
+  // These units form their own enables. While a gate is shut, nothing arrives that would move
+  // its unit, and the unit's outputs hold unless the gate was open in the cycle before.
+`ifndef SYNTHESIS
+  typedef struct packed {
+    logic                   fe_arm;
+    msl_rs_pkg::rs_target_t fe_target;
+    rs_sched_t              sched;
+    msl_rs_pkg::rs_meas_t   meas;
+    logic [31:0]            rate_k;
+    logic [31:0]            period_int;
+    logic [15:0]            period_frac;
+  } rs_outputs_t;
+
+  logic               fe_core_arrivals;
+  logic               monitor_arrivals;
+  logic               rs_arrivals;
+  rs_outputs_t        rs_outputs;
+  logic               fe_core_clk_en_q;
+  logic               monitor_clk_en_q;
+  logic               rs_clk_en_q;
+  logic        [31:0] lost_count_q;
+  logic               stream_break_q;
+  rs_outputs_t        rs_outputs_q;
+  logic               fe_core_held;
+  logic               monitor_held;
+  logic               rs_held;
+
+  assign fe_core_arrivals = !u_fe_port.u_fifo.rd_empty || !u_fe_port.u_fifo.rd_served
+      || (u_fe_port.snap_request_core != u_fe_port.snap_ack_q) || fifo_clearing;
+  assign monitor_arrivals = fifo_clear_start || stream_clear || u_stream_monitor.stall_event
+      || u_stream_monitor.tick || u_stream_monitor.restart;
+  assign rs_arrivals = unit_req_valid[UnitRateSwitch] || (rs_armed && stream_break_pulse)
+      || (rs_sched.go && rs_sched_done) || (fifo_clearing != u_rate_switch.clearing_q)
+      || (rs_armed && !rs_sched.go);
+  assign rs_outputs = '{
+          fe_arm: rs_fe_arm,
+          fe_target: rs_fe_target,
+          sched: rs_sched,
+          meas: rs_meas,
+          rate_k: rs_rate_k,
+          period_int: rs_period_int,
+          period_frac: rs_period_frac
+      };
+
+  // Copies from the last edge
+  always_ff @(posedge core_clk_i) begin
+    fe_core_clk_en_q <= fe_core_clk_en;
+    monitor_clk_en_q <= monitor_clk_en;
+    rs_clk_en_q      <= rs_clk_en;
+    lost_count_q     <= lost_count;
+    stream_break_q   <= stream_break;
+    rs_outputs_q     <= rs_outputs;
+  end
+
+  assign fe_core_held = fe_core_clk_en_q || (lost_count == lost_count_q);
+  assign monitor_held = monitor_clk_en_q || (stream_break == stream_break_q);
+  assign rs_held      = rs_clk_en_q || (rs_outputs == rs_outputs_q);
+
+  `MSL_ASSERT(
+      FeCoreQuietWhenGated,
+      !fe_core_clk_en |-> !fe_core_arrivals && !fe_word_valid && !fifo_clear_start && fe_core_held,
+      core_clk_i, core_rst_n)
+  `MSL_ASSERT(MonitorQuietWhenGated,
+              !monitor_clk_en |-> !monitor_arrivals && !stream_break_pulse && monitor_held,
+              core_clk_i, core_rst_n)
+  `MSL_ASSERT(
+      RateSwitchQuietWhenGated,
+      !rs_clk_en |-> !rs_arrivals && !unit_rsp_valid[UnitRateSwitch] && !rs_commit && !rs_irq && rs_held,
+      core_clk_i, core_rst_n)
+`endif
 
 endmodule

@@ -36,6 +36,7 @@ module msl_pwr
     // Clock enables
     input  logic          [NumPwrCounts-1:1] clk_req_i,
     output logic          [NumPwrCounts-1:1] clk_en_o,
+    output logic                             clk_force_o,
     // Memories and host wake
     output mem_sleep_t                       mem_sleep_o,
     output mem_awake_t                       mem_settled_o,
@@ -99,8 +100,10 @@ module msl_pwr
       .on_o             (on_o)
   );
 
-  // Clock enables stay open in reset so that every unit's checkers see the reset at an edge.
-  assign clk_en_o = clk_req_i | {(NumPwrCounts - 1) {cfg.force_clocks || !rst_ni}};
+  // Clock enables stay open in reset so that every unit's checkers see the reset at an edge. Units
+  // that form their own enable and have no counter take the same level.
+  assign clk_force_o = cfg.force_clocks || !rst_ni;
+  assign clk_en_o    = clk_req_i | {(NumPwrCounts - 1) {clk_force_o}};
 
   // Settled-awake levels
   // One count per group of the cycles since its sleep fell, saturating past the wake time. Units
