@@ -150,6 +150,22 @@ Plan review
        term.
      - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
        (cycle count with 64 channels tracking at 32 MHz)
+   * - R19
+     - The stall watchdog and the dead-interval timer stop when the front-end
+       core side closes with an empty FIFO, so a stopped ``fe_clk_i`` hangs
+       every channel and a rate switch propagates across a dead interval of
+       zero.
+     - high
+     - The stall count runs from a free-running 8-bit prescaler, exact to the
+       cycle, and the rest of the stream monitor has its own gate. The rate
+       switch has its own gate, open from the ARM write until the dead
+       interval is known, so rescales wait for the converted interval.
+     - top-level ``gates_stall`` (``fe_clk_i`` stopped with every gate
+       closed) and ``gates_rs`` (rate switch with 0.3 and 5 µs dead
+       intervals and all gates closed before it), neither of which exists
+       yet; ``dv/unit/ring`` (exact stall count with the monitor and the
+       port's core side gated); ``dv/unit/rs`` (M and D with the rate switch
+       gated)
 
 Second review
 -------------

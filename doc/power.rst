@@ -61,6 +61,18 @@ stopped clock.
    * - host channel windows (10)
      - a channel-window write, an acquisition hand-off, an acknowledgement, or a
        new generation of any channel
+   * - front-end port, core side (no counter)
+     - the FIFO holds a word, its clear handshake runs, the clear level differs
+       from the copy that finds its rising edge, the clear-start pulse is high,
+       or a lost-count snapshot waits to be taken
+   * - stream monitor (no counter)
+     - a clear starts, the host clears the flag, the stall prescaler wraps, a
+       stall count has to restart, the limit is reached, or the break strobe is
+       high
+   * - rate switch (no counter)
+     - from the ARM write until D is known, and otherwise a register access or
+       its response, a commit, a stream break while armed, or a change of the
+       FIFO clear level
 
 The scheduler's levels are the writer's block, the stream start block, the
 stream-break level, the sequencer's sleep, Boff, propagate and W, the rate
@@ -76,17 +88,33 @@ scheduler holds exactly the state it would reach with a running clock. Between
 the last job of one block and the first of the next the scheduler is gated,
 and during an off interval it wakes only for host commands.
 
+The last three units form their enables themselves, from their own request,
+``FORCE_CLOCKS`` and the core reset, and have no ``PWR_COUNT`` counter. Each
+of them holds to two rules. An event that arrives while its gate is shut
+raises the request in the same cycle, which opens the gate at once, so the
+unit takes the event at the next edge, and a level event (such as the
+scheduler's done) is held at its source until then. None is lost and none is
+taken twice. Every ready or accept output is qualified by the unit's own
+enable: the FIFO is popped, a word is offered to the ring and a switch is
+committed only while the gate is open.
+
 These parts stay on the free-running core clock:
 
 * the power controller, its counters and its register bank,
 * the host's AXI4-Lite front, its global registers, counters, interrupt logic
   and the two read stages of the channel windows (status and data fields
   change at any time),
-* the sample FIFO's read side, the lost-count crossing and every other
-  synchronizer, because they must see every edge of the other domain,
-* the stream monitor, which counts core cycles without a word, the rate
-  switch, which counts core cycles across the dead interval, and the
-  measurement unit's latch watch.
+* the front-end port's synchronizers into the core and the compares on them:
+  the FIFO's write pointer (15 flops) with its not-empty compare, the write
+  side's acknowledgement and serve count (10), the lost-count request (2) and
+  the rate-switch event code (4), and every other synchronizer, because they
+  must see every edge of the other domain,
+* the stream monitor's stall prescaler (8 flops), so a stopped ``fe_clk_i``
+  is found with every gate shut,
+* the measurement unit's latch watch.
+
+The front end, stream monitor and rate switch thus leave 39 flops on the
+free-running clock, counted from the RTL.
 
 Gating is invisible at the ports and in the records, so every test passes with
 ``FORCE_CLOCKS`` set or clear.

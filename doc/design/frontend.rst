@@ -27,8 +27,8 @@ Units
      - core
      - AGC window counts
    * - ``msl_stream_monitor``
-     - core
-     - sticky stream-break flag and the break strobe
+     - core, with a free-running prescaler
+     - stall count, sticky stream-break flag and the break strobe
 
 Sample pipeline
 ---------------
@@ -83,8 +83,11 @@ only by the front-end reset.
 
 The count crosses to the core as a snapshot with a toggle handshake, because a
 clear can add up to 64 in one cycle, which a Gray-coded counter cannot carry.
-After a core reset ``lost_count_o`` reads 0 for about four core cycles until
-the next snapshot arrives.
+The sample side sends a snapshot only when the count has changed since the
+last one, and once more after every clear, so the handshake is quiet in steady
+flow and does not hold the core side's gate open. A core reset always starts a
+clear, so after it ``lost_count_o`` reads 0 until that clear has sent the count
+again, a few cycles after the clear handshake begins.
 
 Clear and stream break
 ----------------------
@@ -95,6 +98,35 @@ the rising edge of the core side's ``clearing_o``. The flop that holds the
 previous value resets to 1, so the clear that a core reset starts never shows
 an edge and raises no stream break. A front-end reset, or any other clear while
 the core runs, raises one.
+
+Core-side clock gate
+--------------------
+
+The core side of the port (the FIFO's read side, the clear-start detector and
+the core half of the lost-count handshake) runs on its own gated clock. The
+synchronizers stay on the free-running clock, and the request is formed from
+their outputs and the gated flops, which hold still while the gate is shut.
+The port asks for its clock while:
+
+* the synchronized write pointer differs from the read pointer (a word waits),
+* the read side is not running or the write side is no longer serving it
+  (closed, another acknowledgement, or another serve count), which covers the
+  whole clear handshake from either reset,
+* the FIFO's clear level differs from the copy that finds its rising edge, or
+  ``clear_start_o`` is high,
+* a lost-count snapshot has been requested and not yet taken.
+
+The request opens the gate in the cycle it rises, so a word is offered to the
+ring in the same cycle as without gating and the latency table below is
+unchanged. ``word_valid_o`` and the FIFO's pop are qualified by the enable.
+In steady flow the gate opens once per word, that is for one core cycle in
+every 16 samples. Each gated flop group carries an assertion, on the
+free-running clock, that it would not change in a cycle without a request,
+so a missing term shows up whenever the gate is held open for another reason
+(``FORCE_CLOCKS``, the reset or another term). ``msl_async_fifo`` has the
+parameter ``RD_GATED`` for this, and with it clear the read side runs on the
+free-running clock as before, which the unit testbench and the formal harness
+use, and the same assertion then checks the request in every cycle.
 
 Rate-switch strobe
 ------------------
@@ -203,15 +235,29 @@ The flag is set by ``clear_start_i`` or by a stall, which is
 ``break_o`` pulses one cycle after every event, also when the flag is already
 set.
 
+The idle count is split so that the monitor can sit behind its own gate and
+still find a stopped ``fe_clk_i`` when every other gate is shut. Its low 8
+bits are a prescaler on the free-running clock and its high 24 bits are
+gated. The count includes the current cycle, so it restarts at 1, and the stall
+fires in the cycle in which it equals the limit, exact to the cycle as before.
+The gate opens when the prescaler wraps, when a word or a falling
+``fe_enable_i`` ends a gap whose high bits are not zero or that has fired,
+when the count reaches the limit, on ``clear_start_i`` and ``host_clear_i``,
+and while ``break_o`` is high. For example, with words every 225 core cycles
+(32 MHz at 450 MHz) the prescaler never wraps and the gate stays shut, and a
+stalled stream opens it for one cycle in 256 until the limit is reached.
+
 Verification
 ------------
 
 ``dv/unit/ring/run.sh`` runs the port, ring, AGC and monitor together over
-eight seeds. The testbench formats and blanks the pin samples itself from the
-specification and checks every written word, every lane and capture read, the
-sample index, the AGC windows, the monitor outputs and the lost count. Each
-seed draws a clock ratio between 1.5 and 3.5 (every third seed runs at 1.5) and
-resets one or both domains in mid-traffic between phases.
+eight seeds, with the port's core side and the monitor on their own gates
+(open only on their requests). The testbench formats and blanks the pin
+samples itself from the specification and checks every written word, every
+lane and capture read, the sample index, the AGC windows, the monitor outputs
+and the lost count. Each seed draws a clock ratio between 1.5 and 3.5 (every
+third seed runs at 1.5) and resets one or both domains in mid-traffic between
+phases.
 
 ``formal/ring`` proves by k-induction (depth 12, a few seconds) that a reader
 following the readiness rule reads only words that are written and not

@@ -73,6 +73,10 @@ Ports
      - dir
      - type
      - meaning
+   * - ``test_mode_i``, ``clk_force_i``, ``clk_en_o``
+     - in/in/out
+     - 1
+     - scan mode, gate forced open (``FORCE_CLOCKS``), our gate's enable
    * - ``reg_req_valid_i``, ``reg_req_i``, ``reg_rsp_valid_o``, ``reg_rsp_o``
      - in/in/out/out
      - unit port
@@ -124,6 +128,30 @@ D is known. ``commit_o`` and ``irq_o`` are high in the cycle in which
 ``sched_done_i`` is seen during go, and go falls at the end of it. The host,
 the loop engine and the measurement unit therefore all change to the new
 constants at the same edge.
+
+Clock gate
+----------
+
+We run on our own gated clock. From the ARM write until D is known
+(``StWaitOn`` to ``StCompute``) the gate stays open, because the switch block
+is taken from the writer's block in the first cycle that allows it and the
+dead-interval count ``cycles_q`` must see every core cycle between the port's
+two events. Outside that span the gate opens only for:
+
+* a register request and the cycle of its response,
+* ``sched_done_i`` during go (the commit),
+* ``stream_break_i`` while armed (the cancel),
+* a change of ``clearing_i`` against our copy ``clearing_q``,
+* a product still in the multiplier after a cancel, and the two subtract
+  stages behind it.
+
+So in ``StIdle`` and in ``StGo`` the unit is stopped. A request opens the gate
+in the cycle it rises, so every register access is still answered in the next
+cycle and ``commit_o`` comes in the cycle in which the scheduler reports done.
+``commit_o`` is qualified by our enable. ``sched_done_i`` is the scheduler's
+level and stays high until go falls. An assertion on the free-running clock
+checks that the state, the arm level, the status bits and the response do not
+change in a cycle without a request.
 
 Switch block and the crossing
 -----------------------------

@@ -198,6 +198,9 @@ weakness found by a test, a proof or by reading the design.
   so the top's timing treats it as ideal.
 - Design review row R15 (the loop mailboxes in one macro) is not checked by
   any test or run.
+- Design review row R19 (stall watchdog and dead-interval timer with every
+  gate closed) names the top-level tests `gates_stall` and `gates_rs`, which
+  are not in the suite yet. Only the unit testbenches cover it.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
   needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
