@@ -182,6 +182,14 @@ counts are Yosys counts and include the macros. Area is the Yosys cell area in
 The run times are the wall time of each unit's Yosys step in the first run of
 the flow, on the RTL of revision 1561565 under a machine load of 20 to 35.
 Units whose RTL has not changed since were not synthesized again.
+``msl_fe_port`` and ``msl_rate_switch`` were synthesized again alone with
+their clock gates (``make synth UNIT=msl_fe_port`` and ``make synth
+UNIT=msl_rate_switch``, ``SYN_CORES=2``). Their rows give the new figures with
+the earlier ones in parentheses, and the linked top was not rerun, so their
+slack in the top is that of the earlier RTL. The worst path of the port alone
+now runs from ``clk_force_i`` to ``clk_en_o``, through both port budgets, and
+that of the rate switch is still the add of four to ``write_block_i`` into
+``block_q``, which Yosys now builds as a longer carry chain.
 
 .. list-table::
    :header-rows: 1
@@ -250,12 +258,12 @@ Units whose RTL has not changed since were not synthesized again.
      - 1256.7
      - 4
    * - ``msl_rate_switch``
-     - 10,999
-     - 1,506
-     - 793.5
-     - 913.7
-     - 531.1
-     - 4
+     - 11,240 (10,999 before its clock gate)
+     - 1,529 (1,506)
+     - 641.3 (793.5)
+     - 913.7 (before the gate, not rerun)
+     - 531.1 (before the gate, not rerun)
+     - 1 (4)
    * - ``msl_pwr``
      - 11,342
      - 1,736
@@ -264,12 +272,12 @@ Units whose RTL has not changed since were not synthesized again.
      - 422.1
      - 2
    * - ``msl_fe_port``
-     - 9,416
-     - 1,341
-     - 1139.7 (core), 21573.3 (fe)
-     - 1641.4
-     - 938.3
-     - 1
+     - 9,387 (9,416 before its core-side clock gate)
+     - 1,342 (1,341)
+     - 744.7 (core), 21562.8 (fe); before the gate 1139.7 and 21573.3
+     - 1641.4 (before the gate, not rerun)
+     - 938.3 (before the gate, not rerun)
+     - 0.5 (1)
    * - ``msl_sample_ring``
      - 1,736
      - 13,641
