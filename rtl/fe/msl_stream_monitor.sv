@@ -115,7 +115,14 @@ module msl_stream_monitor (
   `MSL_ASSERT(BreakSetsFlag, break_o |-> stream_break_o, clk_i, rst_ni)
   `MSL_ASSERT(FlagFallsOnHostClear, $fell(stream_break_o) |-> $past(host_clear_i), clk_i, rst_ni)
   `MSL_ASSERT(StallOncePerGap, stall_event |=> !stall_event, clk_i, rst_ni)
-  `MSL_ASSERT(StillWithoutRequest, !clk_req |=> $stable
-                                   ({ticks_q, stalled_q, stream_break_q, break_q}), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Gated state
+  logic [TicksW+2:0] gated_state;
+
+  assign gated_state = {ticks_q, stalled_q, stream_break_q, break_q};
+
+  `MSL_ASSERT(StillWithoutRequest, !clk_req |=> $stable(gated_state), clk_i, rst_ni)
+`endif
 
 endmodule

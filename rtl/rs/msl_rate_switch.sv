@@ -5,8 +5,8 @@
 // start. We count the core cycles M between the port's last old and first new sample and turn
 // them into the dead interval D, and the scheduler rescales every channel while go is high.
 // Its done signal commits the switch, and a stream break at any point cancels it. We run on our
-// own gated clock, held open from the ARM until the first new sample so that M is counted in
-// every cycle, and opened otherwise by register accesses, the commit and the cancel.
+// own gated clock, held open from the ARM until D is known so that B and M see every cycle, and
+// opened otherwise by register accesses, the commit and the cancel.
 `include "msl_assert.svh"
 
 module msl_rate_switch
