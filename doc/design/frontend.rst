@@ -125,8 +125,9 @@ free-running clock, that it would not change in a cycle without a request,
 so a missing term shows up whenever the gate is held open for another reason
 (``FORCE_CLOCKS``, the reset or another term). ``msl_async_fifo`` has the
 parameter ``RD_GATED`` for this, and with it clear the read side runs on the
-free-running clock as before, which the unit testbench and the formal harness
-use, and the same assertion then checks the request in every cycle.
+free-running clock as before, which the FIFO unit testbench and the formal
+``bmc`` and ``cover`` tasks use, and the same assertion then checks the request
+in every cycle.
 
 Rate-switch strobe
 ------------------
@@ -278,7 +279,12 @@ own clears the reader must take the first word of a write epoch that began no
 earlier than that clear, and then every following word in order. Each side
 must also start from address zero after a clear. The check is bounded, not a
 proof, and the step at which each case first completes was found by the cover
-searches.
+searches. In every task the read side must also stay still in a step without
+its clock request. The ``gated`` task builds the FIFO with ``RD_GATED`` and
+clocks the read side through a gate that the harness opens on the request,
+or at any step the solver forces it open, and the reader pops only while it
+is open. A copy whose request left out the states before ``RdRun`` failed
+that task at step 25.
 
 .. list-table::
    :header-rows: 1
@@ -297,6 +303,10 @@ searches.
      - 140 steps
      - read after both resets (step 104), read after a reset in the middle of
        a handshake (step 107)
+   * - ``gated`` (``make formal``)
+     - as ``bmc``, read side built with ``RD_GATED`` behind a modelled gate
+     - 48 steps
+     - not searched by a cover task
 
 Neither task covers a complete handshake that a reset of one side starts in a
 running FIFO. With free clocks the first one completes at step 54 (write side)

@@ -5,7 +5,8 @@ module msl_async_fifo_formal (
     input logic wr_rst_pin_ni,
     input logic rd_rst_pin_ni,
     input logic wr_valid_i,
-    input logic rd_ready_i
+    input logic rd_ready_i,
+    input logic rd_force_i
 );
 
   localparam integer SeqW = 4;
@@ -32,6 +33,9 @@ module msl_async_fifo_formal (
   logic [Width-1:0] wr_data;
   logic  wr_push;
   logic  rd_pop;
+  logic  rd_clk_req;
+  logic  rd_gated_clk;
+  logic  rd_ready;
 
   msl_sync_reset u_wr_reset (
       .clk_i      (wr_clk_i),
@@ -56,15 +60,17 @@ module msl_async_fifo_formal (
       .wr_ready_o   (wr_ready),
       .wr_clearing_o(wr_clearing),
       .rd_clk_i     (rd_clk_i),
+      .rd_gated_clk_i(rd_gated_clk),
       .rd_rst_ni    (rd_rst_n),
+      .rd_clk_req_o (rd_clk_req),
       .rd_valid_o   (rd_valid),
       .rd_data_o    (rd_data),
-      .rd_ready_i   (rd_ready_i),
+      .rd_ready_i   (rd_ready),
       .rd_clearing_o(rd_clearing)
   );
 
   assign wr_push = wr_valid_i && wr_ready;
-  assign rd_pop  = rd_valid && rd_ready_i;
+  assign rd_pop  = rd_valid && rd_ready;
 
   // Clock shaping
   // Each clock holds a level for one to MaxHold steps, so neither runs more than MaxHold times
@@ -106,6 +112,31 @@ module msl_async_fifo_formal (
     end
   end
 `endif
+
+  // Read clock gate
+  // The gated task builds the FIFO with RD_GATED. Its read side then runs on a clock that an
+  // integrated gate opens on the request, or at any step the solver chooses to force it. The
+  // latch takes the enable while the clock is low, and the reader pops only while it is open,
+  // as the front-end port does. Without GATED_READ the gated clock is left unused.
+  logic rd_gate_en;
+  logic rd_gate_q;
+
+  initial rd_gate_q = 1'b1;
+
+`ifdef GATED_READ
+  assign rd_gate_en = rd_clk_req || rd_force_i || !rd_rst_n;
+`else
+  assign rd_gate_en = 1'b1;
+`endif
+
+  always_ff @(posedge formal_clk) begin
+    if (!rd_clk_i) begin
+      rd_gate_q <= rd_gate_en;
+    end
+  end
+
+  assign rd_gated_clk = rd_clk_i && rd_gate_q;
+  assign rd_ready     = rd_ready_i && rd_gate_en;
 
   // Start in reset
   logic wr_started_q;

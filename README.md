@@ -110,7 +110,7 @@ whole run took 25 minutes (see the known issues).
 | `make lint` | Verilator `-Wall` and slang on the wrapper build and the full top, waivers in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model |
-| `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded), the ring reader, the loop-engine grant and the scheduler pick |
+| `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded, also with its read side behind a clock gate), the ring reader, the loop-engine grant and the scheduler pick |
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
 | `make test-long` | the tests of `dv/tests_long.list` (frame sync over 7 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
 | `make formal-long` | the sample-FIFO check with both clocks at their slowest, outside CI |
