@@ -114,7 +114,11 @@ These parts stay on the free-running core clock:
 * the measurement unit's latch watch.
 
 The front end, stream monitor and rate switch thus leave 39 flops on the
-free-running clock, counted from the RTL.
+free-running clock, counted from the RTL. The netlists of ``make synth
+UNIT=msl_fe_port`` and ``make synth UNIT=msl_rate_switch`` agree: the port has
+31 flops on ``clk_i`` and 57 on its gated clock, and the rate switch has none
+on ``clk_i``. The stream monitor is synthesized in the glue and was counted
+from the RTL only.
 
 Gating is invisible at the ports and in the records, so every test passes with
 ``FORCE_CLOCKS`` set or clear.

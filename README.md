@@ -182,7 +182,10 @@ weakness found by a test, a proof or by reading the design.
   outside its channel windows (about 5,700, taken as the difference of two
   synthesis runs). Gating the host's AXI front on its valids has not been
   tried. The estimate weights cells equally, whether clocked idle or
-  switching, so it is no substitute for the VCD power run.
+  switching, so it is no substitute for the VCD power run. The front-end
+  port's core side, the stream monitor and the rate switch now have their own
+  gates, but no `PWR_COUNT` counter, so the estimate still counts the port as
+  always clocked and has not been taken again.
 - The clock requests of the newly gated units were read against every flop
   they guard, and no missing term was found, but nothing would catch one: the
   gated units' own assertions run on the gated clock, the formal harnesses
