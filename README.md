@@ -110,7 +110,7 @@ whole run took 25 minutes (see the known issues).
 | `make lint` | Verilator `-Wall` and slang on the wrapper build and the full top, waivers in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model |
-| `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded), the ring reader, the loop-engine grant and the scheduler pick |
+| `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded, also with its read side behind a clock gate), the ring reader, the loop-engine grant and the scheduler pick |
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
 | `make test-long` | the tests of `dv/tests_long.list` (frame sync over 7 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
 | `make formal-long` | the sample-FIFO check with both clocks at their slowest, outside CI |
@@ -182,7 +182,10 @@ weakness found by a test, a proof or by reading the design.
   outside its channel windows (about 5,700, taken as the difference of two
   synthesis runs). Gating the host's AXI front on its valids has not been
   tried. The estimate weights cells equally, whether clocked idle or
-  switching, so it is no substitute for the VCD power run.
+  switching, so it is no substitute for the VCD power run. The front-end
+  port's core side, the stream monitor and the rate switch now have their own
+  gates, but no `PWR_COUNT` counter, so the estimate still counts the port as
+  always clocked and has not been taken again.
 - The clock requests of the newly gated units were read against every flop
   they guard, and no missing term was found, but nothing would catch one: the
   gated units' own assertions run on the gated clock, the formal harnesses
@@ -198,6 +201,9 @@ weakness found by a test, a proof or by reading the design.
   so the top's timing treats it as ideal.
 - Design review row R15 (the loop mailboxes in one macro) is not checked by
   any test or run.
+- Design review row R19 (stall watchdog and dead-interval timer with every
+  gate closed) names the top-level tests `gates_stall` and `gates_rs`, which
+  are not in the suite yet. Only the unit testbenches cover it.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
   needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
