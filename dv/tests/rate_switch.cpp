@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 
+#include "gates.h"
 #include "loop_truth.h"
 #include "loops.h"
 
@@ -49,6 +50,9 @@ struct SwitchPlan {
   std::function<void(const msl::model::Result&, const std::vector<msl::model::RecordImage>& epochs,
                      const std::vector<msl::model::RecordImage>& meas)>
       check_design;
+  // Runs with the stream paused at each arm point, before the constants are written
+  // The latch settings carry the switches already done
+  std::function<void(tb::Env&, const SwitchStep&, const msl::model::MeasConfig& meas)> before_arm;
 };
 
 // Switch blocks, register values and the synthesizer's time line from the arm points
@@ -261,6 +265,7 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
                                      std::to_string(step.block) + ", expected " + std::to_string(expected));
     }
 
+    if (plan.before_arm) plan.before_arm(env, step, msl::model::convert_latches(plan.meas, done_switches));
     write_constants(env, step);
     env.axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
     uint32_t control = env.axil.read_ok(MSL_RS_CTRL);
@@ -467,10 +472,17 @@ void check_lock_held(tb::Env& env, const SwitchPlan& plan, const std::vector<siz
               worst_step);
 }
 
-// Twelve closed-loop channels switched up, down and up again with dead intervals of 0, 0.3 and 5 us. Positive
-// Doppler stays below 1.3 kHz, because channels on profile 0 lost lock in the model at 1.9 kHz and above on these
-// samples.
-void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s, double hold_s) {
+struct Leg {
+  bool up;
+  double dead_s;
+};
+
+// Twelve closed-loop channels switched up, down and up again, by default with dead intervals of 0, 0.3 and 5 us.
+// Positive Doppler stays below 1.3 kHz, because channels on profile 0 lost lock in the model at 1.9 kHz and above
+// on these samples.
+void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s, double hold_s,
+                 const std::vector<Leg>& legs = {{true, 0.0}, {false, 0.3e-6}, {true, 5e-6}},
+                 const decltype(SwitchPlan::before_arm)& before_arm = nullptr) {
   tb::Tb& tb = env.tb;
   SwitchPlan plan;
   plan.synth.format = msl::synth::Format::kComplex2;
@@ -481,19 +493,15 @@ void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s,
 
   // Arm points: lock first, then one switch per hold time. A hold of whole milliseconds in whole blocks at both
   // rates brings the prompt boundaries back to the same places around every switch block.
-  struct Leg {
-    double rate;
-    double dead_s;
-  };
-  const Leg legs[] = {{high_rate, 0.0}, {low_rate, 0.3e-6}, {high_rate, 5e-6}};
+  plan.before_arm = before_arm;
   uint64_t block = static_cast<uint64_t>(lock_s * low_rate) / kSamplesPerBlock + 4;
   for (const Leg& leg : legs) {
     SwitchStep step;
     step.arm_sample = (block - 4) * kSamplesPerBlock + 512;
-    step.rate = leg.rate;
+    step.rate = leg.up ? high_rate : low_rate;
     step.dead_s = leg.dead_s;
     plan.steps.push_back(step);
-    block += static_cast<uint64_t>(std::llround(hold_s * leg.rate / kSamplesPerBlock));
+    block += static_cast<uint64_t>(std::llround(hold_s * step.rate / kSamplesPerBlock));
   }
   uint64_t sample = (block - 4) * kSamplesPerBlock + 512;
   plan.samples = sample - 512 + 4 * kSamplesPerBlock;
@@ -565,6 +573,23 @@ void switch_test(tb::Env& env, double low_rate, double high_rate, double lock_s,
 
 // 16 and 32 MHz with the core at 50 MHz, 1.56 times the fast sample clock
 MSL_TEST(rs_switch, 62500, 20000) { switch_test(env, 16e6, 32e6, 0.055, 0.008); }
+
+// The switches up with 0.3 and 5 us of dead time, each armed once every unit gate has been seen closed with the
+// stream paused. The measurement unit is left out of the check while the writer is near its latch, where its
+// own rule keeps its clock on.
+MSL_TEST(gates_rs, 62500, 20000) {
+  auto closed = [](tb::Env& env, const SwitchStep& step, const msl::model::MeasConfig& meas) {
+    uint64_t index = env.sample_index();
+    uint64_t latch = current_latch(meas, index);
+    uint32_t units = tests::kEveryGate;
+    if (meas.enable && index + kAdvanceSamples >= latch) units &= ~tests::gate_bit(MSL_PWR_COUNT_MEAS);
+    std::printf("arm at sample %llu, latch %llu: %s\n", static_cast<unsigned long long>(index),
+                static_cast<unsigned long long>(latch),
+                units == tests::kEveryGate ? "every gate checked" : "measurement gate left out");
+    tests::wait_gates_closed(env, units, "arm of the switch at block " + std::to_string(step.block));
+  };
+  switch_test(env, 16e6, 32e6, 0.055, 0.008, {{true, 0.3e-6}, {false, 0.0}, {true, 5e-6}}, closed);
+}
 
 // The same at 450 MHz, where M is about 28 cycles for 16 MHz
 MSL_TEST(rs_switch_450, 62500, 2222) { switch_test(env, 16e6, 32e6, 0.055, 0.016); }
