@@ -1,5 +1,6 @@
 // Host channel-window writes against the scheduler's settings read, with the stream paused at exact samples
 #include <algorithm>
+#include <map>
 #include <memory>
 
 #include "loops.h"
@@ -100,6 +101,7 @@ class RaceBench {
  private:
   msl::model::Scenario scenario(const std::vector<Outcome>& outcomes) const;
   msl::model::ChannelResult rerun(const msl::model::Scenario& scenario, size_t run) const;
+  size_t agreement(size_t run, const std::vector<Outcome>& outcomes) const;
   void fire(Request& request);
   void resolve();
   void compare();
@@ -115,6 +117,7 @@ class RaceBench {
   std::vector<bool> stopped_;
   std::vector<bool> started_;
   std::vector<uint32_t> last_track_;  // per channel, bits 9:0 of the last CH_TRACK write
+  std::map<int, uint32_t> pending_epoch_;  // per channel, APPLY_EPOCH of the last timed write
   std::vector<Outcome> outcomes_;
   uint64_t reads_ = 0;
 };
@@ -166,11 +169,27 @@ void RaceBench::fire(Request& request) {
       }
       env_.axil.write_ok(MSL_CH_TRACK(channel), request.written);
       request.answer_block = env_.sample_index() / kSamplesPerBlock;
+
+      // A timed write before the one pending is in force would replace it at a time the model cannot know
+      if (request.kind == Kind::kTimedTrack) {
+        uint32_t acknowledged = env_.axil.read_ok(MSL_CH_EPOCH(channel)) & MSL_CH_EPOCH_MASK;
+        auto pending = pending_epoch_.find(channel);
+        if (pending != pending_epoch_.end() && ((acknowledged - pending->second) & 0xFFFF) >= 0x8000)
+          tb_.fail("test fault: timed CH_TRACK on channel " + std::to_string(channel) + " written with CH_EPOCH at " +
+                   std::to_string(acknowledged) + ", before epoch " + std::to_string(pending->second) +
+                   " of the one before");
+        pending_epoch_[channel] = request.written >> 16;
+      }
       uint32_t seen = env_.axil.read_ok(MSL_CH_TRACK(channel));
       tb_.check(seen == request.value, "channel " + std::to_string(channel) + " CH_TRACK reads " + hex(seen) +
                                            " right after writing " + hex(request.written));
       last_track_[channel] = request.value;
-      if (request.kind == Kind::kTimedTrack) outcomes_.push_back({request.run, request.answer_block, request.written});
+      if (request.kind == Kind::kTimedTrack) {
+        if (tb_.options().verbose)
+          std::printf("channel %d timed CH_TRACK %s for epoch %u answered in block %llu\n", channel,
+                      hex(request.value).c_str(), request.written >> 16,
+                      static_cast<unsigned long long>(request.answer_block));
+      }
       break;
     }
     case Kind::kRestart: {
@@ -208,24 +227,65 @@ void RaceBench::fire(Request& request) {
                                             ", last written " + hex(last_track_[other]));
 }
 
-// Each untimed write in turn: the first record that shows its setting names the boundary, and the write goes
-// into the model in that boundary's block. With record n on the ring before the write, the block holding boundary
-// n + 1 had started, so the change comes at n + 2 at the earliest, and at the latest at the first boundary in a
-// block still incomplete at the response.
+size_t RaceBench::agreement(size_t run, const std::vector<Outcome>& outcomes) const {
+  msl::model::ChannelResult result = rerun(scenario(outcomes), run);
+  const std::vector<msl::model::RecordImage>& seen = images_[run];
+  size_t index = 0;
+  while (index < seen.size() && index < result.records.size() &&
+         msl::model::encode_epoch_record(result.records[index]) == seen[index])
+    index++;
+  return index;
+}
+
+// Each write in turn goes into the model at the block whose start read takes it. A plain write is placed by the
+// first record that shows its setting, in that boundary's block. With record n on the ring before the write, the
+// block holding boundary n + 1 had started, so the change comes at n + 2 at the earliest, and at the latest at the
+// first boundary in a block still incomplete at the response. When no record shows the setting (the run stopped
+// first, or the change reaches only the late tap of the last record), and for a timed write, every block from two
+// before the write to the response is tried and the earliest that agrees longest with the records is kept.
 void RaceBench::resolve() {
   for (const Request& request : requests) {
-    if (request.kind != Kind::kTrack) continue;
+    if (request.kind != Kind::kTrack && request.kind != Kind::kTimedTrack) continue;
     size_t run = request.run;
-    std::string where = "channel " + std::to_string(runs[run].channel) + " CH_TRACK " + hex(request.value) +
+    std::string where = "channel " + std::to_string(runs[run].channel) + " CH_TRACK " + hex(request.written) +
                         " written in block " + std::to_string(request.issue_block);
     msl::model::ChannelResult current = rerun(scenario(outcomes_), run);
     const std::vector<msl::model::RecordImage>& seen = images_[run];
+    size_t index = agreement(run, outcomes_);
 
-    // Earlier changes of this run are already in the model, so the records agree up to this one
-    size_t index = 0;
-    while (index < seen.size() && index < current.records.size() &&
-           msl::model::encode_epoch_record(current.records[index]) == seen[index])
-      index++;
+    // Candidate blocks, tried when the records do not place the write
+    auto best_block = [&](uint64_t first, uint64_t last, size_t* agreed) {
+      uint64_t best = last;
+      *agreed = 0;
+      for (uint64_t block = first; block <= last; block++) {
+        std::vector<Outcome> trial = outcomes_;
+        trial.push_back({run, block, request.written});
+        size_t count = agreement(run, trial);
+        if (count > *agreed) {
+          *agreed = count;
+          best = block;
+        }
+      }
+      return best;
+    };
+    uint64_t first = request.issue_block >= 2 ? request.issue_block - 2 : 0;
+
+    if (request.kind == Kind::kTimedTrack) {
+      size_t agreed = 0;
+      uint64_t block = best_block(first, request.answer_block, &agreed);
+      size_t at_response = agreement(run, [&] {
+        std::vector<Outcome> trial = outcomes_;
+        trial.push_back({run, request.answer_block, request.written});
+        return trial;
+      }());
+      tb_.check(at_response == agreed,
+                where + ": the records agree with the write in block " + std::to_string(block) + " for " +
+                    std::to_string(agreed) + " records, in block " + std::to_string(request.answer_block) +
+                    " (the response) for " + std::to_string(at_response) + ", so a timed write depends on its block");
+      outcomes_.push_back({run, block, request.written});
+      continue;
+    }
+
     size_t change = kNone;
     for (size_t look = index; look < seen.size(); look++) {
       if (tb::record_bits(seen[look], 4, 0, 10) == request.value) {
@@ -233,24 +293,31 @@ void RaceBench::resolve() {
         break;
       }
     }
-    if (change == kNone || change >= current.records.size()) {
-      tb_.error(where + ": no record takes the setting (" + std::to_string(seen.size()) + " records, the model agrees with " +
-                std::to_string(index) + ")");
-      continue;
-    }
-    const EpochRecord& boundary = current.records[change];
-    uint64_t block = boundary.boundary_sample / kSamplesPerBlock;
     size_t latest = kNone;
     size_t earliest = request.records_before ? request.records_before + 1 : 0;
     for (size_t look = 0; look < current.records.size() && latest == kNone; look++)
       if (current.records[look].boundary_sample >= request.answer_block * kSamplesPerBlock) latest = look;
+    if (change == kNone || change >= current.records.size()) {
+      size_t agreed = 0;
+      uint64_t last = latest == kNone ? request.answer_block : current.records[latest].boundary_sample / kSamplesPerBlock;
+      uint64_t block = best_block(first, last, &agreed);
+      std::printf("%s: no record shows the setting, the model agrees longest (%zu of %zu records) with it in block %llu\n",
+                  where.c_str(), agreed, seen.size(), static_cast<unsigned long long>(block));
+      tb_.check(agreed > index || index == seen.size(),
+                where + ": no record takes the setting, and no block for it fits the records");
+      outcomes_.push_back({run, block, request.value});
+      continue;
+    }
+    const EpochRecord& boundary = current.records[change];
+    uint64_t block = boundary.boundary_sample / kSamplesPerBlock;
     tb_.check(change <= latest && change >= earliest,
               where + ", answered in block " + std::to_string(request.answer_block) + ": taken at epoch " +
                   std::to_string(boundary.epoch) + " in block " + std::to_string(block) + ", outside records " +
                   std::to_string(earliest) + " to " + std::to_string(latest));
-    std::printf("%s: taken at epoch %u in block %llu, writer in block %llu at the response\n", where.c_str(),
-                boundary.epoch, static_cast<unsigned long long>(block),
-                static_cast<unsigned long long>(request.answer_block));
+    if (tb_.options().verbose)
+      std::printf("%s: taken at epoch %u in block %llu, writer in block %llu at the response\n", where.c_str(),
+                  boundary.epoch, static_cast<unsigned long long>(block),
+                  static_cast<unsigned long long>(request.answer_block));
     outcomes_.push_back({run, block, request.value});
   }
 }
@@ -278,6 +345,10 @@ void RaceBench::compare() {
       compared++;
       if (!tb::compare_record(tb_, tb::kEpochFields, msl::model::encode_epoch_record(channel.records[index]), seen[index],
                               where + " record " + std::to_string(index))) {
+        EpochRecord decoded;
+        msl::model::decode_epoch_record(seen[index], &decoded);
+        std::printf("model:  %s\ndesign: %s\n", msl::model::describe(channel.records[index]).c_str(),
+                    msl::model::describe(decoded).c_str());
         tb_.error(where + ": differs from the model from record " + std::to_string(index) + " on");
         break;
       }
@@ -431,7 +502,7 @@ MSL_TEST(win_lone, 125000, 31250) {
 
 // Four channels with their CH_TRACK written one request per 2.5 blocks, each 0 to 239 core cycles (one more per
 // request) after the pins took the last sample of a block, so that the writes step cycle by cycle across the
-// picks of that block. Three channels take plain writes, one timed ones two epochs ahead every 20 blocks. Eight starts of new channels step across
+// picks of that block. Three channels take plain writes, one timed ones two epochs ahead every 30 blocks. Eight starts of new channels step across
 // the same picks, and one channel is stopped and restarted as soon as it reads idle.
 MSL_TEST(win_race, 125000, 31250) {
   RaceBench bench(env);
@@ -479,8 +550,9 @@ MSL_TEST(win_race, 125000, 31250) {
       next_start++;
       continue;
     }
-    // A timed write waits until the one before is in force, so channel 46 takes one every other turn
-    if (slot == 3 && round % 8 == 7) continue;
+    // A timed write waits until the one before is in force, one code period after its boundary, so channel 46
+    // takes one every third turn
+    if (slot == 3 && (round / 4) % 3 != 0) continue;
     int family = bench.runs[current[slot]].open_loop ? 1 : 0;
     toggles[slot] ^= 1;
     uint32_t value = values[family][toggles[slot]];
