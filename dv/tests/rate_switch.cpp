@@ -7,6 +7,7 @@
 #include "gates.h"
 #include "loop_truth.h"
 #include "loops.h"
+#include "power.h"
 
 namespace {
 
@@ -1132,4 +1133,167 @@ MSL_TEST(rs_clock, 62500, 20000) {
   tb.check(lost == 0, "FE_LOST = " + std::to_string(lost));
   uint32_t status = env.axil.read_ok(MSL_FE_STATUS);
   tb.check(!(status & MSL_FE_STATUS_STREAM_BREAK_MASK), "FE_STATUS " + hex(status));
+}
+
+namespace {
+
+// Eight satellites with the same code phase, so that every channel's prompt boundary falls in the same block
+std::vector<msl::synth::Satellite> aligned_sky() {
+  const double dopplers[] = {-1900.0, -1350.0, -800.0, -250.0, 300.0, 850.0, 1200.0, 600.0};
+  std::vector<msl::synth::Satellite> sky;
+  for (int index = 0; index < 8; index++)
+    sky.push_back(tests::loop_satellite(index + 1, 364.19, dopplers[index], 48.0, 0.11 * index));
+  return sky;
+}
+
+// Fails unless, for every epoch posted before `end`, the boundaries of all channels lie in one block
+void expect_one_block(tb::Tb& tb, const msl::model::Result& result, uint64_t end, const std::string& where) {
+  std::map<uint16_t, std::pair<uint64_t, uint64_t>> blocks;  // epoch to lowest and highest block
+  std::map<uint16_t, size_t> counts;
+  for (const msl::model::ChannelResult& channel : result.channels) {
+    for (const msl::model::EpochRecord& record : channel.records) {
+      if (record.post_sample >= end || record.epoch == 0) continue;
+      uint64_t block = record.boundary_sample / kSamplesPerBlock;
+      auto found = blocks.find(record.epoch);
+      if (found == blocks.end()) blocks[record.epoch] = {block, block};
+      else found->second = {std::min(found->second.first, block), std::max(found->second.second, block)};
+      counts[record.epoch]++;
+    }
+  }
+  size_t full = 0;
+  for (const auto& [epoch, range] : blocks) {
+    if (counts[epoch] != result.channels.size()) continue;
+    full++;
+    if (range.first != range.second)
+      tb.fail(where + ": boundaries of epoch " + std::to_string(epoch) + " spread over blocks " +
+              std::to_string(range.first) + " to " + std::to_string(range.second));
+  }
+  std::printf("%s: %zu epochs with all %zu boundaries in one block\n", where.c_str(), full, result.channels.size());
+  if (full < 2) tb.fail(where + ": fewer than two epochs with every channel's record in one block");
+}
+
+// Last prompt boundary of a channel before a sample, from its start phase and start increment
+uint64_t nominal_boundary(const tb::ChannelSetup& setup, double rate, uint64_t epoch) {
+  uint64_t increment = msl::model::code_inc_from_freq(setup.code_freq, msl::model::fe_rate_k_from_rate(rate));
+  uint64_t start_phase = uint64_t{setup.code_chip} << 32 | setup.code_frac;
+  uint64_t target = epoch * (uint64_t{1023} << 32);
+  uint64_t offset = target <= start_phase ? 0 : (target - start_phase + increment - 1) / increment;
+  return setup.start_block * kSamplesPerBlock + offset;
+}
+
+}  // namespace
+
+// Loop-engine worst cases with 64 closed-loop channels whose prompt boundaries share a block, so that all 64
+// records reach the loop engine together: first a switch from 16 to 32 MHz that rescales every channel at block
+// B, then at 32 MHz a duty-cycle off interval whose wake propagates all 64 channels. CH_EPOCH of every channel is
+// read 200 samples before a boundary and must show the record before it. The top's own assertion checks that
+// every update lands within one code period.
+MSL_TEST(loop_worst, 62500, 2222) {
+  tb::Tb& tb = env.tb;
+
+  // Rescale of every channel at one block boundary
+  {
+    SwitchPlan plan;
+    plan.synth.format = msl::synth::Format::kComplex2;
+    plan.synth.sample_rate_hz = 16e6;
+    plan.synth.seed = tb.options().seed + 640;
+    plan.synth.satellites = aligned_sky();
+    plan.closed_loop = true;
+    plan.loops = switch_profiles();
+    for (int channel = 0; channel < 64; channel++)
+      plan.channels.push_back(tests::closed_channel(channel, plan.synth, plan.synth.satellites[channel % 8], 2,
+                                                    track_word(3, 1, channel % 2), 0.015 * (channel / 8 % 3), 4.0));
+    SwitchStep step;
+    step.arm_sample = 40 * kSamplesPerBlock + 512;
+    step.rate = 32e6;
+    step.dead_s = 0.3e-6;
+    plan.steps = {step};
+    plan.samples = (44 + 48) * kSamplesPerBlock;
+    plan.check_model = [&](const msl::model::Result& result) {
+      int updates = 0;
+      for (const msl::model::ChannelResult& channel : result.channels) {
+        if (channel.rescales != 1) tb.fail("channel " + std::to_string(channel.channel) + " rescaled " +
+                                           std::to_string(channel.rescales) + " times in the model");
+        for (const msl::model::EpochRecord& record : channel.records) updates += record.fields.update;
+      }
+      std::printf("rescale phase: %d loop updates in the model\n", updates);
+      if (updates < 64 * 2) tb.fail("fewer than two loop updates per channel in the model");
+      expect_one_block(tb, result, plan.samples, "rescale phase");
+    };
+    run_switches(env, plan);
+  }
+
+  // Off interval and a wake with 64 propagations, at 32 MHz
+  tb.set_periods(tb.core_clock().period_ps, 31250);
+  msl::model::DutyConfig config;
+  config.on_blocks = 70;
+  config.off_blocks = 62;
+  config.wake_blocks = 4;
+  const uint64_t enable_block = 4;
+  msl::model::DutyPlan duty = msl::model::plan_duty(config, {{enable_block, true}}, msl::model::MeasConfig{}, 200);
+  if (duty.intervals.empty()) tb.fail("the model takes no off interval");
+  const msl::model::SleepInterval interval = duty.intervals[0];
+  const uint64_t blocks = interval.wake_block + 40;
+  duty = msl::model::plan_duty(config, {{enable_block, true}, {interval.wake_block + 2, false}}, msl::model::MeasConfig{},
+                               blocks);
+
+  tests::TrackPlan plan;
+  plan.synth.format = msl::synth::Format::kComplex2;
+  plan.synth.sample_rate_hz = 32e6;
+  plan.synth.seed = tb.options().seed + 641;
+  plan.synth.satellites = aligned_sky();
+  plan.samples = blocks * kSamplesPerBlock;
+  for (int channel = 0; channel < 64; channel++)
+    plan.channels.push_back(tests::closed_channel(channel, plan.synth, plan.synth.satellites[channel % 8], 2,
+                                                  track_word(3, 1, channel % 2), 0.015 * (channel / 8 % 3), 4.0));
+  plan.ring_size_log2 = 9;
+  plan.min_records_per_channel = 3;
+  plan.actions.push_back({enable_block * kSamplesPerBlock + 512, [config](tb::Env& env) {
+                            tests::write_duty_config(env, config);
+                            env.axil.write_ok(tests::kPwrCtrl, tests::kDutyEnable);
+                          }});
+  plan.actions.push_back({(interval.wake_block + 2) * kSamplesPerBlock + 512, [](tb::Env& env) {
+                            env.axil.write_ok(tests::kPwrCtrl, 0);
+                          }});
+
+  // CH_EPOCH of all 64 channels 200 samples before each boundary
+  const tb::ChannelSetup reference = plan.channels[0];
+  for (uint64_t epoch = 1;; epoch++) {
+    uint64_t sample = nominal_boundary(reference, plan.synth.sample_rate_hz, epoch) - 200;
+    if (sample + 2 * kSamplesPerBlock > plan.samples) break;
+    plan.actions.push_back({sample, [&plan, sample](tb::Env& env) {
+                              int late = 0;
+                              for (size_t run = 0; run < plan.channels.size(); run++) {
+                                int64_t expected = -1;
+                                for (const msl::model::EpochRecord& record : plan.result->channels[run].records)
+                                  if (record.post_sample < sample) expected = record.epoch;
+                                if (expected < 0) continue;
+                                uint32_t seen = env.axil.read_ok(MSL_CH_EPOCH(plan.channels[run].channel)) & 0xFFFF;
+                                if (seen != static_cast<uint32_t>(expected)) {
+                                  late++;
+                                  env.tb.error("channel " + std::to_string(plan.channels[run].channel) +
+                                               " CH_EPOCH " + std::to_string(seen) + " at sample " +
+                                               std::to_string(sample) + ", the record of epoch " +
+                                               std::to_string(expected) + " was posted before it");
+                                }
+                              }
+                              std::printf("CH_EPOCH read 200 samples before the boundary at sample %llu: %d late\n",
+                                          static_cast<unsigned long long>(sample + 200), late);
+                            }, false});
+  }
+  std::sort(plan.actions.begin(), plan.actions.end(),
+            [](const tests::TrackPlan::Action& a, const tests::TrackPlan::Action& b) { return a.sample < b.sample; });
+  plan.check_model = [&](const msl::model::Scenario&, const msl::model::Result& result) {
+    for (const msl::model::ChannelResult& channel : result.channels)
+      if (channel.sleep_blocks.size() != 1)
+        tb.fail("channel " + std::to_string(channel.channel) + " sleeps " + std::to_string(channel.sleep_blocks.size()) +
+                " times in the model");
+    std::printf("duty phase: off interval from block %llu, wake at block %llu, 64 propagations\n",
+                static_cast<unsigned long long>(interval.off_block), static_cast<unsigned long long>(interval.wake_block));
+    expect_one_block(tb, result, plan.samples, "duty phase");
+  };
+  tests::run_loops(env, plan, switch_profiles(), [&duty](msl::model::Scenario& scenario) { scenario.sleeps = duty.intervals; });
+  uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+  tb.check(!(irq & (MSL_IRQ_CHAN_STOP_MASK | MSL_IRQ_STREAM_BREAK_MASK)) && (irq & MSL_IRQ_WAKE_MASK),
+           "IRQ_STATUS " + hex(irq) + " after the wake");
 }
