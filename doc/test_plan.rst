@@ -569,6 +569,99 @@ In every test the untouched channels are compared record for record, added
 channels from their start block, and changed channels across the change. The
 tests also require no ring drop, no lost sample and no stopped channel.
 
+Gated clocks and window races
+-----------------------------
+
+Every unit that works on records or blocks runs behind its own clock gate
+(:doc:`power`), so a request, record or register access may reach a unit whose
+clock is stopped. Nothing may be lost or taken twice on the way, and the
+records must not change. The ``PWR_COUNT`` counters tell the tests when a gate
+was closed. A helper reads the counters of every gated unit, waits a few
+hundred cycles and reads them again, and repeats until none has moved. Only
+then is the next event sent. The ``gates_`` tests need
+``PWR_CTRL.FORCE_CLOCKS`` clear and fail when ``+force_clocks`` is given. The measurement gate stays open by its
+own rule while the writer is within 67,584 samples of the latch, so it is left
+out of the check there.
+
+A ``CH_TRACK`` write without AT_EPOCH is read by the pick of some block, which
+scheduling decides. The window tests therefore write while the samples flow,
+collect every record, and then place each write in the model themselves. The
+first record whose ``CH_TRACK`` field shows the new setting names the boundary,
+and the model is rerun with the write in that boundary's block. The boundary
+must come no earlier than two after the last record on the ring when the write
+went out, and no later than the first boundary in a block still incomplete at
+the write response. When no record shows the setting (the run was stopped
+first, or the change reaches only the late tap of the last record) and for
+timed writes, the model is rerun with the write in every block from two
+before the write to the response, and the earliest block that agrees longest
+with the records is kept. A timed write must give the same records in every one
+of those blocks. Then every record of every run is compared bit for bit, so a
+setting mixed from the old and the new value cannot pass. Each write is read
+back at once, and one other channel's ``CH_TRACK`` with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``gates_regs``
+     - every register of every block (global, power, rate switch, acquisition,
+       loop, data extraction, all 64 channel windows and all 256 code words)
+       with every gate seen closed before each block and a random gap of 0 to
+       47 cycles before each access: reset values, SLVERR for read-only
+       registers, written values, staging of the code memory. The sweep runs
+       after bring-up and again after a core reset. Then one register of each
+       block is read and written in the first core cycle after a core reset and
+       after a front-end reset
+   * - ``gates_events``
+     - two tracking channels at 8 MHz, paused every 2 ms until every gate has
+       closed, then sent one event each: a refused start, three starts and
+       stops of an idle channel (the generation moves by one per start),
+       writes to every gated unit read back, a start 70 blocks behind
+       (``OVERRUN``, ``CH_STOPPED``, one ``CHAN_STOP``), and a search of a
+       snapshot already in the ring (``ACQ_STATUS`` and results against the
+       model, one ``ACQ_DONE``). Each interrupt is cleared and must not come
+       back. At every pause ``SAMPLE_INDEX`` is checked against the samples
+       taken, ``RING_WRITE_INDEX`` against the records read, ``AGC_SEQ`` and
+       ``IRQ_STATUS.AGC`` against the model's windows and ``MEAS_DONE``
+       against the latch. The memory model raises ``bvalid`` in 3 % of cycles,
+       so write responses come long after their bursts, and every epoch record
+       is compared with the model
+   * - ``gates_stall``
+     - a tracking channel and one waiting for a far block, the samples paused
+       until every gate has closed, then the sample clock stopped. The stream
+       break must come one stall limit (30,000 cycles) after the last whole
+       word, with ``STREAM_BREAK`` and ``CHAN_STOP``, both channels stopped by
+       it, no gate opened before it, and the stream resumed without loss
+   * - ``gates_rs``
+     - ``rs_switch`` with the switches up taking 0.3 and 5 µs of dead time,
+       each armed with the stream paused once every gate has been seen closed.
+       The strobe must come once, and every record, ``RS_DEAD`` and the lock
+       checks are those of ``rs_switch``
+   * - ``win_lone``
+     - one closed-loop channel alone, restarted six times 24 to 56 blocks
+       behind the writer so that the scheduler picks it block after block while
+       it catches up. Spacing and integration length change during each
+       catch-up (the write steps by 37 cycles from run to run) and later, with
+       and without AT_EPOCH
+   * - ``win_race``
+     - four channels at 8 MHz, two in open loop, with a ``CH_TRACK`` write 0
+       to 239 core cycles (one more per write) after the pins took the last
+       sample of a block, so that the writes step cycle by cycle across the
+       picks of that block. One channel takes timed writes two epochs ahead,
+       the others plain ones. Eight starts of new channels step across the
+       same picks, and one channel is stopped and restarted as soon as
+       ``CH_STATUS`` reads idle
+   * - ``loop_worst``
+     - 64 closed-loop channels on eight satellites with one code phase, so that
+       every record of an epoch reaches the loop engine from one block. First
+       a switch from 16 to 32 MHz with 0.3 µs of dead time rescales all 64
+       channels at block B, then at 32 MHz an off interval of 66 blocks ends
+       with 64 propagations. ``CH_EPOCH`` of every channel is read 200 samples
+       before each boundary and must show the record before it, the top's
+       assertion checks that each update lands within a code period, and
+       every record is compared with the model
+
 Unit testbenches
 ----------------
 
