@@ -215,6 +215,7 @@ void RaceBench::fire(Request& request) {
       generation_[request.run] = (status & MSL_CH_STATUS_GEN_MASK) >> MSL_CH_STATUS_GEN_SHIFT;
       started_[request.run] = true;
       last_track_[channel] = setup.track & MSL_CH_TRACK_MASK;
+      pending_epoch_.erase(channel);
       request.answer_block = block;
       break;
     }
