@@ -620,11 +620,16 @@ back at once, and one other channel's ``CH_TRACK`` with it.
        writes to every gated unit read back, a start 70 blocks behind
        (``OVERRUN``, ``CH_STOPPED``, one ``CHAN_STOP``), and a search of a
        snapshot already in the ring (``ACQ_STATUS`` and results against the
-       model, one ``ACQ_DONE``). Each interrupt is cleared and must not come
-       back. At every pause ``SAMPLE_INDEX`` is checked against the samples
-       taken, ``RING_WRITE_INDEX`` against the records read, ``AGC_SEQ`` and
-       ``IRQ_STATUS.AGC`` against the model's windows and ``MEAS_DONE``
-       against the latch. The memory model raises ``bvalid`` in 3 % of cycles,
+       model, one ``ACQ_DONE``). Two latches feed a measurement ring of one
+       record that is not read before the first completes, so one record is
+       written (and compared with the model) and one dropped with
+       ``RING_FULL``. The next burst on that ring is answered with SLVERR,
+       which halts it with ``RING_ERROR``, and the other record of the second
+       latch is dropped without ``RING_FULL``. Each interrupt is cleared and
+       must not come back. At every pause ``SAMPLE_INDEX`` is checked against
+       the samples taken, ``RING_WRITE_INDEX`` against the records read,
+       ``AGC_SEQ`` and ``IRQ_STATUS.AGC`` against the model's windows and the
+       ``MEAS_DONE`` count against the latches the writer has passed. The memory model raises ``bvalid`` in 3 % of cycles,
        so write responses come long after their bursts, and every epoch record
        is compared with the model
    * - ``gates_stall``

@@ -1,5 +1,6 @@
 // Gated units: register access, events and a stalled sample clock with every gate closed
 #include <algorithm>
+#include <array>
 #include <functional>
 #include <string>
 #include <vector>
@@ -592,22 +593,26 @@ struct EventBench {
   tb::Env& env;
   tests::TrackPlan& plan;
   msl::model::GlobalConfig global;
-  uint64_t latch = 0;
+  std::vector<uint64_t> latches;
   uint32_t agc_seen = 0;
-  bool meas_done_seen = false;
+  size_t meas_done_seen = 0;
   uint32_t generation = 0;
 
-  // The measurement unit keeps its clock on while the writer is near the latch, by its own enable rule
+  // The measurement unit keeps its clock on while the writer is near a latch, by its own enable rule
   uint32_t units() {
     uint64_t index = env.sample_index();
-    bool near = index + 67584 + 1024 >= latch && index < latch + 67584 + 2048;
+    bool near = false;
+    for (uint64_t latch : latches) near |= index + 67584 + 1024 >= latch && index < latch + 67584 + 2048;
     return near ? kEveryGate & ~gate_bit(MSL_PWR_COUNT_MEAS) : kEveryGate;
   }
 
   void wait_closed(const std::string& where) { tests::wait_gates_closed(env, units(), where); }
 
+  // Ring interrupts the measurement ring may raise before the pause that checks them
+  uint32_t ring_bits = MSL_IRQ_RING_FULL_MASK | MSL_IRQ_RING_ERROR_MASK;
+
   void check_interrupts(uint32_t expected, const std::string& where) {
-    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS) & ~MSL_IRQ_AGC_MASK & ~MSL_IRQ_MEAS_DONE_MASK;
+    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS) & ~(MSL_IRQ_AGC_MASK | MSL_IRQ_MEAS_DONE_MASK | ring_bits);
     env.tb.check(irq == expected, where + ": IRQ_STATUS " + hex(irq) + ", expected " + hex(expected));
   }
 
@@ -646,15 +651,15 @@ struct EventBench {
     env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_AGC_MASK);
     agc_seen = seq;
 
-    // The latch completes once, some time after the writer is 67,584 samples past it
-    bool done = (irq & MSL_IRQ_MEAS_DONE_MASK) != 0;
-    if (done) {
-      tb.check(!meas_done_seen, where + ": MEAS_DONE set a second time");
-      tb.check(index >= latch + 67584, where + ": MEAS_DONE with the writer at " + std::to_string(index) + ", latch " +
-                                           std::to_string(latch));
-      meas_done_seen = true;
+    // Each latch completes once, some time after the writer is 67,584 samples past it
+    size_t advanced = 0;
+    for (uint64_t latch : latches) advanced += index >= latch + 67584;
+    if (irq & MSL_IRQ_MEAS_DONE_MASK) {
+      meas_done_seen++;
       env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MEAS_DONE_MASK);
     }
+    tb.check(meas_done_seen == advanced, where + ": MEAS_DONE seen " + std::to_string(meas_done_seen) +
+                                             " times with " + std::to_string(advanced) + " latches advanced");
   }
 };
 
@@ -681,7 +686,7 @@ MSL_TEST(gates_events, 125000, 15625) {
   plan.synth.sample_rate_hz = 8e6;
   plan.synth.seed = tb.options().seed + 77;
   plan.synth.satellites = {sky(9, 120.5, 2150.0), sky(22, 840.25, -950.0)};
-  plan.samples = 34 * kMs;
+  plan.samples = 38 * kMs;
   plan.gap = 0.05;
   plan.b_valid = 0.03;
   plan.agc_window = 700;
@@ -690,21 +695,35 @@ MSL_TEST(gates_events, 125000, 15625) {
                    tests::channel_for(44, plan.synth, plan.synth.satellites[1], 3, 2 | 1 << 3)};
   plan.min_records_per_channel = 25;
 
+  // Two latches at the shortest period; the measurement ring holds one record and is not read before the first
+  // latch completes, so its second record is dropped as the ring is full. The first record after it is answered
+  // with SLVERR.
   EventBench bench{env, plan, {}};
-  bench.latch = 9 * kMs + 333;
+  msl::model::MeasConfig meas;
+  meas.enable = true;
+  meas.first = 9 * kMs + 333;
+  meas.period_int = MSL_MEAS_PERIOD_MIN;
+  for (uint64_t k = 0; k < 4; k++) bench.latches.push_back(msl::model::latch_sample(meas, k));
+  constexpr uint64_t kMeasBase = 0x44'0000'0000ull;
   plan.setup = [&](tb::Env& env) {
-    env.axil.write_ok(MSL_MEAS_FIRST_LO, static_cast<uint32_t>(bench.latch));
+    env.axil.write_ok(MSL_MEAS_PERIOD_INT, meas.period_int);
+    env.axil.write_ok(MSL_MEAS_FIRST_LO, static_cast<uint32_t>(meas.first));
     env.axil.write_ok(MSL_MEAS_FIRST_HI, 0);
     env.axil.write_ok(MSL_MEAS_CTRL, MSL_MEAS_CTRL_ENABLE_MASK);
+    env.axil.write_ok(MSL_RING_BASE_LO(MSL_RING_MEAS), static_cast<uint32_t>(kMeasBase));
+    env.axil.write_ok(MSL_RING_BASE_HI(MSL_RING_MEAS), static_cast<uint32_t>(kMeasBase >> 32));
+    env.axil.write_ok(MSL_RING_CFG(MSL_RING_MEAS), MSL_RING_CFG_ENABLE_MASK);
     env.axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_MASK);
   };
 
   // Events, one per pause, each sent once every gate has been seen closed
   using Event = std::function<void(const std::string&)>;
-  std::vector<Event> events;
+  std::vector<Event> events(17);
+  size_t next_event = 0;
+  auto add_event = [&](Event event) { events[next_event++] = std::move(event); };
 
   // Refused start of an active channel: the scheduler answers it once
-  events.push_back([&](const std::string& where) {
+  add_event([&](const std::string& where) {
     env.axil.write_ok(MSL_CH_CMD(3), MSL_CH_CMD_START);
     uint32_t status = env.channel_status(3);
     tb.check((status & MSL_CH_STATUS_REFUSED_MASK) && (status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE,
@@ -713,7 +732,7 @@ MSL_TEST(gates_events, 125000, 15625) {
   });
 
   // Starts and stops of an idle channel: each request is taken once, so the generation moves by one per start
-  events.push_back([&](const std::string& where) {
+  add_event([&](const std::string& where) {
     tb::ChannelSetup far = tests::channel_for(50, plan.synth, plan.synth.satellites[0], 1000000);
     for (int round = 0; round < 3; round++) {
       bench.wait_closed(where + ", start " + std::to_string(round));
@@ -734,7 +753,7 @@ MSL_TEST(gates_events, 125000, 15625) {
   });
 
   // Writes to every gated unit, each after its gate closed, read back once
-  events.push_back([&](const std::string& where) {
+  add_event([&](const std::string& where) {
     const std::pair<uint32_t, uint32_t> writes[] = {
         {MSL_ACQ_THRESHOLD, 0x01A0}, {MSL_DE_BIT_SYNC, 0x0A10}, {MSL_LOOP_DLL_GAIN(3), 0x0345},
         {MSL_PWR_ON_BLOCKS, 77},     {MSL_RS_RATE_K, 0x1234567}, {MSL_CH_CODE_FREQ(50), 0x0FA0FA0},
@@ -751,7 +770,7 @@ MSL_TEST(gates_events, 125000, 15625) {
   });
 
   // Channel started 70 blocks behind the writer: overrun at once, one CHAN_STOP
-  events.push_back([&](const std::string& where) {
+  add_event([&](const std::string& where) {
     uint64_t block = env.sample_index() / msl::model::kSamplesPerBlock;
     tb::ChannelSetup late = tests::channel_for(61, plan.synth, plan.synth.satellites[1], block - 70);
     env.start_channel(late);
@@ -767,7 +786,7 @@ MSL_TEST(gates_events, 125000, 15625) {
   });
 
   // Search of a snapshot already in the ring: one ACQ_DONE and the model's results
-  events.push_back([&](const std::string& where) {
+  add_event([&](const std::string& where) {
     msl::model::AcqSettings settings;
     settings.code = msl::model::AcqSettings::code_word(msl::model::ca_seeds(9), 0, 0);
     settings.center_freq = msl::synth::carr_freq_word(plan.synth.if_hz, 2100.0);
@@ -787,14 +806,61 @@ MSL_TEST(gates_events, 125000, 15625) {
     bench.expect_once(MSL_IRQ_ACQ_DONE_MASK, where + ", search");
   });
 
-  size_t pauses = 14;
+  // The first latch: one record written and compared with the model, one dropped as the ring was full. The ring is
+  // then acknowledged, and the next burst on its ID is answered with SLVERR.
+  std::vector<msl::model::RecordImage> first_latch;
+  events[8] = [&](const std::string& where) {
+    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+    tb.check((irq & bench.ring_bits) == MSL_IRQ_RING_FULL_MASK, where + ": IRQ_STATUS " + hex(irq) + " after the first latch");
+    uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));
+    uint32_t written = env.axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_MEAS));
+    tb.check(drops == 1 && written == 1, where + ": RING_DROPS(1) " + std::to_string(drops) + ", RING_WRITE_INDEX(1) " +
+                                             std::to_string(written));
+    std::array<uint64_t, 8> beats{};
+    for (int beat = 0; beat < 8; beat++) beats[beat] = env.memory.read64(kMeasBase + 8 * beat);
+    msl::model::RecordImage image = tb::image_from_beats(beats);
+    bool found = false;
+    for (const msl::model::ChannelResult& channel : plan.result->channels)
+      for (const msl::model::MeasRecord& record : channel.meas_records)
+        found |= record.latch_seq == 0 && msl::model::encode_meas_record(record) == image;
+    tb.check(found, where + ": the measurement record on the ring is none of the model's for the first latch");
+    env.axil.write_ok(MSL_RING_DROPS(MSL_RING_MEAS), 1);
+    env.axil.write_ok(MSL_RING_READ_INDEX(MSL_RING_MEAS), 1);
+    env.memory.inject(MSL_RING_MEAS, 1, MSL_RESP_SLVERR);
+    bench.ring_bits = 0;
+    bench.expect_once(MSL_IRQ_RING_FULL_MASK, where + ", ring full");
+    bench.ring_bits = MSL_IRQ_RING_FULL_MASK | MSL_IRQ_RING_ERROR_MASK;
+  };
+  for (size_t index = 9; index < 16; index++)
+    events[index] = [&](const std::string& where) {
+      uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+      tb.check(!(irq & MSL_IRQ_RING_FULL_MASK), where + ": RING_FULL set again, IRQ_STATUS " + hex(irq));
+    };
+
+  // The second latch: its first record halts the ring on SLVERR, and the second is dropped as the ring is halted
+  events[16] = [&](const std::string& where) {
+    uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+    tb.check((irq & (MSL_IRQ_RING_FULL_MASK | MSL_IRQ_RING_ERROR_MASK)) == MSL_IRQ_RING_ERROR_MASK,
+             where + ": IRQ_STATUS " + hex(irq) + " after the second latch");
+    uint32_t status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_MEAS));
+    uint32_t wanted = MSL_RING_STATUS_HALTED_MASK | MSL_RESP_SLVERR << MSL_RING_STATUS_RESP_SHIFT;
+    tb.check(status == wanted, where + ": RING_STATUS(1) " + hex(status) + ", expected " + hex(wanted));
+    uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));
+    uint32_t written = env.axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_MEAS));
+    tb.check(drops == 1 && written == 1, where + ": RING_DROPS(1) " + std::to_string(drops) + ", RING_WRITE_INDEX(1) " +
+                                             std::to_string(written));
+    bench.ring_bits = 0;
+    bench.expect_once(MSL_IRQ_RING_ERROR_MASK, where + ", ring error");
+  };
+
+  size_t pauses = events.size();
   for (size_t index = 0; index < pauses; index++) {
     uint64_t sample = (2 + 2 * index) * kMs + 211 * index;
     plan.actions.push_back({sample, [&, index](tb::Env& env) {
       std::string where = "pause " + std::to_string(index) + " at sample " + std::to_string(env.fe.taken());
       bench.wait_closed(where);
       bench.check_stream(where);
-      if (index < events.size()) {
+      if (events[index]) {
         bench.wait_closed(where + ", before the event");
         events[index](where);
       }
@@ -803,22 +869,20 @@ MSL_TEST(gates_events, 125000, 15625) {
     }});
   }
 
-  tests::TrackOutcome outcome = tests::run_track(env, plan, [&](msl::model::Scenario& scenario) {
-    scenario.meas.enable = true;
-    scenario.meas.first = bench.latch;
+  plan.check_model = [&](const msl::model::Scenario&, const msl::model::Result& result) {
+    size_t latched = 0;
+    for (const msl::model::ChannelResult& channel : result.channels) latched += channel.meas_records.size();
+    if (latched != 4) tb.fail("the model gives " + std::to_string(latched) + " measurement records for two latches");
+  };
+  tests::run_track(env, plan, [&](msl::model::Scenario& scenario) {
+    scenario.meas = meas;
     bench.global = scenario.global;
   });
 
-  // The latch completed once, its records dropped by the disabled measurement ring
-  size_t latched = 0;
-  for (const msl::model::ChannelResult& channel : outcome.result.channels) latched += channel.meas_records.size();
-  tb.check(bench.meas_done_seen, "MEAS_DONE never set");
-  tb.check(latched == 2, "the model latches " + std::to_string(latched) + " channels");
-  uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));
-  tb.check(drops == latched, "RING_DROPS(1) " + std::to_string(drops) + ", the model latches " + std::to_string(latched));
-  // The specification does not say whether records dropped by a disabled ring count as written, so either is taken
+  // The specification does not say whether a dropped record counts as written for the latch, so one or two is taken
+  tb.check(bench.meas_done_seen == 2, "MEAS_DONE seen " + std::to_string(bench.meas_done_seen) + " times for two latches");
   uint32_t meas_status = env.axil.read_ok(MSL_MEAS_STATUS);
   uint32_t count = (meas_status & MSL_MEAS_STATUS_COUNT_MASK) >> MSL_MEAS_STATUS_COUNT_SHIFT;
-  tb.check((meas_status & MSL_MEAS_STATUS_SEQ_MASK) == 0 && (count == 0 || count == latched),
-           "MEAS_STATUS " + hex(meas_status) + " after the first latch");
+  tb.check((meas_status & MSL_MEAS_STATUS_SEQ_MASK) == 1 && count <= 2,
+           "MEAS_STATUS " + hex(meas_status) + " after the second latch");
 }
