@@ -20,7 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_disc.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_filter.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_lock.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_divider.sv" -match "*'last'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_engine.sv" -match "*'flags_after'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/msl_loop_update.sv" -match "*'flags_after'*"
 
 // The divider checks its quotient against a reference taken at its own latency
 lint_off -rule TICKCOUNT -file "*rtl/loop/msl_loop_divider.sv"

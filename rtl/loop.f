@@ -15,6 +15,10 @@ rtl/loop/msl_loop_delay.sv
 rtl/loop/msl_loop_datapath.sv
 rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
+rtl/loop/msl_loop_intake.sv
+rtl/loop/msl_loop_state.sv
+rtl/loop/msl_loop_update.sv
+rtl/loop/msl_loop_start.sv
 rtl/loop/msl_loop_engine.sv
 rtl/data/msl_data_pkg.sv
 rtl/meas/msl_meas.sv

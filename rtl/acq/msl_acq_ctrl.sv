@@ -98,14 +98,20 @@ module msl_acq_ctrl
   logic [     1:0] issue_q;
   logic [     1:0] taken_q;
 
+  // Every operation rounds at bit 28 and results come back in order, so no tag is needed
+  logic mul_tag;
+
   msl_loop_rate_mul u_rate_mul (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (mul_valid),
+      .tag_i   (1'b0),
       .signed_i(mul_signed),
+      .scale_i (1'b0),
       .freq_i  (mul_freq),
       .rate_k_i(mul_rate_k),
       .valid_o (mul_done),
+      .tag_o   (mul_tag),
       .inc_o   (mul_inc)
   );
 
@@ -359,6 +365,7 @@ module msl_acq_ctrl
   logic unused_inputs;
 
   assign unused_inputs = ^{
+    mul_tag,
     cfg_i.code,
     cfg_i.snapshot[SampleInWordW-1:0],
     cfg_i.threshold,

@@ -1,10 +1,9 @@
 // Round-robin grant over the loop-engine mailboxes
 //
-// We alternate a snapshot cycle and a pick cycle. The snapshot registers the requests, the
-// requests above the last grant and an any-bit per group of channels. The pick cycle finds the
-// first group and then the first channel inside it, so the 64-wide find-first is split over two
-// stages. A pick waits while ready_i is low and stays valid, because a request only drops when it
-// is granted.
+// Every cycle we register the requests, the requests above the last grant and an any-bit per
+// group of channels. When ready_i is high the pick finds the first group of that snapshot and then
+// the first channel inside it, so the 64-wide find-first is split over two stages. The engine
+// raises ready_i at most once in eight cycles, so a snapshot never holds a channel granted earlier.
 `include "msl_assert.svh"
 
 module msl_loop_arbiter #(
@@ -27,7 +26,6 @@ module msl_loop_arbiter #(
   typedef logic [NumGroups-1:0] groups_t;
   typedef logic [GroupSize-1:0] members_t;
 
-  logic                      pick_q;
   logic    [     IndexW-1:0] last_q;
   logic    [NumChannels-1:0] all_q;
   logic    [NumChannels-1:0] above_q;
@@ -80,33 +78,44 @@ module msl_loop_arbiter #(
     end
   end
 
-  assign grant_valid_o = pick_q && (|groups) && ready_i;
+  assign grant_valid_o = ready_i && (|groups);
   assign grant_index_o = {group_sel, member_sel};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q        <= 1'b0;
       last_q        <= '1;
       all_q         <= '0;
       above_q       <= '0;
       group_all_q   <= '0;
       group_above_q <= '0;
-    end else if (!pick_q) begin
-      pick_q        <= 1'b1;
+    end else begin
       all_q         <= request_i;
       above_q       <= request_above;
       group_all_q   <= group_all;
       group_above_q <= group_above;
-    end else if (grant_valid_o || !(|groups)) begin
-      pick_q <= 1'b0;
       if (grant_valid_o) begin
         last_q <= grant_index_o;
       end
     end
   end
 
+`ifndef SYNTHESIS
+  // The snapshot lags the requests by a cycle, so ready_i must stay low in the cycle after a grant
+  logic granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= 1'b0;
+    end else begin
+      granted_q <= grant_valid_o;
+    end
+  end
+
+  `MSL_ASSERT(ReadyApart, granted_q |-> !ready_i, clk_i, rst_ni)
+`endif
+
   `MSL_ASSERT(GrantIsRequested, grant_valid_o |-> request_i[grant_index_o], clk_i, rst_ni)
-  `MSL_ASSERT(SnapshotStillRequested, pick_q |-> (all_q & ~request_i) == '0, clk_i, rst_ni)
+  `MSL_ASSERT(SnapshotStillRequested, ready_i |-> (all_q & ~request_i) == '0, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(ReadyKnown, ready_i, clk_i, rst_ni)
 
 endmodule

@@ -17,12 +17,17 @@ module msl_loop_datapath
     input  loop_in_t     work_i,
     output logic         valid_o,
     output loop_result_t work_o,
-    output loop_late_t   late_o
+    output loop_late_t   late_o,
+    input  logic         rate_valid_i,
+    output logic         rate_ready_o,
+    input  rate_op_t     rate_i,
+    output logic         rate_valid_o,
+    output rate_result_t rate_o
 );
 
   localparam int unsigned WindowLatency = 10;
-  localparam int unsigned LockStart = 35;
-  localparam int unsigned Latency = 53;
+  localparam int unsigned LockStart = 39;
+  localparam int unsigned Latency = DatapathLatency;
 
   settings_t   settings;
   logic        window_valid;
@@ -61,12 +66,17 @@ module msl_loop_datapath
   );
 
   msl_loop_filter u_filter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(lock_valid),
-      .work_i (lock_work),
-      .valid_o(valid_o),
-      .work_o (work_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (lock_valid),
+      .work_i      (lock_work),
+      .valid_o     (valid_o),
+      .work_o      (work_o),
+      .rate_valid_i(rate_valid_i),
+      .rate_ready_o(rate_ready_o),
+      .rate_i      (rate_i),
+      .rate_valid_o(rate_valid_o),
+      .rate_o      (rate_o)
   );
 
   // Delay rings

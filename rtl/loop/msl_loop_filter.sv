@@ -3,23 +3,30 @@
 // The gains multiply the discriminators, the Doppler moves by the PLL and FLL terms with
 // saturation, and the carrier frequency adds the proportional PLL term and the IF. The code
 // frequency is the nominal rate plus the Doppler scaled by 1/1540 plus the DLL term. Both go
-// through the start multiplier with FE_RATE_K.
+// through the rate multiplier with FE_RATE_K. One 16 x 16 multiplier serves the four gains and the
+// two halves of the code aiding in consecutive stages.
 `include "msl_assert.svh"
 
 module msl_loop_filter
   import msl_pkg::*;
   import msl_loop_pkg::*;
 #(
-    localparam int unsigned FrontLatency = 9,
-    localparam int unsigned RateLatency  = 6,
-    localparam int unsigned Latency      = FrontLatency + RateLatency
+    localparam int unsigned CarrStage   = 6,
+    localparam int unsigned CodeStage   = 9,
+    localparam int unsigned RateLatency = 6,
+    localparam int unsigned Latency     = CodeStage + RateLatency
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         valid_i,
     input  lock_out_t    work_i,
     output logic         valid_o,
-    output loop_result_t work_o
+    output loop_result_t work_o,
+    input  logic         rate_valid_i,
+    output logic         rate_ready_o,
+    input  rate_op_t     rate_i,
+    output logic         rate_valid_o,
+    output rate_result_t rate_o
 );
 
   localparam int unsigned ProductW = 34;
@@ -36,208 +43,189 @@ module msl_loop_filter
     return FreqW'(value);
   endfunction
 
-  logic         [Latency-1:0] valid_q;
-  filter_work_t [Latency-1:0] work_q;
+  // Stage k works in the cycle in which at[k] is high, and slot register k / GrantInterval holds
+  // the record meanwhile
+  localparam int unsigned NumSlots = (Latency + GrantInterval - 1) / GrantInterval;
+  localparam int unsigned OperandW = 17;
+
+  // Parameter checks
+  if ((NumSlots != 2) || (CodeStage <= GrantInterval)) begin : gen_slot_check
+    $error("msl_loop_filter: the stages must span exactly two slots");
+  end
+
+  logic         [ Latency-1:0] valid_q;
+  logic         [ Latency-1:0] at;
+  filter_work_t [NumSlots-1:0] work_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < Latency; s++) begin
-        valid_q[s] <= 1'b0;
-      end
+      valid_q <= '0;
     end else begin
-      valid_q[0] <= valid_i;
-      for (int s = 1; s < Latency; s++) begin
-        valid_q[s] <= valid_q[s-1];
-      end
+      valid_q <= {valid_q[Latency-2:0], valid_i};
     end
   end
 
-  // Gain products
-  logic signed [ProductW-1:0] product_k1;
-  logic signed [ProductW-1:0] product_k2;
-  logic signed [ProductW-1:0] product_fll;
-  logic signed [ProductW-1:0] product_dll;
+  assign at = {valid_q[Latency-2:0], valid_i};
 
-  msl_loop_mul16 u_k1_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.settings.profile.pll_k1})),
-      .b_i      (17'(work_i.phi)),
-      .product_o(product_k1)
-  );
+  // Products
+  // PLL K2 in stage 0, FLL in 1, PLL K1 in 2, DLL in 3, then the high and low halves of the
+  // Doppler for the code aiding in 4 and 5. Each product is read two stages after its operands.
+  filter_work_t                w;
+  logic signed  [OperandW-1:0] operand_a;
+  logic signed  [OperandW-1:0] operand_b;
+  logic signed  [ProductW-1:0] product;
 
-  msl_loop_mul16 u_k2_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.settings.profile.pll_k2})),
-      .b_i      (17'(work_i.phi)),
-      .product_o(product_k2)
-  );
+  assign w = work_q[0];
 
-  msl_loop_mul16 u_fll_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.settings.profile.fll_gain})),
-      .b_i      (17'(work_i.nu)),
-      .product_o(product_fll)
-  );
-
-  msl_loop_mul16 u_dll_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_i      ($signed({2'b00, work_i.settings.profile.dll_gain})),
-      .b_i      (17'(work_i.tau)),
-      .product_o(product_dll)
-  );
-
-  always_ff @(posedge clk_i) begin
-    work_q[0].lock <= work_i;
-    work_q[1]      <= work_q[0];
-  end
-
-  // PLL integrator term
-  filter_work_t             w2;
-  logic                     use_pll;
-  logic signed  [FreqW-1:0] term_k2;
-
-  assign w2      = work_q[1];
-  assign use_pll = w2.lock.update && (w2.lock.mode == LoopPll);
-  assign term_k2 = FreqW'(product_k2 >>> 9);
-
-  always_ff @(posedge clk_i) begin
-    work_q[2] <= w2;
-    work_q[2].term_k1 <= FreqW'(product_k1 >>> 9);
-    work_q[2].term_fll <= FreqW'(product_fll >>> 9);
-    work_q[2].term_dll <= FreqW'(product_dll >>> 17);
-    work_q[2].doppler_mid <= saturate(
-        WideW33'(w2.lock.rest.doppler) + (use_pll ? WideW33'(term_k2) : '0)
-    );
-  end
-
-  // FLL term
-  filter_work_t w3;
-  logic         use_fll;
-
-  assign w3 = work_q[2];
-  assign use_fll = w3.lock.update && w3.lock.nu_valid
-      && ((w3.lock.mode == LoopFll) || w3.lock.settings.profile.assist);
-
-  always_ff @(posedge clk_i) begin
-    work_q[3] <= w3;
-    work_q[3].lock.rest.doppler <= saturate(
-        WideW33'(w3.doppler_mid) + (use_fll ? WideW33'(w3.term_fll) : '0)
-    );
-  end
-
-  // Carrier Doppler and code aiding products
-  filter_work_t                w4;
-  logic signed  [ProductW-1:0] aid_high;
-  logic signed  [ProductW-1:0] aid_low;
-
-  assign w4 = work_q[3];
-
-  msl_loop_mul16 u_aid_high (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_i      (17'($signed(w4.lock.rest.doppler[FreqW-1:16]))),
-      .b_i      ($signed({1'b0, AidRatio})),
-      .product_o(aid_high)
-  );
-
-  msl_loop_mul16 u_aid_low (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_i      ($signed({1'b0, w4.lock.rest.doppler[15:0]})),
-      .b_i      ($signed({1'b0, AidRatio})),
-      .product_o(aid_low)
-  );
-
-  always_ff @(posedge clk_i) begin
-    work_q[4] <= w4;
-    work_q[4].carrier_doppler <= (w4.lock.update && (w4.lock.mode == LoopPll)) ? saturate(
-        WideW33'(w4.lock.rest.doppler) + WideW33'(w4.term_k1)
-    ) : w4.lock.rest.doppler;
-  end
-
-  always_ff @(posedge clk_i) begin
-    work_q[5] <= work_q[4];
-    work_q[5].carr_freq <= FreqW'(work_q[4].lock.settings.if_freq
-        + (work_q[4].carrier_doppler >>> 8));
-  end
-
-  always_ff @(posedge clk_i) begin
-    work_q[6]     <= work_q[5];
-    work_q[6].aid <= $signed(FreqW'(aid_high) + FreqW'(aid_low[ProductW-1:16])) >>> 16;
-  end
-
-  always_ff @(posedge clk_i) begin
-    work_q[7]           <= work_q[6];
-    work_q[7].code_base <= work_q[6].lock.settings.code_nominal + work_q[6].aid;
-  end
-
-  always_ff @(posedge clk_i) begin
-    work_q[8]           <= work_q[7];
-    work_q[8].code_freq <= work_q[7].code_base + work_q[7].term_dll;
-  end
-
-  // Increments
-  filter_work_t            w9;
-  logic                    code_valid;
-  logic                    carr_valid;
-  logic         [NcoW-1:0] code_inc;
-  logic         [NcoW-1:0] carr_inc;
-
-  assign w9 = work_q[8];
-
-  msl_loop_rate_mul u_code_mul (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (valid_q[8]),
-      .signed_i(1'b0),
-      .freq_i  (w9.code_freq),
-      .rate_k_i(w9.lock.settings.rate_k),
-      .valid_o (code_valid),
-      .inc_o   (code_inc)
-  );
-
-  msl_loop_rate_mul u_carr_mul (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (valid_q[8]),
-      .signed_i(1'b1),
-      .freq_i  (w9.carr_freq),
-      .rate_k_i(w9.lock.settings.rate_k),
-      .valid_o (carr_valid),
-      .inc_o   (carr_inc)
-  );
-
-  always_ff @(posedge clk_i) begin
-    for (int s = FrontLatency; s < Latency; s++) begin
-      work_q[s] <= work_q[s-1];
+  always_comb begin
+    operand_a = $signed({2'b00, work_i.settings.profile.pll_k2});
+    operand_b = OperandW'(work_i.phi);
+    if (at[1]) begin
+      operand_a = $signed({2'b00, w.lock.settings.profile.fll_gain});
+      operand_b = OperandW'(w.lock.nu);
+    end else if (at[2]) begin
+      operand_a = $signed({2'b00, w.lock.settings.profile.pll_k1});
+      operand_b = OperandW'(w.lock.phi);
+    end else if (at[3]) begin
+      operand_a = $signed({2'b00, w.lock.settings.profile.dll_gain});
+      operand_b = OperandW'(w.lock.tau);
+    end else if (at[4]) begin
+      operand_a = OperandW'($signed(w.lock.rest.doppler[FreqW-1:16]));
+      operand_b = $signed({1'b0, AidRatio});
+    end else if (at[5]) begin
+      operand_a = $signed({1'b0, w.lock.rest.doppler[15:0]});
+      operand_b = $signed({1'b0, AidRatio});
     end
   end
+
+  msl_loop_mul16 u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_i      (operand_a),
+      .b_i      (operand_b),
+      .product_o(product)
+  );
+
+  // Doppler, carrier frequency and code aiding
+  logic                    use_pll;
+  logic                    use_fll;
+  logic signed [FreqW-1:0] term;
+
+  assign use_pll = w.lock.update && (w.lock.mode == LoopPll);
+  assign use_fll = w.lock.update && w.lock.nu_valid
+      && ((w.lock.mode == LoopFll) || w.lock.settings.profile.assist);
+  assign term = FreqW'(product >>> 9);
+
+  always_ff @(posedge clk_i) begin
+    if (at[0]) begin
+      work_q[0].lock <= work_i;
+    end
+
+    // PLL integrator term, then the FLL term
+    if (at[2]) begin
+      work_q[0].doppler_mid <=
+          saturate(WideW33'(w.lock.rest.doppler) + (use_pll ? WideW33'(term) : '0));
+    end
+    if (at[3]) begin
+      work_q[0].lock.rest.doppler <=
+          saturate(WideW33'(w.doppler_mid) + (use_fll ? WideW33'(term) : '0));
+    end
+
+    // Carrier Doppler with the proportional PLL term
+    if (at[4]) begin
+      work_q[0].carrier_doppler <= use_pll ?
+          saturate(WideW33'(w.lock.rest.doppler) + WideW33'(term)) : w.lock.rest.doppler;
+    end
+
+    // Carrier frequency, and the code base with the DLL term added ahead of the aiding
+    if (at[5]) begin
+      work_q[0].carr_freq <= FreqW'(w.lock.settings.if_freq + (w.carrier_doppler >>> 8));
+      work_q[0].code_base <= w.lock.settings.code_nominal + FreqW'(product >>> 17);
+    end
+
+    // Code aiding, Doppler times 10894 / 2^32
+    if (at[6]) begin
+      work_q[0].aid <= FreqW'(product);
+    end
+    if (at[7]) begin
+      work_q[0].aid <= $signed(FreqW'(w.aid) + FreqW'(product[ProductW-1:16])) >>> 16;
+    end
+  end
+
+  // Code frequency and increments
+  filter_work_t            last;
+  logic                    rate_valid;
+  logic         [NcoW-1:0] rate_inc;
+
+  assign last = work_q[NumSlots-1];
+
+  always_ff @(posedge clk_i) begin
+    if (at[GrantInterval]) begin
+      work_q[1]           <= w;
+      work_q[1].code_freq <= w.code_base + w.aid;
+    end
+    if (at[CarrStage+RateLatency]) begin
+      work_q[1].carr_inc <= rate_inc;
+    end
+  end
+
+  // The rate multiplier takes a start or rescale operation in any cycle without a record
+  typedef struct packed {
+    logic command;
+    rate_owner_e owner;
+  } rate_tag_t;
+
+  logic      record_rate;
+  rate_tag_t rate_tag;
+
+  assign record_rate  = at[CarrStage] || at[CodeStage];
+  assign rate_ready_o = !record_rate;
+
+  msl_loop_rate_mul #(
+      .TagW($bits(rate_tag_t))
+  ) u_rate_mul (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(record_rate || rate_valid_i),
+      .tag_i(record_rate ? '0 : rate_tag_t'{command: 1'b1, owner: rate_i.owner}),
+      .signed_i(record_rate ? at[CarrStage] : rate_i.is_signed),
+      .scale_i(!record_rate && rate_i.scale),
+      .freq_i(at[CarrStage] ? w.carr_freq : at[CodeStage] ? last.code_freq : rate_i.freq),
+      .rate_k_i(at[CarrStage] ? w.lock.settings.rate_k
+                              : at[CodeStage] ? last.lock.settings.rate_k : rate_i.rate_k),
+      .valid_o(rate_valid),
+      .tag_o(rate_tag),
+      .inc_o(rate_inc)
+  );
+
+  assign rate_valid_o = rate_valid && rate_tag.command;
+  assign rate_o       = '{owner: rate_tag.owner, inc: rate_inc};
 
   always_comb begin
     work_o = '{
-        rest: work_q[Latency-1].lock.rest,
-        flags_next: work_q[Latency-1].lock.flags_next,
-        epoch: work_q[Latency-1].lock.epoch,
-        sync_apply: work_q[Latency-1].lock.sync_apply,
-        update: work_q[Latency-1].lock.update,
-        nu_valid: work_q[Latency-1].lock.nu_valid,
-        loss: work_q[Latency-1].lock.loss,
-        tau: work_q[Latency-1].lock.tau,
-        phi: work_q[Latency-1].lock.phi,
-        nu: work_q[Latency-1].lock.nu,
-        cn0_ratio: work_q[Latency-1].lock.cn0_ratio,
-        code_freq: work_q[Latency-1].code_freq,
-        carr_freq: work_q[Latency-1].carr_freq,
-        rates: '{code_inc: code_inc, carr_inc: carr_inc}
+        rest: last.lock.rest,
+        flags_next: last.lock.flags_next,
+        epoch: last.lock.epoch,
+        sync_apply: last.lock.sync_apply,
+        update: last.lock.update,
+        nu_valid: last.lock.nu_valid,
+        loss: last.lock.loss,
+        tau: last.lock.tau,
+        phi: last.lock.phi,
+        nu: last.lock.nu,
+        cn0_ratio: last.lock.cn0_ratio,
+        code_freq: last.code_freq,
+        carr_freq: last.carr_freq,
+        rates: '{code_inc: rate_inc, carr_inc: last.carr_inc}
     };
   end
 
   assign valid_o = valid_q[Latency-1];
 
-  `MSL_ASSERT(IncrementsAligned, valid_o == code_valid && valid_o == carr_valid, clk_i, rst_ni)
+  `MSL_ASSERT(
+      IncrementsAligned,
+      (rate_valid && !rate_tag.command) == (valid_q[CarrStage+RateLatency-1] || valid_q[Latency-1]),
+      clk_i, rst_ni)
+  `MSL_ASSERT(RecordsApart, valid_i |-> (valid_q[GrantInterval-2:0] == '0), clk_i, rst_ni)
 
 endmodule

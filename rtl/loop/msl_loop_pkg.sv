@@ -15,6 +15,12 @@ package msl_loop_pkg;
   localparam int unsigned FreqW = 32;
   localparam int unsigned StateW = 256;
 
+  // Cycles from one grant to the next at the least, one slot of the datapath
+  localparam int unsigned GrantInterval = 8;
+
+  // Cycles from the data stage to the loop stage
+  localparam int unsigned DatapathLatency = 57;
+
   typedef logic signed [DiscW-1:0] disc_t;
 
   // Loop state of one channel, one RAM word
@@ -209,6 +215,10 @@ package msl_loop_pkg;
     logic [31:0] fll_den;
     logic signed [31:0] cn0_num;
     logic [31:0] cn0_den;
+    disc_t tau;
+    disc_t phi;
+    disc_t nu;
+    disc_t cn0_ratio;
   } disc_work_t;
 
   typedef struct packed {
@@ -255,16 +265,33 @@ package msl_loop_pkg;
   // Filter section
   typedef struct packed {
     lock_out_t lock;
-    logic signed [FreqW-1:0] term_k1;
-    logic signed [FreqW-1:0] term_fll;
-    logic signed [FreqW-1:0] term_dll;
     logic signed [FreqW-1:0] doppler_mid;
     logic signed [FreqW-1:0] carrier_doppler;
     logic signed [FreqW-1:0] aid;
     logic [FreqW-1:0] code_base;
     logic [FreqW-1:0] code_freq;
     logic [FreqW-1:0] carr_freq;
+    logic [NcoW-1:0] carr_inc;
   } filter_work_t;
+
+  // Increment of a start or rescale, done by the datapath's rate multiplier in a free cycle
+  typedef enum logic {
+    RateForStart,
+    RateForRescale
+  } rate_owner_e;
+
+  typedef struct packed {
+    rate_owner_e owner;
+    logic is_signed;
+    logic scale;
+    logic [FreqW-1:0] freq;
+    logic [FreqW-1:0] rate_k;
+  } rate_op_t;
+
+  typedef struct packed {
+    rate_owner_e owner;
+    logic [NcoW-1:0] inc;
+  } rate_result_t;
 
   // Datapath result at the loop stage
   typedef struct packed {

@@ -1,7 +1,8 @@
-// Start-increment multiplier for the loop engine
+// Rate multiplier of the loop engine
 //
 // We compute (freq * FE_RATE_K + 2^27) >> 28 and keep the low 32 bits, for an unsigned code
-// frequency or a signed carrier frequency. The 32 x 32 product is built from four 16 x 16 partial
+// frequency or a signed carrier frequency. With scale_i the rounding is at bit 24 instead, which
+// gives the increment scale of a rate switch, (inc * R + 2^23) >> 24. The 32 x 32 product is built from four 16 x 16 partial
 // products, each split into two 8 x 16 products and summed in the next stage, so every stage holds
 // at most one multiplier level or one 32-bit add. A signed operand is multiplied as unsigned and
 // the high word is then corrected by subtracting FE_RATE_K.
@@ -10,16 +11,18 @@
 module msl_loop_rate_mul
   import msl_pkg::*;
 #(
-    // 24 gives the increment scale of a rate switch, (inc * R + 2^23) >> 24
-    parameter int unsigned ROUND_SHIFT = 28
+    parameter int unsigned TagW = 1
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
     input  logic            valid_i,
+    input  logic [TagW-1:0] tag_i,
     input  logic            signed_i,
+    input  logic            scale_i,
     input  logic [    31:0] freq_i,
     input  logic [    31:0] rate_k_i,
     output logic            valid_o,
+    output logic [TagW-1:0] tag_o,
     output logic [NcoW-1:0] inc_o
 );
 
@@ -27,12 +30,23 @@ module msl_loop_rate_mul
   localparam int unsigned HalfW = 16;
   localparam int unsigned ByteW = 8;
   localparam int unsigned PartW = ByteW + HalfW;
-  localparam int unsigned RoundShift = ROUND_SHIFT;
+  localparam int unsigned RoundShift = 28;
+  localparam int unsigned ScaleShift = 24;
   localparam int unsigned Latency = 6;
   localparam logic [OperandW-1:0] RoundBias = OperandW'(1) << (RoundShift - 1);
+  localparam logic [OperandW-1:0] ScaleBias = OperandW'(1) << (ScaleShift - 1);
 
   typedef logic [PartW-1:0] part_t;
   typedef logic [OperandW-1:0] word_t;
+
+  // Tag and rounding choice beside the stages
+  logic [Latency-1:0][TagW-1:0] tag_q;
+  logic [Latency-2:0]           scale_q;
+
+  always_ff @(posedge clk_i) begin
+    tag_q   <= {tag_q[Latency-2:0], tag_i};
+    scale_q <= {scale_q[Latency-3:0], scale_i};
+  end
 
   // Operands
   logic  valid0_q;
@@ -126,7 +140,7 @@ module msl_loop_rate_mul
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
       middle3_q     <= {1'b0, partial2_q[0][1]} + {1'b0, partial2_q[1][0]};
-      low3_q        <= {1'b0, partial2_q[0][0]} + {1'b0, RoundBias};
+      low3_q        <= {1'b0, partial2_q[0][0]} + {1'b0, scale_q[2] ? ScaleBias : RoundBias};
       high3_q       <= partial2_q[1][1];
       correction3_q <= correction2_q;
     end
@@ -155,9 +169,11 @@ module msl_loop_rate_mul
   end
 
   // High word
-  logic                                  valid5_q;
-  logic [       OperandW-RoundShift-1:0] low5_q;
-  logic [NcoW-(OperandW-RoundShift)-1:0] high5_q;
+  logic                  valid5_q;
+  logic [      NcoW-1:0] inc5_q;
+  logic [RoundShift-1:0] high_sum;
+
+  assign high_sum = RoundShift'(high4_q + OperandW'(middle_high4_q) + OperandW'(low4_q[OperandW]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,13 +185,14 @@ module msl_loop_rate_mul
 
   always_ff @(posedge clk_i) begin
     if (valid4_q) begin
-      low5_q <= low4_q[OperandW-1:RoundShift];
-      high5_q <= $bits(high5_q)'(high4_q + OperandW'(middle_high4_q) + OperandW'(low4_q[OperandW]));
+      inc5_q <= scale_q[4] ? {high_sum[ScaleShift-1:0], low4_q[OperandW-1:ScaleShift]}
+          : {high_sum[RoundShift-1:0], low4_q[OperandW-1:RoundShift]};
     end
   end
 
   assign valid_o = valid5_q;
-  assign inc_o   = {high5_q, low5_q};
+  assign tag_o   = tag_q[Latency-1];
+  assign inc_o   = inc5_q;
 
   `MSL_ASSERT_KNOWN(ValidKnown, valid_i, clk_i, rst_ni)
 
@@ -186,8 +203,8 @@ module msl_loop_rate_mul
 
   assign reference_product = (signed_i ? {{OperandW{freq_i[OperandW-1]}}, freq_i}
                                        : {OperandW'(0), freq_i}) * {OperandW'(0), rate_k_i}
-      + (2 * OperandW)'(RoundBias);
-  assign reference_inc = NcoW'(reference_product >> RoundShift);
+      + (2 * OperandW)'(scale_i ? ScaleBias : RoundBias);
+  assign reference_inc = NcoW'(reference_product >> (scale_i ? ScaleShift : RoundShift));
 
   `MSL_ASSERT(ResultMatches, valid_o |-> inc_o == $past(reference_inc, Latency), clk_i, rst_ni)
 `endif

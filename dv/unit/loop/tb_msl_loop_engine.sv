@@ -63,12 +63,12 @@ module tb_msl_loop_engine;
     output int unsigned result     [24]
   );
 
-  localparam int unsigned RunCycles = 120_000;
+  localparam int unsigned RunCycles = 240_000;
   localparam int unsigned DrainCycles = 2_000;
-  // Record to acknowledgement: intake, the proven grant bound of 4N + 4, the control stages and
-  // the closed-loop datapath
-  localparam int unsigned DatapathLatency = 53;
-  localparam int unsigned LatencyBound = 4 * NumChannels + 4 + 6 + DatapathLatency;
+  // Record to acknowledgement: intake, the proven grant bound of (GrantInterval + 2) N, the control
+  // stages and the closed-loop datapath
+  localparam int unsigned LatencyBound = (msl_loop_pkg::GrantInterval + 2) * NumChannels + 6
+      + msl_loop_pkg::DatapathLatency;
   localparam int unsigned ResultW = 24;
   localparam int unsigned ExampleRateK = 788_129_935;
   localparam int unsigned ExampleCodeFreq = 261_888_000;
