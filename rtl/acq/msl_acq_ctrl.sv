@@ -99,7 +99,7 @@ module msl_acq_ctrl
   logic [     1:0] taken_q;
 
   // Every operation rounds at bit 28 and results come back in order, so no tag is needed
-  logic mul_tag;
+  logic            mul_tag;
 
   msl_loop_rate_mul u_rate_mul (
       .clk_i   (clk_i),

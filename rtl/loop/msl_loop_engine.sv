@@ -110,15 +110,15 @@ module msl_loop_engine
   );
 
   // Loop state
-  loop_state_t        data_state;
-  logic               state_write;
-  loop_state_t        write_state;
-  logic               init_write;
-  index_t             init_index;
-  rates_t             init_rates;
+  loop_state_t             data_state;
+  logic                    state_write;
+  loop_state_t             write_state;
+  logic                    init_write;
+  index_t                  init_index;
+  rates_t                  init_rates;
   logic signed [FreqW-1:0] init_doppler;
-  logic               init_pending;
-  index_t             init_pending_index;
+  logic                    init_pending;
+  index_t                  init_pending_index;
 
   msl_loop_state #(
       .NumChannels(NumChannels)
