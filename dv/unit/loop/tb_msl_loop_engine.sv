@@ -172,6 +172,7 @@ module tb_msl_loop_engine;
   sched_cmd_t                        expected_cmd;
   bit                                started_idle;
   int                                start_carr;
+  int                                loop_if;
   track_cfg_t                        chan_cfg                  [NumChannels];
   bit                                lol                       [NumChannels];
   logic            [           31:0] rate_k_posted             [NumChannels];
@@ -264,7 +265,9 @@ module tb_msl_loop_engine;
     value.code_phase.chip = chip_t'(pick(1023));
     value.code_phase.frac = tb_random();
     value.carr_phase      = tb_random();
-    value.carr_freq       = tb_random();
+    // Half of the carrier frequencies near LOOP_IF, so that the initial Doppler is not always
+    // clamped
+    value.carr_freq = chance(50) ? loop_if + int'(pick(1 << 25)) - (1 << 24) : tb_random();
     // Code rates around the spacing limit and across the whole range
     choice                = pick(3);
     unique case (choice)
@@ -508,6 +511,7 @@ module tb_msl_loop_engine;
     reg_write_check(16'h0300, intermediate, intermediate);
     reg_write_check(16'h0304, nominal, nominal);
     tb_loop_globals(intermediate, nominal);
+    loop_if = intermediate;
     reg_access(1'b1, 16'h0310, 32'hFFFF_FFFF, rdata, error);
     check(error, "global hole write answered");
     reg_access(1'b0, 16'h03FC, '0, rdata, error);
