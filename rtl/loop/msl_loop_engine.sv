@@ -535,7 +535,9 @@ module msl_loop_engine
     end
     if (rst_ni && f_past_valid_q) begin
       for (int c = 0; c < NumChannels; c++) begin
+`ifndef MSL_LOOP_NO_BOUND
         assert (check_wait_q[c] <= WaitW'(GrantBound));
+`endif
         assert (!(pending[c] && busy[c]));
       end
       assert (busy == check_in_flight);
