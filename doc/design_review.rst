@@ -150,6 +150,16 @@ Plan review
        term.
      - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
        (cycle count with 64 channels tracking at 32 MHz)
+   * - R21
+     - A rule that a grant comes at least once in 8 cycles while a channel is
+       pending fails for a lone channel whose command waits behind its own
+       record in flight.
+     - low
+     - The grant bound applies to a channel that is pending and not busy.
+     - ``formal/loop``: the bound is proved at 4 channels (task ``four``).
+       At 8 channels only the occupancy properties are proved, and the bound
+       (task ``eight_bound``) did not converge, so the case is not covered
+       above 4 channels yet
 
 Second review
 -------------

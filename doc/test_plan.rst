@@ -624,8 +624,9 @@ Proofs
      - a reader that follows the readiness rule never reads a word that is
        overwritten or not yet written, and reads its stream in order
    * - ``formal/loop``
-     - every pending channel is granted within 4N + 4 cycles at N = 4, and no
-       channel has two grants in flight
+     - every channel that is pending and not busy is granted within 10N
+       cycles (proved at N = 4, not converged at N = 8), and no channel has two
+       grants in flight (proved at N = 8)
    * - ``formal/sched``
      - at N = 4, the pick is the oldest of the channels eligible over the whole
        tree latency (ties to the lower channel), an idle, stopping or sleeping

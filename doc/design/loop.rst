@@ -115,12 +115,16 @@ record is dropped at the intake if its generation is not the one in
 most one record per channel outstanding, so the write never has to wait and an
 assertion checks that the channel is neither pending nor busy.
 
-``msl_loop_arbiter`` grants pending channels round robin. It alternates a
-snapshot cycle, which registers the requests, the requests above the last
-grant and one any-bit per group of eight channels, with a pick cycle that
-finds the first group and then the first channel in it. We grant at most every
-other cycle, which keeps both halves of the find-first short and means a
-snapshot never holds a channel that was granted a cycle earlier.
+``msl_loop_arbiter`` grants channels that are pending and not busy, round
+robin. Every cycle it registers the requests, the requests above the last grant
+and one any-bit per group of eight channels, and a pick finds the first group
+of that snapshot and then the first channel in it. A grant is allowed only once
+the mailbox read of the previous grant has been issued and seven cycles have
+passed since, so mailbox reads, and with them records entering the datapath,
+are at least ``GrantInterval`` (8) cycles apart. We call these 8 cycles a slot.
+Without mailbox conflicts a pending channel is granted every 8 cycles. The
+snapshot is a cycle old, but the slot means it never holds a channel that was
+granted since.
 
 A grant sets the channel's busy flag and clears pending. The record then moves
 through these stages:
@@ -148,12 +152,48 @@ in it, so records leave in order per channel. The table is written at the edge
 before the acknowledgement goes out, so the scheduler never starts a block with
 the old entry.
 
-A pending channel is granted within 4N + 4 cycles for N channels. The argument
-is that at most N - 1 other grants of two cycles come first, and each of them
-can lose at most two cycles to mailbox writes. The latency of the datapath does
-not enter this bound, because a busy channel is never pending. The proof covers
-N = 4 (20 cycles). The 64-channel testbench sees at most about 136 cycles from the record
-strobe to the acknowledgement, against its limit of 266.
+A channel that is pending and not busy is granted within 10N cycles for N
+channels. At most N - 1 other grants come first because of the round robin,
+and each of them is a slot of 8 cycles plus at most two cycles that its read
+loses to mailbox writes (each other channel can post at most twice meanwhile,
+once before its grant and once after its acknowledgement). A busy channel is
+never pending, because the lane has at most one record per channel
+outstanding, so the datapath latency does not enter the bound. It does enter
+the time from the record strobe to the acknowledgement: the unit testbench
+checks that against 10N + 6 + 57 cycles (703 for 64 channels) and sees at most
+581, so a grant wait of about 518 cycles.
+
+Note that for 64 channels 10N (640) is above the specification's limit of 64 x
+8 cycles plus the pipeline latency (569). The difference is the allowance of
+two cycles per grant for mailbox writes, which only a lane posting records in
+exactly the cycles of the reads would use up. Holding the mailbox and state
+data of a granted record until its slot, so that a read can move within the
+slot instead of delaying the next grant, would remove it and has not been
+done. A start for a channel waits until the channel's own record has left
+the pipeline, which the bound does not cover and need not, since the start is
+not a grant.
+
+The engine is split along these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - work
+   * - ``msl_loop_intake``
+     - intake register, mailboxes, pending and busy flags, arbiter, read and
+       data stages
+   * - ``msl_loop_state``
+     - both loop-state copies and the cleared state of a start
+   * - ``msl_loop_datapath``
+     - the closed-loop arithmetic (see Datapath)
+   * - ``msl_loop_update``
+     - loop stage, rate table, channel flags, armed bit-sync reports and
+       open-loop updates, record and acknowledgement out
+   * - ``msl_loop_start``
+     - starts, Init commands, rescales and the switched flags
+   * - ``msl_loop_regs``
+     - unit registers
 
 Loop state
 ----------
@@ -199,17 +239,49 @@ estimate ``mu`` sit in flops per channel, next to the armed bit-sync reports
 Datapath
 --------
 
-``msl_loop_datapath`` takes one record with its state every cycle if need be
-and returns it a fixed number of cycles later. Every stage holds at most one
-32-bit add or one half of a 16 x 16 multiply. Open-loop records go through the
-same stages, and the loop stage then ignores the results.
+``msl_loop_datapath`` takes at most one record with its state per slot and
+returns it 57 cycles later. It is still a pipeline, with a new record every 8
+cycles and up to eight records in it, but each record passes through
+stage registers that are a slot long. Every cycle of a record's way (a stage)
+holds at most one 32-bit add or one half of a 16 x 16 multiply. Open-loop
+records go through the same stages, and the loop stage then ignores the
+results.
 
-Each section below moves its own stage word (``window_work_t``,
+Each section below keeps its own stage word (``window_work_t``,
 ``disc_work_t``, ``lock_work_t``, ``filter_work_t`` in ``msl_loop_pkg``) and
-hands the next section only what it reads. The stage registers load on every
-cycle without an enable, and the valid bit beside them says which stages hold a
-record. Words that would pass many stages unchanged wait in three delay rings
-(``msl_loop_delay``) instead:
+hands the next section only what it reads. A one-bit valid shift register per
+section says in which stage a record is. Stage k of a section works in the
+cycle in which that record is there, and it writes its results into slot
+register k / 8 of the section. The first stage of a slot copies the word of
+the previous slot and the other seven update their fields in place. Because
+records enter at least 8 cycles apart, a slot register never holds two
+records, and the next record overwrites it only after the last stage of the
+slot has read it. For example, the window section spans 10 stages in two slot
+registers, and the discriminators span 29 stages in four.
+
+The shared units take their operands from different stages of the same record,
+no more than 8 stages apart, so two records never meet on a unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - stages (of the section)
+   * - ``msl_loop_divider``
+     - discriminators 7 (DLL), 8 (PLL), 9 (FLL), 10 (C/N0), quotients 18
+       cycles later
+   * - ``msl_loop_mul16`` of the discriminators
+     - 0 (I power) and 1 (Q power)
+   * - ``msl_loop_mul16`` of the filter
+     - 0 (PLL K2), 1 (FLL), 2 (PLL K1), 3 (DLL), 4 and 5 (code aiding high and
+       low half)
+   * - ``msl_loop_rate_mul``
+     - filter 6 (carrier) and 9 (code), and any other cycle for the increments
+       of a start or rescale
+
+The grid multiply of the window has a constant operand and keeps its own
+``msl_loop_mul16``. Words that would pass many stages unchanged wait in three
+delay rings (``msl_loop_delay``) instead:
 
 .. list-table::
    :header-rows: 1
@@ -221,18 +293,18 @@ record. Words that would pass many stages unchanged wait in three delay rings
      - bits
    * - record
      - datapath entry
-     - 53 cycles later, at the datapath output
+     - 57 cycles later, at the datapath output
      - the lane record and the armed bit-sync report
      - 178
    * - window
      - window output, 10 cycles after entry
-     - 43 cycles later, at the datapath output
+     - 47 cycles later, at the datapath output
      - window and cell sums with their complete flags, grid position, epoch
        of the record
      - 177
    * - settings
      - datapath entry
-     - 35 cycles later, at the discriminator output
+     - 39 cycles later, at the discriminator output
      - the profile of the record, ``LOOP_IF``, ``LOOP_CODE_FREQ`` and the
        rate constant
      - 213
@@ -260,19 +332,23 @@ never happens while that group sleeps.
        cell sums
    * - ``msl_loop_disc``
      - DLL and PLL numerators and denominators, FLL reduction, products and
-       cross and dot, C/N0 powers, then four ``msl_loop_divider``
+       cross and dot, C/N0 powers, then the four quotients on one
+       ``msl_loop_divider``
    * - ``msl_loop_divider``
      - restoring divider, one quotient bit per stage, sign and saturation
    * - ``msl_loop_lock``
      - wake, lock counters, handoff, loss of lock, C/N0 smoothing
    * - ``msl_loop_filter``
      - gain products, Doppler updates with saturation, code aiding, code and
-       carrier frequencies, two ``msl_loop_rate_mul``
+       carrier frequencies, and the one ``msl_loop_rate_mul`` of the engine
    * - ``msl_loop_mul16``
      - signed 16 x 16 multiply over two stages
 
-The grid position uses ``x mod 20 = x - 20 * ((x * 52429) >> 20)``, which is
-exact for every x below 2^18. The divider handles ``|num| >= den`` in its first
+The filter adds the DLL term to the nominal code rate before the code aiding
+is ready and the aiding afterwards, which gives the same 32-bit sum as the
+order of :doc:`../numerics`. The grid position uses
+``x mod 20 = x - 20 * ((x * 52429) >> 20)``, which is exact for every x below
+2^18. The divider handles ``|num| >= den`` in its first
 stage, so the restoring steps only ever see a remainder below ``den``.
 
 Registers
@@ -317,7 +393,11 @@ Starts
 
 A start is taken when no record of the channel is pending or in flight. Both
 increments go through ``msl_loop_rate_mul``, a six-stage 32 x 32 multiplier
-that computes ``(freq * FE_RATE_K + 2^27) >> 28``. Each 16 x 16 partial product
+that computes ``(freq * FE_RATE_K + 2^27) >> 28``. It is the filter's
+multiplier, which takes a start or rescale operation in every cycle in which no
+record is at its carrier or code stage, so an operation waits at most two
+cycles. A start goes ahead of a rescale, and a tag brings each result back to
+its owner. A rescale rounds at bit 24 instead of bit 28. Each 16 x 16 partial product
 is built from two 8 x 16 products in one stage and their sum in the next. The
 signed carrier frequency is multiplied as unsigned, and FE_RATE_K is then
 subtracted from the high word when the frequency is negative. The spacing rule
@@ -450,17 +530,26 @@ Verification
        ``msl_loop_window``
    * - every delay-ring read comes exactly its delay after a write
      - assertion in ``msl_loop_delay``
-   * - grant within 4N + 4 cycles, one record per channel in flight, busy flags
-       match the pipeline including every datapath stage, no read and write
-       on one state macro in a cycle
-     - ``formal/loop`` (k-induction at N = 4). The datapath arithmetic, the
-       stored loop state and the registers are left out, and a 4-stage delay
-       stands in for the 53 datapath stages, because no property depends on
-       them.
-
-The proof stays at N = 4 channels. At that size the base case to depth 24
-already took about 22 minutes on a loaded 8-core machine, and the bound and its
-argument do not depend on N.
+   * - grant within 10N cycles of a channel that is pending and not busy,
+       one record per channel in flight, busy flags match the pipeline
+       including every datapath stage, no read and write on one state macro
+       in a cycle
+     - ``formal/loop`` by property-directed reachability (``abc pdr``), so
+       unbounded and without a depth. Task ``four`` proves every property at
+       N = 4 (it converges at frame 41). Task ``eight`` proves all but the
+       grant bound at N = 8. Task ``eight_bound`` adds the bound at N = 8 and
+       did not converge in an hour, so the bound is proved at four channels
+       only. The datapath arithmetic, the stored loop state and the
+       registers are left out, and a 4-stage delay stands in for the 57
+       datapath stages, because no property depends on them. The slot timing
+       of the grants and the mailbox conflicts are those of the RTL. The
+       proof assumes that a record comes only for a channel that is not idle
+       and that a channel goes idle only after its last acknowledgement. The
+       same properties run as concurrent assertions in every simulation,
+       with the real datapath.
+   * - mailbox reads at least 8 cycles apart, records entering each datapath
+       section at least 8 cycles apart
+     - assertions in ``msl_loop_intake`` and the datapath sections
 
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one

@@ -56,10 +56,12 @@ software is `include/msl_regs.h`.
 - Correlator lane: LFSR or code-memory codes, 32-bit code and carrier NCOs,
   3-bit carrier table, per-tap epoch split inside a word, rate and
   configuration carry at the prompt boundary, measurement latch.
-- Loop engine: mailboxes and round-robin grant, loop state in two RAM macros,
+- Loop engine: mailboxes and round-robin grant of one channel per 8-cycle
+  slot, stage registers a slot long, loop state in two RAM macros,
   coherent windows of 1 to 20 ms on a 20-epoch grid that restarts at the bit
   edge once bit sync is reported, pipelined DLL (Robertson envelope), FLL
-  (cross and dot) and Costas PLL discriminators through a pipelined divider,
+  (cross and dot) and Costas PLL discriminators through one shared pipelined
+  divider,
   carrier-aided DLL, FLL and FLL-assisted PLL filters in physical units with
   four gain profiles, FLL and PLL lock detectors, a narrow-wide power ratio
   C/N0 estimate, FLL-to-PLL handoff and fall-back on loss of lock with an
@@ -148,7 +150,7 @@ repository. Targets are the requirements' figures.
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
 | use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
 | use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 4,284 s of simulation, run on revision 1561565); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`); a false preamble rejected by the 300-bit confirmation, 14,549 epoch and 12 navigation-bit records bit-exact (`nav_false_preamble`, 14.55 s of signal, 7,802 s); 180-degree carrier jumps before and after frame sync, the polarity found afresh, 39,498 epoch and 32 navigation-bit records bit-exact (`nav_slip`, 19.75 s of signal, 9,413 s); `nav_frame`, `nav_false_preamble` and `nav_slip` on revision 1561565 | `make test-long` |
-| loop-engine grant bound | at most 64 x 8 cycles plus latency | proved at 4 channels: every pending channel granted within 20 cycles, never two grants of one channel in flight | `make formal` |
+| loop-engine grant bound | at most 64 x 8 cycles plus latency | not met in the worst case: one grant per 8-cycle slot, but each read can lose cycles to mailbox writes, so the argued bound is 10N (640 cycles at 64 channels against 569); proved at 4 channels (granted within 40 cycles), at 8 channels only one grant of a channel in flight is proved; largest grant wait in the 64-channel unit testbench about 518 cycles | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA, meets with ideal clocks: 193.2 ps worst slack, on the path from the loop engine into the scheduler, no failing endpoint, 1,022,020 cells; every unit alone meets its port budgets except `msl_sched` on its `pwr_i` inputs (`doc/synthesis.rst`) | `make synth` |
@@ -198,6 +200,11 @@ weakness found by a test, a proof or by reading the design.
   so the top's timing treats it as ideal.
 - Design review row R15 (the loop mailboxes in one macro) is not checked by
   any test or run.
+- The loop-engine grant bound is 10N cycles, above the limit of 64 x 8 cycles
+  plus latency when mailbox writes keep delaying the reads (design document of
+  the loop engine). The proof of the bound converges at 4 channels but not at
+  8 (`formal/loop` task `eight_bound`), so design review row R21 is not
+  covered above 4 channels.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
   needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
