@@ -201,12 +201,12 @@ Units whose RTL has not changed since were not synthesized again.
      - 1223.4
      - 73
    * - ``msl_loop_engine``
-     - 200,375
-     - 35,750
-     - 401.7
-     - 740.1
-     - 193.2
-     - 47 (before the trim)
+     - 160,072 (200,375 before the slot datapath)
+     - 26,786 (35,750)
+     - 353.7, reg-to-reg 770.5 (401.7)
+     - 740.1 (previous RTL, not run again)
+     - 193.2 (previous RTL, not run again)
+     - 65 at a load of about 20 to 30 (47 before the trim)
    * - ``msl_sched``
      - 127,552
      - 17,707
@@ -291,6 +291,20 @@ Units whose RTL has not changed since were not synthesized again.
      - 193.2
      - 193.2 (worst path between instances)
      - about 10 for the unit timing runs and the linked top
+
+The loop engine was synthesized again alone with
+``make synth UNIT=msl_loop_engine`` after its datapath moved to one grant per
+8-cycle slot, and its row gives the new figures with the old ones in
+parentheses. The linked top was not run again, so its two columns still come
+from the previous RTL. The worst path of the unit run is the port budget from
+``start_i`` to ``start_ready_o`` (the pending and busy look-up of the start's
+channel). The netlist has 21,121 flops. Counted from the RTL, 12,160 of them
+are per-channel state (rate table 4,096, armed open-loop updates 5,120, flags
+1,536, armed bit-sync reports 1,408), each with a write enable and behind
+64-way read multiplexers. We did not measure how much of the logic these take,
+but with them the engine stays far above the target of about 50,000 cells. The acquisition unit's instance of the rate multiplier
+gained a tag and a rounding input, which it ties off, so its logic is the same
+and it was not synthesized again.
 
 The linked top meets 450 MHz with no failing endpoint. Its worst path runs
 from the loop engine's result register (``u_loop_engine/loop_result_q``) into
