@@ -154,9 +154,10 @@ the old entry.
 
 A channel that is pending and not busy is granted within 10N cycles for N
 channels. At most N - 1 other grants come first because of the round robin,
-and each of them is a slot of 8 cycles plus at most two cycles that its read
-loses to mailbox writes (each other channel can post at most twice meanwhile,
-once before its grant and once after its acknowledgement). A busy channel is
+and each of them takes a slot of 8 cycles plus the cycles that its read loses
+to mailbox writes. Those are at most 2(N - 1) in all, because each other
+channel can post at most twice meanwhile, once before its grant and once after
+its acknowledgement. A busy channel is
 never pending, because the lane has at most one record per channel
 outstanding, so the datapath latency does not enter the bound. It does enter
 the time from the record strobe to the acknowledgement: the unit testbench
@@ -168,8 +169,8 @@ Note that for 64 channels 10N (640) is above the specification's limit of 64 x
 two cycles per grant for mailbox writes, which only a lane posting records in
 exactly the cycles of the reads would use up. Holding the mailbox and state
 data of a granted record until its slot, so that a read can move within the
-slot instead of delaying the next grant, would remove it and has not been
-done. A start for a channel waits until the channel's own record has left
+slot instead of delaying the next grant, would leave only the loss of runs of
+more than five writes in a row. It has not been done. A start for a channel waits until the channel's own record has left
 the pipeline, which the bound does not cover and need not, since the start is
 not a grant.
 
