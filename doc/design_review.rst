@@ -162,10 +162,19 @@ Plan review
        interval is known, so rescales wait for the converted interval.
      - top-level ``gates_stall`` (``fe_clk_i`` stopped with every gate
        closed) and ``gates_rs`` (rate switch with 0.3 and 5 µs dead
-       intervals and all gates closed before it), neither of which exists
-       yet; ``dv/unit/ring`` (exact stall count with the monitor and the
+       intervals and all gates closed before it); ``dv/unit/ring`` (exact stall count with the monitor and the
        port's core side gated); ``dv/unit/rs`` (M and D with the rate switch
        gated)
+   * - R21
+     - A rule that a grant comes at least once in 8 cycles while a channel is
+       pending fails for a lone channel whose command waits behind its own
+       record in flight.
+     - low
+     - The grant bound applies to a channel that is pending and not busy.
+     - ``formal/loop``: the bound is proved at 4 channels (task ``four``).
+       At 8 channels only the occupancy properties are proved, and the bound
+       (task ``eight_bound``) did not converge, so the case is not covered
+       above 4 channels yet
 
 Second review
 -------------
