@@ -272,6 +272,11 @@ one to clear) and WO (reads return 0).
 Registers that read a 64-bit quantity hold it in two words; reading the low
 word captures the high word, which the next read of the high word returns.
 
+A read of a global, ring or channel window register is answered (RVALID) five
+core cycles after its address handshake. A channel window read that meets the
+scheduler's read of the window RAM is answered six cycles after it. Reads in a
+unit's range and in the code memory window take as long as the unit or the
+lane needs.
 Unit register ranges
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1117,7 +1122,15 @@ Where requests meet
   requests waiting together are taken alternately, starting with the write.
 - An acquisition hand-off waits for the request in progress to be answered.
   A hand-off and a request waiting together are served hand-off first.
-
+- The scheduler reads a channel's window (``CH_CFG``, ``CH_SEEDS`` and
+  ``CH_TRACK``) once for every block it picks. A window write is seen by every
+  pick whose read comes after the write's response (BVALID) is sent, and by no
+  pick whose read came before the write's address and data handshake. A pick
+  whose read falls between the two sees either the old or the new value of
+  the register, in no fixed order, but never part of each. For example, a
+  ``CH_TRACK`` write answered in cycle t is taken by every block picked from
+  cycle t on, even when the same channel is picked for two blocks in a row. A read of a window register returns the latest value written, and
+  ``CH_TRACK`` reads as described under the channel windows.
 Records
 -------
 

@@ -57,10 +57,10 @@ stopped clock.
        is requested or returning, the FIFO clear begins or ends, the ring's
        sleep changes, or the ring memories are settling after a wake
    * - AGC statistics (9)
-     - a word is written, a window closes, or a restart arrives
-   * - host channel windows (10)
-     - a channel-window write, an acquisition hand-off, an acknowledgement, or a
-       new generation of any channel
+     - a word is written, a window closes, or a restart arrives   * - host channel windows (10)
+     - a row written back to the window RAM (a channel-window write or an
+       acquisition hand-off), an acknowledgement, or a new generation of any
+       channel
 
 The scheduler's levels are the writer's block, the stream start block, the
 stream-break level, the sequencer's sleep, Boff, propagate and W, the rate
@@ -70,7 +70,10 @@ edge, so a change opens the gate in the cycle it arrives. Work pending means a
 job in the job register or the settling count after it, a command or
 write-back in its buffer, an eligible or overrun channel, a start still inside
 the pick tree's latency, a propagation or rescale candidate or answer, or a
-channel about to go to sleep, wake or become idle. The 8 further cycles let
+channel about to go to sleep, wake or become idle. The candidates and the
+channels about to sleep, wake or become idle are taken from a flop one cycle
+late, which the level compare and the 8 further cycles make safe (see
+:doc:`design/scheduler`). The 8 further cycles let
 the eligibility flops and the four-stage pick tree drain, so that a stopped
 scheduler holds exactly the state it would reach with a running clock. Between
 the last job of one block and the first of the next the scheduler is gated,
@@ -79,9 +82,9 @@ and during an off interval it wakes only for host commands.
 These parts stay on the free-running core clock:
 
 * the power controller, its counters and its register bank,
-* the host's AXI4-Lite front, its global registers, counters, interrupt logic
-  and the two read stages of the channel windows (status and data fields
-  change at any time),
+* the host's AXI4-Lite front, its global registers, counters, interrupt logic,
+  and the window RAM with its port and answer registers (the scheduler reads
+  it in any cycle, and status and data fields change at any time),
 * the sample FIFO's read side, the lost-count crossing and every other
   synchronizer, because they must see every edge of the other domain,
 * the stream monitor, which counts core cycles without a word, the rate

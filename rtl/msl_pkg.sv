@@ -626,6 +626,13 @@ package msl_pkg;
     track_cfg_t cfg;
   } track_pend_t;
 
+  // Settings of one channel, read by the scheduler from the host's window RAM at every pick
+  typedef struct packed {
+    track_cfg_t cfg;
+    track_pend_t pend;
+    chan_code_cfg_t code_cfg;
+  } chan_settings_t;
+
   // Sleep groups of the memories
   typedef struct packed {
     logic ring;

@@ -19,6 +19,10 @@ rtl/sched/msl_sched_prop_pkg.sv
 rtl/sched/msl_sched_prop_div.sv
 rtl/sched/msl_sched_prop.sv
 rtl/sched/msl_sched_prop_issue.sv
+rtl/sched/msl_sched_elig.sv
+rtl/sched/msl_sched_job.sv
+rtl/sched/msl_sched_store.sv
+rtl/sched/msl_sched_chan.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv

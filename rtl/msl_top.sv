@@ -104,9 +104,9 @@ module msl_top
   logic                                                                       agc_restart;
   logic                                                                       stream_clear;
   code_gen_cfg_t                                                              code_gen_cfg;
-  track_cfg_t             [ NumChannels-1:0]                                  track_cfg;
-  track_pend_t            [ NumChannels-1:0]                                  track_pend;
-  chan_code_cfg_t         [ NumChannels-1:0]                                  code_cfg;
+  logic                                                                       settings_rd_valid;
+  chan_t                                                                      settings_rd_chan;
+  chan_settings_t                                                             settings_rd_data;
   logic                   [ NumChannels-1:0]                                  open_loop;
   logic                                                                       start_valid;
   logic                                                                       start_ready;
@@ -359,8 +359,9 @@ module msl_top
       .cmd_i                 (sched_cmd),
       .stop_valid_i          (stop_valid),
       .stop_chan_i           (stop_chan),
-      .track_cfg_i           (track_cfg),
-      .code_cfg_i            (code_cfg),
+      .set_rd_valid_o        (settings_rd_valid),
+      .set_rd_chan_o         (settings_rd_chan),
+      .set_rd_data_i         (settings_rd_data),
       .rate_rd_chan_o        (rate_rd_chan),
       .rate_rd_data_i        (rate_rd_data),
       .job_valid_o           (job_valid),
@@ -388,8 +389,7 @@ module msl_top
       .rs_done_o             (sched_rs_done),
       .rescale_valid_o       (rescale_valid),
       .rescale_ready_i       (rescale_ready),
-      .rescale_o             (rescale),
-      .track_pend_i          (track_pend)
+      .rescale_o             (rescale)
   );
 
   // Memory wake windows
@@ -794,10 +794,10 @@ module msl_top
       .agc_seq_i            (agc_seq),
       .agc_done_i           (agc_done),
       .code_gen_cfg_o       (code_gen_cfg),
-      .track_cfg_o          (track_cfg),
-      .track_pend_o         (track_pend),
-      .code_cfg_o           (code_cfg),
       .open_loop_o          (open_loop),
+      .set_rd_valid_i       (settings_rd_valid),
+      .set_rd_chan_i        (settings_rd_chan),
+      .set_rd_data_o        (settings_rd_data),
       .start_valid_o        (start_valid),
       .start_ready_i        (start_ready),
       .start_done_i         (start_done),

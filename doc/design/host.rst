@@ -27,51 +27,102 @@ The design is split over four files:
        code memory window, unit forwarding and the acquisition hand-off
    * - ``msl_host_regs``
      - global and ring registers, IRQ_STATUS, CH_STOPPED, the cycle counters and
-       the high-half capture of 64-bit quantities
-   * - ``msl_host_chan``
-     - the 64 channel windows in flops, the parallel settings for the scheduler,
-       CH_EPOCH and CH_DATA
+       the high-half capture of 64-bit quantities   * - ``msl_host_chan``
+     - the 64 channel windows in the window RAM, the scheduler's settings read,
+       the AT_EPOCH flops, CH_EPOCH and CH_DATA
    * - ``msl_reg_unit_absent``
      - stand-in register port of a unit that is not built
 
-Channel windows are read through a two-stage mux. The first stage picks the
-field within each group of eight channels and the second picks the group, so a
-channel read takes two cycles more than a global one. A start (CH_CMD = 1)
-reads its seven fields through the same mux, one per cycle, and then holds
-``start_valid_o`` until ``start_ready_i``. The write response waits for that
-handshake. A write of CH_OL_EPOCH reads the two open-loop increments the same
-way and then sends one ``ol_valid_o`` strobe.
+Channel windows
+---------------
 
+The window fields of a channel are one row of the window RAM, two
+``msl_ram_1p`` instances of 64 x 256 (``fakeram7_64x256``) with a shared
+address. The low half holds CH_CFG, CH_SEEDS, the start fields and two
+CH_TRACK slots, and the high half the three open-loop fields. The row layout
+is ``win_low_t`` and ``win_high_t`` in ``msl_host_pkg``. After reset every row
+is written with zeros, which takes 64 cycles, and no access is served before
+that.
+
+The RAM has one port and no write mask. The scheduler reads a channel's row at
+every pick and always gets the port in the cycle it asks. ``msl_host`` sends
+every window access to ``msl_host_chan`` as one request (``chan_op_e``) and
+waits for the answer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - what happens
+   * - read
+     - The row is read in the first cycle the port is free. One cycle later
+       the field is selected into ``rd_data_o``, and the start and open-loop
+       fields of the row go out with it. CH_STATUS, CH_EPOCH and CH_DATA are
+       taken from flops in the cycle of the RAM read.
+   * - write
+     - The row is read, the field is merged in, and the row is written back in
+       the next cycle the port is free. The answer follows the write.
+   * - hand-off
+     - As a write, with every hand-off field merged in one go.
+
+A window read without a scheduler read in its way is answered exactly as fast
+as a global read, and one that meets a scheduler read waits one cycle, because
+the scheduler never reads in two cycles in a row. A write answer comes three
+cycles after the request, and each scheduler read in its way adds one. The write response
+(BVALID) goes out in the cycle after the answer, so every scheduler read from
+the cycle of the answer on sees the new row, and no read before the request
+does. The RAM write is one row, so a read sees either the whole old or the
+whole new register.
+
+A start (CH_CMD = 1) is a read request, and ``start_o`` of the answer carries
+the start fields and the latest CH_TRACK setting. The host then holds
+``start_valid_o`` until ``start_ready_i``, and the write response waits for
+that handshake. A write of CH_OL_EPOCH is a write request, and its answer
+brings the two open-loop increments of the new row for the ``ol_valid_o``
+strobe.
 A code memory access holds ``cm_req_o`` until ``cm_ack_o`` of the lane. A low
 half write only fills the staging register. A high half write sends the full
 word (``{high, staging}``) and a read returns the half that was addressed.
 
 Note that the idle check for static channel fields and the code memory busy
-flag are registered. A channel that has just gone idle can therefore still be
+flag are registered. The busy flag needs CH_CFG.CODE_SOURCE of every channel at
+once, so ``msl_host_chan`` keeps a copy of those 64 bits in flops, written with
+the row. The same holds for OPEN_LOOP, which the loop engine reads per channel
+(``open_loop_o``). A channel that has just gone idle can therefore still be
 refused for one cycle, which is harmless because the host retries.
 
-CH_TRACK keeps two settings per channel, the one in force (``track_cfg_o``)
-and a pending one written with AT_EPOCH (``track_pend_o``, with its epoch e).
-The scheduler picks between them per block. The pending setting is put in force
-when an acknowledgement of the channel's current generation carries an epoch a
-with ``(a - e) mod 2^16 < 2^15``, when a plain write replaces it, or when the
-channel's generation in ``status_i`` changes, because a start takes the latest
-setting written. Reads of CH_TRACK, and so the start gather, return the pending
-setting while there is one.
+CH_TRACK keeps two settings per channel in the two slots of the row, the one
+in force and a pending one written with AT_EPOCH. Per channel, flops hold which
+slot is in force (``sel_q``), whether the other one is pending (``pending_q``)
+and the pending epoch e (``pend_epoch_q``). A plain write goes to the slot in
+force and clears the pending flag, and an AT_EPOCH write goes to the other slot
+and sets it. The pending setting is put in force by flipping ``sel_q`` when an
+acknowledgement of the channel's current generation carries an epoch a with
+``(a - e) mod 2^16 < 2^15``, or when the channel's generation in ``status_i``
+changes, because a start takes the latest setting written. Putting a setting in
+force therefore never writes the RAM. A write that meets such a flip in the
+same cycle picks its slot after the flip. Reads of CH_TRACK, and so a start,
+return the pending setting while there is one.
 
-The window flops are the bulk of the host and run on their own clock gate
-(``u_chan_clock_gate``, ``PWR_COUNT`` 10). ``msl_host_chan`` asks for that clock
-with ``clk_req_o`` in the cycle of a window write, a hand-off write or an
-acknowledgement, and while a channel's generation in ``status_i`` differs from
-the copy the windows took at their last clocked edge. Nothing else changes
-them. The two read stages stay on the free-running clock, because the status
-and data fields they select can change in any cycle, and so do the AXI
+The scheduler's read (``set_rd_valid_i``, ``set_rd_chan_i``) samples the three
+flops of the channel in the cycle of the RAM read, and in the next cycle
+``set_rd_data_o`` (``chan_settings_t``) holds the setting in force, the pending
+setting with its flag and epoch, and the code selection. The scheduler chooses
+between the two settings per block. For example, with both slots written and
+slot 1 in force, an acknowledgement that flips ``sel_q`` in the cycle after
+the read does not change what that read returns.
+The flops beside the RAM (the AT_EPOCH state, CH_EPOCH and the copies of
+CODE_SOURCE and OPEN_LOOP) run on their own clock gate (``u_chan_clock_gate``,
+``PWR_COUNT`` 10). ``msl_host_chan`` asks for that clock with ``clk_req_o`` in
+the cycle of a row write or an acknowledgement, and while a channel's
+generation in ``status_i`` differs from the copy the flops took at their last
+clocked edge. Nothing else changes them. The RAM, its port and the answer
+registers stay on the free-running clock, because the scheduler can read in
+any cycle and the status and data fields change at any time, and so do the AXI
 front, the global registers, the counters and the interrupt logic. The unit
 testbench drives the gate from the request, as the power controller does.
-
 CH_DATA is not stored in the host. Data extraction drives ``chan_data_i`` (eight
-bits per channel) and the read goes through the same two-stage mux as the
-other fields.
+bits per channel) and a read selects it as it does CH_STATUS.
 
 Interrupts are set by the event strobes and cleared by a write of one. The
 status is updated as ``(status & ~clear) | event``, so an event in the cycle of
@@ -117,11 +168,13 @@ safe because acquisition cannot issue a second hand-off without host writes.
 
 A hand-off enters the decode stage as a CH_CMD access of its channel, so the
 idle check and the generation capture are the ones a host start uses. In the
-next cycle ``msl_host_chan`` writes every hand-off field in one go if the
-channel is idle (CH_CFG code source and slot, CH_SEEDS,
-CH_START_BLOCK, CH_CODE_CHIP, CH_CODE_FRAC, CH_CARR_PHASE = 0, CH_CARR_FREQ
-and CH_CODE_FREQ). CH_TRACK and OPEN_LOOP are left alone. The sequencer then runs the same
-gather and ``start_valid_o`` handshake as a CH_CMD start.
+next cycle the host sends a hand-off request if the channel is idle, and
+``msl_host_chan`` writes every hand-off field into the row in one go (CH_CFG
+code source and slot, CH_SEEDS, CH_START_BLOCK, CH_CODE_CHIP, CH_CODE_FRAC,
+CH_CARR_PHASE = 0, CH_CARR_FREQ and CH_CODE_FREQ). CH_TRACK and OPEN_LOOP are
+left alone. A busy channel gets a read request instead. The answer carries the
+start fields, and the sequencer then runs the same ``start_valid_o``
+handshake as a CH_CMD start.
 
 We send the start even when the channel is busy and nothing was written. The
 scheduler then refuses it and sets CH_STATUS.REFUSED and the REFUSED interrupt
@@ -287,7 +340,15 @@ AXI slave model with random backpressure, random response delays across IDs
 and injected SLVERR and DECERR responses. It checks memory contents against
 the records sent, the slot of every burst, no overwrite of an unconsumed
 record, drops when full, disabled or halted, the restart, the four-burst
-limit and the 4 KB rule. The host testbench checks reset values against
+limit and the 4 KB rule.
+
+The host testbench plays the scheduler too. It reads random channels' settings
+in about one cycle in three, never in two cycles in a row, so that window
+accesses meet those reads throughout, and it reads the settings of a channel
+after a write to check CH_TRACK, the AT_EPOCH state and the hand-off code
+selection. It also checks that register and window reads are answered five
+cycles after the address handshake, or six for a window read behind a
+scheduler read, and that both cases occur. The host testbench checks reset values against
 ``include/msl_regs.h``, read back of RW registers, every SLVERR case, the start
 and open-loop payloads, the code memory window, W1C with an event in the same
 cycle, 64-bit capture and the write/read alternation.

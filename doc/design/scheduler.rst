@@ -6,8 +6,31 @@ channel contexts. Control state is kept in flops for all 64 channels, so every
 eligibility check is a parallel one. The 512-bit contexts are held in two
 ``msl_ram_1p`` instances of 64 x 256 (``fakeram7_64x256``), and the scheduler
 is their only writer: Init commands and lane write-backs go in, and jobs come
-out.
+out. The settings that go with a job (CH_TRACK and the code selection) are not
+kept here. They are read from the host's window RAM at every pick.
 
+The RTL follows the stages of a pick:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents   * - ``msl_sched``
+     - wiring of the stages, status outputs, clock request, assertions and the
+       proof's pick history
+   * - ``msl_sched_chan``
+     - per-channel state flops, the generation check of events and every
+       state update
+   * - ``msl_sched_elig``
+     - ages, sleep and rescale holds, eligibility and overrun flags
+   * - ``msl_sched_pick``
+     - the pick tree
+   * - ``msl_sched_job``
+     - live check of the winner, commit, settings read and job register
+   * - ``msl_sched_store``
+     - context RAM port, write-back buffer, command stage and the
+       propagation candidates, with ``msl_sched_prop_issue`` and
+       ``msl_sched_prop`` below it
 Per-channel state
 -----------------
 
@@ -82,20 +105,29 @@ The job register has four states.
    :header-rows: 1
 
    * - state
-     - what happens
-   * - empty
-     - A live winner is committed. ``cfg_host``, the pending setting
-       (``track_pend_i``), ``code_cfg`` and the rate table entry
-       (``rate_rd_chan_o`` is the winner) are captured in this cycle.
+     - what happens   * - empty
+     - A live winner is committed. The rate table entry (``rate_rd_chan_o`` is
+       the winner) is captured in this cycle, and the settings read goes out
+       in the next (``set_rd_valid_o``, ``set_rd_chan_o``).
    * - read
      - The context RAM returns the context, one cycle after the read.
    * - wait
      - The winner is the channel in the lane. We wait for its write-back,
        apply the record rule with ``wb.next_has_epoch`` and take the context
        straight from ``wb_i``. If the rule fails, or the channel was stopped,
-       the job is dropped and its block is handed back.
-   * - full
-     - ``job_valid_o`` is high until the lane takes the job.
+       the job is dropped and its block is handed back.   * - full
+     - ``job_valid_o`` is high, once the settings are in, until the lane takes
+       the job.
+
+The host answers the settings read in the second cycle after the commit
+(``set_rd_data_i``, ``chan_settings_t``), whatever the job register's state is
+then, and ``cfg_host``, the pending setting and ``code_cfg`` are captured from
+it. This holds for every commit, so a channel picked for two blocks in a row,
+whose context comes from the write-back buffer or from its write-back, still
+gets the settings as they are at its pick. The host serves the read in the
+cycle it is asked, ahead of any host access, and the rule it keeps against
+host writes is given in the interface specification under "Where requests
+meet".
 
 After the lane takes a job, or a wait ends in a drop, we hold off the next
 commit for 8 cycles. This is longer than the tree latency, so every state
@@ -103,9 +135,10 @@ change made by the previous job has reached the winner before the next slot
 is decided. The lane needs 64 cycles for a block, so the hold-off costs
 nothing.
 
-A normal pick is therefore in the job register 2 cycles after the commit,
-long before the lane finishes its current block. When the same channel goes
-again, the job is shown one cycle after the write-back. This is the whole
+A normal pick is therefore shown 3 cycles after the commit, long before the
+lane finishes its current block. When the same channel goes again, the job is
+shown one cycle after the write-back, because its settings were read at the
+commit. This is the whole
 context swap seen from the scheduler, well inside the 8-cycle budget.
 
 Context RAM and forwarding
@@ -137,10 +170,16 @@ they arrive. Level inputs that a flop here samples (``write_block_i``,
 ``stream_start_block_i``, ``stream_break_i``, the fields of ``pwr_i`` and the
 armed, go and block fields of ``rs_i``, ``mem_sleep_i`` and ``awake_i``) raise
 it while they differ from the copy taken at the last clocked edge. Pending
-work raises it: the job register, the settling count, the command and
-write-back buffers, any eligible or overrun channel, a start inside the pick
-latency, propagation and rescale candidates, requests and answers, stop and
-refusal pulses, and a channel about to sleep, wake or become idle. After the
+work raises it: the job register and its settings read, the settling count,
+the command and write-back buffers, any eligible or overrun channel, a start
+inside the pick latency, propagation and rescale candidates, requests and
+answers, stop and refusal pulses, and a channel about to sleep, wake or become
+idle. The candidates and the channels about to sleep, wake or become idle
+compare every channel with the blocks of ``pwr_i`` and ``rs_i``, which is too
+deep to feed the request in the same cycle, so they come from a flop one cycle
+late. That is safe because a change of those inputs raises the request by
+itself and a change of channel state keeps it up for the linger time, so the
+flop is current before the clock can stop. After the
 last of these the request stays up for ``LingerCycles`` (8) cycles, which is
 more than the eligibility stage and the three tree levels need to drain.
 
@@ -226,8 +265,8 @@ sequencer to be on with no channel asleep.
 Epoch-timed tracking settings
 -----------------------------
 
-``track_pend_i`` carries the channel's pending CH_TRACK setting and its epoch
-e, captured with ``cfg_host``. Once the job's context is known, a block that
+The settings read carries the channel's pending CH_TRACK setting and its epoch
+e beside the one in force. Once the job's context is known, a block that
 holds a prompt boundary gets the pending setting when its boundary epoch m
 satisfies ``(m - e) mod 2^16 < 2^15``, and every other block gets the setting
 in force. m is ``epoch_count`` when ``prompt_behind`` is set and
@@ -244,18 +283,26 @@ Status outputs
    :header-rows: 1
 
    * - output
-     - high when
-   * - ``asleep_o``
-     - every channel is idle or sleeping, nothing is in the lane or the job
-       register, no write-back, command or propagation is pending, and no
-       command is offered
+     - high when   * - ``asleep_o``
+     - every channel is idle or sleeping and stays so in the next cycle,
+       nothing is in the lane or the job register, no write-back, command or
+       propagation is pending, and no command is offered
    * - ``prop_done_o``
      - no sleeping channel waits for propagation, none is in
-       ``msl_sched_prop``, and no active channel is held for sleep (such as
-       one started during the propagation)
-   * - ``rs_done_o``
+       ``msl_sched_prop``, no active channel is held for sleep (such as one
+       started during the propagation), and no command is offered or pending   * - ``rs_done_o``
      - ``rs_i.go`` is high and every active channel is switched
 
+``asleep_o`` and ``prop_done_o`` are registered, so they show the state of the
+cycle before. The sequencer in ``msl_pwr`` uses them to leave SLEEP and WAKE
+and to put the tracking memories to sleep, and a late rise only delays it by a
+cycle. A late fall needs care. The only events that end either state are a
+start and, for ``asleep_o``, a sleeping channel that becomes active. So no
+command is taken while ``asleep_o`` is high, ``prop_done_o`` is held low while
+a command is offered or pending, and ``asleep_o`` also requires that no
+channel becomes active at the next edge. With that, the memories can only go
+to sleep in a cycle in which the scheduler itself is asleep, as before. A
+command offered while ``asleep_o`` is high waits one cycle.
 Parameters and ports beyond the unit list
 -----------------------------------------
 
@@ -294,10 +341,11 @@ build picks with the same latency as the full one.
    * - ``rescale_valid_o``, ``rescale_ready_i``, ``rescale_o``
        (``rescale_req_t``)
      - out, in, out
-     - rescale request to the loop engine
-   * - ``track_pend_i`` (``track_pend_t``, per channel)
-     - in
-     - pending CH_TRACK setting from ``msl_host_chan``
+     - rescale request to the loop engine   * - ``set_rd_valid_o``, ``set_rd_chan_o``, ``set_rd_data_i``
+       (``chan_settings_t``)
+     - out, out, in
+     - settings read of the host's window RAM, answered two cycles after the
+       commit
 
 Verification
 ------------
@@ -356,12 +404,16 @@ check the following.
        job at or after the switch block before the channel is switched, and
        none within 3 cycles of its loop-engine handshake. Contexts after the
        switch match the testbench's rescale. Records held open across the
-       switch block are included, and a start while armed is refused.
-   * - AT_EPOCH
+       switch block are included, and a start while armed is refused.   * - AT_EPOCH
      - ``cfg_host`` is the pending setting exactly for a block with a
        boundary at or after the pending epoch
+   * - settings
+     - ``cfg_host``, the pending setting and ``code_cfg`` of every job are the
+       settings as they were at some point between the lane's previous take
+       and the job. The testbench's host answers the settings read from its
+       own arrays, which it changes at random.
 
-The concurrent assertions in ``msl_sched`` run in this testbench at 64
+The concurrent assertions in ``msl_sched`` and its submodules run in this testbench at 64
 channels, including the ones listed below for the proof.
 
 Proof
@@ -371,7 +423,7 @@ Proof
 minutes) with the scheduler built at 4 channels. Host commands, stops, records,
 acknowledgements, stream breaks, the lane's ready signal, the sequencer and
 rate-switch inputs, the memory sleep, the loop engine's rescale ready and the
-pending settings are free in every cycle. The harness assumes that every
+answer of the settings read are free in every cycle. The harness assumes that every
 channel number is in range, that the write block advances by at most one per
 cycle and that reset is asserted only in the first cycle. It also assumes that
 the blocks in ``pwr_i`` and ``rs_i`` are stable while they are in use, that

@@ -6,34 +6,32 @@ module msl_sched_formal
 #(
     parameter int unsigned Channels = 4
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input block_t                         write_block_i,
-    input block_t                         stream_start_block_i,
-    input logic                           stream_break_i,
-    input logic                           break_i,
-    input chip_t                          code_length_i,
-    input logic                           cmd_valid_i,
-    input sched_cmd_t                     cmd_i,
-    input logic                           stop_valid_i,
-    input chan_t                          stop_chan_i,
-    input track_cfg_t      [Channels-1:0] track_cfg_i,
-    input chan_code_cfg_t  [Channels-1:0] code_cfg_i,
-    input rates_t                         rate_rd_data_i,
-    input logic                           job_ready_i,
-    input logic                           wb_valid_i,
-    input lane_writeback_t                wb_i,
-    input logic                           rec_valid_i,
-    input epoch_rec_t                     rec_i,
-    input logic                           spacing_refused_i,
-    input chan_t                          spacing_refused_chan_i,
-    input logic                           ack_valid_i,
-    input epoch_ack_t                     ack_i,
-    input pwr_sched_t                     pwr_i,
-    input logic                           mem_sleep_i,
-    input rs_sched_t                      rs_i,
-    input logic                           rescale_ready_i,
-    input track_pend_t     [Channels-1:0] track_pend_i
+    input logic            clk_i,
+    input logic            rst_ni,
+    input block_t          write_block_i,
+    input block_t          stream_start_block_i,
+    input logic            stream_break_i,
+    input logic            break_i,
+    input chip_t           code_length_i,
+    input logic            cmd_valid_i,
+    input sched_cmd_t      cmd_i,
+    input logic            stop_valid_i,
+    input chan_t           stop_chan_i,
+    input rates_t          rate_rd_data_i,
+    input logic            job_ready_i,
+    input logic            wb_valid_i,
+    input lane_writeback_t wb_i,
+    input logic            rec_valid_i,
+    input epoch_rec_t      rec_i,
+    input logic            spacing_refused_i,
+    input chan_t           spacing_refused_chan_i,
+    input logic            ack_valid_i,
+    input epoch_ack_t      ack_i,
+    input pwr_sched_t      pwr_i,
+    input logic            mem_sleep_i,
+    input rs_sched_t       rs_i,
+    input logic            rescale_ready_i,
+    input chan_settings_t  set_rd_data_i
 );
 
   logic                        cmd_ready;
@@ -83,8 +81,9 @@ module msl_sched_formal
       .cmd_i                 (cmd_i),
       .stop_valid_i          (stop_valid_i),
       .stop_chan_i           (stop_chan_i),
-      .track_cfg_i           (track_cfg_i),
-      .code_cfg_i            (code_cfg_i),
+      .set_rd_valid_o        (),
+      .set_rd_chan_o         (),
+      .set_rd_data_i         (set_rd_data_i),
       .rate_rd_chan_o        (rate_rd_chan),
       .rate_rd_data_i        (rate_rd_data_i),
       .job_valid_o           (job_valid),
@@ -112,8 +111,7 @@ module msl_sched_formal
       .rs_done_o             (rs_done),
       .rescale_valid_o       (rescale_valid),
       .rescale_ready_i       (rescale_ready_i),
-      .rescale_o             (rescale),
-      .track_pend_i          (track_pend_i)
+      .rescale_o             (rescale)
   );
 
   // Lane model
@@ -209,8 +207,8 @@ module msl_sched_formal
   // Lane view of the jobs
   always_comb begin
     if (rst_ni) begin
-      assert (32'(u_dut.cmd_q.chan) < Channels);
-      assert (32'(u_dut.wb_pending_chan_q) < Channels);
+      assert (32'(u_dut.cmd_chan) < Channels);
+      assert (32'(u_dut.wb_pending_chan) < Channels);
       if (job_take) begin
         assert (!lane_holds_q[job.chan]);
       end

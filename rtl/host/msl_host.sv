@@ -1,10 +1,10 @@
 // AXI4-Lite register port of the baseband.
 // One request is handled at a time: the address is captured, decoded in the next
-// cycle, and then applied or read through a registered mux. Channel commands read
-// the channel window through the same pipelined mux before the start or open-loop
-// update goes out, code memory accesses wait for the lane's acknowledge, and unit
-// accesses wait for the unit's response strobe. An acquisition hand-off is taken
-// between requests and runs the CH_CMD start sequence on the window it wrote.
+// cycle, and then applied or read through a registered mux. Channel window accesses
+// wait for the answer of the window RAM, which also brings the start and open-loop
+// fields, code memory accesses wait for the lane's acknowledge, and unit accesses wait
+// for the unit's response strobe. An acquisition hand-off is taken between requests
+// and runs the CH_CMD start sequence on the window it wrote.
 `include "msl_assert.svh"
 
 module msl_host
@@ -56,10 +56,10 @@ module msl_host
     input  logic                                                 agc_done_i,
     // code generator and channels
     output code_gen_cfg_t                                        code_gen_cfg_o,
-    output track_cfg_t     [ NumChannels-1:0]                    track_cfg_o,
-    output track_pend_t    [ NumChannels-1:0]                    track_pend_o,
-    output chan_code_cfg_t [ NumChannels-1:0]                    code_cfg_o,
     output logic           [ NumChannels-1:0]                    open_loop_o,
+    input  logic                                                 set_rd_valid_i,
+    input  chan_t                                                set_rd_chan_i,
+    output chan_settings_t                                       set_rd_data_o,
     output logic                                                 start_valid_o,
     input  logic                                                 start_ready_i,
     input  logic                                                 start_done_i,
@@ -159,9 +159,6 @@ module msl_host
   localparam logic [KindW-1:0] KindCodeMem = 3'd4;
   localparam logic [KindW-1:0] KindUnit = 3'd5;
 
-  localparam int unsigned StartFields = 7;
-  localparam int unsigned OlFields = 2;
-  localparam int unsigned GatherIndexW = 3;
   localparam logic [AxilDataW/8-1:0] FullStrobe = '1;
   localparam int unsigned RingIndexW = $clog2(NumDmaRings + 1);
 
@@ -252,13 +249,14 @@ module msl_host
   end
 
   // Decoded request
-  logic      [KindW-1:0] kind_q;
-  logic                  read_only_q;
-  logic                  static_q;
-  logic                  chan_idle_q;
-  gen_t                  chan_gen_q;
-  reg_unit_e             unit_q;
-  logic                  code_mem_busy_q;
+  logic      [      KindW-1:0] kind_q;
+  logic                        read_only_q;
+  logic                        static_q;
+  logic                        chan_idle_q;
+  gen_t                        chan_gen_q;
+  reg_unit_e                   unit_q;
+  logic                        code_mem_busy_q;
+  logic      [NumChannels-1:0] code_source;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,7 +278,7 @@ module msl_host
       end
       code_mem_busy_q <= 1'b0;
       for (int c = 0; c < NumChannels; c++) begin
-        if ((code_cfg_o[c].source == CodeSrcMemory) && (chan_status_i[c].state != ChIdle)) begin
+        if (code_source[c] && (chan_status_i[c].state != ChIdle)) begin
           code_mem_busy_q <= 1'b1;
         end
       end
@@ -307,13 +305,38 @@ module msl_host
   assign cmd       = wdata_q[1:0];
 
   // Channel windows
-  chan_field_t                  rd_field_q;
-  logic         [AxilDataW-1:0] chan_rd_data;
+  // Every window access is one request to msl_host_chan, which answers once the window RAM
+  // has been read or written. A start reads the row and an open-loop epoch write writes it,
+  // and both take their payload from the answer.
+  logic chan_req_valid;
+  chan_op_e chan_req_op;
+  logic chan_rsp_valid;
+  logic [AxilDataW-1:0] chan_rd_data;
+  loop_start_t chan_start;
+  rates_t chan_ol_rates;
+  logic chan_store_we;
+  logic chan_start_req;
 
-  logic                         handoff_we;
-  acq_handoff_t                 handoff_q;
+  logic handoff_we;
+  acq_handoff_t handoff_q;  // The start's channel and refusal are the sequencer's own
+  logic unused_start_fields;
+  assign unused_start_fields = ^{chan_start.chan, chan_start.refuse};
 
   assign handoff_we = (state_q == StHandoff) && chan_idle_q && !rs_armed_i;
+  assign chan_start_req = apply_ok && (kind_q == KindChan) && (addr_field == ChCmd)
+      && (cmd == CmdStart);
+  assign chan_req_valid = chan_we || chan_start_req || (state_q == StHandoff)
+      || ((state_q == StReadLaunch) && (kind_q == KindChan));
+
+  always_comb begin
+    if (handoff_we) begin
+      chan_req_op = ChanOpHandoff;
+    end else if (chan_we) begin
+      chan_req_op = ChanOpWrite;
+    end else begin
+      chan_req_op = ChanOpRead;
+    end
+  end
 
   logic chan_store_clk;
 
@@ -325,61 +348,39 @@ module msl_host
   );
 
   msl_host_chan u_chan (
-      .clk_i       (clk_i),
-      .store_clk_i (chan_store_clk),
-      .rst_ni      (rst_ni),
-      .clk_req_o   (chan_clk_req_o),
-      .wr_valid_i  (chan_we),
-      .wr_chan_i   (addr_chan),
-      .wr_field_i  (addr_field),
-      .wr_data_i   (wdata_q),
-      .handoff_we_i(handoff_we),
-      .handoff_i   (handoff_q),
-      .rd_chan_i   (addr_chan),
-      .rd_field_i  (rd_field_q),
-      .rd_data_o   (chan_rd_data),
-      .status_i    (chan_status_i),
-      .ack_valid_i (ack_valid_i),
-      .ack_i       (ack_i),
-      .data_i      (chan_data_i),
-      .track_cfg_o (track_cfg_o),
-      .track_pend_o(track_pend_o),
-      .code_cfg_o  (code_cfg_o),
-      .open_loop_o (open_loop_o)
+      .clk_i         (clk_i),
+      .store_clk_i   (chan_store_clk),
+      .rst_ni        (rst_ni),
+      .clk_req_o     (chan_clk_req_o),
+      .store_we_o    (chan_store_we),
+      .req_valid_i   (chan_req_valid),
+      .req_op_i      (chan_req_op),
+      .req_chan_i    (addr_chan),
+      .req_field_i   (addr_field),
+      .req_data_i    (wdata_q),
+      .handoff_i     (handoff_q),
+      .rsp_valid_o   (chan_rsp_valid),
+      .rd_data_o     (chan_rd_data),
+      .start_o       (chan_start),
+      .ol_rates_o    (chan_ol_rates),
+      .set_rd_valid_i(set_rd_valid_i),
+      .set_rd_chan_i (set_rd_chan_i),
+      .set_rd_data_o (set_rd_data_o),
+      .status_i      (chan_status_i),
+      .ack_valid_i   (ack_valid_i),
+      .ack_i         (ack_i),
+      .data_i        (chan_data_i),
+      .code_source_o (code_source),
+      .open_loop_o   (open_loop_o)
   );
 
-  // Gather list
-  // A start reads seven fields and an open-loop update two, one per cycle, through
-  // the same two-stage mux that serves host reads.
-  function automatic chan_field_t gather_field(logic open_loop, logic [GatherIndexW-1:0] index);
-    chan_field_t field;
-    if (open_loop) begin
-      field = (index == 0) ? ChOlCodeInc : ChOlCarrInc;
-    end else begin
-      unique case (index)
-        3'd0:    field = ChStartBlock;
-        3'd1:    field = ChCodeChip;
-        3'd2:    field = ChCodeFrac;
-        3'd3:    field = ChCarrPhase;
-        3'd4:    field = ChCarrFreq;
-        3'd5:    field = ChCodeFreq;
-        default: field = ChTrack;
-      endcase
-    end
-    return field;
-  endfunction
+  // What the answer of the window completes
+  localparam int unsigned ChanWaitW = 2;
+  localparam logic [ChanWaitW-1:0] ChanWaitWrite = 2'd0;
+  localparam logic [ChanWaitW-1:0] ChanWaitStart = 2'd1;
+  localparam logic [ChanWaitW-1:0] ChanWaitOl = 2'd2;
 
-  logic                           gather_ol_q;
-  logic                           gather_issue_q;
-  logic        [GatherIndexW-1:0] gather_index_q;
-  logic        [             1:0] tag_valid_q;
-  chan_field_t [             1:0] tag_field_q;
-  logic                           gather_last;
-  logic                           gather_done;
-
-  assign gather_last = gather_ol_q ? (32'(gather_index_q) == OlFields) :
-      (32'(gather_index_q) == StartFields);
-  assign gather_done = !gather_issue_q && (tag_valid_q == '0);
+  logic          [  ChanWaitW-1:0] chan_wait_q;
 
   // Main sequence
   logic                            start_valid_q;
@@ -435,12 +436,7 @@ module msl_host
       wdata_q           <= '0;
       wstrb_q           <= '0;
       is_write_q        <= 1'b0;
-      rd_field_q        <= ChCmd;
-      gather_ol_q       <= 1'b0;
-      gather_issue_q    <= 1'b0;
-      gather_index_q    <= '0;
-      tag_valid_q       <= '0;
-      tag_field_q       <= '0;
+      chan_wait_q       <= ChanWaitWrite;
       start_valid_q     <= 1'b0;
       start_q           <= '0;
       stop_valid_q      <= 1'b0;
@@ -462,24 +458,6 @@ module msl_host
       unit_req_valid_q <= '0;
       handoff_done_q   <= 1'b0;
       gen_changed_q    <= (chan_status_i[addr_chan].gen != chan_gen_q);
-
-      // Gather pipeline
-      tag_valid_q      <= {tag_valid_q[0], gather_issue_q};
-      tag_field_q      <= {tag_field_q[0], rd_field_q};
-      if (tag_valid_q[1]) begin
-        unique case (tag_field_q[1])
-          ChStartBlock: start_q.start_block <= chan_rd_data;
-          ChCodeChip:   start_q.code_phase.chip <= chan_rd_data[ChipW-1:0];
-          ChCodeFrac:   start_q.code_phase.frac <= chan_rd_data;
-          ChCarrPhase:  start_q.carr_phase <= chan_rd_data;
-          ChCarrFreq:   start_q.carr_freq <= chan_rd_data;
-          ChCodeFreq:   start_q.code_freq <= chan_rd_data;
-          ChTrack:      start_q.cfg <= track_from_word(chan_rd_data[TrackW-1:0]);
-          ChOlCodeInc:  ol_q.rates.code_inc <= chan_rd_data;
-          ChOlCarrInc:  ol_q.rates.carr_inc <= chan_rd_data;
-          default:      ;
-        endcase
-      end
 
       unique case (state_q)
         // A waiting hand-off goes ahead of AXI requests. It enters the decode stage as a
@@ -524,7 +502,6 @@ module msl_host
         end
 
         StDecode: begin
-          rd_field_q <= addr_field;
           if (needs_wake && !mem_awake_i) begin
             state_q <= StDecode;
           end else if (handoff_active_q) begin
@@ -540,10 +517,7 @@ module msl_host
           handoff_refused_q <= !chan_idle_q || rs_armed_i;
           start_q.chan      <= addr_chan;
           start_q.refuse    <= !chan_idle_q || rs_armed_i;
-          gather_ol_q       <= 1'b0;
-          gather_issue_q    <= 1'b1;
-          gather_index_q    <= GatherIndexW'(1);
-          rd_field_q        <= gather_field(1'b0, '0);
+          chan_wait_q       <= ChanWaitStart;
           state_q           <= StGather;
         end
 
@@ -565,25 +539,22 @@ module msl_host
             unit_req_valid_q <= unit_select;
             bvalid_q         <= 1'b0;
             state_q          <= StUnitWait;
-          end else if (!write_error && (kind_q == KindChan) && (addr_field == ChCmd) &&
-                       (cmd == CmdStart)) begin
+          end else if (chan_start_req) begin
             start_q.chan   <= addr_chan;
             start_q.refuse <= rs_armed_i;
-            gather_ol_q    <= 1'b0;
-            gather_issue_q <= 1'b1;
-            gather_index_q <= GatherIndexW'(1);
-            rd_field_q     <= gather_field(1'b0, '0);
+            chan_wait_q    <= ChanWaitStart;
             bvalid_q       <= 1'b0;
             state_q        <= StGather;
-          end else if (!write_error && (kind_q == KindChan) && (addr_field == ChOlEpoch)) begin
-            ol_q.chan      <= addr_chan;
-            ol_q.epoch     <= wdata_q[EpochCountW-1:0];
-            gather_ol_q    <= 1'b1;
-            gather_issue_q <= 1'b1;
-            gather_index_q <= GatherIndexW'(1);
-            rd_field_q     <= gather_field(1'b1, '0);
-            bvalid_q       <= 1'b0;
-            state_q        <= StGather;
+          end else if (chan_we && (addr_field == ChOlEpoch)) begin
+            ol_q.chan   <= addr_chan;
+            ol_q.epoch  <= wdata_q[EpochCountW-1:0];
+            chan_wait_q <= ChanWaitOl;
+            bvalid_q    <= 1'b0;
+            state_q     <= StGather;
+          end else if (chan_we) begin
+            chan_wait_q <= ChanWaitWrite;
+            bvalid_q    <= 1'b0;
+            state_q     <= StGather;
           end else if (!write_error && (kind_q == KindCodeMem) && addr_high_half) begin
             cm_req_q <= 1'b1;
             cm_we_q  <= 1'b1;
@@ -595,26 +566,32 @@ module msl_host
                        (cmd == CmdStop)) begin
             stop_valid_q <= 1'b1;
           end
-        end
-
+        end        // The window answers a write once the row is back in the RAM, so no scheduler read
+        // after the response can see the old row.
         StGather: begin
-          if (gather_issue_q) begin
-            if (gather_last) begin
-              gather_issue_q <= 1'b0;
-            end else begin
-              rd_field_q     <= gather_field(gather_ol_q, gather_index_q);
-              gather_index_q <= gather_index_q + 1'b1;
-            end
-          end
-          if (gather_done) begin
-            if (gather_ol_q) begin
-              ol_valid_q <= 1'b1;
-              bvalid_q   <= 1'b1;
-              state_q    <= StWriteResp;
-            end else begin
-              start_valid_q <= 1'b1;
-              state_q       <= StStart;
-            end
+          if (chan_rsp_valid) begin
+            unique case (chan_wait_q)
+              ChanWaitStart: begin
+                start_q.start_block <= chan_start.start_block;
+                start_q.code_phase  <= chan_start.code_phase;
+                start_q.carr_phase  <= chan_start.carr_phase;
+                start_q.carr_freq   <= chan_start.carr_freq;
+                start_q.code_freq   <= chan_start.code_freq;
+                start_q.cfg         <= chan_start.cfg;
+                start_valid_q       <= 1'b1;
+                state_q             <= StStart;
+              end
+              ChanWaitOl: begin
+                ol_q.rates <= chan_ol_rates;
+                ol_valid_q <= 1'b1;
+                bvalid_q   <= 1'b1;
+                state_q    <= StWriteResp;
+              end
+              default: begin
+                bvalid_q <= 1'b1;
+                state_q  <= StWriteResp;
+              end
+            endcase
           end
         end
 
@@ -678,18 +655,19 @@ module msl_host
 
         StReadWait: begin
           state_q <= StReadOut;
-        end
-
+        end  // A window read waits here while a scheduler read holds the window RAM port
         StReadOut: begin
-          if (read_error) begin
-            rdata_q <= '0;
-            rresp_q <= RespSlvErr;
-          end else begin
-            rdata_q <= (kind_q == KindChan) ? chan_rd_data : global_rdata_q;
-            rresp_q <= RespOkay;
+          if ((kind_q != KindChan) || chan_rsp_valid) begin
+            if (read_error) begin
+              rdata_q <= '0;
+              rresp_q <= RespSlvErr;
+            end else begin
+              rdata_q <= (kind_q == KindChan) ? chan_rd_data : global_rdata_q;
+              rresp_q <= RespOkay;
+            end
+            rvalid_q <= 1'b1;
+            state_q  <= StReadResp;
           end
-          rvalid_q <= 1'b1;
-          state_q  <= StReadResp;
         end
 
         StWriteResp: begin
@@ -871,8 +849,7 @@ module msl_host
       handoff_active_q |-> !(awready_q || arready_q || bvalid_q || rvalid_q || (unit_req_valid_q != '0)),
       clk_i, rst_ni)
 
-  // No write, hand-off or acknowledgement reaches the channel windows while their clock stops
-  `MSL_ASSERT(ChanQuietWhenGated, !chan_clk_en_i |-> !chan_we && !handoff_we && !ack_valid_i,
-              clk_i, rst_ni)
+  // No row write or acknowledgement reaches the window flops while their clock stops
+  `MSL_ASSERT(ChanQuietWhenGated, !chan_clk_en_i |-> !chan_store_we && !ack_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -1,9 +1,9 @@
 // Per-channel register windows of the host port.
-// Every channel field is held in flops, and the settings the scheduler reads in
-// parallel (tracking, code selection, open loop) leave as arrays. Reads go through
-// a two-stage mux: the first stage picks the field within each group of eight
-// channels, the second picks the group, so rd_data_o follows rd_chan_i/rd_field_i
-// by two cycles. An acquisition hand-off writes all of its fields in one cycle.
+// The window fields sit in two 64 x 256 RAMs, one row per channel, and the scheduler reads a
+// channel's row at every pick, ahead of any host access in that cycle. The RAMs have no write
+// mask, so a host write reads the row, merges its field and writes the row back once the port
+// is free. The AT_EPOCH state, CH_EPOCH and the code source and open-loop flags stay in flops,
+// because acknowledgements change them or other logic needs all channels at once.
 `include "msl_assert.svh"
 
 module msl_host_chan
@@ -14,144 +14,433 @@ module msl_host_chan
     input  logic                                            store_clk_i,
     input  logic                                            rst_ni,
     output logic                                            clk_req_o,
-    input  logic                                            wr_valid_i,
-    input  chan_t                                           wr_chan_i,
-    input  chan_field_t                                     wr_field_i,
-    input  logic           [  AxilDataW-1:0]                wr_data_i,
-    input  logic                                            handoff_we_i,
+    output logic                                            store_we_o,
+    input  logic                                            req_valid_i,
+    input  chan_op_e                                        req_op_i,
+    input  chan_t                                           req_chan_i,
+    input  chan_field_t                                     req_field_i,
+    input  logic           [  AxilDataW-1:0]                req_data_i,
     input  acq_handoff_t                                    handoff_i,
-    input  chan_t                                           rd_chan_i,
-    input  chan_field_t                                     rd_field_i,
+    output logic                                            rsp_valid_o,
     output logic           [  AxilDataW-1:0]                rd_data_o,
+    output loop_start_t                                     start_o,
+    output rates_t                                          ol_rates_o,
+    input  logic                                            set_rd_valid_i,
+    input  chan_t                                           set_rd_chan_i,
+    output chan_settings_t                                  set_rd_data_o,
     input  chan_status_t   [NumChannels-1:0]                status_i,
     input  logic                                            ack_valid_i,
     input  epoch_ack_t                                      ack_i,
     input  logic           [NumChannels-1:0][ChanDataW-1:0] data_i,
-    output track_cfg_t     [NumChannels-1:0]                track_cfg_o,
-    output track_pend_t    [NumChannels-1:0]                track_pend_o,
-    output chan_code_cfg_t [NumChannels-1:0]                code_cfg_o,
+    output logic           [NumChannels-1:0]                code_source_o,
     output logic           [NumChannels-1:0]                open_loop_o
 );
 
-  localparam int unsigned GroupSize = 8;
-  localparam int unsigned NumGroups = NumChannels / GroupSize;
-  localparam int unsigned InGroupW = $clog2(GroupSize);
-  localparam int unsigned GroupW = $clog2(NumGroups);
   localparam int unsigned AtEpochBit = 15;
   localparam int unsigned ApplyEpochLsb = 16;
+  localparam int unsigned LowW = $bits(win_low_t);
+  localparam int unsigned HighW = $bits(win_high_t);
+  localparam int unsigned RowAddrW = $clog2(NumChannels);
 
-  // Channel storage
-  logic        [NumChannels-1:0][  CodeSlotW-1:0] slot_q;
-  logic        [NumChannels-1:0]                  source_q;
-  logic        [NumChannels-1:0]                  open_loop_q;
-  track_cfg_t  [NumChannels-1:0]                  track_q;
-  logic        [NumChannels-1:0][      LfsrW-1:0] seed1_q;
-  logic        [NumChannels-1:0][      LfsrW-1:0] seed2_q;
-  logic        [NumChannels-1:0][     BlockW-1:0] start_block_q;
-  chip_t       [NumChannels-1:0]                  code_chip_q;
-  logic        [NumChannels-1:0][ PhaseFracW-1:0] code_frac_q;
-  logic        [NumChannels-1:0][       NcoW-1:0] carr_phase_q;
-  logic        [NumChannels-1:0][           31:0] carr_freq_q;
-  logic        [NumChannels-1:0][           31:0] code_freq_q;
-  logic        [NumChannels-1:0][       NcoW-1:0] ol_code_inc_q;
-  logic        [NumChannels-1:0][       NcoW-1:0] ol_carr_inc_q;
-  logic        [NumChannels-1:0][EpochCountW-1:0] ol_epoch_q;
-  logic        [NumChannels-1:0][EpochCountW-1:0] epoch_q;
-  track_pend_t [NumChannels-1:0]                  pend_q;
-  gen_t        [NumChannels-1:0]                  seen_gen_q;
+  // Host side of the port
+  localparam logic [1:0] HostIdle = 2'd0;
+  localparam logic [1:0] HostWait = 2'd1;
+  localparam logic [1:0] HostRead = 2'd2;
+  localparam logic [1:0] HostWrite = 2'd3;
 
-  // Host writes
-  always_ff @(posedge store_clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q        <= '0;
-      source_q      <= '0;
-      open_loop_q   <= '0;
-      seed1_q       <= '0;
-      seed2_q       <= '0;
-      start_block_q <= '0;
-      code_chip_q   <= '0;
-      code_frac_q   <= '0;
-      carr_phase_q  <= '0;
-      carr_freq_q   <= '0;
-      code_freq_q   <= '0;
-      ol_code_inc_q <= '0;
-      ol_carr_inc_q <= '0;
-      ol_epoch_q    <= '0;
-    end else if (wr_valid_i) begin
-      unique case (wr_field_i)
+  // Flops beside the RAM
+  logic      [NumChannels-1:0]                  source_q;
+  logic      [NumChannels-1:0]                  open_loop_q;
+  logic      [NumChannels-1:0]                  sel_q;
+  logic      [NumChannels-1:0]                  pending_q;
+  logic      [NumChannels-1:0][EpochCountW-1:0] pend_epoch_q;
+  logic      [NumChannels-1:0][EpochCountW-1:0] epoch_q;
+  gen_t      [NumChannels-1:0]                  seen_gen_q;
+
+  // Port state
+  logic      [            1:0]                  host_state_q;
+  chan_op_e                                     op_q;
+  logic                                         clearing_q;
+  logic      [   RowAddrW-1:0]                  clear_row_q;
+  logic                                         port_free;
+  logic                                         host_go;
+  logic                                         store_we;
+  win_low_t                                     row_low_q;
+  win_high_t                                    row_high_q;
+  logic      [  AxilDataW-1:0]                  flop_word_q;
+
+  // RAM port
+  logic                                         ram_low_ce;
+  logic                                         ram_high_ce;
+  logic                                         ram_we;
+  logic      [   RowAddrW-1:0]                  ram_addr;
+  logic      [   WinHalfW-1:0]                  ram_low_wdata;
+  logic      [   WinHalfW-1:0]                  ram_high_wdata;
+  logic      [   WinHalfW-1:0]                  ram_low_rdata;
+  logic      [   WinHalfW-1:0]                  ram_high_rdata;
+  win_low_t                                     rd_low;
+  win_high_t                                    rd_high;
+  assign rd_low  = win_low_t'(ram_low_rdata[LowW-1:0]);
+  assign rd_high = win_high_t'(ram_high_rdata[HighW-1:0]);
+
+  // Row padding, and the hand-off channel, which addresses the row
+  logic unused_bits;
+  assign unused_bits = ^{ram_low_rdata[WinHalfW-1:LowW], ram_high_rdata[WinHalfW-1:HighW],
+                         handoff_i.chan};
+  // Pending setting put in force
+  // A start takes the latest setting written, so a pending one goes in force when the
+  // channel's generation moves on, as well as on an acknowledgement at or after its epoch.
+  logic [EpochCountW-1:0] ack_lead;
+  logic                   ack_hits;
+  logic [NumChannels-1:0] promote;
+
+  assign ack_lead = ack_i.epoch - pend_epoch_q[ack_i.chan];
+  assign ack_hits = ack_valid_i && (ack_i.gen == status_i[ack_i.chan].gen)
+      && !ack_lead[EpochCountW-1];
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      promote[c] = pending_q[c] && ((seen_gen_q[c] != status_i[c].gen)
+          || (ack_hits && (ack_i.chan == chan_t'(c))));
+    end
+  end
+
+  // Slot a CH_TRACK write goes to, after this cycle's promotion
+  logic track_write;
+  logic track_at_epoch;
+  logic sel_after;
+  logic track_slot;
+
+  assign track_write    = store_we && (op_q == ChanOpWrite) && (req_field_i == ChTrack);
+  assign track_at_epoch = req_data_i[AtEpochBit];
+  assign sel_after      = sel_q[req_chan_i] ^ promote[req_chan_i];
+  assign track_slot     = track_at_epoch ? !sel_after : sel_after;
+
+  // Latest setting written, which reads and the start gather see
+  track_cfg_t track_latest;
+
+  assign track_latest = rd_low.track[sel_q[req_chan_i]^pending_q[req_chan_i]];  // Host write merge
+  // The merge and read helpers take whole rows and hand-offs and use only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic win_low_t merge_low(win_low_t row, chan_op_e op, chan_field_t field,
+                                         logic [AxilDataW-1:0] data, acq_handoff_t handoff,
+                                         logic slot);
+    if (op == ChanOpHandoff) begin
+      row.code_cfg    = handoff.code_cfg;
+      row.start_block = handoff.start_block;
+      row.code_phase  = handoff.code_phase;
+      row.carr_phase  = '0;
+      row.carr_freq   = handoff.carr_freq;
+      row.code_freq   = handoff.code_freq;
+    end else begin
+      unique case (field)
         ChCfg: begin
-          source_q[wr_chan_i]    <= wr_data_i[0];
-          slot_q[wr_chan_i]      <= wr_data_i[1+:CodeSlotW];
-          open_loop_q[wr_chan_i] <= wr_data_i[1+CodeSlotW];
+          row.code_cfg.source = code_src_e'(data[0]);
+          row.code_cfg.slot   = data[1+:CodeSlotW];
+          row.open_loop       = data[1+CodeSlotW];
         end
+        ChTrack:      row.track[slot] = track_from_word(data[TrackW-1:0]);
         ChSeeds: begin
-          seed1_q[wr_chan_i] <= wr_data_i[0+:LfsrW];
-          seed2_q[wr_chan_i] <= wr_data_i[LfsrW+:LfsrW];
+          row.code_cfg.seed1 = data[0+:LfsrW];
+          row.code_cfg.seed2 = data[LfsrW+:LfsrW];
         end
-        ChStartBlock: start_block_q[wr_chan_i] <= wr_data_i;
-        ChCodeChip:   code_chip_q[wr_chan_i] <= wr_data_i[ChipW-1:0];
-        ChCodeFrac:   code_frac_q[wr_chan_i] <= wr_data_i;
-        ChCarrPhase:  carr_phase_q[wr_chan_i] <= wr_data_i;
-        ChCarrFreq:   carr_freq_q[wr_chan_i] <= wr_data_i;
-        ChCodeFreq:   code_freq_q[wr_chan_i] <= wr_data_i;
-        ChOlCodeInc:  ol_code_inc_q[wr_chan_i] <= wr_data_i;
-        ChOlCarrInc:  ol_carr_inc_q[wr_chan_i] <= wr_data_i;
-        ChOlEpoch:    ol_epoch_q[wr_chan_i] <= wr_data_i[EpochCountW-1:0];
+        ChStartBlock: row.start_block = data;
+        ChCodeChip:   row.code_phase.chip = data[ChipW-1:0];
+        ChCodeFrac:   row.code_phase.frac = data;
+        ChCarrPhase:  row.carr_phase = data;
+        ChCarrFreq:   row.carr_freq = data;
+        ChCodeFreq:   row.code_freq = data;
         default:      ;
       endcase
-    end else if (handoff_we_i) begin
-      source_q[handoff_i.chan]      <= handoff_i.code_cfg.source;
-      slot_q[handoff_i.chan]        <= handoff_i.code_cfg.slot;
-      seed1_q[handoff_i.chan]       <= handoff_i.code_cfg.seed1;
-      seed2_q[handoff_i.chan]       <= handoff_i.code_cfg.seed2;
-      start_block_q[handoff_i.chan] <= handoff_i.start_block;
-      code_chip_q[handoff_i.chan]   <= handoff_i.code_phase.chip;
-      code_frac_q[handoff_i.chan]   <= handoff_i.code_phase.frac;
-      carr_phase_q[handoff_i.chan]  <= '0;
-      carr_freq_q[handoff_i.chan]   <= handoff_i.carr_freq;
-      code_freq_q[handoff_i.chan]   <= handoff_i.code_freq;
+    end
+    return row;
+  endfunction
+
+  function automatic win_high_t merge_high(win_high_t row, chan_op_e op, chan_field_t field,
+                                           logic [AxilDataW-1:0] data);
+    if (op == ChanOpWrite) begin
+      unique case (field)
+        ChOlCodeInc: row.ol_code_inc = data;
+        ChOlCarrInc: row.ol_carr_inc = data;
+        ChOlEpoch:   row.ol_epoch = data[EpochCountW-1:0];
+        default:     ;
+      endcase
+    end    return row;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  win_low_t  merged_low;
+  win_high_t merged_high;
+
+  assign merged_low = merge_low(row_low_q, op_q, req_field_i, req_data_i, handoff_i, track_slot);
+  assign merged_high = merge_high(row_high_q, op_q, req_field_i, req_data_i);
+
+  // Port schedule
+  // The scheduler's read has the port whenever it asks. A host access waits for a free cycle,
+  // first to read the row and, for a write, again to write it back. After reset every row is
+  // cleared to the reset value of its registers before the host gets the port.
+  assign port_free = !set_rd_valid_i && !clearing_q;
+  assign host_go = port_free && (((host_state_q == HostIdle) && req_valid_i)
+      || (host_state_q == HostWait));
+  assign store_we = port_free && (host_state_q == HostWrite);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_state_q <= HostIdle;
+      op_q         <= ChanOpRead;
+      clearing_q   <= 1'b1;
+      clear_row_q  <= '0;
+    end else begin
+      if (clearing_q) begin
+        clear_row_q <= clear_row_q + 1'b1;
+        clearing_q  <= (32'(clear_row_q) != NumChannels - 1);
+      end
+      if ((host_state_q == HostIdle) && req_valid_i) begin
+        op_q <= req_op_i;
+      end
+      unique case (host_state_q)
+        HostIdle: begin
+          if (host_go) begin
+            host_state_q <= HostRead;
+          end else if (req_valid_i) begin
+            host_state_q <= HostWait;
+          end
+        end
+        HostWait: begin
+          if (host_go) begin
+            host_state_q <= HostRead;
+          end
+        end
+        HostRead: host_state_q <= (op_q == ChanOpRead) ? HostIdle : HostWrite;
+        default: begin
+          if (store_we) begin
+            host_state_q <= HostIdle;
+          end
+        end
+      endcase
     end
   end
 
-  // Tracking setting in force and pending
-  // Reads and the start gather see the latest setting written. A start takes that setting, so
-  // a pending one is put in force when the channel's generation moves on.
+  always_comb begin
+    ram_low_ce     = set_rd_valid_i || clearing_q || host_go || store_we;
+    ram_high_ce    = clearing_q || host_go || store_we;
+    ram_we         = clearing_q || store_we;
+    ram_addr       = req_chan_i[RowAddrW-1:0];
+    ram_low_wdata  = '0;
+    ram_high_wdata = '0;
+    if (set_rd_valid_i) begin
+      ram_addr = set_rd_chan_i[RowAddrW-1:0];
+    end else if (clearing_q) begin
+      ram_addr = clear_row_q;
+    end else begin
+      ram_low_wdata[LowW-1:0]   = merged_low;
+      ram_high_wdata[HighW-1:0] = merged_high;
+    end
+  end
+
+  msl_ram_1p #(
+      .DEPTH(NumChannels),
+      .WIDTH(WinHalfW),
+      .MACRO("fakeram7_64x256")
+  ) u_win_low (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(1'b0),
+      .ce_i   (ram_low_ce),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_low_wdata),
+      .rdata_o(ram_low_rdata)
+  );
+
+  msl_ram_1p #(
+      .DEPTH(NumChannels),
+      .WIDTH(WinHalfW),
+      .MACRO("fakeram7_64x256")
+  ) u_win_high (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sleep_i(1'b0),
+      .ce_i   (ram_high_ce),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_high_wdata),
+      .rdata_o(ram_high_rdata)
+  );
+
+  // Fields held in flops
+  function automatic logic [AxilDataW-1:0] flop_word(int unsigned c, chan_field_t field);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    unique case (field)
+      ChStatus: begin
+        word[1:0] = status_i[c].state;
+        word[3:2] = status_i[c].gen;
+        word[6:4] = status_i[c].cause;
+        word[7]   = status_i[c].refused;
+        word[8]   = status_i[c].spacing_refused;
+      end
+      ChEpoch: word[EpochCountW-1:0] = epoch_q[c];
+      ChData:  word[ChanDataW-1:0] = data_i[c];
+      default: word = '0;
+    endcase
+    return word;
+  endfunction  // Fields held in the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AxilDataW-1:0] row_word(win_low_t low, win_high_t high,
+                                                    track_cfg_t track, chan_field_t field);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    unique case (field)
+      ChCfg:        word[CodeSlotW+1:0] = {low.open_loop, low.code_cfg.slot, low.code_cfg.source};
+      ChTrack:      word = track_to_word(track);
+      ChSeeds:      word[2*LfsrW-1:0] = {low.code_cfg.seed2, low.code_cfg.seed1};
+      ChStartBlock: word = low.start_block;
+      ChCodeChip:   word[ChipW-1:0] = low.code_phase.chip;
+      ChCodeFrac:   word = low.code_phase.frac;
+      ChCarrPhase:  word = low.carr_phase;
+      ChCarrFreq:   word = low.carr_freq;
+      ChCodeFreq:   word = low.code_freq;
+      ChOlCodeInc:  word = high.ol_code_inc;
+      ChOlCarrInc:  word = high.ol_carr_inc;
+      ChOlEpoch:    word[EpochCountW-1:0] = high.ol_epoch;
+      default:      word = '0;
+    endcase
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Answers
+  // A read answers the cycle after the row comes out, a write the cycle after the row goes
+  // back. Start and open-loop fields come with every answer, from the row as it now stands.
+  logic                        rsp_valid_q;
+  logic        [AxilDataW-1:0] rd_data_q;
+  loop_start_t                 start_q;
+  rates_t                      ol_rates_q;
+  logic                        flop_field;
+
+  assign flop_field = req_field_i inside {ChStatus, ChEpoch, ChData};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_low_q   <= '0;
+      row_high_q  <= '0;
+      flop_word_q <= '0;
+      rsp_valid_q <= 1'b0;
+      rd_data_q   <= '0;
+      start_q     <= '0;
+      ol_rates_q  <= '0;
+    end else begin
+      rsp_valid_q <= 1'b0;
+      if (host_go) begin
+        flop_word_q <= flop_word(32'(req_chan_i), req_field_i);
+      end
+      if (host_state_q == HostRead) begin
+        row_low_q  <= rd_low;
+        row_high_q <= rd_high;
+        if (op_q == ChanOpRead) begin
+          rsp_valid_q <= 1'b1;
+          rd_data_q <= flop_field ? flop_word_q : row_word(
+              rd_low, rd_high, track_latest, req_field_i
+          );
+          start_q.start_block <= rd_low.start_block;
+          start_q.code_phase <= rd_low.code_phase;
+          start_q.carr_phase <= rd_low.carr_phase;
+          start_q.carr_freq <= rd_low.carr_freq;
+          start_q.code_freq <= rd_low.code_freq;
+          start_q.cfg <= track_latest;
+          ol_rates_q.code_inc <= rd_high.ol_code_inc;
+          ol_rates_q.carr_inc <= rd_high.ol_carr_inc;
+        end
+      end
+      if (store_we) begin
+        rsp_valid_q         <= 1'b1;
+        start_q.start_block <= merged_low.start_block;
+        start_q.code_phase  <= merged_low.code_phase;
+        start_q.carr_phase  <= merged_low.carr_phase;
+        start_q.carr_freq   <= merged_low.carr_freq;
+        start_q.code_freq   <= merged_low.code_freq;
+        start_q.cfg         <= merged_low.track[sel_q[req_chan_i]^pending_q[req_chan_i]];
+        ol_rates_q.code_inc <= merged_high.ol_code_inc;
+        ol_rates_q.carr_inc <= merged_high.ol_carr_inc;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rd_data_o   = rd_data_q;
+  assign start_o     = start_q;
+  assign ol_rates_o  = ol_rates_q;
+
+  // Scheduler read
+  // The flops that mark the slot in force are sampled with the RAM read, so the scheduler
+  // sees one consistent setting even when an acknowledgement moves them in the next cycle.
+  logic                   set_sel_q;
+  logic                   set_pending_q;
+  logic [EpochCountW-1:0] set_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_sel_q     <= 1'b0;
+      set_pending_q <= 1'b0;
+      set_epoch_q   <= '0;
+    end else if (set_rd_valid_i) begin
+      set_sel_q     <= sel_q[set_rd_chan_i];
+      set_pending_q <= pending_q[set_rd_chan_i];
+      set_epoch_q   <= pend_epoch_q[set_rd_chan_i];
+    end
+  end
+
+  always_comb begin
+    set_rd_data_o.cfg          = rd_low.track[set_sel_q];
+    set_rd_data_o.pend.pending = set_pending_q;
+    set_rd_data_o.pend.epoch   = set_epoch_q;
+    set_rd_data_o.pend.cfg     = rd_low.track[!set_sel_q];
+    set_rd_data_o.code_cfg     = rd_low.code_cfg;
+  end
+
+  // Flops beside the RAM, written with the row
   always_ff @(posedge store_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      track_q    <= '0;
-      pend_q     <= '0;
-      seen_gen_q <= '0;
+      source_q     <= '0;
+      open_loop_q  <= '0;
+      sel_q        <= '0;
+      pending_q    <= '0;
+      pend_epoch_q <= '0;
+      seen_gen_q   <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        logic [EpochCountW-1:0] lead;
         seen_gen_q[c] <= status_i[c].gen;
-        lead = ack_i.epoch - pend_q[c].epoch;
-        if (pend_q[c].pending && ((seen_gen_q[c] != status_i[c].gen) || (ack_valid_i
-            && (ack_i.chan == chan_t'(c)) && (ack_i.gen == status_i[c].gen)
-            && !lead[EpochCountW-1]))) begin
-          track_q[c]        <= pend_q[c].cfg;
-          pend_q[c].pending <= 1'b0;
+        if (promote[c]) begin
+          sel_q[c]     <= !sel_q[c];
+          pending_q[c] <= 1'b0;
         end
       end
-      if (wr_valid_i && (wr_field_i == ChTrack)) begin
-        if (wr_data_i[AtEpochBit]) begin
-          pend_q[wr_chan_i].pending <= 1'b1;
-          pend_q[wr_chan_i].epoch   <= wr_data_i[ApplyEpochLsb+:EpochCountW];
-          pend_q[wr_chan_i].cfg     <= track_from_word(wr_data_i[TrackW-1:0]);
-        end else begin
-          track_q[wr_chan_i]        <= track_from_word(wr_data_i[TrackW-1:0]);
-          pend_q[wr_chan_i].pending <= 1'b0;
+      if (store_we && (op_q == ChanOpHandoff)) begin
+        source_q[req_chan_i] <= handoff_i.code_cfg.source;
+      end
+      if (store_we && (op_q == ChanOpWrite) && (req_field_i == ChCfg)) begin
+        source_q[req_chan_i]    <= req_data_i[0];
+        open_loop_q[req_chan_i] <= req_data_i[1+CodeSlotW];
+      end
+      if (track_write) begin
+        sel_q[req_chan_i]     <= sel_after;
+        pending_q[req_chan_i] <= track_at_epoch;
+        if (track_at_epoch) begin
+          pend_epoch_q[req_chan_i] <= req_data_i[ApplyEpochLsb+:EpochCountW];
         end
       end
     end
   end
 
-  assign track_pend_o = pend_q;
+  assign code_source_o = source_q;
+  assign open_loop_o   = open_loop_q;
+  assign store_we_o    = store_we;
 
   // Storage clock request
-  // The windows change only on a host write, a hand-off, an acknowledgement or a new
-  // generation of a channel, so their clock is gated on exactly these. The read stages below
-  // stay on the free-running clock because status and data fields change at any time.
+  // The flops change only on a row write, an acknowledgement or a new generation of a channel.
+  // The RAM, the port and the answer registers stay on the free-running clock because the
+  // scheduler may read in any cycle and status fields change at any time.
   logic gen_moved;
 
   always_comb begin
@@ -163,7 +452,7 @@ module msl_host_chan
     end
   end
 
-  assign clk_req_o = wr_valid_i || handoff_we_i || ack_valid_i || gen_moved;
+  assign clk_req_o = store_we || ack_valid_i || gen_moved;
 
   // Last acknowledged epoch
   // Acknowledgements of an older generation are ignored so that nothing from
@@ -176,85 +465,18 @@ module msl_host_chan
     end
   end
 
-  // Parallel settings
-  always_comb begin
-    for (int c = 0; c < NumChannels; c++) begin
-      track_cfg_o[c].spacing_m1 = track_q[c].spacing_m1;
-      track_cfg_o[c].int_len_m1 = track_q[c].int_len_m1;
-      track_cfg_o[c].profile    = track_q[c].profile;
-      code_cfg_o[c].source      = code_src_e'(source_q[c]);
-      code_cfg_o[c].slot        = slot_q[c];
-      code_cfg_o[c].seed1       = seed1_q[c];
-      code_cfg_o[c].seed2       = seed2_q[c];
-    end
-  end
-
-  assign open_loop_o = open_loop_q;
-
-  // Field image of one channel
-  function automatic logic [AxilDataW-1:0] field_word(int unsigned c, chan_field_t field);
-    logic [AxilDataW-1:0] word;
-    word = '0;
-    unique case (field)
-      ChStatus: begin
-        word[1:0] = status_i[c].state;
-        word[3:2] = status_i[c].gen;
-        word[6:4] = status_i[c].cause;
-        word[7]   = status_i[c].refused;
-        word[8]   = status_i[c].spacing_refused;
-      end
-      ChCfg:        word[CodeSlotW+1:0] = {open_loop_q[c], slot_q[c], source_q[c]};
-      ChTrack:      word = track_to_word(pend_q[c].pending ? pend_q[c].cfg : track_q[c]);
-      ChSeeds:      word[2*LfsrW-1:0] = {seed2_q[c], seed1_q[c]};
-      ChStartBlock: word = start_block_q[c];
-      ChCodeChip:   word[ChipW-1:0] = code_chip_q[c];
-      ChCodeFrac:   word = code_frac_q[c];
-      ChCarrPhase:  word = carr_phase_q[c];
-      ChCarrFreq:   word = carr_freq_q[c];
-      ChCodeFreq:   word = code_freq_q[c];
-      ChOlCodeInc:  word = ol_code_inc_q[c];
-      ChOlCarrInc:  word = ol_carr_inc_q[c];
-      ChOlEpoch:    word[EpochCountW-1:0] = ol_epoch_q[c];
-      ChEpoch:      word[EpochCountW-1:0] = epoch_q[c];
-      ChData:       word[ChanDataW-1:0] = data_i[c];
-      default:      word = '0;
-    endcase
-    return word;
-  endfunction
-
-  // Read stage 1: one word per group
-  logic [NumGroups-1:0][AxilDataW-1:0] group_word_q;
-  logic [   GroupW-1:0]                group_q;
-  logic [AxilDataW-1:0]                rd_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_word_q <= '0;
-      group_q      <= '0;
-    end else begin
-      for (int g = 0; g < NumGroups; g++) begin
-        group_word_q[g] <= field_word(g * GroupSize + 32'(rd_chan_i[InGroupW-1:0]), rd_field_i);
-      end
-      group_q <= rd_chan_i[ChanW-1:InGroupW];
-    end
-  end
-
-  // Read stage 2: group select
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_data_q <= '0;
-    end else begin
-      rd_data_q <= group_word_q[group_q];
-    end
-  end
-
-  assign rd_data_o = rd_data_q;
-
-  `MSL_ASSERT_KNOWN(WriteControlKnown, {wr_valid_i, handoff_we_i}, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(RequestKnown, req_valid_i, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(SettingsReadKnown, set_rd_valid_i, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(AckControlKnown, ack_valid_i, clk_i, rst_ni)
-  `MSL_ASSERT(WriteNotCommand, wr_valid_i |-> wr_field_i != ChCmd, clk_i, rst_ni)
-  `MSL_ASSERT(WriteNotReadOnly, wr_valid_i |-> !(wr_field_i inside {ChStatus, ChEpoch, ChData}),
-              clk_i, rst_ni)
-  `MSL_ASSERT(OneWriter, !(wr_valid_i && handoff_we_i), clk_i, rst_ni)
+  `MSL_ASSERT(OneRequest, req_valid_i |-> (host_state_q == HostIdle), clk_i, rst_ni)
+  `MSL_ASSERT(RequestHeld, (host_state_q != HostIdle) |-> $stable({req_chan_i, req_field_i,
+                                                                   req_data_i, handoff_i}), clk_i,
+              rst_ni)
+  `MSL_ASSERT(
+      WriteNotCommand,
+      req_valid_i && (req_op_i == ChanOpWrite) |-> !(req_field_i inside {ChCmd, ChStatus, ChEpoch, ChData}),
+      clk_i, rst_ni)
+  `MSL_ASSERT(SettingsAfterClear, set_rd_valid_i |-> !clearing_q, clk_i, rst_ni)
+  `MSL_ASSERT(SettingsReadApart, set_rd_valid_i |=> !set_rd_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -82,6 +82,35 @@ package msl_host_pkg;
   localparam chan_field_t ChData = 4'd15;
   localparam int unsigned ChanDataW = 8;
 
+  // Row of the window RAM, split over two 256-bit macros. The low half holds what a start and
+  // the scheduler read, and two CH_TRACK slots of which flops in msl_host_chan mark the one in
+  // force.
+  localparam int unsigned WinHalfW = 256;
+
+  typedef struct packed {
+    logic [NcoW-1:0] ol_code_inc;
+    logic [NcoW-1:0] ol_carr_inc;
+    logic [EpochCountW-1:0] ol_epoch;
+  } win_high_t;
+
+  typedef struct packed {
+    block_t start_block;
+    code_phase_t code_phase;
+    logic [NcoW-1:0] carr_phase;
+    logic [31:0] carr_freq;
+    logic [31:0] code_freq;
+    logic open_loop;
+    chan_code_cfg_t code_cfg;
+    track_cfg_t [1:0] track;
+  } win_low_t;
+
+  // Host requests to the channel windows
+  typedef enum logic [1:0] {
+    ChanOpRead    = 2'd0,
+    ChanOpWrite   = 2'd1,
+    ChanOpHandoff = 2'd2
+  } chan_op_e;
+
   // Fixed values
   localparam logic [AxilDataW-1:0] IdValue = 32'h4D53_4C31;
   localparam logic [AxilDataW-1:0] VersionValue = 32'h0001_0000;

@@ -8,7 +8,7 @@ VFLAGS = --cc --exe --build --assert -Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPAR
 DMA_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/common/msl_ram_1r1w.sv \
 	$(ROOT)/rtl/host/msl_host_pkg.sv $(ROOT)/rtl/host/msl_dma_writer.sv
 HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
-	$(ROOT)/rtl/common/msl_clock_gate.sv \
+	$(ROOT)/rtl/common/msl_clock_gate.sv $(ROOT)/rtl/common/msl_ram_1p.sv \
 	$(wildcard $(ROOT)/rtl/host/msl_host_regs.sv) $(ROOT)/rtl/host/msl_host_chan.sv \
 	$(ROOT)/rtl/host/msl_host.sv
 

@@ -18,6 +18,9 @@ constexpr int kStatusBits = 9;
 constexpr int kCodeCfgBits = 25;
 constexpr int kTrackBits = 10;
 constexpr int kPendBits = 27;
+// Scheduler settings read: setting in force, pending setting, code selection from the top
+constexpr int kSetPendLsb = kCodeCfgBits;
+constexpr int kSetCfgLsb = kSetPendLsb + kPendBits;
 constexpr int kUnitRspBits = 33;
 constexpr int kChanDataBits = 8;
 
@@ -93,8 +96,7 @@ struct Access {
 };
 
 class Bench {
- public:
-  explicit Bench(uint64_t seed) : rng_(seed) {
+ public:  explicit Bench(uint64_t seed) : rng_(seed), sched_rng_(seed ^ 0x5EED) {
     dut_ = new Vmsl_host;
     for (uint32_t addr : unit_registers()) unit_regs[addr] = uint32_t(rng_());
   }
@@ -149,8 +151,8 @@ class Bench {
     dut_->s_axil_arvalid_i = 1;
     dut_->eval();
     for (int i = 0; i < 3; i++) tick();
-    check(!dut_->s_axil_awready_o && !dut_->s_axil_arready_o, "no ready in reset");
-    dut_->rst_ni = 1;
+    check(!dut_->s_axil_awready_o && !dut_->s_axil_arready_o, "no ready in reset");    dut_->rst_ni = 1;
+    reset_cycle_ = cycle_;
     dut_->eval();
     check(!dut_->s_axil_awready_o && !dut_->s_axil_arready_o && !dut_->s_axil_wready_o,
           "no ready in the first cycle after reset");
@@ -229,13 +231,19 @@ class Bench {
     for (int i = 0; i < 200 && !ar_done; i++) {
       ar_done = dut_->s_axil_arready_o;
       cycle();
-    }
-    dut_->s_axil_arvalid_i = 0;
+    }    dut_->s_axil_arvalid_i = 0;
     dut_->s_axil_rready_i = 1;
     Access result{0, -1};
+    int latency = 0;
     for (int i = 0; i < 400 && result.resp < 0; i++) {
-      if (dut_->s_axil_rvalid_o) result = Access{dut_->s_axil_rdata_o, dut_->s_axil_rresp_o};
+      if (dut_->s_axil_rvalid_o) result = Access{dut_->s_axil_rdata_o, dut_->s_axil_rresp_o}, latency = i + 1;
       cycle();
+    }
+    // Cycles from the address handshake to RVALID, for reads that no unit or lane answers
+    if (addr >= 0x1000 && addr < 0x2000) {
+      window_latency[latency]++;
+    } else if (addr < 0x2000 && unit_of(addr) == kUnitNone) {
+      register_latency[latency]++;
     }
     dut_->s_axil_rready_i = 0;
     check(ar_done && result.resp >= 0, "read completes");
@@ -249,12 +257,28 @@ class Bench {
                   value);
     }
     check(a.resp == MSL_RESP_OKAY && a.data == value, what);
+  }  // The scheduler's settings read: one cycle to the read, answered after that edge
+  uint64_t settings(int chan) {
+    if (sched_read_last_) cycle();
+    forced_read_ = chan;
+    cycle();
+    return dut_->set_rd_data_o;
   }
 
   void cycle() {
-    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;
-
-    // unit responder
+    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;    // Scheduler reads in the background, never two in a row, contend for the window RAM port.
+    // No channel can be active while the window RAM is cleared after reset, so none come then.
+    if (forced_read_ >= 0) {
+      dut_->set_rd_valid_i = 1;
+      dut_->set_rd_chan_i = forced_read_;
+      forced_read_ = -1;
+    } else {      dut_->set_rd_valid_i = sched_reads && !sched_read_last_ && cycle_ > reset_cycle_ + 64 &&
+                             sched_rng_() % 3 == 0;
+      dut_->set_rd_chan_i = sched_rng_() % 64;
+    }
+    sched_read_last_ = dut_->set_rd_valid_i;
+    if (dut_->set_rd_valid_i) sched_read_count++;
+// unit responder
     dut_->unit_rsp_valid_i = 0;
     if (unit_due_ > 0 && --unit_due_ == 0) {
       dut_->unit_rsp_valid_i = 1u << unit_pending_;
@@ -377,12 +401,15 @@ class Bench {
   int ols = 0;
   uint64_t ol_epoch = 0, ol_carr = 0, ol_code = 0, ol_chan = 0;
 
-  uint64_t cycle_count() { return cycle_; }
-  uint64_t chan_gated_cycles = 0;
-
- private:
-  std::mt19937_64 rng_;
-  uint64_t cycle_ = 0;
+  uint64_t cycle_count() { return cycle_; }  uint64_t chan_gated_cycles = 0;  bool sched_reads = true;
+  std::map<int, int> window_latency;
+  std::map<int, int> register_latency;
+uint64_t sched_read_count = 0;
+private:  std::mt19937_64 rng_;
+  std::mt19937_64 sched_rng_;  int forced_read_ = -1;
+  uint64_t reset_cycle_ = 0;
+bool sched_read_last_ = false;
+uint64_t cycle_ = 0;
   int cm_wait_ = 0;
   int start_wait_ = 0;
   int start_done_delay_ = 0;
@@ -496,10 +523,9 @@ int main(int argc, char** argv) {
   tb.write(MSL_CH_TRACK(17), (3u << MSL_CH_TRACK_SPACING_SHIFT) |
                                  (9u << MSL_CH_TRACK_INT_LEN_SHIFT) |
                                  (2u << MSL_CH_TRACK_PROFILE_SHIFT));
-  {
-    uint64_t t = getf(tb.dut_->track_cfg_o, kTrackBits * 17, kTrackBits);
+  {    uint64_t t = tb.settings(17) >> kSetCfgLsb;
     tb.check(((t >> 7) & 7) == 3 && ((t >> 2) & 31) == 9 && (t & 3) == 2,
-             "CH_TRACK fields reach track_cfg_o");
+             "CH_TRACK fields reach the scheduler's settings read");
   }
 
   // SLVERR cases
@@ -880,10 +906,9 @@ int main(int argc, char** argv) {
     tb.check(tb.gen_of(c) == ((gen + 1) & 3) && tb.handoff_done_cycle > tb.handoff_taken_cycle,
              "done reported after the scheduler took the start");
     handoff_window(h, true);
-    tb.expect_read(MSL_CH_TRACK(c), track, "hand-off keeps CH_TRACK");
-    uint64_t code = getf(tb.dut_->code_cfg_o, kCodeCfgBits * c, kCodeCfgBits);
+    tb.expect_read(MSL_CH_TRACK(c), track, "hand-off keeps CH_TRACK");    uint64_t code = tb.settings(c) & ((1ull << kCodeCfgBits) - 1);
     tb.check(code == ((uint64_t(h.source) << 24) | (uint64_t(h.slot) << 20) | (h.seed1 << 10) | h.seed2),
-             "hand-off code selection reaches code_cfg_o");
+             "hand-off code selection reaches the scheduler's settings read");
     tb.check(getf(tb.dut_->open_loop_o, c, 1) == 1, "hand-off keeps open_loop_o");
     tb.expect_read(MSL_IRQ_STATUS, 0, "accepted hand-off raises no interrupt");
   }
@@ -1060,11 +1085,10 @@ int main(int argc, char** argv) {
     };
     auto packed = [](uint32_t w) {
       return uint64_t(((w & 7) << 7) | (((w >> 3) & 31) << 2) | ((w >> 8) & 3));
-    };
-    auto in_force = [&]() { return getf(tb.dut_->track_cfg_o, kTrackBits * c, kTrackBits); };
-    auto pending = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c + 26, 1) != 0; };
-    auto pend_epoch = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c + 10, 16); };
-    auto pend_cfg = [&]() { return getf(tb.dut_->track_pend_o, kPendBits * c, kTrackBits); };
+    };    auto in_force = [&]() { return (tb.settings(c) >> kSetCfgLsb) & ((1u << kTrackBits) - 1); };
+    auto pending = [&]() { return ((tb.settings(c) >> (kSetPendLsb + 26)) & 1) != 0; };
+    auto pend_epoch = [&]() { return (tb.settings(c) >> (kSetPendLsb + 10)) & 0xFFFF; };
+    auto pend_cfg = [&]() { return (tb.settings(c) >> kSetPendLsb) & ((1u << kTrackBits) - 1); };
     auto ack = [&](int chan, int gen, uint32_t epoch) {
       tb.dut_->ack_valid_i = 1;
       tb.dut_->ack_i = (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF);
@@ -1101,10 +1125,22 @@ int main(int argc, char** argv) {
     tb.cycle();
     tb.cycle();
     tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");
+  }  // Read latency: five cycles, and six for a window read behind a scheduler read
+  for (auto [cycles, count] : tb.register_latency) {
+    std::printf("register reads answered after %d cycles: %d\n", cycles, count);
+    tb.check(cycles == 5, "register read answered five cycles after its address");
   }
+  for (auto [cycles, count] : tb.window_latency) {
+    std::printf("window reads answered after %d cycles: %d\n", cycles, count);
+    tb.check(cycles == 5 || cycles == 6, "window read answered five or six cycles after its address");
+  }
+  tb.check(tb.window_latency.count(5) && tb.window_latency.count(6), "both window read latencies seen");
+
+  // Window accesses must have met scheduler reads of the RAM port throughout
+tb.check(tb.sched_read_count * 5 > tb.cycle_count(), "too few scheduler settings reads");
 
   // The channel windows must have run with their clock stopped for a good part of the run
-  tb.check(tb.chan_gated_cycles * 10 > tb.cycle_count(), "channel windows gated on too few cycles");
+tb.check(tb.chan_gated_cycles * 10 > tb.cycle_count(), "channel windows gated on too few cycles");
   std::printf("channel windows gated on %llu of %llu cycles\n", (unsigned long long)tb.chan_gated_cycles,
               (unsigned long long)tb.cycle_count());
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);

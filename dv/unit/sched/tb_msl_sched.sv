@@ -74,10 +74,21 @@ module tb_msl_sched;
   logic                              rs_done;
   logic                              rescale_valid;
   logic                              rescale_ready;
-  rescale_req_t                      rescale;
-  track_pend_t     [NumChannels-1:0] track_pend;
+  rescale_req_t                      rescale;  track_pend_t     [NumChannels-1:0] track_pend;
+  logic                              set_rd_valid;
+  chan_t                             set_rd_chan;
+  chan_settings_t                    set_rd_data;
 
   always #1 clk = ~clk;
+
+  // Host window RAM: the scheduler's read is served at the next edge and answered one cycle
+  // later, from the settings as they are at that edge
+  always @(posedge clk) begin
+    if (set_rd_valid) begin
+      set_rd_data <= '{cfg: track_cfg[set_rd_chan], pend: track_pend[set_rd_chan],
+                       code_cfg: code_cfg[set_rd_chan]};
+    end
+  end
 
   // Settled-awake level of the contexts, as the power controller derives it
   int   awake_count = MemWakeCycles;
@@ -120,10 +131,10 @@ module tb_msl_sched;
       .cmd_ready_o           (cmd_ready),
       .cmd_i                 (cmd),
       .stop_valid_i          (stop_valid),
-      .stop_chan_i           (stop_chan),
-      .track_cfg_i           (track_cfg),
-      .code_cfg_i            (code_cfg),
-      .rate_rd_chan_o        (rate_rd_chan),
+      .stop_chan_i           (stop_chan),      .set_rd_valid_o        (set_rd_valid),
+      .set_rd_chan_o         (set_rd_chan),
+      .set_rd_data_i         (set_rd_data),
+.rate_rd_chan_o        (rate_rd_chan),
       .rate_rd_data_i        (rate_rd_data),
       .job_valid_o           (job_valid),
       .job_ready_i           (job_ready),
@@ -149,9 +160,7 @@ module tb_msl_sched;
       .rs_i                  (rs),
       .rs_done_o             (rs_done),
       .rescale_valid_o       (rescale_valid),
-      .rescale_ready_i       (rescale_ready),
-      .rescale_o             (rescale),
-      .track_pend_i          (track_pend)
+      .rescale_ready_i       (rescale_ready),      .rescale_o             (rescale)
   );
 
   // Rate table, one version per acknowledgement
@@ -504,14 +513,14 @@ module tb_msl_sched;
 
   // Propagation and rescale requests and answers, seen at the arithmetic unit's ports
   function automatic void observe_prop();
-    if (u_dut.u_prop.req_valid_i) begin
-      check(u_dut.u_prop.req_ready_o, "propagation request offered while the unit is busy");
+    if (u_dut.u_store.u_prop.req_valid_i) begin
+      check(u_dut.u_store.u_prop.req_ready_o, "propagation request offered while the unit is busy");
     end
-    if (u_dut.u_prop.req_valid_i && u_dut.u_prop.req_ready_o) begin
+    if (u_dut.u_store.u_prop.req_valid_i && u_dut.u_store.u_prop.req_ready_o) begin
       prop_req_t request;
       int        chan;
       context_t  model_ctx;
-      request   = u_dut.u_prop.req_i;
+      request   = u_dut.u_store.u_prop.req_i;
       chan      = int'(request.chan);
       model_ctx = m_first[chan] ? context_init(m_init[chan]) : m_ctx[chan];
       prop_requests++;
@@ -545,13 +554,13 @@ module tb_msl_sched;
       m_prop_mode[chan] = request.mode;
       m_prop_busy[chan] = 1'b1;
     end
-    if (u_dut.u_prop.rsp_valid_o) begin
+    if (u_dut.u_store.u_prop.rsp_valid_o) begin
       int chan;
-      chan = int'(u_dut.u_prop.rsp_o.chan);
+      chan = int'(u_dut.u_store.u_prop.rsp_o.chan);
       prop_answers++;
       check(m_prop_busy[chan], $sformatf("answer for channel %0d without a request", chan));
       m_prop_busy[chan] = 1'b0;
-      if (u_dut.u_prop.rsp_o.gen == m_gen[chan]) begin
+      if (u_dut.u_store.u_prop.rsp_o.gen == m_gen[chan]) begin
         if (m_state[chan] == TbSleeping && m_prop_mode[chan] == PropWake) begin
           m_ctx[chan]       = m_prop_ctx[chan];
           m_first[chan]     = 1'b0;
@@ -874,7 +883,7 @@ module tb_msl_sched;
     end
 
     // Pick of a channel in the lane that meets its own write-back with the record open
-    if (u_dut.job_state_q == 2'd0 && u_dut.settle_q == '0 && u_dut.pick_valid
+    if (u_dut.u_job.job_state_q == 2'd0 && u_dut.u_job.settle_q == '0 && u_dut.pick_valid
         && u_dut.in_flight_q[u_dut.pick_chan] && u_dut.outstanding_q[u_dut.pick_chan]
         && wb_valid && wb.chan == u_dut.pick_chan && wb.gen == m_gen[wb.chan]
         && wb.next_has_epoch) begin
