@@ -147,10 +147,21 @@ Plan review
      - Capture behind a 64-channel lane burst overruns the acquisition budget.
      - low
      - Capture outranks the lane on the ring port, and the budget counts every
-       term.
-     - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
+       term.     - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
        (cycle count with 64 channels tracking at 32 MHz)
-
+   * - R20
+     - A lone channel picked twice in a row takes its context forwarded from
+       the block before and loads no settings, so a change of its spacing or
+       integration length never applies.
+     - medium
+     - Settings are read from the window RAM at every pick, forwarded context
+       or not, and a window write is ordered against those reads as given
+       under "Where requests meet" in :doc:`interface`.
+     - ``dv/unit/sched`` (settings of every job), ``dv/unit/host`` (settings
+       read after writes, against scheduler reads in every third cycle).
+       The top-level test ``win_lone`` (one active channel whose spacing and
+       integration length change with and without ``AT_EPOCH``) does not
+       exist yet
 Second review
 -------------
 

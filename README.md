@@ -198,6 +198,9 @@ weakness found by a test, a proof or by reading the design.
   so the top's timing treats it as ideal.
 - Design review row R15 (the loop mailboxes in one macro) is not checked by
   any test or run.
+- Design review row R20 (settings of a lone channel picked twice in a row)
+  has no top-level test yet. `win_lone` is named in the row and does not
+  exist, so only the unit testbenches of the scheduler and the host cover it.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
   needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
