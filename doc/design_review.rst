@@ -147,7 +147,8 @@ Plan review
      - Capture behind a 64-channel lane burst overruns the acquisition budget.
      - low
      - Capture outranks the lane on the ring port, and the budget counts every
-       term.     - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
+       term.
+     - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
        (cycle count with 64 channels tracking at 32 MHz)
    * - R20
      - A lone channel picked twice in a row takes its context forwarded from
@@ -162,6 +163,7 @@ Plan review
        The top-level test ``win_lone`` (one active channel whose spacing and
        integration length change with and without ``AT_EPOCH``) does not
        exist yet
+
 Second review
 -------------
 

@@ -277,6 +277,7 @@ core cycles after its address handshake. A channel window read that meets the
 scheduler's read of the window RAM is answered six cycles after it. Reads in a
 unit's range and in the code memory window take as long as the unit or the
 lane needs.
+
 Unit register ranges
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1129,8 +1130,10 @@ Where requests meet
   whose read falls between the two sees either the old or the new value of
   the register, in no fixed order, but never part of each. For example, a
   ``CH_TRACK`` write answered in cycle t is taken by every block picked from
-  cycle t on, even when the same channel is picked for two blocks in a row. A read of a window register returns the latest value written, and
+  cycle t on, even when the same channel is picked for two blocks in a row.
+  A read of a window register returns the latest value written, and
   ``CH_TRACK`` reads as described under the channel windows.
+
 Records
 -------
 

@@ -57,27 +57,28 @@ stopped clock.
        is requested or returning, the FIFO clear begins or ends, the ring's
        sleep changes, or the ring memories are settling after a wake
    * - AGC statistics (9)
-     - a word is written, a window closes, or a restart arrives   * - host channel windows (10)
+     - a word is written, a window closes, or a restart arrives
+   * - host channel windows (10)
      - a row written back to the window RAM (a channel-window write or an
        acquisition hand-off), an acknowledgement, or a new generation of any
        channel
 
 The scheduler's levels are the writer's block, the stream start block, the
-stream-break level, the sequencer's sleep, Boff, propagate and W, the rate
-switch's armed, go and B, and the tracking group's sleep and settled-awake
-levels. Each is compared with the copy the scheduler took at its last clocked
-edge, so a change opens the gate in the cycle it arrives. Work pending means a
-job in the job register or the settling count after it, a command or
-write-back in its buffer, an eligible or overrun channel, a start still inside
-the pick tree's latency, a propagation or rescale candidate or answer, or a
-channel about to go to sleep, wake or become idle. The candidates and the
-channels about to sleep, wake or become idle are taken from a flop one cycle
-late, which the level compare and the 8 further cycles make safe (see
-:doc:`design/scheduler`). The 8 further cycles let
-the eligibility flops and the four-stage pick tree drain, so that a stopped
-scheduler holds exactly the state it would reach with a running clock. Between
-the last job of one block and the first of the next the scheduler is gated,
-and during an off interval it wakes only for host commands.
+stream-break level, the sequencer's sleep and propagate, the rate switch's
+armed and go, and the tracking group's sleep and settled-awake levels. Each is
+compared with the copy the scheduler took at its last clocked edge, so a change
+opens the gate in the cycle it arrives. Boff, W and B change only while sleep
+or go is low and are not compared. Work pending means a job in the job register
+or the settling count after it, a command or write-back in its buffer, an
+eligible or overrun channel, a start still inside the pick tree's latency, a
+propagation or rescale candidate or answer, or a channel about to go to sleep,
+wake or become idle. The candidates and the channels about to sleep, wake or
+become idle are taken from a flop one cycle late, which the level compare and
+the 8 further cycles make safe (see :doc:`design/scheduler`). The 8 further
+cycles let the eligibility flops and the four-stage pick tree drain, so that a
+stopped scheduler holds exactly the state it would reach with a running clock.
+Between the last job of one block and the first of the next the scheduler is
+gated, and during an off interval it wakes only for host commands.
 
 These parts stay on the free-running core clock:
 

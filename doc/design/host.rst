@@ -27,14 +27,12 @@ The design is split over four files:
        code memory window, unit forwarding and the acquisition hand-off
    * - ``msl_host_regs``
      - global and ring registers, IRQ_STATUS, CH_STOPPED, the cycle counters and
-       the high-half capture of 64-bit quantities   * - ``msl_host_chan``
+       the high-half capture of 64-bit quantities
+   * - ``msl_host_chan``
      - the 64 channel windows in the window RAM, the scheduler's settings read,
        the AT_EPOCH flops, CH_EPOCH and CH_DATA
    * - ``msl_reg_unit_absent``
      - stand-in register port of a unit that is not built
-
-Channel windows
----------------
 
 The window fields of a channel are one row of the window RAM, two
 ``msl_ram_1p`` instances of 64 x 256 (``fakeram7_64x256``) with a shared
@@ -68,11 +66,11 @@ waits for the answer:
 A window read without a scheduler read in its way is answered exactly as fast
 as a global read, and one that meets a scheduler read waits one cycle, because
 the scheduler never reads in two cycles in a row. A write answer comes three
-cycles after the request, and each scheduler read in its way adds one. The write response
-(BVALID) goes out in the cycle after the answer, so every scheduler read from
-the cycle of the answer on sees the new row, and no read before the request
-does. The RAM write is one row, so a read sees either the whole old or the
-whole new register.
+cycles after the request, and each scheduler read in its way adds one. The
+write response (BVALID) goes out in the cycle after the answer, so every
+scheduler read from the cycle of the answer on sees the new row, and no read
+before the request does. The RAM write is one row, so a read sees either the
+whole old or the whole new register.
 
 A start (CH_CMD = 1) is a read request, and ``start_o`` of the answer carries
 the start fields and the latest CH_TRACK setting. The host then holds
@@ -80,16 +78,17 @@ the start fields and the latest CH_TRACK setting. The host then holds
 that handshake. A write of CH_OL_EPOCH is a write request, and its answer
 brings the two open-loop increments of the new row for the ``ol_valid_o``
 strobe.
+
 A code memory access holds ``cm_req_o`` until ``cm_ack_o`` of the lane. A low
 half write only fills the staging register. A high half write sends the full
 word (``{high, staging}``) and a read returns the half that was addressed.
 
 Note that the idle check for static channel fields and the code memory busy
-flag are registered. The busy flag needs CH_CFG.CODE_SOURCE of every channel at
-once, so ``msl_host_chan`` keeps a copy of those 64 bits in flops, written with
-the row. The same holds for OPEN_LOOP, which the loop engine reads per channel
-(``open_loop_o``). A channel that has just gone idle can therefore still be
-refused for one cycle, which is harmless because the host retries.
+flag are registered. A channel that has just gone idle can therefore still be
+refused for one cycle, which is harmless because the host retries. The busy
+flag needs CH_CFG.CODE_SOURCE of every channel at once, so ``msl_host_chan``
+keeps a copy of those 64 bits in flops, written with the row. The same holds
+for OPEN_LOOP, which the loop engine reads per channel (``open_loop_o``).
 
 CH_TRACK keeps two settings per channel in the two slots of the row, the one
 in force and a pending one written with AT_EPOCH. Per channel, flops hold which
@@ -111,6 +110,7 @@ setting with its flag and epoch, and the code selection. The scheduler chooses
 between the two settings per block. For example, with both slots written and
 slot 1 in force, an acknowledgement that flips ``sel_q`` in the cycle after
 the read does not change what that read returns.
+
 The flops beside the RAM (the AT_EPOCH state, CH_EPOCH and the copies of
 CODE_SOURCE and OPEN_LOOP) run on their own clock gate (``u_chan_clock_gate``,
 ``PWR_COUNT`` 10). ``msl_host_chan`` asks for that clock with ``clk_req_o`` in
@@ -121,6 +121,7 @@ registers stay on the free-running clock, because the scheduler can read in
 any cycle and the status and data fields change at any time, and so do the AXI
 front, the global registers, the counters and the interrupt logic. The unit
 testbench drives the gate from the request, as the power controller does.
+
 CH_DATA is not stored in the host. Data extraction drives ``chan_data_i`` (eight
 bits per channel) and a read selects it as it does CH_STATUS.
 
@@ -342,16 +343,16 @@ the records sent, the slot of every burst, no overwrite of an unconsumed
 record, drops when full, disabled or halted, the restart, the four-burst
 limit and the 4 KB rule.
 
-The host testbench plays the scheduler too. It reads random channels' settings
-in about one cycle in three, never in two cycles in a row, so that window
-accesses meet those reads throughout, and it reads the settings of a channel
-after a write to check CH_TRACK, the AT_EPOCH state and the hand-off code
-selection. It also checks that register and window reads are answered five
-cycles after the address handshake, or six for a window read behind a
-scheduler read, and that both cases occur. The host testbench checks reset values against
-``include/msl_regs.h``, read back of RW registers, every SLVERR case, the start
-and open-loop payloads, the code memory window, W1C with an event in the same
-cycle, 64-bit capture and the write/read alternation.
+The host testbench checks reset values against ``include/msl_regs.h``, read
+back of RW registers, every SLVERR case, the start and open-loop payloads, the
+code memory window, W1C with an event in the same cycle, 64-bit capture and the
+write/read alternation. It also plays the scheduler. It reads random channels'
+settings in about one cycle in three, never in two cycles in a row, so that
+window accesses meet those reads throughout, and it reads the settings of a
+channel after a write to check CH_TRACK, the AT_EPOCH state and the hand-off
+code selection. Register and window reads must be answered five cycles after
+the address handshake, or six for a window read behind a scheduler read, and
+both cases must occur.
 
 For the unit ports the host testbench has its own behavioural units. They hold
 the registers named in ``msl_regs.h``, treat every other address of their range

@@ -15,7 +15,8 @@ The RTL follows the stages of a pick:
    :header-rows: 1
 
    * - module
-     - contents   * - ``msl_sched``
+     - contents
+   * - ``msl_sched``
      - wiring of the stages, status outputs, clock request, assertions and the
        proof's pick history
    * - ``msl_sched_chan``
@@ -31,6 +32,7 @@ The RTL follows the stages of a pick:
      - context RAM port, write-back buffer, command stage and the
        propagation candidates, with ``msl_sched_prop_issue`` and
        ``msl_sched_prop`` below it
+
 Per-channel state
 -----------------
 
@@ -105,7 +107,8 @@ The job register has four states.
    :header-rows: 1
 
    * - state
-     - what happens   * - empty
+     - what happens
+   * - empty
      - A live winner is committed. The rate table entry (``rate_rd_chan_o`` is
        the winner) is captured in this cycle, and the settings read goes out
        in the next (``set_rd_valid_o``, ``set_rd_chan_o``).
@@ -115,7 +118,8 @@ The job register has four states.
      - The winner is the channel in the lane. We wait for its write-back,
        apply the record rule with ``wb.next_has_epoch`` and take the context
        straight from ``wb_i``. If the rule fails, or the channel was stopped,
-       the job is dropped and its block is handed back.   * - full
+       the job is dropped and its block is handed back.
+   * - full
      - ``job_valid_o`` is high, once the settings are in, until the lane takes
        the job.
 
@@ -138,8 +142,8 @@ nothing.
 A normal pick is therefore shown 3 cycles after the commit, long before the
 lane finishes its current block. When the same channel goes again, the job is
 shown one cycle after the write-back, because its settings were read at the
-commit. This is the whole
-context swap seen from the scheduler, well inside the 8-cycle budget.
+commit. This is the whole context swap seen from the scheduler, well inside the
+8-cycle budget.
 
 Context RAM and forwarding
 --------------------------
@@ -167,21 +171,27 @@ The scheduler runs on its own gated clock, and ``clk_req_o`` asks for it. The
 request is the OR of three things. Event inputs (command, stop, write-back,
 record, acknowledgement, spacing refusal, stream break) raise it in the cycle
 they arrive. Level inputs that a flop here samples (``write_block_i``,
-``stream_start_block_i``, ``stream_break_i``, the fields of ``pwr_i`` and the
-armed, go and block fields of ``rs_i``, ``mem_sleep_i`` and ``awake_i``) raise
-it while they differ from the copy taken at the last clocked edge. Pending
-work raises it: the job register and its settings read, the settling count,
-the command and write-back buffers, any eligible or overrun channel, a start
-inside the pick latency, propagation and rescale candidates, requests and
-answers, stop and refusal pulses, and a channel about to sleep, wake or become
-idle. The candidates and the channels about to sleep, wake or become idle
-compare every channel with the blocks of ``pwr_i`` and ``rs_i``, which is too
-deep to feed the request in the same cycle, so they come from a flop one cycle
-late. That is safe because a change of those inputs raises the request by
-itself and a change of channel state keeps it up for the linger time, so the
-flop is current before the clock can stop. After the
-last of these the request stays up for ``LingerCycles`` (8) cycles, which is
-more than the eligibility stage and the three tree levels need to drain.
+``stream_start_block_i``, ``stream_break_i``, sleep and propagate of ``pwr_i``,
+armed and go of ``rs_i``, ``mem_sleep_i`` and ``awake_i``) raise it while they
+differ from the copy taken at the last clocked edge. The blocks of ``pwr_i``
+and ``rs_i`` are not compared, because every channel reads them and their
+fanout leaves no time for a compare in front of the request. They change only
+while sleep or go is low, when nothing reads them, and hold still while it is
+high, so the rise of the level brings the clock. The hold edge in
+``msl_sched_elig`` already blocks a commit in that cycle, which covers the
+copies of the blocks that were left stale while the clock was stopped. Pending
+work raises it: the job register and its settings read, the settling count, the
+command and write-back buffers, any eligible or overrun channel, a start inside
+the pick latency, propagation and rescale candidates, requests and answers,
+stop and refusal pulses, and a channel about to sleep, wake or become idle. The
+candidates and the channels about to sleep, wake or become idle compare every
+channel with the blocks of ``pwr_i`` and ``rs_i``, which is too deep to feed
+the request in the same cycle, so they come from a flop one cycle late. That is
+safe because a change of those inputs raises the request by itself and a change
+of channel state keeps it up for the linger time, so the flop is current before
+the clock can stop. After the last of these the request stays up for
+``LingerCycles`` (8) cycles, which is more than the eligibility stage and the
+three tree levels need to drain.
 
 With the request low, every flop would keep its value on a running clock, so
 the gate changes no cycle of the behaviour. The unit testbench runs the
@@ -283,14 +293,16 @@ Status outputs
    :header-rows: 1
 
    * - output
-     - high when   * - ``asleep_o``
+     - high when
+   * - ``asleep_o``
      - every channel is idle or sleeping and stays so in the next cycle,
        nothing is in the lane or the job register, no write-back, command or
        propagation is pending, and no command is offered
    * - ``prop_done_o``
      - no sleeping channel waits for propagation, none is in
        ``msl_sched_prop``, no active channel is held for sleep (such as one
-       started during the propagation), and no command is offered or pending   * - ``rs_done_o``
+       started during the propagation), and no command is offered or pending
+   * - ``rs_done_o``
      - ``rs_i.go`` is high and every active channel is switched
 
 ``asleep_o`` and ``prop_done_o`` are registered, so they show the state of the
@@ -303,6 +315,7 @@ a command is offered or pending, and ``asleep_o`` also requires that no
 channel becomes active at the next edge. With that, the memories can only go
 to sleep in a cycle in which the scheduler itself is asleep, as before. A
 command offered while ``asleep_o`` is high waits one cycle.
+
 Parameters and ports beyond the unit list
 -----------------------------------------
 
@@ -341,7 +354,8 @@ build picks with the same latency as the full one.
    * - ``rescale_valid_o``, ``rescale_ready_i``, ``rescale_o``
        (``rescale_req_t``)
      - out, in, out
-     - rescale request to the loop engine   * - ``set_rd_valid_o``, ``set_rd_chan_o``, ``set_rd_data_i``
+     - rescale request to the loop engine
+   * - ``set_rd_valid_o``, ``set_rd_chan_o``, ``set_rd_data_i``
        (``chan_settings_t``)
      - out, out, in
      - settings read of the host's window RAM, answered two cycles after the
@@ -404,7 +418,8 @@ check the following.
        job at or after the switch block before the channel is switched, and
        none within 3 cycles of its loop-engine handshake. Contexts after the
        switch match the testbench's rescale. Records held open across the
-       switch block are included, and a start while armed is refused.   * - AT_EPOCH
+       switch block are included, and a start while armed is refused.
+   * - AT_EPOCH
      - ``cfg_host`` is the pending setting exactly for a block with a
        boundary at or after the pending epoch
    * - settings
@@ -413,22 +428,22 @@ check the following.
        and the job. The testbench's host answers the settings read from its
        own arrays, which it changes at random.
 
-The concurrent assertions in ``msl_sched`` and its submodules run in this testbench at 64
-channels, including the ones listed below for the proof.
+The concurrent assertions in ``msl_sched`` and its submodules run in this
+testbench at 64 channels, including the ones listed below for the proof.
 
 Proof
 ~~~~~
 
-``formal/sched`` proves the pick rules by k-induction at depth 8 (about two
-minutes) with the scheduler built at 4 channels. Host commands, stops, records,
+``formal/sched`` proves the pick rules by k-induction at depth 8 (about 20
+seconds) with the scheduler built at 4 channels. Host commands, stops, records,
 acknowledgements, stream breaks, the lane's ready signal, the sequencer and
 rate-switch inputs, the memory sleep, the loop engine's rescale ready and the
-answer of the settings read are free in every cycle. The harness assumes that every
-channel number is in range, that the write block advances by at most one per
-cycle and that reset is asserted only in the first cycle. It also assumes that
-the blocks in ``pwr_i`` and ``rs_i`` are stable while they are in use, that
-propagate is high only during sleep, that go is high only while armed and falls
-only after ``rs_done_o`` or with a stream break, and that the memories go to
+answer of the settings read are free in every cycle. The harness assumes that
+every channel number is in range, that the write block advances by at most one
+per cycle and that reset is asserted only in the first cycle. It also assumes
+that the blocks in ``pwr_i`` and ``rs_i`` are stable while they are in use,
+that propagate is high only during sleep, that go is high only while armed and
+falls only after ``rs_done_o`` or with a stream break, and that the memories go to
 sleep only while ``asleep_o`` is high. ``msl_sched_prop`` is replaced by a
 stand-in that takes one request at a time and answers it two cycles later
 with a free ``has_epoch``. Its lane model can hold blocks of several channels for any

@@ -308,18 +308,20 @@ module msl_host
   // Every window access is one request to msl_host_chan, which answers once the window RAM
   // has been read or written. A start reads the row and an open-loop epoch write writes it,
   // and both take their payload from the answer.
-  logic chan_req_valid;
-  chan_op_e chan_req_op;
-  logic chan_rsp_valid;
-  logic [AxilDataW-1:0] chan_rd_data;
-  loop_start_t chan_start;
-  rates_t chan_ol_rates;
-  logic chan_store_we;
-  logic chan_start_req;
+  logic                         chan_req_valid;
+  chan_op_e                     chan_req_op;
+  logic                         chan_rsp_valid;
+  logic         [AxilDataW-1:0] chan_rd_data;
+  loop_start_t                  chan_start;
+  rates_t                       chan_ol_rates;
+  logic                         chan_store_we;
+  logic                         chan_start_req;
 
-  logic handoff_we;
-  acq_handoff_t handoff_q;  // The start's channel and refusal are the sequencer's own
-  logic unused_start_fields;
+  logic                         handoff_we;
+  acq_handoff_t                 handoff_q;
+
+  // The start's channel and refusal are the sequencer's own
+  logic                         unused_start_fields;
   assign unused_start_fields = ^{chan_start.chan, chan_start.refuse};
 
   assign handoff_we = (state_q == StHandoff) && chan_idle_q && !rs_armed_i;
@@ -566,7 +568,9 @@ module msl_host
                        (cmd == CmdStop)) begin
             stop_valid_q <= 1'b1;
           end
-        end        // The window answers a write once the row is back in the RAM, so no scheduler read
+        end
+
+        // The window answers a write once the row is back in the RAM, so no scheduler read
         // after the response can see the old row.
         StGather: begin
           if (chan_rsp_valid) begin
@@ -655,7 +659,9 @@ module msl_host
 
         StReadWait: begin
           state_q <= StReadOut;
-        end  // A window read waits here while a scheduler read holds the window RAM port
+        end
+
+        // A window read waits here while a scheduler read holds the window RAM port
         StReadOut: begin
           if ((kind_q != KindChan) || chan_rsp_valid) begin
             if (read_error) begin

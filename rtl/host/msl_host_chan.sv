@@ -119,7 +119,9 @@ module msl_host_chan
   // Latest setting written, which reads and the start gather see
   track_cfg_t track_latest;
 
-  assign track_latest = rd_low.track[sel_q[req_chan_i]^pending_q[req_chan_i]];  // Host write merge
+  assign track_latest = rd_low.track[sel_q[req_chan_i]^pending_q[req_chan_i]];
+
+  // Host write merge
   // The merge and read helpers take whole rows and hand-offs and use only some fields
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic win_low_t merge_low(win_low_t row, chan_op_e op, chan_field_t field,
@@ -165,7 +167,8 @@ module msl_host_chan
         ChOlEpoch:   row.ol_epoch = data[EpochCountW-1:0];
         default:     ;
       endcase
-    end    return row;
+    end
+    return row;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

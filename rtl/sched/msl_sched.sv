@@ -76,91 +76,93 @@ module msl_sched
   localparam int unsigned LingerW = $clog2(LingerCycles + 1);
 
   // Per-channel state
-  chan_state_e state_q[NumChannels];
-  chan_state_e state_d[NumChannels];
-  gen_t gen_q[NumChannels];
-  block_t next_block_q[NumChannels];
-  stop_cause_e cause_q[NumChannels];
-  logic [NumChannels-1:0] has_epoch_q;
-  logic [NumChannels-1:0] outstanding_q;
-  logic [NumChannels-1:0] refused_q;
-  logic [NumChannels-1:0] spacing_refused_q;
-  logic [NumChannels-1:0] in_flight_q;
-  logic [NumChannels-1:0] prefetched_q;
-  logic [NumChannels-1:0] stopped_q;
-  logic [NumChannels-1:0] woken_q;
-  logic [NumChannels-1:0] prop_busy_q;
-  logic [NumChannels-1:0] rescaled_q;
-  logic [NumChannels-1:0] loop_told_q;
+  chan_state_e                             state_q            [NumChannels];
+  chan_state_e                             state_d            [NumChannels];
+  gen_t                                    gen_q              [NumChannels];
+  block_t                                  next_block_q       [NumChannels];
+  stop_cause_e                             cause_q            [NumChannels];
+  logic        [NumChannels-1:0]           has_epoch_q;
+  logic        [NumChannels-1:0]           outstanding_q;
+  logic        [NumChannels-1:0]           refused_q;
+  logic        [NumChannels-1:0]           spacing_refused_q;
+  logic        [NumChannels-1:0]           in_flight_q;
+  logic        [NumChannels-1:0]           prefetched_q;
+  logic        [NumChannels-1:0]           stopped_q;
+  logic        [NumChannels-1:0]           woken_q;
+  logic        [NumChannels-1:0]           prop_busy_q;
+  logic        [NumChannels-1:0]           rescaled_q;
+  logic        [NumChannels-1:0]           loop_told_q;
 
   // Candidate stage
-  logic [NumChannels-1:0] quiet;
-  logic [NumChannels-1:0] switched;
-  logic [NumChannels-1:0] sleep_hold;
-  logic [NumChannels-1:0] rescale_hold;
-  logic [NumChannels-1:0] go_sleep;
-  logic [NumChannels-1:0] held;
-  logic hold_edge;
-  logic [NumChannels-1:0] eligible_d;
-  logic [NumChannels-1:0] eligible_q;
-  logic [NumChannels-1:0] overrun_q;
-  logic [NumChannels-1:0][AgeW-1:0] age_q;
-  logic [TreeInputs-1:0] tree_valid;
-  logic [TreeInputs-1:0][AgeW-1:0] tree_age;
-  logic pick_valid;
-  chan_t pick_chan;
-  logic [AgeW-1:0] pick_age;
+  logic        [NumChannels-1:0]           quiet;
+  logic        [NumChannels-1:0]           switched;
+  logic        [NumChannels-1:0]           sleep_hold;
+  logic        [NumChannels-1:0]           rescale_hold;
+  logic        [NumChannels-1:0]           go_sleep;
+  logic        [NumChannels-1:0]           held;
+  logic                                    hold_edge;
+  logic        [NumChannels-1:0]           eligible_d;
+  logic        [NumChannels-1:0]           eligible_q;
+  logic        [NumChannels-1:0]           overrun_q;
+  logic        [NumChannels-1:0][AgeW-1:0] age_q;
+  logic        [ TreeInputs-1:0]           tree_valid;
+  logic        [ TreeInputs-1:0][AgeW-1:0] tree_age;
+  logic                                    pick_valid;
+  chan_t                                   pick_chan;
+  logic        [       AgeW-1:0]           pick_age;
 
   // Commit stage and job register
-  logic can_pick;
-  logic commit_read;
-  logic commit_wait;
-  logic forward_hit;
-  logic wait_done;
-  logic wait_ok;
-  logic abort;
-  logic job_take;
-  logic job_busy;
-  logic job_waiting;
-  chan_t job_chan;
-  gen_t job_gen;
-  block_t job_block;
-  logic job_work;
+  logic                                    can_pick;
+  logic                                    commit_read;
+  logic                                    commit_wait;
+  logic                                    forward_hit;
+  logic                                    wait_done;
+  logic                                    wait_ok;
+  logic                                    abort;
+  logic                                    job_take;
+  logic                                    job_busy;
+  logic                                    job_waiting;
+  chan_t                                   job_chan;
+  gen_t                                    job_gen;
+  block_t                                  job_block;
+  logic                                    job_work;
 
   // Events after the generation check
-  logic wb_accept;
-  logic rec_accept;
+  logic                                    wb_accept;
+  logic                                    rec_accept;
 
   // Context store
-  logic ram_read;
-  logic ram_ce;
-  context_t ram_rdata;
-  logic ram_awake;
-  logic wb_pending;
-  chan_t wb_pending_chan;
-  context_t wb_pending_ctx;
-  logic cmd_pending;
-  chan_t cmd_chan;
-  logic init_accept;
-  logic init_refuse;
-  logic init_has_epoch;
-  block_t init_block;
-  context_t init_ctx;
-  logic [NumChannels-1:0] wake_skip;
-  logic prop_cand_any;
-  logic prop_read;
-  chan_t prop_sel_chan;
-  logic prop_req_valid;
-  logic prop_rsp_valid;
-  prop_rsp_t prop_rsp;
-  logic prop_write_wake;
-  logic prop_write_rescale;
-  logic prop_write;
-  logic rescale_take;
-  logic pick_rescaled_late;
-  logic asleep_q;
-  logic                                    prop_done_q;  // Event fields the scheduler does not read, and commit and answer fields only the proof reads
-  logic unused_events;
+  logic                                    ram_read;
+  logic                                    ram_ce;
+  context_t                                ram_rdata;
+  logic                                    ram_awake;
+  logic                                    wb_pending;
+  chan_t                                   wb_pending_chan;
+  context_t                                wb_pending_ctx;
+  logic                                    cmd_pending;
+  chan_t                                   cmd_chan;
+  logic                                    init_accept;
+  logic                                    init_refuse;
+  logic                                    init_has_epoch;
+  block_t                                  init_block;
+  context_t                                init_ctx;
+  logic        [NumChannels-1:0]           wake_skip;
+  logic                                    prop_cand_any;
+  logic                                    prop_read;
+  chan_t                                   prop_sel_chan;
+  logic                                    prop_req_valid;
+  logic                                    prop_rsp_valid;
+  prop_rsp_t                               prop_rsp;
+  logic                                    prop_write_wake;
+  logic                                    prop_write_rescale;
+  logic                                    prop_write;
+  logic                                    rescale_take;
+  logic                                    pick_rescaled_late;
+  logic                                    asleep_q;
+  logic                                    prop_done_q;
+
+  // Event fields the scheduler does not read, and commit and answer fields only the proof reads
+  logic                                    unused_events;
   assign unused_events = ^{wb_i.next_epoch, rec_i.epoch, rec_i.acc, rec_i.cfg, rec_i.cfg_changed,
                            rec_i.latch_marker, ack_i.epoch, commit_wait, prop_rsp.gen,
                            prop_rsp.has_epoch};
@@ -419,6 +421,7 @@ module msl_sched
       .loop_told_o         (loop_told_q),
       .refuse_pulse_o      (refused_o)
   );
+
   // Status
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -432,8 +435,10 @@ module msl_sched
   end
 
   assign stopped_o = stopped_q;
+
   // Sleep, wake and switch status
-  // Prop_done also waits for a channel that is still to go to sleep, such as one started  // while the others are being propagated. Asleep and prop_done leave registered, so the
+  // Prop_done also waits for a channel that is still to go to sleep, such as one started
+  // while the others are being propagated. Asleep and prop_done leave registered, so the
   // sequencer sees them one cycle late. To keep that safe, asleep also looks at the next
   // channel states, no command is taken while asleep_o is high, and prop_done_o stays low
   // while a command is offered or pending, because a start is the only other event that can
@@ -487,11 +492,8 @@ module msl_sched
   // clock stops.
   block_t               block_seen_q;
   block_t               start_seen_q;
-  block_t               wake_seen_q;
   logic                 sleep_level_seen_q;
-  block_t               off_seen_q;
   logic                 go_seen_q;
-  block_t               switch_seen_q;
   logic                 break_seen_q;
   logic                 propagate_seen_q;
   logic                 armed_seen_q;
@@ -516,12 +518,18 @@ module msl_sched
   assign clk_events = cmd_valid_i || stop_valid_i || wb_valid_i || rec_valid_i
       || spacing_refused_i || ack_valid_i || break_i;
 
+  // The blocks of pwr_i and rs_i are not compared. Every channel reads them, so their fanout
+  // leaves no time for a compare in front of the request. They are read only while sleep or go
+  // is high and hold still while it is, and they change only while it is low, so the two levels
+  // stand in for them. The copies in msl_sched_elig can then be stale while the level is low,
+  // which the hold edge there covers.
   assign inputs_moved = (write_block_i != block_seen_q) || (stream_start_block_i != start_seen_q)
       || (stream_break_i != break_seen_q) || (pwr_i.sleep != sleep_level_seen_q)
-      || (pwr_i.off_block != off_seen_q) || (pwr_i.propagate != propagate_seen_q)
-      || (pwr_i.wake_block != wake_seen_q) || (rs_i.go != go_seen_q) || (rs_i.block != switch_seen_q)
+      || (pwr_i.propagate != propagate_seen_q) || (rs_i.go != go_seen_q)
       || (rs_i.armed != armed_seen_q) || (mem_sleep_i != sleep_seen_q)
-      || (awake_i != awake_seen_q);  // Work that the sequencer and rate-switch levels decide is taken from a flop, because the
+      || (awake_i != awake_seen_q);
+
+  // Work that the sequencer and rate-switch levels decide is taken from a flop, because the
   // full compare of those levels against every channel does not fit in front of the request.
   // This is safe one cycle late. A change of those levels raises the request by itself, and
   // a change of channel state keeps it up for LingerCycles, so the flop has caught up before
@@ -532,15 +540,13 @@ module msl_sched
       || parked_work_q || prop_req_valid || prop_rsp_valid || rescale_valid_o
       || (eligible_q != '0) || (overrun_q != '0) || (stopped_q != '0) || refused_o
       || (!mem_sleep_i && !awake_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_seen_q       <= '0;
       start_seen_q       <= '0;
-      wake_seen_q        <= '0;
       sleep_level_seen_q <= 1'b0;
-      off_seen_q         <= '0;
       go_seen_q          <= 1'b0;
-      switch_seen_q      <= '0;
       break_seen_q       <= 1'b0;
       propagate_seen_q   <= 1'b0;
       armed_seen_q       <= 1'b0;
@@ -551,11 +557,8 @@ module msl_sched
     end else begin
       block_seen_q       <= write_block_i;
       start_seen_q       <= stream_start_block_i;
-      wake_seen_q        <= pwr_i.wake_block;
       sleep_level_seen_q <= pwr_i.sleep;
-      off_seen_q         <= pwr_i.off_block;
       go_seen_q          <= rs_i.go;
-      switch_seen_q      <= rs_i.block;
       break_seen_q       <= stream_break_i;
       propagate_seen_q   <= pwr_i.propagate;
       armed_seen_q       <= rs_i.armed;

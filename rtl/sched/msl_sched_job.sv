@@ -291,6 +291,14 @@ module msl_sched_job
   `MSL_ASSERT_HANDSHAKE(JobHandshake, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(JobValidKnown, job_valid_o, clk_i, rst_ni)
   `MSL_ASSERT(SettleBound, settle_q <= SettleW'(SettleCycles), clk_i, rst_ni)
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert (settle_q <= SettleW'(SettleCycles));
+    end
+  end
+`endif
+
   `MSL_ASSERT(SettingsBeforeCommit, settings_rd_q || settings_in_q |-> !can_pick, clk_i, rst_ni)
 
 endmodule

@@ -132,7 +132,9 @@ module msl_sched_store
     end else if (cmd_apply) begin
       cmd_pending_q <= 1'b0;
     end
-  end  // Write-back buffer, drained whenever the pick leaves the RAM port free
+  end
+
+  // Write-back buffer, drained whenever the pick leaves the RAM port free
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_pending_q      <= 1'b0;

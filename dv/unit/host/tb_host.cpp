@@ -96,7 +96,8 @@ struct Access {
 };
 
 class Bench {
- public:  explicit Bench(uint64_t seed) : rng_(seed), sched_rng_(seed ^ 0x5EED) {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed), sched_rng_(seed ^ 0x5EED) {
     dut_ = new Vmsl_host;
     for (uint32_t addr : unit_registers()) unit_regs[addr] = uint32_t(rng_());
   }
@@ -151,7 +152,8 @@ class Bench {
     dut_->s_axil_arvalid_i = 1;
     dut_->eval();
     for (int i = 0; i < 3; i++) tick();
-    check(!dut_->s_axil_awready_o && !dut_->s_axil_arready_o, "no ready in reset");    dut_->rst_ni = 1;
+    check(!dut_->s_axil_awready_o && !dut_->s_axil_arready_o, "no ready in reset");
+    dut_->rst_ni = 1;
     reset_cycle_ = cycle_;
     dut_->eval();
     check(!dut_->s_axil_awready_o && !dut_->s_axil_arready_o && !dut_->s_axil_wready_o,
@@ -231,12 +233,16 @@ class Bench {
     for (int i = 0; i < 200 && !ar_done; i++) {
       ar_done = dut_->s_axil_arready_o;
       cycle();
-    }    dut_->s_axil_arvalid_i = 0;
+    }
+    dut_->s_axil_arvalid_i = 0;
     dut_->s_axil_rready_i = 1;
     Access result{0, -1};
     int latency = 0;
     for (int i = 0; i < 400 && result.resp < 0; i++) {
-      if (dut_->s_axil_rvalid_o) result = Access{dut_->s_axil_rdata_o, dut_->s_axil_rresp_o}, latency = i + 1;
+      if (dut_->s_axil_rvalid_o) {
+        result = Access{dut_->s_axil_rdata_o, dut_->s_axil_rresp_o};
+        latency = i + 1;
+      }
       cycle();
     }
     // Cycles from the address handshake to RVALID, for reads that no unit or lane answers
@@ -257,7 +263,9 @@ class Bench {
                   value);
     }
     check(a.resp == MSL_RESP_OKAY && a.data == value, what);
-  }  // The scheduler's settings read: one cycle to the read, answered after that edge
+  }
+
+  // The scheduler's settings read: one cycle to the read, answered after that edge
   uint64_t settings(int chan) {
     if (sched_read_last_) cycle();
     forced_read_ = chan;
@@ -266,19 +274,23 @@ class Bench {
   }
 
   void cycle() {
-    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;    // Scheduler reads in the background, never two in a row, contend for the window RAM port.
+    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;
+
+    // Scheduler reads in the background, never two in a row, contend for the window RAM port.
     // No channel can be active while the window RAM is cleared after reset, so none come then.
     if (forced_read_ >= 0) {
       dut_->set_rd_valid_i = 1;
       dut_->set_rd_chan_i = forced_read_;
       forced_read_ = -1;
-    } else {      dut_->set_rd_valid_i = sched_reads && !sched_read_last_ && cycle_ > reset_cycle_ + 64 &&
+    } else {
+      dut_->set_rd_valid_i = sched_reads && !sched_read_last_ && cycle_ > reset_cycle_ + 64 &&
                              sched_rng_() % 3 == 0;
       dut_->set_rd_chan_i = sched_rng_() % 64;
     }
     sched_read_last_ = dut_->set_rd_valid_i;
     if (dut_->set_rd_valid_i) sched_read_count++;
-// unit responder
+
+    // unit responder
     dut_->unit_rsp_valid_i = 0;
     if (unit_due_ > 0 && --unit_due_ == 0) {
       dut_->unit_rsp_valid_i = 1u << unit_pending_;
@@ -401,15 +413,20 @@ class Bench {
   int ols = 0;
   uint64_t ol_epoch = 0, ol_carr = 0, ol_code = 0, ol_chan = 0;
 
-  uint64_t cycle_count() { return cycle_; }  uint64_t chan_gated_cycles = 0;  bool sched_reads = true;
+  uint64_t cycle_count() { return cycle_; }
+  uint64_t chan_gated_cycles = 0;
+  bool sched_reads = true;
+  uint64_t sched_read_count = 0;
   std::map<int, int> window_latency;
   std::map<int, int> register_latency;
-uint64_t sched_read_count = 0;
-private:  std::mt19937_64 rng_;
-  std::mt19937_64 sched_rng_;  int forced_read_ = -1;
+
+ private:
+  std::mt19937_64 rng_;
+  std::mt19937_64 sched_rng_;
+  int forced_read_ = -1;
+  bool sched_read_last_ = false;
   uint64_t reset_cycle_ = 0;
-bool sched_read_last_ = false;
-uint64_t cycle_ = 0;
+  uint64_t cycle_ = 0;
   int cm_wait_ = 0;
   int start_wait_ = 0;
   int start_done_delay_ = 0;
@@ -523,7 +540,8 @@ int main(int argc, char** argv) {
   tb.write(MSL_CH_TRACK(17), (3u << MSL_CH_TRACK_SPACING_SHIFT) |
                                  (9u << MSL_CH_TRACK_INT_LEN_SHIFT) |
                                  (2u << MSL_CH_TRACK_PROFILE_SHIFT));
-  {    uint64_t t = tb.settings(17) >> kSetCfgLsb;
+  {
+    uint64_t t = tb.settings(17) >> kSetCfgLsb;
     tb.check(((t >> 7) & 7) == 3 && ((t >> 2) & 31) == 9 && (t & 3) == 2,
              "CH_TRACK fields reach the scheduler's settings read");
   }
@@ -906,7 +924,8 @@ int main(int argc, char** argv) {
     tb.check(tb.gen_of(c) == ((gen + 1) & 3) && tb.handoff_done_cycle > tb.handoff_taken_cycle,
              "done reported after the scheduler took the start");
     handoff_window(h, true);
-    tb.expect_read(MSL_CH_TRACK(c), track, "hand-off keeps CH_TRACK");    uint64_t code = tb.settings(c) & ((1ull << kCodeCfgBits) - 1);
+    tb.expect_read(MSL_CH_TRACK(c), track, "hand-off keeps CH_TRACK");
+    uint64_t code = tb.settings(c) & ((1ull << kCodeCfgBits) - 1);
     tb.check(code == ((uint64_t(h.source) << 24) | (uint64_t(h.slot) << 20) | (h.seed1 << 10) | h.seed2),
              "hand-off code selection reaches the scheduler's settings read");
     tb.check(getf(tb.dut_->open_loop_o, c, 1) == 1, "hand-off keeps open_loop_o");
@@ -1085,7 +1104,8 @@ int main(int argc, char** argv) {
     };
     auto packed = [](uint32_t w) {
       return uint64_t(((w & 7) << 7) | (((w >> 3) & 31) << 2) | ((w >> 8) & 3));
-    };    auto in_force = [&]() { return (tb.settings(c) >> kSetCfgLsb) & ((1u << kTrackBits) - 1); };
+    };
+    auto in_force = [&]() { return (tb.settings(c) >> kSetCfgLsb) & ((1u << kTrackBits) - 1); };
     auto pending = [&]() { return ((tb.settings(c) >> (kSetPendLsb + 26)) & 1) != 0; };
     auto pend_epoch = [&]() { return (tb.settings(c) >> (kSetPendLsb + 10)) & 0xFFFF; };
     auto pend_cfg = [&]() { return (tb.settings(c) >> kSetPendLsb) & ((1u << kTrackBits) - 1); };
@@ -1125,7 +1145,9 @@ int main(int argc, char** argv) {
     tb.cycle();
     tb.cycle();
     tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");
-  }  // Read latency: five cycles, and six for a window read behind a scheduler read
+  }
+
+  // Read latency: five cycles, and six for a window read behind a scheduler read
   for (auto [cycles, count] : tb.register_latency) {
     std::printf("register reads answered after %d cycles: %d\n", cycles, count);
     tb.check(cycles == 5, "register read answered five cycles after its address");
@@ -1137,10 +1159,10 @@ int main(int argc, char** argv) {
   tb.check(tb.window_latency.count(5) && tb.window_latency.count(6), "both window read latencies seen");
 
   // Window accesses must have met scheduler reads of the RAM port throughout
-tb.check(tb.sched_read_count * 5 > tb.cycle_count(), "too few scheduler settings reads");
+  tb.check(tb.sched_read_count * 5 > tb.cycle_count(), "too few scheduler settings reads");
 
   // The channel windows must have run with their clock stopped for a good part of the run
-tb.check(tb.chan_gated_cycles * 10 > tb.cycle_count(), "channel windows gated on too few cycles");
+  tb.check(tb.chan_gated_cycles * 10 > tb.cycle_count(), "channel windows gated on too few cycles");
   std::printf("channel windows gated on %llu of %llu cycles\n", (unsigned long long)tb.chan_gated_cycles,
               (unsigned long long)tb.cycle_count());
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);

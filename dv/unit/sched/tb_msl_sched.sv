@@ -74,7 +74,8 @@ module tb_msl_sched;
   logic                              rs_done;
   logic                              rescale_valid;
   logic                              rescale_ready;
-  rescale_req_t                      rescale;  track_pend_t     [NumChannels-1:0] track_pend;
+  rescale_req_t                      rescale;
+  track_pend_t     [NumChannels-1:0] track_pend;
   logic                              set_rd_valid;
   chan_t                             set_rd_chan;
   chan_settings_t                    set_rd_data;
@@ -131,10 +132,11 @@ module tb_msl_sched;
       .cmd_ready_o           (cmd_ready),
       .cmd_i                 (cmd),
       .stop_valid_i          (stop_valid),
-      .stop_chan_i           (stop_chan),      .set_rd_valid_o        (set_rd_valid),
+      .stop_chan_i           (stop_chan),
+      .set_rd_valid_o        (set_rd_valid),
       .set_rd_chan_o         (set_rd_chan),
       .set_rd_data_i         (set_rd_data),
-.rate_rd_chan_o        (rate_rd_chan),
+      .rate_rd_chan_o        (rate_rd_chan),
       .rate_rd_data_i        (rate_rd_data),
       .job_valid_o           (job_valid),
       .job_ready_i           (job_ready),
@@ -160,7 +162,8 @@ module tb_msl_sched;
       .rs_i                  (rs),
       .rs_done_o             (rs_done),
       .rescale_valid_o       (rescale_valid),
-      .rescale_ready_i       (rescale_ready),      .rescale_o             (rescale)
+      .rescale_ready_i       (rescale_ready),
+      .rescale_o             (rescale)
   );
 
   // Rate table, one version per acknowledgement
