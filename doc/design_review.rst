@@ -175,6 +175,19 @@ Plan review
        At 8 channels only the occupancy properties are proved, and the bound
        (task ``eight_bound``) did not converge, so the case is not covered
        above 4 channels yet
+   * - R20
+     - A lone channel picked twice in a row takes its context forwarded from
+       the block before and loads no settings, so a change of its spacing or
+       integration length never applies.
+     - medium
+     - Settings are read from the window RAM at every pick, forwarded context
+       or not, and a window write is ordered against those reads as given
+       under "Where requests meet" in :doc:`interface`.
+     - ``dv/unit/sched`` (settings of every job), ``dv/unit/host`` (settings
+       read after writes, against scheduler reads in every third cycle).
+       The top-level test ``win_lone`` (one active channel whose spacing and
+       integration length change with and without ``AT_EPOCH``) does not
+       exist yet
 
 Second review
 -------------
