@@ -645,6 +645,7 @@ module msl_top
   msl_pwr u_pwr (
       .clk_i            (core_clk_i),
       .rst_ni           (core_rst_n),
+      .test_mode_i      (test_mode_i),
       .reg_req_valid_i  (unit_req_valid[UnitPower]),
       .reg_req_i        (unit_req),
       .reg_rsp_valid_o  (unit_rsp_valid[UnitPower]),
@@ -664,6 +665,7 @@ module msl_top
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
+      .force_clocks_o   (),
       .mem_sleep_o      (mem_sleep),
       .mem_settled_o    (mem_settled),
       .mem_wake_req_i   (mem_wake_req),

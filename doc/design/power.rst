@@ -4,7 +4,10 @@ Power controller
 ``msl_pwr`` runs the duty cycle of :doc:`../power`. It decides when the front
 end goes off, tells the scheduler when channels must sleep and be propagated,
 drives the sleep inputs of the three memory groups with a settled-awake level
-for each, and holds the power registers and statistics. It is always clocked. The registers themselves are
+for each, and holds the power registers and statistics. Only the four-bit
+prescaler of the core-cycle counter sees every core clock edge. The sequencer,
+the registers and every counter run behind gates of their own, which open in
+the cycles in which they have something to do. The registers themselves are
 listed in :doc:`../interface`.
 
 The unit has three files besides its package ``msl_pwr_pkg``:
@@ -17,10 +20,11 @@ The unit has three files besides its package ``msl_pwr_pkg``:
    * - ``msl_pwr``
      - top, clock enables and the port assertions
    * - ``msl_pwr_seq``
-     - sequencer state, decision pipeline, sleep groups, host wake handshake,
-       ring write hold
+     - sequencer state, decision pipeline, sleep groups, settled-awake counts,
+       host wake handshake, ring write hold, and the sequencer's clock gate
    * - ``msl_pwr_regs``
-     - settings, status reads, the 64-bit counters and the block counts
+     - settings, status reads, the 64-bit counters and the block counts, each
+       with its clock gate
 
 Ports
 -----
@@ -31,6 +35,9 @@ Ports
    * - port
      - dir
      - meaning
+   * - ``test_mode_i``
+     - in
+     - opens every gate for scan
    * - ``reg_req_valid_i``, ``reg_req_i``, ``reg_rsp_valid_o``, ``reg_rsp_o``
      - in/out
      - unit register port (``UnitPower``), answered in the next cycle
@@ -61,6 +68,9 @@ Ports
    * - ``clk_req_i``, ``clk_en_o``
      - in/out
      - per unit, indexed by ``pwr_count_e`` from 1
+   * - ``force_clocks_o``
+     - out
+     - ``PWR_CTRL.FORCE_CLOCKS``, for the host's own gates
    * - ``mem_sleep_o``
      - out
      - ``mem_sleep_t``: ring, tracking and acquisition groups, flops
@@ -243,13 +253,29 @@ The settings are stored in their field widths: ``PWR_ON_BLOCKS`` and
 without an interval leaves them showing the last interval.
 
 Each 64-bit counter is a 32-bit low half, a carry flop and a 32-bit high half.
-The carry is set in the cycle the low half wraps and added to the high half
-in the next, so the true value is ``(high + carry) x 2^32 + low``. A read of a
-low half captures ``high + carry`` into that counter's own capture register,
-which the next read of its high half returns. ``STATS_CLEAR`` zeroes the
-counters, carries, captures and block counts in the cycle of the write. A
-counter counts the cycles in which its ``clk_en_o`` bit is high, counter 0
-every cycle.
+The carry is set on the edge on which the low half wraps and added to the high
+half on the counter's next edge, so the true value is
+``(high + carry) x 2^32 + low``. A read of a low half captures ``high + carry``
+into that counter's own capture register, which the next read of its high
+half returns. ``STATS_CLEAR`` zeroes the counters, carries, captures and block
+counts on the edge of the write.
+
+Counter u (1 to 10) sits behind its own ``msl_clock_gate``, opened by
+``clk_en_o[u]`` or a statistics clear, and adds one on every edge it sees. It
+therefore counts the same edges as the unit it measures, and the enable has no
+path into an adder. The clock request reaches the counter's gate as late as it
+reaches the unit's own gate, so this is no harder to time than the unit. A
+read returns every enabled cycle up to the edge before the read.
+
+Counter 0 must count every cycle. Its low four bits are a prescaler on the
+free-running clock, and its other 60 bits (a 28-bit part, the carry and the
+high half) run on a gate that opens in the cycle in which the prescaler is all
+ones, so the prescaler wraps and the upper part steps on the same edge. The
+four prescaler flops are the only flops of ``msl_pwr`` on the free-running
+clock, and the upper part sees one edge in 16.
+
+The block counts run on a gate that opens when ``write_block_i`` differs from
+the copy taken at the last block edge, so they move only at a block tick.
 
 A block start is a cycle in which ``write_block_i`` differs from its value in
 the cycle before. It counts as an on block when ``fe_enable_o`` is high in that
@@ -260,9 +286,22 @@ counts as an on block and block Bon as an off block, which gives exactly
 ``clk_en_o`` is ``clk_req_i | FORCE_CLOCKS``, and all ones while ``rst_ni`` is
 low so that every gated unit sees its reset at a clock edge.
 
-The counters add the enables of the previous cycle, because a clock request can
-reach ``msl_pwr`` late in the cycle from a unit's own compare logic, so every
-counter runs one cycle behind. Counters 0 to 6 sit at offsets 0x20 to 0x57 and counters 7 and up at 0x60
+The register block's gate opens for a request and for the edge after it,
+which ends the response. The sequencer's gate opens in every cycle in which
+one of its flops would take a new value. The terms are the ``DUTY_ENABLE`` set,
+the writer reaching the candidate in ON, a decision in the pipeline, the
+delayed load of the ring-hold end, SLEEP with ``sched_asleep_i`` and
+``units_idle_i``, OFF with the writer at Bon or the wake count running, WAKE
+with ``sched_prop_done_i``, a host wake request, a pending ``wake_irq_o``, a
+move of the acquisition idle count, a change of any sleep bit or of
+``fe_enable_o``, a settle or settled-awake count still running, and the ring
+hold ending. In a long ON or OFF the gate stays shut between the block ticks
+that matter to it. The assertion ``SeqQuietWhenGated`` checks on the
+free-running clock that no next-state value differs from its flop while the
+gate is shut. The sequencer counts settled-awake cycles behind this gate as
+well, since a running count is itself one of the terms.
+
+Counters 0 to 6 sit at offsets 0x20 to 0x57 and counters 7 and up at 0x60
 onward, so that ``PWR_ON_COUNT`` and ``PWR_OFF_COUNT`` keep their addresses. For
 example the scheduler's counter (7) is read at 0x0560 and 0x0564.
 
@@ -275,8 +314,9 @@ before the groups have been awake for ``MemWakeCycles`` cycles, that
 low on entry to SLEEP, that
 every state change is one of the four legal ones, and that ``sched_o`` and
 ``wake_irq_o`` agree with the state. ``msl_pwr_regs`` checks one response per
-request and ``msl_pwr_seq`` the internal invariants of the pipeline and the
-groups.
+request and that every request, enable and block change finds its gate open,
+and ``msl_pwr_seq`` the internal invariants of the pipeline and the groups
+and that its shut gate loses no update.
 
 Unit test
 ---------
@@ -300,7 +340,8 @@ cycles of the decision latency, and ``PWR_STATUS``, ``PWR_OFF_BLOCK`` and
 bit and ``wake_irq_o`` each have their own window, because they mix delayed
 and undelayed inputs. A block that starts while the reference enable is not
 the same over that window may count as on or off. Every other register read,
-the counters and the clock enables must match exactly. ``mem_awake_o`` is checked
+the counters and the clock enables must match exactly, with each counter
+counting the enabled cycles up to the edge before its read. ``mem_awake_o`` is checked
 against the sleep bits seen at the ports. The counter carry is reached by
 forcing a low half close to its wrap and then reading the pair. A run fails
 unless it saw cut and uncut intervals, decisions without an interval, a

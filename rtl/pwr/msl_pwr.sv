@@ -3,7 +3,8 @@
 // The sequencer switches the front end off between on intervals and puts the ring and tracking
 // memories to sleep while it is off, and the register block holds the settings and the
 // statistics. Clock enables leave here as each unit's request, opened by FORCE_CLOCKS and
-// during the core reset.
+// during the core reset. The sequencer, the registers and every counter run on gated clocks of
+// their own, and only the core-cycle prescaler sees every edge.
 `include "msl_assert.svh"
 
 module msl_pwr
@@ -12,6 +13,7 @@ module msl_pwr
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             test_mode_i,
     // Unit register port
     input  logic                             reg_req_valid_i,
     input  unit_reg_req_t                    reg_req_i,
@@ -36,6 +38,7 @@ module msl_pwr
     // Clock enables
     input  logic          [NumPwrCounts-1:1] clk_req_i,
     output logic          [NumPwrCounts-1:1] clk_en_o,
+    output logic                             force_clocks_o,
     // Memories and host wake
     output mem_sleep_t                       mem_sleep_o,
     output mem_awake_t                       mem_settled_o,
@@ -56,6 +59,7 @@ module msl_pwr
   msl_pwr_regs u_regs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .test_mode_i  (test_mode_i),
       .req_valid_i  (reg_req_valid_i),
       .req_i        (reg_req_i),
       .rsp_valid_o  (reg_rsp_valid_o),
@@ -73,6 +77,7 @@ module msl_pwr
   msl_pwr_seq u_seq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .cfg_i            (cfg),
       .duty_set_i       (duty_set),
       .write_block_i    (write_block_i),
@@ -93,6 +98,7 @@ module msl_pwr
       .fe_enable_o      (fe_enable_o),
       .sched_o          (sched_o),
       .mem_sleep_o      (mem_sleep_o),
+      .mem_settled_o    (mem_settled_o),
       .mem_awake_o      (mem_awake_o),
       .ring_write_hold_o(ring_write_hold_o),
       .wake_irq_o       (wake_irq_o),
@@ -101,49 +107,15 @@ module msl_pwr
 
   // Clock enables stay open in reset so that every unit's checkers see the reset at an edge.
   assign clk_en_o = clk_req_i | {(NumPwrCounts - 1) {cfg.force_clocks || !rst_ni}};
-
-  // Settled-awake levels
-  // One count per group of the cycles since its sleep fell, saturating past the wake time. Units
-  // that access a group's memories wait for its level, and the RAM wrappers check the same rule
-  // with their own counters.
-  localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
-
-  logic [AwakeW-1:0] track_awake_q;
-  logic [AwakeW-1:0] acq_awake_q;
-  logic [AwakeW-1:0] ring_awake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_awake_q <= AwakeW'(MemWakeCycles + 1);
-      acq_awake_q   <= AwakeW'(MemWakeCycles + 1);
-      ring_awake_q  <= AwakeW'(MemWakeCycles + 1);
-    end else begin
-      track_awake_q <= mem_sleep_o.track ? '0 :
-          track_awake_q + AwakeW'(track_awake_q <= AwakeW'(MemWakeCycles));
-      acq_awake_q <= mem_sleep_o.acq ? '0 :
-          acq_awake_q + AwakeW'(acq_awake_q <= AwakeW'(MemWakeCycles));
-      ring_awake_q <= mem_sleep_o.ring ? '0 :
-          ring_awake_q + AwakeW'(ring_awake_q <= AwakeW'(MemWakeCycles));
-    end
-  end
-
-  assign mem_settled_o.ring  = !mem_sleep_o.ring && (ring_awake_q >= AwakeW'(MemWakeCycles));
-  assign mem_settled_o.track = !mem_sleep_o.track && (track_awake_q >= AwakeW'(MemWakeCycles));
-  assign mem_settled_o.acq   = !mem_sleep_o.acq && (acq_awake_q >= AwakeW'(MemWakeCycles));
+  assign force_clocks_o = cfg.force_clocks;
 
 `ifndef SYNTHESIS
   // No wake grant, and no propagation, before MemWakeCycles have passed
-  `MSL_ASSERT(HostWakeAfterTrackSettles,
-              mem_awake_o |-> !mem_sleep_o.track && track_awake_q >= AwakeW'(MemWakeCycles), clk_i,
-              rst_ni)
-  `MSL_ASSERT(
-      HostWakeAfterAcqSettles,
-      mem_awake_o && (state != PwrOn) |-> !mem_sleep_o.acq && acq_awake_q >= AwakeW'(MemWakeCycles),
-      clk_i, rst_ni)
-  `MSL_ASSERT(
-      PropagateAfterMemoriesSettle,
-      sched_o.propagate |-> track_awake_q >= AwakeW'(MemWakeCycles) && ring_awake_q >= AwakeW'(MemWakeCycles),
-      clk_i, rst_ni)
+  `MSL_ASSERT(HostWakeAfterTrackSettles, mem_awake_o |-> mem_settled_o.track, clk_i, rst_ni)
+  `MSL_ASSERT(HostWakeAfterAcqSettles, mem_awake_o && (state != PwrOn) |-> mem_settled_o.acq,
+              clk_i, rst_ni)
+  `MSL_ASSERT(PropagateAfterMemoriesSettle,
+              sched_o.propagate |-> mem_settled_o.track && mem_settled_o.ring, clk_i, rst_ni)
 
   // The front end is held off only in SLEEP and OFF
   `MSL_ASSERT(FrontEndOffOnlyAsleep, !fe_enable_o && $past(fe_enable_cfg_i) && $past(rst_ni)

@@ -1,8 +1,9 @@
 // Power registers and statistics behind the unit register port
 //
-// Settings and status answer in the cycle after the request. The 64-bit counters keep a low
-// half and a registered carry into the high half, so that no stage needs more than a 32-bit
-// add. A read of a low half captures the high half with the pending carry added.
+// Settings and status answer in the cycle after the request, on a clock that the request opens.
+// Each enable counter runs on its own gate, opened by the enable it counts, so it adds one per
+// edge. The core-cycle counter is a short free-running prescaler whose carry opens the gate of
+// its upper part, and the block counts tick only when the writer's block changes.
 `include "msl_assert.svh"
 
 module msl_pwr_regs
@@ -11,6 +12,7 @@ module msl_pwr_regs
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             test_mode_i,
     input  logic                             req_valid_i,
     input  unit_reg_req_t                    req_i,
     output logic                             rsp_valid_o,
@@ -26,6 +28,8 @@ module msl_pwr_regs
 );
 
   localparam int unsigned HalfW = 32;
+  localparam int unsigned PrescaleW = 4;
+  localparam int unsigned UpperW = HalfW - PrescaleW;
 
   logic [7:0] offset;
   logic       write;
@@ -40,10 +44,23 @@ module msl_pwr_regs
   assign stats_clear = write_ctrl && req_i.wdata[CtrlStatsClear];
   assign duty_set_o  = write_ctrl && req_i.wdata[CtrlDutyEnable] && !cfg_o.duty_enable;
 
-  // Settings
+  // Register clock
+  // Open for the request and for the edge that ends the response
   pwr_cfg_t cfg_q;
+  logic     reg_en;
+  logic     reg_clk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign reg_en = req_valid_i || rsp_valid_o || cfg_q.force_clocks || !rst_ni;
+
+  msl_clock_gate u_reg_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (reg_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (reg_clk)
+  );
+
+  // Settings
+  always_ff @(posedge reg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q.duty_enable  <= 1'b0;
       cfg_q.force_clocks <= 1'b0;
@@ -68,61 +85,143 @@ module msl_pwr_regs
 
   assign cfg_o = cfg_q;
 
-  // Cycle counters, counter 0 counts every core cycle
-  logic [NumPwrCounts-1:0]            count_en_q;
-  logic [NumPwrCounts-1:0][HalfW-1:0] count_lo_q;
-  logic [NumPwrCounts-1:0][HalfW-1:0] count_hi_q;
-  logic [NumPwrCounts-1:0]            count_carry_q;
-  logic [NumPwrCounts-1:0][HalfW-1:0] count_hi_seen_q;
+  // Enable counters
+  // Counter u ticks on a gate that its enable opens, and a statistics clear opens every gate
+  // once to zero them.
+  logic [NumPwrCounts-1:0][HalfW-1:0] count_lo;
+  logic [NumPwrCounts-1:0][HalfW-1:0] count_hi;
+  logic [NumPwrCounts-1:0]            count_carry;
+  logic [NumPwrCounts-1:1][HalfW-1:0] count_lo_q;
+  logic [NumPwrCounts-1:1][HalfW-1:0] count_hi_q;
+  logic [NumPwrCounts-1:1]            count_carry_q;
+  logic [NumPwrCounts-1:1]            count_en;
+  logic [NumPwrCounts-1:1]            count_clk;
   logic [NumPwrCounts-1:0]            read_lo;
   logic [NumPwrCounts-1:0]            read_hi;
 
-  // The enables are registered first, because a clock request can arrive late in the cycle
-  // from a unit's own compare logic. Every counter runs one cycle behind its enable.
+  for (genvar u = 0; u < NumPwrCounts; u++) begin : gen_decode
+    assign read_lo[u] = offset == count_offset(u);
+    assign read_hi[u] = offset == (count_offset(u) + 8'd4);
+  end
+
+  for (genvar u = 1; u < NumPwrCounts; u++) begin : gen_count
+    assign count_en[u] = clk_en_i[u] || stats_clear || !rst_ni;
+
+    msl_clock_gate u_count_clock_gate (
+        .clk_i      (clk_i),
+        .en_i       (count_en[u]),
+        .test_mode_i(test_mode_i),
+        .clk_o      (count_clk[u])
+    );
+
+    always_ff @(posedge count_clk[u] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_lo_q[u]    <= '0;
+        count_hi_q[u]    <= '0;
+        count_carry_q[u] <= 1'b0;
+      end else if (stats_clear) begin
+        count_lo_q[u]    <= '0;
+        count_hi_q[u]    <= '0;
+        count_carry_q[u] <= 1'b0;
+      end else begin
+        count_lo_q[u]    <= count_lo_q[u] + 1'b1;
+        count_carry_q[u] <= count_lo_q[u] == '1;
+        count_hi_q[u]    <= count_hi_q[u] + HalfW'(count_carry_q[u]);
+      end
+    end
+
+    assign count_lo[u]    = count_lo_q[u];
+    assign count_hi[u]    = count_hi_q[u];
+    assign count_carry[u] = count_carry_q[u];
+  end
+
+  // Core cycles
+  // Only the prescaler sees every edge. Its carry opens the upper part in the cycle it wraps, so
+  // both change on the same edge and the count reads as one binary number.
+  logic [PrescaleW-1:0] cycle_prescale_q;
+  logic [   UpperW-1:0] cycle_upper_q;
+  logic [    HalfW-1:0] cycle_hi_q;
+  logic                 cycle_carry_q;
+  logic                 cycle_en;
+  logic                 cycle_clk;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_en_q <= '0;
+      cycle_prescale_q <= '0;
+    end else if (stats_clear) begin
+      cycle_prescale_q <= '0;
     end else begin
-      count_en_q <= {clk_en_i, 1'b1};
+      cycle_prescale_q <= cycle_prescale_q + 1'b1;
     end
   end
 
-  for (genvar u = 0; u < NumPwrCounts; u++) begin : gen_count
-    assign read_lo[u] = offset == count_offset(u);
-    assign read_hi[u] = offset == (count_offset(u) + 8'd4);
+  assign cycle_en = (cycle_prescale_q == '1) || stats_clear || !rst_ni;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_lo_q[u]      <= '0;
-        count_hi_q[u]      <= '0;
-        count_carry_q[u]   <= 1'b0;
-        count_hi_seen_q[u] <= '0;
-      end else if (stats_clear) begin
-        count_lo_q[u]      <= '0;
-        count_hi_q[u]      <= '0;
-        count_carry_q[u]   <= 1'b0;
-        count_hi_seen_q[u] <= '0;
-      end else begin
-        count_lo_q[u]    <= count_lo_q[u] + HalfW'(count_en_q[u]);
-        count_carry_q[u] <= count_en_q[u] && (count_lo_q[u] == '1);
-        count_hi_q[u]    <= count_hi_q[u] + HalfW'(count_carry_q[u]);
+  msl_clock_gate u_cycle_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (cycle_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (cycle_clk)
+  );
+
+  always_ff @(posedge cycle_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_upper_q <= '0;
+      cycle_hi_q    <= '0;
+      cycle_carry_q <= 1'b0;
+    end else if (stats_clear) begin
+      cycle_upper_q <= '0;
+      cycle_hi_q    <= '0;
+      cycle_carry_q <= 1'b0;
+    end else begin
+      cycle_upper_q <= cycle_upper_q + 1'b1;
+      cycle_carry_q <= cycle_upper_q == '1;
+      cycle_hi_q    <= cycle_hi_q + HalfW'(cycle_carry_q);
+    end
+  end
+
+  assign count_lo[0]    = {cycle_upper_q, cycle_prescale_q};
+  assign count_hi[0]    = cycle_hi_q;
+  assign count_carry[0] = cycle_carry_q;
+
+  // High halves captured by low reads
+  logic [NumPwrCounts-1:0][HalfW-1:0] count_hi_seen_q;
+
+  always_ff @(posedge reg_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_hi_seen_q <= '0;
+    end else if (stats_clear) begin
+      count_hi_seen_q <= '0;
+    end else begin
+      for (int u = 0; u < NumPwrCounts; u++) begin
         if (read && read_lo[u]) begin
-          count_hi_seen_q[u] <= count_hi_q[u] + HalfW'(count_carry_q[u]);
+          count_hi_seen_q[u] <= count_hi[u] + HalfW'(count_carry[u]);
         end
       end
     end
   end
 
   // Blocks started with the front end on and off
+  // The gate opens at a block tick, so the block counts move only then
   block_t             block_last_q;
   logic               block_seen_q;
   logic               block_start;
+  logic               block_en;
+  logic               block_clk;
   logic   [HalfW-1:0] on_count_q;
   logic   [HalfW-1:0] off_count_q;
 
   assign block_start = block_seen_q && (write_block_i != block_last_q);
+  assign block_en = block_start || !block_seen_q || stats_clear || !rst_ni;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  msl_clock_gate u_block_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (block_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (block_clk)
+  );
+
+  always_ff @(posedge block_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       block_last_q <= '0;
       block_seen_q <= 1'b0;
@@ -183,7 +282,7 @@ module msl_pwr_regs
         known = 1'b0;
         for (int u = 0; u < NumPwrCounts; u++) begin
           if (read_lo[u]) begin
-            rdata = count_lo_q[u];
+            rdata = count_lo[u];
             known = 1'b1;
           end
           if (read_hi[u]) begin
@@ -199,7 +298,7 @@ module msl_pwr_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge reg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_o <= 1'b0;
       rsp_o       <= '0;
@@ -218,5 +317,10 @@ module msl_pwr_regs
 
   `MSL_ASSERT(InUnitRange, req_valid_i |-> reg_unit_of(req_i.addr) == UnitPower, clk_i, rst_ni)
   `MSL_ASSERT(OneResponsePerRequest, rsp_valid_o == $past(req_valid_i), clk_i, rst_ni)
+
+  // A request and the response edge after it always find the register clock open
+  `MSL_ASSERT(RegGateOpen, (req_valid_i || rsp_valid_o) |-> reg_en, clk_i, rst_ni)
+  `MSL_ASSERT(CountGateOpen, clk_en_i == (clk_en_i & count_en), clk_i, rst_ni)
+  `MSL_ASSERT(BlockGateOpen, (write_block_i != block_last_q) |-> block_en, clk_i, rst_ni)
 
 endmodule

@@ -4,7 +4,8 @@
 // or take the latch samples and settings of that cycle into a three-stage pipeline that decides
 // the next off interval. SLEEP waits until the scheduler has put every channel to sleep, OFF
 // keeps the ring and tracking memories asleep until the writer reaches the on block, and WAKE
-// waits for the scheduler to propagate the sleeping channels.
+// waits for the scheduler to propagate the sleeping channels. The sequencer runs on its own
+// gate, which opens only in the cycles in which one of its flops would change.
 `include "msl_assert.svh"
 
 module msl_pwr_seq
@@ -13,6 +14,7 @@ module msl_pwr_seq
 (
     input  logic          clk_i,
     input  logic          rst_ni,
+    input  logic          test_mode_i,
     input  pwr_cfg_t      cfg_i,
     input  logic          duty_set_i,
     input  block_t        write_block_i,
@@ -33,6 +35,7 @@ module msl_pwr_seq
     output logic          fe_enable_o,
     output pwr_sched_t    sched_o,
     output mem_sleep_t    mem_sleep_o,
+    output mem_awake_t    mem_settled_o,
     output logic          mem_awake_o,
     output logic          ring_write_hold_o,
     output logic          wake_irq_o,
@@ -46,6 +49,7 @@ module msl_pwr_seq
   localparam int unsigned SpanW = OffBlocksW + 1;
   localparam int unsigned SettleW = $clog2(MemWakeCycles + 1);
   localparam int unsigned IdleW = $clog2(AcqIdleCycles);
+  localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [RelW-1:0] rel_t;
@@ -55,6 +59,8 @@ module msl_pwr_seq
     lead = writer - target;
     return !lead[BlockW-1];
   endfunction
+
+  logic seq_clk;
 
   // Candidate reached
   pwr_state_e       state_q;
@@ -84,7 +90,7 @@ module msl_pwr_seq
   logic   [     GuardW-1:0] s1_guard_q;
   logic                     s1_meas_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge seq_clk) begin
     if (capture) begin
       s1_off_block_q   <= candidate_q;
       s1_sample_lead_q <= latch_sample_i[LatchBlockLsb+:BlockW] - candidate_q;
@@ -118,7 +124,7 @@ module msl_pwr_seq
   assign after_offset  = diff_t'($signed({s1_after_lead_q, s1_after_low_q}));
   assign guard         = diff_t'(s1_guard_q);
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge seq_clk) begin
     if (stage_valid_q[0]) begin
       s2_off_block_q    <= s1_off_block_q;
       s2_sample_plus_q  <= sample_offset + guard;
@@ -158,7 +164,7 @@ module msl_pwr_seq
   assign cut_off     = cut_wake - rel_t'(s2_wake_q);
   assign retry       = block_t'(latch_plus >>> BlockShift) + 1'b1;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge seq_clk) begin
     if (stage_valid_q[1]) begin
       s3_off_block_q <= s2_off_block_q;
       s3_in_window_q <= in_window;
@@ -188,6 +194,7 @@ module msl_pwr_seq
   block_t                   wake_block_q;
   block_t                   on_block_q;
   block_t                   hold_end_q;
+  logic                     hold_load_q;
   logic                     set_seen_q;
   logic                     waking_q;
   logic                     waking_d;
@@ -250,7 +257,7 @@ module msl_pwr_seq
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= PwrOn;
       candidate_q   <= '0;
@@ -262,13 +269,17 @@ module msl_pwr_seq
       wake_block_q  <= '0;
       on_block_q    <= '0;
       hold_end_q    <= '0;
+      hold_load_q   <= 1'b0;
     end else begin
       state_q       <= state_d;
       candidate_q   <= candidate_d;
       stage_valid_q <= {stage_valid_q[1:0], capture};
       waking_q      <= waking_d;
       wake_count_q  <= wake_count_d;
-      hold_end_q    <= on_block_q + 1'b1;
+      hold_load_q   <= outcome_take;
+      if (hold_load_q) begin
+        hold_end_q <= on_block_q + 1'b1;
+      end
       if (capture) begin
         set_seen_q <= 1'b0;
       end else if (duty_set_i) begin
@@ -299,7 +310,7 @@ module msl_pwr_seq
   assign wake_pending = (capture && mem_wake_req_i) ||
       ((stage_valid_q[0] || stage_valid_q[1]) && (wake_seen_q || mem_wake_req_i));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_seen_q <= 1'b0;
     end else if (capture) begin
@@ -315,7 +326,7 @@ module msl_pwr_seq
 
   assign acq_idle = !acq_busy_i && !acq_access_i && (acq_idle_q == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       acq_idle_q <= IdleW'(AcqIdleCycles - 1);
     end else if (acq_busy_i || acq_access_i) begin
@@ -335,7 +346,7 @@ module msl_pwr_seq
   assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
   assign sleep_d.acq   = acq_idle && !host_woken_d && (sleep_q.acq || !wake_pending);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sleep_q        <= '0;
       host_woken_q   <= 1'b0;
@@ -372,7 +383,7 @@ module msl_pwr_seq
   // Compared against the live writer block so that the first word of Bon + 1 is written.
   assign hold_over = reaches(write_block_i, hold_end_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else if ((state_q == PwrSleep) && (state_d == PwrOff)) begin
@@ -385,13 +396,17 @@ module msl_pwr_seq
   assign ring_write_hold_o = hold_q && !hold_over;
 
   // Registered outputs
+  logic fe_enable_d;
   logic fe_enable_q;
   logic sleep_sched_q;
   logic propagate_q;
   logic wake_irq_q;
   logic on_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign fe_enable_d = fe_enable_cfg_i && ((state_d == PwrOn) || (state_d == PwrWake)
+      || (((state_q == PwrSleep) || (state_q == PwrOff)) && on_reached));
+
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_enable_q   <= 1'b0;
       sleep_sched_q <= 1'b0;
@@ -399,8 +414,7 @@ module msl_pwr_seq
       wake_irq_q    <= 1'b0;
       on_q          <= 1'b1;
     end else begin
-      fe_enable_q   <= fe_enable_cfg_i && ((state_d == PwrOn) || (state_d == PwrWake)
-          || (((state_q == PwrSleep) || (state_q == PwrOff)) && on_reached));
+      fe_enable_q   <= fe_enable_d;
       sleep_sched_q <= state_d != PwrOn;
       propagate_q <= state_d == PwrWake;
       wake_irq_q <= (state_q == PwrWake) && (state_d == PwrOn);
@@ -422,11 +436,69 @@ module msl_pwr_seq
   assign wake_irq_o = wake_irq_q;
   assign on_o = on_q;
 
+  // Settled-awake levels
+  // One count per group of the cycles since its sleep fell, saturating past the wake time. Units
+  // that access a group's memories wait for its level, and the RAM wrappers check the same rule
+  // with their own counters.
+  logic [AwakeW-1:0] track_awake_q;
+  logic [AwakeW-1:0] acq_awake_q;
+  logic [AwakeW-1:0] ring_awake_q;
+
+  always_ff @(posedge seq_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_awake_q <= AwakeW'(MemWakeCycles + 1);
+      acq_awake_q   <= AwakeW'(MemWakeCycles + 1);
+      ring_awake_q  <= AwakeW'(MemWakeCycles + 1);
+    end else begin
+      track_awake_q <= sleep_q.track ? '0 :
+          track_awake_q + AwakeW'(track_awake_q <= AwakeW'(MemWakeCycles));
+      acq_awake_q <= sleep_q.acq ? '0 :
+          acq_awake_q + AwakeW'(acq_awake_q <= AwakeW'(MemWakeCycles));
+      ring_awake_q <= sleep_q.ring ? '0 :
+          ring_awake_q + AwakeW'(ring_awake_q <= AwakeW'(MemWakeCycles));
+    end
+  end
+
+  assign mem_settled_o.ring  = !sleep_q.ring && (ring_awake_q >= AwakeW'(MemWakeCycles));
+  assign mem_settled_o.track = !sleep_q.track && (track_awake_q >= AwakeW'(MemWakeCycles));
+  assign mem_settled_o.acq   = !sleep_q.acq && (acq_awake_q >= AwakeW'(MemWakeCycles));
+
+  // Sequencer clock
+  // Every term below is a cycle in which some flop of the sequencer takes a new value. Waiting
+  // states watch only the input that ends them, so an idle ON or a long OFF keeps the gate shut
+  // between block ticks that matter.
+  logic acq_idle_moves;
+  logic awake_moves;
+  logic seq_req;
+  logic seq_en;
+
+  assign acq_idle_moves = (acq_busy_i || acq_access_i) ? (acq_idle_q != IdleW'(AcqIdleCycles - 1)) :
+      (acq_idle_q != '0);
+  assign awake_moves = (sleep_q.track ? (track_awake_q != '0) :
+      (track_awake_q <= AwakeW'(MemWakeCycles))) || (sleep_q.acq ? (acq_awake_q != '0) :
+      (acq_awake_q <= AwakeW'(MemWakeCycles))) || (sleep_q.ring ? (ring_awake_q != '0) :
+      (ring_awake_q <= AwakeW'(MemWakeCycles)));
+
+  assign seq_req = duty_set_i || decide || deciding || hold_load_q || mem_wake_req_i ||
+      wake_irq_q || acq_idle_moves || awake_moves || (sleep_d != sleep_q) ||
+      (fe_enable_d != fe_enable_q) || (track_settle_q != '0) || (acq_settle_q != '0) ||
+      (hold_q && hold_over) ||
+      ((state_q == PwrSleep) && sched_asleep_i && units_idle_i) ||
+      ((state_q == PwrOff) && (waking_q || on_reached)) ||
+      ((state_q == PwrWake) && sched_prop_done_i);
+  assign seq_en = seq_req || cfg_i.force_clocks || !rst_ni;
+
+  msl_clock_gate u_seq_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (seq_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (seq_clk)
+  );
+
   // Latch bits above the 32-bit block number are not compared
   logic unused_inputs;
 
   assign unused_inputs = ^{
-      cfg_i.force_clocks,
       latch_sample_i[SampleIndexW-1:LatchBlockLsb+BlockW],
       latch_after_i[SampleIndexW-1:LatchBlockLsb+BlockW]
   };
@@ -437,6 +509,11 @@ module msl_pwr_seq
   `MSL_ASSERT(TrackSleepWithRing, sleep_q.track |-> sleep_q.ring, clk_i, rst_ni)
   `MSL_ASSERT(WakeAfterRingAwake, state_q == PwrWake |-> !sleep_q.ring && !sleep_q.track, clk_i,
               rst_ni)
+  // A shut gate loses no update
+  `MSL_ASSERT(
+      SeqQuietWhenGated,
+      !seq_en |-> state_d == state_q && candidate_d == candidate_q && !capture && !outcome_take && waking_d == waking_q && wake_count_d == wake_count_q && host_woken_d == host_woken_q && sleep_d == sleep_q && fe_enable_d == fe_enable_q && !duty_set_i && !(deciding && mem_wake_req_i),
+      clk_i, rst_ni)
   `MSL_ASSERT(OnOnlyInOn, on_q |-> state_q == PwrOn && !deciding, clk_i, rst_ni)
 
 endmodule

@@ -10,7 +10,7 @@ cd "$root"
 
 obj="$build/obj"
 verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-  -j 2 -Irtl/include -f rtl/pwr.f lint/verilator.vlt dv/unit/pwr/tb_msl_pwr.sv \
+  -j 2 -Irtl/include rtl/common/msl_clock_gate.sv -f rtl/pwr.f lint/verilator.vlt dv/unit/pwr/tb_msl_pwr.sv \
   dv/unit/pwr/tb_rng.cpp --top-module tb_msl_pwr --Mdir "$obj" -o tb >"$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
   echo "0 passed, 1 failed"

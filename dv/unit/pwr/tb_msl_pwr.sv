@@ -50,6 +50,7 @@ module tb_msl_pwr;
   msl_pwr u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .test_mode_i      (1'b0),
       .reg_req_valid_i  (req_valid),
       .reg_req_i        (req),
       .reg_rsp_valid_o  (rsp_valid),
@@ -69,6 +70,7 @@ module tb_msl_pwr;
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
+      .force_clocks_o   (),
       .mem_sleep_o      (mem_sleep),
       .mem_settled_o    (mem_settled),
       .mem_wake_req_i   (mem_wake_req),
@@ -425,15 +427,15 @@ module tb_msl_pwr;
     r_wake  = wake_new;
     r_guard = guard_new;
 
-    // Statistics, one cycle behind the enables
+    // Statistics, one count per edge of an enabled cycle
     for (int u = 0; u < NumPwrCounts; u++) begin
+      r_count_en[u] = (u == 0) || clk_req[u] || force_now;
       if (stats_clear) begin
         r_count[u]   = 0;
         r_hi_seen[u] = 0;
       end else begin
         r_count[u] += longint'(r_count_en[u]);
       end
-      r_count_en[u] = (u == 0) || clk_req[u] || force_now;
     end
     // A block that starts while the enable is still moving through the decision latency may
     // count either way
@@ -896,7 +898,10 @@ module tb_msl_pwr;
     presetting = 1'b1;
     @(negedge clk);
     case (u)
-      0:       force u_dut.u_regs.count_lo_q[0] = value;
+      0: begin
+        force u_dut.u_regs.cycle_upper_q = value[31:4];
+        force u_dut.u_regs.cycle_prescale_q = value[3:0];
+      end
       1:       force u_dut.u_regs.count_lo_q[1] = value;
       2:       force u_dut.u_regs.count_lo_q[2] = value;
       3:       force u_dut.u_regs.count_lo_q[3] = value;
@@ -912,7 +917,10 @@ module tb_msl_pwr;
     preset_value = value;
     @(negedge clk);
     case (u)
-      0:       release u_dut.u_regs.count_lo_q[0];
+      0: begin
+        release u_dut.u_regs.cycle_upper_q;
+        release u_dut.u_regs.cycle_prescale_q;
+      end
       1:       release u_dut.u_regs.count_lo_q[1];
       2:       release u_dut.u_regs.count_lo_q[2];
       3:       release u_dut.u_regs.count_lo_q[3];
