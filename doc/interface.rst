@@ -272,6 +272,13 @@ one to clear) and WO (reads return 0).
 Registers that read a 64-bit quantity hold it in two words; reading the low
 word captures the high word, which the next read of the high word returns.
 
+The register port and the register blocks behind it are clock-gated. Each gate
+opens in the cycle in which ``AWVALID``, ``WVALID``, ``ARVALID`` or the unit
+request arrives, so gating adds no cycle to any access, and every read and
+write is answered as many cycles after its valid as with the clocks forced
+open (``PWR_CTRL.FORCE_CLOCKS``). ``AWREADY``, ``WREADY`` and ``ARREADY`` are
+low in every cycle in which the port's gate is shut.
+
 Unit register ranges
 ~~~~~~~~~~~~~~~~~~~~
 

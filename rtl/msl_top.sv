@@ -78,6 +78,7 @@ module msl_top
   // Power control
   logic                   [NumPwrCounts-1:1]                                  clk_req;
   logic                   [NumPwrCounts-1:1]                                  clk_en;
+  logic                                                                       force_clocks;
   mem_sleep_t                                                                 mem_sleep;
   mem_awake_t                                                                 mem_settled;
   logic                                                                       mem_wake_req;
@@ -665,7 +666,7 @@ module msl_top
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
-      .force_clocks_o   (),
+      .force_clocks_o   (force_clocks),
       .mem_sleep_o      (mem_sleep),
       .mem_settled_o    (mem_settled),
       .mem_wake_req_i   (mem_wake_req),
@@ -758,6 +759,7 @@ module msl_top
       .clk_i                (core_clk_i),
       .rst_ni               (core_rst_n),
       .test_mode_i          (test_mode_i),
+      .force_clocks_i       (force_clocks),
       .chan_clk_req_o       (clk_req[PwrHostChan]),
       .chan_clk_en_i        (clk_en[PwrHostChan]),
       .s_axil_awaddr_i      (s_axil_awaddr_i),

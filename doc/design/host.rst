@@ -15,6 +15,19 @@ read wait together the port alternates between them, and the first such
 contest after reset goes to the write. The readies come from flops, so no
 handshake can happen in reset or in the first cycle after it.
 
+The request sequencer, the decode flops and the two read stages of the channel
+windows run on the front's own gate (``u_front_clock_gate``). It opens in the
+cycle in which ``AWVALID``, ``WVALID``, ``ARVALID`` or an acquisition hand-off
+arrives, stays open while the sequencer is out of idle, which lasts until the
+response has been taken, and opens for the one edge that ends each strobe the
+front drives (stop, open-loop update, unit request, hand-off done). Each
+ready (``AWREADY``, ``WREADY``, ``ARREADY``, the hand-off ready) is its flop
+ANDed with the gate's enable. The readies are only ever set while the gate is
+open anyway, but the AND makes it impossible for a handshake to complete on an
+edge that the front does not see. Because the request is formed from the
+valids in the cycle they arrive, the first edge of an access is the same edge
+as with a free-running clock, and no register read takes longer than before.
+
 The design is split over four files:
 
 .. list-table::
@@ -64,22 +77,43 @@ The window flops are the bulk of the host and run on their own clock gate
 with ``clk_req_o`` in the cycle of a window write, a hand-off write or an
 acknowledgement, and while a channel's generation in ``status_i`` differs from
 the copy the windows took at their last clocked edge. Nothing else changes
-them. The two read stages stay on the free-running clock, because the status
-and data fields they select can change in any cycle, and so do the AXI
-front, the global registers, the counters and the interrupt logic. The unit
-testbench drives the gate from the request, as the power controller does.
+them. The two read stages run on the front's gate. They feed only host reads
+and the start gather, which both run with the front open, and the status and
+data fields they select are taken two edges after the field is set, as
+before. The unit testbench drives the window gate from the request, as the
+power controller does.
 
 CH_DATA is not stored in the host. Data extraction drives ``chan_data_i`` (eight
 bits per channel) and the read goes through the same two-stage mux as the
 other fields.
 
+The global and ring registers, with the read register and the high-half
+captures, run on a gate opened by a write or read strobe, a rate-switch
+commit, and the edge after a one-cycle output strobe (AGC restart, stream
+clear, ``MEAS_CTRL`` enable, ring sync, restart and drops clear).
+
 Interrupts are set by the event strobes and cleared by a write of one. The
 status is updated as ``(status & ~clear) | event``, so an event in the cycle of
 its clear keeps the bit. ``irq_o`` is a flop of ``|(status & enable)``.
+``IRQ_STATUS``, ``irq_o`` and ``CH_STOPPED`` run on the event gate, which opens
+in the cycle of any event, of any register write, and while ``irq_o`` differs
+from ``|(status & enable)``. Every event is a strobe that opens the gate in
+its own cycle, so it is taken on that edge and no source has to hold it.
 
-The 64-bit cycle counters are two 32-bit incrementers. The carry into the high
-half is a flag computed one cycle ahead, so both halves change on the same
-edge and a low read always captures a matching high half.
+``CYCLES`` keeps its low four bits in a prescaler on the free-running clock.
+The other 60 bits run on a gate that opens when the prescaler is all ones, so
+both parts step on the same edge. The high half steps when the 28-bit part
+below it is all ones, a reduce-AND that selects an increment computed beside
+it. ``LANE_CYCLES`` runs on a gate opened by the lane's enable, with the carry
+into its high half a flag computed one edge ahead, so both halves change on
+the same edge and a low read always captures a matching high half.
+
+All host gates take ``PWR_CTRL.FORCE_CLOCKS`` (``force_clocks_i``) and the core
+reset, except the two counter gates, whose enable is their count. The four
+prescaler flops are the only host flops on the free-running clock. The
+assertions ``HandshakeOnOpenEdge``, ``StrobeOnOpenEdge``, ``EventOnOpenEdge``
+and ``CountOnOpenEdge`` check that every handshake, strobe, event and count
+lands on an open edge.
 
 Unit register ports
 -------------------

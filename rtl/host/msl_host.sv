@@ -5,6 +5,8 @@
 // update goes out, code memory accesses wait for the lane's acknowledge, and unit
 // accesses wait for the unit's response strobe. An acquisition hand-off is taken
 // between requests and runs the CH_CMD start sequence on the window it wrote.
+// The front runs on its own gate, opened in the cycle a valid arrives and held until the
+// response has been taken, and every ready it drives is qualified by that gate.
 `include "msl_assert.svh"
 
 module msl_host
@@ -14,6 +16,7 @@ module msl_host
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  logic                                                 test_mode_i,
+    input  logic                                                 force_clocks_i,
     // Clock of the channel windows
     output logic                                                 chan_clk_req_o,
     input  logic                                                 chan_clk_en_i,
@@ -183,6 +186,22 @@ module msl_host
   logic        [ AxilDataW/8-1:0] wstrb_q;
   logic                           is_write_q;
 
+  // Front clock
+  // Open from the cycle a valid or a hand-off arrives until the response has been taken, and for
+  // the edge that ends each one-cycle strobe
+  logic front_req;
+  logic front_en;
+  logic front_clk;
+
+  assign front_en = front_req || force_clocks_i || !rst_ni;
+
+  msl_clock_gate u_front_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (front_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (front_clk)
+  );
+
   // Address fields
   chan_t                          addr_chan;
   chan_field_t                    addr_field;
@@ -260,7 +279,7 @@ module msl_host
   reg_unit_e             unit_q;
   logic                  code_mem_busy_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge front_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q          <= KindNone;
       read_only_q     <= 1'b0;
@@ -325,7 +344,7 @@ module msl_host
   );
 
   msl_host_chan u_chan (
-      .clk_i       (clk_i),
+      .clk_i       (front_clk),
       .store_clk_i (chan_store_clk),
       .rst_ni      (rst_ni),
       .clk_req_o   (chan_clk_req_o),
@@ -400,6 +419,10 @@ module msl_host
   logic                            handoff_refused_q;
   logic                            gen_changed_q;
 
+  assign front_req = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i ||
+      acq_handoff_valid_i || (state_q != StIdle) || !armed_q || stop_valid_q || ol_valid_q ||
+      (unit_req_valid_q != '0) || handoff_done_q;
+
   // Accesses that reach a sleeping memory wait in decode until the memories are awake
   logic                            needs_wake;
 
@@ -418,7 +441,7 @@ module msl_host
   assign code_half = addr_high_half ? cm_rdata_i[CodeMemWordW-1:AxilDataW] :
       cm_rdata_i[AxilDataW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge front_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= StIdle;
       armed_q           <= 1'b0;
@@ -711,9 +734,9 @@ module msl_host
     end
   end
 
-  assign s_axil_awready_o      = awready_q;
-  assign s_axil_wready_o       = wready_q;
-  assign s_axil_arready_o      = arready_q;
+  assign s_axil_awready_o      = awready_q && front_en;
+  assign s_axil_wready_o       = wready_q && front_en;
+  assign s_axil_arready_o      = arready_q && front_en;
   assign s_axil_bvalid_o       = bvalid_q;
   assign s_axil_bresp_o        = bresp_q;
   assign s_axil_rvalid_o       = rvalid_q;
@@ -731,14 +754,14 @@ module msl_host
   assign unit_req_valid_o      = unit_req_valid_q;
   assign unit_req_o            = '{write: is_write_q, addr: addr_q, wdata: wdata_q};
 
-  assign acq_handoff_ready_o   = (state_q == StIdle) && armed_q;
+  assign acq_handoff_ready_o   = (state_q == StIdle) && armed_q && front_en;
   assign acq_handoff_done_o    = handoff_done_q;
   assign acq_handoff_refused_o = handoff_refused_q;
 
   // Stop channel follows the captured address
   chan_t stop_chan_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge front_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_chan_q <= '0;
     end else if (apply_ok) begin
@@ -758,6 +781,8 @@ module msl_host
   msl_host_regs u_regs (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_mode_i       (test_mode_i),
+      .force_clocks_i    (force_clocks_i),
       .we_i              (regs_we),
       .re_i              (regs_re),
       .addr_i            (addr_q),
@@ -820,6 +845,13 @@ module msl_host
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
   // AXI4-Lite handshakes
+  `MSL_ASSERT(
+      HandshakeOnOpenEdge,
+      (s_axil_awvalid_i && s_axil_awready_o) || (s_axil_wvalid_i && s_axil_wready_o) || (s_axil_arvalid_i && s_axil_arready_o) || (s_axil_bvalid_o && s_axil_bready_i) || (s_axil_rvalid_o && s_axil_rready_i) || (acq_handoff_valid_i && acq_handoff_ready_o) |-> front_en,
+      clk_i, rst_ni)
+  `MSL_ASSERT(FrontHeldUntilTaken,
+              (s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i) |-> front_en, clk_i,
+              rst_ni)
   `MSL_ASSERT(WriteAddressHeld, awready_q |-> s_axil_awvalid_i && s_axil_wvalid_i, clk_i, rst_ni)
   `MSL_ASSERT(ReadAddressHeld, arready_q |-> s_axil_arvalid_i, clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(BResp, bvalid_q, s_axil_bready_i, bresp_q, clk_i, rst_ni)

@@ -151,7 +151,7 @@ module msl_host_chan
   // Storage clock request
   // The windows change only on a host write, a hand-off, an acknowledgement or a new
   // generation of a channel, so their clock is gated on exactly these. The read stages below
-  // stay on the free-running clock because status and data fields change at any time.
+  // run on the host front's clock, which is open for every read and start gather.
   logic gen_moved;
 
   always_comb begin

@@ -1,6 +1,9 @@
 // Global and ring registers of the host port, with the interrupt status and the
 // cycle counters. Writes arrive as a one-cycle strobe with the captured address
 // and data, and a read strobe registers the selected word for the next cycle.
+// The registers, the interrupt status and each counter have their own gate, opened by
+// the strobe, event or count that changes them, and only the cycle prescaler sees
+// every edge.
 `include "msl_assert.svh"
 
 module msl_host_regs
@@ -9,6 +12,8 @@ module msl_host_regs
 (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
+    input  logic                                               test_mode_i,
+    input  logic                                               force_clocks_i,
     input  logic                                               we_i,
     input  logic                                               re_i,
     input  logic          [  AxilAddrW-1:0]                    addr_i,
@@ -86,6 +91,21 @@ module msl_host_regs
   assign addr_ring = addr_i[RingStrideW+:RingIndexW];
   assign addr_ring_reg = addr_i[2+:RingRegW];
 
+  // Register clock
+  // Open for a strobe, a rate-switch commit and the edge that ends each one-cycle output
+  logic regs_pulse;
+  logic regs_en;
+  logic regs_clk;
+
+  assign regs_en = we_i || re_i || rs_commit_i || regs_pulse || force_clocks_i || !rst_ni;
+
+  msl_clock_gate u_regs_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (regs_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (regs_clk)
+  );
+
   // Global registers
   logic          [               31:0]                           sample_hi_q;
   logic          [               31:0]                           meas_hi_q;
@@ -114,7 +134,7 @@ module msl_host_regs
   logic          [    NumDmaRings-1:0]                           ring_restart_q;
   logic          [    NumDmaRings-1:0]                           ring_drops_clear_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge regs_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_cfg_q           <= '0;
       blank_window_q     <= '0;
@@ -206,6 +226,9 @@ module msl_host_regs
     end
   end
 
+  assign regs_pulse = agc_restart_q || stream_clear_q || meas_enable_set_q || (ring_sync_q != '0)
+      || (ring_restart_q != '0) || (ring_drops_clear_q != '0);
+
   // Configuration outputs
   assign fe_cfg_o.format          = sample_fmt_e'(fe_cfg_q[1:0]);
   assign fe_cfg_o.iq_swap         = fe_cfg_q[2];
@@ -266,7 +289,24 @@ module msl_host_regs
 
   assign irq_clear = (we_i && (addr_i == AddrIrqStatus)) ? wdata_i[NumIrq-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Event clock
+  // An event opens the gate in the cycle it arrives, so it is taken on that edge. A write can
+  // clear a status or stopped bit or change the enables, and the line follows the status one
+  // edge later.
+  logic event_en;
+  logic event_clk;
+
+  assign event_en = (irq_event != '0) || we_i || (irq_q != |(irq_status_q & irq_enable_q)) ||
+      force_clocks_i || !rst_ni;
+
+  msl_clock_gate u_event_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (event_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (event_clk)
+  );
+
+  always_ff @(posedge event_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
       irq_q        <= 1'b0;
@@ -294,7 +334,7 @@ module msl_host_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge event_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stopped_q <= '0;
     end else begin
@@ -303,35 +343,74 @@ module msl_host_regs
   end
 
   // Cycle counters
-  // Each half is a 32-bit incrementer. The carry into the high half is a flag
-  // registered one cycle ahead, so both halves change on the same edge.
+  // CYCLES keeps a four-bit prescaler on the free-running clock, whose carry opens the upper part
+  // in the cycle it wraps, so both parts move on the same edge. LANE_CYCLES runs on a gate that
+  // the lane's enable opens. The carry into each high half is the all-ones test of the part
+  // below it, which selects an increment computed beside it.
+  localparam int unsigned PrescaleW = 4;
+
+  logic [PrescaleW-1:0] cycles_prescale_q;
+  logic [31-PrescaleW:0] cycles_upper_q;
   logic [31:0] cycles_lo_q;
   logic [31:0] cycles_hi_q;
-  logic        cycles_wrap_q;
+  logic        cycles_en;
+  logic        cycles_clk;
   logic [31:0] lane_lo_q;
   logic [31:0] lane_hi_q;
   logic        lane_wrap_q;
+  logic        lane_en;
+  logic        lane_clk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycles_lo_q   <= '0;
-      cycles_hi_q   <= '0;
-      cycles_wrap_q <= 1'b0;
-      lane_lo_q     <= '0;
-      lane_hi_q     <= '0;
-      lane_wrap_q   <= 1'b0;
+      cycles_prescale_q <= '0;
     end else begin
-      cycles_lo_q   <= cycles_lo_q + 1'b1;
-      cycles_wrap_q <= (cycles_lo_q == 32'hFFFF_FFFE);
-      if (cycles_wrap_q) begin
+      cycles_prescale_q <= cycles_prescale_q + 1'b1;
+    end
+  end
+
+  assign cycles_en = (cycles_prescale_q == '1) || !rst_ni;
+
+  msl_clock_gate u_cycles_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (cycles_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (cycles_clk)
+  );
+
+  always_ff @(posedge cycles_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_upper_q <= '0;
+      cycles_hi_q    <= '0;
+    end else begin
+      cycles_upper_q <= cycles_upper_q + 1'b1;
+      if (cycles_upper_q == '1) begin
         cycles_hi_q <= cycles_hi_q + 1'b1;
       end
-      if (lane_enable_i) begin
-        lane_lo_q   <= lane_lo_q + 1'b1;
-        lane_wrap_q <= (lane_lo_q == 32'hFFFF_FFFE);
-        if (lane_wrap_q) begin
-          lane_hi_q <= lane_hi_q + 1'b1;
-        end
+    end
+  end
+
+  assign cycles_lo_q = {cycles_upper_q, cycles_prescale_q};
+
+  assign lane_en = lane_enable_i || !rst_ni;
+
+  msl_clock_gate u_lane_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (lane_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (lane_clk)
+  );
+
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_lo_q   <= '0;
+      lane_hi_q   <= '0;
+      lane_wrap_q <= 1'b0;
+    end else begin
+      lane_lo_q   <= lane_lo_q + 1'b1;
+      lane_wrap_q <= (lane_lo_q == 32'hFFFF_FFFE);
+      if (lane_wrap_q) begin
+        lane_hi_q <= lane_hi_q + 1'b1;
       end
     end
   end
@@ -409,7 +488,7 @@ module msl_host_regs
 
   assign read_launch = re_i && !ring_access;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge regs_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       global_rdata_q  <= '0;
       sample_hi_q     <= '0;
@@ -438,6 +517,11 @@ module msl_host_regs
   assign rdata_o = global_rdata_q;
 
   `MSL_ASSERT_KNOWN(StrobesKnown, {we_i, re_i}, clk_i, rst_ni)
+
+  // Every strobe, commit, event and count is taken on an edge its gate lets through
+  `MSL_ASSERT(StrobeOnOpenEdge, we_i || re_i || rs_commit_i |-> regs_en, clk_i, rst_ni)
+  `MSL_ASSERT(EventOnOpenEdge, (irq_event != '0) |-> event_en, clk_i, rst_ni)
+  `MSL_ASSERT(CountOnOpenEdge, lane_enable_i |-> lane_en, clk_i, rst_ni)
   `MSL_ASSERT(OneAccess, !(we_i && re_i), clk_i, rst_ni)
   `MSL_ASSERT(RingInRange, (we_i || re_i) && ring_access |-> 32'(addr_ring) < NumDmaRings, clk_i,
               rst_ni)
