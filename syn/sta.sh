@@ -34,6 +34,13 @@ if [[ -z "$summary" ]] || ! grep -q 'slack' "$MSL_TIMING_RPT"; then
   echo "sta.sh: no timing report for $unit" >&2
   exit 1
 fi
+free=$(sed -n "s/^FREE_RUNNING $unit \([0-9][0-9]*\)\$/\1/p" "$dir/sta.log")
+if [[ -z "$free" ]]; then
+  grep '^ERROR' "$dir/sta.log" >&2 || tail -20 "$dir/sta.log" >&2
+  echo "sta.sh: no free-running flop count for $unit" >&2
+  exit 1
+fi
 # Liberty parser notes are left out, anything about the design or the SDC is shown
 grep -E '^(Warning|Error)' "$dir/sta.log" | grep -v '\.lib' | sort | uniq -c | sort -rn | head -5 || true
 echo "$summary" | sed 's/^SUMMARY //'
+echo "$unit flops on the free-running core clock: $free"

@@ -40,6 +40,17 @@ foreach clock [get_clocks *] {
     $top $name $worst [llength $failing] $reg_worst $cell_count]
 }
 
+# Flops on the free-running core clock
+set free [free_running_flops [get_ports -quiet {clk_i core_clk_i}] $top]
+if {$free eq ""} {
+  exit 1
+}
+set free_total 0
+dict for {owner count} $free {
+  incr free_total $count
+}
+puts "FREE_RUNNING $top $free_total"
+
 # Worst paths with logic depth
 write_worst_paths $::env(MSL_PATHS_RPT) 10
 exit 0

@@ -29,3 +29,46 @@ proc write_worst_paths {file count} {
   }
   close $deep
 }
+
+# Flops on the free-running clock
+# A flop counts when its clock pin sits on the net of the clock port itself, in any level of the
+# hierarchy, and not behind a clock gate. Every leaf pin on that net must be a register clock pin,
+# a clock-gate input or a RAM macro clock, so a buffer or any other load there stops the count
+# instead of hiding the flops behind it. Returns a dict of owner (first level of the instance
+# name, or the top) to count, or an empty string with the reason printed as ERROR. A flat unit
+# netlist puts every flop under the top.
+proc free_running_flops {port top} {
+  set registers [dict create]
+  foreach pin [all_registers -clock_pins] {
+    dict set registers [get_full_name $pin] 1
+  }
+  set counts [dict create $top 0]
+  set loads 0
+  foreach pin [get_fanout -from $port -flat -trace_arcs all -pin_levels 1] {
+    set name [get_full_name $pin]
+    if {$name eq [get_full_name $port]} {
+      continue
+    }
+    incr loads
+    set cell [get_cells -of_objects $pin]
+    set ref [get_property $cell ref_name]
+    if {[string match ICG* $ref]} {
+      continue
+    }
+    if {[string match fakeram* $ref]} {
+      continue
+    }
+    if {![dict exists $registers $name]} {
+      puts "ERROR free-running count: [get_full_name $port] drives $name of $ref"
+      return ""
+    }
+    set instance [get_full_name $cell]
+    set owner [expr {[string first / $instance] > 0 ? [lindex [split $instance /] 0] : $top}]
+    dict incr counts $owner
+  }
+  if {$loads == 0} {
+    puts "ERROR free-running count: no load on [get_full_name $port]"
+    return ""
+  }
+  return $counts
+}

@@ -71,6 +71,7 @@ fi
 grep -q '^SUMMARY' "$log" || fail "no timing summary in $log"
 grep -q 'slack' "$MSL_TIMING_RPT" || fail "no slack in $MSL_TIMING_RPT"
 grep -q '^CROSSING' "$log" || fail "no path between instances in $log"
+grep -q '^FREE_RUNNING_TOTAL [0-9]' "$log" || fail "no free-running flop count in $log"
 [[ -s "$MSL_PATHS_RPT" ]] || fail "no worst paths in $MSL_PATHS_RPT"
 for unit in "${units[@]}"; do
   grep -q "^INSTANCE [^ ]* $unit " "$log" || fail "$unit is not instantiated in the linked $top"
@@ -95,16 +96,27 @@ alone_of() {
   echo "$slack"
 }
 
-rows=("unit\tinstance\tcells\tarea_um2\tslack_alone_ps\tslack_in_top_ps\tslack_leaving_ps")
+# Flops of one instance on the free-running core clock
+free_of() {
+  local count
+  count=$(sed -n "s/^FREE_RUNNING $1 \([0-9][0-9]*\)\$/\1/p" "$log")
+  [[ -n "$count" ]] || fail "no free-running flop count for $1 in $log"
+  echo "$count"
+}
+
+rows=("unit\tinstance\tcells\tarea_um2\tslack_alone_ps\tslack_in_top_ps\tslack_leaving_ps\tfree_running_flops")
 while read -r _ instance module inside leaving; do
   stat=$(stat_of "$module")
   alone=$(alone_of "$module")
-  rows+=("$module\t$instance\t${stat% *}\t${stat#* }\t$alone\t$inside\t$leaving")
+  free=$(free_of "$instance")
+  rows+=("$module\t$instance\t${stat% *}\t${stat#* }\t$alone\t$inside\t$leaving\t$free")
 done < <(grep '^INSTANCE' "$log")
 stat=$(stat_of $top)
-rows+=("glue\t$top\t${stat% *}\t${stat#* }\t-\t-\t-")
+free=$(free_of $top)
+rows+=("glue\t$top\t${stat% *}\t${stat#* }\t-\t-\t-\t$free")
 printf "%b\n" "${rows[@]}" > "$table"
 
 column -t -s $'\t' "$table"
 grep '^SUMMARY' "$log" | sed 's/^SUMMARY //'
 grep '^CROSSING' "$log" | sed 's/^CROSSING /worst path between instances: /'
+echo "flops on the free-running core clock: $(sed -n 's/^FREE_RUNNING_TOTAL //p' "$log")"

@@ -82,6 +82,24 @@ proc slack_text {slack} {
   return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
 }
 
+# Flops on the free-running core clock, per instance and glue
+set free [free_running_flops [get_ports core_clk_i] $top]
+if {$free eq ""} {
+  exit 1
+}
+set free_total 0
+foreach unit $units {
+  set instance [lindex $unit 0]
+  if {![dict exists $free $instance]} {
+    dict set free $instance 0
+  }
+}
+dict for {owner count} $free {
+  puts "FREE_RUNNING $owner $count"
+  incr free_total $count
+}
+puts "FREE_RUNNING_TOTAL $free_total"
+
 # Whole design
 write_full_report $report \
   "Design $top linked from [llength $units] unit netlists and the glue, WC corner, $leaf_count cells"
