@@ -1007,60 +1007,59 @@ module msl_top
   // edge, and the unit's registered outputs keep their value into the next cycle. Outputs that a
   // unit forms from its inputs (the scheduler's asleep and done levels, the busy levels) are left
   // out, because they may move with those inputs.
-  `MSL_ASSERT(
-      LaneGated,
-      !clk_en[PwrLane] |-> !job_valid && !lane_cm_req && !lane_ring_valid ##1 $stable({wb_valid, rec_valid, slot_valid, spacing_refused}),
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(LaneGated,
+              !clk_en[PwrLane] |-> !job_valid && !lane_cm_req && !lane_ring_valid ##1 $stable
+              ({wb_valid, rec_valid, slot_valid, spacing_refused}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
       AcqGated,
-      !clk_en[PwrAcq] |-> !unit_req_valid[UnitAcq] && !acq_cm_ack && !cap_valid && !acq_handoff_done && !(acq_handoff_valid && acq_handoff_ready) ##1 $stable({unit_rsp_valid[UnitAcq], acq_done, acq_handoff_valid}),
-      core_clk_i, core_rst_n)
+      !clk_en[PwrAcq] |-> !unit_req_valid[UnitAcq] && !acq_cm_ack && !cap_valid && !acq_handoff_done && !(acq_handoff_valid && acq_handoff_ready) ##1 $stable
+      ({unit_rsp_valid[UnitAcq], acq_done, acq_handoff_valid}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
       LoopGated,
-      !clk_en[PwrLoop] |-> !rec_valid && !start_valid && !ol_valid && !bit_sync_valid && !unit_req_valid[UnitLoop] && !rescale_valid && !rs_commit ##1 $stable({ack_valid, out_valid, sched_cmd_valid, loss_of_lock, unit_rsp_valid[UnitLoop]}),
+      !clk_en[PwrLoop] |-> !rec_valid && !start_valid && !ol_valid && !bit_sync_valid && !unit_req_valid[UnitLoop] && !rescale_valid && !rs_commit ##1 $stable
+      ({ack_valid, out_valid, sched_cmd_valid, loss_of_lock, unit_rsp_valid[UnitLoop]}),
       core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      DataGated,
-      !clk_en[PwrData] |-> !out_valid && !unit_req_valid[UnitData] ##1 $stable({data_valid, nav_valid, bit_sync_valid, frame_sync, frame_loss, unit_rsp_valid[UnitData], chan_data}),
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(DataGated, !clk_en[PwrData] |-> !out_valid && !unit_req_valid[UnitData] ##1 $stable
+                         ({data_valid, nav_valid, bit_sync_valid, frame_sync, frame_loss,
+                           unit_rsp_valid[UnitData], chan_data}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
       SchedGated,
-      !clk_en[PwrSched] |-> !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid && !spacing_refused && !stream_break_pulse ##1 $stable({job_valid, chan_status, chan_active, chan_stopped, start_refused, rescale_valid}),
+      !clk_en[PwrSched] |-> !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid && !spacing_refused && !stream_break_pulse ##1 $stable
+      ({job_valid, chan_status, chan_active, chan_stopped, start_refused, rescale_valid}),
       core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      RingGated,
-      !clk_en[PwrRing] |-> !fe_word_valid && !cap_req && !lane_ring_req ##1 $stable({sample_index, write_block, stream_start_block, word_strobe, cap_valid, lane_ring_valid}),
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      FeStatsGated,
-      !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart ##1 $stable({agc_stats, agc_seq, agc_done}),
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(RingGated,
+              !clk_en[PwrRing] |-> !fe_word_valid && !cap_req && !lane_ring_req ##1 $stable
+              ({sample_index, write_block, stream_start_block, word_strobe, cap_valid,
+                lane_ring_valid}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(FeStatsGated, !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart ##1 $stable
+                            ({agc_stats, agc_seq, agc_done}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
       HostChanGated,
-      !clk_en[PwrHostChan] |-> !u_host.chan_we && !u_host.handoff_we && !ack_valid ##1 $stable({track_cfg, track_pend, code_cfg, open_loop}),
-      core_clk_i, core_rst_n)
+      !clk_en[PwrHostChan] |-> !u_host.chan_we && !u_host.handoff_we && !ack_valid ##1 $stable
+      ({track_cfg, track_pend, code_cfg, open_loop}), core_clk_i, core_rst_n)
 
   // Power controller registers, sequencer and host front, registers and events
-  `MSL_ASSERT(
-      PwrRegsGated,
-      !u_pwr.u_regs.reg_en |-> !unit_req_valid[UnitPower] ##1 $stable({unit_rsp_valid[UnitPower], unit_rsp[UnitPower], force_clocks}),
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      PwrSeqGated,
-      !u_pwr.u_seq.seq_en |-> !mem_wake_req ##1 $stable({fe_enable_o, pwr_sched, mem_sleep, mem_settled, mem_awake, wake_irq, pwr_on}),
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(PwrRegsGated, !u_pwr.u_regs.reg_en |-> !unit_req_valid[UnitPower] ##1 $stable
+                            ({unit_rsp_valid[UnitPower], unit_rsp[UnitPower], force_clocks}),
+              core_clk_i, core_rst_n)
+  `MSL_ASSERT(PwrSeqGated, !u_pwr.u_seq.seq_en |-> !mem_wake_req ##1 $stable
+                           ({fe_enable_o, pwr_sched, mem_sleep, mem_settled, mem_awake, wake_irq,
+                             pwr_on}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
       HostFrontGated,
-      !u_host.front_en |-> !s_axil_awvalid_i && !s_axil_wvalid_i && !s_axil_arvalid_i && !acq_handoff_valid && (unit_rsp_valid == '0) ##1 $stable({s_axil_awready_o, s_axil_wready_o, s_axil_arready_o, s_axil_bvalid_o, s_axil_rvalid_o, s_axil_rdata_o, unit_req_valid, start_valid, stop_valid, ol_valid, cm_req, mem_wake_req, acq_handoff_done}),
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      HostRegsGated,
-      !u_host.u_regs.regs_en |-> !rs_commit ##1 $stable({fe_cfg, fe_enable_cfg, rate_k, stall_limit, agc_window, agc_restart, stream_clear, code_gen_cfg, meas_cfg, meas_enable_set, ring_enable, ring_base, ring_size_log2, ring_read_index, ring_sync, ring_restart, ring_drops_clear}),
-      core_clk_i, core_rst_n)
+      !u_host.front_en |-> !s_axil_awvalid_i && !s_axil_wvalid_i && !s_axil_arvalid_i && !acq_handoff_valid && (unit_rsp_valid == '0) ##1 $stable
+      ({s_axil_awready_o, s_axil_wready_o, s_axil_arready_o, s_axil_bvalid_o, s_axil_rvalid_o,
+        s_axil_rdata_o, unit_req_valid, start_valid, stop_valid, ol_valid, cm_req, mem_wake_req,
+        acq_handoff_done}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(HostRegsGated, !u_host.u_regs.regs_en |-> !rs_commit ##1 $stable
+                             ({fe_cfg, fe_enable_cfg, rate_k, stall_limit, agc_window, agc_restart,
+                               stream_clear, code_gen_cfg, meas_cfg, meas_enable_set, ring_enable,
+                               ring_base, ring_size_log2, ring_read_index, ring_sync, ring_restart,
+                               ring_drops_clear}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
       HostEventsGated,
-      !u_host.u_regs.event_en |-> (chan_stopped == '0) && !stream_break_pulse && !meas_done && !ring_full && !ring_error && !agc_done && !acq_done && !loss_of_lock && !start_refused && !frame_sync && !frame_loss && !rs_irq && !wake_irq ##1 $stable(irq_o),
-      core_clk_i, core_rst_n)
+      !u_host.u_regs.event_en |-> (chan_stopped == '0) && !stream_break_pulse && !meas_done && !ring_full && !ring_error && !agc_done && !acq_done && !loss_of_lock && !start_refused && !frame_sync && !frame_loss && !rs_irq && !wake_irq ##1 $stable
+      (irq_o), core_clk_i, core_rst_n)
 `endif
 
 endmodule

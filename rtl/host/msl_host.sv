@@ -168,30 +168,30 @@ module msl_host
   localparam logic [AxilDataW/8-1:0] FullStrobe = '1;
   localparam int unsigned RingIndexW = $clog2(NumDmaRings + 1);
 
-  logic        [      StateW-1:0] state_q;
-  logic                           armed_q;
-  logic                           last_write_q;
-  logic                           awready_q;
-  logic                           wready_q;
-  logic                           arready_q;
-  logic                           bvalid_q;
-  logic                           rvalid_q;
-  logic        [             1:0] bresp_q;
-  logic        [             1:0] rresp_q;
-  logic        [   AxilDataW-1:0] rdata_q;
+  logic [     StateW-1:0] state_q;
+  logic                   armed_q;
+  logic                   last_write_q;
+  logic                   awready_q;
+  logic                   wready_q;
+  logic                   arready_q;
+  logic                   bvalid_q;
+  logic                   rvalid_q;
+  logic [            1:0] bresp_q;
+  logic [            1:0] rresp_q;
+  logic [  AxilDataW-1:0] rdata_q;
 
   // Captured request
-  logic        [   AxilAddrW-1:0] addr_q;
-  logic        [   AxilDataW-1:0] wdata_q;
-  logic        [ AxilDataW/8-1:0] wstrb_q;
-  logic                           is_write_q;
+  logic [  AxilAddrW-1:0] addr_q;
+  logic [  AxilDataW-1:0] wdata_q;
+  logic [AxilDataW/8-1:0] wstrb_q;
+  logic                   is_write_q;
 
   // Front clock
   // Open from the cycle a valid or a hand-off arrives until the response has been taken, and for
   // the edge that ends each one-cycle strobe
-  logic front_req;
-  logic front_en;
-  logic front_clk;
+  logic                   front_req;
+  logic                   front_en;
+  logic                   front_clk;
 
   assign front_en = front_req || force_clocks_i || !rst_ni;
 
@@ -424,7 +424,7 @@ module msl_host
       (unit_req_valid_q != '0) || handoff_done_q;
 
   // Accesses that reach a sleeping memory wait in decode until the memories are awake
-  logic                            needs_wake;
+  logic needs_wake;
 
   assign needs_wake = handoff_active_q || (dec_kind == KindCodeMem)
       || ((dec_kind == KindChan) && (addr_field == ChCmd))
@@ -850,8 +850,7 @@ module msl_host
       (s_axil_awvalid_i && s_axil_awready_o) || (s_axil_wvalid_i && s_axil_wready_o) || (s_axil_arvalid_i && s_axil_arready_o) || (s_axil_bvalid_o && s_axil_bready_i) || (s_axil_rvalid_o && s_axil_rready_i) || (acq_handoff_valid_i && acq_handoff_ready_o) |-> front_en,
       clk_i, rst_ni)
   `MSL_ASSERT(FrontHeldUntilTaken,
-              (s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i) |-> front_en, clk_i,
-              rst_ni)
+              (s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i) |-> front_en, clk_i, rst_ni)
   `MSL_ASSERT(WriteAddressHeld, awready_q |-> s_axil_awvalid_i && s_axil_wvalid_i, clk_i, rst_ni)
   `MSL_ASSERT(ReadAddressHeld, arready_q |-> s_axil_arvalid_i, clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(BResp, bvalid_q, s_axil_bready_i, bresp_q, clk_i, rst_ni)

@@ -230,31 +230,31 @@ module msl_host_regs
       || (ring_restart_q != '0) || (ring_drops_clear_q != '0);
 
   // Configuration outputs
-  assign fe_cfg_o.format          = sample_fmt_e'(fe_cfg_q[1:0]);
-  assign fe_cfg_o.iq_swap         = fe_cfg_q[2];
-  assign fe_cfg_o.spectral_inv    = fe_cfg_q[3];
-  assign fe_cfg_o.blank_pin       = fe_cfg_q[5];
-  assign fe_cfg_o.blank_det       = fe_cfg_q[6];
+  assign fe_cfg_o.format = sample_fmt_e'(fe_cfg_q[1:0]);
+  assign fe_cfg_o.iq_swap = fe_cfg_q[2];
+  assign fe_cfg_o.spectral_inv = fe_cfg_q[3];
+  assign fe_cfg_o.blank_pin = fe_cfg_q[5];
+  assign fe_cfg_o.blank_det = fe_cfg_q[6];
   assign fe_cfg_o.blank_window_m1 = blank_window_q;
   assign fe_cfg_o.blank_threshold = blank_threshold_q;
-  assign fe_enable_o              = fe_cfg_q[4];
-  assign rate_k_o                 = rate_k_q;
-  assign stall_limit_o            = stall_limit_q;
-  assign agc_window_o             = agc_window_q;
-  assign agc_restart_o            = agc_restart_q;
-  assign stream_clear_o           = stream_clear_q;
-  assign code_gen_cfg_o           = code_gen_q;
-  assign meas_cfg_o.enable        = meas_enable_q;
-  assign meas_cfg_o.period_int    = meas_period_int_q;
-  assign meas_cfg_o.period_frac   = meas_period_frac_q;
-  assign meas_cfg_o.first         = meas_first_q;
-  assign meas_enable_set_o        = meas_enable_set_q;
-  assign ring_enable_o            = ring_enable_q;
-  assign ring_size_log2_o         = ring_size_log2_q;
-  assign ring_read_index_o        = ring_read_index_q;
-  assign ring_sync_o              = ring_sync_q;
-  assign ring_restart_o           = ring_restart_q;
-  assign ring_drops_clear_o       = ring_drops_clear_q;
+  assign fe_enable_o = fe_cfg_q[4];
+  assign rate_k_o = rate_k_q;
+  assign stall_limit_o = stall_limit_q;
+  assign agc_window_o = agc_window_q;
+  assign agc_restart_o = agc_restart_q;
+  assign stream_clear_o = stream_clear_q;
+  assign code_gen_cfg_o = code_gen_q;
+  assign meas_cfg_o.enable = meas_enable_q;
+  assign meas_cfg_o.period_int = meas_period_int_q;
+  assign meas_cfg_o.period_frac = meas_period_frac_q;
+  assign meas_cfg_o.first = meas_first_q;
+  assign meas_enable_set_o = meas_enable_set_q;
+  assign ring_enable_o = ring_enable_q;
+  assign ring_size_log2_o = ring_size_log2_q;
+  assign ring_read_index_o = ring_read_index_q;
+  assign ring_sync_o = ring_sync_q;
+  assign ring_restart_o = ring_restart_q;
+  assign ring_drops_clear_o = ring_drops_clear_q;
 
   always_comb begin
     for (int r = 0; r < NumDmaRings; r++) begin
@@ -349,17 +349,17 @@ module msl_host_regs
   // below it, which selects an increment computed beside it.
   localparam int unsigned PrescaleW = 4;
 
-  logic [PrescaleW-1:0] cycles_prescale_q;
+  logic [ PrescaleW-1:0] cycles_prescale_q;
   logic [31-PrescaleW:0] cycles_upper_q;
-  logic [31:0] cycles_lo_q;
-  logic [31:0] cycles_hi_q;
-  logic        cycles_en;
-  logic        cycles_clk;
-  logic [31:0] lane_lo_q;
-  logic [31:0] lane_hi_q;
-  logic        lane_wrap_q;
-  logic        lane_en;
-  logic        lane_clk;
+  logic [          31:0] cycles_lo_q;
+  logic [          31:0] cycles_hi_q;
+  logic                  cycles_en;
+  logic                  cycles_clk;
+  logic [          31:0] lane_lo_q;
+  logic [          31:0] lane_hi_q;
+  logic                  lane_wrap_q;
+  logic                  lane_en;
+  logic                  lane_clk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,7 +392,7 @@ module msl_host_regs
 
   assign cycles_lo_q = {cycles_upper_q, cycles_prescale_q};
 
-  assign lane_en = lane_enable_i || !rst_ni;
+  assign lane_en     = lane_enable_i || !rst_ni;
 
   msl_clock_gate u_lane_clock_gate (
       .clk_i      (clk_i),

@@ -106,7 +106,7 @@ module msl_pwr
   );
 
   // Clock enables stay open in reset so that every unit's checkers see the reset at an edge.
-  assign clk_en_o = clk_req_i | {(NumPwrCounts - 1) {cfg.force_clocks || !rst_ni}};
+  assign clk_en_o       = clk_req_i | {(NumPwrCounts - 1) {cfg.force_clocks || !rst_ni}};
   assign force_clocks_o = cfg.force_clocks;
 
 `ifndef SYNTHESIS

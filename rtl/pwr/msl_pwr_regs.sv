@@ -212,7 +212,7 @@ module msl_pwr_regs
   logic   [HalfW-1:0] off_count_q;
 
   assign block_start = block_seen_q && (write_block_i != block_last_q);
-  assign block_en = block_start || !block_seen_q || stats_clear || !rst_ni;
+  assign block_en    = block_start || !block_seen_q || stats_clear || !rst_ni;
 
   msl_clock_gate u_block_clock_gate (
       .clk_i      (clk_i),

@@ -60,7 +60,7 @@ module msl_pwr_seq
     return !lead[BlockW-1];
   endfunction
 
-  logic seq_clk;
+  logic             seq_clk;
 
   // Candidate reached
   pwr_state_e       state_q;
@@ -416,9 +416,9 @@ module msl_pwr_seq
     end else begin
       fe_enable_q   <= fe_enable_d;
       sleep_sched_q <= state_d != PwrOn;
-      propagate_q <= state_d == PwrWake;
-      wake_irq_q <= (state_q == PwrWake) && (state_d == PwrOn);
-      on_q <= (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1];
+      propagate_q   <= state_d == PwrWake;
+      wake_irq_q    <= (state_q == PwrWake) && (state_d == PwrOn);
+      on_q          <= (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1];
     end
   end
 
