@@ -432,15 +432,16 @@ the requirements ask.
 
 It also prints the estimate ``F + (1 - F) x D`` of :doc:`power`. D is
 ``PWR_ON_COUNT`` over the blocks of the duty-cycled part. For F we weigh every
-unit by its cell count from :doc:`synthesis`. The always-clocked parts (the
-host without its channel windows, the front-end port and the power controller)
-count on every cycle, and each gated unit, now including the scheduler, the
-sample ring, the AGC statistics and the host channel windows, counts its cells
-times its share of enabled cycles in the continuous part. F is the
-always-clocked weight over the total. The test also prints the weighted load
-of the duty-cycled part over that of the continuous part. Both are estimates
-from enable counts, not a power analysis, and the test does not check them
-against a limit.
+unit by its cell count from :doc:`synthesis`. The front-end port's core side
+counts on every cycle, and each unit with a ``PWR_COUNT`` counter counts its
+cells times its share of enabled cycles in the continuous part. The host
+without its channel windows and the power controller are gated as well but
+have no counter, so the test prints the estimate twice, once with them taken
+as always shut and once as always open. F is the weight that does not scale
+with the duty cycle over the total. The test also prints the weighted load of
+the duty-cycled part over that of the continuous part, for both cases. All of
+these are estimates from enable counts, not a power analysis, and the test
+does not check them against a limit.
 
 Use case 1
 ----------

@@ -5,6 +5,7 @@
 #include <map>
 #include <memory>
 #include <set>
+#include <utility>
 
 #include "loops.h"
 #include "msl_data.h"
@@ -517,7 +518,7 @@ MSL_TEST(duty_latch, 125000, 41666) {
 constexpr double kHostCells = 134168.0;
 constexpr double kHostChanCells = 128492.0;
 constexpr double kFeStatsCells = 2984.0;
-constexpr double kPwrCells = 9925.0;
+constexpr double kPwrCells = 11917.0;
 
 // Use case 4: twelve channels at 8 MHz complex with the core at 450 MHz, first tracking continuously and then
 // duty-cycled. +full=1 runs the reset on, off and wake times instead of a tenth of them.
@@ -580,27 +581,36 @@ MSL_TEST(uc4_power, 125000, 2222) {
 
                             // Power estimate: always-clocked parts weigh their synthesized cell count on every
                             // cycle, gated units their cell count times the share of cycles they were enabled. The
-                            // host is split into its channel windows (gated) and the rest, and the front-end port,
-                            // whose core side is FIFO read logic and synchronizers, stays always clocked.
-                            const double always = (kHostCells - kHostChanCells) + 9115.0 + kPwrCells;
+                            // front-end port's core side, FIFO read logic and synchronizers, stays always clocked.
+                            // The host outside its channel windows and the power controller are gated but have no
+                            // PWR_COUNT counter, so the estimate is given with them taken as always shut and as
+                            // always open.
+                            const double always = 9115.0;
+                            const double uncounted = (kHostCells - kHostChanCells) + kPwrCells;
                             const double gated[tests::kPwrUnits] = {0.0,     51738.0, 341314.0, 282455.0,
                                                                     25614.0, 7363.0,  51426.0,  66436.0,
                                                                     1522.0,  kFeStatsCells, kHostChanCells};
-                            double load = always;
-                            double cycled_load = always;
+                            double load = 0.0;
+                            double cycled_load = 0.0;
                             for (int unit = 1; unit < tests::kPwrUnits; unit++) {
                               load += gated[unit] * continuous->share(unit);
                               cycled_load += gated[unit] * cycled.share(unit);
                             }
-                            double share_fixed = always / load;
                             double on_share = static_cast<double>(cycled.on_blocks) /
                                               static_cast<double>(cycled.on_blocks + cycled.off_blocks);
-                            double estimate = share_fixed + (1.0 - share_fixed) * on_share;
-                            std::printf("uc4 estimate F + (1 - F) x D = %.4f + %.4f x %.4f = %.1f %% of continuous "
-                                        "dynamic power (cell-count weighting, an estimate and not a power analysis)\n",
-                                        share_fixed, 1.0 - share_fixed, on_share, 100.0 * estimate);
-                            std::printf("uc4 weighted enable load, duty over continuous: %.1f %%\n",
-                                        100.0 * cycled_load / load);
+                            const std::pair<const char*, double> bounds[] = {{"shut", always},
+                                                                             {"open", always + uncounted}};
+                            for (const auto& [state, fixed] : bounds) {
+                              double share_fixed = fixed / (fixed + load);
+                              double estimate = share_fixed + (1.0 - share_fixed) * on_share;
+                              std::printf("uc4 estimate, host and power controller %s: F + (1 - F) x D = %.4f + %.4f x "
+                                          "%.4f = %.1f %% of continuous dynamic power (cell-count weighting, an estimate "
+                                          "and not a power analysis)\n",
+                                          state, share_fixed, 1.0 - share_fixed, on_share, 100.0 * estimate);
+                              std::printf("uc4 weighted enable load, host and power controller %s, duty over continuous: "
+                                          "%.1f %%\n",
+                                          state, 100.0 * (fixed + cycled_load) / (fixed + load));
+                            }
                           }});
   sort_actions(plan);
   tests::run_loops(env, plan, fll_profiles(), [&duty](msl::model::Scenario& scenario) { scenario.sleeps = duty.intervals; });
