@@ -226,41 +226,42 @@ module msl_host_regs
     end
   end
 
-  assign regs_pulse = agc_restart_q || stream_clear_q || meas_enable_set_q || (ring_sync_q != '0)
-      || (ring_restart_q != '0) || (ring_drops_clear_q != '0);
-
   // Configuration outputs
-  assign fe_cfg_o.format = sample_fmt_e'(fe_cfg_q[1:0]);
-  assign fe_cfg_o.iq_swap = fe_cfg_q[2];
-  assign fe_cfg_o.spectral_inv = fe_cfg_q[3];
-  assign fe_cfg_o.blank_pin = fe_cfg_q[5];
-  assign fe_cfg_o.blank_det = fe_cfg_q[6];
+  assign fe_cfg_o.format          = sample_fmt_e'(fe_cfg_q[1:0]);
+  assign fe_cfg_o.iq_swap         = fe_cfg_q[2];
+  assign fe_cfg_o.spectral_inv    = fe_cfg_q[3];
+  assign fe_cfg_o.blank_pin       = fe_cfg_q[5];
+  assign fe_cfg_o.blank_det       = fe_cfg_q[6];
   assign fe_cfg_o.blank_window_m1 = blank_window_q;
   assign fe_cfg_o.blank_threshold = blank_threshold_q;
-  assign fe_enable_o = fe_cfg_q[4];
-  assign rate_k_o = rate_k_q;
-  assign stall_limit_o = stall_limit_q;
-  assign agc_window_o = agc_window_q;
-  assign agc_restart_o = agc_restart_q;
-  assign stream_clear_o = stream_clear_q;
-  assign code_gen_cfg_o = code_gen_q;
-  assign meas_cfg_o.enable = meas_enable_q;
-  assign meas_cfg_o.period_int = meas_period_int_q;
-  assign meas_cfg_o.period_frac = meas_period_frac_q;
-  assign meas_cfg_o.first = meas_first_q;
-  assign meas_enable_set_o = meas_enable_set_q;
-  assign ring_enable_o = ring_enable_q;
-  assign ring_size_log2_o = ring_size_log2_q;
-  assign ring_read_index_o = ring_read_index_q;
-  assign ring_sync_o = ring_sync_q;
-  assign ring_restart_o = ring_restart_q;
-  assign ring_drops_clear_o = ring_drops_clear_q;
+  assign fe_enable_o              = fe_cfg_q[4];
+  assign rate_k_o                 = rate_k_q;
+  assign stall_limit_o            = stall_limit_q;
+  assign agc_window_o             = agc_window_q;
+  assign agc_restart_o            = agc_restart_q;
+  assign stream_clear_o           = stream_clear_q;
+  assign code_gen_cfg_o           = code_gen_q;
+  assign meas_cfg_o.enable        = meas_enable_q;
+  assign meas_cfg_o.period_int    = meas_period_int_q;
+  assign meas_cfg_o.period_frac   = meas_period_frac_q;
+  assign meas_cfg_o.first         = meas_first_q;
+  assign meas_enable_set_o        = meas_enable_set_q;
+  assign ring_enable_o            = ring_enable_q;
+  assign ring_size_log2_o         = ring_size_log2_q;
+  assign ring_read_index_o        = ring_read_index_q;
+  assign ring_sync_o              = ring_sync_q;
+  assign ring_restart_o           = ring_restart_q;
+  assign ring_drops_clear_o       = ring_drops_clear_q;
 
   always_comb begin
     for (int r = 0; r < NumDmaRings; r++) begin
       ring_base_o[r] = {ring_base_q[r], RecordOffsetW'(0)};
     end
   end
+
+  // One-cycle outputs end on the next edge
+  assign regs_pulse = agc_restart_q || stream_clear_q || meas_enable_set_q ||
+      (ring_sync_q != '0) || (ring_restart_q != '0) || (ring_drops_clear_q != '0);
 
   // Interrupt status
   // An event wins over a clear in the same cycle, so the clear mask is applied
