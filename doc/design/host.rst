@@ -20,11 +20,14 @@ windows run on the front's own gate (``u_front_clock_gate``). It opens in the
 cycle in which ``AWVALID``, ``WVALID``, ``ARVALID`` or an acquisition hand-off
 arrives, stays open while the sequencer is out of idle, which lasts until the
 response has been taken, and opens for the one edge that ends each strobe the
-front drives (stop, open-loop update, unit request, hand-off done). Each
-ready (``AWREADY``, ``WREADY``, ``ARREADY``, the hand-off ready) is its flop
-ANDed with the gate's enable. The readies are only ever set while the gate is
-open anyway, but the AND makes it impossible for a handshake to complete on an
-edge that the front does not see. Because the request is formed from the
+front drives (stop, open-loop update, unit request, hand-off done). The AXI
+readies (``AWREADY``, ``WREADY``, ``ARREADY``) are their flops ANDed with
+``front_busy``, the registered part of the request (the sequencer out of
+idle), so each ready implies an open gate and no path runs from a valid pin to
+a ready pin. The hand-off ready is ANDed with the gate's enable itself. The
+readies are only ever set while the gate is open anyway, but the AND makes it
+impossible for a handshake to complete on an edge that the front does not
+see. Because the request is formed from the
 valids in the cycle they arrive, the first edge of an access is the same edge
 as with a free-running clock, and no register read takes longer than before.
 

@@ -189,6 +189,7 @@ module msl_host
   // Front clock
   // Open from the cycle a valid or a hand-off arrives until the response has been taken, and for
   // the edge that ends each one-cycle strobe
+  logic                   front_busy;
   logic                   front_req;
   logic                   front_en;
   logic                   front_clk;
@@ -419,8 +420,9 @@ module msl_host
   logic                            handoff_refused_q;
   logic                            gen_changed_q;
 
+  assign front_busy = state_q != StIdle;
   assign front_req = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i ||
-      acq_handoff_valid_i || (state_q != StIdle) || !armed_q || stop_valid_q || ol_valid_q ||
+      acq_handoff_valid_i || front_busy || !armed_q || stop_valid_q || ol_valid_q ||
       (unit_req_valid_q != '0) || handoff_done_q;
 
   // Accesses that reach a sleeping memory wait in decode until the memories are awake
@@ -734,9 +736,11 @@ module msl_host
     end
   end
 
-  assign s_axil_awready_o      = awready_q && front_en;
-  assign s_axil_wready_o       = wready_q && front_en;
-  assign s_axil_arready_o      = arready_q && front_en;
+  // The AXI readies are qualified by the registered part of the gate's request, which holds
+  // in every accept state, so that no path runs from a valid pin to a ready pin.
+  assign s_axil_awready_o      = awready_q && front_busy;
+  assign s_axil_wready_o       = wready_q && front_busy;
+  assign s_axil_arready_o      = arready_q && front_busy;
   assign s_axil_bvalid_o       = bvalid_q;
   assign s_axil_bresp_o        = bresp_q;
   assign s_axil_rvalid_o       = rvalid_q;
