@@ -515,10 +515,10 @@ MSL_TEST(duty_latch, 125000, 41666) {
 
 // Cell counts from make synth UNIT=msl_host, msl_host_chan, msl_fe_stats and msl_pwr. The host without its
 // channel windows is the difference of the first two runs.
-constexpr double kHostCells = 134168.0;
+constexpr double kHostCells = 134598.0;
 constexpr double kHostChanCells = 128492.0;
 constexpr double kFeStatsCells = 2984.0;
-constexpr double kPwrCells = 11917.0;
+constexpr double kPwrCells = 12009.0;
 
 // Use case 4: twelve channels at 8 MHz complex with the core at 450 MHz, first tracking continuously and then
 // duty-cycled. +full=1 runs the reset on, off and wake times instead of a tenth of them.
