@@ -150,6 +150,32 @@ Plan review
        term.
      - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
        (cycle count with 64 channels tracking at 32 MHz)
+   * - R17
+     - With the tracking path clocked on about 1.5 % of cycles, every flop on
+       the free-running core clock costs as much clock power as about 70 flops
+       of the lane, so the power controller, the host and the front-end port
+       keep duty-cycled tracking far above the use-case-4 target.
+     - high
+     - Only the reset and clock-crossing synchronizers and short prescalers
+       for the stream monitor's stall count and the two core-cycle counters
+       stay on the free-running clock, at most 100 flops in the whole design. Every other part runs behind a
+       clock gate that its own request opens.
+     - ``make synth`` (flops on the free-running clock, per unit and for the
+       top) and the use-case-4 power run. Not met yet on this revision: the
+       front-end port, stream monitor, rate switch, DMA writer and
+       measurement latch watch still keep free-running flops, and the top
+       count has not been run
+   * - R18
+     - A gated AXI4-Lite slave left with ``AWREADY`` and ``WREADY`` at 1
+       completes a handshake on the edge that opens its gate, so the write is
+       lost and ``BVALID`` never comes. With ``BREADY`` left at 1 between
+       bursts, write responses are taken but never counted.
+     - medium
+     - Every ready or accept is qualified by its own gate enable, and the DMA
+       writer stays open while a burst is outstanding.
+     - one assertion per gated interface (for example
+       ``HandshakeOnOpenEdge`` in ``msl_host``); top-level ``gates_regs`` and
+       ``gates_events``, which do not exist yet
 
 Second review
 -------------

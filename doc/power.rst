@@ -76,17 +76,70 @@ scheduler holds exactly the state it would reach with a running clock. Between
 the last job of one block and the first of the next the scheduler is gated,
 and during an off interval it wakes only for host commands.
 
-These parts stay on the free-running core clock:
+The power controller and the host are gated the same way, on gates that
+have no ``PWR_COUNT`` counter of their own.
 
-* the power controller, its counters and its register bank,
-* the host's AXI4-Lite front, its global registers, counters, interrupt logic
-  and the two read stages of the channel windows (status and data fields
-  change at any time),
-* the sample FIFO's read side, the lost-count crossing and every other
-  synchronizer, because they must see every edge of the other domain,
-* the stream monitor, which counts core cycles without a word, the rate
-  switch, which counts core cycles across the dead interval, and the
-  measurement unit's latch watch.
+.. list-table::
+   :header-rows: 1
+
+   * - gate
+     - open when
+   * - power registers
+     - a request addresses the power registers, and for the edge that ends
+       its response
+   * - duty-cycle sequencer
+     - a flop of the sequencer or of the settled-awake counts would change,
+       for example at a ``DUTY_ENABLE`` set, the writer reaching the
+       candidate or Bon, a decision in the pipeline, a state's exit
+       condition, or a host wake request (:doc:`design/power` lists every
+       term)
+   * - ``PWR_COUNT`` counter u (u = 1 to 10)
+     - the enable of unit u, or a statistics clear
+   * - core-cycle counter, upper part
+     - the prescaler wraps, or a statistics clear
+   * - block counts
+     - the writer's block changes, or a statistics clear
+   * - host AXI4-Lite front, decode and channel-window read stages
+     - ``AWVALID``, ``WVALID``, ``ARVALID`` or an acquisition hand-off is
+       high, until the response has been taken, and for the edge that ends
+       each one-cycle strobe the front drives
+   * - host global and ring registers
+     - a register write or read strobe, a rate-switch commit, and the edge
+       that ends each one-cycle strobe they drive
+   * - interrupt status and ``CH_STOPPED``
+     - an event, a register write, or ``irq_o`` about to follow a new status
+   * - ``CYCLES`` upper part
+     - the prescaler wraps
+   * - ``LANE_CYCLES``
+     - the lane's enable
+
+Every gate takes ``PWR_CTRL.FORCE_CLOCKS`` and the core reset like the unit
+gates above, except the counter gates, whose enable is their count. The
+``CYCLES`` and ``PWR_COUNT`` 0 counters each keep a four-bit prescaler on the
+free-running clock, and their upper part moves on the edge on which the
+prescaler wraps, so the count reads as one binary number.
+
+Three rules hold for every gated unit:
+
+* A request is formed from the unit's inputs in the cycle they arrive, so
+  the event is taken on the edge at the end of that cycle. An event that
+  cannot be taken then (a valid waiting for a ready) is held at its source
+  until the unit has taken it, so no event is lost and none is taken twice.
+* Every ready or accept a gated unit drives is qualified by its own gate
+  enable, or by a registered term that implies it, so no handshake completes
+  on an edge the unit does not see.
+* While its gate is shut, a unit's registered outputs keep their value.
+  ``msl_top`` checks this and the quiet inputs of every gated unit with one
+  assertion per unit, in every top-level test.
+
+The design allows at most 100 flops on the free-running core clock: the reset
+synchronizer, the clock-crossing synchronizers of the sample FIFO, the lost
+count and the rate switch, a short prescaler for the stream monitor's stall
+count, and the two cycle-counter prescalers. ``make synth`` reports the count
+for the top and every unit (:doc:`synthesis`). The front-end port's core side,
+the stream monitor, the rate switch, the DMA writer and the measurement latch
+watch still keep other flops on that clock, and the budget is met only once
+they are gated too.
 
 Gating is invisible at the ports and in the records, so every test passes with
 ``FORCE_CLOCKS`` set or clear.
@@ -95,7 +148,7 @@ Statistics
 ----------
 
 The power controller counts, in 64-bit counters, the core cycles and the cycles
-in which each gate above was enabled. It also counts the blocks that the writer
+in which each unit gate of the first table was enabled. It also counts the blocks that the writer
 starts while ``fe_enable_o`` is high (on blocks) and while it is low (off
 blocks). Writing 1 to ``PWR_CTRL.STATS_CLEAR`` clears them all in the same
 cycle. From these counters software can estimate the dynamic power of
@@ -110,8 +163,8 @@ Every RAM wrapper has a ``sleep_i`` input from the power controller. While it is
 high the contents are kept, no access may arrive, and read data are zero. After
 ``sleep_i`` falls, no access may arrive for ``WakeCycles`` = 4 core cycles. The
 wrappers assert both rules with their own counters. The power controller counts
-the same cycles once per group on the free-running clock and gives each group a
-settled-awake level, which the ring, the scheduler and the wake windows of the
+the same cycles once per group behind the sequencer's gate, which stays open
+while a count runs, and gives each group a settled-awake level, which the ring, the scheduler and the wake windows of the
 gated tracking units use, so that no gated unit needs a running clock to count
 them. The ASAP7 ``fakeram`` macros have no sleep pin, so
 the wrappers keep this behaviour in their model only and the macro sees no

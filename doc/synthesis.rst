@@ -41,15 +41,33 @@ clock, for example::
 
    msl_sched clock core_clk: worst setup slack 524.3 ps, failing endpoints 0, reg-to-reg 1069.6 ps, cells 66436
 
+   msl_pwr flops on the free-running core clock: 4
+
 The first slack covers every path including the ports, with the port budgets
 of ``syn/constraint.sdc``. The reg-to-reg figure leaves them out.
 
+The last line counts the flops whose clock pin sits on the net of the core
+clock port itself rather than behind a clock gate. OpenSTA follows the port's
+net through the hierarchy to its leaf loads (``free_running_flops`` in
+``syn/sta_common.tcl``). Each load must be a register clock pin, the clock
+input of an ``ICGx1_ASAP7_75t_R`` or the clock of a fakeram macro. Any other
+load, such as a buffer, stops the run with an error instead of hiding the
+flops behind it, and so does a port without loads. In a unit run the clock
+port is the unit's ``clk_i``, so a unit that ``msl_top`` clocks through a gate
+(the lane, loop engine, data extraction, measurement, DMA writer, scheduler
+and sample ring) counts all of its flops there. The figure that matters for
+those units is their column in the top's ``units.tsv``, which follows the real
+nets.
+
 For the top, the target prints a table with one row per unit, the per-clock
-summary of the linked design and its worst path between two instances. The
+summary of the linked design, its worst path between two instances and the
+number of flops on the free-running core clock, which is also given per
+instance and for the glue in ``units.tsv``. The
 target fails on a failed synthesis run, a missing netlist or synthesis
 report, a link error, an instance that is left as a black box after linking
 (OpenSTA only warns about these), a unit of ``SYN_UNITS`` that is missing
-from the linked top, or a timing report that cannot be read. Negative slack
+from the linked top, a timing report that cannot be read, or a free-running
+flop count that cannot be made. Negative slack
 is printed but does not fail it.
 
 Everything is written under ``build/syn/<unit>/``, and the top's files are
@@ -64,7 +82,8 @@ File                        Contents
 ``worst_paths.tsv``         worst endpoints (ten for a unit, twenty for the
                             top): slack, logic depth (cells), start point,
                             end point
-``units.tsv``               top only: cells, area and slack of every unit
+``units.tsv``               top only: cells, area, slack and free-running
+                            flops of every unit
 ``sta.log``                 OpenSTA log with the summary lines
 ``orfs_synth.log``          ORFS make output, the Yosys logs are under
                             ``orfs/logs/asap7/<unit>/base``
@@ -176,7 +195,10 @@ Results
 -------
 
 The netlists below were built from the RTL as committed with this page, and
-the timing figures come from one ``make synth`` over those netlists. Cell
+the timing figures come from one ``make synth`` over those netlists, except
+that ``msl_pwr`` and ``msl_host`` were synthesized again alone after their
+clock gates went in, with their run times from those runs. Their slack in the
+top, and the figures of the linked top, are from the run before. Cell
 counts are Yosys counts and include the macros. Area is the Yosys cell area in
 µm², macros included. Slack is core-clock setup slack at WC with ideal clocks.
 The run times are the wall time of each unit's Yosys step in the first run of
@@ -215,12 +237,12 @@ Units whose RTL has not changed since were not synthesized again.
      - 445.1
      - 58 (before the serial propagation unit)
    * - ``msl_host``
-     - 134,168
-     - 19,217
-     - 551.1
-     - 1154.2
-     - 932.1
-     - 26
+     - 134,598
+     - 19,246
+     - 568.7
+     - 1154.2 (before its gates)
+     - 932.1 (before its gates)
+     - 15
    * - ``msl_dma_writer``
      - 75,789
      - 10,594
@@ -257,12 +279,12 @@ Units whose RTL has not changed since were not synthesized again.
      - 531.1
      - 4
    * - ``msl_pwr``
-     - 11,342
-     - 1,736
-     - 287.1
-     - 271.1
-     - 422.1
-     - 2
+     - 12,009
+     - 1,771
+     - 247.9
+     - 271.1 (before its gates)
+     - 422.1 (before its gates)
+     - 1
    * - ``msl_fe_port``
      - 9,416
      - 1,341
@@ -307,8 +329,10 @@ A first run with the scheduler, ring and host windows gated failed by
 163.1 ps on nine endpoints. Every one was a power counter, reached from a
 level that ``msl_pwr`` sends to the scheduler, through the scheduler's clock
 request (a compare of that level with its own copy, then an OR over the
-channels) and back into the enable of the counter's adder. The counters now
-take the registered enables and run one cycle behind.
+channels) and back into the enable of the counter's adder. The counters then
+took registered enables and ran one cycle behind. Each counter now sits behind
+its own clock gate, so the request ends at a gate enable as it does for the
+unit itself, and no adder lies on that path.
 
 ``msl_sched`` fails its own run with three endpoints, all fed from the
 ``pwr_i`` port, the worst at -555.0 ps. The unit run gives each side of such a
@@ -322,6 +346,52 @@ unit timing runs and the linked top. The syntheses above ran three at a time
 on a shared machine with a load of 20 to 35, so each took about three times
 its CPU time. The flat synthesis of the whole top did not finish in ABC
 within three hours, which is why the top is now built this way.
+
+Free-running flops
+~~~~~~~~~~~~~~~~~~
+
+The count of flops on the free-running core clock comes from ``make synth
+UNIT=<unit>`` on the RTL as committed with this page. The linked top was not
+run again, so there is no top-level count yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flops on the free-running clock
+     - Cells
+     - Slack alone (ps)
+     - Note
+   * - ``msl_pwr``
+     - 4 (2,082 before its gates)
+     - 12,009
+     - 247.9
+     - the core-cycle prescaler, 14 clock gates
+   * - ``msl_host``
+     - 4
+     - 134,598
+     - 568.7
+     - the ``CYCLES`` prescaler, 6 clock gates
+   * - ``msl_fe_port``
+     - 88
+     - 9,416
+     - 1139.7 (core)
+     - core side not gated yet
+   * - ``msl_sample_ring``
+     - 258
+     - 1,736
+     - 711.8
+     - every flop, because the unit run sees the ring's gated clock as its
+       port. In the top they sit behind ``u_ring_clock_gate``
+
+The worst path of ``msl_pwr`` alone runs from ``write_block_i`` to
+``ring_write_hold_o``, the one port-to-port path of the unit, with both port
+budgets. OpenSTA times the enable pin of every ICG. The sequencer's gate
+request, an OR of about twenty terms that include the next state, reaches its
+gate with 842.7 ps to spare, and the counter gates, fed from the
+``clk_req_i`` port with its input budget, with at least 1134.8 ps. The
+``msl_host`` run took 15 minutes and the ``msl_pwr`` run 1, with the machine
+shared at a load of 25 to 30.
 
 No place and route was run on the top and nothing was run at the typical
 corner, so none of these figures is sign-off timing.

@@ -135,7 +135,7 @@ repository. Targets are the requirements' figures.
 | epoch, measurement and navigation-bit records against the reference model | bit-exact | every record of every passing top-level test bit-exact, loop fields included | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`); 448 closed-loop records with the one-code-period update assertion (`loop_64ch`) | `make test` |
 | lane enable, 12 channels at 8 MHz complex (use case 4) | at most 3% of core cycles | continuous tracking 1.38% and duty-cycled tracking 0.17% of core cycles from `PWR_COUNT` (`uc4_power`); 1.28% from `LANE_CYCLES` (`lane_duty`) | `make test` |
-| duty-cycled against continuous dynamic power, same scenario | below 40% | not met as far as it is estimated, and not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 93.1% (99.5% before the scheduler, ring, AGC statistics and host channel windows were gated), because the power controller, the front-end port and the host's AXI front stay clocked on every cycle and outweigh the tracking path, which is enabled on a few percent of cycles (`uc4_power` prints it; an estimate, not a power analysis) | `make test` |
+| duty-cycled against continuous dynamic power, same scenario | below 40% | not met as far as it is estimated, and not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 83.6% with the newly gated host and power controller taken as always shut and 93.7% with them taken as always open, since they have no counter (93.1% before they were gated, 99.5% before the scheduler, ring, AGC statistics and host channel windows were gated). The front-end port's core side, still clocked on every cycle, sets the lower figure against a tracking path enabled on a few percent of cycles (`uc4_power` prints both; an estimate, not a power analysis) | `make test` |
 | duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them, the last records before each off interval written before OFF (`duty_12ch`); bit sync across off intervals that are not whole bits, then four more such gaps, records and navigation bits bit-exact (`nav_duty`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
 | sample-rate switch 16 to 32 MHz and back with 12 channels tracking, dead intervals of 0, 0.3 and 5 µs | records bit-exact, PLL lock held, latch on time | 948 epoch and 36 measurement records bit-exact over three switches, dead interval measured within 0.56 sample of the truth, all 292 records from two blocks before the first switch in PLL lock and the carrier within 0.046 cycle of the truth (`rs_switch`); prompt epochs spanning block B with the carried rates rescaled (`rs_carried`); a switch armed during an off interval (`rs_off`); latches just before, at and after block B converted to the new time line (`rs_latch`, `rs_latch_floor`) | `make test` |
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
@@ -174,19 +174,28 @@ weakness found by a test, a proof or by reading the design.
   sample, can leave `STROBED` clear although the strobe went out.
 - Use case 4's power target (duty-cycled below 40% of continuous dynamic power,
   from VCD windows in `make pnr`) is missed by the estimate and not measured.
-  Two attempts were made: the counter estimate with the tracking units gated
-  (99.5%), and with the scheduler, ring, AGC statistics and host channel
-  windows gated as well (93.1%, the best figure, `uc4_power`). What stays on
-  the free-running clock now sets the figure: the power controller (about
-  9,900 cells), the front-end port's core side (about 9,100) and the host
-  outside its channel windows (about 5,700, taken as the difference of two
-  synthesis runs). Gating the host's AXI front on its valids has not been
-  tried. The estimate weights cells equally, whether clocked idle or
+  The counter estimate was 99.5% with the tracking units gated and 93.1% with
+  the scheduler, ring, AGC statistics and host channel windows gated as well.
+  The power controller and the host outside its channel windows are now gated
+  too, but they have no `PWR_COUNT` counter, so `uc4_power` prints the
+  estimate twice, with those parts taken as always shut and as always open.
+  The front-end port's core side (about 9,100 cells) still sets the lower
+  figure. The estimate weights cells equally, whether clocked idle or
   switching, so it is no substitute for the VCD power run.
-- The clock requests of the newly gated units were read against every flop
-  they guard, and no missing term was found, but nothing would catch one: the
-  gated units' own assertions run on the gated clock, the formal harnesses
-  leave `clk_req_o` open, and the ring unit testbench holds the ring awake.
+- Design review row R17 (at most 100 flops on the free-running core clock) is
+  not met yet: the front-end port, stream monitor, rate switch, DMA writer and
+  measurement latch watch still keep flops on that clock, and the top-level
+  count of `make synth` has not been run on this revision.
+- Design review row R18 names the top-level tests `gates_regs` and
+  `gates_events`, which do not exist yet. Only the per-interface assertions
+  cover it.
+- The clock requests of the gated units were read against every flop they
+  guard. `msl_top` now checks on the free-running clock, in every top-level
+  test, that each gated unit sees no event while its gate is shut and that its
+  registered outputs hold, and the power sequencer checks that no next-state
+  value is lost. Outputs that a unit forms from its inputs are not covered, the
+  formal harnesses leave `clk_req_o` open, and the ring unit testbench holds
+  the ring awake.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep. The sequencer
