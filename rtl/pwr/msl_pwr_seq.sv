@@ -464,9 +464,9 @@ module msl_pwr_seq
   assign mem_settled_o.acq   = !sleep_q.acq && (acq_awake_q >= AwakeW'(MemWakeCycles));
 
   // Sequencer clock
-  // Every term below is a cycle in which some flop of the sequencer takes a new value. Waiting
-  // states watch only the input that ends them, so an idle ON or a long OFF keeps the gate shut
-  // between block ticks that matter.
+  // Every term below is a cycle in which some flop of the sequencer takes a new value. A waiting
+  // state watches only the input that ends it, so the gate stays shut through a long ON or OFF
+  // except at the candidate and on blocks.
   logic acq_idle_moves;
   logic awake_moves;
   logic seq_req;
