@@ -150,6 +150,30 @@ Plan review
        term.
      - ring arbitration in ``dv/unit/ring``; top-level ``acq_cold_64ch``
        (cycle count with 64 channels tracking at 32 MHz)
+   * - R17
+     - With the tracking path clocked on about 1.5 % of cycles, every flop on
+       the free-running core clock costs as much clock power as about 70 flops
+       of the lane, so the power controller, the host and the front-end port
+       keep duty-cycled tracking far above the use-case-4 target.
+     - high
+     - Only the reset and clock-crossing synchronizers and short prescalers
+       for the stream monitor's stall count and the two core-cycle counters
+       stay on the free-running clock, at most 100 flops in the whole design. Every other part runs behind a
+       clock gate that its own request opens.
+     - ``make synth`` (flops on the free-running clock, per unit and for the
+       top) and the use-case-4 power run. Neither has been run on the whole
+       top, so the design-wide count is from the unit runs only
+   * - R18
+     - A gated AXI4-Lite slave left with ``AWREADY`` and ``WREADY`` at 1
+       completes a handshake on the edge that opens its gate, so the write is
+       lost and ``BVALID`` never comes. With ``BREADY`` left at 1 between
+       bursts, write responses are taken but never counted.
+     - medium
+     - Every ready or accept is qualified by its own gate enable, and the DMA
+       writer stays open while a burst is outstanding.
+     - one assertion per gated interface (for example
+       ``HandshakeOnOpenEdge`` in ``msl_host``); top-level ``gates_regs`` and
+       ``gates_events``
    * - R19
      - The stall watchdog and the dead-interval timer stop when the front-end
        core side closes with an empty FIFO, so a stopped ``fe_clk_i`` hangs
@@ -165,16 +189,6 @@ Plan review
        intervals and all gates closed before it); ``dv/unit/ring`` (exact stall count with the monitor and the
        port's core side gated); ``dv/unit/rs`` (M and D with the rate switch
        gated)
-   * - R21
-     - A rule that a grant comes at least once in 8 cycles while a channel is
-       pending fails for a lone channel whose command waits behind its own
-       record in flight.
-     - low
-     - The grant bound applies to a channel that is pending and not busy.
-     - ``formal/loop``: the bound is proved at 4 channels (task ``four``).
-       At 8 channels only the occupancy properties are proved, and the bound
-       (task ``eight_bound``) did not converge, so the case is not covered
-       above 4 channels yet
    * - R20
      - A lone channel picked twice in a row takes its context forwarded from
        the block before and loads no settings, so a change of its spacing or
@@ -185,9 +199,19 @@ Plan review
        under "Where requests meet" in :doc:`interface`.
      - ``dv/unit/sched`` (settings of every job), ``dv/unit/host`` (settings
        read after writes, against scheduler reads in every third cycle).
-       The top-level test ``win_lone`` (one active channel whose spacing and
-       integration length change with and without ``AT_EPOCH``) does not
-       exist yet
+       Top-level ``win_lone`` (one active channel whose spacing and
+       integration length change with and without ``AT_EPOCH``) and
+       ``win_race`` (window writes stepped across the picks of a block)
+   * - R21
+     - A rule that a grant comes at least once in 8 cycles while a channel is
+       pending fails for a lone channel whose command waits behind its own
+       record in flight.
+     - low
+     - The grant bound applies to a channel that is pending and not busy.
+     - ``formal/loop``: the bound is proved at 4 channels (task ``four``).
+       At 8 channels only the occupancy properties are proved, and the bound
+       (task ``eight_bound``) did not converge, so the case is not covered
+       above 4 channels yet
 
 Second review
 -------------

@@ -278,6 +278,13 @@ scheduler's read of the window RAM is answered six cycles after it. Reads in a
 unit's range and in the code memory window take as long as the unit or the
 lane needs.
 
+The register port and the register blocks behind it are clock-gated. Each gate
+opens in the cycle in which ``AWVALID``, ``WVALID``, ``ARVALID`` or the unit
+request arrives, so gating adds no cycle to any access, and every read and
+write is answered as many cycles after its valid as with the clocks forced
+open (``PWR_CTRL.FORCE_CLOCKS``). ``AWREADY``, ``WREADY`` and ``ARREADY`` are
+low in every cycle in which the port's gate is shut.
+
 Unit register ranges
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -5,6 +5,9 @@
 // fields, code memory accesses wait for the lane's acknowledge, and unit accesses wait
 // for the unit's response strobe. An acquisition hand-off is taken between requests
 // and runs the CH_CMD start sequence on the window it wrote.
+// The front runs on its own gate, opened in the cycle a valid arrives and held until the
+// response has been taken, and every ready it drives is qualified by that gate. The window
+// RAM's port has a gate of its own, which the scheduler's settings reads also open.
 `include "msl_assert.svh"
 
 module msl_host
@@ -14,6 +17,7 @@ module msl_host
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  logic                                                 test_mode_i,
+    input  logic                                                 force_clocks_i,
     // Clock of the channel windows
     output logic                                                 chan_clk_req_o,
     input  logic                                                 chan_clk_en_i,
@@ -162,23 +166,40 @@ module msl_host
   localparam logic [AxilDataW/8-1:0] FullStrobe = '1;
   localparam int unsigned RingIndexW = $clog2(NumDmaRings + 1);
 
-  logic        [      StateW-1:0] state_q;
-  logic                           armed_q;
-  logic                           last_write_q;
-  logic                           awready_q;
-  logic                           wready_q;
-  logic                           arready_q;
-  logic                           bvalid_q;
-  logic                           rvalid_q;
-  logic        [             1:0] bresp_q;
-  logic        [             1:0] rresp_q;
-  logic        [   AxilDataW-1:0] rdata_q;
+  logic [     StateW-1:0] state_q;
+  logic                   armed_q;
+  logic                   last_write_q;
+  logic                   awready_q;
+  logic                   wready_q;
+  logic                   arready_q;
+  logic                   bvalid_q;
+  logic                   rvalid_q;
+  logic [            1:0] bresp_q;
+  logic [            1:0] rresp_q;
+  logic [  AxilDataW-1:0] rdata_q;
 
   // Captured request
-  logic        [   AxilAddrW-1:0] addr_q;
-  logic        [   AxilDataW-1:0] wdata_q;
-  logic        [ AxilDataW/8-1:0] wstrb_q;
-  logic                           is_write_q;
+  logic [  AxilAddrW-1:0] addr_q;
+  logic [  AxilDataW-1:0] wdata_q;
+  logic [AxilDataW/8-1:0] wstrb_q;
+  logic                   is_write_q;
+
+  // Front clock
+  // Open from the cycle a valid or a hand-off arrives until the response has been taken, and for
+  // the edge that ends each one-cycle strobe
+  logic                   front_busy;
+  logic                   front_req;
+  logic                   front_en;
+  logic                   front_clk;
+
+  assign front_en = front_req || force_clocks_i || !rst_ni;
+
+  msl_clock_gate u_front_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (front_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (front_clk)
+  );
 
   // Address fields
   chan_t                          addr_chan;
@@ -258,7 +279,7 @@ module msl_host
   logic                        code_mem_busy_q;
   logic      [NumChannels-1:0] code_source;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge front_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q          <= KindNone;
       read_only_q     <= 1'b0;
@@ -349,11 +370,26 @@ module msl_host
       .clk_o      (chan_store_clk)
   );
 
+  // Window RAM port
+  logic win_port_req;
+  logic win_en;
+  logic win_clk;
+
+  assign win_en = front_en || win_port_req;
+
+  msl_clock_gate u_win_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (win_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (win_clk)
+  );
+
   msl_host_chan u_chan (
-      .clk_i         (clk_i),
+      .clk_i         (win_clk),
       .store_clk_i   (chan_store_clk),
       .rst_ni        (rst_ni),
       .clk_req_o     (chan_clk_req_o),
+      .port_req_o    (win_port_req),
       .store_we_o    (chan_store_we),
       .req_valid_i   (chan_req_valid),
       .req_op_i      (chan_req_op),
@@ -403,8 +439,13 @@ module msl_host
   logic                            handoff_refused_q;
   logic                            gen_changed_q;
 
+  assign front_busy = state_q != StIdle;
+  assign front_req = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i ||
+      acq_handoff_valid_i || front_busy || !armed_q || stop_valid_q || ol_valid_q ||
+      (unit_req_valid_q != '0) || handoff_done_q;
+
   // Accesses that reach a sleeping memory wait in decode until the memories are awake
-  logic                            needs_wake;
+  logic needs_wake;
 
   assign needs_wake = handoff_active_q || (dec_kind == KindCodeMem)
       || ((dec_kind == KindChan) && (addr_field == ChCmd))
@@ -421,7 +462,7 @@ module msl_host
   assign code_half = addr_high_half ? cm_rdata_i[CodeMemWordW-1:AxilDataW] :
       cm_rdata_i[AxilDataW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge front_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= StIdle;
       armed_q           <= 1'b0;
@@ -695,9 +736,11 @@ module msl_host
     end
   end
 
-  assign s_axil_awready_o      = awready_q;
-  assign s_axil_wready_o       = wready_q;
-  assign s_axil_arready_o      = arready_q;
+  // The AXI readies are qualified by the registered part of the gate's request, which holds
+  // in every accept state, so that no path runs from a valid pin to a ready pin.
+  assign s_axil_awready_o      = awready_q && front_busy;
+  assign s_axil_wready_o       = wready_q && front_busy;
+  assign s_axil_arready_o      = arready_q && front_busy;
   assign s_axil_bvalid_o       = bvalid_q;
   assign s_axil_bresp_o        = bresp_q;
   assign s_axil_rvalid_o       = rvalid_q;
@@ -715,14 +758,14 @@ module msl_host
   assign unit_req_valid_o      = unit_req_valid_q;
   assign unit_req_o            = '{write: is_write_q, addr: addr_q, wdata: wdata_q};
 
-  assign acq_handoff_ready_o   = (state_q == StIdle) && armed_q;
+  assign acq_handoff_ready_o   = (state_q == StIdle) && armed_q && front_en;
   assign acq_handoff_done_o    = handoff_done_q;
   assign acq_handoff_refused_o = handoff_refused_q;
 
   // Stop channel follows the captured address
   chan_t stop_chan_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge front_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_chan_q <= '0;
     end else if (apply_ok) begin
@@ -742,6 +785,8 @@ module msl_host
   msl_host_regs u_regs (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_mode_i       (test_mode_i),
+      .force_clocks_i    (force_clocks_i),
       .we_i              (regs_we),
       .re_i              (regs_re),
       .addr_i            (addr_q),
@@ -804,6 +849,12 @@ module msl_host
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
   // AXI4-Lite handshakes
+  `MSL_ASSERT(
+      HandshakeOnOpenEdge,
+      (s_axil_awvalid_i && s_axil_awready_o) || (s_axil_wvalid_i && s_axil_wready_o) || (s_axil_arvalid_i && s_axil_arready_o) || (s_axil_bvalid_o && s_axil_bready_i) || (s_axil_rvalid_o && s_axil_rready_i) || (acq_handoff_valid_i && acq_handoff_ready_o) |-> front_en,
+      clk_i, rst_ni)
+  `MSL_ASSERT(FrontHeldUntilTaken,
+              (s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i) |-> front_en, clk_i, rst_ni)
   `MSL_ASSERT(WriteAddressHeld, awready_q |-> s_axil_awvalid_i && s_axil_wvalid_i, clk_i, rst_ni)
   `MSL_ASSERT(ReadAddressHeld, arready_q |-> s_axil_arvalid_i, clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(BResp, bvalid_q, s_axil_bready_i, bresp_q, clk_i, rst_ni)

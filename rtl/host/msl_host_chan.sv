@@ -14,6 +14,7 @@ module msl_host_chan
     input  logic                                            store_clk_i,
     input  logic                                            rst_ni,
     output logic                                            clk_req_o,
+    output logic                                            port_req_o,
     output logic                                            store_we_o,
     input  logic                                            req_valid_i,
     input  chan_op_e                                        req_op_i,
@@ -442,8 +443,6 @@ module msl_host_chan
 
   // Storage clock request
   // The flops change only on a row write, an acknowledgement or a new generation of a channel.
-  // The RAM, the port and the answer registers stay on the free-running clock because the
-  // scheduler may read in any cycle and status fields change at any time.
   logic gen_moved;
 
   always_comb begin
@@ -456,6 +455,12 @@ module msl_host_chan
   end
 
   assign clk_req_o = store_we || ack_valid_i || gen_moved;
+
+  // Port clock request
+  // The scheduler's read opens the port in the cycle it arrives. The answer of a read stays on
+  // the RAM's outputs until the next access, so no edge is needed after it.
+  assign port_req_o = set_rd_valid_i || req_valid_i || clearing_q || (host_state_q != HostIdle)
+      || rsp_valid_q;
 
   // Last acknowledged epoch
   // Acknowledgements of an older generation are ignored so that nothing from
