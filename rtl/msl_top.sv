@@ -1150,6 +1150,8 @@ module msl_top
       !clk_en[PwrHostChan] |-> !u_host.u_chan.store_we && !ack_valid ##1 $stable
       ({u_host.u_chan.sel_q, u_host.u_chan.pending_q, u_host.u_chan.pend_epoch_q, open_loop}),
       core_clk_i, core_rst_n)
+  // The window RAM's port is gated, so the spacing of the scheduler's reads is checked here
+  `MSL_ASSERT(SettingsReadApart, settings_rd_valid |=> !settings_rd_valid, core_clk_i, core_rst_n)
   `MSL_ASSERT(
       WindowPortGated,
       !u_host.win_en |-> !settings_rd_valid && !u_host.u_chan.req_valid_i ##1 $stable

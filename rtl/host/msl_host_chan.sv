@@ -485,6 +485,5 @@ module msl_host_chan
       req_valid_i && (req_op_i == ChanOpWrite) |-> !(req_field_i inside {ChCmd, ChStatus, ChEpoch, ChData}),
       clk_i, rst_ni)
   `MSL_ASSERT(SettingsAfterClear, set_rd_valid_i |-> !clearing_q, clk_i, rst_ni)
-  `MSL_ASSERT(SettingsReadApart, set_rd_valid_i |=> !set_rd_valid_i, clk_i, rst_ni)
 
 endmodule
