@@ -522,8 +522,10 @@ module msl_sched
   // leaves no time for a compare in front of the request. They are read only while sleep or go
   // is high and hold still while it is, and they change only while it is low, so the two levels
   // stand in for them. The copies in msl_sched_elig can then be stale while the level is low,
-  // which the hold edge there covers.
-  assign inputs_moved = (write_block_i != block_seen_q) || (stream_start_block_i != start_seen_q)
+  // which the hold edge there covers. The writer's block has the same fanout. It only ever
+  // steps by one, so its lowest bit tells a change.
+  assign inputs_moved = (write_block_i[0] != block_seen_q[0])
+      || (stream_start_block_i != start_seen_q)
       || (stream_break_i != break_seen_q) || (pwr_i.sleep != sleep_level_seen_q)
       || (pwr_i.propagate != propagate_seen_q) || (rs_i.go != go_seen_q)
       || (rs_i.armed != armed_seen_q) || (mem_sleep_i != sleep_seen_q)
@@ -576,6 +578,23 @@ module msl_sched
   assign clk_req_o = clk_events || inputs_moved || work_pending || (linger_q != '0);
 
   // Assertions
+`ifndef SYNTHESIS
+  // The request looks at the lowest bit of the writer's block only
+  logic block_seen_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_seen_valid_q <= 1'b0;
+    end else begin
+      block_seen_valid_q <= 1'b1;
+    end
+  end
+
+  `MSL_ASSERT(
+      WriteBlockSteps,
+      block_seen_valid_q |-> (write_block_i == block_seen_q) || (write_block_i == block_seen_q + BlockW'(1)),
+      clk_i, rst_ni)
+`endif
   `MSL_ASSERT(PickOnlyActive, can_pick |-> (state_q[pick_chan] == ChActive), clk_i, rst_ni)
   `MSL_ASSERT(NeverPickStopping, can_pick |-> (state_d[pick_chan] != ChStopping), clk_i, rst_ni)
   `MSL_ASSERT(OneJobPerChannel, job_take |-> !in_flight_q[job_chan], clk_i, rst_ni)
