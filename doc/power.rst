@@ -68,17 +68,18 @@ stream-break level, the sequencer's sleep and propagate, the rate switch's
 armed and go, and the tracking group's sleep and settled-awake levels. Each is
 compared with the copy the scheduler took at its last clocked edge, so a change
 opens the gate in the cycle it arrives. Boff, W and B change only while sleep
-or go is low and are not compared. Work pending means a job in the job register
-or the settling count after it, a command or write-back in its buffer, an
-eligible or overrun channel, a start still inside the pick tree's latency, a
-propagation or rescale candidate or answer, or a channel about to go to sleep,
-wake or become idle. The candidates and the channels about to sleep, wake or
-become idle are taken from a flop one cycle late, which the level compare and
-the 8 further cycles make safe (see :doc:`design/scheduler`). The 8 further
-cycles let the eligibility flops and the four-stage pick tree drain, so that a
-stopped scheduler holds exactly the state it would reach with a running clock.
-Between the last job of one block and the first of the next the scheduler is
-gated, and during an off interval it wakes only for host commands.
+or go is low and are not compared. The writer's block steps by one, so only its
+lowest bit is compared. Work pending means a job in the job register or the
+settling count after it, a command or write-back in its buffer, an eligible or
+overrun channel, a start still inside the pick tree's latency, a propagation or
+rescale candidate or answer, or a channel about to go to sleep, wake or become
+idle. The candidates and the channels about to sleep, wake or become idle are
+taken from a flop one cycle late, which the level compare and the 8 further
+cycles make safe (see :doc:`design/scheduler`). The 8 further cycles let the
+eligibility flops and the four-stage pick tree drain, so that a stopped
+scheduler holds exactly the state it would reach with a running clock. Between
+the last job of one block and the first of the next the scheduler is gated, and
+during an off interval it wakes only for host commands.
 
 These parts stay on the free-running core clock:
 

@@ -118,7 +118,8 @@ front end from their Liberty views.
 Macro                Used by                       Instances per unit
 ===================  ============================  =========================
 fakeram7_2048x39     ``msl_sample_ring``           4
-fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1, 1
+fakeram7_64x256      ``msl_sched``, ``msl_host``,  2, 2, 1, 1, 1
+                     ``msl_meas``,
                      ``msl_loop_engine``,
                      ``msl_data``
 fakeram_256x64       ``msl_corr_lane`` (code       1
@@ -183,6 +184,12 @@ The run times are the wall time of each unit's Yosys step in the first run of
 the flow, on the RTL of revision 1561565 under a machine load of 20 to 35.
 Units whose RTL has not changed since were not synthesized again.
 
+The rows of ``msl_sched`` and ``msl_host`` give the figures of ``make synth
+UNIT=msl_sched`` and ``make synth UNIT=msl_host`` on the RTL with the channel
+windows in RAM, the new figure first and the one of the full run in
+parentheses. The top was not linked again with those two netlists, so its
+figures and the two in-top columns of these rows are those of the full run.
+
 .. list-table::
    :header-rows: 1
 
@@ -208,19 +215,19 @@ Units whose RTL has not changed since were not synthesized again.
      - 193.2
      - 47 (before the trim)
    * - ``msl_sched``
-     - 127,552
-     - 17,707
-     - -555.0
-     - 193.2
-     - 445.1
-     - 58 (before the serial propagation unit)
+     - 111,343 (127,552)
+     - 16,279 (17,707)
+     - 55.0 (-555.0)
+     - not rerun (193.2)
+     - not rerun (445.1)
+     - 22 (58 before the serial propagation unit)
    * - ``msl_host``
-     - 134,168
-     - 19,217
-     - 551.1
-     - 1154.2
-     - 932.1
-     - 26
+     - 31,114 (134,168)
+     - 7,103 (19,217)
+     - 458.9 (551.1)
+     - not rerun (1154.2)
+     - not rerun (932.1)
+     - 17 (26)
    * - ``msl_dma_writer``
      - 75,789
      - 10,594
@@ -310,11 +317,23 @@ request (a compare of that level with its own copy, then an OR over the
 channels) and back into the enable of the counter's adder. The counters now
 take the registered enables and run one cycle behind.
 
-``msl_sched`` fails its own run with three endpoints, all fed from the
-``pwr_i`` port, the worst at -555.0 ps. The unit run gives each side of such a
-path 30 % of the cycle. In the top the same paths start at ``msl_pwr``
-registers and meet timing, so the top is closed, but the scheduler only meets
-its own budget once those outputs are registered.
+``msl_sched`` failed its own run with three endpoints, all fed from the
+``pwr_i`` port, the worst at -555.0 ps, because ``asleep_o``, ``prop_done_o``
+and ``clk_req_o`` were reached through the compare of every channel with the
+sequencer's blocks. The unit run gives each side of such a path 30 % of the
+cycle. ``asleep_o`` and ``prop_done_o`` are now registered, and the clock
+request no longer compares the blocks of ``pwr_i`` and ``rs_i`` and looks only
+at the lowest bit of the writer's block (:doc:`design/scheduler`). Two runs on
+the way failed on the clock request alone, by 239.5 ps from
+``pwr_i.wake_block`` and by 108.4 ps from ``write_block_i``, each through the
+buffer chain that synthesis puts on an input every channel reads. The last run
+meets the unit's budgets with 55.0 ps to spare, and its worst path runs from
+``write_block_i`` into the eligibility flags.
+
+With the channel windows in two ``fakeram7_64x256`` macros ``msl_host`` has a
+quarter of its former cells. Its worst path, with 458.9 ps to spare, runs from
+``ack_i`` through the choice of the CH_TRACK slot into the write data of the
+window RAM.
 
 ``msl_acq``, ``msl_loop_engine`` and ``msl_sched`` dominate the run time.
 With every netlist up to date, ``make synth`` takes about ten minutes for the

@@ -179,19 +179,21 @@ fanout leaves no time for a compare in front of the request. They change only
 while sleep or go is low, when nothing reads them, and hold still while it is
 high, so the rise of the level brings the clock. The hold edge in
 ``msl_sched_elig`` already blocks a commit in that cycle, which covers the
-copies of the blocks that were left stale while the clock was stopped. Pending
-work raises it: the job register and its settings read, the settling count, the
-command and write-back buffers, any eligible or overrun channel, a start inside
-the pick latency, propagation and rescale candidates, requests and answers,
-stop and refusal pulses, and a channel about to sleep, wake or become idle. The
-candidates and the channels about to sleep, wake or become idle compare every
-channel with the blocks of ``pwr_i`` and ``rs_i``, which is too deep to feed
-the request in the same cycle, so they come from a flop one cycle late. That is
-safe because a change of those inputs raises the request by itself and a change
-of channel state keeps it up for the linger time, so the flop is current before
-the clock can stop. After the last of these the request stays up for
-``LingerCycles`` (8) cycles, which is more than the eligibility stage and the
-three tree levels need to drain.
+copies of the blocks that were left stale while the clock was stopped. The
+writer's block has the same fanout, and since it only ever steps by one, only
+its lowest bit is compared (``WriteBlockSteps`` checks the step in simulation).
+Pending work raises it: the job register and its settings read, the settling
+count, the command and write-back buffers, any eligible or overrun channel, a
+start inside the pick latency, propagation and rescale candidates, requests and
+answers, stop and refusal pulses, and a channel about to sleep, wake or become
+idle. The candidates and the channels about to sleep, wake or become idle
+compare every channel with the blocks of ``pwr_i`` and ``rs_i``, which is too
+deep to feed the request in the same cycle, so they come from a flop one cycle
+late. That is safe because a change of those inputs raises the request by
+itself and a change of channel state keeps it up for the linger time, so the
+flop is current before the clock can stop. After the last of these the request
+stays up for ``LingerCycles`` (8) cycles, which is more than the eligibility
+stage and the three tree levels need to drain.
 
 With the request low, every flop would keep its value on a running clock, so
 the gate changes no cycle of the behaviour. The unit testbench runs the

@@ -192,10 +192,15 @@ weakness found by a test, a proof or by reading the design.
   clocks are usually stopped when their memories go to sleep. The sequencer
   keeps its own wake counters for the host handshake beside the settled-awake
   levels.
-- `msl_sched` alone fails timing on three paths from its power-controller
-  inputs (`pwr_i`, worst -555.0 ps with the unit's port budgets); the same
-  paths meet in the linked top. The core reset is unbuffered until placement,
+- `msl_sched` alone now meets its port budgets (55.0 ps, `make synth
+  UNIT=msl_sched`), and `msl_host` shrank to 31,114 cells with the channel
+  windows in RAM (`make synth UNIT=msl_host`), but the top has not been linked
+  again with those two netlists. The core reset is unbuffered until placement,
   so the top's timing treats it as ideal.
+- The loop engine still reads `CH_CFG.OPEN_LOOP` of every channel from a
+  64-bit bus out of the host, which keeps a flop copy beside the window RAM.
+  The use-case-4 power estimate has not been taken again since the window RAM
+  moved to the free-running clock.
 - Design review row R15 (the loop mailboxes in one macro) is not checked by
   any test or run.
 - Design review row R20 (settings of a lone channel picked twice in a row)
