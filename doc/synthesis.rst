@@ -137,7 +137,8 @@ front end from their Liberty views.
 Macro                Used by                       Instances per unit
 ===================  ============================  =========================
 fakeram7_2048x39     ``msl_sample_ring``           4
-fakeram7_64x256      ``msl_sched``, ``msl_meas``,  2, 1, 1, 1, 2
+fakeram7_64x256      ``msl_sched``, ``msl_host``,  2, 2, 1, 1, 1, 2
+                     ``msl_meas``,
                      ``msl_loop_engine``,
                      ``msl_data``,
                      ``msl_dma_writer``
@@ -214,6 +215,14 @@ now runs from ``clk_force_i`` to ``clk_en_o``, through both port budgets, and
 that of the rate switch is still the add of four to ``write_block_i`` into
 ``block_q``, which Yosys now builds as a longer carry chain.
 
+The rows of ``msl_sched`` and ``msl_host`` give the figures of ``make synth
+UNIT=msl_sched`` and ``make synth UNIT=msl_host`` on the RTL with the channel
+windows in RAM, before the host's front, registers and window port were put
+behind their gates (the host alone with those gates and its windows still in
+flops gave 134,598 cells, 19,246 µm² and 568.7 ps), the new figure first and the one of the full run in
+parentheses. The top was not linked again with those two netlists, so its
+figures and the two in-top columns of these rows are those of the full run.
+
 .. list-table::
    :header-rows: 1
 
@@ -239,19 +248,19 @@ that of the rate switch is still the add of four to ``write_block_i`` into
      - 193.2 (previous RTL, not run again)
      - 65 at a load of about 20 to 30 (47 before the trim)
    * - ``msl_sched``
-     - 127,552
-     - 17,707
-     - -555.0
-     - 193.2
-     - 445.1
-     - 58 (before the serial propagation unit)
+     - 111,343 (127,552)
+     - 16,279 (17,707)
+     - 55.0 (-555.0)
+     - not rerun (193.2)
+     - not rerun (445.1)
+     - 22 (58 before the serial propagation unit)
    * - ``msl_host``
-     - 134,598
-     - 19,246
-     - 568.7
-     - 1154.2 (before its gates)
-     - 932.1 (before its gates)
-     - 15
+     - 31,114 (134,168)
+     - 7,103 (19,217)
+     - 458.9 (551.1)
+     - not rerun (1154.2)
+     - not rerun (932.1)
+     - 17 (26)
    * - ``msl_dma_writer``
      - 12,438 (75,789 with flop FIFOs)
      - 4,776 (10,594)
@@ -364,11 +373,23 @@ took registered enables and ran one cycle behind. Each counter now sits behind
 its own clock gate, so the request ends at a gate enable as it does for the
 unit itself, and no adder lies on that path.
 
-``msl_sched`` fails its own run with three endpoints, all fed from the
-``pwr_i`` port, the worst at -555.0 ps. The unit run gives each side of such a
-path 30 % of the cycle. In the top the same paths start at ``msl_pwr``
-registers and meet timing, so the top is closed, but the scheduler only meets
-its own budget once those outputs are registered.
+``msl_sched`` failed its own run with three endpoints, all fed from the
+``pwr_i`` port, the worst at -555.0 ps, because ``asleep_o``, ``prop_done_o``
+and ``clk_req_o`` were reached through the compare of every channel with the
+sequencer's blocks. The unit run gives each side of such a path 30 % of the
+cycle. ``asleep_o`` and ``prop_done_o`` are now registered, and the clock
+request no longer compares the blocks of ``pwr_i`` and ``rs_i`` and looks only
+at the lowest bit of the writer's block (:doc:`design/scheduler`). Two runs on
+the way failed on the clock request alone, by 239.5 ps from
+``pwr_i.wake_block`` and by 108.4 ps from ``write_block_i``, each through the
+buffer chain that synthesis puts on an input every channel reads. The last run
+meets the unit's budgets with 55.0 ps to spare, and its worst path runs from
+``write_block_i`` into the eligibility flags.
+
+With the channel windows in two ``fakeram7_64x256`` macros ``msl_host`` has a
+quarter of its former cells. Its worst path, with 458.9 ps to spare, runs from
+``ack_i`` through the choice of the CH_TRACK slot into the write data of the
+window RAM.
 
 ``msl_acq``, ``msl_loop_engine`` and ``msl_sched`` dominate the run time.
 With every netlist up to date, ``make synth`` takes about ten minutes for the
