@@ -76,7 +76,9 @@ clean:
 #   make synth                       every unit of msl_top on its own, the glue, and WC timing
 #                                    of the linked top
 #   make synth UNIT=<top module>     netlist, WC timing report and per-clock summary of one unit
-#   make pnr [UNIT=msl_corr_lane]    full flow to route, DRC count and slack at WC and BC
+#   make pnr [UNIT=<unit>]           every unit of msl_top in turn, or one, to route, with cells,
+#                                    area, DRC count, unrouted nets and slack at WC and BC
+#   make pnr PNR_UNITS="<units>"     a list of units in turn
 
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?= msl_top
@@ -129,13 +131,63 @@ syn-glue:
 	  $(call syn_netlist,msl_top) > $(call syn_dir,msl_top)/orfs_synth.log 2>&1 || \
 	  { tail -30 $(call syn_dir,msl_top)/orfs_synth.log; exit 1; }
 
+# Place and route runs one unit at a time in build/pnr/<unit>, apart from the synthesis netlists,
+# because a unit may run at a reduced size
+PNR_UNITS ?= $(if $(filter msl_top,$(UNIT)),$(SYN_UNITS),$(UNIT))
+PNR_CORES ?= 4
+pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(1)
+pnr_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSL_ROOT=$(CURDIR) UNIT=$(1) MSL_PNR=1 \
+  WORK_HOME=$(call pnr_dir,$(1))/orfs FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(PNR_CORES)
+
+PNR_SINGLE := $(addprefix pnr-unit-,$(sort $(SYN_UNITS) $(PNR_UNITS)))
+
+.PHONY: $(PNR_SINGLE)
+
 pnr:
-	@mkdir -p $(SYN_DIR)
-	@echo "pnr $(UNIT): ORFS log in $(SYN_DIR)/orfs_pnr.log"
-	@TMPDIR=/tmp $(SYN_ORFS) route > $(SYN_DIR)/orfs_pnr.log 2>&1 || \
-	  { tail -30 $(SYN_DIR)/orfs_pnr.log; exit 1; }
-	@test -s $(SYN_DIR)/orfs/results/asap7/$(UNIT)/base/5_route.odb
-	@$(SYN_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=msl_pnr_report \
-	  > $(SYN_DIR)/pnr_report.log 2>&1
-	@grep '^PNR' $(SYN_DIR)/pnr_report.log | sed 's/^PNR /$(UNIT) /' | grep . || \
-	  { tail -20 $(SYN_DIR)/pnr_report.log; exit 1; }
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	done; exit $$status
+
+$(PNR_SINGLE): pnr-unit-%:
+	@mkdir -p $(call pnr_dir,$*)
+	@echo "pnr $*: ORFS log in $(call pnr_dir,$*)/orfs_pnr.log"
+	@TMPDIR=/tmp $(call pnr_orfs,$*) route > $(call pnr_dir,$*)/orfs_pnr.log 2>&1 || \
+	  { tail -30 $(call pnr_dir,$*)/orfs_pnr.log; exit 1; }
+	@$(call pnr_orfs,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=msl_pnr_report > $(call pnr_dir,$*)/pnr_report.log 2>&1; \
+	  status=$$?; grep -E '^PNR(_ERROR|_FAIL)? ' $(call pnr_dir,$*)/pnr_report.log | \
+	  sed 's/^PNR /$* /' | tee $(call pnr_dir,$*)/summary.txt; \
+	  grep -q '^PNR WC ' $(call pnr_dir,$*)/pnr_report.log || tail -20 $(call pnr_dir,$*)/pnr_report.log; \
+	  exit $$status
+
+# Gate-level checks on the netlists of make synth, outside CI
+#   make gate-test [GATE_TEST=track_4ch] [GATE_UNITS="msl_top <units>"]
+#                      one top-level test in Verilator with the named units as netlists
+#                      (msl_top is the glue), by default the whole top
+#   make gate-reset [GATE_RESET_TOP=msl_top]
+#                      reset from unknown state in Icarus, every control output known after it
+GATE_DIR = $(CURDIR)/$(BUILD)/gate
+GATE_CELLS = $(GATE_DIR)/asap7_cells.v
+GATE_TEST ?= track_4ch
+GATE_UNITS ?= msl_top $(SYN_UNITS)
+GATE_RESET_TOP ?= msl_top
+
+.PHONY: gate-cells gate-test gate-reset
+
+# Cell models from the Liberty functions of the synthesis libraries, the macros are in
+# dv/gate/asap7_extra.v
+gate-cells:
+	@mkdir -p $(GATE_DIR)
+	@libs=$$($(call syn_orfs,msl_top) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | \
+	  tr ' ' '\n' | grep -v /fakeram | xargs); \
+	  [[ -n "$$libs" ]] || { echo "gate-cells: could not read WC_LIB_FILES"; exit 1; }; \
+	  yosys -q -l $(GATE_DIR)/cells.log \
+	    -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GATE_CELLS)"
+
+gate-test: gate-cells
+	@syn/gate_tb.sh $(GATE_DIR)/test_$(GATE_TEST) $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)
+
+gate-reset: gate-cells
+	@syn/gate_reset.sh $(GATE_DIR)/reset_$(GATE_RESET_TOP) $(GATE_RESET_TOP) $(GATE_CELLS) \
+	  $(SYN_UNITS)

@@ -35,11 +35,42 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan for the lane, the only unit taken through place and route so far
-ifeq ($(UNIT),msl_corr_lane)
-export DIE_AREA = 0 0 160 160
-export CORE_AREA = 10 10 150 150
-export PLACE_DENSITY = 0.60
+# Place and route floorplans, one line per unit: core edge in um, placement density, and the
+# reduced size of a unit past 40,000 cells. The die adds a 10 um ring around the core for the pins.
+# Floorplans of units not yet routed are estimates from their synthesis area.
+PNR_CORE_msl_corr_lane = 140
+PNR_CORE_msl_data = 130
+PNR_CORE_msl_meas = 110
+PNR_CORE_msl_rate_switch = 70
+PNR_CORE_msl_pwr = 70
+PNR_CORE_msl_fe_port = 65
+PNR_CORE_msl_sample_ring = 120 190
+PNR_CORE_msl_dma_writer = 100
+PNR_CORE_msl_loop_engine = 150
+PNR_CORE_msl_sched = 130
+
+PNR_DENSITY_msl_corr_lane = 0.60
+
+PNR_PARAMS_msl_dma_writer = FIFO_DEPTH 2
+PNR_PARAMS_msl_loop_engine = NumChannels 8
+PNR_PARAMS_msl_sched = NumChannels 8
+
+ifneq ($(MSL_PNR),)
+ifneq ($(filter $(UNIT),msl_acq msl_host),)
+$(error config.mk: $(UNIT) is past 40,000 cells and has no parameter that sets its size)
+endif
+core_edges := $(PNR_CORE_$(UNIT))
+ifeq ($(core_edges),)
+$(error config.mk: no place and route floorplan for $(UNIT))
+endif
+core_width := $(word 1,$(core_edges))
+core_height := $(lastword $(core_edges))
+export CORE_AREA = 10 10 $(shell echo $$(( $(core_width) + 10 ))) $(shell echo $$(( $(core_height) + 10 )))
+export DIE_AREA = 0 0 $(shell echo $$(( $(core_width) + 20 ))) $(shell echo $$(( $(core_height) + 20 )))
+export PLACE_DENSITY = $(or $(PNR_DENSITY_$(UNIT)),0.60)
+ifneq ($(PNR_PARAMS_$(UNIT)),)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
+endif
 endif
 
 export MACRO_PLACE_HALO = 2 2

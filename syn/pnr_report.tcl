@@ -1,45 +1,91 @@
-# Routed-design summary: DRC count and setup and hold slack at both corners
+# Routed-design summary of one unit, one PNR line per corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 
-# Parasitics from the routed wires when the platform has extraction rules
-if {[env_var_exists_and_non_empty RCX_RULES]} {
-  extract_parasitics -ext_model_file $::env(RCX_RULES)
-  set parasitics extracted
-} else {
-  estimate_parasitics -global_routing
-  set parasitics estimated
+proc fail {message} {
+  puts "PNR_ERROR $message"
+  exit 1
 }
 
-# DRC violations left by the detailed router
-set drc_count 0
-set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if {[file exists $drc_file]} {
-  set stream [open $drc_file r]
-  foreach line [split [read $stream] "\n"] {
-    if {[string match "*violation type*" $line]} {
-      incr drc_count
-    }
+proc read_report {name} {
+  if {![file readable $name]} {
+    fail "missing report $name"
   }
+  set stream [open $name r]
+  set text [read $stream]
   close $stream
+  return $text
 }
-puts "PNR routed yes, DRC violations $drc_count, parasitics $parasitics"
 
-proc msl_slack_summary {corner delay} {
-  set paths [find_timing_paths -path_delay $delay -scenes $corner \
-    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
-  set tns 0.0
-  foreach path_end $paths {
-    set tns [expr {$tns + [get_property $path_end slack]}]
+# Area and utilization from the router's own log, before the filler cells
+set route_log $::env(LOG_DIR)/5_2_route.log
+set area_lines [regexp -all -inline -line {^Design area .*$} [read_report $route_log]]
+if {[llength $area_lines] == 0} {
+  fail "no design area line in $route_log"
+}
+if {![regexp {^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$} [lindex $area_lines end] \
+      -> area utilization]} {
+  fail "cannot parse '[lindex $area_lines end]' in $route_log"
+}
+
+# Violations left by the detailed router, every line must belong to a violation record
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set drc_count 0
+foreach line [split [read_report $drc_file] "\n"] {
+  if {[regexp {^violation type: } $line]} {
+    incr drc_count
+  } elseif {![regexp {^\s*$|^\s+(srcs|bbox|comment)[ :=]} $line]} {
+    fail "cannot parse '$line' in $drc_file"
   }
-  set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
-  set wns [expr {[llength $worst] > 0 ? [get_property [lindex $worst 0] slack] : 0.0}]
-  return [format "WNS %.1f ps, TNS %.1f ps, failing endpoints %d" $wns $tns [llength $paths]]
 }
 
+# Cells leave out fillers and taps, unrouted nets are signal nets with pins but no wire
+set block [ord::get_db_block]
+set cells 0
+foreach inst [$block getInsts] {
+  if {![is_physical_only_master [$inst getMaster]]} {
+    incr cells
+  }
+}
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {POWER GROUND} && [$net getITermCount] + [$net getBTermCount] > 1 \
+      && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+if {![env_var_exists_and_non_empty RCX_RULES]} {
+  fail "no RCX_RULES for this platform"
+}
+
+# One extraction corner serves both timing corners, so only the cells differ between them
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+write_spef $::env(RESULTS_DIR)/msl_pnr_report.spef
+read_spef $::env(RESULTS_DIR)/msl_pnr_report.spef
+
+proc worst_slack {corner delay} {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
+  if {[llength $paths] == 0} {
+    fail "no $delay path at corner $corner"
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
+set failed 0
 foreach corner $::env(CORNERS) {
-  puts "PNR $corner setup: [msl_slack_summary $corner max]"
-  puts "PNR $corner hold: [msl_slack_summary $corner min]"
+  set setup [worst_slack $corner max]
+  set hold [worst_slack $corner min]
+  puts [format "PNR %s cells %d area %.0f utilization %.0f setup %.1f hold %.1f drc %d unrouted %d" \
+    $corner $cells $area $utilization $setup $hold $drc_count $unrouted]
+  if {$setup < 0 || $hold < 0} {
+    set failed 1
+  }
+}
+if {$failed || $drc_count > 0 || $unrouted > 0} {
+  puts "PNR_FAIL negative slack, DRC violations or unrouted nets"
+  exit 1
 }
 exit 0
