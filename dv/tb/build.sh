@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds the top-level testbench: build.sh [build-dir] [top-source-override]
+# Builds the top-level testbench: build.sh [build-dir] [top-source-override or file list (.f)]
 set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -8,7 +8,9 @@ top_override=${2:-}
 mkdir -p "$out"
 
 # RTL sources, package first
-if [[ -n "$top_override" ]]; then
+if [[ "$top_override" == *.f ]]; then
+  rtl=(-f "$top_override")
+elif [[ -n "$top_override" ]]; then
   rtl=("$repo/rtl/msl_pkg.sv" "$top_override")
 elif [[ -f "$repo/rtl/msl_top.f" ]]; then
   rtl=(-f "$repo/rtl/msl_top.f")

@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Reset from unknown state in Icarus on a synthesized netlist: gate_reset.sh <out> <top> <cells.v>
+# The testbench is dv/gate/reset_<top without msl_>.v, and msl_top links the glue and every unit
+set -euo pipefail
+
+out=$1
+top=$2
+cells=$3
+shift 3
+units=("$@")
+root=$(cd "$(dirname "$0")/.." && pwd)
+syn=$root/build/syn
+bench=$root/dv/gate/reset_${top#msl_}.v
+mkdir -p "$out"
+
+[[ -s "$cells" ]] || { echo "gate_reset.sh: no cell models at $cells" >&2; exit 1; }
+[[ -f "$bench" ]] || { echo "gate_reset.sh: no testbench $bench for $top" >&2; exit 1; }
+
+if [[ $top == msl_top ]]; then
+  netlists=("$syn/msl_top/glue.v")
+  for unit in "${units[@]}"; do
+    netlists+=("$syn/$unit/orfs/results/asap7/$unit/base/1_2_yosys.v")
+  done
+else
+  netlists=("$syn/$top/orfs/results/asap7/$top/base/1_2_yosys.v")
+fi
+for netlist in "${netlists[@]}"; do
+  [[ -s "$netlist" ]] || { echo "gate_reset.sh: no netlist at $netlist" >&2; exit 1; }
+done
+
+echo "gate reset $top: compiling, log in $out/reset.log"
+iverilog -g2012 -o "$out/reset.vvp" -s "reset_${top#msl_}" "$bench" "${netlists[@]}" "$cells" \
+  "$root/dv/gate/asap7_extra.v" > "$out/compile.log" 2>&1 || {
+  tail -20 "$out/compile.log"
+  echo "gate reset $top: FAIL (compile)"
+  exit 1
+}
+vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || true
+grep '^RESET' "$out/reset.log" || tail -10 "$out/reset.log"
+grep -q '^RESET PASS$' "$out/reset.log" || { echo "gate reset $top: FAIL"; exit 1; }
+echo "gate reset $top: PASS"
