@@ -371,3 +371,64 @@ input, which no neighbouring unit on the same clock tree would need.
 Detailed routing has not finished, so there is no DRC count and no routed
 slack at either corner yet. ``make pnr`` takes the lane from its own
 ``1_synth.odb`` and does not use the hierarchical flow.
+
+Gate-level simulation
+---------------------
+
+Two targets simulate the netlists that ``make synth`` leaves in
+``build/syn``. Neither is part of CI.
+
+``make gate-test`` builds the top-level testbench of ``dv/tb`` with
+Verilator, with the units named in ``GATE_UNITS`` replaced by their netlists,
+and runs one test (``GATE_TEST``, default ``track_4ch``) against the
+reference model. By default ``GATE_UNITS`` holds the glue (``msl_top``) and
+all twelve units, so the whole top runs as gates. Any subset can be given and
+the rest stays RTL, for example::
+
+   make gate-test GATE_UNITS=msl_rate_switch GATE_TEST=rs_switch
+
+``make gate-reset`` compiles the netlist of ``GATE_RESET_TOP`` (default
+``msl_top``, linked from the glue and every unit netlist) in Icarus with its
+testbench ``dv/gate/reset_<name>.v``, where ``<name>`` is the top without
+``msl_``. Every flop starts unknown. The inputs are held idle, and from the
+last cycle of reset to 256 core cycles after it every checked output must be
+0 or 1. A unit needs its own testbench to be checked this way.
+
+=====================  ======================================================
+Top                    Checked outputs
+=====================  ======================================================
+``msl_top``            ``fe_enable_o``, ``fe_rate_switch_o``, ``irq_o``, the
+                       AXI4-Lite ``awready``, ``wready``, ``bvalid``,
+                       ``arready`` and ``rvalid``, the AXI4 ``awvalid``,
+                       ``wvalid``, ``wlast`` and ``bready``
+``msl_rate_switch``    ``reg_rsp_valid_o``, ``fe_arm_o``, ``commit_o``,
+                       ``armed_o``, ``irq_o``, the armed and go flags of
+                       ``sched_o`` and the go flag of ``meas_o``
+=====================  ======================================================
+
+The cell models are written by Yosys from the functions in the synthesis
+Liberty files (``make gate-cells``, ``build/gate/asap7_cells.v``). The clock
+gate and the fakeram macros have no function there, so their models are in
+``dv/gate/asap7_extra.v``. The RAM models do what ``msl_ram_1p`` expects of a
+macro: the read word appears on the next edge and holds through writes and
+idle cycles. Note that the fakeram model shipped with the ORFS platform
+differs (its output goes unknown whenever ``ce_in`` is low, and a write ORs
+the data into the word), and the macros have no other behavioural
+description, so this assumption holds only as far as the real RAM is built
+to it.
+
+The runs so far were on the rate switch, because the whole-top netlist takes
+hours to synthesize and the RTL is still changing:
+
+=====================================================  ==========================================
+Run                                                    Result
+=====================================================  ==========================================
+``make gate-test GATE_UNITS=msl_rate_switch            PASS, 948 epoch and 36 measurement
+GATE_TEST=rs_switch``, the rest RTL                    records matched over 12 channels and
+                                                       3 switches, 3,992,560 core cycles
+``make gate-reset GATE_RESET_TOP=msl_rate_switch``     PASS, no checked output unknown
+=====================================================  ==========================================
+
+The reset testbench was also run once by hand with reset never asserted, and
+it failed on every cycle, as it should. ``make gate-test`` and
+``make gate-reset`` on the whole top have not been run.

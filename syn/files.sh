@@ -7,7 +7,7 @@ unit=${1:?usage: files.sh <top module>}
 
 case "$unit" in
   msl_top) lists="rtl/msl_top.f" ;;
-  msl_corr_lane) lists="rtl/lane.f" ;;
+  msl_corr_lane | msl_lane_front | msl_lane_datapath | msl_lane_accum) lists="rtl/lane.f" ;;
   msl_sched | msl_sched_prop) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
   msl_data) lists="rtl/data.f" ;;

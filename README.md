@@ -117,11 +117,13 @@ whole run took 25 minutes (see the known issues).
 | `make uc1` | use case 1 at full length, outside CI |
 | `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
 | `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
-| `make pnr` | the OpenROAD flow for one unit, outside CI |
+| `make pnr` | the OpenROAD flow to routing for every unit of `msl_top` in turn (or `UNIT=` one, `PNR_UNITS=` a list), with cells, area, DRC count, unrouted nets and slack at WC and BC, outside CI (`doc/synthesis.rst`) |
+| `make gate-test` | one top-level test (`GATE_TEST`, default `track_4ch`) in Verilator with the synthesized netlists of `GATE_UNITS` (default the glue and every unit) against the reference model, outside CI |
+| `make gate-reset` | the synthesized netlist of `GATE_RESET_TOP` (default `msl_top`) in Icarus from unknown state through reset, every named control output known, outside CI |
 | `make coverage` | line and branch coverage from the top-level tests, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
-C++17 compiler and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
+C++17 compiler, Icarus Verilog 13 for `make gate-reset` and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
 platform in `$FLOW_HOME`. The testbench takes `+seed=N`; every registered test
 runs with a fixed seed and `+verilator+rand+reset+2`.
 
