@@ -152,14 +152,26 @@ The two clocks are asynchronous (``set_clock_groups -asynchronous``). The only
 crossing is the sample FIFO with its synchronizers, so no path between the
 domains is timed.
 
-Every input and output gets its own ``-max`` and ``-min`` delay. The maximum
-is 30 % of the period of the clock that owns the port and the minimum is 10 %
-of it on core-clock ports and zero on sample-clock ports. Ports whose names
-start with ``fe_`` belong to ``fe_clk`` when that clock exists, all others to
-``core_clk``. A combinational path straight from an input to an output (for
-example a grant) therefore has 40 % of the cycle in a unit run. In the top
-these budgets apply only to the chip ports, and a path between two units is
-timed through both.
+Every input and output gets its own ``-max`` and ``-min`` delay, both taken
+from the clock arrival at one register of the unit on the port's clock (the
+first by name, given as ``-reference_pin``). A neighbouring unit hangs on the
+same clock tree, so its registers see the clock about as late as ours, at
+every corner. The maximum is 30 % of the period of the clock that owns the
+port and the minimum is zero. Ports whose names start with ``fe_`` belong to
+``fe_clk`` when that clock exists, all others to ``core_clk``. A
+combinational path straight from an input to an output (for example a grant)
+therefore has 40 % of the cycle in a unit run. In the top these budgets apply
+only to the chip ports, and a path between two units is timed through both.
+With ideal clocks the reference arrival is zero, so the synthesis figures
+below are the same as with plain port delays.
+
+The lane showed why the reference is needed. With a fixed minimum input
+delay of 10 % of the period (222 ps) against the ideal clock, the inputs
+arrived 150 to 230 ps before the clock reached the lane's registers at WC
+(insertion delay 370 to 450 ps at WC and 240 to 320 ps at BC after CTS), and
+CTS inserted 5,205 hold buffers on 935 endpoints fed from the ports. A zero
+minimum against the ideal clock had asked for 12,120 and stopped CTS at the
+resizer's buffer limit.
 
 The reset ports and ``test_mode_i`` are false paths. In the top the core
 reset reaches the units from the synchronizer as the net ``core_rst_n``, so

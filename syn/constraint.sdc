@@ -3,16 +3,8 @@
 set clk_period 2220
 set fe_clk_period 31250
 
-# Interface budgets as a fraction of the owning clock period
+# Interface budget as a fraction of the owning clock period
 set io_max_fraction 0.30
-
-# A core-clock input is launched by a flop of a neighbouring unit on the same clock tree, whose
-# clock arrives about as late as ours (five or six buffer levels after CTS), so it changes no
-# earlier than 10% of the period after the ideal edge. An output is captured by such a flop and
-# must hold for as long, hence the negative minimum output delay. A zero minimum against a
-# propagated clock asked CTS for hold buffers on every input of the lane. Sample-side pins keep
-# a zero minimum.
-set io_min_fraction 0.10
 
 # Units take clk_i, the top takes core_clk_i
 set core_clk_port [get_ports -quiet {clk_i core_clk_i}]
@@ -35,30 +27,38 @@ proc msl_port_clock {name} {
   return core_clk
 }
 
-proc msl_clock_period {clock} {
-  return [get_property [get_clocks $clock] period]
+# Ports are timed from the clock arrival at one register of this unit (-reference_pin), because
+# a neighbouring unit hangs on the same clock tree and its registers see the clock about as late
+# as ours, at every corner. With ideal clocks that arrival is zero. A fixed minimum input delay of
+# 10% of the period (222 ps) fell 150 to 230 ps short of the lane's insertion delay at WC and
+# asked CTS for 5,205 hold buffers. The minimum delays are zero, because a neighbouring register
+# changes no earlier than its clock edge, and our clock-to-output time covers its hold time.
+proc msl_reference_pin {clock} {
+  set names {}
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  if {[llength $names] == 0} {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
 }
 
-proc msl_min_delay {clock} {
-  global io_min_fraction
-  if {$clock eq "fe_clk"} {
-    return 0
-  }
-  return [expr {[msl_clock_period $clock] * $io_min_fraction}]
+foreach clock [get_name [all_clocks]] {
+  set io_budget($clock) [expr {[get_property [get_clocks $clock] period] * $io_max_fraction}]
+  set io_options($clock) [concat -clock $clock [msl_reference_pin $clock]]
 }
 
 foreach port [all_inputs -no_clocks] {
   set clock [msl_port_clock [get_name $port]]
-  set budget [expr {[msl_clock_period $clock] * $io_max_fraction}]
-  set_input_delay -max $budget -clock $clock $port
-  set_input_delay -min [msl_min_delay $clock] -clock $clock $port
+  set_input_delay -max $io_budget($clock) {*}$io_options($clock) $port
+  set_input_delay -min 0 {*}$io_options($clock) $port
 }
 
 foreach port [all_outputs] {
   set clock [msl_port_clock [get_name $port]]
-  set budget [expr {[msl_clock_period $clock] * $io_max_fraction}]
-  set_output_delay -max $budget -clock $clock $port
-  set_output_delay -min [expr {-[msl_min_delay $clock]}] -clock $clock $port
+  set_output_delay -max $io_budget($clock) {*}$io_options($clock) $port
+  set_output_delay -min 0 {*}$io_options($clock) $port
 }
 
 # Resets and test mode
