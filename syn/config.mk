@@ -51,6 +51,11 @@ PNR_CORE_msl_sched = 130
 
 PNR_DENSITY_msl_corr_lane = 0.60
 
+# The pin placer packed 377 lane pins into 41 um of one edge at its default spacing of two
+# tracks, and the buffers behind them into the strip inside that edge, so the lane's pins keep
+# four tracks apart
+PNR_PIN_TRACKS_msl_corr_lane = 4
+
 PNR_PARAMS_msl_dma_writer = FIFO_DEPTH 2
 PNR_PARAMS_msl_loop_engine = NumChannels 8
 PNR_PARAMS_msl_sched = NumChannels 8
@@ -68,6 +73,7 @@ core_height := $(lastword $(core_edges))
 export CORE_AREA = 10 10 $(shell echo $$(( $(core_width) + 10 ))) $(shell echo $$(( $(core_height) + 10 )))
 export DIE_AREA = 0 0 $(shell echo $$(( $(core_width) + 20 ))) $(shell echo $$(( $(core_height) + 20 )))
 export PLACE_DENSITY = $(or $(PNR_DENSITY_$(UNIT)),0.60)
+export PLACE_PINS_ARGS = -min_distance $(or $(PNR_PIN_TRACKS_$(UNIT)),2) -min_distance_in_tracks
 ifneq ($(PNR_PARAMS_$(UNIT)),)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
 endif
