@@ -7,9 +7,8 @@ synthesis run, the glue of ``msl_top`` is synthesized with those units as
 black boxes, and OpenSTA links the unit netlists under the glue netlist and
 times the whole design at the slow corner. Paths that cross unit boundaries
 are timed exactly as they are in the chip, without the port budgets a unit
-run has to assume. The same configuration takes one unit (the correlator
-lane) through placement and routing. All ASAP7 figures are in picoseconds and
-square micrometres.
+run has to assume. The same configuration takes the units through placement
+and routing. All ASAP7 figures are in picoseconds and square micrometres.
 
 Running it
 ----------
@@ -70,7 +69,9 @@ File                        Contents
                             ``orfs/logs/asap7/<unit>/base``
 ``orfs/results/...``        netlist ``1_2_yosys.v``
 ``orfs/reports/...``        Yosys cell statistics ``synth_stat.txt``
-``pnr_report.log``          the routed-design summary of ``make pnr``
+``build/pnr/<unit>/``       place and route of ``make pnr``: ORFS tree,
+                            ``orfs_pnr.log``, ``pnr_report.log`` and the
+                            summary lines in ``summary.txt``
 ==========================  ==================================================
 
 In ``units.tsv`` the slack alone is the unit's own run with port budgets. In
@@ -341,48 +342,125 @@ corner, so none of these figures is sign-off timing.
 Place and route
 ---------------
 
-Only the lane has a floorplan so far.
+``make pnr`` takes every unit of ``SYN_UNITS`` in turn through the ORFS flow
+to the end of detailed routing, one unit at a time. ``make pnr UNIT=<unit>``
+runs one unit and ``make pnr PNR_UNITS="<units>"`` a list. Each unit runs in
+``build/pnr/<unit>`` with its own synthesis, apart from the netlists of
+``make synth``, because a unit may run at a reduced size there. ORFS gets
+``PNR_CORES`` threads (default 4). A routed unit of about 60,000 cells needs
+about 18 GB, so only one unit should run at a time on a shared machine.
 
-====================  ==============================
-Setting               Value
-====================  ==============================
-``DIE_AREA``          0 0 160 160
-``CORE_AREA``         10 10 150 150
-``PLACE_DENSITY``     0.60
-``MACRO_PLACE_HALO``  2 2
-====================  ==============================
+Every unit uses ``syn/config.mk`` and ``syn/constraint.sdc``. The lines a
+unit needs are set in ``syn/config.mk`` by unit name: the core edge
+(``PNR_CORE_<unit>``, in µm, the die adding a 10 µm ring for the pins), the
+placement density (``PNR_DENSITY_<unit>``, default 0.60), the pin spacing in
+tracks (``PNR_PIN_TRACKS_<unit>``, default 2) and the parameters of a reduced
+size (``PNR_PARAMS_<unit>``, passed as ``VERILOG_TOP_PARAMS``). A unit past
+40,000 cells runs at a reduced size. The macro halo is 2 µm on every unit.
 
-The core is about 19,500 µm² against 7,720 µm² of cells and macro, so
-utilization starts near 40 % and leaves room for the buffers that timing
-repair adds. ``GDS_ALLOW_EMPTY`` matches the fakeram macros, which have no
-layout.
+=======================  ======================  ===========  ===============================
+Unit                     Size                    Core (µm)    Status
+=======================  ======================  ===========  ===============================
+``msl_corr_lane``        full (51,656 cells)     140 x 140    reproduced to detailed routing,
+                                                              rerun with the fixes below
+``msl_data``             full (32,997)           130 x 130    not run
+``msl_meas``             full (19,703)           110 x 110    not run
+``msl_rate_switch``      full (10,999)           70 x 70      not run
+``msl_pwr``              full (11,342)           70 x 70      not run
+``msl_fe_port``          full (9,416)            65 x 65      not run
+``msl_sample_ring``      full (1,736 and four    120 x 190    not run
+                         2048x39 macros)
+``msl_dma_writer``       ``FIFO_DEPTH`` 2        100 x 100    not run
+``msl_loop_engine``      ``NumChannels`` 8       150 x 150    not run
+``msl_sched``            ``NumChannels`` 8       130 x 130    not run
+``msl_acq``              none                                 refused
+``msl_host``             none                                 refused
+=======================  ======================  ===========  ===============================
 
-``make pnr UNIT=msl_corr_lane`` was run on the lane with its stage 5 split
-and with the minimum port delays of ``syn/constraint.sdc``. The figures below
-are from the ORFS stage logs under ``build/syn/msl_corr_lane/orfs/logs``, at
-WC. Parasitics are estimated from placement before global routing and from
-the global routes after it.
+The cores of the units not yet run are first estimates from their synthesis
+area at about 40 % utilization, and their reduced sizes have not been
+synthesized, so their cell counts are not known. ``msl_acq`` (512
+correlators from the package constant ``NumCorr``) and ``msl_host`` (one
+register window per channel of ``NumChannels``) have no parameter of their
+own that sets their size, so ``syn/config.mk`` stops a place and route run of
+either with an error until they get one. The lane's own sub-units have file
+lists for ``make synth`` and synthesize to 24,266 cells
+(``msl_lane_front``, with the code memory) and 29,868 cells
+(``msl_lane_datapath``), but they have 3,563 and 2,396 port bits against the
+lane's 1,917, so they would be pin-bound and the lane runs whole.
 
-=============================  ====================================================
+After routing, ``syn/pnr_report.tcl`` loads ``5_route.odb`` in OpenROAD,
+extracts the routed parasitics with the platform's OpenRCX rules and prints
+one line per corner in this form::
+
+   <unit> <corner> cells <count> area <µm²> utilization <%> setup <ps> hold <ps> drc <count> unrouted <count>
+
+The cell count leaves out fillers and tap cells. Area (µm²) and utilization
+(%) come from the router's own log (``5_2_route.log``), and the DRC count
+from ``5_route_drc.rpt``. A net is unrouted when it has two or more pins and
+no wire. One extraction corner serves both timing corners, so only the cell
+libraries differ between WC and BC. The script fails on a missing report, a
+missing area line or a line of the DRC report it cannot read, and the target
+fails on any DRC violation, unrouted net or negative slack. The lines are
+kept in ``build/pnr/<unit>/summary.txt``.
+
+The correlator lane
+~~~~~~~~~~~~~~~~~~~
+
+The lane had stopped twice before, once in CTS at the resizer's buffer limit
+and once in detailed routing with half the work done and 2,274 violations
+open, and the logs of those runs were lost. We reproduced it with the earlier
+configuration (core 140 x 140 µm, density 0.60, one ``fakeram_256x64``, halo
+2 µm, 10 % minimum port delays) by ``make pnr UNIT=msl_corr_lane`` and stopped
+it during the detailed router's pin access, 75 minutes in. The figures are
+from its ORFS stage logs and from the databases of each stage.
+
+=============================  =====================================================
 Stage                          Result
-=============================  ====================================================
-CTS and repair                 no setup violation; 878 hold endpoints repaired
-                               with 5,179 buffers
-Global route and repair        no setup or hold violation, core_clk slack 422.8 ps,
-                               no antenna violation
-Detailed route                 not finished (half of the work done, 2,274
-                               violations still open at that point)
-=============================  ====================================================
+=============================  =====================================================
+Floorplan and macro            58,092 cells and one macro, 41 % utilization; macro
+                               in the lower left corner, turned (R180) so that its
+                               138 pins face the core
+Pin placement                  1,917 pins, 377 of them within 41 µm of the right
+                               edge and 687 on the left edge
+Global placement               no overflowed routing tile, top 0.5 % congestion
+                               0.90
+CTS and repair                 insertion delay 370 to 450 ps at WC, 240 to 320 ps
+                               at BC; 935 hold endpoints, all fed from input ports,
+                               repaired with 5,205 buffers (4.6 % area)
+Global route and repair        no overflow; M2 25.8 %, M3 22.4 %, M4 7.8 %, M5 and
+                               above under 3 % of capacity; no setup or hold
+                               violation, core_clk slack 471.9 ps
+Detailed route                 stopped in pin access; pin access alone takes about
+                               25 minutes on this machine in each of the global
+                               and detailed routing stages
+=============================  =====================================================
 
-An earlier run with a zero minimum port delay stopped in CTS, because the
-resizer hit its buffer limit after inserting 12,120 hold buffers on inputs.
-With an ideal clock at the port and about six buffer levels of insertion delay
-at the flops, a zero minimum delay asks for a hold buffer on nearly every
-input, which no neighbouring unit on the same clock tree would need.
+The global router sees plenty of room, so the lane does not fail on layer
+capacity, layer limits or the routing layer adjustment. The trouble is local
+and sits at the pins. Of the 5,205 hold buffers, 3,762 were placed in the
+10 µm strip inside the core edge, behind the input pins whose paths they
+lengthen. In 10 µm bins the cell density there rose from about 60 % (the
+placement target) to 72 to 84 % along the left edge and to 65 to 72 % behind
+the right-edge pin cluster, on top of the pins themselves, which the placer
+had packed at nearly the densest spacing it allows. Local utilization above
+about 70 % is hard for the M2 and M3 pin access of ASAP7 cells, and we read
+these strips as the place where a detailed router with a clean global route
+is left with a few thousand violations. The macro is not the cause: its pins
+face open core, the cells beside it are at or below about 60 %, and the pin
+access step reported no pin without an access point. We did
+not run the router far enough on this configuration to see its violation map,
+so the hot spots are inferred from the placement and not confirmed by a DRC
+report.
 
-Detailed routing has not finished, so there is no DRC count and no routed
-slack at either corner yet. ``make pnr`` takes the lane from its own
-``1_synth.odb`` and does not use the hierarchical flow.
+The fixes are in the constraints and the floorplan. The port delays are now
+taken from the clock arrival at a register of the unit (see Constraints), so
+the inputs no longer need hold buffers against a tree that is 150 to 230 ps
+later than the assumed 222 ps, and the lane's pins keep four tracks apart
+(``PNR_PIN_TRACKS_msl_corr_lane``), which halves the densest pin clusters.
+Density, halo and layers are unchanged. The lane was restarted with both
+fixes (``make pnr UNIT=msl_corr_lane``, ``build/pnr/msl_corr_lane``), and its
+results are not in yet.
 
 Gate-level simulation
 ---------------------
@@ -435,8 +513,8 @@ hours to synthesize and the RTL is still changing:
 =====================================================  ==========================================
 Run                                                    Result
 =====================================================  ==========================================
-``make gate-test GATE_UNITS=msl_rate_switch            PASS, 948 epoch and 36 measurement
-GATE_TEST=rs_switch``, the rest RTL                    records matched over 12 channels and
+``make gate-test GATE_UNITS=msl_rate_switch``          PASS, 948 epoch and 36 measurement
+with ``GATE_TEST=rs_switch``, the rest RTL             records matched over 12 channels and
                                                        3 switches, 3,992,560 core cycles
 ``make gate-reset GATE_RESET_TOP=msl_rate_switch``     PASS, no checked output unknown
 =====================================================  ==========================================
