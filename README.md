@@ -123,9 +123,10 @@ whole run took 25 minutes (see the known issues).
 | `make coverage` | line and branch coverage from the top-level tests, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
-C++17 compiler, Icarus Verilog 13 for `make gate-reset` and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
-platform in `$FLOW_HOME`. The testbench takes `+seed=N`; every registered test
-runs with a fixed seed and `+verilator+rand+reset+2`.
+C++17 compiler, Icarus Verilog 13 for `make gate-reset` and, for `make synth`,
+OpenROAD-flow-scripts with the ASAP7 platform in `$FLOW_HOME`. The testbench
+takes `+seed=N`; every registered test runs with a fixed seed and
+`+verilator+rand+reset+2`.
 
 ## Measured results
 
@@ -154,7 +155,7 @@ repository. Targets are the requirements' figures.
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA, meets with ideal clocks: 193.2 ps worst slack, on the path from the loop engine into the scheduler, no failing endpoint, 1,022,020 cells; every unit alone meets its port budgets except `msl_sched` on its `pwr_i` inputs (`doc/synthesis.rst`) | `make synth` |
-| placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
+| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | no unit routed to the end yet. The lane, rerun with the earlier constraints, has no setup or hold violation after global routing at WC (471.9 ps slack) but needed 5,205 hold buffers, most of them crowded behind its pins; it was stopped in the detailed router's pin access and restarted with the port delays taken from a register's clock and its pins spaced four tracks apart (`doc/synthesis.rst`) | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
 
@@ -243,13 +244,20 @@ weakness found by a test, a proof or by reading the design.
   The 282,455 cells it is compared with were recorded earlier and not rerun.
   About 37,000 flops remain, most of them in the dividers and the per-channel
   arrays.
-- The lane's place and route was tried twice and stopped both times, once in
-  CTS at its buffer limit and once in detailed routing with half the work done
-  and 2,274 violations open. The best figure is 422.8 ps of slack after global
-  routing at the slow corner (`doc/synthesis.rst`). No unit has been routed to
-  the end, so there is no DRC count and no routed figure at either corner, and
-  the top has no floorplan. The power run from VCD windows does not exist, and
-  the synthesized netlist has not been simulated from unknown state in Icarus.
+- No unit has been routed to the end, so there is no DRC count and no routed
+  figure at either corner, and the top has no floorplan. The lane's earlier
+  stop in detailed routing is traced to hold buffers and pins crowding the
+  strips inside the core edge (72 to 84 % local density), and a run with the
+  fixes had not finished when this was written (`doc/synthesis.rst`).
+  `msl_acq` and `msl_host` have no size parameter, so they cannot be placed
+  and routed below 40,000 cells, and the reduced sizes of the loop engine,
+  scheduler and DMA writer have not been synthesized. The power run from VCD
+  windows does not exist.
+- `make gate-test` and `make gate-reset` have been run on the rate switch
+  only (`rs_switch` with its netlist in the RTL top, and its reset from
+  unknown state), not on the whole top. The fakeram simulation models assume
+  that the read word holds through writes and idle cycles, which the macros'
+  own views do not say.
 - Coverage is measured from the top-level tests only, by `make coverage`, which
   is not part of CI, and it was last measured before the loop filters,
   acquisition and data extraction were added. The cover point for a
