@@ -2,6 +2,7 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
+source [file join [file dirname [info script]] pnr_resets.tcl]
 
 proc fail {message} {
   puts "PNR_ERROR $message"
