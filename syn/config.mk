@@ -74,6 +74,7 @@ export CORE_AREA = 10 10 $(shell echo $$(( $(core_width) + 10 ))) $(shell echo $
 export DIE_AREA = 0 0 $(shell echo $$(( $(core_width) + 20 ))) $(shell echo $$(( $(core_height) + 20 )))
 export PLACE_DENSITY = $(or $(PNR_DENSITY_$(UNIT)),0.60)
 export PLACE_PINS_ARGS = -min_distance $(or $(PNR_PIN_TRACKS_$(UNIT)),2) -min_distance_in_tracks
+export PRE_RESIZE_TCL = $(MSL_ROOT)/syn/pnr_resets.tcl
 export PRE_CTS_TCL = $(MSL_ROOT)/syn/pnr_resets.tcl
 ifneq ($(PNR_PARAMS_$(UNIT)),)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))

@@ -63,7 +63,7 @@ foreach port [all_outputs] {
 
 # Resets and test mode
 # The reset trees are built after placement, so until then only data pins are timed. A place and
-# route run lifts the reset part from CTS on (syn/pnr_resets.tcl).
+# route run lifts the reset part once the design is placed (syn/pnr_resets.tcl).
 set static_ports [get_ports -quiet {rst_ni core_rst_ni fe_rst_ni test_mode_i}]
 if {[llength $static_ports] > 0} {
   set_false_path -from $static_ports
