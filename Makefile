@@ -186,7 +186,7 @@ gate-cells:
 	    -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GATE_CELLS)"
 
 gate-test: gate-cells
-	@syn/gate_tb.sh $(GATE_DIR)/test_$(GATE_TEST) $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)
+	@syn/gate_tb.sh $(GATE_DIR)/tb $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)
 
 gate-reset: gate-cells
 	@syn/gate_reset.sh $(GATE_DIR)/reset_$(GATE_RESET_TOP) $(GATE_RESET_TOP) $(GATE_CELLS) \

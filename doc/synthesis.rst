@@ -470,8 +470,9 @@ the inputs no longer need hold buffers against a tree that is 150 to 230 ps
 later than the assumed 222 ps, and the lane's pins keep four tracks apart
 (``PNR_PIN_TRACKS_msl_corr_lane``), which halves the densest pin clusters.
 Density, halo and layers are unchanged. The lane was restarted with both
-fixes (``make pnr UNIT=msl_corr_lane``, ``build/pnr/msl_corr_lane``), and its
-results are not in yet.
+fixes and with its reset ports timed once placed (``make pnr
+UNIT=msl_corr_lane``, ``build/pnr/msl_corr_lane``), and its results are not
+in yet.
 
 Gate-level simulation
 ---------------------
