@@ -72,7 +72,8 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and place and route on ASAP7 (ORFS), outputs under build/syn/<unit>
+# Synthesis and place and route on ASAP7 (ORFS), outputs under build/syn/<unit> and
+# build/pnr/<unit>
 #   make synth                       every unit of msl_top on its own, the glue, and WC timing
 #                                    of the linked top
 #   make synth UNIT=<top module>     netlist, WC timing report and per-clock summary of one unit
