@@ -532,5 +532,7 @@ with ``GATE_TEST=rs_switch``, the rest RTL             records matched over 12 c
 =====================================================  ==========================================
 
 The reset testbench was also run once by hand with reset never asserted, and
-it failed on every cycle, as it should. ``make gate-test`` and
-``make gate-reset`` on the whole top have not been run.
+it failed on every cycle, as it should. The testbench of ``msl_top`` has only
+been compiled in Icarus against the port list of a glue netlist (``make
+syn-glue``), which it matches. ``make gate-test`` and ``make gate-reset`` on
+the whole top have not been run.
