@@ -528,6 +528,8 @@ Run                                                    Result
 ``make gate-test GATE_UNITS=msl_rate_switch``          PASS, 948 epoch and 36 measurement
 with ``GATE_TEST=rs_switch``, the rest RTL             records matched over 12 channels and
                                                        3 switches, 3,992,560 core cycles
+``make gate-test GATE_UNITS=msl_rate_switch``          PASS, 28 epoch records matched over
+(``track_4ch``), the rest RTL                          4 channel runs, 591,553 core cycles
 ``make gate-reset GATE_RESET_TOP=msl_rate_switch``     PASS, no checked output unknown
 =====================================================  ==========================================
 
