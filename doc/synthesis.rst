@@ -396,9 +396,10 @@ register window per channel of ``NumChannels``) have no parameter of their
 own that sets their size, so ``syn/config.mk`` stops a place and route run of
 either with an error until they get one. The lane's own sub-units have file
 lists for ``make synth`` and synthesize to 24,266 cells
-(``msl_lane_front``, with the code memory) and 29,868 cells
-(``msl_lane_datapath``), but they have 3,563 and 2,396 port bits against the
-lane's 1,917, so they would be pin-bound and the lane runs whole.
+(``msl_lane_front``, with the code memory), 29,868 cells
+(``msl_lane_datapath``) and 3,506 cells (``msl_lane_accum``), but the first
+two have 3,563 and 2,396 port bits against the lane's 1,917, so they would be
+pin-bound, and the lane runs whole.
 
 After routing, ``syn/pnr_report.tcl`` loads ``5_route.odb`` in OpenROAD,
 extracts the routed parasitics with the platform's OpenRCX rules and prints
