@@ -518,7 +518,12 @@ idle cycles. Note that the fakeram model shipped with the ORFS platform
 differs (its output goes unknown whenever ``ce_in`` is low, and a write ORs
 the data into the word), and the macros have no other behavioural
 description, so this assumption holds only as far as the real RAM is built
-to it.
+to it. Neither netlist run so far contains a macro or a clock gate, so the
+models were checked by hand on their own: a 512 x 70 ``msl_ram_1p`` built
+with ``MSL_ASAP7`` from four ``fakeram_256x64`` models read back every word
+written, and held its word through idle cycles and writes elsewhere
+(Verilator), and the clock-gate model gave the same gated clock as the RTL
+latch over 200 random enable cycles (Verilator and Icarus).
 
 The runs so far were on the rate switch, because the whole-top netlist takes
 hours to synthesize and the RTL is still changing:
