@@ -472,8 +472,26 @@ later than the assumed 222 ps, and the lane's pins keep four tracks apart
 (``PNR_PIN_TRACKS_msl_corr_lane``), which halves the densest pin clusters.
 Density, halo and layers are unchanged. The lane was restarted with both
 fixes and with its reset ports timed once placed (``make pnr
-UNIT=msl_corr_lane``, ``build/pnr/msl_corr_lane``), and its results are not
-in yet.
+UNIT=msl_corr_lane``, ``build/pnr/msl_corr_lane``). Up to CTS it shows the
+effect:
+
+=============================  ==================  ==================
+After CTS                      Reproduction        Rerun
+=============================  ==================  ==================
+Hold endpoints repaired        935                 532
+Hold buffers                   5,205               756
+Densest 10 µm bin              84 %                63 %
+Span of the right-edge pins    41 µm (377 pins)    77 µm (400 pins)
+=============================  ==================  ==================
+
+With the reset timed, the rerun's CTS repair found recovery violations on
+2,535 reset pins, down to -847.8 ps, because global placement had buffered
+``rst_ni`` as a chain while its path was still cut. The repair shortened the
+chain and left 54 endpoints failing, by at most 22.3 ps. The repair after
+global routing gets another try at them, and if it fails the reset port needs
+either a tree built for it or a smaller input budget than the 30 % of data
+ports, which is still to be decided. The rerun had not reached detailed
+routing when this was written, so there is no DRC count or routed slack yet.
 
 Gate-level simulation
 ---------------------
