@@ -188,9 +188,11 @@ here will probably fail once it is placed.
 In a place and route run the reset ports are timed once the design is
 placed. ``syn/pnr_resets.tcl`` lifts their false path before the resizer
 that follows global placement and again before CTS (``PRE_RESIZE_TCL`` and
-``PRE_CTS_TCL``), so the resizer builds the reset trees against their
-recovery and removal checks, and the SDC that CTS writes carries no reset
-exception into routing or the routed-design report. ``test_mode_i`` stays a
+``PRE_CTS_TCL``), so the timing repairs from there on see their recovery and
+removal checks, and the SDC that CTS writes carries no reset exception into
+routing or the routed-design report. Note that the timing-driven global
+placement has already buffered the reset nets by then, with the path still
+cut. ``test_mode_i`` stays a
 false path, because it is static in operation. In the reproduced lane run,
 with the reset still cut, the resizer had buffered ``rst_ni`` as a chain of
 15 buffers about 2 ns deep at WC, which fails recovery by 472 ps once it is
