@@ -426,7 +426,7 @@ and once in detailed routing with half the work done and 2,274 violations
 open, and the logs of those runs were lost. We reproduced it with the earlier
 configuration (core 140 x 140 µm, density 0.60, one ``fakeram_256x64``, halo
 2 µm, 10 % minimum port delays) by ``make pnr UNIT=msl_corr_lane`` and stopped
-it during the detailed router's pin access, 75 minutes in. The figures are
+it during the detailed router's pin access, about 75 minutes in. The figures are
 from its ORFS stage logs and from the databases of each stage.
 
 =============================  =====================================================
@@ -440,7 +440,7 @@ Pin placement                  1,917 pins, 377 of them within 41 µm of the righ
 Global placement               no overflowed routing tile, top 0.5 % congestion
                                0.90
 CTS and repair                 insertion delay 370 to 450 ps at WC, 240 to 320 ps
-                               at BC; 935 hold endpoints, all fed from input ports,
+                               at BC; 935 hold endpoints, mostly fed from input ports,
                                repaired with 5,205 buffers (4.6 % area)
 Global route and repair        no overflow; M2 25.8 %, M3 22.4 %, M4 7.8 %, M5 and
                                above under 3 % of capacity; no setup or hold
@@ -462,10 +462,9 @@ about 70 % is hard for the M2 and M3 pin access of ASAP7 cells, and we read
 these strips as the place where a detailed router with a clean global route
 is left with a few thousand violations. The macro is not the cause: its pins
 face open core, the cells beside it are at or below about 60 %, and the pin
-access step reported no pin without an access point. We did
-not run the router far enough on this configuration to see its violation map,
-so the hot spots are inferred from the placement and not confirmed by a DRC
-report.
+access step reported no pin without an access point. We did not run the
+router far enough on this configuration to see its violation map, so the hot
+spots are inferred from the placement and not confirmed by a DRC report.
 
 The fixes are in the constraints and the floorplan. The port delays are now
 taken from the clock arrival at a register of the unit (see Constraints), so
