@@ -488,11 +488,16 @@ Span of the right-edge pins    41 µm (377 pins)    77 µm (400 pins)
 With the reset timed, the rerun's CTS repair found recovery violations on
 2,535 reset pins, down to -847.8 ps, because global placement had buffered
 ``rst_ni`` as a chain while its path was still cut. The repair shortened the
-chain and left 54 endpoints failing, by at most 22.3 ps. The repair after
-global routing gets another try at them, and if it fails the reset port needs
-either a tree built for it or a smaller input budget than the 30 % of data
-ports, which is still to be decided. The rerun had not reached detailed
-routing when this was written, so there is no DRC count or routed slack yet.
+chain and left 54 endpoints failing, by at most 22.3 ps. After global
+routing the rerun has no overflow (M2 25.5 %, M3 23.6 %, M4 6.4 %), and the
+repair there fixed the 620 endpoints that failed on the global routes, all of
+them reset recovery, leaving no setup or hold violation and a core_clk slack
+of only 0.3 ps at WC, on a reset pin (``u_front.u_code_gen.word_next_q[17]``).
+The reset recovery is therefore the lane's critical check, and it may fail
+once the routed wires are extracted. If it does, the reset port needs either
+a tree built for it or a smaller input budget than the 30 % of data ports,
+which is still to be decided. The rerun was in detailed routing when this was
+written, so there is no DRC count or routed slack yet.
 
 Gate-level simulation
 ---------------------
