@@ -155,7 +155,7 @@ repository. Targets are the requirements' figures.
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA, meets with ideal clocks: 193.2 ps worst slack, on the path from the loop engine into the scheduler, no failing endpoint, 1,022,020 cells; every unit alone meets its port budgets except `msl_sched` on its `pwr_i` inputs (`doc/synthesis.rst`) | `make synth` |
-| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | no unit routed to the end yet. The lane, rerun with the earlier constraints, has no setup or hold violation after global routing at WC (471.9 ps slack) but needed 5,205 hold buffers, most of them crowded behind its pins; it was stopped in the detailed router's pin access and restarted with the port delays taken from a register's clock and its pins spaced four tracks apart (`doc/synthesis.rst`) | `make pnr UNIT=msl_corr_lane` |
+| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | no unit routed to the end yet. The lane, rerun with the earlier constraints, needed 5,205 hold buffers, most of them crowded behind its pins, and was stopped in the detailed router's pin access. Rerun with the port delays taken from a register's clock, its pins spaced four tracks apart and its resets timed once placed: 756 hold buffers, and after global routing no overflow and no setup or hold violation at WC, with 0.3 ps of slack on a reset recovery check; detailed routing not finished (`doc/synthesis.rst`) | `make pnr UNIT=msl_corr_lane` |
 | line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
 
