@@ -496,8 +496,22 @@ of only 0.3 ps at WC, on a reset pin (``u_front.u_code_gen.word_next_q[17]``).
 The reset recovery is therefore the lane's critical check, and it may fail
 once the routed wires are extracted. If it does, the reset port needs either
 a tree built for it or a smaller input budget than the 30 % of data ports,
-which is still to be decided. The rerun was in detailed routing when this was
-written, so there is no DRC count or routed slack yet.
+which is still to be decided.
+
+The rerun's detailed routing then showed what most likely stopped the earlier
+run. With four threads the router's memory grew through its first iteration
+as 5.7 GB at 10 %, 11.1 GB at 20 % and 12.7 GB at 30 % of the work (2,476
+violations open, which is normal at that point of the first iteration), so it
+would have passed the free memory of the shared 23 GB machine near half of
+the iteration. That matches the earlier stop with half the work done and
+2,274 violations open, whose log did not survive. We stopped the rerun at
+30 % to keep it from taking the machine down (``drt_4threads_stopped.log`` in
+``build/pnr/msl_corr_lane``) and restarted detailed routing alone with two
+threads (``make pnr UNIT=msl_corr_lane PNR_CORES=2``, which resumes from the
+global route). Whether that keeps the lane within the machine is not known
+yet. If it does not, the lane has to be split or reduced for this machine,
+and its sub-units are pin-bound as noted above, so the split needs a
+floorplan with much longer edges.
 
 Gate-level simulation
 ---------------------
