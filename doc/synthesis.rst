@@ -451,16 +451,18 @@ Detailed route                 stopped in pin access; pin access alone takes abo
 =============================  =====================================================
 
 The global router sees plenty of room, so the lane does not fail on layer
-capacity, layer limits or the routing layer adjustment. The trouble is local
-and sits at the pins. Of the 5,205 hold buffers, 3,762 were placed in the
+capacity, layer limits or the routing layer adjustment. The earlier stop was
+most likely the router running out of memory (see the rerun below), but the
+placement also had a local problem at the pins, which would have held up the
+router even with enough memory. Of the 5,205 hold buffers, 3,762 were placed in the
 10 µm strip inside the core edge, behind the input pins whose paths they
 lengthen. In 10 µm bins the cell density there rose from about 60 % (the
 placement target) to 72 to 84 % along the left edge and to 65 to 72 % behind
 the right-edge pin cluster, on top of the pins themselves, which the placer
 had packed at nearly the densest spacing it allows. Local utilization above
-about 70 % is hard for the M2 and M3 pin access of ASAP7 cells, and we read
-these strips as the place where a detailed router with a clean global route
-is left with a few thousand violations. The macro is not the cause: its pins
+about 70 % is hard for the M2 and M3 pin access of ASAP7 cells, and we
+expect these strips to be where a detailed router with a clean global route
+is left with violations. The macro is not the cause: its pins
 face open core, the cells beside it are at or below about 60 %, and the pin
 access step reported no pin without an access point. We did not run the
 router far enough on this configuration to see its violation map, so the hot

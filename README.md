@@ -245,10 +245,13 @@ weakness found by a test, a proof or by reading the design.
   About 37,000 flops remain, most of them in the dividers and the per-channel
   arrays.
 - No unit has been routed to the end, so there is no DRC count and no routed
-  figure at either corner, and the top has no floorplan. The lane's earlier
-  stop in detailed routing is traced to hold buffers and pins crowding the
-  strips inside the core edge (72 to 84 % local density), and a run with the
-  fixes had not finished when this was written (`doc/synthesis.rst`).
+  figure at either corner, and the top has no floorplan. The lane's detailed
+  routing grows past the free memory of the shared 23 GB machine at four
+  threads (12.7 GB at 30 % of its first iteration), which most likely stopped
+  the earlier run; its hold buffers and pins had also crowded the strips
+  inside the core edge (72 to 84 % local density), which is fixed. A
+  two-thread detailed routing had not finished when this was written
+  (`doc/synthesis.rst`).
   `msl_acq` and `msl_host` have no size parameter, so they cannot be placed
   and routed below 40,000 cells, and the reduced sizes of the loop engine,
   scheduler and DMA writer have not been synthesized. The power run from VCD
