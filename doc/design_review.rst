@@ -140,9 +140,10 @@ Plan review
      - The mailboxes exceed the flop limit.
      - low
      - Mailboxes in one 64 x 256 macro.
-     - not checked. The mailboxes are one ``msl_ram_1p`` instance in the
-       elaborated top, but no step of ``make elab`` lists the macros or
-       counts flops
+     - ``make elab`` elaborates the loop engine with the ASAP7 macros and
+       fails unless its mailbox instance holds exactly one
+       ``fakeram7_64x256`` and no memory of its own (``scripts/macros.tcl``,
+       macro list in ``build/elab/macros.log``)
    * - R16
      - Capture behind a 64-channel lane burst overruns the acquisition budget.
      - low
