@@ -26,10 +26,20 @@ if [[ -n "${MSL_TB_TRACE:-}" ]]; then
   trace=(--trace-fst -CFLAGS -DMSL_TB_TRACE)
 fi
 
-verilator --cc --exe --build -j "${MSL_TB_JOBS:-8}" --assert "${trace[@]}" --x-assign unique --x-initial unique \
+# Line, branch and cover-property counts, written by main.cpp at the end of every test.
+# MSL_TB_COVERAGE=0 leaves them out. The coverage setup is one function of about 20,000
+# statements, which gcc takes a quarter of an hour to optimize, so code that runs only at
+# construction is built at -O0.
+coverage=()
+if [[ "${MSL_TB_COVERAGE:-1}" != 0 ]]; then
+  coverage=(--coverage-line --coverage-user)
+fi
+
+verilator --cc --exe --build -j "${MSL_TB_JOBS:-8}" --assert "${trace[@]}" "${coverage[@]}" --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module msl_top -Mdir "$out" -o msl_tb \
   -I"$repo/rtl/include" -I"$repo/rtl" \
-  -CFLAGS "-std=c++17 -O1 -I$repo/dv/tb -I$repo/dv/model -I$repo/dv/synth -I$repo/include" \
+  -CFLAGS "-std=c++17 -I$repo/dv/tb -I$repo/dv/model -I$repo/dv/synth -I$repo/include" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
   "${rtl[@]}" "${sources[@]}" > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 echo "built $out/msl_tb"

@@ -47,6 +47,12 @@ Tb::Tb(VerilatedContext* context, const Options& options)
 
 Tb::~Tb() {
   top_->final();
+
+  // Coverage goes to the file named by +verilator+coverage+file+, pass or fail. It is written
+  // here because the counters live in the model, which is deleted with this object.
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
 #ifdef MSL_TB_TRACE
   if (trace_) trace_->close();
 #endif

@@ -25,5 +25,10 @@ mkdir -p "$out"
   fi
 ) 9> "$out/.lock"
 
+# Coverage file in the test's own folder, so parallel tests do not share one
+data=${TEST_BUILD:-$out}
+mkdir -p "$data"
+rm -f "$data/coverage.dat"
+
 cd "$out"
-exec "$binary" +test="$test" +seed=1 +verilator+rand+reset+2 "$@"
+exec "$binary" +test="$test" +seed=1 +verilator+rand+reset+2 +verilator+coverage+file+"$data/coverage.dat" "$@"
