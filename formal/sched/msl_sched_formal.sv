@@ -232,9 +232,26 @@ module msl_sched_formal
     wake_written_q <= rst_ni && (wake_written_q || u_dut.prop_write_wake);
   end
 
+  // Channel that came late to the tree
+  // A channel that became eligible inside the tree latency, and is older than the winner, is
+  // outside the ordering checks. The cover shows that such a pick happens at all.
+  logic late_older;
+
+  always_comb begin
+    late_older = 1'b0;
+    for (int chan = 0; chan < Channels; chan++) begin
+      if (u_dut.eligible_d[chan] && !u_dut.steady[chan] && (u_dut.pick_chan != chan_t'(chan)) &&
+          (block_t'(write_block_i - u_dut.next_block_q[chan]) >
+           block_t'(write_block_i - u_dut.next_block_q[u_dut.pick_chan]))) begin
+        late_older = 1'b1;
+      end
+    end
+  end
+
   // Reachability
   // A commit that passes over two lower channels with younger blocks, a commit of the channel
-  // in the lane, a wait that ends in a job and one that ends in a drop, and a forwarded context
+  // in the lane, a wait that ends in a job and one that ends in a drop, a forwarded context,
+  // and a commit that passes over an older channel the tree has not seen yet
   always_comb begin
     if (rst_ni) begin
       cover (u_dut.can_pick && (u_dut.pick_chan == chan_t'(2)) && u_dut.steady[0] && u_dut.steady[1]);
@@ -245,6 +262,7 @@ module msl_sched_formal
       cover (u_dut.prop_write_wake);
       cover (u_dut.prop_write_rescale && u_dut.loop_told_q[u_dut.prop_rsp.chan]);
       cover (u_dut.prop_write_wake && wake_written_q);
+      cover (u_dut.can_pick && late_older);
     end
   end
 
