@@ -97,6 +97,20 @@ module msl_async_fifo_formal (
     assume (rd_hold_q < HoldW'(MaxHold));
   end
 
+`ifdef FAST_READ
+  // Read clock at its fastest, for the fast_read task
+  always_comb begin
+    if (past_valid_q) assume (rd_clk_i != rd_clk_q);
+  end
+`endif
+
+`ifdef FAST_WRITE
+  // Write clock at its fastest, for the fast_write task
+  always_comb begin
+    if (past_valid_q) assume (wr_clk_i != wr_clk_q);
+  end
+`endif
+
 `ifdef SLOW_CLOCKS
   // Both clocks at their slowest, for the slow task
   always_comb begin
