@@ -387,7 +387,16 @@ module msl_async_fifo #(
   `MSL_ASSERT(RdRunOnlyWhenServed, rd_state_q == RdRun |-> $past(rd_served), rd_clk_i, rd_rst_ni)
   `MSL_ASSERT_KNOWN(RdValidKnown, rd_valid_o, rd_clk_i, rd_rst_ni)
 
-`ifdef FORMAL
+  `MSL_ASSERT(RdValidOnlyOpen, rd_valid_o |-> !rd_clearing_o, rd_clk_i, rd_rst_ni)
+
+  // First transfer after a clear, kept in simulation and in the formal build
+`ifndef SYNTHESIS
+  `define MSL_FIFO_FRESH
+`elsif FORMAL
+  `define MSL_FIFO_FRESH
+`endif
+
+`ifdef MSL_FIFO_FRESH
   // Each side makes its first transfer after a clear from address zero
   logic wr_fresh_q;
   logic rd_fresh_q;
@@ -412,6 +421,12 @@ module msl_async_fifo #(
     end
   end
 
+  `MSL_ASSERT(WrFirstPushAtZero, wr_push && wr_fresh_q |-> wr_bin_q == '0, wr_clk_i, wr_rst_ni)
+  `MSL_ASSERT(RdFirstPopAtZero, rd_pop && rd_fresh_q |-> rd_bin_q == '0, rd_clk_i, rd_rst_ni)
+`endif
+  `undef MSL_FIFO_FRESH
+
+`ifdef FORMAL
   always_ff @(posedge wr_clk_i) begin
     if (wr_rst_ni) begin
       if (wr_clearing_o) begin
