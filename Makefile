@@ -63,9 +63,10 @@ UC2_JOBS ?= 2
 uc2:
 	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=40 +bins=64 +jobs=$(UC2_JOBS)
 
+# Merges the data that make test leaves, and runs the top-level tests itself when there is none
 .PHONY: coverage
 coverage:
-	@scripts/coverage.sh $(BUILD)/cov
+	@scripts/coverage.sh $(BUILD)/tests
 
 mutants:
 	@test -f mutants/table.tsv || { echo "mutants: no mutants/table.tsv"; exit 1; }

@@ -208,7 +208,7 @@ a settled design.
        measurement records, ``CH_DATA``, ``DE_MON`` and ``DE_NAV_COUNT``
    * - ``nav_ring_full``
      - ring 2 of one record never read, drops counted, epoch records of four
-       channels unaffected
+       channels unaffected (``make test-long``, below)
    * - ``nav_resets``
      - each reset alone after bit sync with a data-extraction access in the
        first cycle after it, reset values, bit sync found again on the
@@ -334,6 +334,13 @@ Long runs
 Frame sync needs two preambles 300 bits apart, so the navigation tests need 7
 to 20 s of signal and 15 to 35 minutes of simulation each. ``make test-long``
 runs them from ``dv/tests_long.list``, outside CI.
+
+``nav_ring_full`` also runs there, although it needs only 1.5 s of signal,
+because it was the slowest test of CI and shorter CI tests reach its case. A
+full ring that drops and counts records is reached by ``dma`` on ring 0, and
+the DMA writer handles its three rings alike. Navigation-bit records are
+checked by ``nav_bits`` and ``nav_duty``, and ``DE_NAV_COUNT`` by ``nav_bits``. With it removed,
+``make coverage`` loses no line, branch or cover point.
 
 .. list-table::
    :header-rows: 1
@@ -632,7 +639,61 @@ Proofs
        channel is never picked and its context never read, and no channel has
        two blocks in the job register and the lane
 
-Each property also runs as a concurrent assertion in simulation.
+The sample-FIFO check is bounded. ``make formal`` checks it to depth 48 with
+free clocks, and its cover task reaches the first read after the clear
+handshake that a reset of one side of a running FIFO starts, at step 54 for the
+write side and 57 for the read side. Depth 48 does not hold that handshake, and
+a free-clock check to depth 56 had reached only step 50 after 21 minutes, with
+every step taking about half as long again as the one before. ``make formal-long``
+therefore checks the same properties to depth 58 twice, once with the read
+clock at its fastest (``fast_read``) and once with the write clock at its
+fastest (``fast_write``), the other clock free in each. In both the handshake
+after a reset of the other side completes at step 57, so each check holds it
+to its end. ``make formal-long`` also checks depth 140 with both clocks at
+their slowest.
+
+The scheduler proof orders only channels that were eligible over the whole tree
+latency. A channel that becomes eligible inside those four cycles is not seen by
+the pick in flight, so a younger channel can win the commit, and the cover
+``late_older`` in ``formal/sched`` shows that this happens. No ordering property
+holds for that commit. What matters for such a channel is that it is picked
+before its block is overrun, which depends on the lane load over many blocks
+and is left to simulation (``track_64ch``, ``loop_64ch``, ``overrun_load``).
+
+The properties that the design's own modules carry under ``FORMAL`` also run as
+concurrent assertions in every top-level test. Those written in the harnesses
+do not, because they speak of the harness's own stimulus:
+
+* ``formal/fifo`` tags every word with its clear generation and position, which
+  the samples of a top-level test do not carry. Lost, repeated and stale
+  samples show up in simulation as ring words and records that differ from the
+  model, and ``dv/unit/fifo`` runs a scoreboard of its own.
+* ``formal/ring`` checks a reader that follows the readiness rule. In the top
+  the reader is the scheduler and the lane, whose reads end up in records that
+  are compared with the model.
+* The lane model of ``formal/sched`` matches the scheduler's in-flight set,
+  which the lane holds in the top by construction.
+* The truncated age comparison of the earliest-deadline check in
+  ``formal/sched`` runs in simulation only as the full-width comparison of
+  ``PickOldest``.
+
+Cover points
+------------
+
+Every cover point in the RTL is listed here. ``make coverage`` fails when one is
+neither hit by the top-level tests nor excluded with its reason in
+``lint/coverage_exclusions``, and when this table and the RTL differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit by, or the reason it is not hit
+   * - ``SameAddressReadWrite``
+     - not hit, and excluded. The DMA writer's record FIFOs are the only
+       ``msl_ram_1r1w`` instances in the top. Their read and write addresses
+       meet only when a FIFO is empty, which allows no read, or full, which
+       allows no write
 
 Cases for units not yet built
 -----------------------------

@@ -28,7 +28,7 @@ fi
 
 # Line, branch and cover-property counts, written by main.cpp at the end of every test.
 # MSL_TB_COVERAGE=0 leaves them out. The coverage setup is one function of about 20,000
-# statements, which gcc takes a quarter of an hour to optimize, so code that runs only at
+# statements, on which gcc -O1 spends more than five minutes, so code that runs only at
 # construction is built at -O0.
 coverage=()
 if [[ "${MSL_TB_COVERAGE:-1}" != 0 ]]; then
