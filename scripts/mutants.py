@@ -690,7 +690,8 @@ def main():
     parser.add_argument("out", type=Path, nargs="?", default=ROOT / "build" / "mutants")
     parser.add_argument("--draw", action="store_true", help="append rows up to every unit's share")
     parser.add_argument("--only", default="", help="comma-separated ids to run")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 4) - 2))
+    # Two cores are left free on large machines, but a two-core machine still runs two mutants
+    parser.add_argument("--jobs", type=int, default=max(2, (os.cpu_count() or 4) - 2))
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "600")))
     args = parser.parse_args()
     if args.draw:
