@@ -660,9 +660,11 @@ holds for that commit. What matters for such a channel is that it is picked
 before its block is overrun, which depends on the lane load over many blocks
 and is left to simulation (``track_64ch``, ``loop_64ch``, ``overrun_load``).
 
-The properties that the design's own modules carry under ``FORMAL`` also run as
-concurrent assertions in every top-level test. Those written in the harnesses
-do not, because they speak of the harness's own stimulus:
+The properties that the sample FIFO, the ring and the scheduler carry under
+``FORMAL`` also run as concurrent assertions in every top-level test, with the
+one exception below. Those written in the harnesses do not, because they speak
+of the harness's own stimulus. The loop-engine proof is not listed here,
+because it is being redone.
 
 * ``formal/fifo`` tags every word with its clear generation and position, which
   the samples of a top-level test do not carry. Lost, repeated and stale
@@ -673,9 +675,9 @@ do not, because they speak of the harness's own stimulus:
   are compared with the model.
 * The lane model of ``formal/sched`` matches the scheduler's in-flight set,
   which the lane holds in the top by construction.
-* The truncated age comparison of the earliest-deadline check in
-  ``formal/sched`` runs in simulation only as the full-width comparison of
-  ``PickOldest``.
+* The earliest-deadline check of ``msl_sched`` compares ages both truncated
+  and at full width under ``FORMAL``, and only the full-width comparison runs
+  in simulation (``PickOldest``).
 
 Cover points
 ------------
