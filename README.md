@@ -102,23 +102,44 @@ software is `include/msl_regs.h`.
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools and
-runs `make lint elab test formal mutants`. On a clean clone on eight cores the
-whole run took 25 minutes (see the known issues).
+runs `make lint elab test coverage formal mutants`. The top-level testbench is
+built once, with coverage counters, and each test runs once for its verdict
+and its coverage. We measured the CPU time (user and system) of each stage on a
+shared eight-core machine that other jobs were loading heavily, so wall times
+were several times the CPU times and are not given. The mutant figure is an
+estimate from the CPU time of each catching test, run alone, times the
+mutants and baselines that run it, because `make mutants` was not run.
+
+| stage | CPU time | note |
+|---|---|---|
+| `make lint` | 10 s | |
+| `make elab` | 146 s | one Yosys process, macro check included |
+| `make test` | 3,824 s | 78 tests on an up-to-date testbench; a clean build of the instrumented testbench adds 295 s; `nav_ring_full` (about 380 s) has since moved to `make test-long` |
+| `make coverage` | 3 s | merge and check of the files `make test` left |
+| `make formal` | 265 s | the sample-FIFO job (bmc to depth 48, then its cover task) is the longest chain |
+| `make mutants` | about 4,000 s (estimate) | 30 mutants and 10 baselines, each a unit testbench build and run |
+
+From these, a clean `.ci/run` needs about 8,200 s of CPU. On eight cores that
+is about 25 minutes of wall time, because `make elab` and the FIFO check run on
+one core each and `make mutants` runs six mutants at a time. On two cores it is
+about 70 minutes, with two mutants at a time. These are estimates from the
+figures above, not a timed run, and the heaviest stage was not run under
+`taskset` to check the two-core figure.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the wrapper build and the full top, waivers in `lint/verilator.vlt` |
-| `make elab` | Yosys reads the whole design and fails on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model |
+| `make elab` | Yosys reads the whole design and fails on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net, and on loop-engine mailboxes that are not exactly one `fakeram7_64x256` |
+| `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model, the top-level ones on a coverage-instrumented testbench |
 | `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded), the ring reader, the loop-engine grant and the scheduler pick |
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
 | `make test-long` | the tests of `dv/tests_long.list` (frame sync over 7 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
-| `make formal-long` | the sample-FIFO check with both clocks at their slowest, outside CI |
+| `make formal-long` | the sample-FIFO check to depth 58 with either clock at its fastest, and with both clocks at their slowest, outside CI |
 | `make uc1` | use case 1 at full length, outside CI |
 | `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
 | `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
 | `make pnr` | the OpenROAD flow for one unit, outside CI |
-| `make coverage` | line and branch coverage from the top-level tests, outside CI |
+| `make coverage` | line and branch coverage of the RTL and the cover points from the data that `make test` leaves, against 90% each and the cover-point table of `doc/test_plan.rst` (`doc/coverage.rst`) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, a
 C++17 compiler and, for `make synth`, OpenROAD-flow-scripts with the ASAP7
@@ -153,7 +174,7 @@ repository. Targets are the requirements' figures.
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA, meets with ideal clocks: 193.2 ps worst slack, on the path from the loop engine into the scheduler, no failing endpoint, 1,022,020 cells; every unit alone meets its port budgets except `msl_sched` on its `pwr_i` inputs (`doc/synthesis.rst`) | `make synth` |
 | placed and routed lane | no negative slack, no DRC | after placement, CTS and global routing no setup or hold violation at the slow corner, core_clk slack 422.8 ps; detailed routing has not finished, so there is no DRC count and no routed figure | `make pnr UNIT=msl_corr_lane` |
-| line and branch coverage of the RTL | 90% each | 96.2% of lines and 94.8% of branches from the top-level tests, measured before the loop filters, acquisition and data extraction were added (`doc/coverage.rst`) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 98.0% of lines (2,805 of 2,863) and 95.5% of branches (2,162 of 2,263) from the 63 top-level tests of CI, every unit included, with the exclusions of `lint/coverage_exclusions`; the one cover point is not hit and is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
 
 ## Known issues
@@ -196,8 +217,6 @@ weakness found by a test, a proof or by reading the design.
   inputs (`pwr_i`, worst -555.0 ps with the unit's port budgets); the same
   paths meet in the linked top. The core reset is unbuffered until placement,
   so the top's timing treats it as ideal.
-- Design review row R15 (the loop mailboxes in one macro) is not checked by
-  any test or run.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
   needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
@@ -230,7 +249,9 @@ weakness found by a test, a proof or by reading the design.
   6,000 epochs or more drops frame sync.
 - Frame sync needs at least 7 s of signal, about an hour of simulation, so the
   frame-sync tests are in `make test-long`, outside CI. `nav_bits`,
-  `nav_duty`, `nav_ring_full` and `nav_resets` run in CI. Of the long ones,
+  `nav_duty` and `nav_resets` run in CI, and `nav_ring_full` moved to
+  `make test-long` because shorter CI tests reach its case
+  (`doc/test_plan.rst`). Of the long ones,
   `nav_frame`, `nav_false_preamble` and `nav_slip` passed on revision
   1561565, before the loop pipeline was trimmed and the scheduler gated, and
   `nav_frame_short` and `nav_duty_frame` passed with the current testbench on
@@ -248,23 +269,30 @@ weakness found by a test, a proof or by reading the design.
   the end, so there is no DRC count and no routed figure at either corner, and
   the top has no floorplan. The power run from VCD windows does not exist, and
   the synthesized netlist has not been simulated from unknown state in Icarus.
-- Coverage is measured from the top-level tests only, by `make coverage`, which
-  is not part of CI, and it was last measured before the loop filters,
-  acquisition and data extraction were added. The cover point for a
-  same-address read and write of the flop RAM is never hit.
+- Coverage is measured from the top-level tests only. The unit testbenches
+  build their own models without counters, and the frame-sync paths of data
+  extraction are reached only by `make test-long`. The cover point for a
+  same-address read and write of the flop RAM cannot be hit in the top and is
+  excluded.
 - The sample-FIFO check is bounded, not a proof. `make formal` checks it to
   depth 48 with free clocks up to 3:1, which covers the first clear handshake
-  and a reset in the middle of a handshake. `make formal-long` checks it to
-  depth 140 with both clocks at their slowest and covers the same two cases.
-  Neither covers a complete handshake started by a reset of one side of a
-  running FIFO, which first completes at step 54 with free clocks and after
-  step 146 with both clocks at their slowest.
+  and a reset in the middle of a handshake, and its cover task reaches the
+  handshake that a reset of one side of a running FIFO starts (steps 54 and
+  57). The properties are checked through that handshake only with one clock
+  held at its fastest, to depth 58 in `make formal-long` (`fast_read` passed in
+  18 minutes; `fast_write` see below). With both clocks free the check did not
+  get past step 50 in 21 minutes. With both clocks at their slowest
+  `make formal-long` checks depth 140, short of the handshake after a
+  single-side reset, which ends after step 146.
 - The loop-engine grant bound is proved at 4 channels only, with the loop
   datapath replaced by a delay. At 64 channels the bound rests on the argument
   in `doc/design/loop.rst` and on simulation.
 - The scheduler's earliest-deadline pick is proved at 4 channels only. At 64
-  channels it rests on simulation, and a channel that becomes eligible within
-  the four-cycle tree latency is outside the proved ordering.
+  channels it rests on simulation. A channel that becomes eligible within the
+  four-cycle tree latency is outside the proved ordering, and a cover in
+  `formal/sched` shows that a younger channel can then win. Whether such a
+  channel is still served before its block is overrun depends on the lane load
+  and is checked only in simulation (`doc/test_plan.rst`).
 - Control and data labels of the mutants come from signal names, so some are
   rough. M01 is waived as equivalent on a Yosys `equiv_induct` proof whose
   script is not committed. One row is kept for power control.
@@ -291,7 +319,8 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- `.ci/run` on a clean clone of revision cb2b56a on eight cores took 25
-  minutes (1,483 s) while a synthesis run shared the machine: lint and elab clean,
-  `make test` 78 passed and 0 failed, `make formal` 4 passed, `make mutants`
-  29 killed and M01 waived. On a two-core machine CI will take over an hour.
+- `.ci/run` has not been timed on this revision. The eight-core figure of
+  about 25 minutes and the two-core figure of about 70 minutes are estimates
+  from the CPU time of each stage on a shared machine, and the mutant stage is
+  itself an estimate. The last timed run, on revision cb2b56a before coverage
+  joined CI, took 25 minutes (1,483 s) on eight cores.
