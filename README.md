@@ -279,9 +279,10 @@ weakness found by a test, a proof or by reading the design.
   and a reset in the middle of a handshake, and its cover task reaches the
   handshake that a reset of one side of a running FIFO starts (steps 54 and
   57). The properties are checked through that handshake only with one clock
-  held at its fastest, to depth 58 in `make formal-long` (`fast_read` passed in
-  18 minutes; `fast_write` see below). With both clocks free the check did not
-  get past step 50 in 21 minutes. With both clocks at their slowest
+  held at its fastest, to depth 58 in `make formal-long`: `fast_read` passed
+  with 203 s of CPU and `fast_write` with 1,384 s (an hour of wall time on a
+  shared machine). With both clocks free the check did not get past step 50
+  in 21 minutes. With both clocks at their slowest
   `make formal-long` checks depth 140, short of the handshake after a
   single-side reset, which ends after step 146.
 - The loop-engine grant bound is proved at 4 channels only, with the loop
