@@ -135,8 +135,9 @@ line in ``msl_ram_1r1w``            ``msl_ram_1r1w`` instances. Their read and
 Wake counters of ``msl_ram_1p`` and Code under ``ifndef SYNTHESIS`` that feeds
 ``msl_ram_1r1w``                    only the ``NoAccessWaking`` assertion. The
                                     DMA writer ties its FIFOs' ``sleep_i`` low,
-                                    and the top stops a RAM's clock whenever its
-                                    memory group sleeps.
+                                    and no top-level test reaches the counter
+                                    of ``msl_ram_1p``, because a unit's clock is
+                                    usually stopped while its memories sleep.
 =================================== ==========================================
 
 What is not covered
