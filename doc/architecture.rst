@@ -146,8 +146,8 @@ Memories
      - 1 x fakeram_256x64
 
 Arrays of 4,096 bits or fewer (rate table, FIFOs, record buffers) are flops.
-Every RAM sits behind ``msl_ram_1p`` or ``msl_ram_1r1w``, which carry the
-behavioural model and the macro tiling.
+Every RAM sits behind ``msl_ram_1p``, which carries the behavioural model and
+the macro tiling.
 
 Budgets
 -------

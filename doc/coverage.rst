@@ -103,8 +103,8 @@ rs      98.6        70/71     96.5          83/86
 total   98.0        2805/2863 95.5          2162/2263
 ======= =========== ========= ============= =========
 
-The one cover point, ``SameAddressReadWrite`` in ``msl_ram_1r1w``, is not hit
-and is excluded with its reason (:doc:`test_plan`). Merging and checking the 63
+The one cover point, ``HostWaitsForPort`` in ``msl_host_chan``, must be hit
+(:doc:`test_plan`). Merging and checking the 63
 files takes about 3 s.
 
 Exclusions
@@ -112,7 +112,7 @@ Exclusions
 
 ``lint/coverage_exclusions`` holds every exclusion, one per line with its
 reason. An entry is a function name, excluded in every file that defines it, a
-cover point (``cover:SameAddressReadWrite``), or a text anchor
+cover point (``cover:<name>``), or a text anchor
 (``rtl/ring/msl_sample_ring.sv:/cap_gnt_o  = /+2``) that excludes the one line
 holding the text and the given number of lines after it. Anchors follow the
 code when lines move, and an anchor that matches no line or several lines fails
@@ -127,17 +127,11 @@ Excluded                            Reason
                                     ``case`` item that returns from a
                                     function, although the calling block runs
                                     every cycle.
-``SameAddressReadWrite`` and its    The DMA writer's record FIFOs are the only
-line in ``msl_ram_1r1w``            ``msl_ram_1r1w`` instances. Their read and
-                                    write addresses meet only when a FIFO is
-                                    empty or full, and then there is no read or
-                                    no write.
-Wake counters of ``msl_ram_1p`` and Code under ``ifndef SYNTHESIS`` that feeds
-``msl_ram_1r1w``                    only the ``NoAccessWaking`` assertion. The
-                                    DMA writer ties its FIFOs' ``sleep_i`` low,
-                                    and no top-level test reaches the counter
-                                    of ``msl_ram_1p``, because a unit's clock is
-                                    usually stopped while its memories sleep.
+Wake counter of ``msl_ram_1p``      Code under ``ifndef SYNTHESIS`` that feeds
+                                    only the ``NoAccessWaking`` assertion. No
+                                    top-level test reaches it, because a unit's
+                                    clock is usually stopped while its
+                                    memories sleep.
 =================================== ==========================================
 
 What is not covered

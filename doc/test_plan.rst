@@ -792,11 +792,11 @@ neither hit by the top-level tests nor excluded with its reason in
 
    * - cover point
      - hit by, or the reason it is not hit
-   * - ``SameAddressReadWrite``
-     - not hit, and excluded. The DMA writer's record FIFOs are the only
-       ``msl_ram_1r1w`` instances in the top. Their read and write addresses
-       meet only when a FIFO is empty, which allows no read, or full, which
-       allows no write
+   * - ``HostWaitsForPort``
+     - a channel-window access that arrives while the window RAM's port is
+       taken by a scheduler read or by the row clear after reset, hit by
+       ``gates_regs`` (accesses in the first cycles after a reset) and the
+       window tests
 
 Cases for units not yet built
 -----------------------------

@@ -4,10 +4,7 @@ module msl_common_lint_top #(
     localparam int unsigned RingAddrW  = $clog2(RingDepth),
     localparam int unsigned RingWordW  = 72,
     localparam int unsigned SmallDepth = 32,
-    localparam int unsigned SmallWordW = 64,
-    localparam int unsigned TableDepth = 64,
-    localparam int unsigned TableAddrW = $clog2(TableDepth),
-    localparam int unsigned TableWordW = 32
+    localparam int unsigned SmallWordW = 64
 ) (
     input  logic                  fe_clk_i,
     input  logic                  fe_rst_ni,
@@ -22,11 +19,6 @@ module msl_common_lint_top #(
     input  logic                  we_i,
     input  logic [ RingAddrW-1:0] addr_i,
     input  logic [ RingWordW-1:0] wdata_i,
-    input  logic                  table_we_i,
-    input  logic [TableAddrW-1:0] table_waddr_i,
-    input  logic [TableWordW-1:0] table_wdata_i,
-    input  logic                  table_re_i,
-    input  logic [TableAddrW-1:0] table_raddr_i,
     input  logic                  fifo_valid_i,
     input  logic [ RingWordW-1:0] fifo_data_i,
     input  logic                  fifo_ready_i,
@@ -36,7 +28,6 @@ module msl_common_lint_top #(
     output logic                  fe_rst_no,
     output logic [ RingWordW-1:0] rdata_o,
     output logic [SmallWordW-1:0] small_rdata_o,
-    output logic [TableWordW-1:0] table_rdata_o,
     output logic                  fifo_ready_o,
     output logic                  fifo_wr_clearing_o,
     output logic                  fifo_valid_o,
@@ -105,20 +96,6 @@ module msl_common_lint_top #(
       .rdata_o(small_rdata_o)
   );
 
-  msl_ram_1r1w #(
-      .DEPTH(TableDepth),
-      .WIDTH(TableWordW)
-  ) u_table (
-      .clk_i  (core_clk_i),
-      .rst_ni (core_rst_ni),
-      .sleep_i(sleep_i),
-      .we_i   (table_we_i),
-      .waddr_i(table_waddr_i),
-      .wdata_i(table_wdata_i),
-      .re_i   (table_re_i),
-      .raddr_i(table_raddr_i),
-      .rdata_o(table_rdata_o)
-  );
 
   msl_async_fifo #(
       .WIDTH(RingWordW),

@@ -6,7 +6,6 @@ rtl/common/msl_sync_reset.sv
 rtl/common/msl_sync_pulse.sv
 rtl/common/msl_clock_gate.sv
 rtl/common/msl_ram_1p.sv
-rtl/common/msl_ram_1r1w.sv
 rtl/common/msl_async_fifo.sv
 rtl/common/msl_mul32.sv
 rtl/rs/msl_rs_pkg.sv

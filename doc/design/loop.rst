@@ -375,9 +375,9 @@ epoch of samples, so the bound leaves it about a millisecond.
 Rate table and open loop
 ------------------------
 
-The rate table is 64 entries of 64 bits in flops. It is not an
-``msl_ram_1r1w`` because the scheduler reads an entry combinationally in the
-cycle in which it builds a job, and that wrapper has a registered read.
+The rate table is 64 entries of 64 bits in flops. It is not a RAM behind a
+wrapper, because the scheduler reads an entry combinationally in the cycle in
+which it builds a job, and the wrapper has a registered read.
 
 An open-loop update (``ol_valid_i``) is armed in flops per channel, and a newer
 update replaces an armed one. When a record of epoch n of an open-loop channel

@@ -486,4 +486,8 @@ module msl_host_chan
       clk_i, rst_ni)
   `MSL_ASSERT(SettingsAfterClear, set_rd_valid_i |-> !clearing_q, clk_i, rst_ni)
 
+  // A host access that finds the port taken by the row clear or a scheduler read
+  `MSL_COVER(HostWaitsForPort, (host_state_q == HostIdle) && req_valid_i && !port_free, clk_i,
+             rst_ni)
+
 endmodule

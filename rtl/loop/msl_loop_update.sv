@@ -113,7 +113,7 @@ module msl_loop_update
   end
 
   // Rate table
-  // This is a flop array with a combinational read, not msl_ram_1r1w, because the scheduler reads
+  // This is a flop array with a combinational read, not a RAM wrapper, because the scheduler reads
   // an entry in the same cycle as it presents the channel's job.
   rates_t [NumChannels-1:0] rate_table_q;
 

@@ -10,7 +10,7 @@ cd "$root"
 
 obj="$build/obj_msl_data"
 verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-  -j 2 -Irtl/include -f rtl/data.f rtl/host/msl_host_pkg.sv rtl/common/msl_ram_1r1w.sv \
+  -j 2 -Irtl/include -f rtl/data.f rtl/host/msl_host_pkg.sv \
   rtl/host/msl_dma_writer.sv lint/verilator.vlt dv/unit/data/tb_msl_data.sv \
   dv/unit/data/tb_data.cpp --top-module tb_msl_data --Mdir "$obj" -o tb \
   >"$build/build.log" 2>&1 || {
