@@ -57,12 +57,11 @@ software is `include/msl_regs.h`.
   3-bit carrier table, per-tap epoch split inside a word, rate and
   configuration carry at the prompt boundary, measurement latch.
 - Loop engine: mailboxes and round-robin grant of one channel per 8-cycle
-  slot, stage registers a slot long, loop state in two RAM macros,
-  coherent windows of 1 to 20 ms on a 20-epoch grid that restarts at the bit
-  edge once bit sync is reported, pipelined DLL (Robertson envelope), FLL
-  (cross and dot) and Costas PLL discriminators through one shared pipelined
-  divider,
-  carrier-aided DLL, FLL and FLL-assisted PLL filters in physical units with
+  slot, stage registers a slot long, loop state in two RAM macros, coherent
+  windows of 1 to 20 ms on a 20-epoch grid that restarts at the bit edge once
+  bit sync is reported, pipelined DLL (Robertson envelope), FLL (cross and
+  dot) and Costas PLL discriminators through one shared pipelined divider and
+  shared pipelined multipliers, carrier-aided DLL, FLL and FLL-assisted PLL filters in physical units with
   four gain profiles, FLL and PLL lock detectors, a narrow-wide power ratio
   C/N0 estimate, FLL-to-PLL handoff and fall-back on loss of lock with an
   interrupt, and the open-loop mode.
@@ -77,7 +76,9 @@ software is `include/msl_regs.h`.
   per-phase maximum table and a one-pass scan for the peak and second peak,
   threshold test and hand-off to a channel through the host.
 - AXI4-Lite registers with unit register ports, interrupts, counters, and the
-  AXI4 write master with three record rings.
+  AXI4 write master with three record rings, whose records wait in one shared
+  RAM. The per-channel window settings live in two RAM macros, and the
+  scheduler reads a channel's settings from them at every pick.
 - Power control: clock gates for the lane, acquisition engine, loop engine,
   data extraction, measurement unit and DMA writer, each open only while the
   unit has work; memory sleep in three groups with a wake handshake for host
@@ -85,10 +86,14 @@ software is `include/msl_regs.h`.
   intervals and a guard that keeps every measurement latch in on time;
   propagation of every sleeping channel to the first block after the wake
   (code, carrier and epoch number) by a small serial arithmetic unit; the
-  scheduler, sample ring, AGC statistics and host channel windows on clock
-  gates opened by each unit's own clock request, so they also stop between
-  blocks and through off intervals; one settled-awake level per memory group;
-  per-unit enable-cycle and on and off block counters.
+  scheduler, sample ring, AGC statistics, host channel windows, the window
+  RAM's port, the host's AXI4-Lite front, registers and interrupt status, the
+  power controller's registers, counters and sequencer, the front-end port's
+  core side, the stream monitor, the rate switch, the DMA writer and the
+  measurement latch watch on clock gates opened by each unit's own request, so
+  that only synchronizers and three short prescalers stay on the free-running
+  clock; one settled-awake level per memory group; per-unit enable-cycle and
+  on and off block counters.
 - Sample-rate switch: the switch block, the `fe_rate_switch_o` strobe, the dead
   interval timed in core cycles, and the rescale of every channel at the
   switch block (increments in use, the carried copy and the rate-table entry,
@@ -161,7 +166,7 @@ repository. Targets are the requirements' figures.
 | epoch, measurement and navigation-bit records against the reference model | bit-exact | every record of every passing top-level test bit-exact, loop fields included | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`); 448 closed-loop records with the one-code-period update assertion (`loop_64ch`) | `make test` |
 | lane enable, 12 channels at 8 MHz complex (use case 4) | at most 3% of core cycles | continuous tracking 1.38% and duty-cycled tracking 0.17% of core cycles from `PWR_COUNT` (`uc4_power`); 1.28% from `LANE_CYCLES` (`lane_duty`) | `make test` |
-| duty-cycled against continuous dynamic power, same scenario | below 40% | not met as far as it is estimated, and not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 83.6% with the newly gated host and power controller taken as always shut and 93.7% with them taken as always open, since they have no counter (93.1% before they were gated, 99.5% before the scheduler, ring, AGC statistics and host channel windows were gated). The front-end port's core side, still clocked on every cycle, sets the lower figure against a tracking path enabled on a few percent of cycles (`uc4_power` prints both; an estimate, not a power analysis) | `make test` |
+| duty-cycled against continuous dynamic power, same scenario | below 40% | not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 83.6% with the host and power controller taken as always shut and 93.7% with them taken as always open, because their new gates have no counter, and the front-end port's core side, gated now but also without a counter, is still counted as always clocked (93.1% and 99.5% at the two earlier steps of gating; `uc4_power` prints both; an estimate, not a power analysis) | `make test` |
 | duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them, the last records before each off interval written before OFF (`duty_12ch`); bit sync across off intervals that are not whole bits, then four more such gaps, records and navigation bits bit-exact (`nav_duty`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
 | sample-rate switch 16 to 32 MHz and back with 12 channels tracking, dead intervals of 0, 0.3 and 5 µs | records bit-exact, PLL lock held, latch on time | 948 epoch and 36 measurement records bit-exact over three switches, dead interval measured within 0.56 sample of the truth, all 292 records from two blocks before the first switch in PLL lock and the carrier within 0.046 cycle of the truth (`rs_switch`); prompt epochs spanning block B with the carried rates rescaled (`rs_carried`); a switch armed during an off interval (`rs_off`); latches just before, at and after block B converted to the new time line (`rs_latch`, `rs_latch_floor`) | `make test` |
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
@@ -177,10 +182,12 @@ repository. Targets are the requirements' figures.
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | not met in the worst case: one grant per 8-cycle slot, but each read can lose cycles to mailbox writes, so the argued bound is 10N (640 cycles at 64 channels against 569); proved at 4 channels (granted within 40 cycles), at 8 channels only one grant of a channel in flight is proved; largest grant wait in the 64-channel unit testbench about 518 cycles | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA, meets with ideal clocks: 193.2 ps worst slack, on the path from the loop engine into the scheduler, no failing endpoint, 1,022,020 cells; every unit alone meets its port budgets except `msl_sched` on its `pwr_i` inputs (`doc/synthesis.rst`) | `make synth` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA on the revision before the clock gating and area changes, met with ideal clocks (193.2 ps, 1,022,020 cells); not linked again since. Units alone on this revision's RTL, with port budgets: `msl_loop_engine` 160,072 cells and 353.7 ps, `msl_sched` 111,343 and 55.0 ps, `msl_dma_writer` 12,438 and 399.1 ps, `msl_fe_port` 9,387 and 744.7 ps, `msl_rate_switch` 11,240 and 641.3 ps, `msl_pwr` 12,009 and 247.9 ps, `msl_host` 31,114 and 458.9 ps with the windows in RAM but before its front and window port were gated (`doc/synthesis.rst`) | `make synth` |
+| flops on the free-running core clock | at most 100 in the whole design | 47 in the units that keep any, counted from their RTL (front-end synchronizers 31, stall prescaler 8, host and power-controller cycle prescalers 4 each), plus the reset synchronizer; the unit netlists of `msl_fe_port` (31), `msl_rate_switch` (0), `msl_pwr` (4) and `msl_host` (4, before the window RAM merge) agree; the whole top has not been counted from a netlist, so the glue is not counted | `make synth` |
 | placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | no unit routed to the end yet. The lane, rerun with the earlier constraints, needed 5,205 hold buffers, most of them crowded behind its pins, and was stopped in the detailed router's pin access. Rerun with the port delays taken from a register's clock, its pins spaced four tracks apart and its resets timed once placed: 756 hold buffers, and after global routing no overflow and no setup or hold violation at WC, with 0.3 ps of slack on a reset recovery check; detailed routing not finished (`doc/synthesis.rst`) | `make pnr UNIT=msl_corr_lane` |
-| line and branch coverage of the RTL | 90% each | 98.0% of lines (2,805 of 2,863) and 95.5% of branches (2,162 of 2,263) from the 63 top-level tests of CI, every unit included, with the exclusions of `lint/coverage_exclusions`; the one cover point is not hit and is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
-| mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; power control's row M36 killed by `dv/unit/pwr`; M35's line left with the loop datapath split, and M37, drawn in its place, killed by `dv/unit/loop` | `make mutants` |
+| line and branch coverage of the RTL | 90% each | 97.8% of lines (2,735 of 2,796) and 96.0% of branches (2,349 of 2,448) from the top-level tests of CI on the merged RTL, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit (`doc/coverage.rst`) | `make test coverage` |
+| mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
+| gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
 
 ## Known issues
 
@@ -199,15 +206,12 @@ weakness found by a test, a proof or by reading the design.
   that cancels the switch less than three sample clocks before the last old
   sample, can leave `STROBED` clear although the strobe went out.
 - Use case 4's power target (duty-cycled below 40% of continuous dynamic power,
-  from VCD windows in `make pnr`) is missed by the estimate and not measured.
-  The counter estimate was 99.5% with the tracking units gated and 93.1% with
-  the scheduler, ring, AGC statistics and host channel windows gated as well.
-  The power controller and the host outside its channel windows are now gated
-  too, but they have no `PWR_COUNT` counter, so `uc4_power` prints the
-  estimate twice, with those parts taken as always shut and as always open.
-  The front-end port's core side now has its own gate too, with no counter,
-  so it is still counted as always clocked. The estimate weights cells equally, whether clocked idle or
-  switching, so it is no substitute for the VCD power run.
+  from VCD windows in `make pnr`) is not measured, because the power run from
+  simulated activity does not exist, and the whole top has not been
+  synthesized with the new gates. The counter estimate is 83.6% to 93.7%
+  (`uc4_power`); it counts the front-end port's core side as always clocked
+  because its gate has no `PWR_COUNT` counter, and it weights cells equally,
+  whether clocked idle or switching, so it is no substitute for the power run.
 - The clock requests of the gated units were read against every flop they
   guard. `msl_top` now checks on the free-running clock, in every top-level
   test, that each gated unit sees no event while its gate is shut and that its
@@ -220,15 +224,26 @@ weakness found by a test, a proof or by reading the design.
   clocks are usually stopped when their memories go to sleep. The sequencer
   keeps its own wake counters for the host handshake beside the settled-awake
   levels.
-- `msl_sched` alone now meets its port budgets (55.0 ps, `make synth
-  UNIT=msl_sched`), and `msl_host` shrank to 31,114 cells with the channel
-  windows in RAM (`make synth UNIT=msl_host`), but the top has not been linked
-  again with those two netlists. The core reset is unbuffered until placement,
-  so the top's timing treats it as ideal.
+- The whole top has not been synthesized or timed since the clock gates, the
+  window RAM, the shared record RAM and the slot-based loop engine went in.
+  Each of those units was synthesized alone (`make synth UNIT=...`), but the
+  host only before its front and window port were gated. The core reset is
+  unbuffered until placement, so the top's timing treats it as ideal.
+- The loop engine is 160,072 cells against the architecture's estimate of
+  about 50,000. About 12,000 of its 21,121 flops are per-channel flop arrays
+  (rate table, armed open-loop updates, flags and bit-sync reports) with
+  64-way read multiplexers, which would have to move into RAM.
 - The loop engine still reads `CH_CFG.OPEN_LOOP` of every channel from a
   64-bit bus out of the host, which keeps a flop copy beside the window RAM.
-  The use-case-4 power estimate has not been taken again since the window RAM
-  moved to the free-running clock.
+- The scheduler reads a channel's settings when it commits a pick, up to about
+  60 cycles before the lane starts that block, so an `AT_EPOCH` write must be
+  answered before the block holding its boundary is picked, not only before it
+  starts. Tests write three epochs ahead.
+- The DMA writer stages one record per source in front of its shared RAM. Four
+  or more epoch records in a row that each also carry a navigation bit and a
+  latch marker, every other cycle, would overflow a staging register
+  (`StagingNoOverflow` asserts it). The loop engine's one grant per 8 cycles
+  keeps records further apart, and no test comes near it.
 - The loop-engine grant bound is 10N cycles, above the limit of 64 x 8 cycles
   plus latency when mailbox writes keep delaying the reads (design document of
   the loop engine). The proof of the bound converges at 4 channels but not at
@@ -265,7 +280,8 @@ weakness found by a test, a proof or by reading the design.
 - Data extraction follows one frame-sync candidate at a time, and a gap of
   6,000 epochs or more drops frame sync.
 - Frame sync needs at least 7 s of signal, about an hour of simulation, so the
-  frame-sync tests are in `make test-long`, outside CI. `nav_bits`,
+  frame-sync tests are in `make test-long`, outside CI. Neither `make uc1`,
+  `make uc2` nor `make test-long` has been run on this revision. `nav_bits`,
   `nav_duty` and `nav_resets` run in CI, and `nav_ring_full` moved to
   `make test-long` because shorter CI tests reach its case
   (`doc/test_plan.rst`). Of the long ones,
@@ -273,12 +289,6 @@ weakness found by a test, a proof or by reading the design.
   1561565, before the loop pipeline was trimmed and the scheduler gated, and
   `nav_frame_short` and `nav_duty_frame` passed with the current testbench on
   an intermediate revision. None has been run on this revision.
-- The closed-loop engine's pipeline now hands each section only the fields it
-  reads and keeps the long-lived ones in three delay rings of small single-port
-  macros, and alone it synthesizes to 200,375 cells with 401.7 ps of slack.
-  The 282,455 cells it is compared with were recorded earlier and not rerun.
-  About 37,000 flops remain, most of them in the dividers and the per-channel
-  arrays.
 - No unit has been routed to the end, so there is no DRC count and no routed
   figure at either corner, and the top has no floorplan. The lane's detailed
   routing grows past the free memory of the shared 23 GB machine at four
@@ -298,9 +308,8 @@ weakness found by a test, a proof or by reading the design.
   own views do not say.
 - Coverage is measured from the top-level tests only. The unit testbenches
   build their own models without counters, and the frame-sync paths of data
-  extraction are reached only by `make test-long`. The cover point for a
-  same-address read and write of the flop RAM cannot be hit in the top and is
-  excluded.
+  extraction are reached only by `make test-long`. Several clamp arms of the
+  loop filter, lock and window functions show no hits and are not excluded.
 - The sample-FIFO check is bounded, not a proof. `make formal` checks it to
   depth 48 with free clocks up to 3:1, which covers the first clear handshake
   and a reset in the middle of a handshake, and its cover task reaches the
@@ -312,9 +321,6 @@ weakness found by a test, a proof or by reading the design.
   in 21 minutes. With both clocks at their slowest
   `make formal-long` checks depth 140, short of the handshake after a
   single-side reset, which ends after step 146.
-- The loop-engine grant bound is proved at 4 channels only, with the loop
-  datapath replaced by a delay. At 64 channels the bound rests on the argument
-  in `doc/design/loop.rst` and on simulation.
 - The scheduler's earliest-deadline pick is proved at 4 channels only. At 64
   channels it rests on simulation. A channel that becomes eligible within the
   four-cycle tree latency is outside the proved ordering, and a cover in
