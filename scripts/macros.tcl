@@ -8,6 +8,6 @@ flatten
 opt_clean
 
 tee -q -o $::env(MACRO_REPORT) select -list t:fakeram*
-select -assert-count 1 t:fakeram* n:u_mailbox.* %i
-select -assert-count 1 t:fakeram7_64x256 n:u_mailbox.* %i
-select -assert-none t:\$mem* n:u_mailbox.* %i
+select -assert-count 1 t:fakeram* n:u_intake.u_mailbox.* %i
+select -assert-count 1 t:fakeram7_64x256 n:u_intake.u_mailbox.* %i
+select -assert-none t:\$mem* n:u_intake.u_mailbox.* %i
