@@ -111,27 +111,16 @@ software is `include/msl_regs.h`.
 The test command is `make test`. CI runs `.ci/run`, which checks the tools and
 runs `make lint elab test coverage formal mutants`. The top-level testbench is
 built once, with coverage counters, and each test runs once for its verdict
-and its coverage. We measured the CPU time (user and system) of each stage on a
-shared eight-core machine that other jobs were loading heavily, so wall times
-were several times the CPU times and are not given. The mutant figure is an
-estimate from the CPU time of each catching test, run alone, times the
-mutants and baselines that run it, because `make mutants` was not run.
+and its coverage.
 
-| stage | CPU time | note |
+| `.ci/run` on a clean clone of revision 0525433 | wall time | CPU time (user and system) |
 |---|---|---|
-| `make lint` | 10 s | |
-| `make elab` | 146 s | one Yosys process, macro check included |
-| `make test` | 3,824 s | 78 tests on an up-to-date testbench; a clean build of the instrumented testbench adds 295 s; `nav_ring_full` (about 380 s) has since moved to `make test-long` |
-| `make coverage` | 3 s | merge and check of the files `make test` left |
-| `make formal` | 265 s | the sample-FIFO job (bmc to depth 48, then its cover task) is the longest chain |
-| `make mutants` | about 4,000 s (estimate) | 30 mutants and 10 baselines, each a unit testbench build and run |
+| eight cores | 16 min 4 s | 95 min |
+| two cores (`taskset -c 0,1`, so `nproc` is 2) | 47 min 38 s | 93 min |
 
-From these, a clean `.ci/run` needs about 8,200 s of CPU. On eight cores that
-is about 25 minutes of wall time, because `make elab` and the FIFO check run on
-one core each and `make mutants` runs six mutants at a time. On two cores it is
-about 70 minutes, with two mutants at a time. These are estimates from the
-figures above, not a timed run, and the heaviest stage was not run under
-`taskset` to check the two-core figure.
+Both runs passed: lint and elab clean, `make test` 84 passed and 0 failed,
+coverage targets met, `make formal` 4 passed, `make mutants` 29 killed and M01
+waived. No other heavy job ran on the machine during either run.
 
 | target | what it does |
 |---|---|
@@ -353,8 +342,3 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The `prn_sweep` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- `.ci/run` has not been timed on this revision. The eight-core figure of
-  about 25 minutes and the two-core figure of about 70 minutes are estimates
-  from the CPU time of each stage on a shared machine, and the mutant stage is
-  itself an estimate. The last timed run, on revision cb2b56a before coverage
-  joined CI, took 25 minutes (1,483 s) on eight cores.
