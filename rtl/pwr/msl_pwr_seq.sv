@@ -339,8 +339,6 @@ module msl_pwr_seq
   // Sleep groups
   mem_sleep_t               sleep_d;
   mem_sleep_t               sleep_q;
-  logic       [SettleW-1:0] track_settle_q;
-  logic       [SettleW-1:0] acq_settle_q;
 
   assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached;
   assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
@@ -348,33 +346,17 @@ module msl_pwr_seq
 
   always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      sleep_q        <= '0;
-      host_woken_q   <= 1'b0;
-      track_settle_q <= '0;
-      acq_settle_q   <= '0;
+      sleep_q      <= '0;
+      host_woken_q <= 1'b0;
     end else begin
       sleep_q      <= sleep_d;
       host_woken_q <= host_woken_d;
-      if (sleep_q.track && !sleep_d.track) begin
-        track_settle_q <= SettleW'(MemWakeCycles);
-      end else if (track_settle_q != '0) begin
-        track_settle_q <= track_settle_q - 1'b1;
-      end
-      if (sleep_q.acq && !sleep_d.acq) begin
-        acq_settle_q <= SettleW'(MemWakeCycles);
-      end else if (acq_settle_q != '0) begin
-        acq_settle_q <= acq_settle_q - 1'b1;
-      end
     end
   end
 
   // The acquisition group counts for the host only outside ON, where no host access needs it.
-  logic track_ready;
-  logic acq_ready;
-
-  assign track_ready = !sleep_q.track && (track_settle_q == '0);
-  assign acq_ready   = !sleep_q.acq && (acq_settle_q == '0);
-  assign mem_awake_o = track_ready && ((state_q == PwrOn) || acq_ready);
+  // The host waits on the same settled-awake levels that the other units use.
+  assign mem_awake_o = mem_settled_o.track && ((state_q == PwrOn) || mem_settled_o.acq);
 
   // Ring write hold from OFF entry until the writer reaches Bon + 1
   logic hold_q;
@@ -481,7 +463,7 @@ module msl_pwr_seq
 
   assign seq_req = duty_set_i || decide || deciding || hold_load_q || mem_wake_req_i ||
       wake_irq_q || acq_idle_moves || awake_moves || (sleep_d != sleep_q) ||
-      (fe_enable_d != fe_enable_q) || (track_settle_q != '0) || (acq_settle_q != '0) ||
+      (fe_enable_d != fe_enable_q) ||
       (hold_q && hold_over) ||
       ((state_q == PwrSleep) && sched_asleep_i && units_idle_i) ||
       ((state_q == PwrOff) && (waking_q || on_reached)) ||

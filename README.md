@@ -210,9 +210,7 @@ weakness found by a test, a proof or by reading the design.
   the ring awake.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
-  clocks are usually stopped when their memories go to sleep. The sequencer
-  keeps its own wake counters for the host handshake beside the settled-awake
-  levels.
+  clocks are usually stopped when their memories go to sleep.
 - The whole top has not been synthesized or timed since the clock gates, the
   window RAM, the shared record RAM and the slot-based loop engine went in.
   Each of those units was synthesized alone (`make synth UNIT=...`), but the
