@@ -174,7 +174,7 @@ repository. Targets are the requirements' figures.
 | core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA on the revision before the clock gating and area changes, met with ideal clocks (193.2 ps, 1,022,020 cells); not linked again since. Units alone on this revision's RTL, with port budgets: `msl_loop_engine` 160,072 cells and 353.7 ps, `msl_sched` 111,343 and 55.0 ps, `msl_dma_writer` 12,438 and 399.1 ps, `msl_fe_port` 9,387 and 744.7 ps, `msl_rate_switch` 11,240 and 641.3 ps, `msl_pwr` 12,009 and 247.9 ps, `msl_host` 31,114 and 458.9 ps with the windows in RAM but before its front and window port were gated (`doc/synthesis.rst`) | `make synth` |
 | flops on the free-running core clock | at most 100 in the whole design | 47 in the units that keep any, counted from their RTL (front-end synchronizers 31, stall prescaler 8, host and power-controller cycle prescalers 4 each), plus the reset synchronizer; the unit netlists of `msl_fe_port` (31), `msl_rate_switch` (0), `msl_pwr` (4) and `msl_host` (4, before the window RAM merge) agree; the whole top has not been counted from a netlist, so the glue is not counted | `make synth` |
 | placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | no unit routed to the end yet. The lane, rerun with the earlier constraints, needed 5,205 hold buffers, most of them crowded behind its pins, and was stopped in the detailed router's pin access. Rerun with the port delays taken from a register's clock, its pins spaced four tracks apart and its resets timed once placed: 756 hold buffers, and after global routing no overflow and no setup or hold violation at WC, with 0.3 ps of slack on a reset recovery check; detailed routing not finished (`doc/synthesis.rst`) | `make pnr UNIT=msl_corr_lane` |
-| line and branch coverage of the RTL | 90% each | 97.8% of lines (2,735 of 2,796) and 96.0% of branches (2,349 of 2,448) from the top-level tests of CI on the merged RTL, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit (`doc/coverage.rst`) | `make test coverage` |
+| line and branch coverage of the RTL | 90% each | 97.8% of lines (2,731 of 2,792) and 95.9% of branches (2,343 of 2,442) from the top-level tests of CI on revision 747897c, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
 | gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
 
