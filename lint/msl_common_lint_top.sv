@@ -108,6 +108,7 @@ module msl_common_lint_top #(
       .wr_ready_o   (fifo_ready_o),
       .wr_clearing_o(fifo_wr_clearing_o),
       .rd_clk_i     (core_clk_i),
+      .rd_gated_clk_i(1'b0),
       .rd_rst_ni    (core_rst_ni),
       .rd_clk_req_o (fifo_rd_clk_req_o),
       .rd_valid_o   (fifo_valid_o),

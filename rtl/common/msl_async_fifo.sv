@@ -24,7 +24,7 @@ module msl_async_fifo #(
 
     // Read side
     input  logic             rd_clk_i,
-    input  logic             rd_gated_clk_i = 1'b0,
+    input  logic             rd_gated_clk_i,
     input  logic             rd_rst_ni,
     output logic             rd_clk_req_o,
     output logic             rd_valid_o,

@@ -23,7 +23,7 @@ module msl_fe_port
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   test_mode_i,
-    input  logic                   clk_force_i = 1'b0,
+    input  logic                   clk_force_i,
     output logic                   clk_en_o,
     input  fe_cfg_t                cfg_i,
     output logic                   word_valid_o,

@@ -9,8 +9,8 @@
 module msl_stream_monitor (
     input  logic        clk_i,
     input  logic        rst_ni,
-    input  logic        test_mode_i = 1'b0,
-    input  logic        clk_force_i = 1'b0,
+    input  logic        test_mode_i,
+    input  logic        clk_force_i,
     output logic        clk_en_o,
     input  logic        clear_start_i,
     input  logic        word_strobe_i,

@@ -15,8 +15,8 @@ module msl_rate_switch
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic                 test_mode_i = 1'b0,
-    input  logic                 clk_force_i = 1'b0,
+    input  logic                 test_mode_i,
+    input  logic                 clk_force_i,
     output logic                 clk_en_o,
     // unit register port
     input  logic                 reg_req_valid_i,

@@ -86,6 +86,7 @@ module tb_msl_async_fifo;
       .wr_ready_o   (wr_ready),
       .wr_clearing_o(wr_clearing),
       .rd_clk_i     (rd_clk),
+      .rd_gated_clk_i(1'b0),
       .rd_rst_ni    (rd_rst_n),
       .rd_valid_o   (rd_valid),
       .rd_data_o    (rd_data),

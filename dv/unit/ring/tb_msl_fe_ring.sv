@@ -101,6 +101,7 @@ module tb_msl_fe_ring;
       .clk_i           (core_clk),
       .rst_ni          (core_rst_n),
       .test_mode_i     (1'b0),
+      .clk_force_i     (1'b0),
       .cfg_i           (cfg),
       .word_valid_o    (word_valid),
       .word_o          (word),
@@ -175,6 +176,8 @@ module tb_msl_fe_ring;
   msl_stream_monitor u_monitor (
       .clk_i         (core_clk),
       .rst_ni        (core_rst_n),
+      .test_mode_i   (1'b0),
+      .clk_force_i   (1'b0),
       .clear_start_i (clear_start),
       .word_strobe_i (word_strobe),
       .fe_enable_i   (fe_enable),

@@ -73,6 +73,7 @@ module tb_msl_fe_switch;
       .clk_i           (core_clk),
       .rst_ni          (core_rst_n),
       .test_mode_i     (1'b0),
+      .clk_force_i     (1'b0),
       .cfg_i           ('{format: FmtComplex2, default: '0}),
       .word_valid_o    (word_valid),
       .word_o          (word),

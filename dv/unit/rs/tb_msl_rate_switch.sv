@@ -41,6 +41,8 @@ module tb_msl_rate_switch;
   msl_rate_switch u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
+      .test_mode_i         (1'b0),
+      .clk_force_i         (1'b0),
       .reg_req_valid_i     (reg_req_valid),
       .reg_req_i           (reg_req),
       .reg_rsp_valid_o     (reg_rsp_valid),
