@@ -122,6 +122,7 @@ module msl_fe_port
   sample_slot_t slot;
 
   assign format     = cfg_fe.format;
+  // The reserved format 3 runs as the complex format, so only the upper bit is decoded
   assign is_complex = format[1];
   assign accept     = capture_valid_q && !wr_clearing;
 

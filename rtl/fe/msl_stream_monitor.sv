@@ -42,7 +42,8 @@ module msl_stream_monitor (
 
   // Stall count
   // {ticks_q, prescale_q} counts the idle cycles of the current gap including this one, so it
-  // restarts at 1 and the limit is compared as it stands. The prescaler runs free and the
+  // restarts at 1 and the limit is compared as it stands. The compare is not an equality,
+  // because the host may lower the limit below the count in the middle of a gap. The prescaler runs free and the
   // ticks move only at its wrap, so the gated part sees one cycle in 2^PrescaleW while a
   // stream is stalled and none while words come at least that often.
   logic [PrescaleW-1:0] prescale_q;
@@ -55,7 +56,7 @@ module msl_stream_monitor (
   logic                 restart;
 
   assign idle        = fe_enable_i && (stall_limit_i != '0) && !word_strobe_i;
-  assign stall_event = idle && !stalled_q && ({ticks_q, prescale_q} == stall_limit_i);
+  assign stall_event = idle && !stalled_q && ({ticks_q, prescale_q} >= stall_limit_i);
   assign counting    = idle && !stalled_q && !stall_event;
   assign tick        = counting && (prescale_q == '1);
   assign restart     = !idle && ((ticks_q != '0) || stalled_q);

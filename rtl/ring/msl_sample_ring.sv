@@ -244,6 +244,7 @@ module msl_sample_ring
               rst_ni)
 
   // Arbitration checks
+  `MSL_ASSERT(WordOnlyWhenAwake, word_valid_q && write_enable_i |-> awake_i, clk_i, rst_ni)
   `MSL_ASSERT(NoReadGrantOnWrite, ram_write |-> !cap_gnt_o && !lane_gnt_o, clk_i, rst_ni)
   `MSL_ASSERT(CapGrantNeedsRequest, cap_gnt_o |-> cap_req_i, clk_i, rst_ni)
   `MSL_ASSERT(LaneGrantNeedsRequest, lane_gnt_o |-> lane_req_i, clk_i, rst_ni)
