@@ -330,8 +330,8 @@ Global registers
    * - 0x0004
      - VERSION
      - RO
-     - 0x00010000
-     - major 15:8 of the high half, minor in the low half
+     - 0x01000000
+     - 31:24 MAJOR, 15:0 MINOR (release 1.0)
    * - 0x0010
      - FE_CFG
      - RW

@@ -112,7 +112,7 @@
 
 /* Reset values */
 #define MSL_ID_RESET               0x4D534C31u
-#define MSL_VERSION_RESET          0x00010000u
+#define MSL_VERSION_RESET          0x01000000u
 #define MSL_FE_CFG_RESET           0x00000000u
 #define MSL_FE_BLANK_RESET         0x00000000u
 #define MSL_FE_RATE_K_RESET        0x08637BD0u

@@ -113,7 +113,9 @@ package msl_host_pkg;
 
   // Fixed values
   localparam logic [AxilDataW-1:0] IdValue = 32'h4D53_4C31;
-  localparam logic [AxilDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [15:0] VersionMinor = 16'd0;
+  localparam logic [AxilDataW-1:0] VersionValue = {VersionMajor, 8'h00, VersionMinor};
   localparam logic [AxilDataW-1:0] RateKReset = 32'h0863_7BD0;
   localparam logic [LfsrW-1:0] Taps1Reset = 10'h204;
   localparam logic [LfsrW-1:0] Taps2Reset = 10'h3A6;
