@@ -43,12 +43,6 @@ module msl_host_chan
   localparam int unsigned HighW = $bits(win_high_t);
   localparam int unsigned RowAddrW = $clog2(NumChannels);
 
-  // Host side of the port
-  localparam logic [1:0] HostIdle = 2'd0;
-  localparam logic [1:0] HostWait = 2'd1;
-  localparam logic [1:0] HostRead = 2'd2;
-  localparam logic [1:0] HostWrite = 2'd3;
-
   // Flops beside the RAM
   logic      [NumChannels-1:0]                  source_q;
   logic      [NumChannels-1:0]                  open_loop_q;
@@ -59,7 +53,7 @@ module msl_host_chan
   gen_t      [NumChannels-1:0]                  seen_gen_q;
 
   // Port state
-  logic      [            1:0]                  host_state_q;
+  win_port_e                                    host_state_q;
   chan_op_e                                     op_q;
   logic                                         clearing_q;
   logic      [   RowAddrW-1:0]                  clear_row_q;
@@ -88,6 +82,7 @@ module msl_host_chan
   logic unused_bits;
   assign unused_bits = ^{ram_low_rdata[WinHalfW-1:LowW], ram_high_rdata[WinHalfW-1:HighW],
                          handoff_i.chan};
+
   // Pending setting put in force
   // A start takes the latest setting written, so a pending one goes in force when the
   // channel's generation moves on, as well as on an acknowledgement at or after its epoch.
@@ -289,7 +284,9 @@ module msl_host_chan
       default: word = '0;
     endcase
     return word;
-  endfunction  // Fields held in the row
+  endfunction
+
+  // Fields held in the row
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [AxilDataW-1:0] row_word(win_low_t low, win_high_t high,
                                                     track_cfg_t track, chan_field_t field);

@@ -111,6 +111,52 @@ package msl_host_pkg;
     ChanOpHandoff = 2'd2
   } chan_op_e;
 
+  // Request sequence of the register port
+  typedef enum logic [4:0] {
+    StIdle        = 5'd0,
+    StAcceptWrite = 5'd1,
+    StAcceptRead  = 5'd2,
+    StDecode      = 5'd3,
+    StApply       = 5'd4,
+    StGather      = 5'd5,
+    StStart       = 5'd6,
+    StCodeMem     = 5'd7,
+    StReadLaunch  = 5'd8,
+    StReadWait    = 5'd9,
+    StReadOut     = 5'd10,
+    StWriteResp   = 5'd11,
+    StReadResp    = 5'd12,
+    StStartWait   = 5'd13,
+    StUnitWait    = 5'd14,
+    StHandoff     = 5'd15,
+    StHandoffWait = 5'd16
+  } front_state_e;
+
+  // Target of a decoded address
+  typedef enum logic [2:0] {
+    KindNone    = 3'd0,
+    KindGlobal  = 3'd1,
+    KindRing    = 3'd2,
+    KindChan    = 3'd3,
+    KindCodeMem = 3'd4,
+    KindUnit    = 3'd5
+  } req_kind_e;
+
+  // What the answer of a channel window completes
+  typedef enum logic [1:0] {
+    ChanWaitWrite = 2'd0,
+    ChanWaitStart = 2'd1,
+    ChanWaitOl    = 2'd2
+  } chan_wait_e;
+
+  // Host side of the window RAM port
+  typedef enum logic [1:0] {
+    HostIdle  = 2'd0,
+    HostWait  = 2'd1,
+    HostRead  = 2'd2,
+    HostWrite = 2'd3
+  } win_port_e;
+
   // Fixed values
   localparam logic [AxilDataW-1:0] IdValue = 32'h4D53_4C31;
   localparam logic [7:0] VersionMajor = 8'd1;

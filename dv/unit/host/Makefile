@@ -10,6 +10,7 @@ DMA_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/common/msl_ram_1p.sv \
 HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
 	$(ROOT)/rtl/common/msl_clock_gate.sv $(ROOT)/rtl/common/msl_ram_1p.sv \
 	$(wildcard $(ROOT)/rtl/host/msl_host_regs.sv) $(ROOT)/rtl/host/msl_host_chan.sv \
+	$(ROOT)/rtl/host/msl_host_decode.sv $(ROOT)/rtl/host/msl_host_front.sv \
 	$(ROOT)/rtl/host/msl_host.sv
 
 .PHONY: test dma host clean
