@@ -22,6 +22,7 @@ rtl/sched/msl_sched_elig.sv
 rtl/sched/msl_sched_job.sv
 rtl/sched/msl_sched_store.sv
 rtl/sched/msl_sched_chan.sv
+rtl/sched/msl_sched_power.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv

@@ -8,4 +8,5 @@ rtl/sched/msl_sched_elig.sv
 rtl/sched/msl_sched_job.sv
 rtl/sched/msl_sched_store.sv
 rtl/sched/msl_sched_chan.sv
+rtl/sched/msl_sched_power.sv
 rtl/sched/msl_sched.sv

@@ -13,7 +13,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top msl_sched_formal -I include pkg.sv ram_1p.sv sched_pick.sv prop.sv prop_issue.sv sched_elig.sv sched_job.sv sched_store.sv sched_chan.sv sched.sv formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top msl_sched_formal -I include pkg.sv ram_1p.sv sched_pick.sv prop.sv prop_issue.sv sched_elig.sv sched_job.sv sched_store.sv sched_chan.sv sched_power.sv sched.sv formal.sv
 prep -top msl_sched_formal
 # Split the wide registers so that the context data and RAMs, which no property reads, drop
 # out, and fold the tree inputs above the four channels to constants.
@@ -31,6 +31,7 @@ sched_elig.sv ../../rtl/sched/msl_sched_elig.sv
 sched_job.sv ../../rtl/sched/msl_sched_job.sv
 sched_store.sv ../../rtl/sched/msl_sched_store.sv
 sched_chan.sv ../../rtl/sched/msl_sched_chan.sv
+sched_power.sv ../../rtl/sched/msl_sched_power.sv
 sched.sv ../../rtl/sched/msl_sched.sv
 prop.sv msl_sched_prop_formal.sv
 prop_issue.sv ../../rtl/sched/msl_sched_prop_issue.sv

@@ -71,9 +71,6 @@ module msl_sched
   // The tree is always built for the full channel count. A smaller build leaves the upper
   // inputs invalid, so the winner and its latency stay those of the full tree.
   localparam int unsigned TreeInputs = msl_pkg::NumChannels;
-  // Clocked cycles after the last event or work before the request drops
-  localparam int unsigned LingerCycles = 8;
-  localparam int unsigned LingerW = $clog2(LingerCycles + 1);
 
   // Per-channel state
   chan_state_e                             state_q            [NumChannels];
@@ -158,8 +155,6 @@ module msl_sched
   logic                                    prop_write;
   logic                                    rescale_take;
   logic                                    pick_rescaled_late;
-  logic                                    asleep_q;
-  logic                                    prop_done_q;
 
   // Event fields the scheduler does not read, and commit and answer fields only the proof reads
   logic                                    unused_events;
@@ -298,7 +293,7 @@ module msl_sched
       .cmd_valid_i         (cmd_valid_i),
       .cmd_ready_o         (cmd_ready_o),
       .cmd_i               (cmd_i),
-      .cmd_hold_i          (asleep_q),
+      .cmd_hold_i          (asleep_o),
       .stream_break_i      (stream_break_i),
       .break_i             (break_i),
       .propagate_i         (pwr_i.propagate),
@@ -436,165 +431,58 @@ module msl_sched
 
   assign stopped_o = stopped_q;
 
-  // Sleep, wake and switch status
-  // Prop_done also waits for a channel that is still to go to sleep, such as one started
-  // while the others are being propagated. Asleep and prop_done leave registered, so the
-  // sequencer sees them one cycle late. To keep that safe, asleep also looks at the next
-  // channel states, no command is taken while asleep_o is high, and prop_done_o stays low
-  // while a command is offered or pending, because a start is the only other event that can
-  // end either state.
-  logic settled;
-  logic parked_next;
-  logic propagated;
-  always_comb begin
-    logic rescaled_all;
-    settled      = !cmd_pending && !cmd_valid_i && !wb_pending && !job_busy
-        && (in_flight_q == '0) && (prop_busy_q == '0) && !prop_read;
-    propagated = (prop_busy_q == '0) && !cmd_pending && !cmd_valid_i;
-    rescaled_all = 1'b1;
-    parked_next = 1'b1;
-    for (int chan = 0; chan < NumChannels; chan++) begin
-      if ((state_q[chan] != ChIdle) && (state_q[chan] != ChSleeping)) begin
-        settled = 1'b0;
-      end
-      if ((state_d[chan] != ChIdle) && (state_d[chan] != ChSleeping)) begin
-        parked_next = 1'b0;
-      end
-      if (((state_q[chan] == ChSleeping) && !woken_q[chan])
-          || ((state_q[chan] == ChActive) && sleep_hold[chan])) begin
-        propagated = 1'b0;
-      end
-      if ((state_q[chan] == ChActive) && !switched[chan]) begin
-        rescaled_all = 1'b0;
-      end
-    end
-    rs_done_o = rs_i.go && rescaled_all;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      asleep_q    <= 1'b0;
-      prop_done_q <= 1'b0;
-    end else begin
-      asleep_q    <= settled && parked_next;
-      prop_done_q <= propagated;
-    end
-  end
-
-  assign asleep_o    = asleep_q;
-  assign prop_done_o = prop_done_q;
-
-  // Clock request
-  // We run on a gated clock. The request covers every event input, every level input that a
-  // flop here samples and that differs from its copy at the last clocked edge, and any work
-  // still pending, so that a stopped clock never holds back a change of state. It then stays
-  // up for LingerCycles so that the eligibility flops and the pick tree drain before the
-  // clock stops.
-  block_t               block_seen_q;
-  block_t               start_seen_q;
-  logic                 sleep_level_seen_q;
-  logic                 go_seen_q;
-  logic                 break_seen_q;
-  logic                 propagate_seen_q;
-  logic                 armed_seen_q;
-  logic                 sleep_seen_q;
-  logic                 awake_seen_q;
-  logic   [LingerW-1:0] linger_q;
-  logic                 clk_events;
-  logic                 inputs_moved;
-  logic                 work_pending;
-  logic                 chan_moving;
-
-  always_comb begin
-    chan_moving = 1'b0;
-    for (int chan = 0; chan < NumChannels; chan++) begin
-      if (((state_q[chan] == ChStopping) && quiet[chan] && !prop_busy_q[chan])
-          || ((state_q[chan] == ChSleeping) && woken_q[chan] && !pwr_i.sleep)) begin
-        chan_moving = 1'b1;
-      end
-    end
-  end
-
-  assign clk_events = cmd_valid_i || stop_valid_i || wb_valid_i || rec_valid_i
-      || spacing_refused_i || ack_valid_i || break_i;
-
-  // The blocks of pwr_i and rs_i are not compared. Every channel reads them, so their fanout
-  // leaves no time for a compare in front of the request. They are read only while sleep or go
-  // is high and hold still while it is, and they change only while it is low, so the two levels
-  // stand in for them. The copies in msl_sched_elig can then be stale while the level is low,
-  // which the hold edge there covers. The writer's block has the same fanout. It only ever
-  // steps by one, so its lowest bit tells a change.
-  assign inputs_moved = (write_block_i[0] != block_seen_q[0])
-      || (stream_start_block_i != start_seen_q)
-      || (stream_break_i != break_seen_q) || (pwr_i.sleep != sleep_level_seen_q)
-      || (pwr_i.propagate != propagate_seen_q) || (rs_i.go != go_seen_q)
-      || (rs_i.armed != armed_seen_q) || (mem_sleep_i != sleep_seen_q)
-      || (awake_i != awake_seen_q);
-
-  // Work that the sequencer and rate-switch levels decide is taken from a flop, because the
-  // full compare of those levels against every channel does not fit in front of the request.
-  // This is safe one cycle late. A change of those levels raises the request by itself, and
-  // a change of channel state keeps it up for LingerCycles, so the flop has caught up before
-  // the clock can stop.
-  logic parked_work_q;
-
-  assign work_pending = job_work || cmd_pending || wb_pending || (prop_busy_q != '0)
-      || parked_work_q || prop_req_valid || prop_rsp_valid || rescale_valid_o
-      || (eligible_q != '0) || (overrun_q != '0) || (stopped_q != '0) || refused_o
-      || (!mem_sleep_i && !awake_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_seen_q       <= '0;
-      start_seen_q       <= '0;
-      sleep_level_seen_q <= 1'b0;
-      go_seen_q          <= 1'b0;
-      break_seen_q       <= 1'b0;
-      propagate_seen_q   <= 1'b0;
-      armed_seen_q       <= 1'b0;
-      sleep_seen_q       <= 1'b0;
-      awake_seen_q       <= 1'b1;
-      parked_work_q      <= 1'b0;
-      linger_q           <= LingerW'(LingerCycles);
-    end else begin
-      block_seen_q       <= write_block_i;
-      start_seen_q       <= stream_start_block_i;
-      sleep_level_seen_q <= pwr_i.sleep;
-      go_seen_q          <= rs_i.go;
-      break_seen_q       <= stream_break_i;
-      propagate_seen_q   <= pwr_i.propagate;
-      armed_seen_q       <= rs_i.armed;
-      sleep_seen_q       <= mem_sleep_i;
-      awake_seen_q       <= awake_i;
-      parked_work_q      <= prop_cand_any || (wake_skip != '0) || (go_sleep != '0) || chan_moving;
-      if (clk_events || inputs_moved || work_pending) begin
-        linger_q <= LingerW'(LingerCycles);
-      end else if (linger_q != '0) begin
-        linger_q <= linger_q - LingerW'(1);
-      end
-    end
-  end
-
-  assign clk_req_o = clk_events || inputs_moved || work_pending || (linger_q != '0);
+  // Sleep, wake and switch status, and the clock request
+  msl_sched_power #(
+      .NumChannels(NumChannels)
+  ) u_power (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .write_block_i       (write_block_i),
+      .stream_start_block_i(stream_start_block_i),
+      .stream_break_i      (stream_break_i),
+      .break_i             (break_i),
+      .cmd_valid_i         (cmd_valid_i),
+      .stop_valid_i        (stop_valid_i),
+      .wb_valid_i          (wb_valid_i),
+      .rec_valid_i         (rec_valid_i),
+      .spacing_refused_i   (spacing_refused_i),
+      .ack_valid_i         (ack_valid_i),
+      .sleep_i             (pwr_i.sleep),
+      .propagate_i         (pwr_i.propagate),
+      .go_i                (rs_i.go),
+      .armed_i             (rs_i.armed),
+      .mem_sleep_i         (mem_sleep_i),
+      .awake_i             (awake_i),
+      .state_i             (state_q),
+      .state_next_i        (state_d),
+      .woken_i             (woken_q),
+      .prop_busy_i         (prop_busy_q),
+      .in_flight_i         (in_flight_q),
+      .quiet_i             (quiet),
+      .sleep_hold_i        (sleep_hold),
+      .switched_i          (switched),
+      .eligible_i          (eligible_q),
+      .overrun_i           (overrun_q),
+      .stopped_i           (stopped_q),
+      .wake_skip_i         (wake_skip),
+      .go_sleep_i          (go_sleep),
+      .refused_i           (refused_o),
+      .cmd_pending_i       (cmd_pending),
+      .wb_pending_i        (wb_pending),
+      .job_busy_i          (job_busy),
+      .job_work_i          (job_work),
+      .prop_read_i         (prop_read),
+      .prop_cand_any_i     (prop_cand_any),
+      .prop_req_valid_i    (prop_req_valid),
+      .prop_rsp_valid_i    (prop_rsp_valid),
+      .rescale_valid_i     (rescale_valid_o),
+      .asleep_o            (asleep_o),
+      .prop_done_o         (prop_done_o),
+      .rs_done_o           (rs_done_o),
+      .clk_req_o           (clk_req_o)
+  );
 
   // Assertions
-`ifndef SYNTHESIS
-  // The request looks at the lowest bit of the writer's block only
-  logic block_seen_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_seen_valid_q <= 1'b0;
-    end else begin
-      block_seen_valid_q <= 1'b1;
-    end
-  end
-
-  `MSL_ASSERT(
-      WriteBlockSteps,
-      block_seen_valid_q |-> (write_block_i == block_seen_q) || (write_block_i == block_seen_q + BlockW'(1)),
-      clk_i, rst_ni)
-`endif
   `MSL_ASSERT(PickOnlyActive, can_pick |-> (state_q[pick_chan] == ChActive), clk_i, rst_ni)
   `MSL_ASSERT(NeverPickStopping, can_pick |-> (state_d[pick_chan] != ChStopping), clk_i, rst_ni)
   `MSL_ASSERT(OneJobPerChannel, job_take |-> !in_flight_q[job_chan], clk_i, rst_ni)
