@@ -13,6 +13,7 @@ rtl/fe/msl_fe_port.sv
 rtl/fe/msl_fe_stats.sv
 rtl/fe/msl_stream_monitor.sv
 rtl/ring/msl_sample_ring.sv
+rtl/sched/msl_sched_pkg.sv
 rtl/sched/msl_sched_pick.sv
 rtl/sched/msl_sched_prop_pkg.sv
 rtl/sched/msl_sched_prop_div.sv

@@ -1,4 +1,5 @@
 rtl/common/msl_mul32.sv
+rtl/sched/msl_sched_pkg.sv
 rtl/sched/msl_sched_pick.sv
 rtl/sched/msl_sched_prop_pkg.sv
 rtl/sched/msl_sched_prop_div.sv

@@ -13,7 +13,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top msl_sched_formal -I include pkg.sv ram_1p.sv sched_pick.sv prop.sv prop_issue.sv sched_elig.sv sched_job.sv sched_store.sv sched_chan.sv sched_power.sv sched.sv formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top msl_sched_formal -I include pkg.sv sched_pkg.sv ram_1p.sv sched_pick.sv prop.sv prop_issue.sv sched_elig.sv sched_job.sv sched_store.sv sched_chan.sv sched_power.sv sched.sv formal.sv
 prep -top msl_sched_formal
 # Split the wide registers so that the context data and RAMs, which no property reads, drop
 # out, and fold the tree inputs above the four channels to constants.
@@ -25,6 +25,7 @@ opt_clean
 [files]
 include/msl_assert.svh ../../rtl/include/msl_assert.svh
 pkg.sv ../../rtl/msl_pkg.sv
+sched_pkg.sv ../../rtl/sched/msl_sched_pkg.sv
 ram_1p.sv ../../rtl/common/msl_ram_1p.sv
 sched_pick.sv ../../rtl/sched/msl_sched_pick.sv
 sched_elig.sv ../../rtl/sched/msl_sched_elig.sv

@@ -253,7 +253,7 @@ module msl_sched_formal
   always_comb begin
     if (rst_ni) begin
       cover (u_dut.can_pick && (u_dut.pick_chan == chan_t'(2)) && u_dut.steady[0] && u_dut.steady[1]);
-      cover (u_dut.commit_wait);
+      cover (u_dut.u_job.commit_wait);
       cover (u_dut.wait_done && u_dut.wait_ok);
       cover (u_dut.abort);
       cover (u_dut.can_pick && u_dut.forward_hit);

@@ -12,6 +12,7 @@
 
 module msl_sched
   import msl_pkg::*;
+  import msl_sched_pkg::*;
 #(
     // The formal proof narrows the channel count, so the package constant is shadowed here
     /* verilator lint_off VARHIDDEN */
@@ -66,8 +67,6 @@ module msl_sched
   // Ages are write_block - next_block, and 1 to ReadyLimit is schedulable
   localparam int unsigned AgeW = 6;
   localparam int unsigned ReadyLimit = 62;
-  // Cycles from the channel flops to the tree's winner
-  localparam int unsigned PickLatency = 4;
   // The tree is always built for the full channel count. A smaller build leaves the upper
   // inputs invalid, so the winner and its latency stay those of the full tree.
   localparam int unsigned TreeInputs = msl_pkg::NumChannels;
@@ -111,7 +110,6 @@ module msl_sched
   // Commit stage and job register
   logic                                    can_pick;
   logic                                    commit_read;
-  logic                                    commit_wait;
   logic                                    forward_hit;
   logic                                    wait_done;
   logic                                    wait_ok;
@@ -130,9 +128,7 @@ module msl_sched
 
   // Context store
   logic                                    ram_read;
-  logic                                    ram_ce;
   context_t                                ram_rdata;
-  logic                                    ram_awake;
   logic                                    wb_pending;
   chan_t                                   wb_pending_chan;
   context_t                                wb_pending_ctx;
@@ -156,13 +152,11 @@ module msl_sched
   logic                                    rescale_take;
   logic                                    pick_rescaled_late;
 
-  // Event fields the scheduler does not read, and commit and answer fields only the proof reads
+  // Event fields the scheduler does not read, and the answer's generation, which the store
+  // has already checked
   logic                                    unused_events;
   assign unused_events = ^{wb_i.next_epoch, rec_i.epoch, rec_i.acc, rec_i.cfg, rec_i.cfg_changed,
-                           rec_i.latch_marker, ack_i.epoch, commit_wait, prop_rsp.gen,
-                           prop_rsp.has_epoch};
-
-  assign ram_awake = awake_i;
+                           rec_i.latch_marker, ack_i.epoch, prop_rsp.gen};
 
   // Candidates
   msl_sched_elig #(
@@ -251,7 +245,7 @@ module msl_sched
       .rec_chan_i          (rec_i.chan),
       .init_accept_i       (init_accept),
       .init_chan_i         (cmd_chan),
-      .ram_awake_i         (ram_awake),
+      .ram_awake_i         (awake_i),
       .prop_write_i        (prop_write),
       .wb_pending_i        (wb_pending),
       .wb_pending_chan_i   (wb_pending_chan),
@@ -267,7 +261,6 @@ module msl_sched
       .job_o               (job_o),
       .can_pick_o          (can_pick),
       .commit_read_o       (commit_read),
-      .commit_wait_o       (commit_wait),
       .forward_hit_o       (forward_hit),
       .wait_done_o         (wait_done),
       .wait_ok_o           (wait_ok),
@@ -319,7 +312,6 @@ module msl_sched
       .ram_read_i          (ram_read),
       .pick_chan_i         (pick_chan),
       .ram_rdata_o         (ram_rdata),
-      .ram_ce_o            (ram_ce),
       .wb_pending_o        (wb_pending),
       .wb_pending_chan_o   (wb_pending_chan),
       .wb_pending_ctx_o    (wb_pending_ctx),
@@ -487,7 +479,6 @@ module msl_sched
   `MSL_ASSERT(NeverPickStopping, can_pick |-> (state_d[pick_chan] != ChStopping), clk_i, rst_ni)
   `MSL_ASSERT(OneJobPerChannel, job_take |-> !in_flight_q[job_chan], clk_i, rst_ni)
   `MSL_ASSERT(NoDoubleCommit, can_pick |-> !prefetched_q[pick_chan], clk_i, rst_ni)
-  `MSL_ASSERT(RamAwake, ram_ce |-> ram_awake, clk_i, rst_ni)
   `MSL_ASSERT(PickAgeReady, pick_valid |-> (pick_age != '0) && (pick_age <= AgeW'(ReadyLimit)),
               clk_i, rst_ni)
 

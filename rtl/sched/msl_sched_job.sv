@@ -7,6 +7,7 @@
 
 module msl_sched_job
   import msl_pkg::*;
+  import msl_sched_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NumChannels = msl_pkg::NumChannels
@@ -56,7 +57,6 @@ module msl_sched_job
     output lane_job_t                        job_o,
     output logic                             can_pick_o,
     output logic                             commit_read_o,
-    output logic                             commit_wait_o,
     output logic                             forward_hit_o,
     output logic                             wait_done_o,
     output logic                             wait_ok_o,
@@ -72,16 +72,8 @@ module msl_sched_job
 
   localparam int unsigned SettleCycles = 8;
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
-  // Cycles from the channel flops to the tree's winner
-  localparam int unsigned PickLatency = 4;
 
-  // Job register states
-  localparam logic [1:0] JobEmpty = 2'd0;
-  localparam logic [1:0] JobRead = 2'd1;
-  localparam logic [1:0] JobWait = 2'd2;
-  localparam logic [1:0] JobFull = 2'd3;
-
-  logic        [            1:0] job_state_q;
+  job_state_e                    job_state_q;
   lane_job_t                     job_q;
   track_pend_t                   job_pend_q;
   logic                          job_boundary_q;
@@ -274,7 +266,6 @@ module msl_sched_job
 
   assign can_pick_o = can_pick;
   assign commit_read_o = can_pick && !in_flight_i[pick_chan_i];
-  assign commit_wait_o = commit_wait;
   assign forward_hit_o = forward_hit;
   assign wait_done_o = wait_done;
   assign wait_ok_o = wait_ok;

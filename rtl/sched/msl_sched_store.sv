@@ -44,7 +44,6 @@ module msl_sched_store
     input  logic                           ram_read_i,
     input  chan_t                          pick_chan_i,
     output context_t                       ram_rdata_o,
-    output logic                           ram_ce_o,
     output logic                           wb_pending_o,
     output chan_t                          wb_pending_chan_o,
     output context_t                       wb_pending_ctx_o,
@@ -280,7 +279,6 @@ module msl_sched_store
   );
 
   assign ram_rdata_o          = ram_rdata;
-  assign ram_ce_o             = ram_ce;
   assign wb_pending_o         = wb_pending_q;
   assign wb_pending_chan_o    = wb_pending_chan_q;
   assign wb_pending_ctx_o     = wb_pending_ctx_q;
