@@ -166,7 +166,7 @@ module msl_host
   acq_handoff_t                   handoff;
   logic                           chan_rsp_valid;
   logic         [  AxilDataW-1:0] chan_rd_data;
-  loop_start_t                    chan_start;
+  win_start_t                     chan_start;
   rates_t                         chan_ol_rates;
   logic                           chan_store_we;
   logic         [NumChannels-1:0] code_source;

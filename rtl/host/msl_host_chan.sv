@@ -24,7 +24,7 @@ module msl_host_chan
     input  acq_handoff_t                                    handoff_i,
     output logic                                            rsp_valid_o,
     output logic           [  AxilDataW-1:0]                rd_data_o,
-    output loop_start_t                                     start_o,
+    output win_start_t                                      start_o,
     output rates_t                                          ol_rates_o,
     input  logic                                            set_rd_valid_i,
     input  chan_t                                           set_rd_chan_i,
@@ -237,6 +237,7 @@ module msl_host_chan
     end
   end
 
+  // The window RAM is in no sleep group, because the scheduler reads it at every pick
   msl_ram_1p #(
       .DEPTH(NumChannels),
       .WIDTH(WinHalfW),
@@ -314,11 +315,11 @@ module msl_host_chan
   // Answers
   // A read answers the cycle after the row comes out, a write the cycle after the row goes
   // back. Start and open-loop fields come with every answer, from the row as it now stands.
-  logic                        rsp_valid_q;
-  logic        [AxilDataW-1:0] rd_data_q;
-  loop_start_t                 start_q;
-  rates_t                      ol_rates_q;
-  logic                        flop_field;
+  logic                       rsp_valid_q;
+  logic       [AxilDataW-1:0] rd_data_q;
+  win_start_t                 start_q;
+  rates_t                     ol_rates_q;
+  logic                       flop_field;
 
   assign flop_field = req_field_i inside {ChStatus, ChEpoch, ChData};
 

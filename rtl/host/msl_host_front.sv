@@ -55,7 +55,7 @@ module msl_host_front
     output acq_handoff_t                     handoff_o,
     input  logic                             chan_rsp_valid_i,
     input  logic          [   AxilDataW-1:0] chan_rd_data_i,
-    input  loop_start_t                      chan_start_i,
+    input  win_start_t                       chan_start_i,
     input  rates_t                           chan_ol_rates_i,
     // Global and ring registers
     output logic                             regs_we_o,
@@ -143,10 +143,6 @@ module msl_host_front
   logic         chan_start_req;
   logic         handoff_we;
   acq_handoff_t handoff_q;
-
-  // The start's channel and refusal are the sequencer's own
-  logic         unused_start_fields;
-  assign unused_start_fields = ^{chan_start_i.chan, chan_start_i.refuse};
 
   assign handoff_we = (state_q == StHandoff) && chan_idle_i && !rs_armed_i;
   assign chan_start_req = apply_ok && (kind_i == KindChan) && (addr_field_i == ChCmd)

@@ -104,6 +104,16 @@ package msl_host_pkg;
     track_cfg_t [1:0] track;
   } win_low_t;
 
+  // Start fields of a row, which every answer of the window carries
+  typedef struct packed {
+    block_t start_block;
+    code_phase_t code_phase;
+    logic [NcoW-1:0] carr_phase;
+    logic [31:0] carr_freq;
+    logic [31:0] code_freq;
+    track_cfg_t cfg;
+  } win_start_t;
+
   // Host requests to the channel windows
   typedef enum logic [1:0] {
     ChanOpRead    = 2'd0,
