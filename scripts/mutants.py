@@ -37,7 +37,13 @@ UNITS = {
     "loop": Unit(["rtl/loop/*.sv"], "dv/unit/loop", 2, 1, {"LOOP_BENCHES": "msl_loop_engine"}),
     "meas": Unit(["rtl/meas/*.sv"], "dv/unit/loop", 1, 1, {"LOOP_BENCHES": "msl_meas"}),
     "host": Unit(
-        ["rtl/host/msl_host.sv", "rtl/host/msl_host_chan.sv", "rtl/host/msl_host_regs.sv"],
+        [
+            "rtl/host/msl_host.sv",
+            "rtl/host/msl_host_front.sv",
+            "rtl/host/msl_host_decode.sv",
+            "rtl/host/msl_host_chan.sv",
+            "rtl/host/msl_host_regs.sv",
+        ],
         "dv/unit/host",
         1,
         2,

@@ -31,7 +31,7 @@ see. Because the request is formed from the
 valids in the cycle they arrive, the first edge of an access is the same edge
 as with a free-running clock, and no register read takes longer than before.
 
-The design is split over four files:
+The design is split over six files:
 
 .. list-table::
    :header-rows: 1
@@ -39,8 +39,12 @@ The design is split over four files:
    * - module
      - contents
    * - ``msl_host``
-     - request sequencer, address decode, SLVERR checks, channel commands, the
-       code memory window, unit forwarding and the acquisition hand-off
+     - wiring, the front, window port and window flop gates
+   * - ``msl_host_front``
+     - request sequencer, channel commands, the code memory window, unit
+       forwarding and the acquisition hand-off
+   * - ``msl_host_decode``
+     - address decode, the decode flops and the SLVERR checks
    * - ``msl_host_regs``
      - global and ring registers, IRQ_STATUS, CH_STOPPED, the cycle counters and
        the high-half capture of 64-bit quantities
@@ -59,7 +63,7 @@ is written with zeros, which takes 64 cycles, and no access is served before
 that.
 
 The RAM has one port and no write mask. The scheduler reads a channel's row at
-every pick and always gets the port in the cycle it asks. ``msl_host`` sends
+every pick and always gets the port in the cycle it asks. ``msl_host_front`` sends
 every window access to ``msl_host_chan`` as one request (``chan_op_e``) and
 waits for the answer:
 

@@ -17,8 +17,8 @@ The RTL follows the stages of a pick:
    * - module
      - contents
    * - ``msl_sched``
-     - wiring of the stages, status outputs, clock request, assertions and the
-       proof's pick history
+     - wiring of the stages, status outputs, the assertions that span stages
+       and the proof's pick history
    * - ``msl_sched_chan``
      - per-channel state flops, the generation check of events and every
        state update
@@ -32,6 +32,8 @@ The RTL follows the stages of a pick:
      - context RAM port, write-back buffer, command stage and the
        propagation candidates, with ``msl_sched_prop_issue`` and
        ``msl_sched_prop`` below it
+   * - ``msl_sched_power``
+     - ``asleep_o``, ``prop_done_o``, ``rs_done_o`` and the clock request
 
 Per-channel state
 -----------------
