@@ -237,7 +237,7 @@ module msl_host_chan
     end
   end
 
-  // The window RAM is in no sleep group, because the scheduler reads it at every pick
+  // The window RAM is in none of the power controller's sleep groups, so it never sleeps
   msl_ram_1p #(
       .DEPTH(NumChannels),
       .WIDTH(WinHalfW),
