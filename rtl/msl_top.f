@@ -13,6 +13,7 @@ rtl/fe/msl_fe_port.sv
 rtl/fe/msl_fe_stats.sv
 rtl/fe/msl_stream_monitor.sv
 rtl/ring/msl_sample_ring.sv
+rtl/sched/msl_sched_pkg.sv
 rtl/sched/msl_sched_pick.sv
 rtl/sched/msl_sched_prop_pkg.sv
 rtl/sched/msl_sched_prop_div.sv
@@ -22,6 +23,7 @@ rtl/sched/msl_sched_elig.sv
 rtl/sched/msl_sched_job.sv
 rtl/sched/msl_sched_store.sv
 rtl/sched/msl_sched_chan.sv
+rtl/sched/msl_sched_power.sv
 rtl/sched/msl_sched.sv
 rtl/lane/msl_lane_pkg.sv
 rtl/lane/msl_code_mem.sv
@@ -76,6 +78,8 @@ rtl/acq/msl_acq.sv
 rtl/acq/msl_acq_cm_arb.sv
 rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
+rtl/host/msl_host_decode.sv
+rtl/host/msl_host_front.sv
 rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
