@@ -47,6 +47,9 @@ class AxilDriver : public Agent {
 
   uint64_t accesses() const { return accesses_; }
 
+  // Leaves the slave port to another agent, which then drives every s_axil input
+  void set_detached(bool detached) { detached_ = detached; }
+
   void before_edge(Tb& tb) override;
   void after_edge(Tb& tb) override;
 
@@ -58,6 +61,7 @@ class AxilDriver : public Agent {
   double ready_probability_ = 0.7;
   uint64_t timeout_ = 20000;
   uint64_t accesses_ = 0;
+  bool detached_ = false;
   bool bready_ = false;
   bool rready_ = false;
 
@@ -133,6 +137,7 @@ inline uint64_t AxilDriver::read64_ok(uint32_t low_address) {
 }
 
 inline void AxilDriver::before_edge(Tb& tb) {
+  if (detached_) return;
   Vmsl_top* top = tb.pins();
 
   // A core reset abandons the access in flight
@@ -187,6 +192,7 @@ inline void AxilDriver::before_edge(Tb& tb) {
 }
 
 inline void AxilDriver::after_edge(Tb& tb) {
+  if (detached_) return;
   bready_ = tb.rng().chance(ready_probability_);
   rready_ = tb.rng().chance(ready_probability_);
   drive();

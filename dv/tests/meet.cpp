@@ -1,0 +1,599 @@
+// Two requests on one register or channel, swept cycle by cycle across the cycle in which they meet
+#include <algorithm>
+#include <deque>
+#include <map>
+
+#include "host.h"
+#include "msl_synth.h"
+
+namespace {
+
+using msl::model::kSamplesPerBlock;
+using tb::hex;
+
+// Level of irq_o before each core edge
+class IrqTrace : public tb::Agent {
+ public:
+  explicit IrqTrace(tb::Tb& tb) { tb.add_core_agent(this); }
+  void before_edge(tb::Tb& tb) override { levels_[tb.core_cycles()] = tb.pins()->irq_o; }
+
+  // First cycle in [from, to) with irq_o at `value`, or `to`
+  uint64_t find(uint64_t from, uint64_t to, bool value) const {
+    for (uint64_t cycle = from; cycle < to; cycle++) {
+      auto found = levels_.find(cycle);
+      if (found != levels_.end() && static_cast<bool>(found->second) == value) return cycle;
+    }
+    return to;
+  }
+  void forget() { levels_.clear(); }
+
+ private:
+  std::map<uint64_t, uint8_t> levels_;
+};
+
+void open_port(tb::Env& env) {
+  env.bring_up();
+  env.clear_status();
+  env.axil.set_ready_probability(1.0);
+  env.axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+}
+
+void release_front_end(tb::Env& env) {
+  env.tb.run_fe_cycles(4);
+  env.tb.set_fe_reset(false);
+  env.wait_fifo_ready();
+}
+
+void break_stream(tb::Env& env) {
+  env.tb.set_fe_reset(true);
+  release_front_end(env);
+}
+
+// An open-loop channel far ahead of the writer: it is active but never picked
+tb::ChannelSetup parked_channel(tb::Env& env, int channel) {
+  tb::ChannelSetup setup;
+  setup.channel = channel;
+  setup.seeds = msl::model::ca_seeds(channel % 32 + 1);
+  setup.code_freq = msl::synth::code_freq_word(0.0);
+  setup.start_block = env.sample_index() / kSamplesPerBlock + 1000;
+  return setup;
+}
+
+uint32_t wait_idle(tb::Env& env, int channel, const std::string& where) {
+  uint64_t end = env.tb.core_cycles() + 20000;
+  for (;;) {
+    uint32_t status = env.channel_status(channel);
+    if ((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_IDLE) return status;
+    if (env.tb.core_cycles() > end) env.tb.fail(where + ": channel " + std::to_string(channel) + " never became idle, CH_STATUS " + hex(status));
+    env.tb.run_core_cycles(16);
+  }
+}
+
+void start_parked(tb::Env& env, int channel, const std::string& where) {
+  wait_idle(env, channel, where);
+  uint32_t status = env.start_channel(parked_channel(env, channel));
+  if ((status & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE)
+    env.tb.fail(where + ": start of channel " + std::to_string(channel) + " gave CH_STATUS " + hex(status));
+}
+
+uint32_t cause_of(uint32_t status) { return (status & MSL_CH_STATUS_CAUSE_MASK) >> MSL_CH_STATUS_CAUSE_SHIFT; }
+
+const char* cause_name(uint32_t cause) {
+  static const char* const names[] = {"none", "host", "overrun", "stream break", "4", "5", "6", "7"};
+  return names[cause & 7];
+}
+
+// The second request `lead` cycles after the first, or before it when negative, each issued right after a core edge
+void at_offset(tb::Env& env, int64_t lead, const std::function<void()>& first, const std::function<void()>& second) {
+  if (lead >= 0) {
+    first();
+    env.tb.run_core_cycles(static_cast<uint64_t>(lead));
+    second();
+  } else {
+    second();
+    env.tb.run_core_cycles(static_cast<uint64_t>(-lead));
+    first();
+  }
+}
+
+// W1C of one IRQ_STATUS bit against a stream break that sets it. The clear and the event are each timed alone on
+// irq_o, so the sweep knows which point puts both into the same cycle.
+void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  const int channel = 21;
+  const std::string what = std::string("W1C of ") + name;
+
+  // Leaves the bit set, FE_STATUS clear and the channel active, with only this bit enabled
+  auto arm = [&](const std::string& where) {
+    axil.write_ok(MSL_IRQ_ENABLE, 0);
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) {
+      axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+      start_parked(env, channel, where);
+      break_stream(env);
+    }
+    axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+    start_parked(env, channel, where);
+    axil.write_ok(MSL_IRQ_ENABLE, bit);
+    tb.run_core_cycles(4);
+    if (!tb.top()->irq_o) tb.fail(where + ": irq_o low with " + name + " set and enabled");
+  };
+
+  // Clear alone
+  arm(what + " alone");
+  uint64_t issue = tb.core_cycles();
+  axil.issue_write(MSL_IRQ_STATUS, bit);
+  axil.wait();
+  tb.run_core_cycles(30);
+  uint64_t fall = trace.find(issue, tb.core_cycles(), false);
+  if (fall == tb.core_cycles()) tb.fail(what + " alone never took irq_o low");
+  const int64_t clear_latency = static_cast<int64_t>(fall - issue);
+
+  // Event alone, with the bit clear
+  if (axil.read_ok(MSL_IRQ_STATUS) & bit) tb.fail(what + " alone left the bit set");
+  uint64_t assert_cycle = tb.core_cycles();
+  tb.set_fe_reset(true);
+  tb.run_core_cycles(60);
+  uint64_t rise = trace.find(assert_cycle, tb.core_cycles(), true);
+  if (rise == tb.core_cycles()) tb.fail(std::string("stream break never raised ") + name + " on irq_o");
+  const int64_t event_latency = static_cast<int64_t>(rise - assert_cycle);
+  release_front_end(env);
+  std::printf("%s: clear reaches irq_o after %lld cycles, the break after %lld\n", name,
+              static_cast<long long>(clear_latency), static_cast<long long>(event_latency));
+
+  // Gap from the clear to the event, as seen on irq_o, from -4 to +4 cycles
+  std::string pattern;
+  for (int64_t gap = -4; gap <= 4; gap++) {
+    std::string where = what + " with the break " + std::to_string(gap) + " cycles after it";
+    arm(where);
+    uint64_t issued = 0;
+    uint64_t asserted = 0;
+    at_offset(env, clear_latency - event_latency + gap,
+              [&] {
+                issued = tb.core_cycles();
+                axil.issue_write(MSL_IRQ_STATUS, bit);
+              },
+              [&] {
+                asserted = tb.core_cycles();
+                tb.set_fe_reset(true);
+              });
+    axil.wait();
+    const uint64_t cleared = issued + static_cast<uint64_t>(clear_latency);
+    const uint64_t raised = asserted + static_cast<uint64_t>(event_latency);
+    if (tb.core_cycles() < std::max(cleared, raised) + 30) tb.run_core_cycles(std::max(cleared, raised) + 30 - tb.core_cycles());
+    const uint64_t end = tb.core_cycles();
+    uint64_t low = trace.find(std::min(issued, asserted), end, false);
+    uint64_t back = low < end ? trace.find(low, end, true) : end;
+    uint32_t status = axil.read_ok(MSL_IRQ_STATUS);
+    uint32_t fe_status = axil.read_ok(MSL_FE_STATUS);
+    pattern += " " + std::to_string(gap) + ":" + (low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear");
+
+    if (gap > 0) {
+      tb.check(low == cleared && back == raised,
+               where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) + " to " +
+                   std::to_string(static_cast<int64_t>(back - cleared)) + " cycles after the clear took effect, expected 0 to " +
+                   std::to_string(gap));
+    } else if (gap == 0) {
+      tb.check(low == end, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                               " cycles after the clear took effect, expected the event to keep the bit set");
+    } else {
+      tb.check(low == cleared, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                                   " cycles after the clear took effect");
+      if (back < end)
+        std::printf("%s: the bit came back %llu cycles after the clear while fe_rst_ni was still low\n", where.c_str(),
+                    static_cast<unsigned long long>(back - low));
+    }
+    bool kept = (status & bit) != 0;
+    if (gap >= 0 || back == end)
+      tb.check(kept == (gap >= 0), where + ": IRQ_STATUS " + hex(status) + (gap >= 0 ? ", expected the bit set" : ", expected the bit clear"));
+    tb.check(fe_status & MSL_FE_STATUS_STREAM_BREAK_MASK, where + ": FE_STATUS " + hex(fe_status) + " without STREAM_BREAK");
+    release_front_end(env);
+    tb.progress();
+  }
+  std::printf("%s by gap from clear to break:%s\n", name, pattern.c_str());
+}
+
+}  // namespace
+
+// A W1C of IRQ_STATUS.STREAM_BREAK or CHAN_STOP against a front-end reset whose break sets the same bit. The sample
+// clock is eight core clocks and carries no samples.
+MSL_TEST(meet_break_w1c, 125000, 15625) {
+  IrqTrace trace(env.tb);
+  open_port(env);
+  sweep_break_clear(env, trace, MSL_IRQ_STREAM_BREAK_MASK, "STREAM_BREAK");
+  trace.forget();
+  sweep_break_clear(env, trace, MSL_IRQ_CHAN_STOP_MASK, "CHAN_STOP");
+}
+
+// A host stop against a stream break on one active channel, from the break 12 cycles ahead of the stop write to
+// 30 cycles behind it. Whichever wins, cause, CH_STOPPED and CHAN_STOP must agree, and once a break comes late
+// enough to leave the host cause, no later one may take it.
+MSL_TEST(meet_stop_break, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  const int channel = 38;
+  const uint32_t mask = 1u << (channel % 32);
+
+  std::string pattern;
+  int64_t last_break = INT64_MIN;
+  int64_t first_host = INT64_MAX;
+  std::map<int64_t, int64_t> rise_after_break;
+  for (int64_t lead = -12; lead <= 30; lead++) {
+    std::string where = "break " + std::to_string(lead) + " cycles after the stop";
+    axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+    axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    axil.write_ok(MSL_CH_STOPPED_HI, 0xFFFFFFFFu);
+    start_parked(env, channel, where);
+    uint32_t before = env.channel_status(channel);
+    axil.write_ok(MSL_IRQ_ENABLE, MSL_IRQ_CHAN_STOP_MASK);
+    tb.run_core_cycles(8);
+
+    uint64_t asserted = 0;
+    at_offset(env, lead, [&] { axil.issue_write(MSL_CH_CMD(channel), MSL_CH_CMD_STOP); },
+              [&] {
+                asserted = tb.core_cycles();
+                tb.set_fe_reset(true);
+              });
+    const tb::AxilAccess& stop = axil.wait();
+    tb.check(stop.response == 0, where + ": stop answered " + std::to_string(stop.response));
+    tb.run_core_cycles(200);
+    uint32_t status = wait_idle(env, channel, where);
+    uint32_t stopped = axil.read_ok(MSL_CH_STOPPED_HI);
+    uint32_t irq = axil.read_ok(MSL_IRQ_STATUS);
+    uint64_t rise = trace.find(asserted, tb.core_cycles(), true);
+    release_front_end(env);
+
+    uint32_t cause = cause_of(status);
+    pattern += std::string(" ") + std::to_string(lead) + ":" + (cause == msl::model::kCauseHost ? "H" : cause == msl::model::kCauseStreamBreak ? "B" : "?");
+    tb.check((status & MSL_CH_STATUS_GEN_MASK) == (before & MSL_CH_STATUS_GEN_MASK),
+             where + ": generation moved, CH_STATUS " + hex(before) + " then " + hex(status));
+    if (cause == msl::model::kCauseStreamBreak) {
+      last_break = lead;
+      rise_after_break[static_cast<int64_t>(rise - asserted)]++;
+      tb.check((stopped & mask) && (irq & MSL_IRQ_CHAN_STOP_MASK),
+               where + ": cause stream break with CH_STOPPED_HI " + hex(stopped) + " IRQ_STATUS " + hex(irq));
+    } else if (cause == msl::model::kCauseHost) {
+      first_host = std::min(first_host, lead);
+      tb.check(!(stopped & mask) && !(irq & MSL_IRQ_CHAN_STOP_MASK),
+               where + ": cause host with CH_STOPPED_HI " + hex(stopped) + " IRQ_STATUS " + hex(irq));
+    } else {
+      tb.error(where + ": CH_STATUS " + hex(status) + " gives cause " + cause_name(cause));
+    }
+    tb.progress();
+  }
+  std::printf("cause by cycles from stop to break:%s\n", pattern.c_str());
+  tb.check(last_break != INT64_MIN && first_host != INT64_MAX, "the sweep never crossed the meeting:" + pattern);
+  tb.check(last_break < first_host, "a break " + std::to_string(last_break) + " cycles after the stop took the cause, but one " +
+                                        std::to_string(first_host) + " cycles after it did not");
+  std::string distances;
+  for (const auto& [distance, count] : rise_after_break) distances += " " + std::to_string(distance) + "x" + std::to_string(count);
+  std::printf("CHAN_STOP on irq_o after the break:%s cycles\n", distances.c_str());
+}
+
+namespace {
+
+// A start whose block is already overrun, followed by a stop 0 to 12 cycles after the start's response. The start
+// stops the channel at once with OVERRUN, so the stop finds it stopping or idle and changes nothing.
+void stop_after_overrun(tb::Env& env, uint64_t start_block, const std::string& name) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  const int channel = 45;
+  const uint32_t mask = 1u << (channel % 32);
+  for (uint64_t delay = 0; delay <= 12; delay++) {
+    std::string where = name + ", stop " + std::to_string(delay) + " cycles after the start";
+    axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    axil.write_ok(MSL_CH_STOPPED_HI, 0xFFFFFFFFu);
+    uint32_t before = wait_idle(env, channel, where);
+    tb::ChannelSetup setup = parked_channel(env, channel);
+    setup.start_block = start_block;
+    msl::model::ChannelRun run = env.channel_run(setup);
+    axil.write_ok(MSL_CH_CFG(channel), run.cfg);
+    axil.write_ok(MSL_CH_SEEDS(channel), run.seeds);
+    axil.write_ok(MSL_CH_START_BLOCK(channel), static_cast<uint32_t>(run.start_block));
+    axil.write_ok(MSL_CH_CODE_FREQ(channel), run.code_freq);
+    axil.write_ok(MSL_CH_CMD(channel), MSL_CH_CMD_START);
+    tb.run_core_cycles(delay);
+    axil.write_ok(MSL_CH_CMD(channel), MSL_CH_CMD_STOP);
+    uint32_t status = wait_idle(env, channel, where);
+    uint32_t stopped = axil.read_ok(MSL_CH_STOPPED_HI);
+    uint32_t irq = axil.read_ok(MSL_IRQ_STATUS);
+    uint32_t generation = (before & MSL_CH_STATUS_GEN_MASK) >> MSL_CH_STATUS_GEN_SHIFT;
+    uint32_t want_generation = (generation + 1) & 3;
+    tb.check(cause_of(status) == msl::model::kCauseOverrun && !(status & MSL_CH_STATUS_REFUSED_MASK),
+             where + ": CH_STATUS " + hex(status) + ", cause " + cause_name(cause_of(status)) + ", expected overrun");
+    tb.check((status & MSL_CH_STATUS_GEN_MASK) >> MSL_CH_STATUS_GEN_SHIFT == want_generation,
+             where + ": CH_STATUS " + hex(status) + ", expected generation " + std::to_string(want_generation));
+    tb.check((stopped & mask) && (irq & MSL_IRQ_CHAN_STOP_MASK),
+             where + ": CH_STOPPED_HI " + hex(stopped) + " IRQ_STATUS " + hex(irq) + ", expected the overrun stop in both");
+    tb.progress();
+  }
+}
+
+std::vector<msl::model::PinSample> random_pins(tb::Tb& tb, size_t count) {
+  std::vector<msl::model::PinSample> pins(count);
+  for (msl::model::PinSample& pin : pins) pin.data = static_cast<uint8_t>(tb.rng().below(16));
+  return pins;
+}
+
+// Feeds `samples` more samples and waits until the writer has taken all but the delay line
+void feed(tb::Env& env, uint64_t samples) {
+  uint64_t target = env.fe.taken() + samples;
+  env.fe.run_to(target);
+  env.tb.run_until([&] { return env.fe.taken() >= target; }, 100 * samples * 8 + 10000, "samples taken");
+  env.tb.run_core_cycles(400);
+}
+
+}  // namespace
+
+// Stop against the overrun of a start, once for a block written before the last FIFO clear and once for a block
+// 63 behind the writer. The samples are paused, so the writer's block does not move during a sweep.
+MSL_TEST(meet_stop_overrun, 31250, 15625) {
+  tb::Tb& tb = env.tb;
+  open_port(env);
+  env.fe.load(random_pins(tb, 80 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+
+  feed(env, 3 * kSamplesPerBlock + 300);
+  break_stream(env);
+  env.clear_status();
+  uint64_t index = env.sample_index();
+  tb.check(index % kSamplesPerBlock == 0 && index >= 4 * kSamplesPerBlock,
+           "SAMPLE_INDEX " + std::to_string(index) + " after the clear, expected a block start after block 3");
+  stop_after_overrun(env, 1, "block 1 written before the clear");
+
+  feed(env, 67 * kSamplesPerBlock);
+  uint64_t writer = env.sample_index() / kSamplesPerBlock;
+  std::printf("writer in block %llu\n", static_cast<unsigned long long>(writer));
+  stop_after_overrun(env, writer - 63, "block 63 behind the writer");
+  uint64_t after = env.sample_index() / kSamplesPerBlock;
+  tb.check(after == writer, "the writer moved from block " + std::to_string(writer) + " to " + std::to_string(after));
+}
+
+namespace {
+
+// Drives the AXI4-Lite slave port with one write queue and one read queue, each presenting its next request in the
+// cycle after the previous one completes
+class PortDriver : public tb::Agent {
+ public:
+  struct Completion {
+    bool write;
+    uint32_t address;
+    uint32_t data;
+    uint32_t response;
+    uint64_t cycle;
+  };
+
+  explicit PortDriver(tb::Tb& tb) : tb_(tb) { tb.add_core_agent(this); }
+
+  std::deque<std::pair<uint32_t, uint32_t>> writes;
+  std::deque<uint32_t> reads;
+  std::vector<Completion> done;
+  bool active = false;
+
+  void before_edge(tb::Tb& tb) override {
+    if (!active) return;
+    Vmsl_top* top = tb.pins();
+    if (tb.core_in_reset()) return;
+    if (write_busy_) {
+      if (top->s_axil_awvalid_i && top->s_axil_awready_o) aw_done_ = true;
+      if (top->s_axil_wvalid_i && top->s_axil_wready_o) w_done_ = true;
+      if (top->s_axil_bvalid_o && top->s_axil_bready_i) {
+        if (!aw_done_ || !w_done_) tb.error("write response before the write was accepted");
+        done.push_back({true, writes.front().first, writes.front().second, top->s_axil_bresp_o, tb.core_cycles()});
+        writes.pop_front();
+        write_busy_ = false;
+      }
+    } else if (top->s_axil_bvalid_o) {
+      tb.error("s_axil_bvalid_o with no write");
+    }
+    if (read_busy_) {
+      if (top->s_axil_arvalid_i && top->s_axil_arready_o) ar_done_ = true;
+      if (top->s_axil_rvalid_o && top->s_axil_rready_i) {
+        if (!ar_done_) tb.error("read data before the read address was accepted");
+        done.push_back({false, reads.front(), top->s_axil_rdata_o, top->s_axil_rresp_o, tb.core_cycles()});
+        reads.pop_front();
+        read_busy_ = false;
+      }
+    } else if (top->s_axil_rvalid_o) {
+      tb.error("s_axil_rvalid_o with no read");
+    }
+  }
+
+  void after_edge(tb::Tb&) override {
+    if (!active) return;
+    if (!write_busy_ && !writes.empty()) {
+      write_busy_ = true;
+      aw_done_ = w_done_ = false;
+    }
+    if (!read_busy_ && !reads.empty()) {
+      read_busy_ = true;
+      ar_done_ = false;
+    }
+    drive();
+  }
+
+  // Presents the queued requests now, for the next edge
+  void drive() {
+    Vmsl_top* top = tb_.pins();
+    if (!write_busy_ && !writes.empty()) {
+      write_busy_ = true;
+      aw_done_ = w_done_ = false;
+    }
+    if (!read_busy_ && !reads.empty()) {
+      read_busy_ = true;
+      ar_done_ = false;
+    }
+    top->s_axil_awvalid_i = write_busy_ && !aw_done_;
+    top->s_axil_awaddr_i = write_busy_ ? writes.front().first : 0;
+    top->s_axil_awprot_i = 0;
+    top->s_axil_wvalid_i = write_busy_ && !w_done_;
+    top->s_axil_wdata_i = write_busy_ ? writes.front().second : 0;
+    top->s_axil_wstrb_i = 0xF;
+    top->s_axil_bready_i = 1;
+    top->s_axil_arvalid_i = read_busy_ && !ar_done_;
+    top->s_axil_araddr_i = read_busy_ ? reads.front() : 0;
+    top->s_axil_arprot_i = 0;
+    top->s_axil_rready_i = 1;
+  }
+
+  bool idle() const { return !write_busy_ && !read_busy_ && writes.empty() && reads.empty(); }
+
+ private:
+  tb::Tb& tb_;
+  bool write_busy_ = false;
+  bool read_busy_ = false;
+  bool aw_done_ = false;
+  bool w_done_ = false;
+  bool ar_done_ = false;
+};
+
+// The read must return the value the port held when it was taken: the new one after the write, the old one before
+void check_pair(tb::Tb& tb, const std::vector<PortDriver::Completion>& done, bool write_first, uint32_t old_value,
+                uint32_t new_value, const std::string& where) {
+  std::string order;
+  for (const PortDriver::Completion& completion : done) order += completion.write ? "W" : "R";
+  tb.check(order == (write_first ? "WR" : "RW"), where + ": requests completed in the order " + order + ", expected " +
+                                                    (write_first ? "WR" : "RW"));
+  for (const PortDriver::Completion& completion : done) {
+    tb.check(completion.response == 0, where + ": response " + std::to_string(completion.response));
+    if (completion.write || order.size() != 2) continue;
+    bool after_write = order == "WR";
+    uint32_t want = after_write ? new_value : old_value;
+    tb.check(completion.data == want, where + ": read returned " + hex(completion.data) + ", expected " + hex(want) +
+                                          (after_write ? " written before it" : " from before the write"));
+  }
+}
+
+}  // namespace
+
+// A write and a read of MEAS_FIRST_LO presented in the same cycle to an idle port, first in the first cycle after
+// the core reset and then twelve times more. Each such pair is a contest, and the contests go to the write, the
+// read, the write and so on.
+MSL_TEST(meet_rw_order, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  PortDriver port(tb);
+
+  tb.set_core_reset(true);
+  tb.set_fe_reset(true);
+  tb.run_core_cycles(5);
+  tb.set_fe_reset(false);
+  tb.run_fe_cycles(4);
+  env.axil.set_detached(true);
+  port.active = true;
+
+  uint32_t held = 0;
+  for (int contest = 0; contest < 13; contest++) {
+    uint32_t value = contest == 0 ? 0x0001A5C0u : static_cast<uint32_t>(tb.rng().next());
+    port.done.clear();
+    port.writes.push_back({MSL_MEAS_FIRST_LO, value});
+    port.reads.push_back(MSL_MEAS_FIRST_LO);
+    if (contest == 0) {
+      tb.run_core_cycles(3);
+      tb.set_core_reset(false);
+    } else {
+      tb.run_core_cycles(1 + tb.rng().below(6));
+    }
+    port.drive();
+    tb.run_until([&] { return port.idle(); }, 2000, "write and read of contest " + std::to_string(contest));
+    check_pair(tb, port.done, contest % 2 == 0, held, value,
+               contest == 0 ? std::string("first cycle after the core reset") : "contest " + std::to_string(contest));
+    held = value;
+  }
+  tb.check(env.reset_monitor.first_cycles_checked() == 1, "first cycle after the core reset not seen");
+  port.active = false;
+  env.axil.set_detached(false);
+  env.axil.write_ok(MSL_MEAS_FIRST_LO, 0);
+}
+
+namespace {
+
+// Cycles from each read-address handshake to the first RVALID
+class ReadTimer : public tb::Agent {
+ public:
+  explicit ReadTimer(tb::Tb& tb) { tb.add_core_agent(this); }
+  void before_edge(tb::Tb& tb) override {
+    Vmsl_top* top = tb.pins();
+    if (tb.core_in_reset()) return;
+    if (waiting_ && top->s_axil_rvalid_o) {
+      latencies.push_back(tb.core_cycles() - handshake_);
+      waiting_ = false;
+    }
+    if (top->s_axil_arvalid_i && top->s_axil_arready_o) {
+      handshake_ = tb.core_cycles();
+      waiting_ = true;
+    }
+  }
+  std::vector<uint64_t> latencies;
+
+ private:
+  bool waiting_ = false;
+  uint64_t handshake_ = 0;
+};
+
+}  // namespace
+
+// Channel-window reads while 16 channels are picked block after block, so that some reads meet the scheduler's
+// read of the window RAM. Global reads are answered five cycles after the address handshake, window reads five or
+// six, and each returns the value written.
+MSL_TEST(meet_window_read, 31250, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  ReadTimer timer(tb);
+  open_port(env);
+  env.fe.load(random_pins(tb, 60 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(4000);
+
+  const int kChannels = 16;
+  std::vector<uint32_t> seeds;
+  uint64_t block = env.sample_index() / kSamplesPerBlock + 2;
+  for (int channel = 0; channel < kChannels; channel++) {
+    tb::ChannelSetup setup = parked_channel(env, channel * 3);
+    setup.start_block = block;
+    setup.seeds = msl::model::ca_seeds(channel + 1);
+    seeds.push_back(setup.seeds);
+    uint32_t status = env.start_channel(setup);
+    tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE, "channel " + std::to_string(channel * 3) + " start gave " + hex(status));
+  }
+
+  std::map<uint64_t, uint64_t> global_latency;
+  std::map<uint64_t, uint64_t> window_latency;
+  const int kReads = 3000;
+  for (int index = 0; index < kReads; index++) {
+    bool global = index % 5 == 4;
+    int channel = static_cast<int>(tb.rng().below(kChannels));
+    uint32_t address = global ? MSL_CODE_LENGTH : MSL_CH_SEEDS(channel * 3);
+    size_t before = timer.latencies.size();
+    uint32_t data = axil.read_ok(address);
+    if (timer.latencies.size() != before + 1) tb.fail("read " + hex(address, 4) + " was not timed");
+    uint64_t latency = timer.latencies.back();
+    if (global) {
+      global_latency[latency]++;
+      tb.check(data == 1023, "CODE_LENGTH read " + hex(data));
+    } else {
+      window_latency[latency]++;
+      tb.check(data == seeds[channel], "CH_SEEDS of channel " + std::to_string(channel * 3) + " read " + hex(data) + ", written " + hex(seeds[channel]));
+    }
+    if (index % 200 == 0) tb.progress();
+  }
+  uint64_t want_active = 0;
+  for (int channel = 0; channel < kChannels; channel++) want_active |= uint64_t{1} << (channel * 3);
+  uint64_t active = uint64_t{axil.read_ok(MSL_CH_ACTIVE_HI)} << 32 | axil.read_ok(MSL_CH_ACTIVE_LO);
+  tb.check(active == want_active, "CH_ACTIVE " + hex(active, 16) + " after the reads, expected " + hex(want_active, 16));
+  uint64_t index = env.sample_index();
+  tb.check(index / kSamplesPerBlock > block + 4, "the writer reached only block " + std::to_string(index / kSamplesPerBlock));
+
+  auto text = [](const std::map<uint64_t, uint64_t>& counts) {
+    std::string result;
+    for (const auto& [latency, count] : counts) result += " " + std::to_string(latency) + "x" + std::to_string(count);
+    return result;
+  };
+  std::printf("global read latencies:%s\nwindow read latencies:%s\n", text(global_latency).c_str(), text(window_latency).c_str());
+  tb.check(global_latency.size() == 1 && global_latency.count(5), "global reads answered after" + text(global_latency) + " cycles, expected 5");
+  for (const auto& [latency, count] : window_latency)
+    tb.check(latency == 5 || latency == 6, "window reads answered after " + std::to_string(latency) + " cycles (" + std::to_string(count) + " times)");
+  tb.check(window_latency.count(6) != 0, "no window read out of " + std::to_string(kReads - kReads / 5) + " met a pick");
+}
