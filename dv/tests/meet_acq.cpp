@@ -15,31 +15,17 @@ msl::synth::Satellite satellite(int prn, double chips, double doppler_hz, double
   return result;
 }
 
-}  // namespace
-
-// Static writes to the hand-off channel's window, back to back from START until well after the channel is active.
-// The hand-off is taken between two of them, so every write before it is answered OKAY and overwritten, every write
-// after it is answered SLVERR, and the window holds exactly the hand-off.
-MSL_TEST(meet_handoff, 125000, 15625) {
-  tb::Tb& tb = env.tb;
-  tb::AxilDriver& axil = env.axil;
-  const int channel = 9;
-  msl::synth::Config synth;
-  synth.format = msl::synth::Format::kComplex2;
-  synth.sample_rate_hz = 8e6;
-  synth.seed = tb.options().seed + 90;
-  synth.satellites = {satellite(5, 433.7, 2260, 48)};
-  const tests::AcqStimulus stimulus = tests::acq_stimulus(synth, 8000 * 12);
-
-  tests::AcqHost host(env);
+// Front end, channel 9 open loop with CH_TRACK 7, and a search for PRN 5 with hand-off to channel 9, not started
+msl::model::AcqSettings prepare_search(tb::Env& env, tests::AcqHost& host, const tests::AcqStimulus& stimulus,
+                                       int channel) {
   env.bring_up();
   env.clear_status();
   host.configure_front_end(stimulus);
   env.fe.load(stimulus.pins);
   env.fe.run_to(0);
-  axil.set_ready_probability(1.0);
-  axil.write_ok(MSL_CH_CFG(channel), MSL_CH_CFG_OPEN_LOOP_MASK);
-  axil.write_ok(MSL_CH_TRACK(channel), 7);
+  env.axil.set_ready_probability(1.0);
+  env.axil.write_ok(MSL_CH_CFG(channel), MSL_CH_CFG_OPEN_LOOP_MASK);
+  env.axil.write_ok(MSL_CH_TRACK(channel), 7);
 
   msl::model::AcqSettings settings;
   settings.code = msl::model::AcqSettings::code_word(msl::model::ca_seeds(5), 0, 0);
@@ -49,12 +35,49 @@ MSL_TEST(meet_handoff, 125000, 15625) {
   settings.dwells = 4;
   settings.requant = 8;
   settings.handoff = true;
-  settings.handoff_chan = channel;
+  settings.handoff_chan = static_cast<uint32_t>(channel);
   settings.code_freq = msl::synth::code_freq_word(0);
   settings.snapshot = 0;
   tests::stream_to(env, 3000);
   host.program(settings);
   env.fe.run();
+  return settings;
+}
+
+msl::synth::Config prn5_synth(tb::Env& env) {
+  msl::synth::Config synth;
+  synth.format = msl::synth::Format::kComplex2;
+  synth.sample_rate_hz = 8e6;
+  synth.seed = env.tb.options().seed + 90;
+  synth.satellites = {satellite(5, 433.7, 2260, 48)};
+  return synth;
+}
+
+void check_window(tb::Env& env, int channel, const msl::model::AcqHandoff& handoff, uint32_t block) {
+  const std::pair<uint32_t, uint32_t> window[] = {
+      {MSL_CH_SEEDS(channel), handoff.seeds},         {MSL_CH_START_BLOCK(channel), block},
+      {MSL_CH_CODE_CHIP(channel), handoff.code_chip}, {MSL_CH_CODE_FRAC(channel), handoff.code_frac},
+      {MSL_CH_CARR_PHASE(channel), 0},                {MSL_CH_CARR_FREQ(channel), static_cast<uint32_t>(handoff.carr_freq)},
+      {MSL_CH_CODE_FREQ(channel), handoff.code_freq}, {MSL_CH_CFG(channel), MSL_CH_CFG_OPEN_LOOP_MASK}};
+  for (const auto& [address, value] : window) {
+    const uint32_t seen = env.axil.read_ok(address);
+    env.tb.check(seen == value, "channel window " + tb::hex(address, 4) + " reads " + tb::hex(seen) + ", hand-off " + tb::hex(value));
+  }
+  env.tb.check((env.axil.read_ok(MSL_CH_TRACK(channel)) & 0x3FF) == 7, "CH_TRACK lost the host's value");
+}
+
+}  // namespace
+
+// Static writes to the hand-off channel's window, back to back from START until well after the channel is active.
+// The hand-off is taken between two of them, so every write before it is answered OKAY and overwritten, every write
+// after it is answered SLVERR, and the window holds exactly the hand-off.
+MSL_TEST(meet_handoff, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  const int channel = 9;
+  const tests::AcqStimulus stimulus = tests::acq_stimulus(prn5_synth(env), 8000 * 12);
+  tests::AcqHost host(env);
+  const msl::model::AcqSettings settings = prepare_search(env, host, stimulus, channel);
   tb.check(host.start(settings) == 0, "START answered with an error");
 
   // Alternate CH_START_BLOCK and CH_CARR_PHASE with values the hand-off never writes
@@ -94,15 +117,62 @@ MSL_TEST(meet_handoff, 125000, 15625) {
   tb.check((channel_status & (MSL_CH_STATUS_STATE_MASK | MSL_CH_STATUS_GEN_MASK | MSL_CH_STATUS_REFUSED_MASK)) ==
                (MSL_CH_STATE_ACTIVE | 1u << MSL_CH_STATUS_GEN_SHIFT),
            "CH_STATUS " + tb::hex(channel_status) + " after the hand-off, expected active in generation 1");
-  const msl::model::AcqHandoff handoff = msl::model::acq_handoff(settings, expected, block);
-  const std::pair<uint32_t, uint32_t> window[] = {
-      {MSL_CH_SEEDS(channel), handoff.seeds},         {MSL_CH_START_BLOCK(channel), block},
-      {MSL_CH_CODE_CHIP(channel), handoff.code_chip}, {MSL_CH_CODE_FRAC(channel), handoff.code_frac},
-      {MSL_CH_CARR_PHASE(channel), 0},                {MSL_CH_CARR_FREQ(channel), static_cast<uint32_t>(handoff.carr_freq)},
-      {MSL_CH_CODE_FREQ(channel), handoff.code_freq}, {MSL_CH_CFG(channel), MSL_CH_CFG_OPEN_LOOP_MASK}};
-  for (const auto& [address, value] : window) {
-    const uint32_t seen = axil.read_ok(address);
-    tb.check(seen == value, "channel window " + tb::hex(address, 4) + " reads " + tb::hex(seen) + ", hand-off " + tb::hex(value));
+  check_window(env, channel, msl::model::acq_handoff(settings, expected, block), block);
+}
+
+// A rate switch armed while a search runs waits for the search to end, and the hand-off that ends it is refused
+// because ARMED is still set. The window is filled first and the channel stays idle. Both rates are 8 MHz, so the
+// stream runs on unchanged across the switch.
+MSL_TEST(meet_handoff_armed, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  const int channel = 9;
+  const tests::AcqStimulus stimulus = tests::acq_stimulus(prn5_synth(env), 8000 * 16);
+  tests::AcqHost host(env);
+  const msl::model::AcqSettings settings = prepare_search(env, host, stimulus, channel);
+  const uint32_t rate_k = stimulus.global.fe_rate_k + 1;
+  axil.write_ok(MSL_RS_RATE_K, rate_k);
+  axil.write_ok(MSL_RS_RATIO, 1u << 24);
+  axil.write_ok(MSL_RS_INC_SCALE, 1u << 24);
+  axil.write_ok(MSL_RS_PERIOD_INT, 16000000);
+  axil.write_ok(MSL_RS_PERIOD_FRAC, 0);
+  axil.write_ok(MSL_RS_CORE_RATIO, 1u << 29);
+
+  tb.check(host.start(settings) == 0, "START answered with an error");
+  tb.run_core_cycles(20000);
+  axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
+  tb.check(host.busy(), "the search ended before ARM, so the two never met");
+  uint32_t control = axil.read_ok(MSL_RS_CTRL);
+  tb.check(control == MSL_RS_CTRL_ARMED_MASK, "RS_CTRL " + tb::hex(control) + " during the search, expected ARMED alone");
+
+  const uint32_t status = host.wait_done(2000000);
+  control = axil.read_ok(MSL_RS_CTRL);
+  const uint64_t done_block = env.sample_index() / msl::model::kSamplesPerBlock;
+  const uint64_t start = axil.read64_ok(msl::model::kAcqStartLo);
+  const uint32_t block = axil.read_ok(msl::model::kAcqHandoffBlock);
+  const msl::model::AcqOutcome expected =
+      msl::model::run_acquisition(stimulus.global, settings, msl::model::SampleStore(stimulus.words), start);
+  tb.check(expected.found, "model does not find PRN 5: " + msl::model::describe(expected));
+  tb.check((status & msl::model::kAcqStatusHandoffRefused) && !(status & msl::model::kAcqStatusHandedOff),
+           "ACQ_STATUS " + tb::hex(status) + " after a hand-off while ARMED, expected HANDOFF_REFUSED");
+  host.check_results(expected, "search with a switch armed", msl::model::kAcqStatusHandoffRefused);
+  tb.check(control & MSL_RS_CTRL_ARMED_MASK, "RS_CTRL " + tb::hex(control) + " at the end of the search, ARMED already clear");
+  const uint32_t channel_status = env.channel_status(channel);
+  tb.check((channel_status & (MSL_CH_STATUS_STATE_MASK | MSL_CH_STATUS_GEN_MASK | MSL_CH_STATUS_REFUSED_MASK)) ==
+               MSL_CH_STATUS_REFUSED_MASK,
+           "CH_STATUS " + tb::hex(channel_status) + " after the refused hand-off, expected idle, generation 0, REFUSED");
+  tb.check(axil.read_ok(MSL_IRQ_STATUS) & MSL_IRQ_REFUSED_MASK, "IRQ_STATUS.REFUSED not set by the refused hand-off");
+  check_window(env, channel, msl::model::acq_handoff(settings, expected, block), block);
+
+  // The switch goes ahead once the search is over
+  uint64_t end = tb.core_cycles() + 12 * 1024 * 8 + 20000;
+  while (!(axil.read_ok(MSL_RS_CTRL) & MSL_RS_CTRL_DONE_MASK)) {
+    if (tb.core_cycles() > end) tb.fail("rate switch not done within 12 blocks of the search's end");
+    tb.run_core_cycles(500);
   }
-  tb.check((axil.read_ok(MSL_CH_TRACK(channel)) & 0x3FF) == 7, "CH_TRACK lost the host's value");
+  const uint32_t switch_block = axil.read_ok(MSL_RS_BLOCK);
+  tb.check(switch_block >= done_block - 2 + 4 && switch_block <= done_block + 4,
+           "RS_BLOCK " + std::to_string(switch_block) + " with the search done in block " + std::to_string(done_block));
+  tb.check(axil.read_ok(MSL_FE_RATE_K) == rate_k, "FE_RATE_K did not take RS_RATE_K");
+  tb.check(axil.read_ok(MSL_MEAS_PERIOD_INT) == 16000000, "MEAS_PERIOD_INT did not take RS_PERIOD_INT");
 }
