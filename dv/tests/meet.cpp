@@ -351,6 +351,76 @@ MSL_TEST(meet_stop_overrun, 31250, 15625) {
   tb.check(after == writer, "the writer moved from block " + std::to_string(writer) + " to " + std::to_string(after));
 }
 
+// A start whose block lies before the last FIFO clear, against a front-end reset from 16 cycles before the start
+// write to 24 cycles after it. An early break refuses the start, a late one finds the channel stopped by its overrun,
+// and in between the channel is stopped by the break. The order of the three must hold across the sweep.
+MSL_TEST(meet_start_break, 31250, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 8 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  feed(env, 3 * kSamplesPerBlock + 300);
+  break_stream(env);
+  const int channel = 50;
+  const uint32_t mask = 1u << (channel % 32);
+
+  std::string pattern;
+  int last_rank = 0;
+  std::map<char, int> seen;
+  for (int64_t lead = -16; lead <= 24; lead++) {
+    std::string where = "break " + std::to_string(lead) + " cycles after the start";
+    axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+    axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    axil.write_ok(MSL_CH_STOPPED_HI, 0xFFFFFFFFu);
+    uint32_t before = wait_idle(env, channel, where);
+    tb::ChannelSetup setup = parked_channel(env, channel);
+    setup.start_block = 1;
+    msl::model::ChannelRun run = env.channel_run(setup);
+    axil.write_ok(MSL_CH_CFG(channel), run.cfg);
+    axil.write_ok(MSL_CH_SEEDS(channel), run.seeds);
+    axil.write_ok(MSL_CH_START_BLOCK(channel), static_cast<uint32_t>(run.start_block));
+    axil.write_ok(MSL_CH_CODE_FREQ(channel), run.code_freq);
+    tb.run_core_cycles(8);
+
+    at_offset(env, lead, [&] { axil.issue_write(MSL_CH_CMD(channel), MSL_CH_CMD_START); }, [&] { tb.set_fe_reset(true); });
+    const tb::AxilAccess& start = axil.wait();
+    tb.check(start.response == 0, where + ": start answered " + std::to_string(start.response));
+    tb.run_core_cycles(200);
+    uint32_t status = wait_idle(env, channel, where);
+    uint32_t stopped = axil.read_ok(MSL_CH_STOPPED_HI);
+    uint32_t irq = axil.read_ok(MSL_IRQ_STATUS);
+    release_front_end(env);
+
+    uint32_t old_generation = (before & MSL_CH_STATUS_GEN_MASK) >> MSL_CH_STATUS_GEN_SHIFT;
+    uint32_t generation = (status & MSL_CH_STATUS_GEN_MASK) >> MSL_CH_STATUS_GEN_SHIFT;
+    uint32_t cause = cause_of(status);
+    char outcome = '?';
+    int rank = 0;
+    if (status & MSL_CH_STATUS_REFUSED_MASK) {
+      outcome = 'R';
+      rank = 1;
+      tb.check(generation == old_generation && (irq & MSL_IRQ_REFUSED_MASK) && !(stopped & mask) && !(irq & MSL_IRQ_CHAN_STOP_MASK),
+               where + ": refused start with CH_STATUS " + hex(status) + " IRQ_STATUS " + hex(irq) + " CH_STOPPED_HI " + hex(stopped));
+    } else if (cause == msl::model::kCauseStreamBreak || cause == msl::model::kCauseOverrun) {
+      outcome = cause == msl::model::kCauseStreamBreak ? 'B' : 'O';
+      rank = cause == msl::model::kCauseStreamBreak ? 2 : 3;
+      tb.check(generation == ((old_generation + 1) & 3) && (stopped & mask) && (irq & MSL_IRQ_CHAN_STOP_MASK) && !(irq & MSL_IRQ_REFUSED_MASK),
+               where + ": taken start stopped with cause " + cause_name(cause) + ", CH_STATUS " + hex(status) + " IRQ_STATUS " +
+                   hex(irq) + " CH_STOPPED_HI " + hex(stopped));
+    } else {
+      tb.error(where + ": CH_STATUS " + hex(status) + " gives cause " + cause_name(cause) + " without REFUSED");
+    }
+    tb.check(rank >= last_rank, where + ": outcome " + std::string(1, outcome) + " after a later-ranked one in the sweep");
+    last_rank = std::max(last_rank, rank);
+    seen[outcome]++;
+    pattern += " " + std::to_string(lead) + ":" + outcome;
+    tb.progress();
+  }
+  std::printf("start outcome by cycles from start to break (R refused, B break, O overrun):%s\n", pattern.c_str());
+  tb.check(seen['R'] && seen['O'], "the sweep never crossed the meeting:" + pattern);
+}
+
 namespace {
 
 // Drives the AXI4-Lite slave port with one write queue and one read queue, each presenting its next request in the
