@@ -4,6 +4,7 @@
 #include <map>
 
 #include "host.h"
+#include "msl_acq.h"
 #include "msl_synth.h"
 
 namespace {
@@ -97,11 +98,11 @@ void at_offset(tb::Env& env, int64_t lead, const std::function<void()>& first, c
 }
 
 // W1C of one IRQ_STATUS bit against a stream break that sets it. The clear and the event are each timed alone on
-// irq_o, so the sweep knows which point puts both into the same cycle.
-void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name) {
+// irq_o, so the sweep knows which point puts both into the same cycle. `prepare` readies what the break will end.
+void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name,
+                       const std::function<void(const std::string&)>& prepare) {
   tb::Tb& tb = env.tb;
   tb::AxilDriver& axil = env.axil;
-  const int channel = 21;
   const std::string what = std::string("W1C of ") + name;
 
   // Leaves the bit set, FE_STATUS clear and the channel active, with only this bit enabled
@@ -109,11 +110,11 @@ void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* 
     axil.write_ok(MSL_IRQ_ENABLE, 0);
     if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) {
       axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
-      start_parked(env, channel, where);
+      prepare(where);
       break_stream(env);
     }
     axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
-    start_parked(env, channel, where);
+    prepare(where);
     axil.write_ok(MSL_IRQ_ENABLE, bit);
     tb.run_core_cycles(4);
     if (!tb.top()->irq_o) tb.fail(where + ": irq_o low with " + name + " set and enabled");
@@ -195,14 +196,26 @@ void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* 
 
 }  // namespace
 
-// A W1C of IRQ_STATUS.STREAM_BREAK or CHAN_STOP against a front-end reset whose break sets the same bit. The sample
-// clock is eight core clocks and carries no samples.
+// A W1C of IRQ_STATUS.STREAM_BREAK, CHAN_STOP or ACQ_DONE against a front-end reset whose break sets the same bit,
+// by stopping an active channel or ending a search in capture. The sample clock is eight core clocks and carries no
+// samples, so a search waits in capture until the break.
 MSL_TEST(meet_break_w1c, 125000, 15625) {
-  IrqTrace trace(env.tb);
+  tb::Tb& tb = env.tb;
+  IrqTrace trace(tb);
   open_port(env);
-  sweep_break_clear(env, trace, MSL_IRQ_STREAM_BREAK_MASK, "STREAM_BREAK");
+  auto channel = [&](const std::string& where) { start_parked(env, 21, where); };
+  sweep_break_clear(env, trace, MSL_IRQ_STREAM_BREAK_MASK, "STREAM_BREAK", channel);
   trace.forget();
-  sweep_break_clear(env, trace, MSL_IRQ_CHAN_STOP_MASK, "CHAN_STOP");
+  sweep_break_clear(env, trace, MSL_IRQ_CHAN_STOP_MASK, "CHAN_STOP", channel);
+  trace.forget();
+  sweep_break_clear(env, trace, MSL_IRQ_ACQ_DONE_MASK, "ACQ_DONE", [&](const std::string& where) {
+    uint32_t status = env.axil.read_ok(msl::model::kAcqStatus);
+    if (status && ((status >> msl::model::kAcqStatusErrorShift) & 7) != 2)
+      tb.error(where + ": ACQ_STATUS " + hex(status) + " after a break in capture, expected error STREAM_BREAK");
+    env.axil.write_ok(msl::model::kAcqCtrl, msl::model::kAcqCtrlStart);
+    tb.run_core_cycles(50);
+    if (!(env.axil.read_ok(msl::model::kAcqCtrl) & msl::model::kAcqCtrlBusy)) tb.fail(where + ": search not busy after START");
+  });
 }
 
 // A host stop against a stream break on one active channel, from the break 12 cycles ahead of the stop write to
