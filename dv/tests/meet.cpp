@@ -436,6 +436,119 @@ MSL_TEST(meet_start_break, 31250, 15625) {
 
 namespace {
 
+uint32_t power_state(tb::Env& env) { return env.axil.read_ok(MSL_PWR_STATUS) & MSL_PWR_STATUS_STATE_MASK; }
+
+uint32_t state_of(uint32_t status) { return status & MSL_CH_STATUS_STATE_MASK; }
+
+}  // namespace
+
+// Host commands against the duty-cycle sequencer: a stop of a sleeping channel in OFF, a start in OFF, and a stop
+// sent as soon as the sequencer reads WAKE, while the sleeping channels are propagated. Stopped channels go idle
+// with cause HOST and post nothing more, the started one joins the others, and the wake completes.
+MSL_TEST(meet_stop_sleep, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  axil.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(8e6));
+  env.fe.load(random_pins(tb, 100 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+
+  // Records per channel and generation, with the cycle of the poll that found them
+  tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(0x07'0000'0000ull, 10);
+  std::map<int, std::vector<uint64_t>> epochs;
+  ring.on_record = [&](const msl::model::RecordImage& image) {
+    epochs[static_cast<int>(tb::record_bits(image, 0, 8, 6))].push_back(tb::record_bits(image, 0, 32, 16));
+  };
+
+  const int first = 1;
+  const int last = 6;
+  const int joined = 7;
+  uint64_t block = env.sample_index() / kSamplesPerBlock + 2;
+  for (int channel = first; channel <= last; channel++) {
+    tb::ChannelSetup setup = parked_channel(env, channel);
+    setup.start_block = block;
+    env.start_channel(setup);
+  }
+  axil.write_ok(MSL_PWR_ON_BLOCKS, 20);
+  axil.write_ok(MSL_PWR_OFF_BLOCKS, 14);
+  axil.write_ok(MSL_PWR_WAKE_BLOCKS, 2);
+  axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK | (tb.options().force_clocks ? MSL_PWR_CTRL_FORCE_CLOCKS_MASK : 0));
+
+  auto wait_state = [&](uint32_t state, uint64_t limit, uint64_t step) {
+    uint64_t end = tb.core_cycles() + limit;
+    while (power_state(env) != state) {
+      if (tb.core_cycles() > end) tb.fail(std::string("sequencer never reached ") + (state == MSL_PWR_STATE_OFF ? "OFF" : "WAKE"));
+      tb.run_core_cycles(step);
+    }
+  };
+  auto records_after = [&](int channel, size_t count) { return epochs[channel].size() - count; };
+
+  // OFF: every channel asleep, then a stop and a start
+  uint64_t end = tb.core_cycles() + 30 * 8 * kSamplesPerBlock;
+  while (power_state(env) != MSL_PWR_STATE_OFF) {
+    if (tb.core_cycles() > end) tb.fail("sequencer never reached OFF");
+    tb.run_core_cycles(500);
+    ring.poll();
+  }
+  ring.poll();
+  for (int channel = first; channel <= last; channel++) {
+    uint32_t status = env.channel_status(channel);
+    tb.check(state_of(status) == MSL_CH_STATE_SLEEPING, "channel " + std::to_string(channel) + " in OFF: CH_STATUS " + hex(status));
+    tb.check(!epochs[channel].empty(), "channel " + std::to_string(channel) + " posted nothing before the off interval");
+  }
+  uint32_t before = env.channel_status(first);
+  size_t first_count = epochs[first].size();
+  env.stop_channel(first);
+  tb.run_core_cycles(200);
+  uint32_t status = env.channel_status(first);
+  tb.check(state_of(status) == MSL_CH_STATE_IDLE && cause_of(status) == msl::model::kCauseHost &&
+               (status & MSL_CH_STATUS_GEN_MASK) == (before & MSL_CH_STATUS_GEN_MASK),
+           "stop of sleeping channel 1 in OFF: CH_STATUS " + hex(status) + ", expected idle with cause host");
+  tb::ChannelSetup late = parked_channel(env, joined);
+  late.start_block = env.sample_index() / kSamplesPerBlock + 1;
+  status = env.start_channel(late);
+  tb.check(!(status & MSL_CH_STATUS_REFUSED_MASK), "start in OFF refused: CH_STATUS " + hex(status));
+  tb.run_core_cycles(200);
+  status = env.channel_status(joined);
+  tb.check(state_of(status) == MSL_CH_STATE_SLEEPING, "channel started in OFF: CH_STATUS " + hex(status) + ", expected sleeping");
+
+  // WAKE: stop channel 2 as soon as the state reads WAKE
+  wait_state(MSL_PWR_STATE_WAKE, 20 * 8 * kSamplesPerBlock, 0);
+  size_t second_count = epochs[2].size();
+  before = env.channel_status(2);
+  env.stop_channel(2);
+  uint32_t state_after_stop = power_state(env);
+  tb.run_core_cycles(2000);
+  status = env.channel_status(2);
+  tb.check(state_after_stop == MSL_PWR_STATE_WAKE, "the stop in WAKE was answered after the wake had ended, so it met no propagation");
+  tb.check(state_of(status) == MSL_CH_STATE_IDLE && cause_of(status) == msl::model::kCauseHost &&
+               (status & MSL_CH_STATUS_GEN_MASK) == (before & MSL_CH_STATUS_GEN_MASK),
+           "stop of channel 2 in WAKE: CH_STATUS " + hex(status) + ", expected idle with cause host");
+  tb.check(power_state(env) == MSL_PWR_STATE_ON, "sequencer not back in ON 2,000 cycles after the stop in WAKE");
+  uint32_t irq = axil.read_ok(MSL_IRQ_STATUS);
+  tb.check((irq & MSL_IRQ_WAKE_MASK) && !(irq & MSL_IRQ_CHAN_STOP_MASK), "IRQ_STATUS " + hex(irq) + " after the wake, expected WAKE and no CHAN_STOP");
+  uint32_t stopped = axil.read_ok(MSL_CH_STOPPED_LO);
+  tb.check(stopped == 0, "CH_STOPPED_LO " + hex(stopped) + " after host stops");
+
+  // On interval after the wake
+  std::map<int, size_t> counts;
+  for (int channel = 3; channel <= joined; channel++) counts[channel] = epochs[channel].size();
+  env.run_polling(20 * 8 * kSamplesPerBlock, {&ring}, 1000);
+  for (int channel = 3; channel <= joined; channel++) {
+    status = env.channel_status(channel);
+    tb.check(state_of(status) == MSL_CH_STATE_ACTIVE || state_of(status) == MSL_CH_STATE_SLEEPING,
+             "channel " + std::to_string(channel) + " after the wake: CH_STATUS " + hex(status));
+    tb.check(epochs[channel].size() > counts[channel], "channel " + std::to_string(channel) + " posted nothing after the wake");
+  }
+  tb.check(records_after(first, first_count) == 0, std::to_string(records_after(first, first_count)) + " records of channel 1 after its stop in OFF");
+  tb.check(records_after(2, second_count) == 0, std::to_string(records_after(2, second_count)) + " records of channel 2 after its stop in WAKE");
+}
+
+namespace {
+
 // Drives the AXI4-Lite slave port with one write queue and one read queue, each presenting its next request in the
 // cycle after the previous one completes
 class PortDriver : public tb::Agent {
