@@ -12,24 +12,37 @@ namespace {
 using msl::model::kSamplesPerBlock;
 using tb::hex;
 
-// Level of irq_o before each core edge
+// Level of irq_o before each core edge, kept as the cycles at which it changes
 class IrqTrace : public tb::Agent {
  public:
   explicit IrqTrace(tb::Tb& tb) { tb.add_core_agent(this); }
-  void before_edge(tb::Tb& tb) override { levels_[tb.core_cycles()] = tb.pins()->irq_o; }
+  void before_edge(tb::Tb& tb) override {
+    bool level = tb.pins()->irq_o;
+    if (!started_ || level != last_) changes_[tb.core_cycles()] = level;
+    started_ = true;
+    last_ = level;
+  }
 
-  // First cycle in [from, to) with irq_o at `value`, or `to`
+  // First cycle in [from, to) with irq_o at `value`, or `to`; every cycle before `to` must have been seen
   uint64_t find(uint64_t from, uint64_t to, bool value) const {
-    for (uint64_t cycle = from; cycle < to; cycle++) {
-      auto found = levels_.find(cycle);
-      if (found != levels_.end() && static_cast<bool>(found->second) == value) return cycle;
-    }
+    if (from >= to) return to;
+    auto next = changes_.upper_bound(from);
+    bool level = next == changes_.begin() ? initial_ : std::prev(next)->second;
+    if (level == value) return from;
+    for (; next != changes_.end() && next->first < to; ++next)
+      if (next->second == value) return next->first;
     return to;
   }
-  void forget() { levels_.clear(); }
+  void forget() {
+    changes_.clear();
+    initial_ = last_;
+  }
 
  private:
-  std::map<uint64_t, uint8_t> levels_;
+  bool started_ = false;
+  bool last_ = false;
+  bool initial_ = false;
+  std::map<uint64_t, bool> changes_;
 };
 
 void open_port(tb::Env& env) {
@@ -432,6 +445,109 @@ MSL_TEST(meet_start_break, 31250, 15625) {
   }
   std::printf("start outcome by cycles from start to break (R refused, B break, O overrun):%s\n", pattern.c_str());
   tb.check(seen['R'] && seen['O'], "the sweep never crossed the meeting:" + pattern);
+}
+
+// W1C of IRQ_STATUS.MEAS_DONE against latch completions. The sample clock is exactly 1.5 core clocks with no gaps
+// and no channel is active, so every latch completes at the same point of its 131,072-sample period and the events
+// fall on a grid of core cycles. Each trial aims the clear at one event, from 3 cycles before it to 1 after.
+MSL_TEST(meet_latch_w1c, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  const uint64_t period_samples = 131072;
+  env.fe.load(random_pins(tb, 10 * period_samples));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  const uint32_t bit = MSL_IRQ_MEAS_DONE_MASK;
+  uint64_t first = env.sample_index() + 4096;
+  axil.write_ok(MSL_MEAS_PERIOD_INT, static_cast<uint32_t>(period_samples));
+  axil.write_ok(MSL_MEAS_PERIOD_FRAC, 0);
+  axil.write_ok(MSL_MEAS_FIRST_LO, static_cast<uint32_t>(first));
+  axil.write_ok(MSL_MEAS_FIRST_HI, static_cast<uint32_t>(first >> 32));
+  axil.write_ok(MSL_MEAS_CTRL, MSL_MEAS_CTRL_ENABLE_MASK);
+  axil.write_ok(MSL_IRQ_ENABLE, bit);
+
+  auto next_rise = [&](const std::string& what) {
+    uint64_t from = tb.core_cycles();
+    uint64_t end = from + 2 * 2 * period_samples;
+    uint64_t checked = from;
+    while (tb.core_cycles() < end) {
+      tb.run_core_cycles(64);
+      uint64_t rise = trace.find(checked, tb.core_cycles(), true);
+      if (rise < tb.core_cycles()) return rise;
+      checked = tb.core_cycles();
+    }
+    tb.fail("MEAS_DONE never reached irq_o while waiting for " + what);
+  };
+  auto run_to = [&](uint64_t cycle) {
+    if (tb.core_cycles() > cycle) tb.fail("aim point " + std::to_string(cycle) + " already passed");
+    tb.run_core_cycles(cycle - tb.core_cycles());
+  };
+  auto clear = [&]() {
+    axil.write_ok(MSL_IRQ_STATUS, bit);
+    tb.run_core_cycles(8);
+    if (tb.top()->irq_o) tb.fail("W1C of MEAS_DONE away from any event left irq_o high");
+  };
+
+  // Grid and clear latency
+  uint64_t rise = next_rise("the first latch");
+  run_to(rise + 1000);
+  uint64_t issue = tb.core_cycles();
+  axil.issue_write(MSL_IRQ_STATUS, bit);
+  axil.wait();
+  tb.run_core_cycles(30);
+  uint64_t fall = trace.find(issue, tb.core_cycles(), false);
+  if (fall == tb.core_cycles()) tb.fail("W1C of MEAS_DONE alone never took irq_o low");
+  const uint64_t clear_latency = fall - issue;
+  uint64_t second = next_rise("the second latch");
+  clear();
+  uint64_t third = next_rise("the third latch");
+  const uint64_t period = second - rise;
+  tb.check(third - second == period, "latch events " + std::to_string(period) + " and " + std::to_string(third - second) +
+                                         " cycles apart, so they are not on a grid");
+  std::printf("MEAS_DONE every %llu cycles, clear reaches irq_o after %llu\n", static_cast<unsigned long long>(period),
+              static_cast<unsigned long long>(clear_latency));
+  uint32_t sequence = axil.read_ok(MSL_MEAS_STATUS) & 0xFFFF;
+
+  // Trials; after a clear that comes too late, one event passes to set the bit again
+  std::string pattern;
+  uint64_t event = third;
+  for (int64_t gap : {3, 2, 1, 0, -1}) {
+    event += period;
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) event += period;
+    std::string where = "W1C taking effect " + std::to_string(gap) + " cycles before a latch event";
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) run_to(event - period + 100);
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) tb.fail(where + ": MEAS_DONE not set before the trial");
+    const uint64_t cleared = static_cast<uint64_t>(static_cast<int64_t>(event) - gap);
+    run_to(cleared - clear_latency);
+    axil.issue_write(MSL_IRQ_STATUS, bit);
+    axil.wait();
+    run_to(std::max(cleared, event) + 30);
+    const uint64_t end = tb.core_cycles();
+    uint64_t low = trace.find(cleared - 20, end, false);
+    uint64_t back = low < end ? trace.find(low, end, true) : end;
+    uint32_t status = axil.read_ok(MSL_IRQ_STATUS);
+    pattern += " " + std::to_string(gap) + ":" + (low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear");
+    if (gap > 0)
+      tb.check(low == cleared && back == event, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                                                    " to " + std::to_string(static_cast<int64_t>(back - cleared)) +
+                                                    " cycles after the clear took effect, expected 0 to " + std::to_string(gap));
+    else if (gap == 0)
+      tb.check(low == end, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                               " cycles after the clear took effect, expected the event to keep the bit set");
+    else
+      tb.check(low == cleared && back == end, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                                                  " cycles after the clear took effect");
+    tb.check(((status & bit) != 0) == (gap >= 0), where + ": IRQ_STATUS " + hex(status));
+    tb.progress();
+  }
+  uint32_t last = axil.read_ok(MSL_MEAS_STATUS) & 0xFFFF;
+  uint64_t events = (event - third) / period;
+  tb.check(last == ((sequence + events) & 0xFFFF), "MEAS_STATUS sequence " + std::to_string(last) + " after " +
+                                                       std::to_string(events) + " more latches from " + std::to_string(sequence));
+  std::printf("MEAS_DONE by cycles from clear to latch event:%s\n", pattern.c_str());
 }
 
 namespace {
