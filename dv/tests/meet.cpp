@@ -447,79 +447,61 @@ MSL_TEST(meet_start_break, 31250, 15625) {
   tb.check(seen['R'] && seen['O'], "the sweep never crossed the meeting:" + pattern);
 }
 
-// W1C of IRQ_STATUS.MEAS_DONE against latch completions. The sample clock is exactly 1.5 core clocks with no gaps
-// and no channel is active, so every latch completes at the same point of its 131,072-sample period and the events
-// fall on a grid of core cycles. Each trial aims the clear at one event, from 3 cycles before it to 1 after.
-MSL_TEST(meet_latch_w1c, 23436, 15624) {
+namespace {
+
+// W1C of one IRQ_STATUS bit aimed at events that fall on an exact grid of core cycles, `period_limit` cycles apart
+// at most. The grid and the clear latency are measured first, then each trial aims one clear at one event.
+void sweep_grid_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name, uint64_t period_limit) {
   tb::Tb& tb = env.tb;
   tb::AxilDriver& axil = env.axil;
-  IrqTrace trace(tb);
-  open_port(env);
-  const uint64_t period_samples = 131072;
-  env.fe.load(random_pins(tb, 10 * period_samples));
-  env.fe.set_gap_probability(0.0);
-  env.fe.run();
-  tb.run_core_cycles(2000);
-  const uint32_t bit = MSL_IRQ_MEAS_DONE_MASK;
-  uint64_t first = env.sample_index() + 4096;
-  axil.write_ok(MSL_MEAS_PERIOD_INT, static_cast<uint32_t>(period_samples));
-  axil.write_ok(MSL_MEAS_PERIOD_FRAC, 0);
-  axil.write_ok(MSL_MEAS_FIRST_LO, static_cast<uint32_t>(first));
-  axil.write_ok(MSL_MEAS_FIRST_HI, static_cast<uint32_t>(first >> 32));
-  axil.write_ok(MSL_MEAS_CTRL, MSL_MEAS_CTRL_ENABLE_MASK);
   axil.write_ok(MSL_IRQ_ENABLE, bit);
 
   auto next_rise = [&](const std::string& what) {
     uint64_t from = tb.core_cycles();
-    uint64_t end = from + 2 * 2 * period_samples;
     uint64_t checked = from;
-    while (tb.core_cycles() < end) {
+    while (tb.core_cycles() < from + 2 * period_limit) {
       tb.run_core_cycles(64);
       uint64_t rise = trace.find(checked, tb.core_cycles(), true);
       if (rise < tb.core_cycles()) return rise;
       checked = tb.core_cycles();
     }
-    tb.fail("MEAS_DONE never reached irq_o while waiting for " + what);
+    tb.fail(std::string(name) + " never reached irq_o while waiting for " + what);
   };
   auto run_to = [&](uint64_t cycle) {
     if (tb.core_cycles() > cycle) tb.fail("aim point " + std::to_string(cycle) + " already passed");
     tb.run_core_cycles(cycle - tb.core_cycles());
   };
-  auto clear = [&]() {
-    axil.write_ok(MSL_IRQ_STATUS, bit);
-    tb.run_core_cycles(8);
-    if (tb.top()->irq_o) tb.fail("W1C of MEAS_DONE away from any event left irq_o high");
-  };
 
   // Grid and clear latency
-  uint64_t rise = next_rise("the first latch");
-  run_to(rise + 1000);
-  uint64_t issue = tb.core_cycles();
+  uint64_t rise = next_rise("the first event");
+  uint64_t issue = tb.core_cycles() + 8;
+  run_to(issue);
   axil.issue_write(MSL_IRQ_STATUS, bit);
   axil.wait();
   tb.run_core_cycles(30);
   uint64_t fall = trace.find(issue, tb.core_cycles(), false);
-  if (fall == tb.core_cycles()) tb.fail("W1C of MEAS_DONE alone never took irq_o low");
+  if (fall == tb.core_cycles()) tb.fail(std::string("W1C of ") + name + " alone never took irq_o low");
   const uint64_t clear_latency = fall - issue;
-  uint64_t second = next_rise("the second latch");
-  clear();
-  uint64_t third = next_rise("the third latch");
+  uint64_t second = next_rise("the second event");
+  axil.write_ok(MSL_IRQ_STATUS, bit);
+  uint64_t third = next_rise("the third event");
   const uint64_t period = second - rise;
-  tb.check(third - second == period, "latch events " + std::to_string(period) + " and " + std::to_string(third - second) +
-                                         " cycles apart, so they are not on a grid");
-  std::printf("MEAS_DONE every %llu cycles, clear reaches irq_o after %llu\n", static_cast<unsigned long long>(period),
+  tb.check(third - second == period, std::string(name) + " events " + std::to_string(period) + " and " +
+                                         std::to_string(third - second) + " cycles apart, so they are not on a grid");
+  std::printf("%s every %llu cycles, clear reaches irq_o after %llu\n", name, static_cast<unsigned long long>(period),
               static_cast<unsigned long long>(clear_latency));
-  uint32_t sequence = axil.read_ok(MSL_MEAS_STATUS) & 0xFFFF;
 
-  // Trials; after a clear that comes too late, one event passes to set the bit again
+  // After a clear that comes too late, one event passes to set the bit again
   std::string pattern;
   uint64_t event = third;
   for (int64_t gap : {3, 2, 1, 0, -1}) {
     event += period;
-    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) event += period;
-    std::string where = "W1C taking effect " + std::to_string(gap) + " cycles before a latch event";
-    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) run_to(event - period + 100);
-    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) tb.fail(where + ": MEAS_DONE not set before the trial");
+    std::string where = std::string("W1C of ") + name + " taking effect " + std::to_string(gap) + " cycles before an event";
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) {
+      event += period;
+      run_to(event - period + 100);
+    }
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) tb.fail(where + ": bit not set before the trial");
     const uint64_t cleared = static_cast<uint64_t>(static_cast<int64_t>(event) - gap);
     run_to(cleared - clear_latency);
     axil.issue_write(MSL_IRQ_STATUS, bit);
@@ -543,11 +525,64 @@ MSL_TEST(meet_latch_w1c, 23436, 15624) {
     tb.check(((status & bit) != 0) == (gap >= 0), where + ": IRQ_STATUS " + hex(status));
     tb.progress();
   }
+  std::printf("%s by cycles from clear to event:%s\n", name, pattern.c_str());
+}
+
+}  // namespace
+
+// W1C of IRQ_STATUS.MEAS_DONE against latch completions. The sample clock is exactly 1.5 core clocks with no gaps
+// and no channel is active, so every latch completes at the same point of its 131,072-sample period.
+MSL_TEST(meet_latch_w1c, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  const uint64_t period_samples = 131072;
+  env.fe.load(random_pins(tb, 10 * period_samples));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  uint64_t first = env.sample_index() + 4096;
+  axil.write_ok(MSL_MEAS_PERIOD_INT, static_cast<uint32_t>(period_samples));
+  axil.write_ok(MSL_MEAS_PERIOD_FRAC, 0);
+  axil.write_ok(MSL_MEAS_FIRST_LO, static_cast<uint32_t>(first));
+  axil.write_ok(MSL_MEAS_FIRST_HI, static_cast<uint32_t>(first >> 32));
+  axil.write_ok(MSL_MEAS_CTRL, MSL_MEAS_CTRL_ENABLE_MASK);
+  uint32_t sequence = axil.read_ok(MSL_MEAS_STATUS) & 0xFFFF;
+  uint64_t from = tb.core_cycles();
+  sweep_grid_clear(env, trace, MSL_IRQ_MEAS_DONE_MASK, "MEAS_DONE", 2 * period_samples);
+
+  // No latch was lost to a clear
   uint32_t last = axil.read_ok(MSL_MEAS_STATUS) & 0xFFFF;
-  uint64_t events = (event - third) / period;
-  tb.check(last == ((sequence + events) & 0xFFFF), "MEAS_STATUS sequence " + std::to_string(last) + " after " +
-                                                       std::to_string(events) + " more latches from " + std::to_string(sequence));
-  std::printf("MEAS_DONE by cycles from clear to latch event:%s\n", pattern.c_str());
+  uint64_t events = (tb.core_cycles() - from) * 2 / 3 / period_samples;
+  tb.check(((last - sequence) & 0xFFFF) == events, "MEAS_STATUS sequence went from " + std::to_string(sequence) + " to " +
+                                                      std::to_string(last) + " over " + std::to_string(events) + " periods");
+}
+
+// W1C of IRQ_STATUS.WAKE against the end of off intervals. With no channel, one on block, one off block and one
+// settling block, the sequencer repeats every three blocks on the same cycles.
+MSL_TEST(meet_wake_w1c, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  env.fe.load(random_pins(tb, 120 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  axil.write_ok(MSL_PWR_ON_BLOCKS, 1);
+  axil.write_ok(MSL_PWR_OFF_BLOCKS, 1);
+  axil.write_ok(MSL_PWR_WAKE_BLOCKS, 1);
+  axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK | (tb.options().force_clocks ? MSL_PWR_CTRL_FORCE_CLOCKS_MASK : 0));
+  uint32_t off_before = axil.read_ok(MSL_PWR_OFF_COUNT);
+  uint64_t from = tb.core_cycles();
+  sweep_grid_clear(env, trace, MSL_IRQ_WAKE_MASK, "WAKE", 4 * 1536 * 3);
+
+  // One off block per interval, so none was skipped around the clears
+  uint64_t intervals = (tb.core_cycles() - from) / (3 * 1536);
+  uint32_t off_blocks = axil.read_ok(MSL_PWR_OFF_COUNT) - off_before;
+  tb.check(off_blocks + 1 >= intervals && off_blocks <= intervals + 1,
+           std::to_string(off_blocks) + " blocks started with fe_enable_o low over " + std::to_string(intervals) + " intervals");
 }
 
 namespace {
