@@ -118,7 +118,7 @@ void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* 
   tb::AxilDriver& axil = env.axil;
   const std::string what = std::string("W1C of ") + name;
 
-  // Leaves the bit set, FE_STATUS clear and the channel active, with only this bit enabled
+  // Leaves the bit set and FE_STATUS clear, with the event source ready and only this bit enabled
   auto arm = [&](const std::string& where) {
     axil.write_ok(MSL_IRQ_ENABLE, 0);
     if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) {
