@@ -881,9 +881,9 @@ class ReadTimer : public tb::Agent {
 
 }  // namespace
 
-// Channel-window reads while 16 channels are picked block after block, so that some reads meet the scheduler's
-// read of the window RAM. Global reads are answered five cycles after the address handshake, window reads five or
-// six, and each returns the value written.
+// Channel-window reads and CH_TRACK writes while 16 channels are picked block after block, so that some reads meet
+// the scheduler's read of the window RAM. Global reads are answered five cycles after the address handshake, window
+// reads five or six, and each returns the value written last.
 MSL_TEST(meet_window_read, 31250, 15625) {
   tb::Tb& tb = env.tb;
   tb::AxilDriver& axil = env.axil;
@@ -906,12 +906,29 @@ MSL_TEST(meet_window_read, 31250, 15625) {
     tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE, "channel " + std::to_string(channel * 3) + " start gave " + hex(status));
   }
 
+  // Every fifth access writes CH_TRACK with a new integration length and profile, and the next reads one back
+  std::vector<uint32_t> tracks(kChannels, 0);
   std::map<uint64_t, uint64_t> global_latency;
   std::map<uint64_t, uint64_t> window_latency;
-  const int kReads = 3000;
+  const int kReads = 5000;
+  int reads = 0;
   for (int index = 0; index < kReads; index++) {
-    bool global = index % 5 == 4;
     int channel = static_cast<int>(tb.rng().below(kChannels));
+    if (index % 5 == 2) {
+      tracks[channel] = static_cast<uint32_t>(tb.rng().below(4)) << MSL_CH_TRACK_INT_LEN_SHIFT |
+                        static_cast<uint32_t>(tb.rng().below(4)) << MSL_CH_TRACK_PROFILE_SHIFT;
+      axil.write_ok(MSL_CH_TRACK(channel * 3), tracks[channel]);
+      continue;
+    }
+    reads++;
+    if (index % 5 == 3) {
+      uint32_t data = axil.read_ok(MSL_CH_TRACK(channel * 3));
+      window_latency[timer.latencies.back()]++;
+      tb.check(data == tracks[channel], "CH_TRACK of channel " + std::to_string(channel * 3) + " read " + hex(data) +
+                                            ", last written " + hex(tracks[channel]));
+      continue;
+    }
+    bool global = index % 5 == 4;
     uint32_t address = global ? MSL_CODE_LENGTH : MSL_CH_SEEDS(channel * 3);
     size_t before = timer.latencies.size();
     uint32_t data = axil.read_ok(address);
@@ -942,5 +959,5 @@ MSL_TEST(meet_window_read, 31250, 15625) {
   tb.check(global_latency.size() == 1 && global_latency.count(5), "global reads answered after" + text(global_latency) + " cycles, expected 5");
   for (const auto& [latency, count] : window_latency)
     tb.check(latency == 5 || latency == 6, "window reads answered after " + std::to_string(latency) + " cycles (" + std::to_string(count) + " times)");
-  tb.check(window_latency.count(6) != 0, "no window read out of " + std::to_string(kReads - kReads / 5) + " met a pick");
+  tb.check(window_latency.count(6) != 0, "no window read out of " + std::to_string(reads - kReads / 5) + " met a pick");
 }
