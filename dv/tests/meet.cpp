@@ -454,7 +454,17 @@ namespace {
 void sweep_grid_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name, uint64_t period_limit) {
   tb::Tb& tb = env.tb;
   tb::AxilDriver& axil = env.axil;
+  axil.write_ok(MSL_IRQ_ENABLE, 0);
+  axil.write_ok(MSL_IRQ_STATUS, bit);
   axil.write_ok(MSL_IRQ_ENABLE, bit);
+
+  // A rise of irq_o as soon as the bit is enabled comes from an event during the writes, not on the grid
+  tb.run_core_cycles(8);
+  for (int attempt = 0; attempt < 3 && tb.top()->irq_o; attempt++) {
+    axil.write_ok(MSL_IRQ_STATUS, bit);
+    tb.run_core_cycles(8);
+  }
+  if (tb.top()->irq_o) tb.fail(std::string(name) + " still high after three clears");
 
   auto next_rise = [&](const std::string& what) {
     uint64_t from = tb.core_cycles();
@@ -583,6 +593,56 @@ MSL_TEST(meet_wake_w1c, 23436, 15624) {
   uint32_t off_blocks = axil.read_ok(MSL_PWR_OFF_COUNT) - off_before;
   tb.check(off_blocks + 1 >= intervals && off_blocks <= intervals + 1,
            std::to_string(off_blocks) + " blocks started with fe_enable_o low over " + std::to_string(intervals) + " intervals");
+}
+
+// W1C of IRQ_STATUS.RING_FULL against drops. One open-loop channel runs a 256-chip code at exactly four samples a
+// chip, so each block ends one epoch and posts one record, and the epoch ring holds a single record that is never
+// read, so every record after the first is dropped on the same cycle of its block.
+MSL_TEST(meet_full_w1c, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  const uint32_t rate_k = 1u << 28;
+  const uint32_t quarter_chip = 1u << 30;
+  uint32_t low = 0;
+  uint32_t high = 0xFFFFFFFFu;
+  while (low < high) {
+    uint32_t middle = low + (high - low) / 2;
+    if (msl::model::code_inc_from_freq(middle, rate_k) < quarter_chip) low = middle + 1;
+    else high = middle;
+  }
+  const uint32_t code_freq = low;
+  if (msl::model::code_inc_from_freq(code_freq, rate_k) != quarter_chip)
+    tb.fail("no CH_CODE_FREQ gives a code increment of a quarter chip in the model");
+  axil.write_ok(MSL_FE_RATE_K, rate_k);
+  axil.write_ok(MSL_CODE_LENGTH, 256);
+  env.fe.load(random_pins(tb, 60 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+
+  tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(0x09'0000'0000ull, 0);
+  tb::ChannelSetup setup = parked_channel(env, 12);
+  setup.start_block = env.sample_index() / kSamplesPerBlock + 2;
+  setup.code_freq = code_freq;
+  uint32_t status = env.start_channel(setup);
+  if ((status & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail("channel 12 start gave CH_STATUS " + hex(status));
+  uint64_t end = tb.core_cycles() + 8 * 1536;
+  uint32_t drops = 0;
+  while ((drops = axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH))) == 0) {
+    if (tb.core_cycles() > end) tb.fail("no record dropped within eight blocks of the start");
+    tb.run_core_cycles(100);
+  }
+  tb.run_core_cycles(10 * 1536);
+
+  sweep_grid_clear(env, trace, MSL_IRQ_RING_FULL_MASK, "RING_FULL", 2 * 1536);
+  uint32_t later = axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+  tb.check(later > drops + 8, "RING_DROPS went from " + std::to_string(drops) + " to " + std::to_string(later));
+  tb.check(axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH)) == 1, "the one-record ring took more than one record");
+  status = env.channel_status(12);
+  tb.check(status == ((status & MSL_CH_STATUS_GEN_MASK) | MSL_CH_STATE_ACTIVE), "channel 12 after the sweep: CH_STATUS " + hex(status));
 }
 
 namespace {
