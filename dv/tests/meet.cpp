@@ -645,6 +645,143 @@ MSL_TEST(meet_full_w1c, 23436, 15624) {
   tb.check(status == ((status & MSL_CH_STATUS_GEN_MASK) | MSL_CH_STATE_ACTIVE), "channel 12 after the sweep: CH_STATUS " + hex(status));
 }
 
+// W1C of IRQ_STATUS.RATE_SWITCH against switch completions. The switches keep the sample rate, no channel is active
+// and the sample clock is exactly 1.5 core clocks, so each completion comes at the same cycle of its switch block B.
+// That cycle is measured once, and each later switch has its clear aimed at it.
+MSL_TEST(meet_switch_w1c, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  env.fe.load(random_pins(tb, 120 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  const uint32_t bit = MSL_IRQ_RATE_SWITCH_MASK;
+  const uint64_t block_cycles = 1536;
+  axil.write_ok(MSL_RS_RATE_K, axil.read_ok(MSL_FE_RATE_K));
+  axil.write_ok(MSL_RS_RATIO, 1u << 24);
+  axil.write_ok(MSL_RS_INC_SCALE, 1u << 24);
+  axil.write_ok(MSL_RS_PERIOD_INT, axil.read_ok(MSL_MEAS_PERIOD_INT));
+  axil.write_ok(MSL_RS_PERIOD_FRAC, 0);
+  axil.write_ok(MSL_RS_CORE_RATIO, 0xAAAAAAABu);
+  axil.write_ok(MSL_IRQ_ENABLE, bit);
+
+  // ARM and wait for B, which is shown as soon as it is decided
+  auto arm = [&]() -> uint64_t {
+    uint32_t previous = axil.read_ok(MSL_RS_BLOCK);
+    uint64_t writer = env.sample_index() / kSamplesPerBlock;
+    uint32_t response = axil.write32(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
+    if (response != 0) tb.fail("ARM answered " + std::to_string(response));
+    uint32_t block = axil.read_ok(MSL_RS_BLOCK);
+    if (block == previous || block < writer + 4 || block > writer + 5)
+      tb.fail("RS_BLOCK " + std::to_string(block) + " right after ARM with the writer in block " + std::to_string(writer));
+    return block;
+  };
+  auto wait_done = [&]() {
+    uint64_t end = tb.core_cycles() + 8 * block_cycles;
+    while (!(axil.read_ok(MSL_RS_CTRL) & MSL_RS_CTRL_DONE_MASK)) {
+      if (tb.core_cycles() > end) tb.fail("rate switch not done within eight blocks");
+      tb.run_core_cycles(50);
+    }
+    axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK);
+  };
+  auto run_to = [&](uint64_t cycle) {
+    if (tb.core_cycles() > cycle) tb.fail("aim point " + std::to_string(cycle) + " already passed");
+    tb.run_core_cycles(cycle - tb.core_cycles());
+  };
+
+  // Completion cycle against B, twice, then the clear latency
+  uint64_t reference_block = 0;
+  uint64_t reference_rise = 0;
+  for (int round = 0; round < 2; round++) {
+    axil.write_ok(MSL_IRQ_STATUS, bit);
+    uint64_t from = tb.core_cycles() + 8;
+    uint64_t block = arm();
+    wait_done();
+    uint64_t rise = trace.find(from, tb.core_cycles(), true);
+    if (rise == tb.core_cycles()) tb.fail("RATE_SWITCH never reached irq_o");
+    if (round == 0) {
+      reference_block = block;
+      reference_rise = rise;
+    } else {
+      tb.check(rise - reference_rise == block_cycles * (block - reference_block),
+               "completions " + std::to_string(rise - reference_rise) + " cycles apart for switch blocks " +
+                   std::to_string(block - reference_block) + " apart, so they are not on a grid");
+    }
+  }
+  uint64_t issue = tb.core_cycles();
+  axil.issue_write(MSL_IRQ_STATUS, bit);
+  axil.wait();
+  tb.run_core_cycles(30);
+  uint64_t fall = trace.find(issue, tb.core_cycles(), false);
+  if (fall == tb.core_cycles()) tb.fail("W1C of RATE_SWITCH alone never took irq_o low");
+  const uint64_t clear_latency = fall - issue;
+  std::printf("RATE_SWITCH clear reaches irq_o after %llu cycles\n", static_cast<unsigned long long>(clear_latency));
+
+  std::string pattern;
+  for (int64_t gap : {3, 2, 1, 0, -1}) {
+    std::string where = "W1C of RATE_SWITCH taking effect " + std::to_string(gap) + " cycles before the completion";
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) {
+      arm();
+      wait_done();
+    }
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) tb.fail(where + ": bit not set before the trial");
+    uint64_t block = arm();
+    const uint64_t event = reference_rise + block_cycles * (block - reference_block);
+    const uint64_t cleared = static_cast<uint64_t>(static_cast<int64_t>(event) - gap);
+    run_to(cleared - clear_latency);
+    axil.issue_write(MSL_IRQ_STATUS, bit);
+    axil.wait();
+    run_to(std::max(cleared, event) + 30);
+    const uint64_t end = tb.core_cycles();
+    uint64_t low = trace.find(cleared - 20, end, false);
+    uint64_t back = low < end ? trace.find(low, end, true) : end;
+    uint32_t status = axil.read_ok(MSL_IRQ_STATUS);
+    pattern += " " + std::to_string(gap) + ":" + (low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear");
+    if (gap > 0)
+      tb.check(low == cleared && back == event, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                                                    " to " + std::to_string(static_cast<int64_t>(back - cleared)) +
+                                                    " cycles after the clear took effect, expected 0 to " + std::to_string(gap));
+    else if (gap == 0)
+      tb.check(low == end, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                               " cycles after the clear took effect, expected the event to keep the bit set");
+    else
+      tb.check(low == cleared && back == end, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
+                                                  " cycles after the clear took effect");
+    tb.check(((status & bit) != 0) == (gap >= 0), where + ": IRQ_STATUS " + hex(status));
+    wait_done();
+    tb.progress();
+  }
+  std::printf("RATE_SWITCH by cycles from clear to completion:%s\n", pattern.c_str());
+
+  // RS_CTRL.DONE has its own clear path in the rate switch, whose timing the pins do not show, so its W1C is swept
+  // over 21 cycles around the completion. A late clear must leave DONE clear, an early one set, with one change.
+  pattern.clear();
+  int changes = 0;
+  bool previous_set = true;
+  for (int64_t gap = 10; gap >= -10; gap--) {
+    std::string where = "W1C of RS_CTRL.DONE issued " + std::to_string(gap) + " cycles ahead of the aim";
+    uint64_t block = arm();
+    const uint64_t event = reference_rise + block_cycles * (block - reference_block);
+    run_to(static_cast<uint64_t>(static_cast<int64_t>(event - clear_latency) - gap));
+    axil.issue_write(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK);
+    const tb::AxilAccess& clear = axil.wait();
+    tb.check(clear.response == 0, where + ": answered " + std::to_string(clear.response));
+    run_to(event + 30);
+    uint32_t control = axil.read_ok(MSL_RS_CTRL);
+    tb.check(!(control & (MSL_RS_CTRL_ARMED_MASK | MSL_RS_CTRL_CANCELLED_MASK)), where + ": RS_CTRL " + hex(control) + " after the completion");
+    bool set = (control & MSL_RS_CTRL_DONE_MASK) != 0;
+    if (set != previous_set) changes++;
+    previous_set = set;
+    pattern += " " + std::to_string(gap) + ":" + (set ? "set" : "clear");
+    axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_DONE_MASK);
+    tb.progress();
+  }
+  std::printf("RS_CTRL.DONE by cycles of the W1C ahead of the aim:%s\n", pattern.c_str());
+  tb.check(changes == 1 && !previous_set, "RS_CTRL.DONE does not go from set to clear exactly once over the sweep:" + pattern);
+}
+
 namespace {
 
 uint32_t power_state(tb::Env& env) { return env.axil.read_ok(MSL_PWR_STATUS) & MSL_PWR_STATUS_STATE_MASK; }
