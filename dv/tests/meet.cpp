@@ -112,8 +112,8 @@ void at_offset(tb::Env& env, int64_t lead, const std::function<void()>& first, c
 
 // W1C of one IRQ_STATUS bit against a stream break that sets it. The clear and the event are each timed alone on
 // irq_o, so the sweep knows which point puts both into the same cycle. `prepare` readies what the break will end.
-void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name,
-                       const std::function<void(const std::string&)>& prepare) {
+int64_t sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* name,
+                          const std::function<void(const std::string&)>& prepare) {
   tb::Tb& tb = env.tb;
   tb::AxilDriver& axil = env.axil;
   const std::string what = std::string("W1C of ") + name;
@@ -205,22 +205,64 @@ void sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* 
     tb.progress();
   }
   std::printf("%s by gap from clear to break:%s\n", name, pattern.c_str());
+  return clear_latency - event_latency;
+}
+
+// W1C of a register bit that the break sets, where no pin shows when either takes effect. The clear is swept over
+// 21 cycles around `aim`, the lead of the break that would meet an IRQ_STATUS clear. Early breaks must leave the bit
+// clear and late ones set, with one change between them.
+void sweep_register_clear(tb::Env& env, uint32_t address, uint32_t bit, const char* name, int64_t aim,
+                          const std::function<void(const std::string&)>& prepare) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  std::string pattern;
+  int changes = 0;
+  bool previous_set = false;
+  for (int64_t gap = -10; gap <= 10; gap++) {
+    std::string where = std::string("W1C of ") + name + " with the break " + std::to_string(aim + gap) + " cycles after it";
+    if (!(axil.read_ok(address) & bit)) {
+      axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+      prepare(where);
+      break_stream(env);
+    }
+    if (address != MSL_FE_STATUS) {
+      axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+      prepare(where);
+    }
+    if (!(axil.read_ok(address) & bit)) tb.fail(where + ": bit not set before the trial");
+    at_offset(env, aim + gap, [&] { axil.issue_write(address, bit); }, [&] { tb.set_fe_reset(true); });
+    const tb::AxilAccess& clear = axil.wait();
+    tb.check(clear.response == 0, where + ": answered " + std::to_string(clear.response));
+    tb.run_core_cycles(40);
+    bool set = (axil.read_ok(address) & bit) != 0;
+    if (gap > -10 && set != previous_set) changes++;
+    previous_set = set;
+    pattern += " " + std::to_string(aim + gap) + ":" + (set ? "set" : "clear");
+    release_front_end(env);
+    tb.progress();
+  }
+  std::printf("%s by lead of the break over the clear:%s\n", name, pattern.c_str());
+  tb.check(changes == 1 && previous_set && pattern.find(":clear") != std::string::npos,
+           std::string(name) + " does not go from clear to set exactly once over the sweep:" + pattern);
 }
 
 }  // namespace
 
-// A W1C of IRQ_STATUS.STREAM_BREAK, CHAN_STOP or ACQ_DONE against a front-end reset whose break sets the same bit,
-// by stopping an active channel or ending a search in capture. The sample clock is eight core clocks and carries no
+// A W1C of IRQ_STATUS.STREAM_BREAK, CHAN_STOP or ACQ_DONE, of FE_STATUS.STREAM_BREAK or of CH_STOPPED against a
+// front-end reset whose break sets the same bit, by stopping an active channel or ending a search in capture. The sample clock is eight core clocks and carries no
 // samples, so a search waits in capture until the break.
 MSL_TEST(meet_break_w1c, 125000, 15625) {
   tb::Tb& tb = env.tb;
   IrqTrace trace(tb);
   open_port(env);
   auto channel = [&](const std::string& where) { start_parked(env, 21, where); };
-  sweep_break_clear(env, trace, MSL_IRQ_STREAM_BREAK_MASK, "STREAM_BREAK", channel);
+  int64_t break_aim = sweep_break_clear(env, trace, MSL_IRQ_STREAM_BREAK_MASK, "STREAM_BREAK", channel);
   trace.forget();
-  sweep_break_clear(env, trace, MSL_IRQ_CHAN_STOP_MASK, "CHAN_STOP", channel);
+  int64_t stop_aim = sweep_break_clear(env, trace, MSL_IRQ_CHAN_STOP_MASK, "CHAN_STOP", channel);
   trace.forget();
+  sweep_register_clear(env, MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK, "FE_STATUS.STREAM_BREAK", break_aim,
+                       [](const std::string&) {});
+  sweep_register_clear(env, MSL_CH_STOPPED_LO, 1u << 21, "CH_STOPPED bit 21", stop_aim, channel);
   sweep_break_clear(env, trace, MSL_IRQ_ACQ_DONE_MASK, "ACQ_DONE", [&](const std::string& where) {
     uint32_t status = env.axil.read_ok(msl::model::kAcqStatus);
     if (status && ((status >> msl::model::kAcqStatusErrorShift) & 7) != 2)
