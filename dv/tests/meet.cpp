@@ -97,6 +97,28 @@ const char* cause_name(uint32_t cause) {
   return names[cause & 7];
 }
 
+// irq_o around one clear aimed at an event, `gap` cycles after the clear takes effect. A later event leaves irq_o low
+// from the clear to the event, an event in the same cycle keeps it high, and an earlier one leaves it low. Adds the
+// outcome to `pattern`.
+void check_aimed_clear(tb::Tb& tb, const IrqTrace& trace, uint64_t from, uint64_t cleared, int64_t gap, uint32_t status,
+                       uint32_t bit, const std::string& where, std::string& pattern) {
+  const uint64_t end = tb.core_cycles();
+  const uint64_t event = static_cast<uint64_t>(static_cast<int64_t>(cleared) + gap);
+  uint64_t low = trace.find(from, end, false);
+  uint64_t back = low < end ? trace.find(low, end, true) : end;
+  pattern += " " + std::to_string(gap) + ":";
+  pattern += low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear";
+  std::string seen = where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) + " to " +
+                     std::to_string(static_cast<int64_t>(back - cleared)) + " cycles after the clear took effect";
+  if (gap > 0)
+    tb.check(low == cleared && back == event, seen + ", expected 0 to " + std::to_string(gap));
+  else if (gap == 0)
+    tb.check(low == end, seen + ", expected the event in the same cycle to keep the bit set");
+  else
+    tb.check(low == cleared && back == end, seen + ", expected from 0 on");
+  tb.check(((status & bit) != 0) == (gap >= 0), where + ": IRQ_STATUS " + hex(status));
+}
+
 // The second request `lead` cycles after the first, or before it when negative, each issued right after a core edge
 void at_offset(tb::Env& env, int64_t lead, const std::function<void()>& first, const std::function<void()>& second) {
   if (lead >= 0) {
@@ -175,31 +197,9 @@ int64_t sweep_break_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const cha
     const uint64_t cleared = issued + static_cast<uint64_t>(clear_latency);
     const uint64_t raised = asserted + static_cast<uint64_t>(event_latency);
     if (tb.core_cycles() < std::max(cleared, raised) + 30) tb.run_core_cycles(std::max(cleared, raised) + 30 - tb.core_cycles());
-    const uint64_t end = tb.core_cycles();
-    uint64_t low = trace.find(std::min(issued, asserted), end, false);
-    uint64_t back = low < end ? trace.find(low, end, true) : end;
     uint32_t status = axil.read_ok(MSL_IRQ_STATUS);
     uint32_t fe_status = axil.read_ok(MSL_FE_STATUS);
-    pattern += " " + std::to_string(gap) + ":" + (low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear");
-
-    if (gap > 0) {
-      tb.check(low == cleared && back == raised,
-               where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) + " to " +
-                   std::to_string(static_cast<int64_t>(back - cleared)) + " cycles after the clear took effect, expected 0 to " +
-                   std::to_string(gap));
-    } else if (gap == 0) {
-      tb.check(low == end, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                               " cycles after the clear took effect, expected the event to keep the bit set");
-    } else {
-      tb.check(low == cleared, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                                   " cycles after the clear took effect");
-      if (back < end)
-        std::printf("%s: the bit came back %llu cycles after the clear while fe_rst_ni was still low\n", where.c_str(),
-                    static_cast<unsigned long long>(back - low));
-    }
-    bool kept = (status & bit) != 0;
-    if (gap >= 0 || back == end)
-      tb.check(kept == (gap >= 0), where + ": IRQ_STATUS " + hex(status) + (gap >= 0 ? ", expected the bit set" : ", expected the bit clear"));
+    check_aimed_clear(tb, trace, std::min(issued, asserted), cleared, gap, status, bit, where, pattern);
     tb.check(fe_status & MSL_FE_STATUS_STREAM_BREAK_MASK, where + ": FE_STATUS " + hex(fe_status) + " without STREAM_BREAK");
     release_front_end(env);
     tb.progress();
@@ -249,8 +249,8 @@ void sweep_register_clear(tb::Env& env, uint32_t address, uint32_t bit, const ch
 }  // namespace
 
 // A W1C of IRQ_STATUS.STREAM_BREAK, CHAN_STOP or ACQ_DONE, of FE_STATUS.STREAM_BREAK or of CH_STOPPED against a
-// front-end reset whose break sets the same bit, by stopping an active channel or ending a search in capture. The sample clock is eight core clocks and carries no
-// samples, so a search waits in capture until the break.
+// front-end reset whose break sets the same bit, by stopping an active channel or ending a search in capture. The
+// sample clock is eight core clocks and carries no samples, so a search waits in capture until the break.
 MSL_TEST(meet_break_w1c, 125000, 15625) {
   tb::Tb& tb = env.tb;
   IrqTrace trace(tb);
@@ -559,22 +559,7 @@ void sweep_grid_clear(tb::Env& env, IrqTrace& trace, uint32_t bit, const char* n
     axil.issue_write(MSL_IRQ_STATUS, bit);
     axil.wait();
     run_to(std::max(cleared, event) + 30);
-    const uint64_t end = tb.core_cycles();
-    uint64_t low = trace.find(cleared - 20, end, false);
-    uint64_t back = low < end ? trace.find(low, end, true) : end;
-    uint32_t status = axil.read_ok(MSL_IRQ_STATUS);
-    pattern += " " + std::to_string(gap) + ":" + (low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear");
-    if (gap > 0)
-      tb.check(low == cleared && back == event, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                                                    " to " + std::to_string(static_cast<int64_t>(back - cleared)) +
-                                                    " cycles after the clear took effect, expected 0 to " + std::to_string(gap));
-    else if (gap == 0)
-      tb.check(low == end, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                               " cycles after the clear took effect, expected the event to keep the bit set");
-    else
-      tb.check(low == cleared && back == end, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                                                  " cycles after the clear took effect");
-    tb.check(((status & bit) != 0) == (gap >= 0), where + ": IRQ_STATUS " + hex(status));
+    check_aimed_clear(tb, trace, cleared - 20, cleared, gap, axil.read_ok(MSL_IRQ_STATUS), bit, where, pattern);
     tb.progress();
   }
   std::printf("%s by cycles from clear to event:%s\n", name, pattern.c_str());
@@ -776,22 +761,7 @@ MSL_TEST(meet_switch_w1c, 23436, 15624) {
     axil.issue_write(MSL_IRQ_STATUS, bit);
     axil.wait();
     run_to(std::max(cleared, event) + 30);
-    const uint64_t end = tb.core_cycles();
-    uint64_t low = trace.find(cleared - 20, end, false);
-    uint64_t back = low < end ? trace.find(low, end, true) : end;
-    uint32_t status = axil.read_ok(MSL_IRQ_STATUS);
-    pattern += " " + std::to_string(gap) + ":" + (low == end ? "set" : back < end ? "low" + std::to_string(back - low) : "clear");
-    if (gap > 0)
-      tb.check(low == cleared && back == event, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                                                    " to " + std::to_string(static_cast<int64_t>(back - cleared)) +
-                                                    " cycles after the clear took effect, expected 0 to " + std::to_string(gap));
-    else if (gap == 0)
-      tb.check(low == end, where + ": irq_o fell " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                               " cycles after the clear took effect, expected the event to keep the bit set");
-    else
-      tb.check(low == cleared && back == end, where + ": irq_o low from " + std::to_string(static_cast<int64_t>(low - cleared)) +
-                                                  " cycles after the clear took effect");
-    tb.check(((status & bit) != 0) == (gap >= 0), where + ": IRQ_STATUS " + hex(status));
+    check_aimed_clear(tb, trace, cleared - 20, cleared, gap, axil.read_ok(MSL_IRQ_STATUS), bit, where, pattern);
     wait_done();
     tb.progress();
   }
@@ -845,7 +815,7 @@ MSL_TEST(meet_stop_sleep, 125000, 15625) {
   env.fe.run();
   tb.run_core_cycles(2000);
 
-  // Records per channel and generation, with the cycle of the poll that found them
+  // Epoch numbers of the records, per channel
   tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
   ring.configure(0x07'0000'0000ull, 10);
   std::map<int, std::vector<uint64_t>> epochs;

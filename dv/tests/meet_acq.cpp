@@ -15,7 +15,7 @@ msl::synth::Satellite satellite(int prn, double chips, double doppler_hz, double
   return result;
 }
 
-// Front end, channel 9 open loop with CH_TRACK 7, and a search for PRN 5 with hand-off to channel 9, not started
+// Front end, the channel open loop with CH_TRACK 7, and a search for PRN 5 that hands off to it, not yet started
 msl::model::AcqSettings prepare_search(tb::Env& env, tests::AcqHost& host, const tests::AcqStimulus& stimulus,
                                        int channel) {
   env.bring_up();
