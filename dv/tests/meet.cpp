@@ -622,6 +622,35 @@ MSL_TEST(meet_wake_w1c, 23436, 15624) {
            std::to_string(off_blocks) + " blocks started with fe_enable_o low over " + std::to_string(intervals) + " intervals");
 }
 
+namespace {
+
+// A 256-chip code at exactly four samples a chip, so that each block ends one epoch: sets FE_RATE_K and CODE_LENGTH,
+// starts the samples and returns the CH_CODE_FREQ that gives a quarter chip per sample in the model
+uint32_t block_code(tb::Env& env) {
+  const uint32_t rate_k = 1u << 28;
+  const uint32_t quarter_chip = 1u << 30;
+  uint32_t low = 0;
+  uint32_t high = 0xFFFFFFFFu;
+  while (low < high) {
+    uint32_t middle = low + (high - low) / 2;
+    if (msl::model::code_inc_from_freq(middle, rate_k) < quarter_chip)
+      low = middle + 1;
+    else
+      high = middle;
+  }
+  if (msl::model::code_inc_from_freq(low, rate_k) != quarter_chip)
+    env.tb.fail("no CH_CODE_FREQ gives a code increment of a quarter chip in the model");
+  env.axil.write_ok(MSL_FE_RATE_K, rate_k);
+  env.axil.write_ok(MSL_CODE_LENGTH, 256);
+  env.fe.load(random_pins(env.tb, 80 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  env.tb.run_core_cycles(2000);
+  return low;
+}
+
+}  // namespace
+
 // W1C of IRQ_STATUS.RING_FULL against drops. One open-loop channel runs a 256-chip code at exactly four samples a
 // chip, so each block ends one epoch and posts one record, and the epoch ring holds a single record that is never
 // read, so every record after the first is dropped on the same cycle of its block.
@@ -630,25 +659,7 @@ MSL_TEST(meet_full_w1c, 23436, 15624) {
   tb::AxilDriver& axil = env.axil;
   IrqTrace trace(tb);
   open_port(env);
-  const uint32_t rate_k = 1u << 28;
-  const uint32_t quarter_chip = 1u << 30;
-  uint32_t low = 0;
-  uint32_t high = 0xFFFFFFFFu;
-  while (low < high) {
-    uint32_t middle = low + (high - low) / 2;
-    if (msl::model::code_inc_from_freq(middle, rate_k) < quarter_chip) low = middle + 1;
-    else high = middle;
-  }
-  const uint32_t code_freq = low;
-  if (msl::model::code_inc_from_freq(code_freq, rate_k) != quarter_chip)
-    tb.fail("no CH_CODE_FREQ gives a code increment of a quarter chip in the model");
-  axil.write_ok(MSL_FE_RATE_K, rate_k);
-  axil.write_ok(MSL_CODE_LENGTH, 256);
-  env.fe.load(random_pins(tb, 60 * kSamplesPerBlock));
-  env.fe.set_gap_probability(0.0);
-  env.fe.run();
-  tb.run_core_cycles(2000);
-
+  const uint32_t code_freq = block_code(env);
   tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
   ring.configure(0x09'0000'0000ull, 0);
   tb::ChannelSetup setup = parked_channel(env, 12);
@@ -792,6 +803,103 @@ MSL_TEST(meet_switch_w1c, 23436, 15624) {
   }
   std::printf("RS_CTRL.DONE by cycles of the W1C ahead of the aim:%s\n", pattern.c_str());
   tb.check(changes == 1 && !previous_set, "RS_CTRL.DONE does not go from set to clear exactly once over the sweep:" + pattern);
+}
+
+// W1C of IRQ_STATUS.RING_ERROR against a halt. Every burst of the epoch ring is answered with SLVERR and the channel
+// posts one record per block, so after each restart the next record halts the ring on the same cycle of its block.
+MSL_TEST(meet_error_w1c, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  IrqTrace trace(tb);
+  open_port(env);
+  const uint32_t code_freq = block_code(env);
+  const uint32_t bit = MSL_IRQ_RING_ERROR_MASK;
+  const uint64_t block_cycles = 1536;
+  for (uint64_t burst = 0; burst < 100; burst++) env.memory.inject(MSL_RING_EPOCH, burst, 2);
+
+  tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(0x0B'0000'0000ull, 4);
+  tb::ChannelSetup setup = parked_channel(env, 14);
+  setup.start_block = env.sample_index() / kSamplesPerBlock + 2;
+  setup.code_freq = code_freq;
+  uint32_t status = env.start_channel(setup);
+  if ((status & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail("channel 14 start gave CH_STATUS " + hex(status));
+  axil.write_ok(MSL_IRQ_ENABLE, bit);
+
+  auto run_to = [&](uint64_t cycle) {
+    if (tb.core_cycles() > cycle) tb.fail("aim point " + std::to_string(cycle) + " already passed");
+    tb.run_core_cycles(cycle - tb.core_cycles());
+  };
+  auto next_rise = [&](const std::string& what) {
+    uint64_t from = tb.core_cycles();
+    uint64_t checked = from;
+    while (tb.core_cycles() < from + 2 * block_cycles) {
+      tb.run_core_cycles(16);
+      uint64_t rise = trace.find(checked, tb.core_cycles(), true);
+      if (rise < tb.core_cycles()) return rise;
+      checked = tb.core_cycles();
+    }
+    tb.fail("RING_ERROR never reached irq_o while waiting for " + what);
+  };
+  // A halted ring with SLVERR in 2:1 and no record counted, then restarted
+  auto restart = [&](const std::string& where) {
+    uint32_t ring_status = axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
+    tb.check(ring_status == (MSL_RING_STATUS_HALTED_MASK | 2u << MSL_RING_STATUS_RESP_SHIFT),
+             where + ": RING_STATUS " + hex(ring_status) + ", expected HALTED with SLVERR");
+    uint32_t written = axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
+    tb.check(written == 0, where + ": RING_WRITE_INDEX " + std::to_string(written) + " after error responses only");
+    axil.write_ok(MSL_RING_STATUS(MSL_RING_EPOCH), MSL_RING_STATUS_HALTED_MASK);
+  };
+
+  // First halt, then two halts a block apart with the bit cleared between them
+  uint64_t end = tb.core_cycles() + 8 * block_cycles;
+  while (!(axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & MSL_RING_STATUS_HALTED_MASK)) {
+    if (tb.core_cycles() > end) tb.fail("the epoch ring never halted");
+    tb.run_core_cycles(100);
+  }
+  uint64_t rises[2] = {0, 0};
+  for (int round = 0; round < 2; round++) {
+    axil.write_ok(MSL_IRQ_STATUS, bit);
+    restart("calibration");
+    rises[round] = next_rise("a halt after a restart");
+  }
+  tb.check(rises[1] - rises[0] == block_cycles, "halts " + std::to_string(rises[1] - rises[0]) + " cycles apart, expected " +
+                                                    std::to_string(block_cycles));
+  run_to(rises[1] + 100);
+  uint64_t issue = tb.core_cycles();
+  axil.issue_write(MSL_IRQ_STATUS, bit);
+  axil.wait();
+  tb.run_core_cycles(30);
+  uint64_t fall = trace.find(issue, tb.core_cycles(), false);
+  if (fall == tb.core_cycles()) tb.fail("W1C of RING_ERROR alone never took irq_o low");
+  const uint64_t clear_latency = fall - issue;
+  std::printf("RING_ERROR every %llu cycles after a restart, clear reaches irq_o after %llu\n",
+              static_cast<unsigned long long>(block_cycles), static_cast<unsigned long long>(clear_latency));
+
+  // Each trial restarts the ring early in a block and aims the clear at that block's halt
+  std::string pattern;
+  uint64_t event = rises[1];
+  for (int64_t gap : {3, 2, 1, 0, -1}) {
+    std::string where = "W1C of RING_ERROR taking effect " + std::to_string(gap) + " cycles before a halt";
+    event += block_cycles;
+    restart(where);
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) {
+      run_to(event + 100);
+      event += block_cycles;
+      restart(where);
+    }
+    if (!(axil.read_ok(MSL_IRQ_STATUS) & bit)) tb.fail(where + ": bit not set before the trial");
+    const uint64_t cleared = static_cast<uint64_t>(static_cast<int64_t>(event) - gap);
+    run_to(cleared - clear_latency);
+    axil.issue_write(MSL_IRQ_STATUS, bit);
+    axil.wait();
+    run_to(std::max(cleared, event) + 30);
+    check_aimed_clear(tb, trace, cleared - 20, cleared, gap, axil.read_ok(MSL_IRQ_STATUS), bit, where, pattern);
+    run_to(event + 100);
+    tb.progress();
+  }
+  std::printf("RING_ERROR by cycles from clear to halt:%s\n", pattern.c_str());
+  restart("after the sweep");
 }
 
 namespace {
