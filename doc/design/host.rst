@@ -270,25 +270,76 @@ RING_DROPS exactly as with three separate FIFOs.
 
 The RAM has one port and a source is never stalled, so an accepted record goes
 into its source's staging register first and reaches the RAM in a later cycle.
-The port serves, in this order, a staged record whose source offers the next
-record in the same cycle, the W fetch, and the oldest staged record. A 3 x 3 age
-matrix keeps the staged records in arrival order. The W fetch waits while its
-own record is still staged, and for one cycle when a staged record has to
-leave. A record cannot be fetched earlier than five cycles after it arrived
-(arbitration, two address stages and the AW handshake), so the fetch is only
-held when one source offers records in back-to-back cycles, and the W beats
-then start a cycle or two later.
+Staged records take the port ahead of the W fetch, one per cycle, epoch before
+measurement before navigation. The W fetch reads the RAM only in a cycle in
+which every staging register is empty, so it never finds its row still
+waiting to be written.
 
-One staging register per source is enough as long as no two sources need their
-staged record written in the same cycle. This holds while the sources together
-offer about one record per cycle or less. In the top level, epoch and
-navigation records come at most every other cycle, in the same cycle, and a
-measurement record follows its marked epoch record three or more cycles later.
-A run of more than three such epoch records that all carry a navigation bit
-and a latch marker would overrun the staging, and a record would be lost. The
-assertion ``StagingNoOverflow`` catches this, and ``FetchAfterWrite`` checks
-against a per-row written flag that no record is fetched before it reaches the
-RAM.
+Record spacing
+~~~~~~~~~~~~~~
+
+One staging register per source is enough because no producer offers two
+records close together. The writer's inputs must keep these spacings, counted
+from one record of a source to the next record of the same source:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - producer
+     - closest spacing (cycles)
+     - assertion
+   * - ``epoch_valid_i``
+     - data extraction ``out_valid_o``
+     - 8
+     - ``EpochSpacingKept``
+   * - ``meas_valid_i``
+     - measurement unit ``rec_valid_o``
+     - 7
+     - ``MeasSpacingKept``
+   * - ``nav_valid_i``
+     - data extraction ``nav_valid_o``
+     - 8
+     - ``NavSpacingKept``
+
+The sources are free in phase against each other, and all three may offer in
+the same cycle.
+
+The figures come from the loop engine. Its intake reads a mailbox at most once
+every 8 cycles (``GrantInterval``), and every later stage of the loop engine
+and of data extraction has a fixed latency, so epoch records leave data
+extraction at least 8 cycles apart. A navigation-bit record always comes in the
+same cycle as an epoch record. The measurement unit claims its slot in the
+cycle of the marked epoch record and sends the measurement record 3 cycles
+later, or 4 when a slot write holds the slot RAM in that cycle. Slot writes
+come at most once per lane job of 64 words, so of two neighbouring measurement
+records only one can be late, and they are at least 7 cycles apart.
+
+These are closest spacings, not rates. On average the lane posts at most one
+epoch record per job, and a job takes at least 64 cycles. The W channel carries
+one record per 10 cycles (fetch, load and eight beats), so a long train at the
+closest spacing would fill the 8-record buffers, which then drop and count
+records as described above.
+
+Here is why no staged record is overwritten. Say a record is accepted in cycle
+c, so it is staged from c + 1. While it waits, the port writes a staged record
+in every cycle, and only records of a lower-numbered source can go first. Each
+of those sources offers at most once in any 7 cycles, so each takes at most one
+cycle ahead of ours, and our record is in the RAM by the end of cycle c + 3. An
+epoch, a measurement and a navigation record that arrive together, for example,
+are written in c + 1, c + 2 and c + 3. The next record of the same source comes
+in c + 7 or later and finds the register empty, which leaves three cycles to
+spare (the argument holds down to a spacing of 5). The W fetch waits at most
+three cycles, because four writes in a row would need four records accepted
+within 6 cycles, and with 7 cycles per source there are at most three.
+
+The writer counts the spacing in its own clock cycles. Its clock may stop when
+it has been at rest (no work) for two cycles, so a record that finds it at rest
+starts the count afresh. Such a record cannot overwrite anything, since every
+staging register is then empty. ``StagingNoOverflow`` catches an overwrite,
+``StagedForThreeCycles`` checks the bound of c + 3, and ``FetchAfterWrite``
+checks against a per-row written flag that no record is fetched before it
+reaches the RAM.
 
 An arbiter visits the three FIFOs round-robin. For the oldest record not yet
 issued it either reserves a slot and sends the AW request, or drops the record
@@ -418,7 +469,7 @@ AXI slave model with random backpressure, random response delays across IDs
 and injected SLVERR and DECERR responses. It checks memory contents against
 the records sent, the slot of every burst, no overwrite of an unconsumed
 record, drops when full, disabled or halted, the restart, the four-burst
-limit and the 4 KB rule.
+limit and the 4 KB rule. Its records keep the spacing of the writer's inputs.
 
 The host testbench checks reset values against ``include/msl_regs.h``, read
 back of RW registers, every SLVERR case, the start and open-loop payloads, the

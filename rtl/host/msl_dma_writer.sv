@@ -1,8 +1,8 @@
 // AXI4 write master that places epoch, measurement and navigation-bit records into their rings.
-// Each source feeds its own record FIFO, and the three FIFOs share one RAM. An arbiter visits the
-// rings round-robin and, for the record at the head, either reserves a ring slot and issues one
-// 8-beat burst or drops the record (ring disabled, halted or full). W beats follow AW order, and
-// write responses move the ring's write index or halt the ring.
+// Each source feeds its own record FIFO through a staging register, and the three FIFOs share one
+// single-port RAM. An arbiter visits the rings round-robin and, for the record at the head, either
+// reserves a ring slot and issues one 8-beat burst or drops the record (ring disabled, halted or
+// full). W beats follow AW order, and write responses move the ring's write index or halt the ring.
 `include "msl_assert.svh"
 
 module msl_dma_writer
@@ -73,6 +73,11 @@ module msl_dma_writer
   localparam int unsigned RingSlotW = RingSizeLog2Max;
   localparam int unsigned PageW = 12;
 
+  // Closest spacing of records from one source, in cycles
+  localparam int unsigned EpochSpacing = 8;
+  localparam int unsigned MeasSpacing = 7;
+  localparam int unsigned NavSpacing = 8;
+
   localparam int unsigned RamAddrW = SourceW + FifoAddrW;
   localparam int unsigned RamDepth = NumSources * FIFO_DEPTH;
 
@@ -119,66 +124,33 @@ module msl_dma_writer
   end
 
   // Staging registers
-  logic    [NumSources-1:0]                 stage_valid_q;
-  record_t [NumSources-1:0]                 stage_rec_q;
-  slot_t   [NumSources-1:0]                 stage_slot_q;
-  logic    [NumSources-1:0][NumSources-1:0] stage_older_q;
-  logic    [NumSources-1:0]                 stage_oldest;
-  logic    [NumSources-1:0]                 stage_urgent;
-  logic    [NumSources-1:0]                 stage_write;
-  logic                                     head_staged;
-  logic                                     ram_write;
-  logic    [   SourceW-1:0]                 write_src;
+  logic    [NumSources-1:0] stage_valid_q;
+  record_t [NumSources-1:0] stage_rec_q;
+  slot_t   [NumSources-1:0] stage_slot_q;
+  logic    [NumSources-1:0] stage_write;
+  logic                     ram_write;
+  logic    [   SourceW-1:0] write_src;
 
+  // Staged records go first, the lowest source first, and the W fetch takes the port only when
+  // every staging register is empty. A fixed order is enough because no source offers records
+  // closer than seven cycles apart, and a record waits behind at most two others.
   always_comb begin
-    for (int s = 0; s < NumSources; s++) begin
-      stage_urgent[s] = stage_valid_q[s] && fifo_push[s];
-      stage_oldest[s] = stage_valid_q[s];
-      for (int j = 0; j < NumSources; j++) begin
-        if (j != s && stage_valid_q[j] && stage_older_q[j][s]) begin
-          stage_oldest[s] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // A staged record whose source offers the next one must leave this cycle, ahead of the W
-  // fetch, which then waits a cycle. The fetch also waits while its own record is still staged.
-  always_comb begin
-    stage_write = '0;
-    if (stage_urgent != '0) begin
-      stage_write = stage_urgent & ~(stage_urgent - 1'b1);
-    end else if (!w_fetch) begin
-      stage_write = stage_oldest;
-    end
-    write_src = '0;
-    for (int s = 0; s < NumSources; s++) begin
-      if (stage_write[s]) begin
+    stage_write = stage_valid_q & ~(stage_valid_q - 1'b1);
+    write_src   = '0;
+    for (int s = NumSources - 1; s >= 0; s--) begin
+      if (stage_valid_q[s]) begin
         write_src = SourceW'(s);
       end
     end
   end
 
-  assign ram_write = stage_write != '0;
-  assign head_staged = stage_valid_q[order_head]
-      && (stage_slot_q[order_head] == rd_ptr_q[order_head][FifoAddrW-1:0]);
+  assign ram_write = stage_valid_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
-      stage_older_q <= '0;
     end else begin
-      for (int s = 0; s < NumSources; s++) begin
-        stage_valid_q[s] <= (stage_valid_q[s] && !stage_write[s]) || fifo_push[s];
-        // New records are younger than those left behind, and among themselves go in source order
-        for (int j = 0; j < NumSources; j++) begin
-          if (fifo_push[s]) begin
-            stage_older_q[s][j] <= fifo_push[j] && (s < j);
-          end else if (fifo_push[j]) begin
-            stage_older_q[s][j] <= 1'b1;
-          end
-        end
-      end
+      stage_valid_q <= (stage_valid_q & ~stage_write) | fifo_push;
     end
   end
 
@@ -393,7 +365,7 @@ module msl_dma_writer
   record_t                w_record;
   logic    [   BeatW-1:0] next_beat;
 
-  assign w_fetch   = (w_state_q == WIdle) && !order_empty && (stage_urgent == '0) && !head_staged;
+  assign w_fetch   = (w_state_q == WIdle) && !order_empty && !ram_write;
   assign w_record  = ram_rdata;
   assign next_beat = beat_q + 1'b1;
   assign order_pop = wvalid_q && m_axi_wready_i && wlast_q;
@@ -533,12 +505,14 @@ module msl_dma_writer
   // Work inside the writer
   // The ring occupancy takes two edges to follow a write response or a ring register pulse,
   // so the clock runs two cycles past the last of them.
+  logic       held;
   logic       work;
   logic [1:0] tail_q;
 
-  assign work = !armed_q || (wr_ptr_q != rd_ptr_q) || (stage_valid_q != '0) || aw_busy_q
-      || (outstanding_q != '0) || (w_state_q != WIdle) || !order_empty || ring_full_q || ring_error_q
-      || (ring_sync_i != '0) || (ring_restart_i != '0) || (ring_drops_clear_i != '0);
+  assign held = !armed_q || (wr_ptr_q != rd_ptr_q) || (stage_valid_q != '0) || aw_busy_q
+      || (outstanding_q != '0) || (w_state_q != WIdle) || !order_empty || ring_full_q
+      || ring_error_q;
+  assign work = held || (ring_sync_i != '0) || (ring_restart_i != '0) || (ring_drops_clear_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -594,7 +568,6 @@ module msl_dma_writer
 
   // Record RAM port
   `MSL_ASSERT(StagingNoOverflow, (fifo_push & stage_valid_q & ~stage_write) == '0, clk_i, rst_ni)
-  `MSL_ASSERT_ONEHOT0(OneOldestStaged, stage_oldest, clk_i, rst_ni)
   `MSL_ASSERT(NoFetchOnWrite, !(ram_write && w_fetch), clk_i, rst_ni)
 `ifndef SYNTHESIS
   // Rows holding a record that has reached the RAM, kept apart from the staging logic
@@ -616,6 +589,62 @@ module msl_dma_writer
   end
 
   `MSL_ASSERT(FetchAfterWrite, w_fetch |-> row_written_q[ram_addr], clk_i, rst_ni)
+
+  // Cycles each record has spent in its staging register
+  logic [NumSources-1:0][1:0] stage_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_age_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSources; s++) begin
+        if (fifo_push[s] || !stage_valid_q[s]) begin
+          stage_age_q[s] <= '0;
+        end else if (stage_age_q[s] != '1) begin
+          stage_age_q[s] <= stage_age_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSources; s++) begin : gen_stage_check
+    `MSL_ASSERT(StagedForThreeCycles, stage_valid_q[s] |-> stage_age_q[s] <= 2'd2, clk_i, rst_ni)
+  end
+
+  // Record spacing at the inputs
+  // We count our own clock cycles, so a record that finds the writer at rest for two cycles
+  // restarts the count. The gate may have stopped our clock during that rest, and a writer at
+  // rest holds nothing that the record could overwrite.
+  localparam int unsigned GapCountW = 4;
+  localparam logic [NumSources-1:0][GapCountW-1:0] MinSpacing = {
+    GapCountW'(NavSpacing), GapCountW'(MeasSpacing), GapCountW'(EpochSpacing)
+  };
+
+  logic [NumSources-1:0][GapCountW-1:0] since_q;
+  logic                                 resting;
+
+  assign resting = !held && (tail_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '1;
+    end else begin
+      for (int s = 0; s < NumSources; s++) begin
+        if (src_valid[s]) begin
+          since_q[s] <= GapCountW'(1);
+        end else if (since_q[s] != '1) begin
+          since_q[s] <= since_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  `MSL_ASSERT(EpochSpacingKept, epoch_valid_i && !resting |-> since_q[0] >= MinSpacing[0], clk_i,
+              rst_ni)
+  `MSL_ASSERT(MeasSpacingKept, meas_valid_i && !resting |-> since_q[1] >= MinSpacing[1], clk_i,
+              rst_ni)
+  `MSL_ASSERT(NavSpacingKept, nav_valid_i && !resting |-> since_q[2] >= MinSpacing[2], clk_i,
+              rst_ni)
 `endif
   `MSL_ASSERT_KNOWN(StrobesKnown, {epoch_valid_i, meas_valid_i, m_axi_bvalid_i}, clk_i, rst_ni)
 

@@ -17,6 +17,8 @@ namespace {
 constexpr int kRings = 3;
 constexpr int kSources = 3;
 constexpr int kMaxOutstanding = 4;
+// Closest spacing of two records of one source at the writer inputs (epoch, measurement, navigation)
+constexpr uint64_t kSpacing[kSources] = {8, 7, 8};
 
 struct Record {
   uint64_t beat[8];
@@ -118,6 +120,12 @@ class Bench {
     for (int i = 0; i < cycles; i++) step();
   }
 
+  // Run until every queued record has been offered
+  void run_until_sent() {
+    for (int r = 0; r < kSources; r++)
+      while (!pending_send_[r].empty()) step();
+  }
+
   // Run until every sent record is written or dropped and the bus is quiet
   bool drain(int limit) {
     for (int i = 0; i < limit; i++) {
@@ -166,6 +174,8 @@ class Bench {
   std::map<uint32_t, Record> slots_[kRings];
   uint32_t next_seq_[kRings] = {};
   std::deque<Record> pending_send_[kRings];
+  bool offered_any_[kSources] = {};
+  uint64_t last_offer_[kSources] = {};
   std::vector<Record> sent_[kRings];
   size_t written_ok_[kRings] = {};
   size_t error_bursts_[kRings] = {};
@@ -236,12 +246,15 @@ class Bench {
   }
 
   void drive_inputs() {
-    // record strobes, at most one per source per cycle
+    // record strobes, each source no closer than its spacing
     dut_->epoch_valid_i = 0;
     dut_->meas_valid_i = 0;
     dut_->nav_valid_i = 0;
     for (int r = 0; r < kSources; r++) {
       if (pending_send_[r].empty()) continue;
+      if (offered_any_[r] && cycle_ - last_offer_[r] < kSpacing[r]) continue;
+      offered_any_[r] = true;
+      last_offer_[r] = cycle_;
       const Record& rec = pending_send_[r].front();
       if (r == 0) {
         dut_->epoch_valid_i = 1;
@@ -562,6 +575,7 @@ int main(int argc, char** argv) {
   size_t sent_before = tb.sent_count(1);
   size_t ok_before1 = tb.written_ok(1);
   for (int i = 0; i < 20; i++) tb.send(1), tb.run(1);
+  tb.run_until_sent();
   tb.run(50);
   tb.aw_ready_pct = 70;
   tb.check(tb.drain(5000), "overflow phase drains");
@@ -576,6 +590,7 @@ int main(int argc, char** argv) {
   tb.aw_ready_pct = 0;
   size_t ok_before2 = tb.written_ok(2);
   for (int i = 0; i < 20; i++) tb.send(2), tb.run(2);
+  tb.run_until_sent();
   tb.run(20);
   tb.check(tb.drops(2) == 12, "nav overflow: the records beyond the buffer dropped and counted");
   tb.aw_ready_pct = 70;
