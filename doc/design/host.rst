@@ -351,7 +351,11 @@ computed over two cycles, one 32-bit add each.
 Ring occupancy (write index plus bursts in flight minus read index) is also
 pipelined over two cycles. Only our own issue can make a ring fuller, and the
 next decision waits until the AW handshake, so the pipelined value is always
-current when it is used.
+current when it is used. A ring sync is different, because it moves the write
+index from outside. The ring is passed over in the cycle of the sync and in the
+two cycles after it, until both stages have caught up. Without this wait, a
+record right behind the sync would be written to the slot of the old write
+index.
 
 W beats follow AW order through a four-entry queue of ring numbers. Write
 responses are matched by ``bid``. OKAY advances the ring's write index. SLVERR

@@ -219,6 +219,29 @@ module msl_dma_writer
     end
   end
 
+  // Ring syncs
+  // A sync moves the write index, and the occupancy pipeline takes two more edges to follow it, so
+  // the ring is passed over until then. Otherwise a record right behind the sync would go to the
+  // slot of the old write index.
+  logic [NumDmaRings-1:0][1:0] sync_q;
+  logic [NumDmaRings-1:0]      settling;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      for (int r = 0; r < NumDmaRings; r++) begin
+        sync_q[r] <= {sync_q[r][0], ring_sync_i[r]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumDmaRings; r++) begin
+      settling[r] = ring_sync_i[r] || (sync_q[r] != '0);
+    end
+  end
+
   // Arbitration
   logic [OutstandingW-1:0] outstanding_q;
   logic [ NumDmaRings-1:0] halted_q;
@@ -238,8 +261,8 @@ module msl_dma_writer
     for (int s = 0; s < NumSources; s++) begin
       has_record[s] = (aw_ptr_q[s] != wr_ptr_q[s]);
       must_drop[s] = !ring_enable_i[s] || halted_q[s] || (used_q[s] == ring_size[s]);
-      eligible[s]   = has_record[s] && (must_drop[s] ? (aw_ptr_q[s] == rd_ptr_q[s]) :
-          (32'(outstanding_q) < MaxOutstanding));
+      eligible[s]   = has_record[s] && !settling[s]
+          && (must_drop[s] ? (aw_ptr_q[s] == rd_ptr_q[s]) : (32'(outstanding_q) < MaxOutstanding));
     end
     // Round robin from the source after the last one served
     pick_valid = 1'b0;
