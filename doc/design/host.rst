@@ -467,13 +467,25 @@ by ring:
 Tests
 -----
 
-``dv/unit/host/run.sh`` builds both unit testbenches with Verilator
+``dv/unit/host/run.sh`` builds the three unit testbenches with Verilator
 (assertions on) and runs them over three seeds. The DMA testbench drives an
 AXI slave model with random backpressure, random response delays across IDs
 and injected SLVERR and DECERR responses. It checks memory contents against
 the records sent, the slot of every burst, no overwrite of an unconsumed
 record, drops when full, disabled or halted, the restart, the four-burst
 limit and the 4 KB rule. Its records keep the spacing of the writer's inputs.
+
+The flood testbench (``tb_dma_flood.cpp``) offers every source at its closest
+spacing, with all three starting in the same cycle, and then at random slower
+spacings. Because measurement records come every 7 cycles and the others every
+8, every phase between them occurs. It runs under random AW, W and B
+backpressure, with a ready bus, a stalled AW channel that fills the buffers,
+disabled rings, ring syncs just ahead of records, error responses and full
+rings, and it checks every burst and every drop against a model of each ring's
+buffer. ``+spacing=E,M,N`` brings the sources closer than the rules allow. The
+spacing assertions then fail, and with assertions off
+(``+verilator+noassert``) the ring models report lost records from a spacing
+of 2 down.
 
 The host testbench checks reset values against ``include/msl_regs.h``, read
 back of RW registers, every SLVERR case, the start and open-loop payloads, the

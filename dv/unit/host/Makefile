@@ -12,11 +12,14 @@ HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
 	$(wildcard $(ROOT)/rtl/host/msl_host_regs.sv) $(ROOT)/rtl/host/msl_host_chan.sv \
 	$(ROOT)/rtl/host/msl_host.sv
 
-.PHONY: test dma host clean
+.PHONY: test dma flood host clean
 
-test: dma host
+test: dma flood host
 
 dma: $(BUILD)/dma/Vmsl_dma_writer
+	$< +seed=$(SEED)
+
+flood: $(BUILD)/flood/Vmsl_dma_writer
 	$< +seed=$(SEED)
 
 host: $(BUILD)/host/Vmsl_host
@@ -25,8 +28,11 @@ host: $(BUILD)/host/Vmsl_host
 $(BUILD)/dma/Vmsl_dma_writer: tb_dma_writer.cpp tb_bits.h $(DMA_SOURCES)
 	verilator $(VFLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/dma $(DMA_SOURCES) $(CURDIR)/tb_dma_writer.cpp
 
+$(BUILD)/flood/Vmsl_dma_writer: tb_dma_flood.cpp tb_bits.h $(DMA_SOURCES)
+	verilator $(VFLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/flood $(DMA_SOURCES) $(CURDIR)/tb_dma_flood.cpp
+
 $(BUILD)/host/Vmsl_host: tb_host.cpp tb_bits.h $(HOST_SOURCES)
 	verilator $(VFLAGS) --top-module msl_host -Mdir $(BUILD)/host $(HOST_SOURCES) $(CURDIR)/tb_host.cpp
 
 clean:
-	rm -rf $(BUILD)/dma $(BUILD)/host
+	rm -rf $(BUILD)/dma $(BUILD)/flood $(BUILD)/host

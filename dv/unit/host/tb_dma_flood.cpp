@@ -1,0 +1,639 @@
+// DMA writer with every source at its closest legal spacing, checked against a port-level model of the rings
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <random>
+
+#include "Vmsl_dma_writer.h"
+#include "msl_regs.h"
+#include "tb_bits.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kRings = 3;
+constexpr int kBufferDepth = 8;
+constexpr int kBeats = 8;
+constexpr int kReadIndexLag = 3;
+// Closest spacing of two records of one source at the writer inputs (epoch, measurement, navigation)
+constexpr uint64_t kSpacing[kRings] = {8, 7, 8};
+
+struct Record {
+  uint64_t beat[kBeats];
+};
+
+bool same(const Record& a, const Record& b) {
+  for (int i = 0; i < kBeats; i++)
+    if (a.beat[i] != b.beat[i]) return false;
+  return true;
+}
+
+struct Burst {
+  int ring;
+  Record data;
+};
+
+struct Response {
+  int ring;
+  int resp;
+  uint64_t due;
+};
+
+// Ring state as seen from the ports. A record stays in its ring's buffer from the cycle it is
+// accepted until the last beat of its burst is taken or the writer drops it for its ring.
+struct RingModel {
+  bool enable = false;
+  uint64_t base = 0;
+  int size_log2 = 0;
+  uint32_t read_index = 0;
+  uint32_t read_history[kReadIndexLag] = {};
+  uint32_t write_index = 0;
+  int inflight = 0;
+  bool halted = false;
+  std::deque<Record> buffer;
+  size_t issued = 0;
+  uint32_t drops_seen = 0;
+  uint32_t errors_since_aw = 0;
+  uint64_t halted_at = 0;
+
+  uint64_t offered = 0;
+  uint64_t accepted = 0;
+  uint64_t overflows = 0;
+  uint64_t ring_drops = 0;
+  uint64_t written = 0;
+  uint64_t errors = 0;
+
+  uint32_t size() const { return 1u << size_log2; }
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) { dut_ = new Vmsl_dma_writer; }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  int passed = 0;
+  int failed = 0;
+
+  // Slave and host behaviour
+  int aw_ready_pct = 50;
+  int w_ready_pct = 50;
+  int b_delay_max = 12;
+  int error_pct = 0;
+  bool host_consumes = true;
+
+  void check(bool ok, const char* what) {
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+      if (failed <= 20) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle_, what);
+    }
+  }
+
+  void reset() {
+    dut_->rst_ni = 0;
+    dut_->clk_i = 0;
+    dut_->eval();
+    for (int i = 0; i < 4; i++) tick();
+    dut_->rst_ni = 1;
+    dut_->eval();
+  }
+
+  void configure(int ring, bool enable, uint64_t base, int size_log2) {
+    RingModel& m = ring_[ring];
+    m.enable = enable;
+    m.base = base;
+    m.size_log2 = size_log2;
+    m.write_index = m.read_index;
+    sync_[ring] = true;
+  }
+
+  // Offer pattern: bit r of the mask offers a record to ring r this cycle
+  void offer(unsigned mask) {
+    offer_mask_ = mask;
+    for (int r = 0; r < kRings; r++) {
+      if (!(mask >> r & 1)) continue;
+      if (offered_any_[r]) min_gap_[r] = std::min(min_gap_[r], cycle_ - last_offer_[r]);
+      offered_any_[r] = true;
+      last_offer_[r] = cycle_;
+    }
+    if (mask == (1u << kRings) - 1) lined_up++;
+    if ((mask & 0x2u) && offered_any_[0] && cycle_ - last_offer_[0] < spacing[0])
+      meas_phases |= 1u << (cycle_ - last_offer_[0]);
+  }
+
+  // Every source in the set offers in one cycle, as soon as each may, and then at its spacing
+  // plus up to extra cycles
+  void line_up(unsigned sources, int extra) {
+    uint64_t start = cycle_;
+    for (int r = 0; r < kRings; r++)
+      if (offered_any_[r]) start = std::max(start, last_offer_[r] + spacing[r]);
+    for (int r = 0; r < kRings; r++) {
+      active_[r] = sources >> r & 1;
+      next_offer_[r] = start;
+      extra_[r] = extra;
+    }
+  }
+
+  void paced(int cycles) {
+    for (int i = 0; i < cycles; i++) {
+      unsigned mask = 0;
+      for (int r = 0; r < kRings; r++) {
+        if (!active_[r] || cycle_ < next_offer_[r]) continue;
+        mask |= 1u << r;
+        uint64_t slack = extra_[r] ? rng_() % uint64_t(extra_[r] + 1) : 0;
+        next_offer_[r] = cycle_ + spacing[r] + slack;
+      }
+      offer(mask);
+      step();
+    }
+  }
+
+  uint64_t spacing[kRings] = {kSpacing[0], kSpacing[1], kSpacing[2]};
+  uint64_t min_gap(int r) const { return min_gap_[r]; }
+  void clear_gaps() {
+    for (int r = 0; r < kRings; r++) min_gap_[r] = UINT64_MAX;
+    lined_up = 0;
+    taken_together = 0;
+    meas_phases = 0;
+  }
+  int lined_up = 0;
+  int taken_together = 0;
+  unsigned meas_phases = 0;  // bit k: a measurement record k cycles after an epoch record
+
+  void step() {
+    drive();
+    observe();
+    tick();
+    account_drops();
+    if (host_consumes) consume();
+  }
+
+  // Offer nothing until every record has left and the bus is quiet
+  bool drain(int limit) {
+    int quiet = 0;
+    line_up(0, 0);
+    for (int i = 0; i < limit; i++) {
+      offer(0);
+      step();
+      quiet = idle() ? quiet + 1 : 0;
+      if (quiet > 40) return true;
+    }
+    return false;
+  }
+
+  // A ring is restarted only once the AW request of any burst issued before its error is out,
+  // which takes at most three cycles after the error plus the AW handshake
+  void restart_halted() {
+    for (int r = 0; r < kRings; r++) {
+      bool aw_waiting = dut_->m_axi_awvalid_o && int(dut_->m_axi_awid_o) == r;
+      if (getf(dut_->ring_halted_o, r, 1) && !aw_waiting && cycle_ >= ring_[r].halted_at + 3)
+        restart_[r] = true;
+    }
+  }
+
+  void summary(const char* phase) {
+    for (int r = 0; r < kRings; r++) {
+      const RingModel& m = ring_[r];
+      std::printf(
+          "after %s, ring %d: offered %llu accepted %llu buffer-full %llu ring drops %llu written %llu "
+          "errors %llu\n",
+          phase, r, (unsigned long long)m.offered, (unsigned long long)m.accepted,
+          (unsigned long long)m.overflows, (unsigned long long)m.ring_drops,
+          (unsigned long long)m.written, (unsigned long long)m.errors);
+    }
+  }
+
+  void final_checks(const char* phase) {
+    for (int r = 0; r < kRings; r++) {
+      RingModel& m = ring_[r];
+      check(m.buffer.empty() && m.inflight == 0, "every accepted record has left its buffer");
+      check(m.accepted == m.written + m.errors + m.ring_drops,
+            "every accepted record is written, answered with an error or dropped for its ring");
+      check(m.offered == m.accepted + m.overflows, "every offered record accepted or counted");
+      check(uint32_t(getf(dut_->ring_write_index_o, 32 * r, 32)) == m.write_index,
+            "write index counts the OKAY responses");
+    }
+    summary(phase);
+  }
+
+  const RingModel& ring(int r) const { return ring_[r]; }
+  void reseed(uint64_t seed) { rng_.seed(seed); }
+  uint64_t pick(uint64_t n) { return rng_() % n; }
+
+ private:
+  Vmsl_dma_writer* dut_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint32_t serial_ = 0;
+  unsigned offer_mask_ = 0;
+  bool active_[kRings] = {};
+  uint64_t next_offer_[kRings] = {};
+  int extra_[kRings] = {};
+  bool offered_any_[kRings] = {};
+  uint64_t last_offer_[kRings] = {};
+  uint64_t min_gap_[kRings] = {UINT64_MAX, UINT64_MAX, UINT64_MAX};
+  RingModel ring_[kRings];
+  bool sync_[kRings] = {};
+  bool restart_[kRings] = {};
+  bool overflow_now_[kRings] = {};
+
+  std::deque<Burst> aw_order_;
+  std::deque<Response> b_queue_;
+  bool b_presenting_ = false;
+  Response b_current_{};
+  bool w_open_ = false;
+  Burst w_current_{};
+  int w_beat_ = 0;
+
+  bool chance(int pct) { return int(rng_() % 100) < pct; }
+
+  void tick() {
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    cycle_++;
+  }
+
+  bool idle() {
+    for (int r = 0; r < kRings; r++)
+      if (!ring_[r].buffer.empty() || ring_[r].inflight) return false;
+    return aw_order_.empty() && b_queue_.empty() && !b_presenting_ && !dut_->busy_o;
+  }
+
+  Record make_record(int r) {
+    Record rec;
+    rec.beat[0] = (uint64_t(serial_++) << 8) | uint64_t(r);
+    for (int b = 1; b < kBeats; b++) rec.beat[b] = rng_();
+    return rec;
+  }
+
+  void drive() {
+    set_record(0, false, Record{});
+    set_record(1, false, Record{});
+    set_record(2, false, Record{});
+    int taken = 0;
+    for (int r = 0; r < kRings; r++) {
+      RingModel& m = ring_[r];
+      overflow_now_[r] = false;
+      if (!(offer_mask_ >> r & 1)) continue;
+      Record rec = make_record(r);
+      set_record(r, true, rec);
+      m.offered++;
+      // The buffer decides on the records that left before this cycle
+      if (m.buffer.size() < size_t(kBufferDepth)) {
+        m.buffer.push_back(rec);
+        m.accepted++;
+        taken++;
+      } else {
+        overflow_now_[r] = true;
+        m.overflows++;
+      }
+    }
+    if (taken == kRings) taken_together++;
+
+    for (int r = 0; r < kRings; r++) {
+      const RingModel& m = ring_[r];
+      setf(dut_->ring_enable_i, r, 1, m.enable);
+      setf(dut_->ring_base_i, 40 * r, 40, m.base);
+      setf(dut_->ring_size_log2_i, 5 * r, 5, uint64_t(m.size_log2));
+      setf(dut_->ring_read_index_i, 32 * r, 32, m.read_index);
+      setf(dut_->ring_sync_i, r, 1, sync_[r]);
+      setf(dut_->ring_restart_i, r, 1, restart_[r]);
+      setf(dut_->ring_drops_clear_i, r, 1, 0);
+    }
+
+    dut_->m_axi_awready_i = chance(aw_ready_pct);
+    dut_->m_axi_wready_i = chance(w_ready_pct);
+    if (!b_presenting_ && !b_queue_.empty()) {
+      size_t pick = size_t(rng_() % b_queue_.size());
+      if (b_queue_[pick].due <= cycle_) {
+        b_current_ = b_queue_[pick];
+        b_queue_.erase(b_queue_.begin() + long(pick));
+        b_presenting_ = true;
+      }
+    }
+    dut_->m_axi_bvalid_i = b_presenting_;
+    dut_->m_axi_bid_i = b_presenting_ ? b_current_.ring : 0;
+    dut_->m_axi_bresp_i = b_presenting_ ? b_current_.resp : 0;
+    dut_->eval();
+  }
+
+  void set_record(int r, bool valid, const Record& rec) {
+    if (r == 0) {
+      dut_->epoch_valid_i = valid;
+      for (int b = 0; b < kBeats; b++) setf(dut_->epoch_rec_i, 64 * b, 64, rec.beat[b]);
+    } else if (r == 1) {
+      dut_->meas_valid_i = valid;
+      for (int b = 0; b < kBeats; b++) setf(dut_->meas_rec_i, 64 * b, 64, rec.beat[b]);
+    } else {
+      dut_->nav_valid_i = valid;
+      for (int b = 0; b < kBeats; b++) setf(dut_->nav_rec_i, 64 * b, 64, rec.beat[b]);
+    }
+  }
+
+  void observe() {
+    if (dut_->m_axi_awvalid_o && dut_->m_axi_awready_i) {
+      int r = dut_->m_axi_awid_o;
+      if (r >= kRings) {
+        check(false, "AW id names a ring");
+      } else {
+        // The slot is reserved when the burst is issued, a few cycles before the AW handshake. An
+        // error response in between takes a burst out of flight without moving the write index,
+        // so such a burst keeps the slot that counted the failed one. A halted ring issues
+        // nothing, so these are the errors since its restart.
+        RingModel& m = ring_[r];
+        uint32_t mask = m.size() - 1;
+        uint32_t slot = (m.write_index + uint32_t(m.inflight)) & mask;
+        uint32_t reserved = (m.write_index + uint32_t(m.inflight) + m.errors_since_aw) & mask;
+        check(dut_->m_axi_awaddr_o == m.base + 64ull * slot ||
+                  dut_->m_axi_awaddr_o == m.base + 64ull * reserved,
+              "AW address at write index plus bursts in flight");
+        m.errors_since_aw = 0;
+        check(m.issued < m.buffer.size(), "AW issued for a record in the buffer");
+        check(m.enable, "AW issued for an enabled ring");
+        m.issued++;
+        m.inflight++;
+        aw_order_.push_back(Burst{r, {}});
+      }
+    }
+
+    if (dut_->m_axi_wvalid_o && dut_->m_axi_wready_i) {
+      if (!w_open_) {
+        if (aw_order_.empty()) {
+          check(false, "W beat follows an accepted AW");
+          return;
+        }
+        w_current_ = aw_order_.front();
+        aw_order_.pop_front();
+        w_open_ = true;
+        w_beat_ = 0;
+      }
+      if (w_beat_ < kBeats) w_current_.data.beat[w_beat_] = dut_->m_axi_wdata_o;
+      w_beat_++;
+      check(bool(dut_->m_axi_wlast_o) == (w_beat_ == kBeats), "WLAST on the eighth beat");
+      if (dut_->m_axi_wlast_o) {
+        finish(w_current_);
+        w_open_ = false;
+      }
+    }
+
+    if (b_presenting_ && dut_->m_axi_bready_o) {
+      RingModel& m = ring_[b_current_.ring];
+      m.inflight--;
+      if (b_current_.resp == MSL_RESP_OKAY) {
+        m.write_index++;
+        m.written++;
+      } else {
+        m.halted = true;
+        m.halted_at = cycle_;
+        m.errors++;
+        m.errors_since_aw++;
+      }
+      b_presenting_ = false;
+    }
+  }
+
+  // The burst carries the oldest record of its ring's buffer, which then leaves the buffer
+  void finish(const Burst& burst) {
+    RingModel& m = ring_[burst.ring];
+    if (m.buffer.empty() || m.issued == 0) {
+      check(false, "burst for a ring with a record issued");
+      return;
+    }
+    if (!same(burst.data, m.buffer.front())) {
+      check(false, "burst data equal to the oldest record of its ring");
+      if (failed <= 20)
+        std::printf("  ring %d: expected serial %llu, burst carries serial %llu\n", burst.ring,
+                  (unsigned long long)(m.buffer.front().beat[0] >> 8),
+                  (unsigned long long)(burst.data.beat[0] >> 8));
+    }
+    m.buffer.pop_front();
+    m.issued--;
+    int resp = MSL_RESP_OKAY;
+    if (chance(error_pct)) resp = chance(50) ? MSL_RESP_SLVERR : MSL_RESP_DECERR;
+    uint64_t delay = b_delay_max ? rng_() % uint64_t(b_delay_max + 1) : 0;
+    b_queue_.push_back(Response{burst.ring, resp, cycle_ + delay});
+  }
+
+  // Drops seen after the edge: buffer-full drops as the model predicted, the rest for the ring
+  void account_drops() {
+    int ring_drops_this_cycle = 0;
+    for (int r = 0; r < kRings; r++) {
+      RingModel& m = ring_[r];
+      uint32_t now = uint32_t(getf(dut_->ring_drops_o, 32 * r, 32));
+      uint32_t delta = now - m.drops_seen;
+      m.drops_seen = now;
+      uint32_t expected_overflow = overflow_now_[r] ? 1 : 0;
+      if (delta < expected_overflow || delta > expected_overflow + 1) {
+        check(false, "drop count rises by the buffer-full drops plus at most one ring drop");
+        continue;
+      }
+      if (delta == expected_overflow) continue;
+
+      ring_drops_this_cycle++;
+      bool full = false;
+      for (int k = 0; k < kReadIndexLag; k++)
+        if (m.write_index + uint32_t(m.inflight) - m.read_history[k] >= m.size()) full = true;
+      check(!m.enable || m.halted || full, "ring drop only while disabled, halted or full");
+      check(m.issued == 0 && !m.buffer.empty(), "ring drop takes the oldest record, none issued");
+      if (!m.buffer.empty()) m.buffer.pop_front();
+      m.ring_drops++;
+    }
+    check(ring_drops_this_cycle <= 1, "at most one ring drop per cycle");
+
+    for (int r = 0; r < kRings; r++) {
+      RingModel& m = ring_[r];
+      if (restart_[r]) {
+        m.halted = false;
+        m.errors_since_aw = 0;
+      }
+      sync_[r] = false;
+      restart_[r] = false;
+      for (int k = kReadIndexLag - 1; k > 0; k--) m.read_history[k] = m.read_history[k - 1];
+      m.read_history[0] = m.read_index;
+    }
+  }
+
+  void consume() {
+    for (int r = 0; r < kRings; r++) {
+      RingModel& m = ring_[r];
+      if (m.enable && chance(50)) m.read_index = m.write_index;
+    }
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  Bench tb(seed);
+  // Closer spacing than the writer's inputs allow, to show that the checks see the losses
+  for (int i = 1; i < argc; i++) {
+    unsigned long long e, m, n;
+    if (std::sscanf(argv[i], "+seed=%llu", &e) == 1) seed = e;
+    if (std::sscanf(argv[i], "+spacing=%llu,%llu,%llu", &e, &m, &n) == 3) {
+      tb.spacing[0] = e;
+      tb.spacing[1] = m;
+      tb.spacing[2] = n;
+    }
+  }
+  tb.reseed(seed);
+  std::printf("seed %llu, spacing %llu %llu %llu\n", (unsigned long long)seed,
+              (unsigned long long)tb.spacing[0], (unsigned long long)tb.spacing[1],
+              (unsigned long long)tb.spacing[2]);
+
+  constexpr unsigned kAll = 0x7;
+  tb.reset();
+  tb.configure(0, true, 0x12'3456'7000ull, 10);
+  tb.configure(1, true, 0xAB'FFFF'F000ull, 9);
+  tb.configure(2, true, 0x00'0000'1000ull, 10);
+  tb.paced(4);
+
+  // Trains with every source at its closest spacing, all three starting in the same cycle, under
+  // AW, W and B backpressure. Measurement records drift against the others, so every phase between
+  // them occurs. The quiet time after each train lets the buffers empty, so that the records of
+  // the next train are accepted and go through the staging registers.
+  tb.clear_gaps();
+  for (int i = 0; i < 60; i++) {
+    tb.line_up(kAll, 0);
+    tb.paced(40 + int(tb.pick(80)));
+    tb.line_up(0, 0);
+    tb.paced(300);
+  }
+  for (int r = 0; r < kRings; r++)
+    tb.check(tb.min_gap(r) == tb.spacing[r], "closest spacing: every source at its limit");
+  tb.check(tb.lined_up >= 60, "closest spacing: all three sources offer in one cycle");
+  tb.check(tb.taken_together >= 60, "closest spacing: all three records accepted in one cycle");
+  tb.check(tb.meas_phases == (1u << tb.spacing[0]) - 1,
+           "closest spacing: measurement records in every phase");
+  tb.check(tb.drain(20000), "closest spacing drains");
+  tb.final_checks("closest spacing");
+  for (int r = 0; r < kRings; r++)
+    tb.check(tb.ring(r).written > 300, "closest spacing: records reach memory");
+
+  // The same without a break, so the buffers stay full and records are dropped at the buffer
+  tb.line_up(kAll, 0);
+  tb.paced(3000);
+  tb.check(tb.drain(20000), "long train drains");
+  tb.final_checks("long train");
+
+  // A bus without backpressure, so the W fetch wants the RAM port as often as it can
+  tb.aw_ready_pct = 100;
+  tb.w_ready_pct = 100;
+  tb.b_delay_max = 0;
+  tb.line_up(kAll, 0);
+  tb.paced(3000);
+  tb.check(tb.drain(20000), "ready bus drains");
+  tb.final_checks("ready bus");
+  tb.aw_ready_pct = 50;
+  tb.w_ready_pct = 50;
+  tb.b_delay_max = 12;
+
+  // Random slower rates from a common start
+  for (int i = 0; i < 40; i++) {
+    tb.line_up(kAll, int(tb.pick(17)));
+    tb.paced(100 + int(tb.pick(200)));
+  }
+  tb.check(tb.drain(20000), "slower rates drain");
+  tb.final_checks("slower rates");
+
+  // Short trains from empty buffers, lined up again each time
+  for (int i = 0; i < 150; i++) {
+    tb.line_up(kAll, i % 3);
+    tb.paced(8 + 4 * (i % 13));
+    tb.line_up(0, 0);
+    tb.paced(i % 29);
+  }
+  tb.check(tb.drain(20000), "short trains drain");
+  tb.final_checks("short trains");
+
+  // A stalled AW channel fills the buffers, so records are dropped at the buffer
+  uint64_t before[kRings];
+  for (int r = 0; r < kRings; r++) before[r] = tb.ring(r).overflows;
+  tb.aw_ready_pct = 0;
+  tb.line_up(kAll, 0);
+  tb.paced(300);
+  tb.aw_ready_pct = 50;
+  tb.paced(1000);
+  tb.check(tb.drain(20000), "stalled bus drains");
+  tb.final_checks("stalled bus");
+  for (int r = 0; r < kRings; r++)
+    tb.check(tb.ring(r).overflows > before[r], "stalled bus: buffer-full drops seen");
+
+  // Disabled rings drop at the writer while the others stream at the closest spacing
+  for (int r = 0; r < kRings; r++) before[r] = tb.ring(r).ring_drops;
+  tb.configure(1, false, 0x4000ull, 4);
+  tb.line_up(kAll, 0);
+  tb.paced(2000);
+  // A sync and a response of the same ring in one cycle are left out, as the rings are
+  // reconfigured only after their bursts have ended
+  tb.check(tb.drain(20000), "disabled ring drains");
+  tb.configure(0, false, 0x5000ull, 4);
+  tb.configure(2, false, 0x6000ull, 4);
+  tb.configure(1, true, 0xAB'FFFF'F000ull, 9);
+  tb.line_up(kAll, 0);
+  tb.paced(1000);
+  tb.check(tb.drain(20000), "disabled rings drain");
+  tb.final_checks("disabled rings");
+  tb.configure(0, true, 0x12'3456'7000ull, 10);
+  tb.configure(2, true, 0x00'0000'1000ull, 10);
+  for (int r = 0; r < kRings; r++)
+    tb.check(tb.ring(r).ring_drops > before[r], "disabled rings: ring drops seen");
+
+  // Error responses halt rings, which are restarted while the records keep coming
+  for (int r = 0; r < kRings; r++) before[r] = tb.ring(r).errors;
+  tb.error_pct = 10;
+  tb.line_up(kAll, 0);
+  for (int i = 0; i < 100; i++) {
+    tb.restart_halted();
+    tb.paced(50);
+  }
+  tb.error_pct = 0;
+  tb.restart_halted();
+  tb.check(tb.drain(20000), "error phase drains");
+  tb.final_checks("errors");
+  for (int r = 0; r < kRings; r++)
+    tb.check(tb.ring(r).errors > before[r], "errors: error responses seen");
+
+  // Ring syncs while the write index is ahead of the read index, with records in the cycle of the
+  // sync and in each of the three cycles after it. The bursts before a sync have their responses
+  // by then.
+  const uint64_t base[kRings] = {0x12'3456'7000ull, 0xAB'FFFF'F000ull, 0x00'0000'1000ull};
+  for (int i = 0; i < 48; i++) {
+    int r = i % kRings;
+    tb.host_consumes = false;
+    tb.line_up(kAll, 0);
+    tb.paced(40);
+    tb.check(tb.drain(20000), "ring syncs: the bursts before the sync end");
+    tb.host_consumes = true;
+    tb.configure(r, true, base[r], 6);
+    tb.paced((i / kRings) % 4);
+    tb.line_up(kAll, 0);
+    tb.paced(40);
+  }
+  tb.check(tb.drain(20000), "ring syncs drain");
+  tb.final_checks("ring syncs");
+
+  // Full rings: the host stops reading
+  for (int r = 0; r < kRings; r++) before[r] = tb.ring(r).ring_drops;
+  tb.host_consumes = false;
+  tb.configure(0, true, 0x8000ull, 3);
+  tb.configure(1, true, 0xA000ull, 4);
+  tb.configure(2, true, 0x9000ull, 2);
+  tb.line_up(kAll, 0);
+  tb.paced(800);
+  tb.check(tb.drain(20000), "full rings drain");
+  tb.final_checks("full rings");
+  for (int r = 0; r < kRings; r++)
+    tb.check(tb.ring(r).ring_drops > before[r], "full rings: ring drops seen");
+
+  std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
+  return tb.failed ? 1 : 0;
+}
