@@ -45,6 +45,8 @@ rtl/loop/msl_loop_regs.sv
 rtl/loop/msl_loop_arbiter.sv
 rtl/loop/msl_loop_intake.sv
 rtl/loop/msl_loop_state.sv
+rtl/loop/msl_loop_chan_queue.sv
+rtl/loop/msl_loop_chan.sv
 rtl/loop/msl_loop_update.sv
 rtl/loop/msl_loop_start.sv
 rtl/loop/msl_loop_engine.sv

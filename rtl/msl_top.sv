@@ -109,7 +109,9 @@ module msl_top
   logic                                                                       settings_rd_valid;
   chan_t                                                                      settings_rd_chan;
   chan_settings_t                                                             settings_rd_data;
-  logic                   [ NumChannels-1:0]                                  open_loop;
+  logic                                                                       open_loop_valid;
+  chan_t                                                                      open_loop_chan;
+  logic                                                                       open_loop;
   logic                                                                       start_valid;
   logic                                                                       start_ready;
   loop_start_t                                                                start;
@@ -525,8 +527,8 @@ module msl_top
   logic                        loop_busy;
   logic                        loop_clk;
 
-  assign clk_req[PwrLoop] = loop_busy | rec_valid | start_valid | ol_valid | bit_sync_valid
-      | unit_req_valid[UnitLoop] | rescale_valid | rs_commit | track_waking;
+  assign clk_req[PwrLoop] = loop_busy | rec_valid | start_valid | ol_valid | open_loop_valid
+      | bit_sync_valid | unit_req_valid[UnitLoop] | rescale_valid | rs_commit | track_waking;
 
   msl_clock_gate u_loop_clock_gate (
       .clk_i      (core_clk_i),
@@ -552,7 +554,9 @@ module msl_top
       .start_i         (start),
       .ol_valid_i      (ol_valid),
       .ol_i            (ol_update),
-      .open_loop_i     (open_loop),
+      .open_loop_valid_i(open_loop_valid),
+      .open_loop_chan_i (open_loop_chan),
+      .open_loop_i      (open_loop),
       .rec_valid_i     (rec_valid),
       .rec_i           (rec),
       .status_i        (chan_status),
@@ -819,6 +823,8 @@ module msl_top
       .agc_seq_i            (agc_seq),
       .agc_done_i           (agc_done),
       .code_gen_cfg_o       (code_gen_cfg),
+      .open_loop_valid_o    (open_loop_valid),
+      .open_loop_chan_o     (open_loop_chan),
       .open_loop_o          (open_loop),
       .set_rd_valid_i       (settings_rd_valid),
       .set_rd_chan_i        (settings_rd_chan),
@@ -1148,7 +1154,7 @@ module msl_top
   `MSL_ASSERT(
       HostChanGated,
       !clk_en[PwrHostChan] |-> !u_host.u_chan.store_we && !ack_valid ##1 $stable
-      ({u_host.u_chan.sel_q, u_host.u_chan.pending_q, u_host.u_chan.pend_epoch_q, open_loop}),
+      ({u_host.u_chan.sel_q, u_host.u_chan.pending_q, u_host.u_chan.pend_epoch_q}),
       core_clk_i, core_rst_n)
   // The window RAM's port is gated, so the spacing of the scheduler's reads is checked here
   `MSL_ASSERT(SettingsReadApart, settings_rd_valid |=> !settings_rd_valid, core_clk_i, core_rst_n)

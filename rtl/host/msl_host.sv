@@ -60,7 +60,9 @@ module msl_host
     input  logic                                                 agc_done_i,
     // code generator and channels
     output code_gen_cfg_t                                        code_gen_cfg_o,
-    output logic           [ NumChannels-1:0]                    open_loop_o,
+    output logic                                                 open_loop_valid_o,
+    output chan_t                                                open_loop_chan_o,
+    output logic                                                 open_loop_o,
     input  logic                                                 set_rd_valid_i,
     input  chan_t                                                set_rd_chan_i,
     output chan_settings_t                                       set_rd_data_o,
@@ -409,7 +411,9 @@ module msl_host
       .ack_i         (ack_i),
       .data_i        (chan_data_i),
       .code_source_o (code_source),
-      .open_loop_o   (open_loop_o)
+      .open_loop_valid_o(open_loop_valid_o),
+      .open_loop_chan_o (open_loop_chan_o),
+      .open_loop_o      (open_loop_o)
   );
 
   // What the answer of the window completes

@@ -34,7 +34,9 @@ module msl_host_chan
     input  epoch_ack_t                                      ack_i,
     input  logic           [NumChannels-1:0][ChanDataW-1:0] data_i,
     output logic           [NumChannels-1:0]                code_source_o,
-    output logic           [NumChannels-1:0]                open_loop_o
+    output logic                                            open_loop_valid_o,
+    output chan_t                                           open_loop_chan_o,
+    output logic                                            open_loop_o
 );
 
   localparam int unsigned AtEpochBit = 15;
@@ -51,7 +53,6 @@ module msl_host_chan
 
   // Flops beside the RAM
   logic      [NumChannels-1:0]                  source_q;
-  logic      [NumChannels-1:0]                  open_loop_q;
   logic      [NumChannels-1:0]                  sel_q;
   logic      [NumChannels-1:0]                  pending_q;
   logic      [NumChannels-1:0][EpochCountW-1:0] pend_epoch_q;
@@ -407,7 +408,6 @@ module msl_host_chan
   always_ff @(posedge store_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       source_q     <= '0;
-      open_loop_q  <= '0;
       sel_q        <= '0;
       pending_q    <= '0;
       pend_epoch_q <= '0;
@@ -425,7 +425,6 @@ module msl_host_chan
       end
       if (store_we && (op_q == ChanOpWrite) && (req_field_i == ChCfg)) begin
         source_q[req_chan_i]    <= req_data_i[0];
-        open_loop_q[req_chan_i] <= req_data_i[1+CodeSlotW];
       end
       if (track_write) begin
         sel_q[req_chan_i]     <= sel_after;
@@ -438,7 +437,9 @@ module msl_host_chan
   end
 
   assign code_source_o = source_q;
-  assign open_loop_o   = open_loop_q;
+  assign open_loop_valid_o = store_we && (op_q == ChanOpWrite) && (req_field_i == ChCfg);
+  assign open_loop_chan_o  = req_chan_i;
+  assign open_loop_o       = req_data_i[1+CodeSlotW];
   assign store_we_o    = store_we;
 
   // Storage clock request

@@ -32,7 +32,9 @@ module msl_loop_engine
     input  loop_start_t                     start_i,
     input  logic                            ol_valid_i,
     input  ol_update_t                      ol_i,
-    input  logic          [NumChannels-1:0] open_loop_i,
+    input  logic                            open_loop_valid_i,
+    input  chan_t                           open_loop_chan_i,
+    input  logic                            open_loop_i,
     input  logic                            rec_valid_i,
     input  epoch_rec_t                      rec_i,
     input  chan_status_t  [NumChannels-1:0] status_i,
@@ -180,6 +182,7 @@ module msl_loop_engine
 
   // Data stage
   loop_in_t    data_work;
+  logic        data_open;
   loop_flags_t data_flags;
   sync_arm_t   data_sync;
   mask_t       switched;
@@ -187,7 +190,7 @@ module msl_loop_engine
   always_comb begin
     data_work                       = '0;
     data_work.rec                   = data_rec;
-    data_work.open                  = open_loop_i[data_index];
+    data_work.open                  = data_open;
     data_work.state                 = data_state;
     data_work.flags                 = data_flags;
     data_work.sync                  = data_sync;
@@ -277,50 +280,62 @@ module msl_loop_engine
   logic   rescale_write;
   index_t rescale_index;
   rates_t rescale_rates;
+  logic   entry_read;
   index_t entry_index;
   rates_t entry_rates;
+  logic   chan_busy;
 
   msl_loop_update #(
       .NumChannels(NumChannels)
   ) u_update (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .datapath_valid_i(track_valid_q[PipeLatency-1]),
-      .datapath_index_i(datapath_index),
-      .datapath_work_i (datapath_work),
-      .datapath_late_i (datapath_late),
-      .ol_valid_i      (ol_valid_i),
-      .ol_i            (ol_i),
-      .open_loop_i     (open_loop_i),
-      .bit_sync_valid_i(bit_sync_valid_i),
-      .bit_sync_i      (bit_sync_i),
-      .status_i        (status_i),
-      .start_clear_i   (start_clear),
-      .start_index_i   (start_index),
-      .init_write_i    (init_write),
-      .init_index_i    (init_index),
-      .init_rates_i    (init_rates),
-      .rescale_write_i (rescale_write),
-      .rescale_index_i (rescale_index),
-      .rescale_rates_i (rescale_rates),
-      .data_index_i    (data_index),
-      .data_flags_o    (data_flags),
-      .data_sync_o     (data_sync),
-      .entry_index_i   (entry_index),
-      .entry_rates_o   (entry_rates),
-      .rate_rd_chan_i  (rate_rd_chan_i),
-      .rate_rd_data_o  (rate_rd_data_o),
-      .loop_valid_o    (loop_valid),
-      .loop_index_o    (loop_index),
-      .table_write_o   (table_write),
-      .state_write_o   (state_write),
-      .state_o         (write_state),
-      .lol_set_o       (lol_set),
-      .loss_of_lock_o  (loss_of_lock_o),
-      .out_valid_o     (out_valid_o),
-      .out_o           (out_o),
-      .ack_valid_o     (ack_valid_o),
-      .ack_o           (ack_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mem_sleep_i      (mem_sleep_i),
+      .read_valid_i     (read_valid),
+      .read_index_i     (read_index),
+      .late_valid_i     (track_valid_q[PipeLatency-3]),
+      .late_index_i     (track_index_q[PipeLatency-3]),
+      .datapath_valid_i (track_valid_q[PipeLatency-1]),
+      .datapath_index_i (datapath_index),
+      .datapath_work_i  (datapath_work),
+      .datapath_late_i  (datapath_late),
+      .ol_valid_i       (ol_valid_i),
+      .ol_i             (ol_i),
+      .open_loop_valid_i(open_loop_valid_i),
+      .open_loop_chan_i (open_loop_chan_i),
+      .open_loop_i      (open_loop_i),
+      .bit_sync_valid_i (bit_sync_valid_i),
+      .bit_sync_i       (bit_sync_i),
+      .status_i         (status_i),
+      .start_clear_i    (start_clear),
+      .start_index_i    (start_index),
+      .init_write_i     (init_write),
+      .init_index_i     (init_index),
+      .init_rates_i     (init_rates),
+      .rescale_write_i  (rescale_write),
+      .rescale_index_i  (rescale_index),
+      .rescale_rates_i  (rescale_rates),
+      .data_index_i     (data_index),
+      .data_open_o      (data_open),
+      .data_flags_o     (data_flags),
+      .data_sync_o      (data_sync),
+      .entry_read_i     (entry_read),
+      .entry_index_i    (entry_index),
+      .entry_rates_o    (entry_rates),
+      .rate_rd_chan_i   (rate_rd_chan_i),
+      .rate_rd_data_o   (rate_rd_data_o),
+      .loop_valid_o     (loop_valid),
+      .loop_index_o     (loop_index),
+      .table_write_o    (table_write),
+      .state_write_o    (state_write),
+      .state_o          (write_state),
+      .lol_set_o        (lol_set),
+      .loss_of_lock_o   (loss_of_lock_o),
+      .out_valid_o      (out_valid_o),
+      .out_o            (out_o),
+      .ack_valid_o      (ack_valid_o),
+      .ack_o            (ack_o),
+      .busy_o           (chan_busy)
   );
 
   // Starts and rescales
@@ -350,6 +365,7 @@ module msl_loop_engine
       .if_freq_i      (if_freq),
       .table_write_i  (table_write),
       .table_index_i  (loop_index),
+      .entry_read_o   (entry_read),
       .entry_index_o  (entry_index),
       .entry_rates_i  (entry_rates),
       .start_clear_o  (start_clear),
@@ -377,12 +393,12 @@ module msl_loop_engine
   // Every strobe the engine sends is a register that clears on the next edge, so the clock must
   // run in a cycle in which one is high.
   assign busy_o = intake_valid || (pending != '0) || (busy != '0) || out_valid_o
-      || loss_of_lock_o || start_busy || init_pending || reg_rsp_valid_o;
+      || loss_of_lock_o || start_busy || init_pending || reg_rsp_valid_o || chan_busy;
 
   // Reserved
   logic unused_inputs;
 
-  assign unused_inputs = ^{code_gen_cfg_i, datapath_valid, grant_valid, grant_index, read_valid};
+  assign unused_inputs = ^{code_gen_cfg_i, datapath_valid, grant_valid, grant_index};
 
   // Assertions
   `MSL_ASSERT(LoopHoldsBusy, loop_valid |-> busy[loop_index], clk_i, rst_ni)

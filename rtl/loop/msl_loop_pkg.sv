@@ -45,7 +45,7 @@ package msl_loop_pkg;
     logic [EpochCountW-1:0] entry_epoch;
   } loop_state_t;
 
-  // Per-channel flags kept in flops
+  // Mode, lock and C/N0 flags of a channel
   typedef struct packed {
     loop_mode_e mode;
     logic pll_lock;
@@ -57,12 +57,38 @@ package msl_loop_pkg;
     logic [15:0] mu;
   } loop_flags_t;
 
+  // Bit-sync report as stored in the channel RAM, without its armed flag
+  typedef struct packed {
+    logic [EpochCountW-1:0] epoch;
+    logic [BitEdgeW-1:0] edge_pos;
+  } sync_report_t;
+
   // Bit-sync report waiting to take effect
   typedef struct packed {
     logic armed;
     logic [EpochCountW-1:0] epoch;
     logic [BitEdgeW-1:0] edge_pos;
   } sync_arm_t;
+
+  // Open-loop update waiting for its epoch
+  typedef struct packed {
+    rates_t rates;
+    logic [EpochCountW-1:0] first_epoch;
+  } armed_update_t;
+
+  // Channel RAM word, one per channel
+  typedef struct packed {
+    armed_update_t update;
+    loop_flags_t   flags;
+    sync_report_t  sync;
+  } chan_word_t;
+
+  typedef enum logic [1:0] {
+    FieldNone,
+    FieldUpdate,
+    FieldFlags,
+    FieldSync
+  } chan_field_e;
 
   typedef struct packed {
     logic [GainW-1:0] dll_gain;

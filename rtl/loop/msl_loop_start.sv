@@ -38,6 +38,7 @@ module msl_loop_start
     input  logic signed  [      FreqW-1:0] if_freq_i,
     input  logic                           table_write_i,
     input  logic         [     IndexW-1:0] table_index_i,
+    output logic                           entry_read_o,
     output logic         [     IndexW-1:0] entry_index_o,
     input  rates_t                         entry_rates_i,
     output logic                           start_clear_o,
@@ -108,6 +109,7 @@ module msl_loop_start
   assign rescale_accept = rescale_valid_i && rescale_ready_o;
   assign rescale_write = rescale_accept && (rescale_i.gen == status_i[rescale_index].gen);
   assign rescale_rates = '{code_inc: rescale_code_q, carr_inc: rescale_carr_q};
+  assign entry_read_o = (rescale_state_q == RescaleIdle) && rescale_valid_i;
   assign entry_index_o = rescale_index;
 
   logic rescale_request;

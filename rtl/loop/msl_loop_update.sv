@@ -1,4 +1,4 @@
-// Loop stage of the loop engine: rate table, channel flags, open-loop updates and record out
+// Loop stage of the loop engine: rate table, open-loop flags, channel RAM and record out
 //
 // A record leaving the datapath is registered here with its channel's armed open-loop update and
 // table entry. In the next cycle an open-loop channel applies its update when the epoch rule
@@ -18,13 +18,20 @@ module msl_loop_update
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           mem_sleep_i,
+    input  logic                           read_valid_i,
+    input  logic         [     IndexW-1:0] read_index_i,
+    input  logic                           late_valid_i,
+    input  logic         [     IndexW-1:0] late_index_i,
     input  logic                           datapath_valid_i,
     input  logic         [     IndexW-1:0] datapath_index_i,
     input  loop_result_t                   datapath_work_i,
     input  loop_late_t                     datapath_late_i,
     input  logic                           ol_valid_i,
     input  ol_update_t                     ol_i,
-    input  logic         [NumChannels-1:0] open_loop_i,
+    input  logic                           open_loop_valid_i,
+    input  chan_t                          open_loop_chan_i,
+    input  logic                           open_loop_i,
     input  logic                           bit_sync_valid_i,
     input  bit_sync_t                      bit_sync_i,
     input  chan_status_t [NumChannels-1:0] status_i,
@@ -37,8 +44,10 @@ module msl_loop_update
     input  logic         [     IndexW-1:0] rescale_index_i,
     input  rates_t                         rescale_rates_i,
     input  logic         [     IndexW-1:0] data_index_i,
+    output logic                           data_open_o,
     output loop_flags_t                    data_flags_o,
     output sync_arm_t                      data_sync_o,
+    input  logic                           entry_read_i,
     input  logic         [     IndexW-1:0] entry_index_i,
     output rates_t                         entry_rates_o,
     input  chan_t                          rate_rd_chan_i,
@@ -53,39 +62,32 @@ module msl_loop_update
     output logic                           out_valid_o,
     output epoch_out_t                     out_o,
     output logic                           ack_valid_o,
-    output epoch_ack_t                     ack_o
+    output epoch_ack_t                     ack_o,
+    output logic                           busy_o
 );
 
   localparam logic [EpochCountW-1:0] OpenLoopLead = EpochCountW'(2);
-  localparam loop_flags_t FlagsStart = '{mode: LoopFll, default: '0};
 
   typedef logic [IndexW-1:0] index_t;
-  typedef logic [NumChannels-1:0] mask_t;
-
-  typedef struct packed {
-    rates_t rates;
-    logic [EpochCountW-1:0] first_epoch;
-  } armed_t;
 
   // Loop stage registers
-  logic                           loop_valid_q;
-  index_t                         loop_index_q;
-  loop_result_t                   loop_result_q;
-  logic                           loop_armed_q;
-  logic                           loop_open_q;
-  armed_t                         loop_update_q;
-  rates_t                         loop_rates_q;
-  logic                           loop_overwritten_q;
-  logic                           apply;
-  logic                           state_update;
-  logic                           closed_update;
-  logic                           table_write;
-  rates_t                         rates_after;
+  logic                            loop_valid_q;
+  index_t                          loop_index_q;
+  loop_result_t                    loop_result_q;
+  logic                            loop_armed_q;
+  logic                            loop_open_q;
+  armed_update_t                   loop_update_q;
+  rates_t                          loop_rates_q;
+  logic                            loop_overwritten_q;
+  logic                            apply;
+  logic                            state_update;
+  logic                            closed_update;
+  logic                            table_write;
+  rates_t                          rates_after;
 
   // Open-loop updates
-  logic         [NumChannels-1:0] armed_q;
-  armed_t       [NumChannels-1:0] armed_update_q;
-  index_t                         ol_index;
+  logic          [NumChannels-1:0] armed_q;
+  index_t                          ol_index;
 
   assign ol_index = ol_i.chan[IndexW-1:0];
 
@@ -106,73 +108,233 @@ module msl_loop_update
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ol_valid_i) begin
-      armed_update_q[ol_index] <= '{rates: ol_i.rates, first_epoch: ol_i.epoch - OpenLoopLead};
+  // Open-loop flags
+  logic   [NumChannels-1:0] open_q;
+  index_t                   open_index;
+
+  assign open_index = open_loop_chan_i[IndexW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (open_loop_valid_i) begin
+      open_q[open_index] <= open_loop_i;
     end
   end
+
+  assign data_open_o = open_q[data_index_i];
 
   // Rate table
   // This is a flop array with a combinational read, not a RAM wrapper, because the scheduler reads
-  // an entry in the same cycle as it presents the channel's job.
+  // an entry in the same cycle as it presents the channel's job. The array has one write port. A
+  // start or rescale that finds it taken waits in its own register, which every read takes ahead
+  // of the array, and a newer write of the same channel cancels it.
   rates_t [NumChannels-1:0] rate_table_q;
+  logic                     init_held_q;
+  index_t                   init_held_index_q;
+  rates_t                   init_held_rates_q;
+  logic                     rescale_held_q;
+  index_t                   rescale_held_index_q;
+  rates_t                   rescale_held_rates_q;
+  logic                     init_wait;
+  index_t                   init_wait_index;
+  rates_t                   init_wait_rates;
+  logic                     rescale_wait;
+  index_t                   rescale_wait_index;
+  rates_t                   rescale_wait_rates;
+  logic                     port_write;
+  index_t                   port_index;
+  rates_t                   port_rates;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rate_table_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChannels; c++) begin
-        if (init_write_i && (init_index_i == index_t'(c))) begin
-          rate_table_q[c] <= init_rates_i;
-        end else if (table_write && (loop_index_q == index_t'(c))) begin
-          rate_table_q[c] <= rates_after;
-        end else if (rescale_write_i && (rescale_index_i == index_t'(c))) begin
-          rate_table_q[c] <= rescale_rates_i;
-        end
-      end
+  function automatic rates_t table_entry(index_t index);
+    if (init_held_q && (init_held_index_q == index)) begin
+      return init_held_rates_q;
+    end
+    if (rescale_held_q && (rescale_held_index_q == index)) begin
+      return rescale_held_rates_q;
+    end
+    return rate_table_q[index];
+  endfunction
+
+  always_comb begin
+    init_wait = init_write_i || (init_held_q
+        && !(rescale_write_i && (rescale_index_i == init_held_index_q))
+        && !(table_write && (loop_index_q == init_held_index_q)));
+    init_wait_index = init_write_i ? init_index_i : init_held_index_q;
+    init_wait_rates = init_write_i ? init_rates_i : init_held_rates_q;
+    rescale_wait = rescale_write_i || (rescale_held_q
+        && !(init_write_i && (init_index_i == rescale_held_index_q))
+        && !(table_write && (loop_index_q == rescale_held_index_q)));
+    rescale_wait_index = rescale_write_i ? rescale_index_i : rescale_held_index_q;
+    rescale_wait_rates = rescale_write_i ? rescale_rates_i : rescale_held_rates_q;
+
+    port_write = table_write || init_wait || rescale_wait;
+    port_index = rescale_wait_index;
+    port_rates = rescale_wait_rates;
+    if (table_write) begin
+      port_index = loop_index_q;
+      port_rates = rates_after;
+    end else if (init_wait) begin
+      port_index = init_wait_index;
+      port_rates = init_wait_rates;
     end
   end
 
-  assign rate_rd_data_o = rate_table_q[rate_rd_chan_i[IndexW-1:0]];
-  assign entry_rates_o  = rate_table_q[entry_index_i];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_table_q   <= '0;
+      init_held_q    <= 1'b0;
+      rescale_held_q <= 1'b0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (port_write && (port_index == index_t'(c))) begin
+          rate_table_q[c] <= port_rates;
+        end
+      end
+      init_held_q    <= init_wait && table_write;
+      rescale_held_q <= rescale_wait && (table_write || init_wait);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_wait) begin
+      init_held_index_q <= init_wait_index;
+      init_held_rates_q <= init_wait_rates;
+    end
+    if (rescale_wait) begin
+      rescale_held_index_q <= rescale_wait_index;
+      rescale_held_rates_q <= rescale_wait_rates;
+    end
+  end
+
+  // Table reads
+  // The rescale's entry read and the loop stage's read share one multiplexer. The loop stage reads
+  // two cycles before its record arrives, or one when the rescale has the read, and the entry then
+  // follows every write to that channel.
+  logic   rates_read;
+  logic   rates_defer_q;
+  index_t rates_defer_index_q;
+  index_t rates_read_index;
+  index_t shared_index;
+  rates_t shared_entry;
+  index_t rates_view_index_q;
+  index_t rates_view_index;
+  rates_t rates_view_q;
+  rates_t rates_view;
+
+  assign rates_read       = (late_valid_i && !entry_read_i) || rates_defer_q;
+  assign rates_read_index = rates_defer_q ? rates_defer_index_q : late_index_i;
+  assign shared_index     = entry_read_i ? entry_index_i : rates_read_index;
+  assign shared_entry     = table_entry(shared_index);
+  assign rates_view_index = rates_read ? rates_read_index : rates_view_index_q;
+
+  always_comb begin
+    rates_view = rates_read ? shared_entry : rates_view_q;
+    if (init_write_i && (init_index_i == rates_view_index)) begin
+      rates_view = init_rates_i;
+    end else if (table_write && (loop_index_q == rates_view_index)) begin
+      rates_view = rates_after;
+    end else if (rescale_write_i && (rescale_index_i == rates_view_index)) begin
+      rates_view = rescale_rates_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rates_defer_q       <= 1'b0;
+      rates_defer_index_q <= '0;
+      rates_view_index_q  <= '0;
+    end else begin
+      rates_defer_q <= late_valid_i && entry_read_i;
+      if (late_valid_i) begin
+        rates_defer_index_q <= late_index_i;
+      end
+      rates_view_index_q <= rates_view_index;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rates_view_q <= rates_view;
+  end
+
+  assign rate_rd_data_o = table_entry(rate_rd_chan_i[IndexW-1:0]);
+  assign entry_rates_o  = shared_entry;
 
   // Channel flags and bit sync
-  loop_flags_t [NumChannels-1:0] flags_q;
-  sync_arm_t   [NumChannels-1:0] sync_q;
-  index_t                        sync_index;
-  logic                          sync_current;
-  logic                          sync_taken;
+  // The armed flags of bit-sync reports stay in flops, the rest of each report goes into the
+  // channel RAM.
+  logic          [NumChannels-1:0] sync_armed_q;
+  index_t                          sync_index;
+  logic                            sync_current;
+  logic                            sync_write;
+  logic                            sync_taken;
+  sync_arm_t                       sync_stored;
+  loop_flags_t                     data_flags;
+  sync_report_t                    data_sync;
+  armed_update_t                   late_update;
+  sync_report_t                    late_sync;
 
   assign sync_index = bit_sync_i.chan[IndexW-1:0];
   assign sync_current = bit_sync_valid_i && (bit_sync_i.gen == status_i[sync_index].gen);
-  assign sync_taken   = state_update && loop_result_q.sync_apply
-      && (sync_q[loop_index_q] == datapath_late_i.record.sync);
+  assign sync_write = sync_current && !(init_write_i && (init_index_i == sync_index));
+  assign sync_stored = '{
+          armed: sync_armed_q[loop_index_q],
+          epoch: late_sync.epoch,
+          edge_pos: late_sync.edge_pos
+      };
+  assign sync_taken = state_update && loop_result_q.sync_apply
+      && (sync_stored == datapath_late_i.record.sync);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_q <= '0;
-      sync_q  <= '0;
+      sync_armed_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
         if (init_write_i && (init_index_i == index_t'(c))) begin
-          flags_q[c]      <= FlagsStart;
-          sync_q[c].armed <= 1'b0;
-        end else begin
-          if (state_update && (loop_index_q == index_t'(c))) begin
-            flags_q[c] <= loop_result_q.flags_next;
-          end
-          if (sync_current && (sync_index == index_t'(c))) begin
-            sync_q[c] <= '{armed: 1'b1, epoch: bit_sync_i.epoch, edge_pos: bit_sync_i.edge_pos};
-          end else if (sync_taken && (loop_index_q == index_t'(c))) begin
-            sync_q[c].armed <= 1'b0;
-          end
+          sync_armed_q[c] <= 1'b0;
+        end else if (sync_current && (sync_index == index_t'(c))) begin
+          sync_armed_q[c] <= 1'b1;
+        end else if (sync_taken && (loop_index_q == index_t'(c))) begin
+          sync_armed_q[c] <= 1'b0;
         end
       end
     end
   end
 
-  assign data_flags_o = flags_q[data_index_i];
-  assign data_sync_o  = sync_q[data_index_i];
+  msl_loop_chan #(
+      .NumChannels(NumChannels)
+  ) u_chan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mem_sleep_i   (mem_sleep_i),
+      .update_write_i(ol_valid_i),
+      .update_index_i(ol_index),
+      .update_i      ('{rates: ol_i.rates, first_epoch: ol_i.epoch - OpenLoopLead}),
+      .sync_write_i  (sync_write),
+      .sync_index_i  (sync_index),
+      .sync_i        ('{epoch: bit_sync_i.epoch, edge_pos: bit_sync_i.edge_pos}),
+      .flags_write_i (state_update),
+      .flags_index_i (loop_index_q),
+      .flags_i       (loop_result_q.flags_next),
+      .init_write_i  (init_write_i),
+      .init_index_i  (init_index_i),
+      .read_valid_i  (read_valid_i),
+      .read_index_i  (read_index_i),
+      .data_flags_o  (data_flags),
+      .data_sync_o   (data_sync),
+      .late_valid_i  (late_valid_i),
+      .late_index_i  (late_index_i),
+      .late_update_o (late_update),
+      .late_sync_o   (late_sync),
+      .busy_o        (busy_o)
+  );
+
+  assign data_flags_o = data_flags;
+  assign data_sync_o = '{
+          armed: sync_armed_q[data_index_i],
+          epoch: data_sync.epoch,
+          edge_pos: data_sync.edge_pos
+      };
 
   // Loop stage inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,9 +355,9 @@ module msl_loop_update
     if (datapath_valid_i) begin
       loop_result_q      <= datapath_work_i;
       loop_armed_q       <= armed_q[datapath_index_i];
-      loop_open_q        <= open_loop_i[datapath_index_i];
-      loop_update_q      <= armed_update_q[datapath_index_i];
-      loop_rates_q       <= rate_table_q[datapath_index_i];
+      loop_open_q        <= open_q[datapath_index_i];
+      loop_update_q      <= late_update;
+      loop_rates_q       <= rates_view_q;
       loop_overwritten_q <= ol_valid_i && (ol_index == datapath_index_i);
     end
   end
@@ -327,11 +489,17 @@ module msl_loop_update
   // Reserved
   logic unused_inputs;
 
-  assign unused_inputs = ^{ol_i.chan, bit_sync_i.chan};
+  assign unused_inputs = ^{ol_i.chan, bit_sync_i.chan, open_loop_chan_i};
 
   `MSL_ASSERT(UpdateChannelInRange, ol_valid_i |-> 32'(ol_i.chan) < NumChannels, clk_i, rst_ni)
   `MSL_ASSERT(MailboxMatchesChannel, loop_valid_q |-> loop_rec.chan[IndexW-1:0] == loop_index_q,
               clk_i, rst_ni)
+  `MSL_ASSERT(OpenChannelInRange, open_loop_valid_i |-> 32'(open_loop_chan_i) < NumChannels, clk_i,
+              rst_ni)
+  `MSL_ASSERT(LateReadAhead, datapath_valid_i |-> $past(late_valid_i, 2), clk_i, rst_ni)
+  `MSL_ASSERT(TableReadsApart, !(rates_defer_q && entry_read_i), clk_i, rst_ni)
+  `MSL_ASSERT(HeldWritesDrain,
+              !(init_write_i && init_held_q) && !(rescale_write_i && rescale_held_q), clk_i, rst_ni)
   `MSL_ASSERT(SyncChannelInRange, bit_sync_valid_i |-> 32'(bit_sync_i.chan) < NumChannels, clk_i,
               rst_ni)
 

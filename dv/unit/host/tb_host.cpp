@@ -1,4 +1,5 @@
 // Register access testbench of msl_host
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -406,6 +407,8 @@ class Bench {
 
   // Observed strobes
   int starts_taken = 0;
+  // CH_CFG.OPEN_LOOP as the loop engine keeps it from the host's forwarded writes
+  std::array<bool, 64> open_loop_seen{};
   int starts_seen_cycles = 0;
   uint64_t start_word_lo = 0, start_word_mid = 0, start_word_hi = 0;
   int stops = 0;
@@ -443,6 +446,7 @@ class Bench {
     dut_->chan_clk_en_i = dut_->chan_clk_req_o || !dut_->rst_ni;
     if (!dut_->chan_clk_en_i) chan_gated_cycles++;
     dut_->eval();
+    if (dut_->open_loop_valid_o) open_loop_seen.at(dut_->open_loop_chan_o) = dut_->open_loop_o;
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
@@ -928,7 +932,7 @@ int main(int argc, char** argv) {
     uint64_t code = tb.settings(c) & ((1ull << kCodeCfgBits) - 1);
     tb.check(code == ((uint64_t(h.source) << 24) | (uint64_t(h.slot) << 20) | (h.seed1 << 10) | h.seed2),
              "hand-off code selection reaches the scheduler's settings read");
-    tb.check(getf(tb.dut_->open_loop_o, c, 1) == 1, "hand-off keeps open_loop_o");
+    tb.check(tb.open_loop_seen[c], "hand-off keeps CH_CFG.OPEN_LOOP in the loop engine");
     tb.expect_read(MSL_IRQ_STATUS, 0, "accepted hand-off raises no interrupt");
   }
   {

@@ -116,6 +116,31 @@ module tb_msl_loop_engine;
 
   logic loop_busy;
 
+  // CH_CFG.OPEN_LOOP as the host forwards it, one changed channel per cycle
+  logic                   open_loop_valid;
+  chan_t                  open_loop_chan;
+  logic                   open_loop_bit;
+  logic [NumChannels-1:0] open_sent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_loop_valid <= 1'b0;
+      open_sent       <= '0;
+    end else begin
+      int changed;
+      changed = -1;
+      for (int c = NumChannels - 1; c >= 0; c--) begin
+        if (open_loop[c] != open_sent[c]) changed = c;
+      end
+      open_loop_valid <= changed >= 0;
+      if (changed >= 0) begin
+        open_loop_chan            <= chan_t'(changed);
+        open_loop_bit             <= open_loop[changed];
+        open_sent[changed] <= open_loop[changed];
+      end
+    end
+  end
+
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -133,7 +158,9 @@ module tb_msl_loop_engine;
       .start_i         (start),
       .ol_valid_i      (ol_valid),
       .ol_i            (ol),
-      .open_loop_i     (open_loop),
+      .open_loop_valid_i(open_loop_valid),
+      .open_loop_chan_i (open_loop_chan),
+      .open_loop_i      (open_loop_bit),
       .rec_valid_i     (rec_valid),
       .rec_i           (rec),
       .status_i        (status),
@@ -527,6 +554,7 @@ module tb_msl_loop_engine;
     wait (rst_n);
     @(posedge clk);
     configure();
+    wait (open_sent == open_loop);
     configured = 1'b1;
   end
 
