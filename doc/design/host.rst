@@ -103,8 +103,9 @@ Note that the idle check for static channel fields and the code memory busy
 flag are registered. A channel that has just gone idle can therefore still be
 refused for one cycle, which is harmless because the host retries. The busy
 flag needs CH_CFG.CODE_SOURCE of every channel at once, so ``msl_host_chan``
-keeps a copy of those 64 bits in flops, written with the row. The same holds
-for OPEN_LOOP, which the loop engine reads per channel (``open_loop_o``).
+keeps a copy of those 64 bits in flops, written with the row. OPEN_LOOP has no
+copy here. Every CH_CFG row write sends it with its channel to the loop engine
+(``open_loop_valid_o``, ``open_loop_chan_o``, ``open_loop_o``), which keeps it.
 
 CH_TRACK keeps two settings per channel in the two slots of the row, the one
 in force and a pending one written with AT_EPOCH. Per channel, flops hold which
@@ -127,8 +128,8 @@ between the two settings per block. For example, with both slots written and
 slot 1 in force, an acknowledgement that flips ``sel_q`` in the cycle after
 the read does not change what that read returns.
 
-The flops beside the RAM (the AT_EPOCH state, CH_EPOCH and the copies of
-CODE_SOURCE and OPEN_LOOP) run on their own clock gate (``u_chan_clock_gate``,
+The flops beside the RAM (the AT_EPOCH state, CH_EPOCH and the copy of
+CODE_SOURCE) run on their own clock gate (``u_chan_clock_gate``,
 ``PWR_COUNT`` 10). ``msl_host_chan`` asks for that clock with ``clk_req_o`` in
 the cycle of a row write or an acknowledgement, and while a channel's
 generation in ``status_i`` differs from the copy the flops took at their last

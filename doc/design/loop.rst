@@ -52,10 +52,11 @@ Ports
      - in
      - ``ol_update_t``
      - open-loop rate update
-   * - ``open_loop_i``
+   * - ``open_loop_valid_i``, ``open_loop_chan_i``, ``open_loop_i``
      - in
-     - 64
-     - ``CH_CFG.OPEN_LOOP`` per channel
+     - 1, ``chan_t``, 1
+     - ``CH_CFG.OPEN_LOOP`` of one channel, sent by the host with every
+       ``CH_CFG`` write
    * - ``rec_valid_i``, ``rec_i``
      - in
      - ``epoch_rec_t``
@@ -99,7 +100,8 @@ Ports
    * - ``mem_sleep_i``
      - in
      - 1
-     - tracking sleep group, to the mailboxes and both loop-state copies
+     - tracking sleep group, to the mailboxes, both loop-state copies and the
+       channel RAM
    * - ``busy_o``
      - out
      - 1
@@ -138,12 +140,13 @@ through these stages:
      - mailbox and loop-state read requests; waits one cycle when the intake
        write takes the mailbox port
    * - data
-     - mailbox data, loop state, mode flags, armed update, open-loop flag, bit
-       sync and table entry of the channel are registered
+     - mailbox data, loop state, the channel's flags and bit-sync report (from
+       the channel RAM) and its open-loop flag go into the datapath
    * - datapath
      - ``msl_loop_datapath``, a fixed-latency pipeline (see below)
    * - loop
-     - open-loop decision, rate-table write, loop-state write, busy cleared
+     - open-loop decision, rate-table write, loop-state write, flags written
+       to the channel RAM, busy cleared
    * - out
      - ``ack_valid_o`` and ``out_valid_o`` from flops in the same cycle
 
@@ -189,8 +192,11 @@ The engine is split along these stages:
    * - ``msl_loop_datapath``
      - the closed-loop arithmetic (see Datapath)
    * - ``msl_loop_update``
-     - loop stage, rate table, channel flags, armed bit-sync reports and
-       open-loop updates, record and acknowledgement out
+     - loop stage, rate table, the one-bit flags per channel (open loop,
+       armed update, armed bit-sync report), record and acknowledgement out
+   * - ``msl_loop_chan``
+     - channel RAM with armed open-loop updates, flags and bit-sync reports,
+       its write queues (``msl_loop_chan_queue``) and the two read views
    * - ``msl_loop_start``
      - starts, Init commands, rescales and the switched flags
    * - ``msl_loop_regs``
@@ -233,9 +239,67 @@ write is done. The first record of a channel comes at least a block later.
    * - 16
      - ``entry``, epoch of the last FLL entry
 
-Mode, lock flags, ``wake``, bit sync in force, a started flag and the C/N0
-estimate ``mu`` sit in flops per channel, next to the armed bit-sync reports
-(epoch and edge). They are small and are read and written with the state.
+Channel RAM
+-----------
+
+The rest of a channel's loop data is one 125-bit word in the channel RAM
+(``msl_loop_chan``), a 64 x 125 ``msl_ram_1p`` on one ``fakeram7_64x256``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - written by
+   * - 64, 16
+     - armed open-loop update, both increments and the first epoch ``E - 2``
+     - ``ol_valid_i``
+   * - 24
+     - mode, PLL and FLL lock, ``wake``, started, bit sync in force, C/N0
+       estimate ``mu`` and its valid flag
+     - loop stage of a closed-loop record, and a start (cleared flags)
+   * - 16, 5
+     - epoch and edge of the last bit-sync report
+     - ``bit_sync_valid_i`` of the current generation
+
+Flags of one bit per channel stay in flops in ``msl_loop_update``: the armed
+flags of open-loop updates and of bit-sync reports, and ``OPEN_LOOP``. Several
+sources set and clear them in one cycle, and their read multiplexers are one
+bit wide.
+
+Each record reads its channel's word twice, into a view register each time.
+The data-stage read goes out in the first cycle of the mailbox read request and
+supplies the flags and the bit-sync report. The loop-stage read goes out two
+cycles before the record leaves the datapath and supplies the armed update and
+the bit-sync report that the disarm compares. Reads of one kind are a slot
+apart, so the two kinds meet at most once in a slot, and the loop-stage read
+then goes one cycle later.
+
+A write changes one field. It waits in a four-entry queue of its field, or a
+start's cleared flags in their own register, and a read-modify-write moves the
+oldest one into the RAM: the word is read in a cycle that no view needs, the
+field replaced, and the word written in the next such cycle. The start's flags
+go in only while the flags queue is empty, so they land after any older
+loop-stage write of the channel. The two view reads take two cycles of a slot,
+which leaves three read-modify-writes per slot against at most one flags write
+and one bit-sync report per record. Assertions check that no queue overflows.
+
+A view read takes, field by field, the newest of: a write arriving in the cycle
+of the read, the channel's newest queue entry, the field of the
+read-modify-write under way, and the RAM data. From the next cycle on the view
+register takes every write to its channel itself. The data stage therefore sees
+every write up to the cycle before it, and the loop stage every write up to the
+cycle before the record leaves the datapath, which is what the flops used to
+give. For example, a bit-sync report that arrives one cycle before the data
+stage reaches that record even though the RAM read went out earlier, and an
+open-loop update that arrives in the cycle in which the record leaves the
+datapath is not seen by it but stays armed for the next record.
+
+The channel RAM belongs to the tracking sleep group, but a ``CH_OL_EPOCH``
+write does not wake the group, so an open-loop update can arrive while the
+memories sleep. The channel RAM's own sleep input is the group's level only
+while no write waits. A waiting write wakes the RAM, the first access comes
+``WakeCycles`` later, and ``busy_o`` stays high until the write is in.
 
 Datapath
 --------
@@ -363,8 +427,9 @@ lock sets the channel's bit and raises ``loss_of_lock_o`` for one cycle.
 Bit sync
 --------
 
-A report from data extraction is armed in flops per channel when its
-generation is current, and a newer report replaces it. The data stage reads the
+A report from data extraction is armed when its generation is current, and a
+newer report replaces it. The armed flag is a flop per channel, and the epoch
+and edge go into the channel RAM. The data stage reads the
 armed report with the record, and the loop stage disarms it when it took
 effect. An assertion checks that a report for epoch n arrives before record
 n+2 of its channel reaches the intake, which is the latency bound of
@@ -379,8 +444,18 @@ The rate table is 64 entries of 64 bits in flops. It is not a RAM behind a
 wrapper, because the scheduler reads an entry combinationally in the cycle in
 which it builds a job, and the wrapper has a registered read.
 
-An open-loop update (``ol_valid_i``) is armed in flops per channel, and a newer
-update replaces an armed one. When a record of epoch n of an open-loop channel
+The table has one write port, which the loop stage has first. A start or
+rescale that finds it taken waits in a register of its own and is written in
+the next free cycle. Every read takes a waiting entry ahead of the array, and a
+newer write of the same channel cancels it, so the scheduler sees each write
+from the cycle after it as before. The rescale's entry read and the loop
+stage's read share one read multiplexer. The loop stage reads two cycles before
+its record leaves the datapath, or one when the rescale reads in that cycle,
+and the entry then follows every write to the channel.
+
+An open-loop update (``ol_valid_i``) is armed, with a flag per channel in flops
+and the increments and epoch in the channel RAM, and a newer update replaces an
+armed one. When a record of epoch n of an open-loop channel
 reaches the loop stage with an update armed for epoch E, the update is applied
 if ``n - (E - 2)`` taken modulo 2^16 is below 2^15. For example, an update for
 E = 0x0001 lands with the record of epoch 0xFFFF. An update that arrives while a
@@ -483,7 +558,8 @@ the power controller adds ``FORCE_CLOCKS`` and reset.
 The loop engine is busy while a record sits in the intake register, a channel
 is pending or granted, an output record, acknowledgement or loss-of-lock
 strobe is up, a start is being converted or its Init command waits, a cleared
-loop state waits for a free state RAM, or a register response is due. The rate
+loop state waits for a free state RAM, a write waits for the channel RAM or
+the rate table, or a register response is due. The rate
 table is read combinationally from flops, so the scheduler sees it with the
 clock stopped.
 
@@ -571,6 +647,11 @@ Verification
    * - mailbox reads at least 8 cycles apart, records entering each datapath
        section at least 8 cycles apart
      - assertions in ``msl_loop_intake`` and the datapath sections
+   * - channel-RAM queues never full, the two view reads never in one cycle,
+       no channel-RAM access while it sleeps or wakes, at most one waiting
+       start and one waiting rescale for the rate table
+     - assertions in ``msl_loop_chan``, ``msl_loop_chan_queue``,
+       ``msl_ram_1p`` and ``msl_loop_update``
 
 ``msl_top`` carries one more assertion, run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one

@@ -273,6 +273,7 @@ module msl_loop_update
   sync_report_t                    data_sync;
   armed_update_t                   late_update;
   sync_report_t                    late_sync;
+  logic                            chan_busy;
 
   assign sync_index = bit_sync_i.chan[IndexW-1:0];
   assign sync_current = bit_sync_valid_i && (bit_sync_i.gen == status_i[sync_index].gen);
@@ -326,9 +327,10 @@ module msl_loop_update
       .late_index_i  (late_index_i),
       .late_update_o (late_update),
       .late_sync_o   (late_sync),
-      .busy_o        (busy_o)
+      .busy_o        (chan_busy)
   );
 
+  assign busy_o = chan_busy || init_held_q || rescale_held_q;
   assign data_flags_o = data_flags;
   assign data_sync_o = '{
           armed: sync_armed_q[data_index_i],
