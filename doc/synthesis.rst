@@ -138,7 +138,7 @@ front end from their Liberty views.
 Macro                Used by                       Instances per unit
 ===================  ============================  =========================
 fakeram7_2048x39     ``msl_sample_ring``           4
-fakeram7_64x256      ``msl_sched``, ``msl_host``,  2, 2, 1, 1, 1, 2
+fakeram7_64x256      ``msl_sched``, ``msl_host``,  2, 2, 1, 4, 1, 2
                      ``msl_meas``,
                      ``msl_loop_engine``,
                      ``msl_data``,
@@ -267,12 +267,12 @@ figures and the two in-top columns of these rows are those of the full run.
      - 1223.4
      - 73
    * - ``msl_loop_engine``
-     - 160,072 (200,375 before the slot datapath)
-     - 26,786 (35,750)
-     - 353.7, reg-to-reg 770.5 (401.7)
+     - 96,072 (160,072 with the flop arrays)
+     - 20,918 (26,786)
+     - 330.1, reg-to-reg 721.5 (353.7, reg-to-reg 770.5)
      - 740.1 (previous RTL, not run again)
      - 193.2 (previous RTL, not run again)
-     - 65 at a load of about 20 to 30 (47 before the trim)
+     - 11 (65 at a load of about 20 to 30)
    * - ``msl_sched``
      - 111,343 (127,552)
      - 16,279 (17,707)
@@ -366,16 +366,23 @@ still describe the flop FIFOs. The Yosys step took 22 s of CPU time, and its
 wall time of 8 minutes reflects the machine load of that run.
 
 The loop engine was synthesized again alone with
-``make synth UNIT=msl_loop_engine`` after its datapath moved to one grant per
-8-cycle slot, and its row gives the new figures with the old ones in
-parentheses. The linked top was not run again, so its two columns still come
-from the previous RTL. The worst path of the unit run is the port budget from
-``start_i`` to ``start_ready_o`` (the pending and busy look-up of the start's
-channel). The netlist has 21,121 flops. Counted from the RTL, 12,160 of them
-are per-channel state (rate table 4,096, armed open-loop updates 5,120, flags
-1,536, armed bit-sync reports 1,408), each with a write enable and behind
-64-way read multiplexers. We did not measure how much of the logic these take,
-but with them the engine stays far above the target of about 50,000 cells. The acquisition unit's instance of the rate multiplier
+``make synth UNIT=msl_loop_engine`` after the armed open-loop updates, the
+flags and the bit-sync reports moved from flop arrays into the channel RAM and
+the rate table got a single write port. Its row gives the new figures with
+those of the flop arrays in parentheses. The linked top was not run again, so
+its two columns still come from the previous RTL. The netlist has 14,492 flops
+(21,121 before) and four ``fakeram7_64x256``. The worst path of the unit run is
+the port budget of the scheduler's combinational table read, from
+``rate_rd_chan_i`` to ``rate_rd_data_o``.
+
+The engine is still far above the target of about 50,000 cells. A Yosys
+``synth`` of the same RTL with the hierarchy kept (generic cells, not ASAP7)
+puts 25,353 of its 76,450 cells in ``msl_loop_update``, most of them the rate
+table with its 4,096 flops and two 64-way read multiplexers of 64 bits. The
+table stays in flops as long as the scheduler reads it combinationally. The
+datapath arithmetic takes about 35,000 of those cells (``msl_loop_rate_mul``
+7,096, ``msl_loop_disc`` 6,249, ``msl_loop_window`` 4,925,
+``msl_loop_divider`` 4,642, three ``msl_loop_mul16`` 5,961 together). The acquisition unit's instance of the rate multiplier
 gained a tag and a rounding input, which it ties off, so its logic is the same
 and it was not synthesized again.
 
