@@ -284,16 +284,17 @@ loop-stage write of the channel. The two view reads take two cycles of a slot,
 which leaves three read-modify-writes per slot against at most one flags write
 and one bit-sync report per record. Assertions check that no queue overflows.
 
-A view read takes, field by field, the newest of: a write arriving in the cycle
-of the read, the channel's newest queue entry, the field of the
-read-modify-write under way, and the RAM data. From the next cycle on the view
-register takes every write to its channel itself. The data stage therefore sees
-every write up to the cycle before it, and the loop stage every write up to the
-cycle before the record leaves the datapath, which is what the flops used to
-give. For example, a bit-sync report that arrives one cycle before the data
-stage reaches that record even though the RAM read went out earlier, and an
-open-loop update that arrives in the cycle in which the record leaves the
-datapath is not seen by it but stays armed for the next record.
+When a write and a view read of the same channel meet, the read takes, field by
+field, the newest of: the write arriving in the cycle of the read, the
+channel's newest queue entry, the field of the read-modify-write under way, and
+the RAM data. From the next cycle on the view register takes every write to its
+channel itself. The data stage therefore sees every write up to the cycle before
+it, and the loop stage every write up to the cycle before the record leaves the
+datapath, the same timing as a flop array with a combinational read. For
+example, a bit-sync report that arrives in the cycle before the data stage is
+still seen there, although the RAM read went out earlier. An open-loop update
+that arrives in the cycle in which the record leaves the datapath is not seen
+by that record, but it stays armed for the next one.
 
 The channel RAM belongs to the tracking sleep group, but a ``CH_OL_EPOCH``
 write does not wake the group, so an open-loop update can arrive while the

@@ -26,6 +26,7 @@ module tb_msl_loop_race;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic mem_sleep = 1'b0;
 
   always #1 clk = !clk;
 
@@ -83,7 +84,7 @@ module tb_msl_loop_race;
   msl_loop_engine u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .mem_sleep_i     (1'b0),
+      .mem_sleep_i     (mem_sleep),
       .rate_k_i      (rate_k),
       .rs_rate_k_i     ('0),
       .rs_scale_i      ('0),
@@ -427,6 +428,30 @@ module tb_msl_loop_race;
     check_table(c, {what, ", after the next record"});
   endtask
 
+  // Open-loop updates while the tracking memories sleep: more updates of one channel than a write
+  // queue holds, a host write apart, and one of a second channel in the cycle in which the memories
+  // wake. The newest update of each channel lands with its next record.
+  task automatic sleep_updates(int first, int second, logic [15:0] epoch);
+    rates_t first_rates;
+    rates_t second_rates;
+    second_rates = random_rates();
+    mem_sleep <= 1'b1;
+    tick(8);
+    for (int i = 0; i < 6; i++) begin
+      first_rates = random_rates();
+      update(first, first_rates, epoch);
+      tick(12);
+    end
+    tick(30);
+    mem_sleep <= 1'b0;
+    update(second, second_rates, epoch);
+    tick(MemWakeCycles + 4);
+    table_ref[first]  = first_rates;
+    table_ref[second] = second_rates;
+    post_and_check(first, epoch, $sformatf("update of ch %0d armed while asleep", first));
+    post_and_check(second, epoch, $sformatf("update of ch %0d armed at the wake", second));
+  endtask
+
   // A start of a running channel the cycle after its record posts: it waits behind the record, and
   // the scheduler refuses the Init because the channel is not idle, so the table keeps its entry
   task automatic start_running(int c, int unsigned delay, logic [15:0] epoch);
@@ -562,6 +587,29 @@ module tb_msl_loop_race;
       bring_up(c);
       post_and_check(c, 16'hFFEE, "first record");
       stop_restart(c, 16'hFFEF, index[0]);
+    end
+
+    // Updates while the memories sleep, on two channels that are still idle
+    begin
+      int sleepers[2];
+      int found;
+      found = 0;
+      for (int i = 0; i < NumChannels && found < 2; i++) begin
+        int c;
+        c = int'(i + 60 + seed) % NumChannels;
+        if (state[c] == ChIdle) begin
+          sleepers[found] = c;
+          found++;
+        end
+      end
+      check(found == 2, "two idle channels for the sleep updates");
+      if (found == 2) begin
+        bring_up(sleepers[0]);
+        bring_up(sleepers[1]);
+        sleep_updates(sleepers[0], sleepers[1], 16'h2000);
+        check_table(sleepers[0], "after the sleep updates");
+        check_table(sleepers[1], "after the sleep updates");
+      end
     end
 
     tick(AckTimeout);
