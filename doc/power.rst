@@ -219,6 +219,11 @@ them. The ASAP7 ``fakeram`` macros have no sleep pin, so
 the wrappers keep this behaviour in their model only and the macro sees no
 access.
 
+The loop engine's channel RAM is the one exception to the group level. A
+``CH_OL_EPOCH`` write does not wake the tracking group, so the engine keeps that
+RAM awake while an open-loop update waits for it, counts the ``WakeCycles``
+itself and lets it sleep again once the write is in (:doc:`design/loop`).
+
 There are three sleep groups.
 
 .. list-table::
@@ -231,8 +236,8 @@ There are three sleep groups.
      - the four sample-ring macros
      - the sequencer is off and the writer has not reached the on block
    * - tracking
-     - contexts, mailboxes, both loop-state copies, data-extraction state,
-       measurement slots, code memory
+     - contexts, mailboxes, both loop-state copies, the loop engine's channel
+       RAM, data-extraction state, measurement slots, code memory
      - the sequencer is off, every channel that is not idle is asleep, and
        the writer has not reached the on block
    * - acquisition
