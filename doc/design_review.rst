@@ -209,10 +209,9 @@ Plan review
        record in flight.
      - low
      - The grant bound applies to a channel that is pending and not busy.
-     - ``formal/loop``: the bound is proved at 4 channels (task ``four``).
-       At 8 channels only the occupancy properties are proved, and the bound
-       (task ``eight_bound``) did not converge, so the case is not covered
-       above 4 channels yet
+     - ``formal/loop``: the bound of 8N cycles is proved on the arbiter
+       alone at 8 and 64 channels, and with the whole engine at 4 and 8
+       channels.
 
 Second review
 -------------

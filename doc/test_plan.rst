@@ -730,9 +730,10 @@ Proofs
      - a reader that follows the readiness rule never reads a word that is
        overwritten or not yet written, and reads its stream in order
    * - ``formal/loop``
-     - every channel that is pending and not busy is granted within 10N
-       cycles (proved at N = 4, not converged at N = 8), and no channel has two
-       grants in flight (proved at N = 8)
+     - every channel that is pending and not busy is granted within 8N cycles
+       (on the arbiter alone at N = 8 and N = 64, with the engine around it at
+       N = 4 and N = 8), and no channel has two grants in flight (N = 4 and
+       N = 8)
    * - ``formal/sched``
      - at N = 4, the pick is the oldest of the channels eligible over the whole
        tree latency (ties to the lower channel), an idle, stopping or sleeping

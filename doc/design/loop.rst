@@ -108,23 +108,31 @@ Ports
 Records through the loop engine
 -------------------------------
 
-A record enters a one-cycle intake register and is then written into its
-channel's mailbox, a 64 x 256 ``msl_ram_1p`` (one ``fakeram7_64x256``). The
-record is dropped at the intake if its generation is not the one in
-``status_i``. A written record sets the channel's pending flag. The lane has at
-most one record per channel outstanding, so the write never has to wait and an
-assertion checks that the channel is neither pending nor busy.
+A record enters an intake register and is then written into its channel's
+mailbox, a 64 x 256 ``msl_ram_1p`` (one ``fakeram7_64x256``). The record is
+dropped at the intake if its generation is not the one in ``status_i``. A
+written record sets the channel's pending flag. The lane has at most one record
+per channel outstanding, and an assertion checks that the channel of a new
+record is neither pending nor busy.
 
 ``msl_loop_arbiter`` grants channels that are pending and not busy, round
-robin. Every cycle it registers the requests, the requests above the last grant
-and one any-bit per group of eight channels, and a pick finds the first group
-of that snapshot and then the first channel in it. A grant is allowed only once
-the mailbox read of the previous grant has been issued and seven cycles have
-passed since, so mailbox reads, and with them records entering the datapath,
-are at least ``GrantInterval`` (8) cycles apart. We call these 8 cycles a slot.
-Without mailbox conflicts a pending channel is granted every 8 cycles. The
-snapshot is a cycle old, but the slot means it never holds a channel that was
-granted since.
+robin, at most once per slot of ``GrantInterval`` (8) cycles. Every cycle it
+registers the requests, the requests above the last grant and one any-bit per
+group of eight channels. Once seven cycles have passed since the last grant, a
+pick finds the first group of that snapshot and then the first channel in it.
+While any channel is pending and not busy, the engine therefore grants exactly
+every 8 cycles. The snapshot is a cycle old, but a slot is longer, so it never
+holds a channel that was granted since.
+
+The mailbox read of a grant is issued in the next cycle and always has the RAM
+port, so mailbox reads, and with them records entering the datapath, are
+exactly a slot apart. A record write that meets a read waits one cycle in the
+intake register and goes in the cycle after, which is never a read cycle. For
+this the lane must post at most one record every other cycle, which an
+assertion checks. The lane posts at most one record per block and spends the
+flush, prep and load cycles of the next job between the last word of one block
+and the first word of the next, so it keeps this rule with room to spare. No record is lost or
+reordered, and writes never delay a grant.
 
 A grant sets the channel's busy flag and clears pending. The record then moves
 through these stages:
@@ -135,8 +143,7 @@ through these stages:
    * - stage
      - work
    * - read
-     - mailbox and loop-state read requests; waits one cycle when the intake
-       write takes the mailbox port
+     - mailbox and loop-state read requests, in the cycle after the grant
    * - data
      - mailbox data, loop state, mode flags, armed update, open-loop flag, bit
        sync and table entry of the channel are registered
@@ -152,27 +159,26 @@ in it, so records leave in order per channel. The table is written at the edge
 before the acknowledgement goes out, so the scheduler never starts a block with
 the old entry.
 
-A channel that is pending and not busy is granted within 10N cycles for N
-channels. At most N - 1 other grants come first because of the round robin,
-and each of them takes a slot of 8 cycles plus the cycles that its read loses
-to mailbox writes. Those are at most 2(N - 1) in all, because each other
-channel can post at most twice meanwhile, once before its grant and once after
-its acknowledgement. A busy channel is
-never pending, because the lane has at most one record per channel
-outstanding, so the datapath latency does not enter the bound. It does enter
-the time from the record strobe to the acknowledgement: the unit testbench
-checks that against 10N + 6 + 57 cycles (703 for 64 channels) and sees at most
-581, so a grant wait of about 518 cycles.
+A channel that is pending and not busy is granted within 8N cycles for N
+channels (512 cycles for 64 channels). At most N - 1 other grants come first
+because of the round robin, each a slot after the one before, and the channel
+can just miss the pick of a slot because the snapshot is a cycle old. A busy
+channel is never pending, because the lane has at most one record per channel
+outstanding, so the datapath latency does not enter the bound. The worst case
+for the arbiter is a wait of 8N - 1 cycles, for a channel that requests again
+in the cycle after its own grant while every other channel requests. For 64
+channels the bound meets the specification's limit of 64 x 8 cycles plus the
+pipeline latency (569 cycles).
 
-Note that for 64 channels 10N (640) is above the specification's limit of 64 x
-8 cycles plus the pipeline latency (569). The difference is the allowance of
-two cycles per grant for mailbox writes, which only a lane posting records in
-exactly the cycles of the reads would use up. Holding the mailbox and state
-data of a granted record until its slot, so that a read can move within the
-slot instead of delaying the next grant, would leave only the loss of runs of
-more than five writes in a row. It has not been done. A start for a channel waits until the channel's own record has left
-the pipeline, which the bound does not cover and need not, since the start is
-not a grant.
+The latency does enter the time from the record strobe to the acknowledgement,
+which is at most 8N + 7 + 57 cycles (576 for 64 channels). The 7 cycles are
+the intake register, one cycle held behind a read, the pending flag, the read
+and data stages, the loop stage and the output register, and 57 is the
+datapath. The unit testbench checks every acknowledgement against that figure.
+
+A start for a channel waits until the channel's own record has left the
+pipeline, which the bound does not cover and need not, since the start is not
+a grant.
 
 The engine is split along these stages:
 
@@ -511,6 +517,35 @@ In the top level, assertions on the free-running clock check that no slot,
 record, enable or rate-switch strobe and no block start arrives while the gate
 is closed, and that no latch output or measurement record moves.
 
+Grant proof
+-----------
+
+The grant bound is proved on ``msl_loop_arbiter`` alone with free requests, so
+it holds whatever the intake, the datapath and the lane do. For each channel c
+we track a potential, the sum of three terms:
+
+- the cycles that c has requested without a grant (``wait_q``),
+- 8 for every channel strictly between the last grant and c in round-robin
+  order,
+- the cycles left before the next pick (``slot_q``).
+
+While c requests, no cycle raises the potential. A cycle inside a slot adds one
+to the wait and takes one from the slot count. A grant of another channel adds
+one to the wait and 7 to the slot count, and takes at least 8 away, because the
+granted channel lies between the last grant and c. A pick cycle without a grant
+can only come in the first cycle of a request, since the snapshot holds every
+channel that requested in the cycle before. The potential therefore stays below
+8N, and so does the wait. For example, with N = 4, the last grant on channel 1
+and a new request of channel 0 at a pick cycle, the potential starts at 16
+(channels 2 and 3 lie between). When both of them request too, channel 0 is
+granted at the third pick, 16 cycles later.
+
+The arbiter checks the potential of every channel, and three more invariants
+tie the snapshot to the requests and the last grant (``SnapshotHoldsWaiting``,
+``SnapshotAboveLast``, ``SnapshotGroups``). With them the bound is inductive at
+depth 2, and k-induction proves it in seconds at 8 channels and in about 40 s
+at 64. The cover task shows that the bound is tight.
+
 Verification
 ------------
 
@@ -551,25 +586,28 @@ Verification
        ``msl_loop_window``
    * - every delay-ring read comes exactly its delay after a write
      - assertion in ``msl_loop_delay``
-   * - grant within 10N cycles of a channel that is pending and not busy,
-       one record per channel in flight, busy flags match the pipeline
+   * - grant within 8N cycles of a channel that is pending and not busy
+     - ``formal/loop/arbiter.sby``, on ``msl_loop_arbiter`` alone with free
+       requests, by k-induction at depth 2 (see Grant proof). Tasks ``eight``
+       and ``sixtyfour`` prove it at N = 8 and N = 64, and task ``cover``
+       reaches a wait of 8N - 1 at N = 4
+   * - one record per channel in flight, busy flags match the pipeline
        including every datapath stage, no read and write on one state macro
-       in a cycle
-     - ``formal/loop`` by property-directed reachability (``abc pdr``), so
-       unbounded and without a depth. Task ``four`` proves every property at
-       N = 4 (it converges at frame 41). Task ``eight`` proves all but the
-       grant bound at N = 8. Task ``eight_bound`` adds the bound at N = 8 and
-       did not converge in an hour, so the bound is proved at four channels
-       only. The datapath arithmetic, the stored loop state and the
-       registers are left out, and a 4-stage delay stands in for the 57
-       datapath stages, because no property depends on them. The slot timing
-       of the grants and the mailbox conflicts are those of the RTL. The
-       proof assumes that a record comes only for a channel that is not idle
-       and that a channel goes idle only after its last acknowledgement. The
-       same properties run as concurrent assertions in every simulation,
-       with the real datapath.
-   * - mailbox reads at least 8 cycles apart, records entering each datapath
-       section at least 8 cycles apart
+       in a cycle, completions only for channels past the data stage, and the
+       grant bound again with the whole engine around the arbiter
+     - ``formal/loop/loop.sby`` by property-directed reachability (``abc
+       pdr``), so unbounded and without a depth. Task ``four`` proves every
+       property at N = 4, and task ``eight`` proves all but the grant bound at
+       N = 8. The datapath arithmetic, the stored loop state and the registers
+       are left out, and a 4-stage delay stands in for the 57 datapath stages,
+       because no property depends on them. The slot timing of the grants and
+       the mailbox writes are those of the RTL. The proof assumes that a record
+       comes only for a channel that is not idle, that a channel goes idle only
+       after its last acknowledgement, and that records are at least two
+       cycles apart. The same properties run as concurrent assertions in every
+       simulation, with the real datapath.
+   * - mailbox reads at least 8 cycles apart, records at least two cycles
+       apart, records entering each datapath section at least 8 cycles apart
      - assertions in ``msl_loop_intake`` and the datapath sections
 
 ``msl_top`` carries one more assertion, run in every top-level test: each

@@ -1,11 +1,10 @@
-# Loop-engine grant bound and pipeline occupancy, with the datapath as a 4-stage delay. four
-# proves every property at four channels. eight proves all but the grant bound at eight
-# channels, and eight_bound (make formal-long) adds the bound, which did not converge within
-# an hour.
+# Loop-engine grant bound and pipeline occupancy, with the datapath as a 4-stage delay. four and
+# eight prove every property at four and eight channels. sixteen (make formal-long) does the same
+# at sixteen channels.
 [tasks]
 four default
 eight default
-eight_bound
+sixteen
 
 [options]
 mode prove
@@ -16,8 +15,8 @@ abc pdr
 [script]
 plugin -i slang
 four: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=4 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
-eight: read_slang -D FORMAL -D SYNTHESIS -D MSL_LOOP_NO_BOUND --top msl_loop_engine -G NumChannels=8 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
-eight_bound: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=8 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
+eight: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=8 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
+sixteen: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=16 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
 prep -top msl_loop_engine
 flatten
 # No property reads the record, table or command data, so the outputs that carry them stop being

@@ -430,11 +430,9 @@ module msl_loop_engine
       clk_i, rst_ni)
 `endif
 
-  // Grant bound and pipeline occupancy
+  // Pipeline occupancy
   // These checks run as concurrent assertions in simulation and as immediate ones in the proof.
-  // A channel that is pending and not busy is granted within GrantBound cycles: at most
-  // NumChannels - 1 other grants come first, each a slot apart plus two cycles that its read can
-  // lose to mailbox writes.
+  // The grant bound is checked in msl_loop_arbiter.
 `ifndef SYNTHESIS
   `define MSL_LOOP_ENGINE_CHECKS
 `endif
@@ -443,27 +441,9 @@ module msl_loop_engine
 `endif
 
 `ifdef MSL_LOOP_ENGINE_CHECKS
-  localparam int unsigned GrantBound = (GrantInterval + 2) * NumChannels;
-  localparam int unsigned WaitW = $clog2(GrantBound + 2);
-
-  logic  [NumChannels-1:0][WaitW-1:0] check_wait_q;
-  mask_t                              check_in_datapath;
-  mask_t                              check_in_flight;
-  logic                               check_stages_apart;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_wait_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChannels; c++) begin
-        if (!pending[c] || busy[c] || (grant_valid && grant_index == index_t'(c))) begin
-          check_wait_q[c] <= '0;
-        end else if (check_wait_q[c] <= WaitW'(GrantBound)) begin
-          check_wait_q[c] <= check_wait_q[c] + 1'b1;
-        end
-      end
-    end
-  end
+  mask_t check_in_datapath;
+  mask_t check_in_flight;
+  logic  check_stages_apart;
 
   always_comb begin
     check_in_datapath  = '0;
@@ -494,10 +474,6 @@ module msl_loop_engine
   `undef MSL_LOOP_ENGINE_CHECKS
 
 `ifndef SYNTHESIS
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_channel_checks
-    `MSL_ASSERT(GrantInBound, check_wait_q[c] <= WaitW'(GrantBound), clk_i, rst_ni)
-  end
-
   `MSL_ASSERT(BusyMatchesPipeline, busy == check_in_flight, clk_i, rst_ni)
   `MSL_ASSERT(OneRecordInFlight, check_stages_apart, clk_i, rst_ni)
 `endif
@@ -535,9 +511,6 @@ module msl_loop_engine
     end
     if (rst_ni && f_past_valid_q) begin
       for (int c = 0; c < NumChannels; c++) begin
-`ifndef MSL_LOOP_NO_BOUND
-        assert (check_wait_q[c] <= WaitW'(GrantBound));
-`endif
         assert (!(pending[c] && busy[c]));
       end
       assert (busy == check_in_flight);

@@ -1,9 +1,10 @@
 // Record intake, mailboxes and grant of the loop engine
 //
 // A lane record of the current generation is written into its channel's mailbox and flags the
-// channel pending. The arbiter grants pending channels that are not busy, and the granted record
-// is read back for the data stage. Reads are issued at least GrantInterval cycles apart, so the
-// datapath sees at most one record per slot of that many cycles.
+// channel pending. The arbiter grants a pending channel that is not busy once per slot of
+// GrantInterval cycles, and the granted record is read back in the cycle after the grant. The
+// read always has the mailbox port, so a record write that meets it waits one cycle in the
+// intake register and never delays a grant.
 `include "msl_assert.svh"
 
 module msl_loop_intake
@@ -59,16 +60,21 @@ module msl_loop_intake
   logic       intake_valid_q;
   epoch_rec_t intake_rec_q;
   index_t     intake_index;
+  logic       intake_write;
+  logic       read_issue;
 
   assign rec_index    = rec_i.chan[IndexW-1:0];
   assign rec_current  = rec_valid_i && (rec_i.gen == status_i[rec_index].gen);
   assign intake_index = intake_rec_q.chan[IndexW-1:0];
+  assign intake_write = intake_valid_q && !read_issue;
 
+  // A held record stays put for one cycle only. Reads are a slot apart and the lane posts at
+  // most one record every other cycle, so no new record can arrive while one is held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       intake_valid_q <= 1'b0;
     end else begin
-      intake_valid_q <= rec_current;
+      intake_valid_q <= rec_current || (intake_valid_q && read_issue);
     end
   end
 
@@ -83,14 +89,13 @@ module msl_loop_intake
   mask_t  busy_q;
   logic   grant_valid;
   index_t grant_index;
-  logic   grant_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
       busy_q    <= '0;
     end else begin
-      pending_q <= (pending_q | (intake_valid_q ? one_hot(
+      pending_q <= (pending_q | (intake_write ? one_hot(
           intake_index
       ) : '0)) & ~(grant_valid ? one_hot(
           grant_index
@@ -110,38 +115,24 @@ module msl_loop_intake
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (pending_q & ~busy_q),
-      .ready_i      (grant_ready),
       .grant_valid_o(grant_valid),
       .grant_index_o(grant_index)
   );
 
-  // Mailbox read request
-  logic              read_valid_q;
-  index_t            read_index_q;
-  logic              read_issue;
-  logic   [GapW-1:0] spacing_q;
+  // Mailbox read
+  logic   read_valid_q;
+  index_t read_index_q;
 
-  // The intake write owns the RAM port, so a read waits one cycle when they meet. The next grant
-  // comes GrantInterval - 1 cycles after a read at the earliest, so reads are that interval apart.
-  assign read_issue  = read_valid_q && !intake_valid_q;
-  assign grant_ready = !read_valid_q && (spacing_q == '0);
+  assign read_issue = read_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_index_q <= '0;
-      spacing_q    <= '0;
     end else begin
+      read_valid_q <= grant_valid;
       if (grant_valid) begin
-        read_valid_q <= 1'b1;
         read_index_q <= grant_index;
-      end else if (read_issue) begin
-        read_valid_q <= 1'b0;
-      end
-      if (read_issue) begin
-        spacing_q <= GapW'(GrantInterval - 2);
-      end else if (spacing_q != '0) begin
-        spacing_q <= spacing_q - 1'b1;
       end
     end
   end
@@ -157,9 +148,9 @@ module msl_loop_intake
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .sleep_i(mem_sleep_i),
-      .ce_i   (intake_valid_q || read_issue),
-      .we_i   (intake_valid_q),
-      .addr_i (intake_valid_q ? intake_index : read_index_q),
+      .ce_i   (intake_write || read_issue),
+      .we_i   (intake_write),
+      .addr_i (read_issue ? read_index_q : intake_index),
       .wdata_i(MailboxW'(intake_rec_q)),
       .rdata_o(mailbox_rdata)
   );
@@ -200,17 +191,37 @@ module msl_loop_intake
   assign unused_mailbox = ^mailbox_rdata[MailboxW-1:RecW];
 
   // Assertions
+`ifndef SYNTHESIS
+  `define MSL_LOOP_INTAKE_CHECKS
+`endif
+`ifdef FORMAL
+  `define MSL_LOOP_INTAKE_CHECKS
+`endif
+
+`ifdef MSL_LOOP_INTAKE_CHECKS
+  logic record_kept;
+  logic done_in_loop;
+
+  assign record_kept = !(intake_valid_q && read_issue && rec_current);
+  assign done_in_loop = busy_q[done_index_i] && !(read_valid_q && read_index_q == done_index_i)
+      && !(data_valid_q && data_index_q == done_index_i);
+`endif
+  `undef MSL_LOOP_INTAKE_CHECKS
+
   `MSL_ASSERT(
       OneRecordPerChannel,
       rec_current |-> !pending_q[rec_index] && !busy_q[rec_index] && !(intake_valid_q && intake_index == rec_index),
       clk_i, rst_ni)
   `MSL_ASSERT(RecordChannelInRange, rec_valid_i |-> 32'(rec_i.chan) < NumChannels, clk_i, rst_ni)
+  `MSL_ASSERT(RecordsApart, rec_valid_i |=> !rec_valid_i, clk_i, rst_ni)
+  `MSL_ASSERT(HeldRecordKept, record_kept, clk_i, rst_ni)
   `MSL_ASSERT(GrantNotBusy, grant_valid |-> !busy_q[grant_index] && pending_q[grant_index], clk_i,
               rst_ni)
   `MSL_ASSERT(GrantWhileIdle, grant_valid |-> !read_valid_q, clk_i, rst_ni)
   `MSL_ASSERT(ReadHoldsBusy, read_valid_q |-> busy_q[read_index_q], clk_i, rst_ni)
   `MSL_ASSERT(DataHoldsBusy, data_valid_q |-> busy_q[data_index_q], clk_i, rst_ni)
   `MSL_ASSERT(PendingNotBusy, (pending_q & busy_q) == '0, clk_i, rst_ni)
+  `MSL_ASSERT(DoneAfterData, done_valid_i |-> done_in_loop, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Cycles since the last read, saturating
@@ -227,6 +238,31 @@ module msl_loop_intake
   end
 
   `MSL_ASSERT(ReadsApart, read_issue |-> 32'(since_read_q) >= GrantInterval - 1, clk_i, rst_ni)
+`endif
+
+`ifdef FORMAL
+  logic rec_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_valid_i;
+    end
+  end
+
+  // The record rule is the lane's, so the proof assumes it
+  always_comb begin
+    if (rst_ni) begin
+      if (rec_valid_q) begin
+        assume (!rec_valid_i);
+      end
+      assert (record_kept);
+      if (done_valid_i) begin
+        assert (done_in_loop);
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -65,9 +65,9 @@ module tb_msl_loop_engine;
 
   localparam int unsigned RunCycles = 240_000;
   localparam int unsigned DrainCycles = 2_000;
-  // Record to acknowledgement: intake, the proven grant bound of (GrantInterval + 2) N, the control
-  // stages and the closed-loop datapath
-  localparam int unsigned LatencyBound = (msl_loop_pkg::GrantInterval + 2) * NumChannels + 6
+  // Record to acknowledgement: intake with one cycle held behind a read, the proven grant bound of
+  // GrantInterval N, the control stages and the closed-loop datapath
+  localparam int unsigned LatencyBound = msl_loop_pkg::GrantInterval * NumChannels + 7
       + msl_loop_pkg::DatapathLatency;
   localparam int unsigned ResultW = 24;
   localparam int unsigned ExampleRateK = 788_129_935;
@@ -747,9 +747,10 @@ module tb_msl_loop_engine;
       start_valid <= start_busy;
       cmd_ready   <= chance(60);
 
-      // Records, at most one a cycle, in bursts so that many channels are pending at once
+      // Records, at most one every other cycle as the lane posts them, in bursts so that many
+      // channels are pending at once
       rec_driven = 1'b0;
-      if (posting && chance((cycle / 2000) % 2 == 0 ? 70 : 20)) begin
+      if (posting && !rec_valid && chance((cycle / 2000) % 2 == 0 ? 70 : 20)) begin
         c = pick(NumChannels);
         if (state[c] != ChIdle && !outstanding[c] && !(rate_changed && !open_loop[c])
             && !(rescale_busy && rescale.chan == chan_t'(c))) begin
