@@ -174,7 +174,9 @@ The latency does enter the time from the record strobe to the acknowledgement,
 which is at most 8N + 7 + 57 cycles (576 for 64 channels). The 7 cycles are
 the intake register, one cycle held behind a read, the pending flag, the read
 and data stages, the loop stage and the output register, and 57 is the
-datapath. The unit testbench checks every acknowledgement against that figure.
+datapath. The unit testbench checks every acknowledgement against that figure,
+and an assertion in ``msl_loop_intake`` checks the loop stage one cycle earlier
+in every simulation.
 
 A start for a channel waits until the channel's own record has left the
 pipeline, which the bound does not cover and need not, since the start is not
@@ -596,18 +598,20 @@ Verification
        in a cycle, completions only for channels past the data stage, and the
        grant bound again with the whole engine around the arbiter
      - ``formal/loop/loop.sby`` by property-directed reachability (``abc
-       pdr``), so unbounded and without a depth. Task ``four`` proves every
-       property at N = 4, and task ``eight`` proves all but the grant bound at
-       N = 8. The datapath arithmetic, the stored loop state and the registers
-       are left out, and a 4-stage delay stands in for the 57 datapath stages,
-       because no property depends on them. The slot timing of the grants and
+       pdr``), so unbounded and without a depth. Tasks ``four`` and ``eight``
+       prove every property at N = 4 and N = 8. The datapath arithmetic, the
+       stored loop state and the registers are left out, and a 4-stage delay
+       stands in for the 57 datapath stages, because no property depends on
+       them. The slot timing of the grants and
        the mailbox writes are those of the RTL. The proof assumes that a record
        comes only for a channel that is not idle, that a channel goes idle only
        after its last acknowledgement, and that records are at least two
        cycles apart. The same properties run as concurrent assertions in every
        simulation, with the real datapath.
    * - mailbox reads at least 8 cycles apart, records at least two cycles
-       apart, records entering each datapath section at least 8 cycles apart
+       apart, a held record never overwritten, loop stage within
+       8N + 6 + 57 cycles of the record, records entering each datapath
+       section at least 8 cycles apart
      - assertions in ``msl_loop_intake`` and the datapath sections
 
 ``msl_top`` carries one more assertion, run in every top-level test: each

@@ -238,6 +238,32 @@ module msl_loop_intake
   end
 
   `MSL_ASSERT(ReadsApart, read_issue |-> 32'(since_read_q) >= GrantInterval - 1, clk_i, rst_ni)
+
+  // Record to completion: intake, a cycle held behind a read, pending, the grant bound, read,
+  // data, the datapath and the loop stage. The acknowledgement follows a cycle later.
+  localparam int unsigned UpdateBound = GrantInterval * NumChannels + 6 + DatapathLatency;
+  localparam int unsigned AgeW = $clog2(UpdateBound + 2);
+
+  logic [NumChannels-1:0][AgeW-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (rec_current && rec_index == index_t'(c)) begin
+          age_q[c] <= AgeW'(1);
+        end else if (done_valid_i && done_index_i == index_t'(c)) begin
+          age_q[c] <= '0;
+        end else if ((age_q[c] != '0) && (age_q[c] <= AgeW'(UpdateBound))) begin
+          age_q[c] <= age_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  `MSL_ASSERT(UpdateInBound, done_valid_i |-> 32'(age_q[done_index_i]) <= UpdateBound, clk_i,
+              rst_ni)
 `endif
 
 `ifdef FORMAL
