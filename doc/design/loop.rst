@@ -545,8 +545,9 @@ granted at the third pick, 16 cycles later.
 The arbiter checks the potential of every channel, and three more invariants
 tie the snapshot to the requests and the last grant (``SnapshotHoldsWaiting``,
 ``SnapshotAboveLast``, ``SnapshotGroups``). With them the bound is inductive at
-depth 2, and k-induction proves it in seconds at 8 channels and in about 40 s
-at 64. The cover task shows that the bound is tight.
+depth 2. k-induction proves it in a few seconds at 8 channels, and in 36 s at
+64 on an idle machine (146 s in a loaded ``make formal`` run). The cover task
+shows that the bound is tight.
 
 Verification
 ------------
