@@ -210,7 +210,7 @@ Plan review
      - low
      - The grant bound applies to a channel that is pending and not busy.
      - ``formal/loop``: the bound of 8N cycles is proved on the arbiter
-       alone at 8 and 64 channels, and with the whole engine at 4 and 8
+       alone at 8 and 64 channels, and with the whole engine at 4, 8 and 16
        channels.
 
 Second review

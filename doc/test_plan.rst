@@ -732,8 +732,8 @@ Proofs
    * - ``formal/loop``
      - every channel that is pending and not busy is granted within 8N cycles
        (on the arbiter alone at N = 8 and N = 64, with the engine around it at
-       N = 4 and N = 8), and no channel has two grants in flight (N = 4 and
-       N = 8)
+       N = 4, 8 and 16), and no channel has two grants in flight (N = 4, 8 and
+       16)
    * - ``formal/sched``
      - at N = 4, the pick is the oldest of the channels eligible over the whole
        tree latency (ties to the lower channel), an idle, stopping or sleeping

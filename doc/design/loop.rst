@@ -600,7 +600,8 @@ Verification
        grant bound again with the whole engine around the arbiter
      - ``formal/loop/loop.sby`` by property-directed reachability (``abc
        pdr``), so unbounded and without a depth. Tasks ``four`` and ``eight``
-       prove every property at N = 4 and N = 8. The datapath arithmetic, the
+       prove every property at N = 4 and N = 8, and task ``sixteen`` (``make
+       formal-long``, 623 s) at N = 16. The datapath arithmetic, the
        stored loop state and the registers are left out, and a 4-stage delay
        stands in for the 57 datapath stages, because no property depends on
        them. The slot timing of the grants and
