@@ -120,7 +120,7 @@ robin, at most once per slot of ``GrantInterval`` (8) cycles. Every cycle it
 registers the requests, the requests above the last grant and one any-bit per
 group of eight channels. Once seven cycles have passed since the last grant, a
 pick finds the first group of that snapshot and then the first channel in it.
-While any channel is pending and not busy, the engine therefore grants exactly
+While any channel is pending and not busy, the engine therefore grants once
 every 8 cycles. The snapshot is a cycle old, but a slot is longer, so it never
 holds a channel that was granted since.
 
@@ -131,8 +131,8 @@ intake register and goes in the cycle after, which is never a read cycle. For
 this the lane must post at most one record every other cycle, which an
 assertion checks. The lane posts at most one record per block and spends the
 flush, prep and load cycles of the next job between the last word of one block
-and the first word of the next, so it keeps this rule with room to spare. No record is lost or
-reordered, and writes never delay a grant.
+and the first word of the next, so it keeps this rule with room to spare. No
+record is lost or reordered, and writes never delay a grant.
 
 A grant sets the channel's busy flag and clears pending. The record then moves
 through these stages:
