@@ -14,9 +14,9 @@ abc pdr
 
 [script]
 plugin -i slang
-four: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=4 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
-eight: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=8 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
-sixteen: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=16 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
+four: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=4 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_chan_queue.sv msl_loop_chan.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
+eight: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=8 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_chan_queue.sv msl_loop_chan.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
+sixteen: read_slang -D FORMAL -D SYNTHESIS --top msl_loop_engine -G NumChannels=16 -I include msl_pkg.sv msl_loop_pkg.sv msl_ram_1p.sv msl_loop_rate_mul.sv msl_loop_regs.sv msl_loop_arbiter.sv msl_loop_intake.sv msl_loop_state.sv msl_loop_chan_queue.sv msl_loop_chan.sv msl_loop_update.sv msl_loop_start.sv msl_loop_engine.sv
 prep -top msl_loop_engine
 flatten
 # No property reads the record, table or command data, so the outputs that carry them stop being
@@ -35,6 +35,8 @@ include/msl_assert.svh ../../rtl/include/msl_assert.svh
 ../../rtl/loop/msl_loop_arbiter.sv
 ../../rtl/loop/msl_loop_intake.sv
 ../../rtl/loop/msl_loop_state.sv
+../../rtl/loop/msl_loop_chan_queue.sv
+../../rtl/loop/msl_loop_chan.sv
 ../../rtl/loop/msl_loop_update.sv
 ../../rtl/loop/msl_loop_start.sv
 ../../rtl/loop/msl_loop_engine.sv
