@@ -1,26 +1,13 @@
-# Sample FIFO, bounded, with free resets and clocks up to three times apart.
-# bmc (depth 48, in CI) reaches, at the fastest ratios, the first read after both resets (step
-# 33) and a read after a reset in the middle of a handshake (step 35), but not a handshake after
-# a single-side reset of a running FIFO (steps 54 and 57), and no handshake at the slowest clocks.
-# The cover task (in CI) checks that all four cases stay reachable.
-# fast_read and fast_write (depth 58, make formal-long) hold one clock at its fastest and leave
-# the other free. The first read after the clear handshake that a reset of the other side of a
-# running FIFO starts then comes at step 57 in both, so each checks that handshake to its end.
-# With both clocks free it first completes at step 54, and a bmc3 run with free clocks had
-# reached only step 50 after 21 minutes, each step taking about half as long again as the last.
-# slow (depth 140, make formal-long) holds both clocks at their slowest, a 6-step period. It
-# reaches the first read after both resets (step 104) and a read after a reset in the middle of
-# a handshake (step 107), but not a handshake after a single-side reset.
-# The cover task checks that the fast-ratio cases stay reachable.
-# gated (depth 48, in CI) is bmc with RD_GATED set, the read side on a modelled clock gate that
-# opens on its request or whenever the solver forces it.
+# Sample FIFO, bounded, with free clocks up to three times apart
 [tasks]
 bmc default
 cover default
 gated default
+running_cover default running_start
 fast_read
 fast_write
 slow
+running running_start
 
 [options]
 bmc: mode bmc
@@ -28,22 +15,28 @@ bmc: depth 48
 gated: mode bmc
 gated: depth 48
 cover: mode cover
-cover: depth 60
+cover: depth 64
+running_cover: mode cover
+running_cover: depth 40
 fast_read: mode bmc
 fast_read: depth 58
 fast_write: mode bmc
 fast_write: depth 58
 slow: mode bmc
 slow: depth 140
+running: mode bmc
+running: depth 32
 multiclock on
 
 [engines]
 bmc: abc bmc3
 gated: abc bmc3
 cover: smtbmc yices
+running_cover: smtbmc yices
 fast_read: abc bmc3
 fast_write: abc bmc3
 slow: abc bmc3
+running: abc bmc3
 
 [script]
 ~gated: read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo --top msl_sync_reset -G WIDTH=13 -G DEPTH=4 -I include sync_bit.sv sync_reset.sv async_fifo.sv
@@ -54,7 +47,48 @@ fast_read: read_verilog -sv -formal -DFAST_READ formal.sv
 fast_write: read_verilog -sv -formal -DFAST_WRITE formal.sv
 cover: read_verilog -sv -formal formal.sv
 slow: read_verilog -sv -formal -DSLOW_CLOCKS formal.sv
+running_cover: read_verilog -sv -formal -DRUNNING_START formal.sv
+running: read_verilog -sv -formal -DRUNNING_START formal.sv
+
+# Running start
+# The harness sets the first state of the FIFO through these wires. Yosys has no hierarchical
+# references, so they are joined to the flattened registers here. Use -nounset, because a
+# plain connect -set also cuts the harness's own assignments that read the wire. The RTL
+# checks against $past are dropped, since their history flops start at any value. bmc and
+# gated keep them.
+running_start: hierarchy -top msl_async_fifo_formal
+running_start: proc
+running_start: flatten
+running_start: select -set past_checks w:*$past$* %co*:-$dff,$adff t:$check %i
+running_start: chformal -remove @past_checks
+running_start: cd msl_async_fifo_formal
+running_start: connect -nounset -set dut_wr_state u_dut.wr_state_q
+running_start: connect -nounset -set dut_wr_count u_dut.wr_count_q
+running_start: connect -nounset -set dut_ack u_dut.ack_q
+running_start: connect -nounset -set dut_serve_count u_dut.serve_count_q
+running_start: connect -nounset -set dut_wr_bin u_dut.wr_bin_q
+running_start: connect -nounset -set dut_wr_gray u_dut.wr_gray_q
+running_start: connect -nounset -set dut_req_stages u_dut.u_sync_req.stage_q
+running_start: connect -nounset -set dut_rd_ptr_stages u_dut.u_sync_rd_ptr.stage_q
+running_start: connect -nounset -set dut_wr_fresh u_dut.wr_fresh_q
+running_start: connect -nounset -set dut_rd_state u_dut.rd_state_q
+running_start: connect -nounset -set dut_rd_count u_dut.rd_count_q
+running_start: connect -nounset -set dut_req u_dut.req_q
+running_start: connect -nounset -set dut_base u_dut.base_q
+running_start: connect -nounset -set dut_serve_base u_dut.serve_base_q
+running_start: connect -nounset -set dut_rd_bin u_dut.rd_bin_q
+running_start: connect -nounset -set dut_rd_gray u_dut.rd_gray_q
+running_start: connect -nounset -set dut_ack_stages u_dut.u_sync_ack.stage_q
+running_start: connect -nounset -set dut_wr_ptr_stages u_dut.u_sync_wr_ptr.stage_q
+running_start: connect -nounset -set dut_rd_fresh u_dut.rd_fresh_q
+running_start: connect -nounset -set wr_reset_stages u_wr_reset.stage_q
+running_start: connect -nounset -set rd_reset_stages u_rd_reset.stage_q
+running_start: cd ..
+
 prep -top msl_async_fifo_formal
+
+# 4 words of 13 bits, all ones
+running_start: setparam -set INIT 52'hfffffffffffff t:$mem_v2
 
 [files]
 include/msl_assert.svh ../../rtl/include/msl_assert.svh

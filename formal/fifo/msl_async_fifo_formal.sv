@@ -15,6 +15,12 @@ module msl_async_fifo_formal (
   localparam integer MaxHold = 3;
   localparam integer HoldW = $clog2(MaxHold + 1);
 
+`ifdef RUNNING_START
+  localparam bit Running = 1'b1;
+`else
+  localparam bit Running = 1'b0;
+`endif
+
   // Word fields
   localparam integer FirstBit = SeqW;
   localparam integer GenLsb = SeqW + 1;
@@ -156,8 +162,8 @@ module msl_async_fifo_formal (
   logic wr_started_q;
   logic rd_started_q;
 
-  initial wr_started_q = 1'b0;
-  initial rd_started_q = 1'b0;
+  initial wr_started_q = Running;
+  initial rd_started_q = Running;
 
   always_ff @(posedge wr_clk_i) wr_started_q <= 1'b1;
   always_ff @(posedge rd_clk_i) rd_started_q <= 1'b1;
@@ -166,6 +172,85 @@ module msl_async_fifo_formal (
     if (!wr_started_q) assume (!wr_rst_pin_ni);
     if (!rd_started_q) assume (!rd_rst_pin_ni);
   end
+
+`ifdef RUNNING_START
+  // Start in a running FIFO
+  // The running tasks start with both sides open, the FIFO empty at any address and every
+  // synchronizer settled, with any request number and serve count. A FIFO reaches each of
+  // these states by traffic and clears alone. The sby script drives these wires from the
+  // FIFO's registers and fills the memory with all ones, a word that fails the read checks.
+  logic [ 1:0] dut_wr_state;
+  logic [ 2:0] dut_wr_count;
+  logic [ 1:0] dut_ack;
+  logic [ 1:0] dut_serve_count;
+  logic [ 2:0] dut_wr_bin;
+  logic [ 2:0] dut_wr_gray;
+  logic [ 3:0] dut_req_stages;
+  logic [ 8:0] dut_rd_ptr_stages;
+  logic        dut_wr_fresh;
+  logic [ 1:0] dut_rd_state;
+  logic [ 2:0] dut_rd_count;
+  logic [ 1:0] dut_req;
+  logic [ 1:0] dut_base;
+  logic [ 1:0] dut_serve_base;
+  logic [ 2:0] dut_rd_bin;
+  logic [ 2:0] dut_rd_gray;
+  logic [ 9:0] dut_ack_stages;
+  logic [ 8:0] dut_wr_ptr_stages;
+  logic        dut_rd_fresh;
+  logic [ 1:0] wr_reset_stages;
+  logic [ 1:0] rd_reset_stages;
+  logic [ 2:0] start_gray;
+  logic [ 4:0] start_ack_word;
+
+  // FIFO encodings
+  localparam logic [1:0] WrOpen = 2'd3;
+  localparam logic [1:0] RdRun = 2'd3;
+  localparam logic [2:0] BootCountDone = 3'd3;
+
+  assign start_gray     = dut_wr_bin ^ (dut_wr_bin >> 1);
+  assign start_ack_word = {dut_serve_count, 1'b1, dut_ack};
+
+  always_comb begin
+    if (!past_valid_q) begin
+      assume (!wr_clk_i && !rd_clk_i);
+      assume (wr_reset_stages == 2'b11 && rd_reset_stages == 2'b11);
+
+      assume (dut_wr_state == WrOpen && dut_wr_count == BootCountDone && !dut_wr_fresh);
+      assume (dut_wr_gray == start_gray);
+      assume (dut_req_stages == {2{dut_ack}});
+      assume (dut_rd_ptr_stages == {3{start_gray}});
+
+      assume (dut_rd_state == RdRun && dut_rd_count == '0 && !dut_rd_fresh);
+      assume (dut_req == dut_ack && dut_base == ~dut_ack);
+      assume (dut_serve_base == dut_serve_count);
+      assume (dut_rd_bin == dut_wr_bin && dut_rd_gray == start_gray);
+      assume (dut_ack_stages == {2{start_ack_word}});
+      assume (dut_wr_ptr_stages == {3{start_gray}});
+    end
+  end
+
+  // One reset pulse of one side, at any step and of any length
+  logic pulse_seen_q;
+  logic pulse_over_q;
+
+  initial pulse_seen_q = 1'b0;
+  initial pulse_over_q = 1'b0;
+
+  always_ff @(posedge formal_clk) begin
+    if (!wr_rst_pin_ni || !rd_rst_pin_ni) begin
+      pulse_seen_q <= 1'b1;
+    end
+    if (pulse_seen_q && wr_rst_pin_ni && rd_rst_pin_ni) begin
+      pulse_over_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (wr_rst_pin_ni || rd_rst_pin_ni);
+    if (pulse_over_q) assume (wr_rst_pin_ni && rd_rst_pin_ni);
+  end
+`endif
 
   // Clear generations
   // Every clear of either side, and every reset, starts a new generation. A word carries the
@@ -181,10 +266,10 @@ module msl_async_fifo_formal (
   logic [GenW-1:0] gen_q;
   logic [GenW-1:0] gen;
 
-  initial wr_rst_n_q = 1'b0;
-  initial rd_rst_n_q = 1'b0;
-  initial wr_clearing_q = 1'b1;
-  initial rd_clearing_q = 1'b1;
+  initial wr_rst_n_q = Running;
+  initial rd_rst_n_q = Running;
+  initial wr_clearing_q = !Running;
+  initial rd_clearing_q = !Running;
   initial gen_q = '0;
 
   assign wr_clear_start = (wr_rst_n_q && !wr_rst_n) || (wr_clearing && !wr_clearing_q);
@@ -207,7 +292,7 @@ module msl_async_fifo_formal (
   logic [SeqW-1:0] wr_seq_q;
 
   initial wr_push_q = 1'b0;
-  initial wr_first_q = 1'b1;
+  initial wr_first_q = !Running;
   initial wr_seq_q = '0;
 
   assign wr_data = {gen, wr_first_q, wr_seq_q};
@@ -241,7 +326,9 @@ module msl_async_fifo_formal (
   logic [SeqW-1:0] rd_expect_q;
 
   initial rd_pop_q = 1'b0;
-  initial rd_fresh_q = 1'b1;
+  initial rd_fresh_q = !Running;
+  initial rd_last_gen_q = '0;
+  initial rd_expect_q = '0;
   initial rd_floor_q = '0;
 
   assign rd_take       = rd_edge && rd_pop_q && rd_rst_n;
@@ -283,7 +370,65 @@ module msl_async_fifo_formal (
     if (wr_clearing) assert (!wr_ready);
   end
 
-  // Handshakes completed after each kind of reset
+  // Single-side reset of a running FIFO
+  // A handshake is followed from the step one side enters reset while both sides are open and
+  // the other side is out of reset, until both sides are open again after each has closed. A
+  // further reset of either side drops it.
+  logic            wr_single_start;
+  logic            rd_single_start;
+  logic            any_reset_start;
+  logic            single_q;
+  logic            single_wr_q;
+  logic            single_wr_closed_q;
+  logic            single_rd_closed_q;
+  logic            single_end;
+  logic [SeqW-1:0] wr_seq_now;
+  logic [SeqW-1:0] wr_open_seq_q;
+
+  initial single_q = 1'b0;
+  initial wr_open_seq_q = '0;
+
+  assign any_reset_start = (wr_rst_n_q && !wr_rst_n) || (rd_rst_n_q && !rd_rst_n);
+  assign wr_single_start = wr_rst_n_q && !wr_rst_n && rd_rst_n && !wr_clearing_q &&
+      !rd_clearing_q;
+  assign rd_single_start = rd_rst_n_q && !rd_rst_n && wr_rst_n && !wr_clearing_q &&
+      !rd_clearing_q;
+  assign single_end = single_q && single_wr_closed_q && single_rd_closed_q && !wr_clearing &&
+      !rd_clearing;
+
+  // Words written so far, counting the one that lands on this step's edge
+  assign wr_seq_now = wr_seq_q + SeqW'(wr_edge && wr_push_q);
+
+  always_ff @(posedge formal_clk) begin
+    if (wr_single_start || rd_single_start) begin
+      single_q           <= 1'b1;
+      single_wr_q        <= wr_single_start;
+      single_wr_closed_q <= wr_clearing;
+      single_rd_closed_q <= rd_clearing;
+    end else if (any_reset_start || single_end) begin
+      single_q <= 1'b0;
+    end else if (single_q) begin
+      single_wr_closed_q <= single_wr_closed_q || wr_clearing;
+      single_rd_closed_q <= single_rd_closed_q || rd_clearing;
+    end
+    if (wr_clearing) begin
+      wr_open_seq_q <= wr_seq_now;
+    end
+  end
+
+  // Both sides empty and aligned when the handshake ends
+  // The reader has taken nothing since its own clear, and it offers a word only if the write
+  // side has written one since it last reopened.
+  always_comb begin
+    if (single_end) begin
+      assert (rd_fresh_q);
+      if (rd_valid) assert (wr_seq_now != wr_open_seq_q);
+    end
+  end
+
+  // Fresh reads after each kind of reset
+  // The reader may still take a word written before the reset if it has not yet seen the
+  // other side close, so these do not show a completed handshake. single_end does.
   logic ran_q;
   logic wr_reset_seen_q;
   logic rd_reset_seen_q;
@@ -316,7 +461,11 @@ module msl_async_fifo_formal (
     cover (rd_take);
     cover (rd_take && rd_fresh_q && wr_reset_seen_q && !rd_reset_seen_q);
     cover (rd_take && rd_fresh_q && rd_reset_seen_q && !wr_reset_seen_q);
+`ifndef RUNNING_START
     cover (rd_take && rd_fresh_q && mid_reset_seen_q);
+`endif
+    cover (single_end && single_wr_q);
+    cover (single_end && !single_wr_q);
   end
 
 endmodule
