@@ -725,7 +725,9 @@ Proofs
      - property
    * - ``formal/fifo``
      - after a reset of either side, no word written before the clear is read,
-       and words are read in order without loss or repetition
+       and words are read in order without loss or repetition. The handshake
+       that a reset of one side starts ends with the reader at the first word
+       written after it.
    * - ``formal/ring``
      - a reader that follows the readiness rule never reads a word that is
        overwritten or not yet written, and reads its stream in order
@@ -739,19 +741,16 @@ Proofs
        channel is never picked and its context never read, and no channel has
        two blocks in the job register and the lane
 
-The sample-FIFO check is bounded. ``make formal`` checks it to depth 48 with
-free clocks, and its cover task reaches the first read after the clear
-handshake that a reset of one side of a running FIFO starts, at step 54 for the
-write side and 57 for the read side. Depth 48 does not hold that handshake, and
-a free-clock check to depth 56 had reached only step 50 after 21 minutes, with
-every step taking about half as long again as the one before. ``make formal-long``
-therefore checks the same properties to depth 58 twice, once with the read
-clock at its fastest (``fast_read``) and once with the write clock at its
-fastest (``fast_write``), the other clock free in each. In both the handshake
-after a reset of the other side completes at step 57, so each check holds it
-to its end. Both passed, ``fast_read`` with 203 s of CPU and ``fast_write``
-with 1,384 s. ``make formal-long`` also checks depth 140 with both clocks at
-their slowest.
+The sample-FIFO check is bounded. ``make formal`` checks it from reset to
+depth 48 with free clocks, which holds the first handshake after both resets
+and a reset in the middle of a handshake. The handshake that a reset of one
+side of a running FIFO starts first ends at step 53 (read side) or 61 (write
+side), which a free-clock check from reset cannot reach. ``make formal-long``
+therefore checks it from a running FIFO (``running``, depth 32 with free
+clocks, 27 minutes), where that handshake ends at step 22 or 28. It also keeps
+the checks from reset with one clock at its fastest (depth 58) and with both
+at their slowest (depth 140). :doc:`design/frontend` describes the models and
+the step counts.
 
 The scheduler proof orders only channels that were eligible over the whole tree
 latency. A channel that becomes eligible inside those four cycles is not seen by
@@ -763,22 +762,34 @@ and is left to simulation (``track_64ch``, ``loop_64ch``, ``overrun_load``).
 
 The properties that the sample FIFO, the ring and the scheduler carry under
 ``FORMAL`` also run as concurrent assertions in every top-level test, with the
-one exception below. Those written in the harnesses do not, because they speak
+exceptions below. Those written in the harnesses do not, because they speak
 of the harness's own stimulus. The loop-engine proof is not listed here,
 because it is being redone.
 
 * ``formal/fifo`` tags every word with its clear generation and position, which
   the samples of a top-level test do not carry. Lost, repeated and stale
   samples show up in simulation as ring words and records that differ from the
-  model, and ``dv/unit/fifo`` runs a scoreboard of its own.
+  model, and ``dv/unit/fifo`` runs a scoreboard of its own. The same holds for
+  the checks at the end of a single-side handshake, which count the words
+  written since the write side reopened. Their concurrent form would be a
+  checker bound to ``msl_async_fifo`` in the top-level testbench that counts
+  words per write epoch on both clocks.
 * ``formal/ring`` checks a reader that follows the readiness rule. In the top
   the reader is the scheduler and the lane, whose reads end up in records that
-  are compared with the model.
+  are compared with the model. A concurrent form would sit in ``msl_top``,
+  comparing the block of each lane read with the ring's ``write_block_o``.
 * The lane model of ``formal/sched`` matches the scheduler's in-flight set,
   which the lane holds in the top by construction.
 * The earliest-deadline check of ``msl_sched`` compares ages both truncated
   and at full width under ``FORMAL``, and only the full-width comparison runs
   in simulation (``PickOldest``).
+* The channel-number bounds that ``msl_sched`` and the ``formal/sched``
+  harness assert at four channels (``job_chan``, ``cmd_chan`` and
+  ``wb_pending_chan`` below the channel count) have no concurrent form, because
+  at 64 channels they hold by the width of ``chan_t``.
+* The ring's check that the capture and lane ports are never granted together
+  is not one assertion in simulation, but it follows from
+  ``CapGrantNeedsRequest`` and ``CapOutranksLane``.
 
 Cover points
 ------------

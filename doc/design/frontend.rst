@@ -277,48 +277,96 @@ clock runs more than three times as fast as the other. Every word carries the
 clear generation it was written in and a sequence number. After each of its
 own clears the reader must take the first word of a write epoch that began no
 earlier than that clear, and then every following word in order. Each side
-must also start from address zero after a clear. The check is bounded, not a
-proof, and the step at which each case first completes was found by the cover
-searches. In every task the read side must also stay still in a step without
-its clock request. The ``gated`` task builds the FIFO with ``RD_GATED`` and
-clocks the read side through a gate that the harness opens on the request,
-or at any step the solver forces it open, and the reader pops only while it
-is open. A copy whose request left out the states before ``RdRun`` failed
-that task at step 25.
+must also start from address zero after a clear. In every task the read side
+must also stay still in a step without its clock request. The ``gated`` task
+builds the FIFO with ``RD_GATED`` and clocks the read side through a gate that
+the harness opens on the request, or at any step the solver forces it open,
+and the reader pops only while it is open. A copy whose request left out the
+states before ``RdRun`` failed that task at step 25.
+
+The harness also follows the handshake that a reset of one side starts in a
+running FIFO, from the step that side's reset asserts while both sides are open
+and the other side is out of reset, to the first step at which both sides are
+open again after each has closed. A further reset drops it. When it ends, the
+reader must not have taken a word since its own clear, and it may offer a word
+only if the write side has written one since it last reopened. Cover points
+mark the end of this handshake for a reset of either side.
+
+The handshake is long in solver steps. From reset with free clocks it first
+ends at step 53 after a read-side reset and at step 61 after a write-side
+reset, and about 30 of those steps are the first handshake after both resets.
+From the step the reset asserts, it takes as little as 21 steps (read side)
+and 27 steps (write side) with both clocks at their fastest. With both at their
+slowest the shortest found take 61 and 74 steps after the reset is released,
+and the longest found take 90 and 109 steps. In the longest write-side case
+the write side's first acknowledge after its reset is not the number the read
+side asked for, so the read side asks again. No upper bound has been searched
+for. A check from reset with both clocks free must therefore reach step 61,
+and ``abc bmc3`` takes about 1.3 times as long for each step past step 40
+(step 45 after 146 s), so it cannot get there.
+
+The ``running`` task avoids the first handshake by starting in a running FIFO.
+Both sides are open, the FIFO is empty at any address, every synchronizer has
+settled, and the request number and serve count take any value. We take each
+of these states to be reachable, because traffic moves the address and every
+clear steps the request number and serve count, and a start state that cannot
+be reached could only add failures, never hide one. The harness sets them through
+wires that the sby script joins to the flattened FIFO registers, because Yosys
+has no hierarchical references. One reset pulse of one side is allowed, at any
+step and of any length, and clocks, traffic and reads stay free. The memory
+starts as all ones, a word that fails the read checks if it is ever read. The
+RTL checks against ``$past`` are left out of the running tasks, because their
+history flops would start at any value, and ``bmc`` and ``gated`` check them
+from reset. In this model the handshake ends at step 22 after a read-side reset
+and at step 28 after a write-side reset, and the first reads after them come
+at steps 32 and 38 (``running_cover``).
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - clocks
+     - start and clocks
      - depth
-     - first completed in it
+     - handshakes of a single-side reset completed in it
    * - ``bmc`` (``make formal``)
-     - free within the 3:1 limit
+     - reset, free within the 3:1 limit
      - 48 steps
-     - read after both resets (step 33), read after a reset in the middle of a
-       handshake (step 35)
-   * - ``slow`` (``make formal-long``)
-     - both at their slowest (6-step period)
-     - 140 steps
-     - read after both resets (step 104), read after a reset in the middle of
-       a handshake (step 107)
+     - none (first at steps 53 and 61)
    * - ``gated`` (``make formal``)
      - as ``bmc``, read side built with ``RD_GATED`` behind a modelled gate
      - 48 steps
-     - not searched by a cover task
+     - none
+   * - ``fast_read`` (``make formal-long``)
+     - reset, read clock at its fastest
+     - 58 steps
+     - none (first at steps 64 and 66)
+   * - ``fast_write`` (``make formal-long``)
+     - reset, write clock at its fastest
+     - 58 steps
+     - read-side reset (ends at step 53, write side at 61)
+   * - ``slow`` (``make formal-long``)
+     - reset, both at their slowest (6-step period)
+     - 140 steps
+     - none (the first read after both resets comes at step 104)
+   * - ``running`` (``make formal-long``)
+     - running FIFO, one reset pulse, free within the 3:1 limit
+     - 32 steps
+     - both (end at steps 22 and 28)
 
-Neither task covers a complete handshake that a reset of one side starts in a
-running FIFO. With free clocks the first one completes at step 54 (write side)
-or 57 (read side), and a run to depth 60 was stopped after 17 minutes with 47
-steps checked.
-With both clocks at their slowest the cover search found none within 146
-steps. The cover task of ``make formal`` (depth 60) shows that the four cases
-stay reachable at the fast ratios. A k-induction proof would need invariants
-over the synchronizer contents, the Gray pointers and the request and
-acknowledge numbers of both sides, and these have not been written. An IC3
-run (``abc pdr``) on the free-clock harness without them was stopped after 45
-minutes with no result.
+A depth of N holds steps 0 to N - 1. In ``running`` a write-side handshake
+therefore completes only if its reset asserts by step 4, and a read-side one
+by step 10. ``running`` passed in 27 minutes (16 minutes of CPU) on a shared
+machine.
+
+The cover tasks (``cover`` to depth 64 and ``running_cover`` to depth 40, both
+in ``make formal``) check that every case above stays reachable. From reset
+the cover task also reaches the first read after both resets (step 33) and a
+read after a reset in the middle of a handshake (step 35). Every task is
+bounded, not a proof. A k-induction proof would need invariants over the
+synchronizer contents, the Gray pointers, the request and acknowledge numbers
+of both sides and the tagged words in the memory, and these have not been
+written. An IC3 run (``abc pdr``) on the free-clock harness without them was
+stopped after 45 minutes with no result.
 
 Blocks before a clear
 ---------------------
