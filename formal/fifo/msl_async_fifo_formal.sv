@@ -466,6 +466,7 @@ module msl_async_fifo_formal (
 `endif
     cover (single_end && single_wr_q);
     cover (single_end && !single_wr_q);
+    cover (single_end && rd_valid);
   end
 
 endmodule
