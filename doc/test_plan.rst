@@ -746,11 +746,12 @@ depth 48 with free clocks, which holds the first handshake after both resets
 and a reset in the middle of a handshake. The handshake that a reset of one
 side of a running FIFO starts first ends at step 53 (read side) or 61 (write
 side), which a free-clock check from reset cannot reach. ``make formal-long``
-therefore checks it from a running FIFO (``running``, depth 32 with free
-clocks, 27 minutes), where that handshake ends at step 22 or 28. It also keeps
-the checks from reset with one clock at its fastest (depth 58) and with both
-at their slowest (depth 140). :doc:`design/frontend` describes the models and
-the step counts.
+therefore checks it from a running FIFO to depth 32 with free clocks
+(``running``, and ``running_gated`` with the gated read side of the top
+level), where that handshake ends at step 22 or 28. It also keeps the checks
+from reset with one clock at its fastest (depth 58) and with both at their
+slowest (depth 140). :doc:`design/frontend` describes the models and the step
+counts.
 
 The scheduler proof orders only channels that were eligible over the whole tree
 latency. A channel that becomes eligible inside those four cycles is not seen by

@@ -310,16 +310,22 @@ Both sides are open, the FIFO is empty at any address, every synchronizer has
 settled, and the request number and serve count take any value. We take each
 of these states to be reachable, because traffic moves the address and every
 clear steps the request number and serve count, and a start state that cannot
-be reached could only add failures, never hide one. The harness sets them through
-wires that the sby script joins to the flattened FIFO registers, because Yosys
-has no hierarchical references. One reset pulse of one side is allowed, at any
-step and of any length, and clocks, traffic and reads stay free. The memory
-starts as all ones, a word that fails the read checks if it is ever read. The
-RTL checks against ``$past`` are left out of the running tasks, because their
-history flops would start at any value, and ``bmc`` and ``gated`` check them
-from reset. In this model the handshake ends at step 22 after a read-side reset
-and at step 28 after a write-side reset, and the first reads after them come
-at steps 32 and 38 (``running_cover``).
+be reached could only add failures, never hide one. The harness sets them
+through wires that the sby script joins to the flattened FIFO registers,
+because Yosys has no hierarchical references. One reset pulse of one side is
+allowed, at any step and of any length, and clocks, traffic and reads stay
+free. The memory starts as all ones, a word that fails the read checks if it
+is ever read. In this model the handshake ends at step 22 after a read-side
+reset and at step 28 after a write-side reset, and the first reads after them
+come at steps 32 and 38 (``running_cover``). ``running_gated`` is the same
+check with the read side built with ``RD_GATED`` behind the modelled gate, as
+in the top level.
+
+The history flops of the RTL checks against ``$past`` would start at any value
+in a running start. The one that holds the read reset starts at 0, which keeps
+the still check idle until the first read edge has loaded the others. The
+one-bit check of the write pointer has no such guard, so it is left out of the
+running tasks, and ``bmc`` and ``gated`` check it from reset.
 
 .. list-table::
    :header-rows: 1
@@ -352,11 +358,17 @@ at steps 32 and 38 (``running_cover``).
      - running FIFO, one reset pulse, free within the 3:1 limit
      - 32 steps
      - both (end at steps 22 and 28)
+   * - ``running_gated`` (``make formal-long``)
+     - as ``running``, read side built with ``RD_GATED`` behind a modelled gate
+     - 32 steps
+     - both
 
-A depth of N holds steps 0 to N - 1. In ``running`` a write-side handshake
-therefore completes only if its reset asserts by step 4, and a read-side one
-by step 10. ``running`` passed in 27 minutes (16 minutes of CPU) on a shared
-machine.
+A depth of N holds steps 0 to N - 1. In the running tasks a write-side
+handshake therefore completes only if its reset asserts by step 4, and a
+read-side one by step 10. ``running`` and ``running_gated`` passed in 35 and
+38 minutes (22 and 25 minutes of CPU) on a shared machine. The copy whose
+request left out the states before ``RdRun`` fails ``running_gated`` at step
+13.
 
 The cover tasks (``cover`` to depth 64 and ``running_cover`` to depth 40, both
 in ``make formal``) check that every case above stays reachable. From reset

@@ -2,12 +2,13 @@
 [tasks]
 bmc default
 cover default
-gated default
+gated default gated_build
 running_cover default running_start
 fast_read
 fast_write
 slow
 running running_start
+running_gated running_start gated_build
 
 [options]
 bmc: mode bmc
@@ -26,6 +27,8 @@ slow: mode bmc
 slow: depth 140
 running: mode bmc
 running: depth 32
+running_gated: mode bmc
+running_gated: depth 32
 multiclock on
 
 [engines]
@@ -37,10 +40,11 @@ fast_read: abc bmc3
 fast_write: abc bmc3
 slow: abc bmc3
 running: abc bmc3
+running_gated: abc bmc3
 
 [script]
-~gated: read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo --top msl_sync_reset -G WIDTH=13 -G DEPTH=4 -I include sync_bit.sv sync_reset.sv async_fifo.sv
-gated: read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo --top msl_sync_reset -G WIDTH=13 -G DEPTH=4 -G RD_GATED=1 -I include sync_bit.sv sync_reset.sv async_fifo.sv
+~gated_build: read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo --top msl_sync_reset -G WIDTH=13 -G DEPTH=4 -I include sync_bit.sv sync_reset.sv async_fifo.sv
+gated_build: read_slang -D FORMAL -D SYNTHESIS --top msl_async_fifo --top msl_sync_reset -G WIDTH=13 -G DEPTH=4 -G RD_GATED=1 -I include sync_bit.sv sync_reset.sv async_fifo.sv
 bmc: read_verilog -sv -formal formal.sv
 gated: read_verilog -sv -formal -DGATED_READ formal.sv
 fast_read: read_verilog -sv -formal -DFAST_READ formal.sv
@@ -49,18 +53,24 @@ cover: read_verilog -sv -formal formal.sv
 slow: read_verilog -sv -formal -DSLOW_CLOCKS formal.sv
 running_cover: read_verilog -sv -formal -DRUNNING_START formal.sv
 running: read_verilog -sv -formal -DRUNNING_START formal.sv
+running_gated: read_verilog -sv -formal -DRUNNING_START -DGATED_READ formal.sv
 
 # Running start
-# The harness sets the first state of the FIFO through these wires. Yosys has no hierarchical
-# references, so they are joined to the flattened registers here. Use -nounset, because a
-# plain connect -set also cuts the harness's own assignments that read the wire. The RTL
-# checks against $past are dropped, since their history flops start at any value. bmc and
-# gated keep them.
 running_start: hierarchy -top msl_async_fifo_formal
 running_start: proc
 running_start: flatten
-running_start: select -set past_checks w:*$past$* %co*:-$dff,$adff t:$check %i
-running_start: chformal -remove @past_checks
+
+# The $past flops of the RTL checks start at any value. The one that holds the read reset
+# starts at 0, which leaves the still check idle until the first read edge has loaded the
+# others. The one-bit check of the write pointer has no such guard and is dropped. bmc and
+# gated keep it.
+running_start: setattr -set init 1'b0 w:u_dut.rd_rst_ni %co1:+[D] t:$dff %i %co1:+[Q] w:* %i
+running_start: select -set gray_check w:u_dut.wr_gray_q %co1:+[D] t:$dff %i %co1:+[Q] w:* %i %co*:-$dff,$adff t:$check %i
+running_start: chformal -remove @gray_check
+
+# The harness sets the first state of the FIFO through these wires. Yosys has no hierarchical
+# references, so they are joined to the flattened registers here. Use -nounset, because a
+# plain connect -set also cuts the harness's own assignments that read the wire.
 running_start: cd msl_async_fifo_formal
 running_start: connect -nounset -set dut_wr_state u_dut.wr_state_q
 running_start: connect -nounset -set dut_wr_count u_dut.wr_count_q
