@@ -215,8 +215,9 @@ module msl_sched_chan
         spacing_refused_d[chan] = 1'b1;
       end
 
-      // Stops, stream break first, then overrun, then host
-      if (break_i && (state_q[chan] != ChIdle)) begin
+      // Stops, stream break first, then overrun, then host. Like a host stop, a break leaves a
+      // stopping channel alone, so its first cause and stop strobe stand.
+      if (break_i && ((state_q[chan] == ChActive) || (state_q[chan] == ChSleeping))) begin
         state_d[chan]   = ChStopping;
         cause_d[chan]   = StopStreamBreak;
         stopped_d[chan] = 1'b1;

@@ -669,7 +669,7 @@ module tb_msl_sched;
       break_request  = 1'b0;
       break_deadline = cyc + BreakWindow;
       for (int chan = 0; chan < NumChannels; chan++) begin
-        if (m_state[chan] != TbIdle) begin
+        if (m_state[chan] == TbActive || m_state[chan] == TbSleeping) begin
           set_state(chan, TbStopping);
           m_cause[chan]        = StopStreamBreak;
           m_break_expect[chan] = 1'b1;
@@ -1160,17 +1160,18 @@ module tb_msl_sched;
   task automatic phase_break();
     int chan;
     int first_breaks;
-    int non_idle;
+    int running;
     phase_steady(10, 6000);
     wait_commands();
     run(20);
-    non_idle = 0;
-    for (int other = 0; other < NumChannels; other++) non_idle += (m_state[other] != TbIdle);
+    running = 0;
+    for (int other = 0; other < NumChannels; other++)
+      running += (m_state[other] == TbActive || m_state[other] == TbSleeping);
     first_breaks  = break_stops;
     break_request = 1'b1;
     run(10);
-    check(break_stops - first_breaks == non_idle, $sformatf(
-          "%0d break stops for %0d channels", break_stops - first_breaks, non_idle));
+    check(break_stops - first_breaks == running, $sformatf(
+          "%0d break stops for %0d channels", break_stops - first_breaks, running));
     chan = idle_channel();
     start(chan, 2);
     check(m_refused[chan], "start during a stream break was accepted");
@@ -1301,7 +1302,7 @@ module tb_msl_sched;
   // A stream break stops sleeping channels like active ones
   task automatic phase_sleep_break();
     int first_breaks;
-    int non_idle;
+    int running;
     w_period = 1500;
     for (int count = 0; count < 8; count++) begin
       int chan;
@@ -1314,13 +1315,14 @@ module tb_msl_sched;
     sleep_since   = cyc;
     wait_parked(200_000);
     run(20);
-    non_idle = 0;
-    for (int other = 0; other < NumChannels; other++) non_idle += (m_state[other] != TbIdle);
+    running = 0;
+    for (int other = 0; other < NumChannels; other++)
+      running += (m_state[other] == TbActive || m_state[other] == TbSleeping);
     first_breaks  = break_stops;
     break_request = 1'b1;
     run(10);
-    check(break_stops - first_breaks == non_idle, $sformatf(
-          "%0d break stops for %0d sleeping channels", break_stops - first_breaks, non_idle));
+    check(break_stops - first_breaks == running, $sformatf(
+          "%0d break stops for %0d sleeping channels", break_stops - first_breaks, running));
     wait_idle(40000);
     clear_break_request = 1'b1;
     pwr.sleep           = 1'b0;
