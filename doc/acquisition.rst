@@ -260,9 +260,12 @@ When ``ACQ_CTRL.HANDOFF`` is set and the result is found, the engine asks the
 host to start channel ``ACQ_HANDOFF_CHAN`` on it. The host writes the fields
 below into the channel's window and starts it exactly as a write of 1 to
 ``CH_CMD`` would, with the channel's own ``CH_TRACK`` and ``CH_CFG.OPEN_LOOP``.
-The channel then pulls in with its FLL. A channel that is not idle, or a start
-that the host refuses for any other reason, refuses the hand-off. The channel
-gets ``CH_STATUS.REFUSED`` as for a host start, and the search ends with
+The channel then pulls in with its FLL. When the channel is not idle or a
+rate switch is armed at the moment the host takes the hand-off, nothing is
+written into the window and the hand-off is refused. A start that the host
+refuses for any other reason (a stream break, for example) refuses the
+hand-off too, after the window has been written. The channel gets
+``CH_STATUS.REFUSED`` as for a host start, and the search ends with
 ``ACQ_STATUS.HANDOFF_REFUSED``. A hand-off that is taken sets
 ``ACQ_STATUS.HANDED_OFF``.
 

@@ -217,10 +217,12 @@ It writes ``CH_CFG.CODE_SOURCE`` and ``CODE_SLOT``, ``CH_SEEDS``,
 ``CH_START_BLOCK``, ``CH_CODE_CHIP``, ``CH_CODE_FRAC``, ``CH_CARR_FREQ`` and
 ``CH_CODE_FREQ`` and sets ``CH_CARR_PHASE`` to 0. ``CH_CFG.OPEN_LOOP`` and
 ``CH_TRACK`` keep the values the host gave them. A hand-off is taken only
-between two AXI4-Lite requests. When the channel is not idle at that point, nothing is
-written and the hand-off is refused, and ``CH_STATUS.REFUSED`` and
-``IRQ_STATUS.REFUSED`` are set as for a refused host start. The refusal holds
-even when the channel becomes idle before the start reaches the scheduler.
+between two AXI4-Lite requests. When the channel is not idle or a rate switch
+is armed (``RS_CTRL.ARMED``) at that point, nothing is written into the window
+and the hand-off is refused. ``CH_STATUS.REFUSED`` and ``IRQ_STATUS.REFUSED``
+are then set as for a refused host start, and the search ends with
+``ACQ_STATUS.HANDOFF_REFUSED``. The refusal holds even when the channel becomes
+idle, or the switch completes, before the start reaches the scheduler.
 
 Write-backs, records, acknowledgements and measurement slots carry the
 generation. Any of them with a generation other than the channel's current one

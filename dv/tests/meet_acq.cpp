@@ -121,8 +121,8 @@ MSL_TEST(meet_handoff, 125000, 15625) {
 }
 
 // A rate switch armed while a search runs waits for the search to end, and the hand-off that ends it is refused
-// because ARMED is still set. The window is filled first and the channel stays idle. Both rates are 8 MHz, so the
-// stream runs on unchanged across the switch.
+// because ARMED is still set. Nothing is written into the window and the channel stays idle. Both rates are 8 MHz,
+// so the stream runs on unchanged across the switch.
 MSL_TEST(meet_handoff_armed, 125000, 15625) {
   tb::Tb& tb = env.tb;
   tb::AxilDriver& axil = env.axil;
@@ -130,6 +130,18 @@ MSL_TEST(meet_handoff_armed, 125000, 15625) {
   const tests::AcqStimulus stimulus = tests::acq_stimulus(prn5_synth(env), 8000 * 16);
   tests::AcqHost host(env);
   const msl::model::AcqSettings settings = prepare_search(env, host, stimulus, channel);
+
+  // Window values that no hand-off of this search writes
+  const std::pair<uint32_t, uint32_t> window[] = {
+      {MSL_CH_CFG(channel), MSL_CH_CFG_OPEN_LOOP_MASK | 5u << MSL_CH_CFG_CODE_SLOT_SHIFT},
+      {MSL_CH_SEEDS(channel), 0x5A5A5u},
+      {MSL_CH_START_BLOCK(channel), 0x00ABCDEFu},
+      {MSL_CH_CODE_CHIP(channel), 0x2A5u},
+      {MSL_CH_CODE_FRAC(channel), 0x12345678u},
+      {MSL_CH_CARR_PHASE(channel), 0x9ABCDEF0u},
+      {MSL_CH_CARR_FREQ(channel), 0x0BADF00Du},
+      {MSL_CH_CODE_FREQ(channel), 0x0F9F1234u}};
+  for (const auto& [address, value] : window) axil.write_ok(address, value);
   const uint32_t rate_k = stimulus.global.fe_rate_k + 1;
   axil.write_ok(MSL_RS_RATE_K, rate_k);
   axil.write_ok(MSL_RS_RATIO, 1u << 24);
@@ -149,7 +161,6 @@ MSL_TEST(meet_handoff_armed, 125000, 15625) {
   control = axil.read_ok(MSL_RS_CTRL);
   const uint64_t done_block = env.sample_index() / msl::model::kSamplesPerBlock;
   const uint64_t start = axil.read64_ok(msl::model::kAcqStartLo);
-  const uint32_t block = axil.read_ok(msl::model::kAcqHandoffBlock);
   const msl::model::AcqOutcome expected =
       msl::model::run_acquisition(stimulus.global, settings, msl::model::SampleStore(stimulus.words), start);
   tb.check(expected.found, "model does not find PRN 5: " + msl::model::describe(expected));
@@ -162,7 +173,12 @@ MSL_TEST(meet_handoff_armed, 125000, 15625) {
                MSL_CH_STATUS_REFUSED_MASK,
            "CH_STATUS " + tb::hex(channel_status) + " after the refused hand-off, expected idle, generation 0, REFUSED");
   tb.check(axil.read_ok(MSL_IRQ_STATUS) & MSL_IRQ_REFUSED_MASK, "IRQ_STATUS.REFUSED not set by the refused hand-off");
-  check_window(env, channel, msl::model::acq_handoff(settings, expected, block), block);
+  for (const auto& [address, value] : window) {
+    const uint32_t seen = axil.read_ok(address);
+    tb.check(seen == value, "channel window " + tb::hex(address, 4) + " reads " + tb::hex(seen) + " after the refused hand-off, " +
+                                "expected " + tb::hex(value) + " as written before the search");
+  }
+  tb.check((axil.read_ok(MSL_CH_TRACK(channel)) & 0x3FF) == 7, "CH_TRACK lost the host's value");
 
   // The switch goes ahead once the search is over
   uint64_t end = tb.core_cycles() + 12 * 1024 * 8 + 20000;
