@@ -134,7 +134,9 @@ are not blanked, and blanked samples (two per blanked pair). At the end of each
 window the five counts are copied to ``AGC_I_MAG``, ``AGC_Q_MAG``,
 ``AGC_I_NEG``, ``AGC_Q_NEG`` and ``AGC_BLANKED``, ``AGC_SEQ`` increments and
 ``IRQ_STATUS.AGC`` is set. Counting starts with the first word after
-``AGC_WINDOW`` is written, and a write restarts the window.
+``AGC_WINDOW`` is written, and a write restarts the window. A write in the
+cycle in which a window closes drops that window, so ``AGC_SEQ``, the five
+counts and ``IRQ_STATUS.AGC`` keep their values.
 
 Time base and ring
 ------------------
@@ -171,11 +173,20 @@ A stream break is raised when:
   front-end reset outlasts the core's), or
 - ``FE_STALL_LIMIT`` is not 0, ``fe_enable_o`` is high, and no ring word has
   arrived for ``FE_STALL_LIMIT`` core cycles. The count restarts when
-  ``fe_enable_o`` rises.
+  ``fe_enable_o`` rises. When ``FE_STALL_LIMIT`` is written below the count
+  that a running gap has already reached, the break is raised at once.
 
 A stream break sets ``FE_STATUS.STREAM_BREAK`` and ``IRQ_STATUS.STREAM_BREAK``
-and stops every channel that is not idle with cause ``STREAM_BREAK``. The flag
-stays set until the host clears it, and starts are refused while it is set.
+and stops every channel that is active or sleeping with cause
+``STREAM_BREAK``. The flag stays set until the host clears it, and starts are
+refused while it is set.
+
+Each cause raises one break: a FIFO clear when it begins, however long
+``fe_rst_ni`` stays low or the clear lasts, and a stall once per gap. So a
+W1C of ``FE_STATUS.STREAM_BREAK`` or of an ``IRQ_STATUS`` bit that the break
+set takes effect even while the cause is still present (``fe_rst_ni`` low,
+``FIFO_CLEARING`` set or the gap still running), and that cause does not set
+the bit again. Nothing on the register port waits for a FIFO clear.
 
 Minimum clock ratio
 ~~~~~~~~~~~~~~~~~~~
@@ -205,7 +216,9 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
   has been acknowledged. A stop of an idle or stopping channel does nothing.
 - Overrun and stream break stop a channel in the same way with their own cause.
   Every stop that is not a host stop sets the channel's bit in ``CH_STOPPED``
-  and ``IRQ_STATUS.CHAN_STOP``.
+  and ``IRQ_STATUS.CHAN_STOP``. Like a host stop, they do nothing to a channel
+  that is already stopping, so the cause of its first stop stays and
+  ``CH_STOPPED`` and ``CHAN_STOP`` are set only if that first stop set them.
 
 The write response of a start is returned once the start has been taken or
 refused, so a read of ``CH_STATUS`` after it shows the outcome.
@@ -497,7 +510,8 @@ Global registers
      - W1C
      - 0
      - records dropped because the ring was full, disabled or halted
-       (saturating; any write clears it)
+       (saturating; any write clears it, and a drop in the cycle of the write
+       is counted after the clear)
    * - 0x0118 + 0x20r
      - RING_STATUS
      - W1C
@@ -664,6 +678,9 @@ profile only while no closed-loop channel uses it, and ``LOOP_IF`` and
 ``LOOP_IF`` is also read when a channel starts (see :doc:`numerics`). A
 channel's ``LOOP_LOL`` bit is cleared when the channel is started, and a loss
 of lock in the same cycle as a host write of one to its bit leaves it set.
+A start never meets a loss of lock of the previous run, because a channel
+becomes idle only after its last record has been acknowledged, which is after
+that record has set ``LOOP_LOL``.
 
 The data-extraction registers 0x0600 to 0x06FF are described in
 :doc:`navigation`. Every other address in that range holds no register, and
@@ -1007,6 +1024,9 @@ Interrupts
      - an off interval ends: every sleeping channel has been propagated
 
 An event in the same cycle as a write of one to its bit leaves the bit set.
+``irq_o`` is a flop behind ``IRQ_STATUS`` and ``IRQ_ENABLE``. It follows a
+write of either register in the cycle after the write's BVALID is first
+asserted, and an event one cycle after the event has set its status bit.
 
 Channel windows
 ~~~~~~~~~~~~~~~
@@ -1112,26 +1132,77 @@ and AT_EPOCH and APPLY_EPOCH read as 0.
 The code memory window is 0x2000 to 0x27FF: 256 words of 64 bits, each as a
 low half at ``0x2000 + 8w`` and a high half at ``+4``. A write of the low half
 is held in a staging register, and a write of the high half writes the whole
-word with the last accepted low half. A refused low-half write leaves the
-staging register as it was. Reads return the stored word. Any access while a channel with
-``CODE_SOURCE`` = 1 is not idle is answered with SLVERR.
+word with the last accepted low half. Reads return the stored word. Any
+access while a channel with ``CODE_SOURCE`` = 1 is not idle is answered with
+SLVERR. A refused write of either half leaves the staging register as it was,
+so when a hand-off or a start makes the high half of a word fail, a later
+high-half write stores the low half written before it. Software writes both
+halves again after a refusal.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-- Host write and hardware update of one register in one cycle: the hardware
-  event wins for W1C status bits (the bit stays set). For ``RING_READ_INDEX``
-  only the host writes. For counters the host cannot write.
+This section gives the outcome wherever two requests can meet on one register
+or resource. Where it says "in no fixed order", either outcome can be seen and
+both are correct.
+
+Status bits and counters
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+- When a host write and a hardware update meet on one register in one cycle,
+  the hardware event wins for W1C status bits, so the bit stays set. Only the
+  host writes ``RING_READ_INDEX``.
+- A read of a 32-bit counter that the host cannot write, in the cycle in which
+  it steps, returns the old or the new value, in no fixed order.
+- A count in the cycle of a ``PWR_CTRL.STATS_CLEAR`` write is lost, so every
+  statistics counter reads from 0 after the clear. The clear also empties the
+  captured high halves, so a ``PWR_COUNT_HI`` read after it returns 0 even
+  when the low half was read before the clear.
+- A bit of channel ``MON_CHAN`` that completes in the cycle of a ``DE_CTRL`` write is
+  not shown in ``DE_MON``.
+
+Record rings
+^^^^^^^^^^^^
+
+- A record that meets a ``RING_READ_INDEX`` write which frees a slot of a full
+  ring is written or dropped, in no fixed order.
+- Clearing ``RING_CFG.ENABLE`` does not recall bursts already issued. Their
+  OKAY responses still advance the write index, and an error response still
+  halts the ring.
+- Writing ``RING_CFG`` with ENABLE set copies the read index into the write
+  index in one cycle, and a response in that cycle is not counted. A response
+  of a burst issued before the write still counts on top of the copied index,
+  so software writes ENABLE only while no burst of the ring is in flight (for
+  example after a core reset, or after ENABLE was cleared and every burst of
+  the ring has been answered).
+- An error response halts its ring also when its burst was issued before the
+  last restart, and also in the cycle of the ``RING_STATUS`` write that
+  restarts the ring. ``HALTED`` then stays set, bits 2:1 take the new response
+  and ``IRQ_STATUS.RING_ERROR`` is set again.
+
+Channel commands and windows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
 - Start and stop of one channel arrive one at a time through ``CH_CMD``, so they
   are ordered by the AXI4-Lite port. A stop in the same cycle as an overrun of
   that channel gives cause ``OVERRUN``.
 - A host stop and a stream break in one cycle give cause ``STREAM_BREAK``, and
   so do an overrun and a stream break in one cycle.
 - ``CH_STATUS.CAUSE`` keeps the cause of the last stop until the next stop.
-- The AXI4-Lite port handles one request at a time. Write and read
-  requests waiting together are taken alternately, starting with the write.
-- An acquisition hand-off waits for the request in progress to be answered.
-  A hand-off and a request waiting together are served hand-off first.
+- A start that reaches the scheduler in the cycle in which a stream break is
+  raised is refused.
+- A start that meets the cycle in which ``RS_CTRL.ARMED`` clears is taken or
+  refused, in no fixed order.
+- A static window write that meets the cycle in which its channel becomes
+  idle is applied (OKAY) or refused (SLVERR, nothing changed), in no fixed
+  order.
+- A ``CH_OL_EPOCH`` write replaces an armed update that has not yet been
+  applied, so only the later increments and epoch are used. An epoch that has
+  already passed, by less than 2^15 epochs, applies at the next boundary whose
+  block has not started (:doc:`numerics`).
+- A channel that is stopped while it waits for its rescale no longer holds the
+  rate switch, which completes without it. Its context is not used again
+  before its next start.
 - The scheduler reads a channel's window (``CH_CFG``, ``CH_SEEDS`` and
   ``CH_TRACK``) once for every block it picks. A window write is seen by every
   pick whose read comes after the write's response (BVALID) is sent, and by no
@@ -1142,6 +1213,60 @@ Where requests meet
   cycle t on, even when the same channel is picked for two blocks in a row.
   A read of a window register returns the latest value written, and
   ``CH_TRACK`` reads as described under the channel windows.
+
+Acquisition requests
+^^^^^^^^^^^^^^^^^^^^
+
+- An acquisition hand-off waits for the request in progress to be answered.
+  A hand-off and a request waiting together are served hand-off first.
+- An ``ACQ_CTRL`` ABORT that meets the end of a search, or the offer of its
+  hand-off, either ends the search with ``ABORTED`` or is ignored, in no fixed
+  order. Either way the search ends with exactly one ``DONE`` and one
+  ``ACQ_DONE``, and a hand-off once offered goes ahead.
+- A static setting write that meets the end of a search is applied or
+  answered with SLVERR, in no fixed order.
+
+Rate switch, measurement and power
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- A switch uses the ``RS_*`` constants held when its ARM is written. A write
+  while ``ARMED`` is set is kept for the next switch and changes nothing in
+  the running one.
+- An ARM that reaches the unit in the cycle in which the switch completes or
+  is cancelled is answered with SLVERR, because ``ARMED`` is still set in that
+  cycle.
+- A stream break in the cycle of the commit leaves the switch committed.
+  ``DONE`` is set and ``CANCELLED`` is not, and the break stops the channels as
+  usual.
+- The commit writes ``FE_RATE_K``, ``MEAS_PERIOD_INT`` and
+  ``MEAS_PERIOD_FRAC`` even over a host write in the same cycle, so the
+  committed values are kept. Software must not write these registers while
+  ``ARMED`` is set.
+- A write that sets ``MEAS_CTRL.ENABLE`` loads the latch from ``MEAS_FIRST``
+  also while the latch runs and in the cycle in which it advances. A latch that
+  has advanced and not yet completed is then abandoned. It never sets
+  ``MEAS_STATUS`` or ``MEAS_DONE``, although its records can still reach
+  ring 1.
+- ``MEAS_FIRST`` is read only when ENABLE is set. ``MEAS_PERIOD_INT`` and
+  ``MEAS_PERIOD_FRAC`` are read over several cycles after every load or
+  advance, so software changes them only while ENABLE is 0 and leaves changes
+  during a run to the rate switch.
+- ``PWR_ON_BLOCKS`` is read when an on interval begins, and
+  ``PWR_OFF_BLOCKS``, ``PWR_WAKE_BLOCKS`` and ``PWR_LATCH_GUARD`` when an off
+  interval is decided. A write takes effect from the next such point, and a
+  write that meets one gives the old or the new value, in no fixed order.
+- Setting ``PWR_CTRL.DUTY_ENABLE`` again before a running off interval has
+  ended changes nothing in that interval. It runs to its end, and the next on
+  interval starts at its wake block W as after any off interval.
+
+Register port
+^^^^^^^^^^^^^
+
+- The AXI4-Lite port handles one request at a time. Write and read requests
+  waiting together are taken alternately, starting with the write after a
+  core reset. The alternation belongs to these contests alone and is kept
+  across idle periods and single requests, so after a contest won by the
+  write, the next contest goes to the read however late it comes.
 
 Records
 -------

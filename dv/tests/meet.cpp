@@ -1278,3 +1278,168 @@ MSL_TEST(meet_window_read, 31250, 15625) {
     tb.check(latency == 5 || latency == 6, "window reads answered after " + std::to_string(latency) + " cycles (" + std::to_string(count) + " times)");
   tb.check(window_latency.count(6) != 0, "no window read out of " + std::to_string(reads - kReads / 5) + " met a pick");
 }
+
+// Stream breaks that reach a channel while it is still stopping after a host stop. Each trial stops the only active
+// channel a little later after one of its blocks has been written, so that some stops find the block in the lane,
+// and breaks the stream right after the stop's response. A stop that finds a channel stopping changes nothing, so
+// the cause stays HOST and neither CH_STOPPED nor CHAN_STOP is set.
+MSL_TEST(meet_stopping_break, 31250, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 400 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  const int channel = 21;
+  const uint32_t mask = 1u << channel;
+
+  int stopping_seen = 0;
+  std::string pattern;
+  for (uint64_t delay = 0; delay <= 120; delay += 6) {
+    std::string where = "stop " + std::to_string(delay) + " cycles after a block was written";
+    axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+    axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    axil.write_ok(MSL_CH_STOPPED_LO, 0xFFFFFFFFu);
+    wait_idle(env, channel, where);
+    tb::ChannelSetup setup = parked_channel(env, channel);
+    const uint64_t writer = env.sample_index() / kSamplesPerBlock;
+    setup.start_block = writer + 2;
+    const uint32_t started = env.start_channel(setup);
+    if ((started & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail(where + ": start gave CH_STATUS " + hex(started));
+
+    // The second block of the channel has just been written
+    const uint64_t written = (writer + 4) * kSamplesPerBlock;
+    uint64_t end = tb.core_cycles() + 20000;
+    while (env.sample_index() < written) {
+      if (tb.core_cycles() > end) tb.fail(where + ": the writer did not reach block " + std::to_string(writer + 4));
+    }
+    tb.run_core_cycles(delay);
+    tb.check(axil.write32(MSL_CH_CMD(channel), MSL_CH_CMD_STOP) == 0, where + ": stop answered with an error");
+    tb.set_fe_reset(true);
+    const uint32_t at_break = env.channel_status(channel);
+    const bool stopping = (at_break & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_STOPPING;
+    stopping_seen += stopping;
+
+    tb.run_core_cycles(200);
+    const uint32_t status = wait_idle(env, channel, where);
+    const uint32_t stopped = axil.read_ok(MSL_CH_STOPPED_LO);
+    const uint32_t irq = axil.read_ok(MSL_IRQ_STATUS);
+    release_front_end(env);
+    pattern += " " + std::to_string(delay) + (stopping ? ":S" : ":I");
+
+    tb.check(cause_of(status) == msl::model::kCauseHost && (status & MSL_CH_STATUS_GEN_MASK) == (started & MSL_CH_STATUS_GEN_MASK),
+             where + ": CH_STATUS " + hex(status) + " after start " + hex(started) + ", cause " + cause_name(cause_of(status)) +
+                 ", expected host in the same generation");
+    tb.check(!(stopped & mask) && !(irq & MSL_IRQ_CHAN_STOP_MASK),
+             where + ": CH_STOPPED_LO " + hex(stopped) + " IRQ_STATUS " + hex(irq) + ", expected neither to show the stop");
+    tb.check(irq & MSL_IRQ_STREAM_BREAK_MASK, where + ": IRQ_STATUS " + hex(irq) + " without STREAM_BREAK");
+    tb.progress();
+  }
+  std::printf("state read at the break (S stopping, I idle):%s\n", pattern.c_str());
+  tb.check(stopping_seen > 0, "no break came while the channel was stopping:" + pattern);
+}
+
+namespace {
+
+// BVALID and irq_o before each core edge
+class IrqPortTrace : public tb::Agent {
+ public:
+  explicit IrqPortTrace(tb::Tb& tb) { tb.add_core_agent(this); }
+  void before_edge(tb::Tb& tb) override {
+    Vmsl_top* top = tb.pins();
+    bvalid[tb.core_cycles()] = top->s_axil_bvalid_o;
+    irq[tb.core_cycles()] = top->irq_o;
+  }
+  std::map<uint64_t, bool> bvalid;
+  std::map<uint64_t, bool> irq;
+};
+
+// First cycle from `from` on at which `trace` holds `value`, or 0
+uint64_t first_at(const std::map<uint64_t, bool>& trace, uint64_t from, bool value) {
+  for (auto it = trace.lower_bound(from); it != trace.end(); ++it)
+    if (it->second == value) return it->first;
+  return 0;
+}
+
+}  // namespace
+
+// irq_o against writes of IRQ_ENABLE and IRQ_STATUS that change it. The line follows each write in the cycle after
+// the write's BVALID is first asserted.
+MSL_TEST(meet_irq_latency, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  const uint32_t bit = MSL_IRQ_STREAM_BREAK_MASK;
+  IrqPortTrace trace(tb);
+  const struct {
+    uint32_t address;
+    uint32_t data;
+    bool level;
+    const char* name;
+  } steps[] = {{MSL_IRQ_ENABLE, bit, true, "enable"},
+               {MSL_IRQ_ENABLE, 0, false, "disable"},
+               {MSL_IRQ_ENABLE, bit, true, "enable again"},
+               {MSL_IRQ_STATUS, bit, false, "W1C"}};
+  for (int round = 0; round < 3; round++) {
+    axil.write_ok(MSL_IRQ_ENABLE, 0);
+    break_stream(env);
+    tb.run_core_cycles(20);
+    tb.check(axil.read_ok(MSL_IRQ_STATUS) & bit, "IRQ_STATUS.STREAM_BREAK not set by the break");
+    for (const auto& step : steps) {
+      const std::string where = std::string(step.name) + " in round " + std::to_string(round);
+      tb.run_core_cycles(3 + tb.rng().below(5));
+      if (tb.pins()->irq_o == step.level) tb.fail(where + ": irq_o already at the level the write should give");
+      const uint64_t issued = tb.core_cycles();
+      axil.issue_write(step.address, step.data);
+      tb.check(axil.wait().response == 0, where + ": answered with an error");
+      tb.run_core_cycles(10);
+      const uint64_t response = first_at(trace.bvalid, issued, true);
+      const uint64_t change = first_at(trace.irq, issued, step.level);
+      tb.check(response != 0 && change == response + 1,
+               where + ": BVALID from cycle " + std::to_string(response - issued) + " and irq_o changed in cycle " +
+                   std::to_string(change - issued) + " after the write was issued, expected one cycle after BVALID");
+    }
+  }
+}
+
+// Rate-switch constants written while a switch is armed, and FE_RATE_K and MEAS_PERIOD_INT written by the host
+// before the commit. The switch commits the constants held at ARM, and the later writes are kept for the next one.
+// The rate does not really change, so the stream runs on across the switch.
+MSL_TEST(meet_switch_constants, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 40 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  const uint32_t rate_k = axil.read_ok(MSL_FE_RATE_K);
+  const uint32_t period = axil.read_ok(MSL_MEAS_PERIOD_INT);
+  axil.write_ok(MSL_RS_RATE_K, rate_k + 1);
+  axil.write_ok(MSL_RS_RATIO, 1u << 24);
+  axil.write_ok(MSL_RS_INC_SCALE, 1u << 24);
+  axil.write_ok(MSL_RS_PERIOD_INT, period + 1);
+  axil.write_ok(MSL_RS_PERIOD_FRAC, 0x10);
+  axil.write_ok(MSL_RS_CORE_RATIO, 0xAAAAAAABu);
+  axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
+
+  axil.write_ok(MSL_RS_RATE_K, rate_k + 2);
+  axil.write_ok(MSL_RS_PERIOD_INT, period + 2);
+  axil.write_ok(MSL_RS_PERIOD_FRAC, 0x20);
+  axil.write_ok(MSL_FE_RATE_K, rate_k + 3);
+  axil.write_ok(MSL_MEAS_PERIOD_INT, period + 3);
+  tb.check(axil.read_ok(MSL_RS_CTRL) & MSL_RS_CTRL_ARMED_MASK, "the switch was no longer armed after the writes");
+
+  uint64_t end = tb.core_cycles() + 12 * 1536;
+  while (!(axil.read_ok(MSL_RS_CTRL) & MSL_RS_CTRL_DONE_MASK)) {
+    if (tb.core_cycles() > end) tb.fail("rate switch not done within twelve blocks");
+    tb.run_core_cycles(50);
+  }
+  const std::pair<uint32_t, uint32_t> expected[] = {{MSL_FE_RATE_K, rate_k + 1},      {MSL_MEAS_PERIOD_INT, period + 1},
+                                                    {MSL_MEAS_PERIOD_FRAC, 0x10},       {MSL_RS_RATE_K, rate_k + 2},
+                                                    {MSL_RS_PERIOD_INT, period + 2},    {MSL_RS_PERIOD_FRAC, 0x20}};
+  for (const auto& [address, value] : expected) {
+    const uint32_t seen = axil.read_ok(address);
+    tb.check(seen == value, "register " + hex(address, 4) + " reads " + hex(seen) + " after the commit, expected " + hex(value));
+  }
+}
