@@ -1443,3 +1443,37 @@ MSL_TEST(meet_switch_constants, 23436, 15624) {
     tb.check(seen == value, "register " + hex(address, 4) + " reads " + hex(seen) + " after the commit, expected " + hex(value));
   }
 }
+
+// A start of a code-memory channel between the low and the high half of a code-memory word. The high half is
+// refused while the channel runs and a second low half too, so once the channel is idle again a high-half write
+// stores the first low half with it.
+MSL_TEST(meet_code_staging, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  const int channel = 12;
+  const uint32_t word = 77;
+  const uint32_t low = 0x13579BDFu;
+  const uint32_t refused_high = 0x2468ACE0u;
+  const uint32_t refused_low = 0xFEDCBA98u;
+  const uint32_t high = 0x0F1E2D3Cu;
+
+  axil.write_ok(MSL_CODE_MEM_LO(word), low);
+  tb::ChannelSetup setup = parked_channel(env, channel);
+  setup.code_source = 1;
+  setup.code_slot = 3;
+  const uint32_t started = env.start_channel(setup);
+  if ((started & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail("start gave CH_STATUS " + hex(started));
+  uint32_t response = axil.write32(MSL_CODE_MEM_HI(word), refused_high);
+  tb.check(response == MSL_RESP_SLVERR, "high half with the channel active answered " + std::to_string(response));
+  response = axil.write32(MSL_CODE_MEM_LO(word), refused_low);
+  tb.check(response == MSL_RESP_SLVERR, "low half with the channel active answered " + std::to_string(response));
+
+  axil.write_ok(MSL_CH_CMD(channel), MSL_CH_CMD_STOP);
+  wait_idle(env, channel, "stop of the code-memory channel");
+  axil.write_ok(MSL_CODE_MEM_HI(word), high);
+  const uint32_t seen_low = axil.read_ok(MSL_CODE_MEM_LO(word));
+  const uint32_t seen_high = axil.read_ok(MSL_CODE_MEM_HI(word));
+  tb.check(seen_low == low && seen_high == high, "code word " + std::to_string(word) + " reads " + hex(seen_high) + "_" +
+                                                     hex(seen_low) + ", expected " + hex(high) + "_" + hex(low));
+}
