@@ -1477,3 +1477,63 @@ MSL_TEST(meet_code_staging, 125000, 15625) {
   tb.check(seen_low == low && seen_high == high, "code word " + std::to_string(word) + " reads " + hex(seen_high) + "_" +
                                                      hex(seen_low) + ", expected " + hex(high) + "_" + hex(low));
 }
+
+// Two open-loop updates written back to back, the second before the first has been applied. The second replaces the
+// first, so the rate table never holds the first increment and holds the second from record E - 2 on, E being the
+// second epoch. Each block ends one epoch.
+MSL_TEST(meet_ol_replace, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  const uint32_t code_freq = block_code(env);
+  tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(0x09'0000'0000ull, 8);
+  std::vector<msl::model::EpochRecord> records;
+  ring.on_record = [&](const msl::model::RecordImage& image) {
+    msl::model::EpochRecord record;
+    if (!msl::model::decode_epoch_record(image, &record)) tb.fail("ring 0 holds a record that is not an epoch record");
+    records.push_back(record);
+  };
+
+  const int channel = 12;
+  tb::ChannelSetup setup = parked_channel(env, channel);
+  setup.start_block = env.sample_index() / kSamplesPerBlock + 2;
+  setup.code_freq = code_freq;
+  const uint32_t status = env.start_channel(setup);
+  if ((status & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail("start gave CH_STATUS " + hex(status));
+  auto wait_for = [&](const std::function<bool()>& done, const std::string& what) {
+    uint64_t end = tb.core_cycles() + 40 * 1536;
+    while (!done()) {
+      if (tb.core_cycles() > end) tb.fail("no " + what + " within 40 blocks");
+      tb.run_core_cycles(200);
+      ring.poll();
+    }
+  };
+  wait_for([&] { return records.size() >= 3; }, "third record");
+
+  const msl::model::EpochRecord last = records.back();
+  const uint32_t initial = last.rates.code_inc;
+  const uint16_t first_epoch = static_cast<uint16_t>(last.epoch + 8);
+  const uint16_t second_epoch = static_cast<uint16_t>(last.epoch + 12);
+  const uint32_t first_inc = initial + 0x1000;
+  const uint32_t second_inc = initial + 0x2000;
+  for (const auto& [increment, epoch] : {std::pair<uint32_t, uint16_t>{first_inc, first_epoch}, {second_inc, second_epoch}}) {
+    axil.write_ok(MSL_CH_OL_CODE_INC(channel), increment);
+    axil.write_ok(MSL_CH_OL_CARR_INC(channel), last.rates.carr_inc);
+    axil.write_ok(MSL_CH_OL_EPOCH(channel), epoch);
+  }
+  const uint16_t final_epoch = static_cast<uint16_t>(second_epoch + 2);
+  wait_for([&] { return static_cast<int16_t>(records.back().epoch - final_epoch) >= 0; },
+           "record " + std::to_string(final_epoch));
+
+  int checked = 0;
+  for (const msl::model::EpochRecord& record : records) {
+    if (static_cast<int16_t>(record.epoch - last.epoch) <= 0) continue;
+    const bool second_in = static_cast<int16_t>(record.epoch - (second_epoch - 2)) >= 0;
+    const uint32_t expected = second_in ? second_inc : initial;
+    tb.check(record.rates.code_inc == expected, "record " + std::to_string(record.epoch) + " has code increment " +
+                                                    hex(record.rates.code_inc) + ", expected " + hex(expected));
+    checked++;
+  }
+  tb.check(checked >= 14, "only " + std::to_string(checked) + " records after the writes");
+}
