@@ -1537,3 +1537,61 @@ MSL_TEST(meet_ol_replace, 23436, 15624) {
   }
   tb.check(checked >= 14, "only " + std::to_string(checked) + " records after the writes");
 }
+
+// Power settings and DUTY_ENABLE written while an off interval runs. The interval keeps the Boff and W it was
+// decided with, the next on interval starts at W with the new PWR_ON_BLOCKS, and the next decision takes the new
+// off and settling times. No channel is active, so the sequencer passes WAKE at once.
+MSL_TEST(meet_duty_writes, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 80 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  const uint32_t clocks = tb.options().force_clocks ? MSL_PWR_CTRL_FORCE_CLOCKS_MASK : 0;
+  axil.write_ok(MSL_PWR_ON_BLOCKS, 4);
+  axil.write_ok(MSL_PWR_OFF_BLOCKS, 6);
+  axil.write_ok(MSL_PWR_WAKE_BLOCKS, 2);
+  const uint64_t writer = env.sample_index() / kSamplesPerBlock;
+  axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK | clocks);
+
+  auto state = [&] { return axil.read_ok(MSL_PWR_STATUS) & MSL_PWR_STATUS_STATE_MASK; };
+  auto wait_for = [&](const std::function<bool()>& done, const std::string& what) {
+    uint64_t end = tb.core_cycles() + 30 * 1536;
+    while (!done()) {
+      if (tb.core_cycles() > end) tb.fail("no " + what + " within 30 blocks");
+      tb.run_core_cycles(40);
+    }
+  };
+  wait_for([&] { return state() == MSL_PWR_STATE_OFF; }, "off interval");
+  const uint32_t off_block = axil.read_ok(MSL_PWR_OFF_BLOCK);
+  const uint32_t wake_block = axil.read_ok(MSL_PWR_WAKE_BLOCK);
+  tb.check(off_block >= writer + 4 && off_block <= writer + 5 && wake_block == off_block + 8,
+           "first interval from block " + std::to_string(off_block) + " to " + std::to_string(wake_block) +
+               " with DUTY_ENABLE set in block " + std::to_string(writer));
+
+  axil.write_ok(MSL_PWR_ON_BLOCKS, 3);
+  axil.write_ok(MSL_PWR_OFF_BLOCKS, 5);
+  axil.write_ok(MSL_PWR_WAKE_BLOCKS, 3);
+  axil.write_ok(MSL_PWR_CTRL, clocks);
+  axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK | clocks);
+  const uint64_t set_block = env.sample_index() / kSamplesPerBlock;
+  tb.check(set_block + 2 < wake_block, "DUTY_ENABLE set again in block " + std::to_string(set_block) +
+                                           ", too close to W " + std::to_string(wake_block));
+  tb.check(state() == MSL_PWR_STATE_OFF, "the off interval ended when DUTY_ENABLE was set again");
+
+  // Back in ON only once the writer has reached Bon, and the next interval is decided at W + 3
+  wait_for([&] { return state() == MSL_PWR_STATE_ON; }, "return to ON");
+  const uint64_t back = env.sample_index() / kSamplesPerBlock;
+  tb.check(back >= wake_block - 2, "ON again in block " + std::to_string(back) + ", before Bon " + std::to_string(wake_block - 2));
+  tb.check(axil.read_ok(MSL_PWR_OFF_BLOCK) == off_block && axil.read_ok(MSL_PWR_WAKE_BLOCK) == wake_block,
+           "the running interval's Boff or W changed");
+  wait_for([&] { return axil.read_ok(MSL_PWR_OFF_BLOCK) != off_block; }, "second decision");
+  const uint32_t second_off = axil.read_ok(MSL_PWR_OFF_BLOCK);
+  const uint32_t second_wake = axil.read_ok(MSL_PWR_WAKE_BLOCK);
+  tb.check(second_off == wake_block + 3 && second_wake == second_off + 8,
+           "second interval from block " + std::to_string(second_off) + " to " + std::to_string(second_wake) + ", expected " +
+               std::to_string(wake_block + 3) + " to " + std::to_string(wake_block + 11));
+  axil.write_ok(MSL_PWR_CTRL, clocks);
+}
