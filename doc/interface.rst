@@ -1223,6 +1223,10 @@ Acquisition requests
   hand-off, either ends the search with ``ABORTED`` or is ignored, in no fixed
   order. Either way the search ends with exactly one ``DONE`` and one
   ``ACQ_DONE``, and a hand-off once offered goes ahead.
+- A START that meets the end of a search is refused (``START_REFUSED``) or
+  taken, in no fixed order. A START that is taken clears ``ACQ_STATUS`` as
+  every accepted start does, also in the cycle in which the search before it
+  ends.
 - A static setting write that meets the end of a search is applied or
   answered with SLVERR, in no fixed order.
 

@@ -1,5 +1,7 @@
 // Acquisition hand-off against host requests on the same channel window
+#include <cmath>
 #include <cstdio>
+#include <map>
 
 #include "acq.h"
 
@@ -191,4 +193,74 @@ MSL_TEST(meet_handoff_armed, 125000, 15625) {
            "RS_BLOCK " + std::to_string(switch_block) + " with the search done in block " + std::to_string(done_block));
   tb.check(axil.read_ok(MSL_FE_RATE_K) == rate_k, "FE_RATE_K did not take RS_RATE_K");
   tb.check(axil.read_ok(MSL_MEAS_PERIOD_INT) == 16000000, "MEAS_PERIOD_INT did not take RS_PERIOD_INT");
+}
+
+// START against the end of a search, swept cycle by cycle across it. The search runs on samples already in the ring
+// and the front end is held, so every search takes as many cycles as the first. A START that reaches the unit
+// before the end is refused, and one that is taken clears ACQ_STATUS and leaves BUSY set, whichever cycle it comes in.
+MSL_TEST(meet_start_at_end, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  env.bring_up();
+  env.clear_status();
+  axil.set_ready_probability(1.0);
+  axil.write_ok(MSL_FE_CFG, MSL_FE_FORMAT_COMPLEX2 | MSL_FE_CFG_FE_ENABLE_MASK);
+  axil.write_ok(MSL_FE_RATE_K, static_cast<uint32_t>(std::llround(std::ldexp(1.0, 52) / 8e6)));
+  std::vector<msl::model::PinSample> pins(30 * msl::model::kSamplesPerBlock);
+  for (msl::model::PinSample& pin : pins) pin.data = static_cast<uint8_t>(tb.rng().below(16));
+  env.fe.load(pins);
+  tests::stream_to(env, pins.size());
+  const uint64_t snapshot = env.sample_index() - 24 * msl::model::kSamplesPerBlock;
+  axil.write_ok(msl::model::kAcqSearch, 1u | 1u << 8 | 1u << 16);
+  axil.write_ok(msl::model::kAcqSnapshotLo, static_cast<uint32_t>(snapshot));
+  axil.write_ok(msl::model::kAcqSnapshotHi, static_cast<uint32_t>(snapshot >> 32));
+
+  auto control = [&] { return axil.read_ok(msl::model::kAcqCtrl); };
+  auto wait_end = [&](const std::string& where) {
+    uint64_t end = tb.core_cycles() + 2000000;
+    while (control() & msl::model::kAcqCtrlBusy) {
+      if (tb.core_cycles() > end) tb.fail(where + ": search still busy after 2,000,000 cycles");
+      tb.run_core_cycles(100);
+    }
+  };
+
+  // Length of one search from the START response to the end
+  tb.check(axil.write32(msl::model::kAcqCtrl, msl::model::kAcqCtrlStart) == 0, "first START answered with an error");
+  wait_end("first search");
+  const uint32_t first = axil.read_ok(msl::model::kAcqStatus);
+  tb.check((first & msl::model::kAcqStatusDone) && (first >> msl::model::kAcqStatusErrorShift) == 0,
+           "first search ended with ACQ_STATUS " + tb::hex(first));
+  const uint64_t length = axil.read_ok(msl::model::kAcqCycles);
+  std::printf("one search takes %llu cycles\n", static_cast<unsigned long long>(length));
+
+  std::string pattern;
+  std::map<char, int> seen;
+  for (int64_t lead = -14; lead <= 2; lead++) {
+    const std::string where = "START " + std::to_string(lead) + " cycles from the aim point";
+    tb.check(axil.write32(msl::model::kAcqCtrl, msl::model::kAcqCtrlStart) == 0, where + ": first START answered with an error");
+    tb.run_core_cycles(static_cast<uint64_t>(static_cast<int64_t>(length) + lead));
+    tb.check(axil.write32(msl::model::kAcqCtrl, msl::model::kAcqCtrlStart) == 0, where + ": second START answered with an error");
+    const uint32_t ctrl = control();
+    const uint32_t status = axil.read_ok(msl::model::kAcqStatus);
+    char outcome = '?';
+    if (status & msl::model::kAcqStatusStartRefused) {
+      outcome = 'R';
+      wait_end(where);
+      const uint32_t final_status = axil.read_ok(msl::model::kAcqStatus);
+      const uint32_t expected = msl::model::kAcqStatusDone | msl::model::kAcqStatusStartRefused;
+      tb.check((final_status & expected) == expected && (final_status >> msl::model::kAcqStatusErrorShift) == 0,
+               where + ": START refused, then ACQ_STATUS " + tb::hex(final_status) + ", expected DONE and START_REFUSED");
+    } else {
+      outcome = 'T';
+      tb.check((ctrl & msl::model::kAcqCtrlBusy) && status == 0,
+               where + ": START taken with ACQ_CTRL " + tb::hex(ctrl) + " and ACQ_STATUS " + tb::hex(status) +
+                   ", expected BUSY and every status bit clear");
+      wait_end(where);
+    }
+    seen[outcome]++;
+    pattern += " " + std::to_string(lead) + ":" + outcome;
+    tb.progress();
+  }
+  std::printf("second START by cycles from the aim point (R refused, T taken):%s\n", pattern.c_str());
+  tb.check(seen['R'] && seen['T'], "the sweep never crossed the end of the search:" + pattern);
 }
