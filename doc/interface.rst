@@ -1142,9 +1142,9 @@ halves again after a refusal.
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-This section gives the outcome wherever two requests can meet on one register
-or resource. Where it says "in no fixed order", either outcome can be seen and
-both are correct.
+Where two requests can meet on one register or resource, the outcome is given
+below. "In no fixed order" means that either outcome can be seen and both are
+correct.
 
 Status bits and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^
