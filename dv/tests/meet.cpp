@@ -1278,3 +1278,320 @@ MSL_TEST(meet_window_read, 31250, 15625) {
     tb.check(latency == 5 || latency == 6, "window reads answered after " + std::to_string(latency) + " cycles (" + std::to_string(count) + " times)");
   tb.check(window_latency.count(6) != 0, "no window read out of " + std::to_string(reads - kReads / 5) + " met a pick");
 }
+
+// Stream breaks that reach a channel while it is still stopping after a host stop. Each trial stops the only active
+// channel a little later after one of its blocks has been written, so that some stops find the block in the lane,
+// and breaks the stream right after the stop's response. A stop that finds a channel stopping changes nothing, so
+// the cause stays HOST and neither CH_STOPPED nor CHAN_STOP is set.
+MSL_TEST(meet_stopping_break, 31250, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 400 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  const int channel = 21;
+  const uint32_t mask = 1u << channel;
+
+  int stopping_seen = 0;
+  std::string pattern;
+  for (uint64_t delay = 0; delay <= 120; delay += 6) {
+    std::string where = "stop " + std::to_string(delay) + " cycles after a block was written";
+    axil.write_ok(MSL_FE_STATUS, MSL_FE_STATUS_STREAM_BREAK_MASK);
+    axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    axil.write_ok(MSL_CH_STOPPED_LO, 0xFFFFFFFFu);
+    wait_idle(env, channel, where);
+    tb::ChannelSetup setup = parked_channel(env, channel);
+    const uint64_t writer = env.sample_index() / kSamplesPerBlock;
+    setup.start_block = writer + 2;
+    const uint32_t started = env.start_channel(setup);
+    if ((started & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail(where + ": start gave CH_STATUS " + hex(started));
+
+    // The second block of the channel has just been written
+    const uint64_t written = (writer + 4) * kSamplesPerBlock;
+    uint64_t end = tb.core_cycles() + 20000;
+    while (env.sample_index() < written) {
+      if (tb.core_cycles() > end) tb.fail(where + ": the writer did not reach block " + std::to_string(writer + 4));
+    }
+    tb.run_core_cycles(delay);
+    tb.check(axil.write32(MSL_CH_CMD(channel), MSL_CH_CMD_STOP) == 0, where + ": stop answered with an error");
+    tb.set_fe_reset(true);
+    const uint32_t at_break = env.channel_status(channel);
+    const bool stopping = (at_break & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_STOPPING;
+    stopping_seen += stopping;
+
+    tb.run_core_cycles(200);
+    const uint32_t status = wait_idle(env, channel, where);
+    const uint32_t stopped = axil.read_ok(MSL_CH_STOPPED_LO);
+    const uint32_t irq = axil.read_ok(MSL_IRQ_STATUS);
+    release_front_end(env);
+    pattern += " " + std::to_string(delay) + (stopping ? ":S" : ":I");
+
+    tb.check(cause_of(status) == msl::model::kCauseHost && (status & MSL_CH_STATUS_GEN_MASK) == (started & MSL_CH_STATUS_GEN_MASK),
+             where + ": CH_STATUS " + hex(status) + " after start " + hex(started) + ", cause " + cause_name(cause_of(status)) +
+                 ", expected host in the same generation");
+    tb.check(!(stopped & mask) && !(irq & MSL_IRQ_CHAN_STOP_MASK),
+             where + ": CH_STOPPED_LO " + hex(stopped) + " IRQ_STATUS " + hex(irq) + ", expected neither to show the stop");
+    tb.check(irq & MSL_IRQ_STREAM_BREAK_MASK, where + ": IRQ_STATUS " + hex(irq) + " without STREAM_BREAK");
+    tb.progress();
+  }
+  std::printf("state read at the break (S stopping, I idle):%s\n", pattern.c_str());
+  tb.check(stopping_seen > 0, "no break came while the channel was stopping:" + pattern);
+}
+
+namespace {
+
+// BVALID and irq_o before each core edge
+class IrqPortTrace : public tb::Agent {
+ public:
+  explicit IrqPortTrace(tb::Tb& tb) { tb.add_core_agent(this); }
+  void before_edge(tb::Tb& tb) override {
+    Vmsl_top* top = tb.pins();
+    bvalid[tb.core_cycles()] = top->s_axil_bvalid_o;
+    irq[tb.core_cycles()] = top->irq_o;
+  }
+  std::map<uint64_t, bool> bvalid;
+  std::map<uint64_t, bool> irq;
+};
+
+// First cycle from `from` on at which `trace` holds `value`, or 0
+uint64_t first_at(const std::map<uint64_t, bool>& trace, uint64_t from, bool value) {
+  for (auto it = trace.lower_bound(from); it != trace.end(); ++it)
+    if (it->second == value) return it->first;
+  return 0;
+}
+
+}  // namespace
+
+// irq_o against writes of IRQ_ENABLE and IRQ_STATUS that change it. The line follows each write in the cycle after
+// the write's BVALID is first asserted.
+MSL_TEST(meet_irq_latency, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  const uint32_t bit = MSL_IRQ_STREAM_BREAK_MASK;
+  IrqPortTrace trace(tb);
+  const struct {
+    uint32_t address;
+    uint32_t data;
+    bool level;
+    const char* name;
+  } steps[] = {{MSL_IRQ_ENABLE, bit, true, "enable"},
+               {MSL_IRQ_ENABLE, 0, false, "disable"},
+               {MSL_IRQ_ENABLE, bit, true, "enable again"},
+               {MSL_IRQ_STATUS, bit, false, "W1C"}};
+  for (int round = 0; round < 3; round++) {
+    axil.write_ok(MSL_IRQ_ENABLE, 0);
+    break_stream(env);
+    tb.run_core_cycles(20);
+    tb.check(axil.read_ok(MSL_IRQ_STATUS) & bit, "IRQ_STATUS.STREAM_BREAK not set by the break");
+    for (const auto& step : steps) {
+      const std::string where = std::string(step.name) + " in round " + std::to_string(round);
+      tb.run_core_cycles(3 + tb.rng().below(5));
+      if (tb.pins()->irq_o == step.level) tb.fail(where + ": irq_o already at the level the write should give");
+      const uint64_t issued = tb.core_cycles();
+      axil.issue_write(step.address, step.data);
+      tb.check(axil.wait().response == 0, where + ": answered with an error");
+      tb.run_core_cycles(10);
+      const uint64_t response = first_at(trace.bvalid, issued, true);
+      const uint64_t change = first_at(trace.irq, issued, step.level);
+      tb.check(response != 0 && change == response + 1,
+               where + ": BVALID from cycle " + std::to_string(response - issued) + " and irq_o changed in cycle " +
+                   std::to_string(change - issued) + " after the write was issued, expected one cycle after BVALID");
+    }
+  }
+}
+
+// Rate-switch constants written while a switch is armed, and FE_RATE_K and MEAS_PERIOD_INT written by the host
+// before the commit. The switch commits the constants held at ARM, and the later writes are kept for the next one.
+// The rate does not really change, so the stream runs on across the switch.
+MSL_TEST(meet_switch_constants, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 40 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  const uint32_t rate_k = axil.read_ok(MSL_FE_RATE_K);
+  const uint32_t period = axil.read_ok(MSL_MEAS_PERIOD_INT);
+  axil.write_ok(MSL_RS_RATE_K, rate_k + 1);
+  axil.write_ok(MSL_RS_RATIO, 1u << 24);
+  axil.write_ok(MSL_RS_INC_SCALE, 1u << 24);
+  axil.write_ok(MSL_RS_PERIOD_INT, period + 1);
+  axil.write_ok(MSL_RS_PERIOD_FRAC, 0x10);
+  axil.write_ok(MSL_RS_CORE_RATIO, 0xAAAAAAABu);
+  axil.write_ok(MSL_RS_CTRL, MSL_RS_CTRL_ARM_MASK);
+
+  axil.write_ok(MSL_RS_RATE_K, rate_k + 2);
+  axil.write_ok(MSL_RS_PERIOD_INT, period + 2);
+  axil.write_ok(MSL_RS_PERIOD_FRAC, 0x20);
+  axil.write_ok(MSL_FE_RATE_K, rate_k + 3);
+  axil.write_ok(MSL_MEAS_PERIOD_INT, period + 3);
+  tb.check(axil.read_ok(MSL_RS_CTRL) & MSL_RS_CTRL_ARMED_MASK, "the switch was no longer armed after the writes");
+
+  uint64_t end = tb.core_cycles() + 12 * 1536;
+  while (!(axil.read_ok(MSL_RS_CTRL) & MSL_RS_CTRL_DONE_MASK)) {
+    if (tb.core_cycles() > end) tb.fail("rate switch not done within twelve blocks");
+    tb.run_core_cycles(50);
+  }
+  const std::pair<uint32_t, uint32_t> expected[] = {{MSL_FE_RATE_K, rate_k + 1},      {MSL_MEAS_PERIOD_INT, period + 1},
+                                                    {MSL_MEAS_PERIOD_FRAC, 0x10},       {MSL_RS_RATE_K, rate_k + 2},
+                                                    {MSL_RS_PERIOD_INT, period + 2},    {MSL_RS_PERIOD_FRAC, 0x20}};
+  for (const auto& [address, value] : expected) {
+    const uint32_t seen = axil.read_ok(address);
+    tb.check(seen == value, "register " + hex(address, 4) + " reads " + hex(seen) + " after the commit, expected " + hex(value));
+  }
+}
+
+// A start of a code-memory channel between the low and the high half of a code-memory word. The high half is
+// refused while the channel runs and a second low half too, so once the channel is idle again a high-half write
+// stores the first low half with it.
+MSL_TEST(meet_code_staging, 125000, 15625) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  const int channel = 12;
+  const uint32_t word = 77;
+  const uint32_t low = 0x13579BDFu;
+  const uint32_t refused_high = 0x2468ACE0u;
+  const uint32_t refused_low = 0xFEDCBA98u;
+  const uint32_t high = 0x0F1E2D3Cu;
+
+  axil.write_ok(MSL_CODE_MEM_LO(word), low);
+  tb::ChannelSetup setup = parked_channel(env, channel);
+  setup.code_source = 1;
+  setup.code_slot = 3;
+  const uint32_t started = env.start_channel(setup);
+  if ((started & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail("start gave CH_STATUS " + hex(started));
+  uint32_t response = axil.write32(MSL_CODE_MEM_HI(word), refused_high);
+  tb.check(response == MSL_RESP_SLVERR, "high half with the channel active answered " + std::to_string(response));
+  response = axil.write32(MSL_CODE_MEM_LO(word), refused_low);
+  tb.check(response == MSL_RESP_SLVERR, "low half with the channel active answered " + std::to_string(response));
+
+  axil.write_ok(MSL_CH_CMD(channel), MSL_CH_CMD_STOP);
+  wait_idle(env, channel, "stop of the code-memory channel");
+  axil.write_ok(MSL_CODE_MEM_HI(word), high);
+  const uint32_t seen_low = axil.read_ok(MSL_CODE_MEM_LO(word));
+  const uint32_t seen_high = axil.read_ok(MSL_CODE_MEM_HI(word));
+  tb.check(seen_low == low && seen_high == high, "code word " + std::to_string(word) + " reads " + hex(seen_high) + "_" +
+                                                     hex(seen_low) + ", expected " + hex(high) + "_" + hex(low));
+}
+
+// Two open-loop updates written back to back, the second before the first has been applied. The second replaces the
+// first, so the rate table never holds the first increment and holds the second from record E - 2 on, E being the
+// second epoch. Each block ends one epoch.
+MSL_TEST(meet_ol_replace, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  const uint32_t code_freq = block_code(env);
+  tb::RingReader ring(tb, axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(0x09'0000'0000ull, 8);
+  std::vector<msl::model::EpochRecord> records;
+  ring.on_record = [&](const msl::model::RecordImage& image) {
+    msl::model::EpochRecord record;
+    if (!msl::model::decode_epoch_record(image, &record)) tb.fail("ring 0 holds a record that is not an epoch record");
+    records.push_back(record);
+  };
+
+  const int channel = 12;
+  tb::ChannelSetup setup = parked_channel(env, channel);
+  setup.start_block = env.sample_index() / kSamplesPerBlock + 2;
+  setup.code_freq = code_freq;
+  const uint32_t status = env.start_channel(setup);
+  if ((status & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE) tb.fail("start gave CH_STATUS " + hex(status));
+  auto wait_for = [&](const std::function<bool()>& done, const std::string& what) {
+    uint64_t end = tb.core_cycles() + 40 * 1536;
+    while (!done()) {
+      if (tb.core_cycles() > end) tb.fail("no " + what + " within 40 blocks");
+      tb.run_core_cycles(200);
+      ring.poll();
+    }
+  };
+  wait_for([&] { return records.size() >= 3; }, "third record");
+
+  const msl::model::EpochRecord last = records.back();
+  const uint32_t initial = last.rates.code_inc;
+  const uint16_t first_epoch = static_cast<uint16_t>(last.epoch + 8);
+  const uint16_t second_epoch = static_cast<uint16_t>(last.epoch + 12);
+  const uint32_t first_inc = initial + 0x1000;
+  const uint32_t second_inc = initial + 0x2000;
+  for (const auto& [increment, epoch] : {std::pair<uint32_t, uint16_t>{first_inc, first_epoch}, {second_inc, second_epoch}}) {
+    axil.write_ok(MSL_CH_OL_CODE_INC(channel), increment);
+    axil.write_ok(MSL_CH_OL_CARR_INC(channel), last.rates.carr_inc);
+    axil.write_ok(MSL_CH_OL_EPOCH(channel), epoch);
+  }
+  const uint16_t final_epoch = static_cast<uint16_t>(second_epoch + 2);
+  wait_for([&] { return static_cast<int16_t>(records.back().epoch - final_epoch) >= 0; },
+           "record " + std::to_string(final_epoch));
+
+  int checked = 0;
+  for (const msl::model::EpochRecord& record : records) {
+    if (static_cast<int16_t>(record.epoch - last.epoch) <= 0) continue;
+    const bool second_in = static_cast<int16_t>(record.epoch - (second_epoch - 2)) >= 0;
+    const uint32_t expected = second_in ? second_inc : initial;
+    tb.check(record.rates.code_inc == expected, "record " + std::to_string(record.epoch) + " has code increment " +
+                                                    hex(record.rates.code_inc) + ", expected " + hex(expected));
+    checked++;
+  }
+  tb.check(checked >= 14, "only " + std::to_string(checked) + " records after the writes");
+}
+
+// Power settings and DUTY_ENABLE written while an off interval runs. The interval keeps the Boff and W it was
+// decided with, the next on interval starts at W with the new PWR_ON_BLOCKS, and the next decision takes the new
+// off and settling times. No channel is active, so the sequencer passes WAKE at once.
+MSL_TEST(meet_duty_writes, 23436, 15624) {
+  tb::Tb& tb = env.tb;
+  tb::AxilDriver& axil = env.axil;
+  open_port(env);
+  env.fe.load(random_pins(tb, 80 * kSamplesPerBlock));
+  env.fe.set_gap_probability(0.0);
+  env.fe.run();
+  tb.run_core_cycles(2000);
+  const uint32_t clocks = tb.options().force_clocks ? MSL_PWR_CTRL_FORCE_CLOCKS_MASK : 0;
+  axil.write_ok(MSL_PWR_ON_BLOCKS, 4);
+  axil.write_ok(MSL_PWR_OFF_BLOCKS, 6);
+  axil.write_ok(MSL_PWR_WAKE_BLOCKS, 2);
+  const uint64_t writer = env.sample_index() / kSamplesPerBlock;
+  axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK | clocks);
+
+  auto state = [&] { return axil.read_ok(MSL_PWR_STATUS) & MSL_PWR_STATUS_STATE_MASK; };
+  auto wait_for = [&](const std::function<bool()>& done, const std::string& what) {
+    uint64_t end = tb.core_cycles() + 30 * 1536;
+    while (!done()) {
+      if (tb.core_cycles() > end) tb.fail("no " + what + " within 30 blocks");
+      tb.run_core_cycles(40);
+    }
+  };
+  wait_for([&] { return state() == MSL_PWR_STATE_OFF; }, "off interval");
+  const uint32_t off_block = axil.read_ok(MSL_PWR_OFF_BLOCK);
+  const uint32_t wake_block = axil.read_ok(MSL_PWR_WAKE_BLOCK);
+  tb.check(off_block >= writer + 4 && off_block <= writer + 5 && wake_block == off_block + 8,
+           "first interval from block " + std::to_string(off_block) + " to " + std::to_string(wake_block) +
+               " with DUTY_ENABLE set in block " + std::to_string(writer));
+
+  axil.write_ok(MSL_PWR_ON_BLOCKS, 3);
+  axil.write_ok(MSL_PWR_OFF_BLOCKS, 5);
+  axil.write_ok(MSL_PWR_WAKE_BLOCKS, 3);
+  axil.write_ok(MSL_PWR_CTRL, clocks);
+  axil.write_ok(MSL_PWR_CTRL, MSL_PWR_CTRL_DUTY_ENABLE_MASK | clocks);
+  const uint64_t set_block = env.sample_index() / kSamplesPerBlock;
+  tb.check(set_block + 2 < wake_block, "DUTY_ENABLE set again in block " + std::to_string(set_block) +
+                                           ", too close to W " + std::to_string(wake_block));
+  tb.check(state() == MSL_PWR_STATE_OFF, "the off interval ended when DUTY_ENABLE was set again");
+
+  // Back in ON only once the writer has reached Bon, and the next interval is decided at W + 3
+  wait_for([&] { return state() == MSL_PWR_STATE_ON; }, "return to ON");
+  const uint64_t back = env.sample_index() / kSamplesPerBlock;
+  tb.check(back >= wake_block - 2, "ON again in block " + std::to_string(back) + ", before Bon " + std::to_string(wake_block - 2));
+  tb.check(axil.read_ok(MSL_PWR_OFF_BLOCK) == off_block && axil.read_ok(MSL_PWR_WAKE_BLOCK) == wake_block,
+           "the running interval's Boff or W changed");
+  wait_for([&] { return axil.read_ok(MSL_PWR_OFF_BLOCK) != off_block; }, "second decision");
+  const uint32_t second_off = axil.read_ok(MSL_PWR_OFF_BLOCK);
+  const uint32_t second_wake = axil.read_ok(MSL_PWR_WAKE_BLOCK);
+  tb.check(second_off == wake_block + 3 && second_wake == second_off + 8,
+           "second interval from block " + std::to_string(second_off) + " to " + std::to_string(second_wake) + ", expected " +
+               std::to_string(wake_block + 3) + " to " + std::to_string(wake_block + 11));
+  axil.write_ok(MSL_PWR_CTRL, clocks);
+}
