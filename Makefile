@@ -149,10 +149,13 @@ PNR_SINGLE := $(addprefix pnr-unit-,$(sort $(SYN_UNITS) $(PNR_UNITS)))
 
 .PHONY: $(PNR_SINGLE)
 
+# The whole-top run ends with the use-case-4 power run on the synthesis netlists
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
-	done; exit $$status
+	done; \
+	$(if $(filter msl_top,$(UNIT)),$(MAKE) --no-print-directory power || status=1;) \
+	exit $$status
 
 $(PNR_SINGLE): pnr-unit-%:
 	@mkdir -p $(call pnr_dir,$*)
@@ -166,19 +169,26 @@ $(PNR_SINGLE): pnr-unit-%:
 	  grep -q '^PNR WC ' $(call pnr_dir,$*)/pnr_report.log || tail -20 $(call pnr_dir,$*)/pnr_report.log; \
 	  exit $$status
 
-# Gate-level checks on the netlists of make synth, outside CI
+# Gate-level checks on the netlists of make synth, outside CI. GATE_SYN is the synthesis folder
+# they read, build/syn by default.
 #   make gate-test [GATE_TEST=track_4ch] [GATE_UNITS="msl_top <units>"]
 #                      one top-level test in Verilator with the named units as netlists
 #                      (msl_top is the glue), by default the whole top
 #   make gate-reset [GATE_RESET_TOP=msl_top]
 #                      reset from unknown state in Icarus, every control output known after it
+#   make power [GATE_UNITS=...]
+#                      use-case-4 dynamic power in OpenSTA from SAIF windows of the gate-level
+#                      uc4_power run, sharing the testbench build of make gate-test
 GATE_DIR = $(CURDIR)/$(BUILD)/gate
 GATE_CELLS = $(GATE_DIR)/asap7_cells.v
+GATE_SYN ?= $(CURDIR)/$(BUILD)/syn
 GATE_TEST ?= track_4ch
 GATE_UNITS ?= msl_top $(SYN_UNITS)
 GATE_RESET_TOP ?= msl_top
+GATE_JOBS ?= 2
+export GATE_SYN
 
-.PHONY: gate-cells gate-test gate-reset
+.PHONY: gate-cells gate-test gate-reset power
 
 # Cell models from the Liberty functions of the synthesis libraries, the macros are in
 # dv/gate/asap7_extra.v
@@ -191,7 +201,10 @@ gate-cells:
 	    -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GATE_CELLS)"
 
 gate-test: gate-cells
-	@syn/gate_tb.sh $(GATE_DIR)/tb $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)
+	@MSL_TB_JOBS=$(GATE_JOBS) syn/gate_tb.sh $(GATE_DIR)/tb $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)
+
+power: gate-cells
+	@MSL_TB_JOBS=$(GATE_JOBS) syn/power.sh $(GATE_DIR) "$(call syn_orfs,msl_top)" $(GATE_CELLS) $(GATE_UNITS)
 
 gate-reset: gate-cells
 	@syn/gate_reset.sh $(GATE_DIR)/reset_$(GATE_RESET_TOP) $(GATE_RESET_TOP) $(GATE_CELLS) \

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Reset from unknown state in Icarus on a synthesized netlist: gate_reset.sh <out> <top> <cells.v>
-# The testbench is dv/gate/reset_<top without msl_>.v, and msl_top links the glue and every unit
+# The testbench is dv/gate/reset_<top without msl_>.v, and msl_top links the glue and every unit.
+# GATE_SYN is the synthesis folder (default build/syn).
 set -euo pipefail
 
 out=$1
@@ -9,7 +10,7 @@ cells=$3
 shift 3
 units=("$@")
 root=$(cd "$(dirname "$0")/.." && pwd)
-syn=$root/build/syn
+syn=${GATE_SYN:-$root/build/syn}
 bench=$root/dv/gate/reset_${top#msl_}.v
 mkdir -p "$out"
 
@@ -17,16 +18,12 @@ mkdir -p "$out"
 [[ -f "$bench" ]] || { echo "gate_reset.sh: no testbench $bench for $top" >&2; exit 1; }
 
 if [[ $top == msl_top ]]; then
-  netlists=("$syn/msl_top/glue.v")
-  for unit in "${units[@]}"; do
-    netlists+=("$syn/$unit/orfs/results/asap7/$unit/base/1_2_yosys.v")
-  done
+  names=(msl_top "${units[@]}")
 else
-  netlists=("$syn/$top/orfs/results/asap7/$top/base/1_2_yosys.v")
+  names=("$top")
 fi
-for netlist in "${netlists[@]}"; do
-  [[ -s "$netlist" ]] || { echo "gate_reset.sh: no netlist at $netlist" >&2; exit 1; }
-done
+mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${names[@]}")
+[[ ${#netlists[@]} == "${#names[@]}" ]] || { echo "gate reset $top: FAIL (netlist missing)"; exit 1; }
 
 echo "gate reset $top: compiling, log in $out/reset.log"
 iverilog -g2012 -o "$out/reset.vvp" -s "reset_${top#msl_}" "$bench" "${netlists[@]}" "$cells" \

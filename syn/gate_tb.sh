@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run one top-level test with the named units as synthesized netlists: gate_tb.sh <out> <test> <cells.v> <unit>...
-# msl_top in the unit list stands for the glue netlist
+# msl_top in the unit list stands for the glue netlist. GATE_SYN is the synthesis folder (default build/syn),
+# GATE_PLUSARGS adds plusargs to the run.
 set -euo pipefail
 
 out=$1
@@ -9,28 +10,19 @@ cells=$3
 shift 3
 units=("$@")
 root=$(cd "$(dirname "$0")/.." && pwd)
-syn=$root/build/syn
+syn=${GATE_SYN:-$root/build/syn}
 mkdir -p "$out"
 
 [[ -s "$cells" ]] || { echo "gate_tb.sh: no cell models at $cells" >&2; exit 1; }
 [[ ${#units[@]} -gt 0 ]] || { echo "gate_tb.sh: no unit named" >&2; exit 1; }
 
-# Netlists, the glue with the parameter values that sta_top.sh removes
-netlists=()
-for unit in "${units[@]}"; do
-  if [[ $unit == msl_top ]]; then
-    netlist=$syn/msl_top/glue.v
-  else
-    netlist=$syn/$unit/orfs/results/asap7/$unit/base/1_2_yosys.v
-  fi
-  [[ -s "$netlist" ]] || { echo "gate_tb.sh: no netlist at $netlist" >&2; exit 1; }
-  netlists+=("$netlist")
-done
+mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${units[@]}")
+[[ ${#netlists[@]} == "${#units[@]}" ]] || exit 1
 
 # RTL of msl_top without the files of the replaced modules
 mapfile -t rtl < <("$root/syn/files.sh" msl_top)
 list=$out/sources.f
-: > "$list"
+: > "$list.new"
 for file in "${rtl[@]}"; do
   replaced=0
   for unit in "${units[@]}"; do
@@ -38,24 +30,55 @@ for file in "${rtl[@]}"; do
       replaced=1
     fi
   done
-  [[ $replaced == 1 ]] || echo "$file" >> "$list"
+  [[ $replaced == 1 ]] || echo "$file" >> "$list.new"
 done
 for unit in "${units[@]}"; do
-  if grep -qE "^module $unit\b" $(cat "$list"); then
+  if grep -qE "^module $unit\b" $(cat "$list.new"); then
     echo "gate_tb.sh: $unit is still defined in the RTL list" >&2
     exit 1
   fi
 done
-printf '%s\n' "${netlists[@]}" "$cells" "$root/dv/gate/asap7_extra.v" >> "$list"
+printf '%s\n' "${netlists[@]}" "$cells" "$root/dv/gate/asap7_extra.v" >> "$list.new"
 
+# The list is rewritten only when it changes, so that Verilator can skip an identical run
+if cmp -s "$list.new" "$list"; then
+  rm "$list.new"
+else
+  mv "$list.new" "$list"
+fi
+
+# The assertions of the RTL msl_top look into some units by hierarchical name, which a netlist does
+# not keep, so a build with such a unit as gates and the glue as RTL leaves them out with SYNTHESIS
+extra=${MSL_TB_ARGS:-}
+if [[ " ${units[*]} " != *" msl_top "* ]]; then
+  for unit in "${units[@]}"; do
+    instance=$(sed -nE "s/^\s*$unit\s+(u_\w+)\s*\(.*/\1/p" "$root/rtl/msl_top.sv" | head -1)
+    if [[ -n $instance ]] && grep -qE "\b$instance\.\w" "$root/rtl/msl_top.sv"; then
+      echo "gate $test: msl_top names signals inside $instance, its assertions are left out (SYNTHESIS)"
+      extra="$extra -DSYNTHESIS"
+      break
+    fi
+  done
+fi
+
+# Every gate-level build can write SAIF, so that the power run and the gate test share one build.
+# Coverage is left out, because it would count every statement of every cell model.
 echo "gate $test: building the testbench with ${units[*]} as netlists in $out"
-"$root/dv/tb/build.sh" "$out" "$list"
+status=0
+MSL_TB_SAIF=1 MSL_TB_COVERAGE=0 MSL_TB_ARGS="$extra" /usr/bin/time -f '%e %M' -o "$out/build.time" \
+  "$root/dv/tb/build.sh" "$out" "$list" || status=$?
+[[ $status == 0 ]] || { echo "gate $test: FAIL (testbench build)"; exit 1; }
+read -r seconds kilobytes < <(tail -1 "$out/build.time")
+echo "gate $test: built in $seconds s, largest process $((kilobytes / 1024)) MB"
 
 cd "$out"
 echo "gate $test: running, log in $out/$test.log"
-status=0
-./msl_tb +test="$test" +seed=1 +verilator+rand+reset+2 > "$test.log" 2>&1 || status=$?
+# shellcheck disable=SC2086
+/usr/bin/time -f '%e %M' -o "$test.time" \
+  ./msl_tb +test="$test" +seed=1 +verilator+rand+reset+2 ${GATE_PLUSARGS:-} > "$test.log" 2>&1 || status=$?
+read -r seconds kilobytes < <(tail -1 "$test.time")
 tail -5 "$test.log"
+echo "gate $test: ran in $seconds s, $((kilobytes / 1024)) MB"
 if [[ $status != 0 ]] || ! grep -q "^PASS $test" "$test.log"; then
   echo "gate $test: FAIL (exit $status)"
   exit 1

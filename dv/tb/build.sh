@@ -28,6 +28,11 @@ if [[ -n "${MSL_TB_TRACE:-}" ]]; then
   trace=(--trace-fst -CFLAGS -DMSL_TB_TRACE)
 fi
 
+# MSL_TB_SAIF=1 lets a test write the switching activity of its windows as SAIF
+if [[ -n "${MSL_TB_SAIF:-}" ]]; then
+  trace+=(--trace-saif --trace-underscore -CFLAGS -DMSL_TB_SAIF)
+fi
+
 # Line, branch and cover-property counts, written by main.cpp at the end of every test.
 # MSL_TB_COVERAGE=0 leaves them out. The coverage setup is one function of about 20,000
 # statements, on which gcc -O1 spends more than five minutes, so code that runs only at
@@ -37,11 +42,13 @@ if [[ "${MSL_TB_COVERAGE:-1}" != 0 ]]; then
   coverage=(--coverage-line --coverage-user)
 fi
 
+# MSL_TB_OPT replaces the optimization levels of the generated C++, and MSL_TB_ARGS adds
+# Verilator options, both for netlist builds
 verilator --cc --exe --build -j "${MSL_TB_JOBS:-8}" --assert "${trace[@]}" "${coverage[@]}" --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module msl_top -Mdir "$out" -o msl_tb \
   -I"$repo/rtl/include" -I"$repo/rtl" \
   -CFLAGS "-std=c++17 -I$repo/dv/tb -I$repo/dv/model -I$repo/dv/synth -I$repo/include" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
+  -MAKEFLAGS "${MSL_TB_OPT:-OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0}" ${MSL_TB_ARGS:-} \
   "${rtl[@]}" "${sources[@]}" > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 echo "built $out/msl_tb"

@@ -1,12 +1,17 @@
 // Event loop of the two clock domains
 #include "tb.h"
 
+#include <algorithm>
 #include <cstdio>
+#include <fstream>
 #include <limits>
 #include <sstream>
 
 #ifdef MSL_TB_TRACE
 #include "verilated_fst_c.h"
+#endif
+#ifdef MSL_TB_SAIF
+#include "verilated_saif_c.h"
 #endif
 
 namespace tb {
@@ -56,6 +61,7 @@ Tb::~Tb() {
 #ifdef MSL_TB_TRACE
   if (trace_) trace_->close();
 #endif
+  close_activity();
 }
 
 void Tb::set_periods(uint64_t core_ps, uint64_t fe_ps) {
@@ -108,10 +114,65 @@ void Tb::eval() {
   }
   trace_->dump(now_ps_);
 #endif
+#ifdef MSL_TB_SAIF
+  // A second eval at the same time goes 1 ps later, because Verilator drops a dump that does not move time
+  if (activity_) {
+    activity_last_ps_ = std::max(now_ps_, activity_last_ps_ + 1);
+    activity_->dump(activity_last_ps_);
+  }
+#endif
   if (context_->gotError()) {
     context_->gotError(false);
     fail("assertion or $error in the design at " + std::to_string(now_ps_) + " ps");
   }
+}
+
+void Tb::open_activity(const std::string& path) {
+#ifdef MSL_TB_SAIF
+  if (activity_) fail("SAIF window " + path + " opened while " + activity_path_ + " is open");
+  context_->traceEverOn(true);
+  activity_ = new VerilatedSaifC;
+  top_->trace(activity_, 99);
+  activity_->open(path.c_str());
+  activity_path_ = path;
+  activity_start_ps_ = now_ps_;
+  activity_last_ps_ = now_ps_;
+  activity_->dump(now_ps_);
+#else
+  fail("SAIF window " + path + " needs a testbench built with MSL_TB_SAIF=1");
+#endif
+}
+
+void Tb::close_activity() {
+#ifdef MSL_TB_SAIF
+  if (!activity_) return;
+  activity_->close();
+  delete activity_;
+  activity_ = nullptr;
+
+  // Verilator 5.052 counts DURATION from time 0 rather than from the open, which OpenSTA would
+  // take as a much lower activity. The right length is written over the old digits and padded
+  // with blanks. T0 keeps the wrong base, and OpenSTA reads only T1 and TC.
+  uint64_t duration = activity_last_ps_ - activity_start_ps_;
+  std::fstream file(activity_path_, std::ios::in | std::ios::out | std::ios::binary);
+  std::string head(512, '\0');
+  file.read(&head[0], static_cast<std::streamsize>(head.size()));
+  head.resize(static_cast<size_t>(file.gcount()));
+  const std::string key = "(DURATION ";
+  size_t start = head.find(key);
+  size_t end = start == std::string::npos ? start : head.find(')', start);
+  std::string digits = std::to_string(duration);
+  if (end == std::string::npos || digits.size() > end - start - key.size()) {
+    error("no DURATION to correct in " + activity_path_);
+    return;
+  }
+  digits.resize(end - start - key.size(), ' ');
+  file.clear();
+  file.seekp(static_cast<std::streamoff>(start + key.size()));
+  file.write(digits.data(), static_cast<std::streamsize>(digits.size()));
+  std::printf("activity %s: %llu ps from %llu ps\n", activity_path_.c_str(), static_cast<unsigned long long>(duration),
+              static_cast<unsigned long long>(activity_start_ps_));
+#endif
 }
 
 void Tb::toggle(Clock& clock, uint8_t& pin) {

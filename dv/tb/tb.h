@@ -14,6 +14,7 @@
 #include "verilated.h"
 
 class VerilatedFstC;
+class VerilatedSaifC;
 
 namespace tb {
 
@@ -124,6 +125,10 @@ class Tb {
   void note(const std::string& message) const;
   void eval();
 
+  // Switching activity of one window into a SAIF file, in a build with MSL_TB_SAIF
+  void open_activity(const std::string& path);
+  void close_activity();
+
  private:
   void toggle(Clock& clock, uint8_t& pin);
 
@@ -143,6 +148,10 @@ class Tb {
   std::string first_error_;
   bool inputs_pending_ = false;
   class VerilatedFstC* trace_ = nullptr;
+  class VerilatedSaifC* activity_ = nullptr;
+  std::string activity_path_;
+  uint64_t activity_start_ps_ = 0;
+  uint64_t activity_last_ps_ = 0;
 };
 
 std::string hex(uint64_t value, int digits = 8);

@@ -521,7 +521,10 @@ constexpr double kFeStatsCells = 2984.0;
 constexpr double kPwrCells = 12009.0;
 
 // Use case 4: twelve channels at 8 MHz complex with the core at 450 MHz, first tracking continuously and then
-// duty-cycled. +full=1 runs the reset on, off and wake times instead of a tenth of them.
+// duty-cycled. +full=1 runs the reset on, off and wake times instead of a tenth of them. The gate-level power run
+// sets other times with +on_blocks, +off_blocks, +wake_blocks and +enable_block, and +saif_blocks=N writes the
+// switching activity of four windows as SAIF: N blocks of continuous tracking, the whole off and wake parts of the
+// first off interval, and up to N on blocks after it.
 MSL_TEST(uc4_power, 125000, 2222) {
   tb::Tb& tb = env.tb;
   const bool full = plus_value(env, "full", 0) != 0;
@@ -531,9 +534,13 @@ MSL_TEST(uc4_power, 125000, 2222) {
     config.off_blocks = 44;
     config.wake_blocks = 1;
   }
+  config.on_blocks = static_cast<uint32_t>(plus_value(env, "on_blocks", static_cast<int>(config.on_blocks)));
+  config.off_blocks = static_cast<uint32_t>(plus_value(env, "off_blocks", static_cast<int>(config.off_blocks)));
+  config.wake_blocks = static_cast<uint32_t>(plus_value(env, "wake_blocks", static_cast<int>(config.wake_blocks)));
   const uint64_t period = config.on_blocks + config.off_blocks + config.wake_blocks;
   const uint64_t continuous_from = 4;
-  const uint64_t enable_block = 16;
+  const uint64_t enable_block = static_cast<uint64_t>(plus_value(env, "enable_block", 16));
+  const uint64_t saif_blocks = static_cast<uint64_t>(plus_value(env, "saif_blocks", 0));
   const uint64_t duty_from = enable_block + config.on_blocks / 2;
   const uint64_t duty_to = duty_from + period;
 
@@ -612,6 +619,32 @@ MSL_TEST(uc4_power, 125000, 2222) {
                                           state, 100.0 * (fixed + cycled_load) / (fixed + load));
                             }
                           }});
+
+  // Activity windows
+  // Each one starts and ends on a block boundary without draining, so the stream runs on as in the rest of the
+  // test. The pauses of the statistics reads lie outside every window.
+  if (saif_blocks > 0) {
+    tb.check(!duty.intervals.empty(), "model takes no off interval for the activity windows");
+    if (duty.intervals.empty()) return;
+    const msl::model::SleepInterval& interval = duty.intervals.front();
+    const uint64_t on_end = std::min(interval.wake_block + saif_blocks, duty_to);
+    const std::pair<const char*, std::pair<uint64_t, uint64_t>> windows[] = {
+        {"continuous", {continuous_from + 1, continuous_from + 1 + saif_blocks}},
+        {"off", {interval.off_block, interval.on_block}},
+        {"wake", {interval.on_block, interval.wake_block}},
+        {"on", {interval.wake_block, on_end}},
+    };
+    for (const auto& [name, blocks] : windows) {
+      tb.check(blocks.first < blocks.second, std::string("activity window ") + name + " is empty");
+      std::string path = std::string("uc4_") + name + ".saif";
+      std::printf("uc4 activity window %s: blocks %llu to %llu\n", name, static_cast<unsigned long long>(blocks.first),
+                  static_cast<unsigned long long>(blocks.second));
+      plan.actions.push_back({blocks.first * kSamplesPerBlock, [path](tb::Env& env) { env.tb.open_activity(path); }, false});
+      plan.actions.push_back({blocks.second * kSamplesPerBlock, [](tb::Env& env) { env.tb.close_activity(); }, false});
+    }
+    tb.check(continuous_from + 1 + saif_blocks <= enable_block, "continuous window runs past the duty-cycle enable");
+  }
+
   sort_actions(plan);
   tests::run_loops(env, plan, fll_profiles(), [&duty](msl::model::Scenario& scenario) { scenario.sleeps = duty.intervals; });
 }

@@ -1,0 +1,187 @@
+#!/usr/bin/env bash
+# Use-case-4 dynamic power from gate-level activity: power.sh <gate dir> <orfs command> <cells.v> <unit>...
+# msl_top in the unit list is the glue. POWER_GROUPS splits the units into groups separated by commas,
+# each simulated in its own testbench build (<gate dir>/tb_<first unit>). Without it the whole list is one
+# build in <gate dir>/tb, shared with make gate-test. Reports go to <gate dir>/power.
+set -euo pipefail
+
+out=$1
+orfs=$2
+cells=$3
+shift 3
+units=("$@")
+root=$(cd "$(dirname "$0")/.." && pwd)
+syn=${GATE_SYN:-$root/build/syn}
+
+# Scenario of the gate-level run and the uc4 weights
+# The run programs an off interval of 8 blocks so that it ends in minutes. The duty-cycled power
+# weighs the on, off and wake windows by the uc4 times of the test plan (5, 44 and 1 blocks).
+window_blocks=${POWER_WINDOW_BLOCKS:-8}
+run_args=${POWER_RUN_ARGS:-+enable_block=14 +on_blocks=8 +off_blocks=8 +wake_blocks=1}
+read -r weight_on weight_off weight_wake <<< "${POWER_WEIGHTS:-5 44 1}"
+floor=${POWER_FLOOR:-99.9}
+target=40
+windows=(continuous on off wake)
+
+fail() {
+  echo "power: FAIL, $1"
+  exit 1
+}
+
+[[ ${#units[@]} -gt 0 ]] || fail "no unit named"
+report=$out/power
+mkdir -p "$report"
+
+# Groups
+groups=()
+if [[ -n ${POWER_GROUPS:-} ]]; then
+  IFS=, read -r -a groups <<< "$POWER_GROUPS"
+  grouped=" $(echo "${groups[*]}" | xargs) "
+  for unit in "${units[@]}"; do
+    [[ $grouped == *" $unit "* ]] || fail "$unit is in no group of POWER_GROUPS"
+  done
+  for unit in $grouped; do
+    [[ " ${units[*]} " == *" $unit "* ]] || fail "$unit of POWER_GROUPS is not a named unit"
+  done
+else
+  groups=("${units[*]}")
+fi
+
+# Units of the glue that no group simulates as gates
+mapfile -t glue < <("$root/syn/gate_netlists.sh" "$syn" "$report" msl_top)
+[[ ${#glue[@]} == 1 ]] || fail "no glue netlist"
+left_out=()
+for unit in $(sed -nE 's/^  (msl_\w+) u_\w+ \($/\1/p' "${glue[0]}" | sort -u); do
+  [[ " ${units[*]} " == *" $unit "* ]] || left_out+=("$unit")
+done
+[[ " ${units[*]} " == *" msl_top "* ]] || left_out+=("msl_top (glue)")
+
+libs="$($orfs print-TC_NLDM_LIB_FILES | sed -n 's/^TC_NLDM_LIB_FILES: //p') \
+$($orfs print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')"
+[[ -n "${libs// /}" ]] || fail "could not read the typical-corner libraries"
+
+: > "$report/power.txt"
+: > "$report/windows.txt"
+for group in "${groups[@]}"; do
+  read -r -a members <<< "$group"
+  if [[ ${#groups[@]} == 1 ]]; then
+    tb=$out/tb
+  else
+    tb=$out/tb_${members[0]}
+  fi
+
+  # Simulation, or with POWER_SIM=0 the windows of the last run
+  mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$tb" "${members[@]}")
+  [[ ${#netlists[@]} == "${#members[@]}" ]] || fail "a netlist of ${members[*]} is missing"
+  if [[ ${POWER_SIM:-1} != 0 ]]; then
+    for window in "${windows[@]}"; do
+      rm -f "$tb/uc4_$window.saif"
+    done
+    GATE_PLUSARGS="+saif_blocks=$window_blocks $run_args" \
+      "$root/syn/gate_tb.sh" "$tb" uc4_power "$cells" "${members[@]}" || fail "the gate-level uc4_power run failed"
+  fi
+  grep -q '^PASS uc4_power' "$tb/uc4_power.log" || fail "no passing uc4_power run in $tb"
+  for window in "${windows[@]}"; do
+    saif=$tb/uc4_$window.saif
+    [[ -s $saif ]] || fail "no SAIF at $saif"
+    line=$(grep "^activity uc4_$window.saif: [1-9][0-9]* ps" "$tb/uc4_power.log") ||
+      fail "no length for the $window window in $tb/uc4_power.log"
+    echo "$line" >> "$report/windows.txt"
+  done
+  grep '^uc4 activity window' "$tb/uc4_power.log" | sed "s/^/${members[0]} run: /"
+
+  # Designs
+  # With the glue, the group is read as msl_top and the units of other groups are black boxes.
+  # Without it each unit netlist is read on its own under its instance.
+  designs=()
+  if [[ " ${members[*]} " == *" msl_top "* ]]; then
+    designs+=("msl_top top/msl_top ${netlists[*]}")
+  else
+    for index in "${!members[@]}"; do
+      unit=${members[$index]}
+      instance=$(sed -nE "s/^\s*$unit\s+(u_\w+)\s*\(.*/\1/p" "$root/rtl/msl_top.sv" | head -1)
+      [[ -n $instance ]] || fail "$unit is not instantiated in rtl/msl_top.sv"
+      designs+=("$unit top/msl_top/$instance ${netlists[$index]}")
+    done
+  fi
+
+  list=""
+  for window in "${windows[@]}"; do
+    list="$list $window $tb/uc4_$window.saif"
+  done
+  for design in "${designs[@]}"; do
+    read -r top scope files <<< "$design"
+    log=$report/sta_$top.log
+    mkdir -p "$report/$top"
+    status=0
+    MSL_POWER_TOP=$top MSL_POWER_SCOPE=$scope MSL_POWER_DIR=$report/$top MSL_LIBS="$libs" MSL_NETLISTS="$files" \
+      MSL_POWER_WINDOWS="$list" /usr/bin/time -f '%e %M' -o "$report/sta_$top.time" \
+      sta -no_splash -exit "$root/syn/power.tcl" > "$log" 2>&1 || status=$?
+    read -r seconds kilobytes < <(tail -1 "$report/sta_$top.time")
+    echo "power $top: OpenSTA in $seconds s, $((kilobytes / 1024)) MB"
+    if [[ $status != 0 ]] || grep -q '^POWER_ERROR' "$log"; then
+      grep '^POWER_ERROR' "$log" || tail -20 "$log"
+      fail "OpenSTA on $top, see $log"
+    fi
+    grep -E '^Error' "$log" && fail "OpenSTA reported an error on $top, see $log"
+    while read -r _ instance module; do
+      [[ " ${members[*]} " != *" $module "* && $module == msl_* ]] ||
+        fail "$instance ($module) is a black box in $top"
+    done < <(grep '^POWER_BLACKBOX ' "$log")
+    for window in "${windows[@]}"; do
+      grep -q "^POWER_WINDOW $window [0-9.eE+-]* [0-9.eE+-]* [0-9.eE+-]* [0-9.eE+-]*$" "$log" ||
+        fail "no power of the $window window of $top in $log"
+      grep -q "^POWER_PINS $window [0-9]* [1-9][0-9]*$" "$log" ||
+        fail "no annotation count of the $window window of $top in $log"
+    done
+    sed -n "s/^POWER_\(PINS\|WINDOW\) /$top \1 /p" "$log" >> "$report/power.txt"
+  done
+done
+
+# Every run must have put its windows at the same times
+if [[ ${#groups[@]} -gt 1 ]]; then
+  for window in "${windows[@]}"; do
+    count=$(grep "^activity uc4_$window.saif:" "$report/windows.txt" | sort -u | wc -l)
+    [[ $count == 1 ]] || fail "the $window window differs between the runs, see $report/windows.txt"
+  done
+fi
+
+# Annotated share, the powers and their ratio
+{
+  echo "simulated as gates: ${units[*]}"
+  echo "left out (RTL in the simulation, no power figure): ${left_out[*]:-none}"
+} | tee "$report/summary.txt"
+awk -v floor="$floor" -v target="$target" -v on="$weight_on" -v off="$weight_off" -v wake="$weight_wake" '
+  $2 == "PINS" {
+    share = 100 * $4 / $5
+    printf "%s %s window: %d of %d pins annotated from the simulation (%.2f %%)\n", $1, $3, $4, $5, share
+    if (share < floor) low = low " " $1 "/" $3
+  }
+  $2 == "WINDOW" {
+    dynamic[$3] += $4 + $5
+    leakage[$3] += $6
+    if (!($1 in seen)) { seen[$1] = 1; order[++designs] = $1 }
+    part[$1, $3] = $4 + $5
+  }
+  END {
+    if (low != "") {
+      printf "power: FAIL, annotated share below %s %% in%s\n", floor, low
+      exit 1
+    }
+    printf "%-16s %12s %12s %12s %12s  (dynamic, mW)\n", "design", "continuous", "on", "off", "wake"
+    for (index_ = 1; index_ <= designs; index_++) {
+      name = order[index_]
+      printf "%-16s %12.4f %12.4f %12.4f %12.4f\n", name, 1e3 * part[name, "continuous"], 1e3 * part[name, "on"],
+        1e3 * part[name, "off"], 1e3 * part[name, "wake"]
+    }
+    printf "%-16s %12.4f %12.4f %12.4f %12.4f\n", "total", 1e3 * dynamic["continuous"], 1e3 * dynamic["on"],
+      1e3 * dynamic["off"], 1e3 * dynamic["wake"]
+    printf "leakage, continuous window: %.4f mW\n", 1e3 * leakage["continuous"]
+    continuous = dynamic["continuous"]
+    duty = (on * dynamic["on"] + off * dynamic["off"] + wake * dynamic["wake"]) / (on + off + wake)
+    printf "continuous tracking: dynamic %.4f mW\n", 1e3 * continuous
+    printf "duty-cycled tracking (%d on, %d off, %d wake blocks): dynamic %.4f mW\n", on, off, wake, 1e3 * duty
+    ratio = 100 * duty / continuous
+    printf "duty-cycled over continuous: %.1f %% (target below %d %%, %s)\n", ratio, target,
+      ratio < target ? "met" : "not met"
+  }' "$report/power.txt" | tee -a "$report/summary.txt"

@@ -1,0 +1,70 @@
+# Dynamic power of the gate-level power run, one report per SAIF window
+
+set top $::env(MSL_POWER_TOP)
+set scope $::env(MSL_POWER_SCOPE)
+set out $::env(MSL_POWER_DIR)
+
+foreach lib $::env(MSL_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(MSL_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $top
+
+# Clocks of the scenario, 450 MHz core and 8 MHz samples
+# The SAIF activity of a pin is read relative to the fastest clock, so the core clock must
+# have the period that was simulated.
+create_clock -name core_clk -period 2222 [get_ports -quiet {clk_i core_clk_i}]
+if {[llength [get_ports -quiet fe_clk_i]] > 0} {
+  create_clock -name fe_clk -period 125000 [get_ports fe_clk_i]
+  set_clock_groups -asynchronous -group {core_clk} -group {fe_clk}
+}
+
+# Hierarchical instances for the per-unit table, and black boxes
+# A unit simulated in another build is linked as an empty black box, which the caller checks.
+set units {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend units $cell
+  } elseif {[get_property $cell liberty_cell] in {"" NULL}} {
+    puts "POWER_BLACKBOX [get_full_name $cell] [get_property $cell ref_name]"
+  }
+}
+
+foreach {window file} $::env(MSL_POWER_WINDOWS) {
+  sta::redirect_string_begin
+  read_saif -scope $scope $file
+  set text [sta::redirect_string_end]
+  if {![regexp {Annotated (\d+) pin activities} $text -> annotated]} {
+    puts "POWER_ERROR $window: read_saif gave no count for $file: $text"
+    exit 1
+  }
+
+  # Every category of report_activity_annotation adds up to the pins of the design
+  sta::redirect_string_begin
+  report_activity_annotation
+  set text [sta::redirect_string_end]
+  set pins 0
+  foreach {line category count} [regexp -all -inline -line {^(\w+)\s+(\d+)\s*$} $text] {
+    incr pins $count
+  }
+  puts "POWER_PINS $window $annotated $pins"
+
+  sta::redirect_string_begin
+  report_power -digits 6
+  set text [sta::redirect_string_end]
+  set channel [open $out/power_$window.rpt w]
+  puts $channel $text
+  if {[llength $units] > 0} {
+    sta::redirect_string_begin
+    report_power -instances $units -digits 6
+    puts $channel [sta::redirect_string_end]
+  }
+  close $channel
+  if {![regexp -line {^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)} $text -> internal switching leakage total]} {
+    puts "POWER_ERROR $window: no Total line in report_power"
+    exit 1
+  }
+  puts "POWER_WINDOW $window $internal $switching $leakage $total"
+}
