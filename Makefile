@@ -188,6 +188,12 @@ GATE_RESET_TOP ?= msl_top
 GATE_JOBS ?= 2
 export GATE_SYN
 
+# The whole top does not fit in one Verilator build, so the power run simulates the units in groups
+POWER_GROUPS ?= msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer,msl_corr_lane,\
+  msl_data msl_meas,msl_host,msl_sched,msl_loop_engine,msl_acq
+POWER_JOBS ?= 2
+export POWER_GROUPS POWER_JOBS
+
 .PHONY: gate-cells gate-test gate-reset power
 
 # Cell models from the Liberty functions of the synthesis libraries, the macros are in

@@ -22,7 +22,7 @@ mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${units[@]}"
 # RTL of msl_top without the files of the replaced modules
 mapfile -t rtl < <("$root/syn/files.sh" msl_top)
 list=$out/sources.f
-: > "$list.new"
+echo "$root/dv/gate/trace.vlt" > "$list.new"
 for file in "${rtl[@]}"; do
   replaced=0
   for unit in "${units[@]}"; do
@@ -33,7 +33,7 @@ for file in "${rtl[@]}"; do
   [[ $replaced == 1 ]] || echo "$file" >> "$list.new"
 done
 for unit in "${units[@]}"; do
-  if grep -qE "^module $unit\b" $(cat "$list.new"); then
+  if grep -qE "^module $unit\b" $(grep -v '\.vlt$' "$list.new"); then
     echo "gate_tb.sh: $unit is still defined in the RTL list" >&2
     exit 1
   fi

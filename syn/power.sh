@@ -14,10 +14,10 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 syn=${GATE_SYN:-$root/build/syn}
 
 # Scenario of the gate-level run and the uc4 weights
-# The run programs an off interval of 8 blocks so that it ends in minutes. The duty-cycled power
+# The run programs an off interval of 4 blocks so that it ends in minutes. The duty-cycled power
 # weighs the on, off and wake windows by the uc4 times of the test plan (5, 44 and 1 blocks).
-window_blocks=${POWER_WINDOW_BLOCKS:-8}
-run_args=${POWER_RUN_ARGS:-+enable_block=14 +on_blocks=8 +off_blocks=8 +wake_blocks=1}
+window_blocks=${POWER_WINDOW_BLOCKS:-3}
+run_args=${POWER_RUN_ARGS:-+enable_block=12 +on_blocks=8 +off_blocks=4 +wake_blocks=1}
 read -r weight_on weight_off weight_wake <<< "${POWER_WEIGHTS:-5 44 1}"
 floor=${POWER_FLOOR:-99.9}
 target=40
@@ -60,26 +60,46 @@ libs="$($orfs print-TC_NLDM_LIB_FILES | sed -n 's/^TC_NLDM_LIB_FILES: //p') \
 $($orfs print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')"
 [[ -n "${libs// /}" ]] || fail "could not read the typical-corner libraries"
 
+tb_of() {
+  local first
+  read -r first _ <<< "$1"
+  if [[ ${#groups[@]} == 1 ]]; then
+    echo "$out/tb"
+  else
+    echo "$out/tb_$first"
+  fi
+}
+
+# Simulations, POWER_JOBS groups at a time, or with POWER_SIM=0 the windows of the last runs
+if [[ ${POWER_SIM:-1} != 0 ]]; then
+  running=0
+  for group in "${groups[@]}"; do
+    read -r -a members <<< "$group"
+    tb=$(tb_of "$group")
+    mkdir -p "$tb"
+    for window in "${windows[@]}"; do
+      rm -f "$tb/uc4_$window.saif"
+    done
+    echo "power: simulating ${members[*]}, log in $tb/power_run.log"
+    GATE_PLUSARGS="+saif_blocks=$window_blocks $run_args" \
+      "$root/syn/gate_tb.sh" "$tb" uc4_power "$cells" "${members[@]}" > "$tb/power_run.log" 2>&1 &
+    running=$((running + 1))
+    if [[ $running -ge ${POWER_JOBS:-1} ]]; then
+      wait -n || true
+      running=$((running - 1))
+    fi
+  done
+  wait || true
+fi
+
 : > "$report/power.txt"
 : > "$report/windows.txt"
 for group in "${groups[@]}"; do
   read -r -a members <<< "$group"
-  if [[ ${#groups[@]} == 1 ]]; then
-    tb=$out/tb
-  else
-    tb=$out/tb_${members[0]}
-  fi
-
-  # Simulation, or with POWER_SIM=0 the windows of the last run
+  tb=$(tb_of "$group")
   mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$tb" "${members[@]}")
   [[ ${#netlists[@]} == "${#members[@]}" ]] || fail "a netlist of ${members[*]} is missing"
-  if [[ ${POWER_SIM:-1} != 0 ]]; then
-    for window in "${windows[@]}"; do
-      rm -f "$tb/uc4_$window.saif"
-    done
-    GATE_PLUSARGS="+saif_blocks=$window_blocks $run_args" \
-      "$root/syn/gate_tb.sh" "$tb" uc4_power "$cells" "${members[@]}" || fail "the gate-level uc4_power run failed"
-  fi
+  [[ ! -f $tb/power_run.log ]] || grep -E '^gate uc4_power: (built|ran|PASS|FAIL)' "$tb/power_run.log"
   grep -q '^PASS uc4_power' "$tb/uc4_power.log" || fail "no passing uc4_power run in $tb"
   for window in "${windows[@]}"; do
     saif=$tb/uc4_$window.saif
