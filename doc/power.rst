@@ -203,7 +203,76 @@ blocks). Writing 1 to ``PWR_CTRL.STATS_CLEAR`` clears them all in the same
 cycle. From these counters software can estimate the dynamic power of
 duty-cycled tracking as ``F + (1 - F) x D``, with D the fraction of blocks that
 are on blocks and F the share of power that does not scale with the duty cycle.
-This is an estimate, not a power analysis.
+This is an estimate, not a power analysis, which the next section gives.
+
+Power analysis
+--------------
+
+The use-case-4 figure comes from OpenSTA ``report_power`` on the synthesis
+netlists of ``make synth`` (``1_2_yosys.v`` of every unit and the glue),
+with the switching activity of every cell pin taken from a gate-level
+simulation of the same scenario. ``make power`` runs it, and a whole-top
+``make pnr`` runs it at the end. OpenSTA reads the typical-corner ASAP7
+libraries and the fakeram views, and its clocks are the simulated 450 MHz
+core clock and 8 MHz sample clock. The ratio is taken on dynamic power
+(internal and switching). Leakage is printed but left out.
+
+Activity
+~~~~~~~~
+
+The simulation is the ``uc4_power`` test of :doc:`test_plan`, built as in
+``make gate-test`` with netlists in place of the RTL and checked against the
+reference model as usual: twelve closed-loop channels, 2-bit complex samples at
+8 MHz and the core at 450 MHz. Verilator writes one SAIF file per window. A
+window starts and ends on a block boundary while the stimulus keeps running.
+Verilator traces the ports of every cell instance, so OpenSTA annotates the
+pins of every cell from the file, including the output of each clock-gate cell
+and the clock pins behind it. A gated flop is therefore clocked in the analysis
+exactly as often as its gate opened in the simulation. The simulation has no
+delays, so glitches are not counted.
+
+For the power run the test programs 8 on, 4 off and 1 wake block and sets
+``DUTY_ENABLE`` at block 12 (plusargs ``+on_blocks``, ``+off_blocks``,
+``+wake_blocks`` and ``+enable_block``), so a run covers 32 blocks, about 4.1 ms
+of signal and two million core cycles. ``+saif_blocks=3`` gives the window
+length. Each window is 3 blocks (384 us) long, except the wake window, which is
+the single wake block, and the off window, which is the whole off part.
+
+==========  ===========================================  ======
+Window      Blocks of the run                            Weight
+==========  ===========================================  ======
+continuous  5 to 8, before ``DUTY_ENABLE``               \-
+off         20 to 24, the off part (SLEEP, then OFF)     44
+wake        24 to 25, the wake block                     1
+on          25 to 28, the first on blocks after the wake 5
+==========  ===========================================  ======
+
+The continuous power is the power of the continuous window. The duty-cycled
+power is the mean of the on, off and wake windows weighted by the uc4 times of
+5, 44 and 1 blocks. Note that the off window starts with the SLEEP state,
+which takes a larger share of 4 blocks than of 44, so the off power is
+slightly overstated. The windows are short to keep the gate-level run within
+minutes.
+
+Unit groups
+~~~~~~~~~~~
+
+The whole top (about 800,000 cells) does not fit in one Verilator build on the
+23 GB build machine, so ``POWER_GROUPS`` splits the units into groups. Each
+group is built and simulated on its own with the other units as RTL, and
+OpenSTA reads each group's netlists with the SAIF of its own run. A group with
+the glue is read as ``msl_top``, with the other units as empty black boxes. The
+scenario is the same in every run (same seed, same stimulus), and the run fails
+unless every window starts and ends at the same picosecond in every run. The
+powers of the groups are added window by window.
+
+The run also fails when a SAIF file or a netlist is missing, when the test
+fails, when a report cannot be read, or when fewer than 99.9 % of the pins of a
+design are annotated from the simulation in any window. Every cell pin is
+traced, so the share is 100 % when the names match. The floor lies well below
+that and well above the share of the smallest unit in a group (the sample
+ring, about 3 % of its group), so a netlist whose names do not match the
+simulation fails the run instead of taking default activity.
 
 Memory sleep
 ------------

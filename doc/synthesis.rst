@@ -639,8 +639,9 @@ floorplan with much longer edges.
 Gate-level simulation
 ---------------------
 
-Two targets simulate the netlists that ``make synth`` leaves in
-``build/syn``. Neither is part of CI.
+Three targets simulate the netlists that ``make synth`` leaves in the
+synthesis folder ``GATE_SYN`` (default ``build/syn``). None of them is part of
+CI.
 
 ``make gate-test`` builds the top-level testbench of ``dv/tb`` with
 Verilator, with the units named in ``GATE_UNITS`` replaced by their netlists,
@@ -650,6 +651,18 @@ all twelve units, so the whole top runs as gates. Any subset can be given and
 the rest stays RTL, for example::
 
    make gate-test GATE_UNITS=msl_rate_switch GATE_TEST=rs_switch
+
+Every gate-level build is made with ``MSL_TB_SAIF=1`` and without coverage,
+so that ``make power`` can use the same build in ``build/gate/tb``. When the
+glue stays RTL and a unit netlist replaces ``msl_host`` or ``msl_pwr``, the
+build defines ``SYNTHESIS``, because the assertions of ``msl_top`` name
+signals inside those units that a netlist does not keep.
+
+``make power`` runs the use-case-4 power analysis of :doc:`power` on the same
+netlists. ``POWER_GROUPS`` splits ``GATE_UNITS`` into groups separated by
+commas, each built and simulated on its own with the other units as RTL
+(``POWER_JOBS`` builds at a time, in ``build/gate/tb_<first unit>``), because
+the whole top does not fit in one Verilator build on a 23 GB machine.
 
 ``make gate-reset`` compiles the netlist of ``GATE_RESET_TOP`` (default
 ``msl_top``, linked from the glue and every unit netlist) in Icarus with its

@@ -24,11 +24,15 @@ if {[llength [get_ports -quiet fe_clk_i]] > 0} {
 # Hierarchical instances for the per-unit table, and black boxes
 # A unit simulated in another build is linked as an empty black box, which the caller checks.
 set units {}
+set boxes {}
+set box_pins 0
 foreach cell [get_cells *] {
   if {[get_property $cell is_hierarchical]} {
     lappend units $cell
   } elseif {[get_property $cell liberty_cell] in {"" NULL}} {
     puts "POWER_BLACKBOX [get_full_name $cell] [get_property $cell ref_name]"
+    lappend boxes [get_full_name $cell]
+    incr box_pins [llength [get_pins -of_objects $cell]]
   }
 }
 
@@ -41,15 +45,24 @@ foreach {window file} $::env(MSL_POWER_WINDOWS) {
     exit 1
   }
 
-  # Every category of report_activity_annotation adds up to the pins of the design
+  # Every category of report_activity_annotation adds up to the pins of the design. The pins of
+  # black boxes are left out of the share, because their unit is counted in its own run.
   sta::redirect_string_begin
-  report_activity_annotation
+  report_activity_annotation -report_unannotated
   set text [sta::redirect_string_end]
   set pins 0
   foreach {line category count} [regexp -all -inline -line {^(\w+)\s+(\d+)\s*$} $text] {
     incr pins $count
   }
-  puts "POWER_PINS $window $annotated $pins"
+  set missing 0
+  foreach {line pin} [regexp -all -inline -line {^ (\S+)$} $text] {
+    set owner [lindex [split $pin /] 0]
+    if {[lsearch -exact $boxes $owner] < 0} {
+      incr missing
+    }
+  }
+  set pins [expr {$pins - $box_pins}]
+  puts "POWER_PINS $window [expr {$pins - $missing}] $pins"
 
   sta::redirect_string_begin
   report_power -digits 6
