@@ -274,6 +274,35 @@ that and well above the share of the smallest unit in a group (the sample
 ring, about 3 % of its group), so a netlist whose names do not match the
 simulation fails the run instead of taking default activity.
 
+Results
+~~~~~~~
+
+The figures below come from ``make power`` on the netlists of the current
+RTL, with the glue, the power controller, the front-end port, the rate switch,
+the sample ring and the DMA writer simulated as gates in one run (about 50,000
+cells, ``uc4_power`` passing with 42 epoch records matched over two million
+core cycles). Every pin of that design took its activity from the simulation in
+every window.
+
+=================================  ============  =======================
+Figure                             Value         Target
+=================================  ============  =======================
+continuous tracking, dynamic       0.1437 mW
+duty-cycled tracking, dynamic      0.0912 mW
+duty-cycled over continuous        63.5 %        below 40 %, not met
+=================================  ============  =======================
+
+The remaining units (``msl_corr_lane``, ``msl_data``, ``msl_meas``,
+``msl_host``, ``msl_sched``, ``msl_loop_engine`` and ``msl_acq``) ran as RTL
+and have no figure, so these numbers are not the power of the whole design.
+In this part, the sample-ring macros (their internal power per clock, 77 uW of
+the 144 uW in the continuous window) and the free-running front-end port
+(37 uW in every window) dominate, and the front-end port does not scale with
+the duty cycle. Verilator 5.052 spent more than ten minutes in its inlining
+step on the loop engine netlist (160,072 cells) and on a group of 186,000
+cells without finishing, and the acquisition engine (345,970 cells) was not
+attempted, so those units still need a run.
+
 Memory sleep
 ------------
 

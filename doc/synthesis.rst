@@ -692,15 +692,16 @@ idle cycles. Note that the fakeram model shipped with the ORFS platform
 differs (its output goes unknown whenever ``ce_in`` is low, and a write ORs
 the data into the word), and the macros have no other behavioural
 description, so this assumption holds only as far as the real RAM is built
-to it. Neither netlist run so far contains a macro or a clock gate, so the
-models were checked by hand on their own: a 512 x 70 ``msl_ram_1p`` built
+to it. Before the group runs below, no netlist run contained a macro or a
+clock gate, so the models were first checked by hand on their own: a 512 x 70 ``msl_ram_1p`` built
 with ``MSL_ASAP7`` from four ``fakeram_256x64`` models read back every word
 written, and held its word through idle cycles and writes elsewhere
 (Verilator), and the clock-gate model gave the same gated clock as the RTL
 latch over 200 random enable cycles (Verilator and Icarus).
 
-The runs so far were on the rate switch, because the whole-top netlist takes
-hours to synthesize and the RTL is still changing:
+The first runs were on the rate switch, and the later ones on the netlists of
+the current RTL in groups (``GATE_SYN`` pointing at a folder with every
+netlist of one ``make synth``):
 
 =====================================================  ==========================================
 Run                                                    Result
@@ -711,10 +712,21 @@ with ``GATE_TEST=rs_switch``, the rest RTL             records matched over 12 c
 ``make gate-test GATE_UNITS=msl_rate_switch``          PASS, 28 epoch records matched over
 (``track_4ch``), the rest RTL                          4 channel runs, 591,553 core cycles
 ``make gate-reset GATE_RESET_TOP=msl_rate_switch``     PASS, no checked output unknown
+``uc4_power`` and ``track_4ch`` with the glue,         PASS, 42 and 28 epoch records matched,
+``msl_pwr``, ``msl_fe_port``, ``msl_rate_switch``,     1,994,239 and 591,597 core cycles
+``msl_sample_ring`` and ``msl_dma_writer`` as gates
+``uc4_power`` and ``track_4ch`` with ``msl_host`` as   PASS, 42 and 28 epoch records matched,
+gates, the rest RTL                                    1,994,239 and 591,597 core cycles
 =====================================================  ==========================================
 
+The group with the glue contains the clock-gate cells and the sample-ring
+macros, so these runs exercise both models of ``dv/gate/asap7_extra.v``. Its
+Verilator build took 29 minutes on a loaded machine with two compile jobs, its
+largest process used 2.1 GB, and ``uc4_power`` ran in 126 seconds.
+
 The reset testbench was also run once by hand with reset never asserted, and
-it failed on every cycle, as it should. The testbench of ``msl_top`` has only
-been compiled in Icarus against the port list of a glue netlist (``make
-syn-glue``), which it matches. ``make gate-test`` and ``make gate-reset`` on
-the whole top have not been run.
+it failed on every cycle, as it should. ``make gate-test`` and ``make
+gate-reset`` on the whole top have not been run to the end. Verilator 5.052
+stays for more than ten minutes in its inlining step on the loop engine
+netlist (160,072 cells) and on any group of about 186,000 cells, and Icarus
+was stopped after 12 minutes of compiling the whole top at 8.8 GB.
