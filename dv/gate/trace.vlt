@@ -1,6 +1,5 @@
 `verilator_config
-// Gate-level builds trace the netlists only. The RTL units and packages below rtl/ are left out,
-// which takes about two thirds off the generated C++, while rtl/msl_top.sv stays traced so that the
-// netlist instances it holds are traced as well.
+// Gate-level builds trace the netlists only. The RTL units and packages below rtl/ stay out of the
+// SAIF, while rtl/msl_top.sv stays traced so that the netlist instances it holds are traced as well.
 tracing_off -file "*/rtl/*/*"
 tracing_off -file "*/rtl/msl_pkg.sv"
