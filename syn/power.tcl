@@ -13,13 +13,12 @@ foreach netlist $::env(MSL_NETLISTS) {
 link_design $top
 
 # Clocks of the scenario, 450 MHz core and 8 MHz samples
-# The SAIF activity of a pin is read relative to the fastest clock, so the core clock must
-# have the period that was simulated.
-create_clock -name core_clk -period 2222 [get_ports -quiet {clk_i core_clk_i}]
-if {[llength [get_ports -quiet fe_clk_i]] > 0} {
-  create_clock -name fe_clk -period 125000 [get_ports fe_clk_i]
-  set_clock_groups -asynchronous -group {core_clk} -group {fe_clk}
-}
+# The clocks are virtual, because OpenSTA gives every pin of a clock network the full clock rate
+# and ignores its annotation, which would clock every gated flop on every edge. The SAIF
+# activity of a pin is read relative to the fastest clock, so the core clock must have the
+# period that was simulated.
+create_clock -name core_clk -period 2222
+create_clock -name fe_clk -period 125000
 
 # Hierarchical instances for the per-unit table, and black boxes
 # A unit simulated in another build is linked as an empty black box, which the caller checks.
