@@ -213,9 +213,11 @@ netlists of ``make synth`` (``1_2_yosys.v`` of every unit and the glue),
 with the switching activity of every cell pin taken from a gate-level
 simulation of the same scenario. ``make power`` runs it, and a whole-top
 ``make pnr`` runs it at the end. OpenSTA reads the typical-corner ASAP7
-libraries and the fakeram views, and its clocks are the simulated 450 MHz
-core clock and 8 MHz sample clock. The ratio is taken on dynamic power
-(internal and switching). Leakage is printed but left out.
+libraries and the fakeram views. Its two clocks have the simulated periods
+(450 MHz core, 8 MHz samples) but no source pin, because OpenSTA gives every
+pin of a clock network the full clock rate and ignores its annotation, which
+would clock every gated flop on every edge. The ratio is taken on dynamic
+power (internal and switching). Leakage is printed but left out.
 
 Activity
 ~~~~~~~~
@@ -277,31 +279,40 @@ simulation fails the run instead of taking default activity.
 Results
 ~~~~~~~
 
-The figures below come from ``make power`` on the netlists of the current
-RTL, with the glue, the power controller, the front-end port, the rate switch,
-the sample ring and the DMA writer simulated as gates in one run (about 50,000
-cells, ``uc4_power`` passing with 42 epoch records matched over two million
-core cycles). Every pin of that design took its activity from the simulation in
-every window.
+The figures below come from ``make power`` on the netlists of the current RTL
+in two groups: the glue with the power controller, the front-end port, the
+rate switch, the sample ring and the DMA writer (about 50,000 cells), and the
+correlator lane (51,656 cells). Both ``uc4_power`` runs passed with 42 epoch
+records matched over 1,994,239 core cycles, and every pin of both designs took
+its activity from the simulation in every window.
+
+===============  ==========  =========  =========  =========
+Dynamic (mW)     continuous  on         off        wake
+===============  ==========  =========  =========  =========
+glue group       0.1496      0.1290     0.0892     0.0722
+correlator lane  0.1174      0.1207     0.0298     0.0005
+total            0.2670      0.2497     0.1189     0.0727
+===============  ==========  =========  =========  =========
 
 =================================  ============  =======================
 Figure                             Value         Target
 =================================  ============  =======================
-continuous tracking, dynamic       0.1437 mW
-duty-cycled tracking, dynamic      0.0912 mW
-duty-cycled over continuous        63.5 %        below 40 %, not met
+continuous tracking, dynamic       0.2670 mW
+duty-cycled tracking, dynamic      0.1311 mW
+duty-cycled over continuous        49.1 %        below 40 %, not met
 =================================  ============  =======================
 
-The remaining units (``msl_corr_lane``, ``msl_data``, ``msl_meas``,
-``msl_host``, ``msl_sched``, ``msl_loop_engine`` and ``msl_acq``) ran as RTL
-and have no figure, so these numbers are not the power of the whole design.
-In this part, the sample-ring macros (their internal power per clock, 77 uW of
-the 144 uW in the continuous window) and the free-running front-end port
-(37 uW in every window) dominate, and the front-end port does not scale with
-the duty cycle. Verilator 5.052 spent more than ten minutes in its inlining
-step on the loop engine netlist (160,072 cells) and on a group of 186,000
-cells without finishing, and the acquisition engine (345,970 cells) was not
-attempted, so those units still need a run.
+The other units (``msl_data``, ``msl_meas``, ``msl_host``, ``msl_sched``,
+``msl_loop_engine`` and ``msl_acq``) ran as RTL and have no figure, so these
+numbers are not the power of the whole design. In the glue group the
+sample-ring macros (their internal power per clock, 77 uW of the 150 uW in the
+continuous window and 27 uW in the off window) and the free-running front-end
+port (37 uW in every window) dominate, and the front-end port does not scale
+with the duty cycle. The lane's off power comes from the SLEEP state at the
+start of the short off window. Verilator 5.052 spent more than ten minutes in
+its inlining step on the loop engine netlist (160,072 cells) and on a group of
+186,000 cells without finishing, and the acquisition engine (345,970 cells)
+was not attempted, so those units still need a run.
 
 Memory sleep
 ------------

@@ -717,6 +717,8 @@ with ``GATE_TEST=rs_switch``, the rest RTL             records matched over 12 c
 ``msl_sample_ring`` and ``msl_dma_writer`` as gates
 ``uc4_power`` and ``track_4ch`` with ``msl_host`` as   PASS, 42 and 28 epoch records matched,
 gates, the rest RTL                                    1,994,239 and 591,597 core cycles
+``uc4_power`` and ``track_4ch`` with                   PASS, 42 and 28 epoch records matched,
+``msl_corr_lane`` as gates, the rest RTL               1,994,239 and 591,597 core cycles
 =====================================================  ==========================================
 
 The group with the glue contains the clock-gate cells and the sample-ring
