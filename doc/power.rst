@@ -240,14 +240,14 @@ of signal and two million core cycles. ``+saif_blocks=3`` gives the window
 length. Each window is 3 blocks (384 us) long, except the wake window, which is
 the single wake block, and the off window, which is the whole off part.
 
-==========  ===========================================  ======
-Window      Blocks of the run                            Weight
-==========  ===========================================  ======
-continuous  5 to 8, before ``DUTY_ENABLE``               \-
-off         20 to 24, the off part (SLEEP, then OFF)     44
-wake        24 to 25, the wake block                     1
-on          25 to 28, the first on blocks after the wake 5
-==========  ===========================================  ======
+==========  =============================================  ======
+Window      Blocks of the run                              Weight
+==========  =============================================  ======
+continuous  5 to 8, before ``DUTY_ENABLE``                 \-
+off         20 to 24, the off part (SLEEP, then OFF)       44
+wake        24 to 25, the wake block                       1
+on          25 to 28, the first on blocks after the wake   5
+==========  =============================================  ======
 
 The continuous power is the power of the continuous window. The duty-cycled
 power is the mean of the on, off and wake windows weighted by the uc4 times of
