@@ -259,8 +259,11 @@ minutes.
 Unit groups
 ~~~~~~~~~~~
 
-The whole top (about 800,000 cells) does not fit in one Verilator build on the
-23 GB build machine, so ``POWER_GROUPS`` splits the units into groups. Each
+The whole top (about 800,000 cells) could not be built in one Verilator run on
+the 23 GB build machine. Verilation of the loop engine netlist alone passed
+5.5 GB, and the inlining step stalled for more than ten minutes on every
+netlist group of 160,000 cells or more. ``POWER_GROUPS`` therefore splits the
+units into groups. Each
 group is built and simulated on its own with the other units as RTL, and
 OpenSTA reads each group's netlists with the SAIF of its own run. A group with
 the glue is read as ``msl_top``, with the other units as empty black boxes. The

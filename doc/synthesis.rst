@@ -662,7 +662,7 @@ signals inside those units that a netlist does not keep.
 netlists. ``POWER_GROUPS`` splits ``GATE_UNITS`` into groups separated by
 commas, each built and simulated on its own with the other units as RTL
 (``POWER_JOBS`` builds at a time, in ``build/gate/tb_<first unit>``), because
-the whole top does not fit in one Verilator build on a 23 GB machine.
+the whole top could not be built in one Verilator run (below).
 
 ``make gate-reset`` compiles the netlist of ``GATE_RESET_TOP`` (default
 ``msl_top``, linked from the glue and every unit netlist) in Icarus with its
