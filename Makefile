@@ -188,7 +188,7 @@ GATE_RESET_TOP ?= msl_top
 GATE_JOBS ?= 2
 export GATE_SYN
 
-# The whole top does not fit in one Verilator build, so the power run simulates the units in groups
+# The whole top could not be built in one Verilator run, so the power run simulates the units in groups
 POWER_GROUPS ?= msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer,msl_corr_lane,\
   msl_data msl_meas,msl_host,msl_sched,msl_loop_engine,msl_acq
 POWER_JOBS ?= 2
