@@ -283,29 +283,31 @@ Results
 ~~~~~~~
 
 The figures below come from ``make power`` on the netlists of the current RTL
-in two groups: the glue with the power controller, the front-end port, the
-rate switch, the sample ring and the DMA writer (about 50,000 cells), and the
-correlator lane (51,656 cells). Both ``uc4_power`` runs passed with 42 epoch
-records matched over 1,994,239 core cycles, and every pin of both designs took
-its activity from the simulation in every window.
+in three groups: the glue with the power controller, the front-end port, the
+rate switch, the sample ring and the DMA writer (about 50,000 cells), the
+correlator lane (51,656 cells) and the host (30,895 cells). All three
+``uc4_power`` runs passed with 42 epoch records matched over 1,994,239 core
+cycles, their windows started and ended at the same times, and every pin of
+the three designs took its activity from the simulation in every window.
 
 ===============  ==========  =========  =========  =========
 Dynamic (mW)     continuous  on         off        wake
 ===============  ==========  =========  =========  =========
 glue group       0.1496      0.1290     0.0892     0.0722
 correlator lane  0.1174      0.1207     0.0298     0.0005
-total            0.2670      0.2497     0.1189     0.0727
+host             0.0106      0.0106     0.0092     0.0089
+total            0.2776      0.2602     0.1281     0.0816
 ===============  ==========  =========  =========  =========
 
 =================================  ============  =======================
 Figure                             Value         Target
 =================================  ============  =======================
-continuous tracking, dynamic       0.2670 mW
-duty-cycled tracking, dynamic      0.1311 mW
-duty-cycled over continuous        49.1 %        below 40 %, not met
+continuous tracking, dynamic       0.2776 mW
+duty-cycled tracking, dynamic      0.1404 mW
+duty-cycled over continuous        50.6 %        below 40 %, not met
 =================================  ============  =======================
 
-The other units (``msl_data``, ``msl_meas``, ``msl_host``, ``msl_sched``,
+The other units (``msl_data``, ``msl_meas``, ``msl_sched``,
 ``msl_loop_engine`` and ``msl_acq``) ran as RTL and have no figure, so these
 numbers are not the power of the whole design. In the glue group the
 sample-ring macros (their internal power per clock, 77 uW of the 150 uW in the
