@@ -203,7 +203,121 @@ blocks). Writing 1 to ``PWR_CTRL.STATS_CLEAR`` clears them all in the same
 cycle. From these counters software can estimate the dynamic power of
 duty-cycled tracking as ``F + (1 - F) x D``, with D the fraction of blocks that
 are on blocks and F the share of power that does not scale with the duty cycle.
-This is an estimate, not a power analysis.
+This is an estimate, not a power analysis, which the next section gives.
+
+Power analysis
+--------------
+
+The use-case-4 figure comes from OpenSTA ``report_power`` on the synthesis
+netlists of ``make synth`` (``1_2_yosys.v`` of every unit and the glue),
+with the switching activity of every cell pin taken from a gate-level
+simulation of the same scenario. ``make power`` runs it, and a whole-top
+``make pnr`` runs it at the end. OpenSTA reads the typical-corner ASAP7
+libraries and the fakeram views. Its two clocks have the simulated periods
+(450 MHz core, 8 MHz samples) but no source pin, because OpenSTA gives every
+pin of a clock network the full clock rate and ignores its annotation, which
+would clock every gated flop on every edge. The ratio is taken on dynamic
+power (internal and switching). Leakage is printed but left out.
+
+Activity
+~~~~~~~~
+
+The simulation is the ``uc4_power`` test of :doc:`test_plan`, built as in
+``make gate-test`` with netlists in place of the RTL and checked against the
+reference model as usual: twelve closed-loop channels, 2-bit complex samples at
+8 MHz and the core at 450 MHz. Verilator writes one SAIF file per window. A
+window starts and ends on a block boundary while the stimulus keeps running.
+Verilator traces the ports of every cell instance, so OpenSTA annotates the
+pins of every cell from the file, including the output of each clock-gate cell
+and the clock pins behind it. A gated flop is therefore clocked in the analysis
+exactly as often as its gate opened in the simulation. The simulation has no
+delays, so glitches are not counted.
+
+For the power run the test programs 8 on, 4 off and 1 wake block and sets
+``DUTY_ENABLE`` at block 12 (plusargs ``+on_blocks``, ``+off_blocks``,
+``+wake_blocks`` and ``+enable_block``), so a run covers 32 blocks, about 4.1 ms
+of signal and two million core cycles. ``+saif_blocks=3`` gives the window
+length. Each window is 3 blocks (384 us) long, except the wake window, which is
+the single wake block, and the off window, which is the whole off part.
+
+==========  =============================================  ======
+Window      Blocks of the run                              Weight
+==========  =============================================  ======
+continuous  5 to 8, before ``DUTY_ENABLE``                 \-
+off         20 to 24, the off part (SLEEP, then OFF)       44
+wake        24 to 25, the wake block                       1
+on          25 to 28, the first on blocks after the wake   5
+==========  =============================================  ======
+
+The continuous power is the power of the continuous window. The duty-cycled
+power is the mean of the on, off and wake windows weighted by the uc4 times of
+5, 44 and 1 blocks. Note that the off window starts with the SLEEP state,
+which takes a larger share of 4 blocks than of 44, so the off power is
+slightly overstated. The windows are short to keep the gate-level run within
+minutes.
+
+Unit groups
+~~~~~~~~~~~
+
+The whole top (about 800,000 cells) could not be built in one Verilator run on
+the 23 GB build machine. Verilation of the loop engine netlist alone passed
+5.5 GB, and the inlining step stalled for more than ten minutes on every
+netlist group of 160,000 cells or more. ``POWER_GROUPS`` therefore splits the
+units into groups. Each
+group is built and simulated on its own with the other units as RTL, and
+OpenSTA reads each group's netlists with the SAIF of its own run. A group with
+the glue is read as ``msl_top``, with the other units as empty black boxes. The
+scenario is the same in every run (same seed, same stimulus), and the run fails
+unless every window starts and ends at the same picosecond in every run. The
+powers of the groups are added window by window.
+
+The run also fails when a SAIF file or a netlist is missing, when the test
+fails, when a report cannot be read, or when fewer than 99.9 % of the pins of a
+design are annotated from the simulation in any window. Every cell pin is
+traced, so the share is 100 % when the names match. The floor lies well below
+that and well above the share of the smallest unit in a group (the sample
+ring, about 3 % of its group), so a netlist whose names do not match the
+simulation fails the run instead of taking default activity.
+
+Results
+~~~~~~~
+
+The figures below come from ``make power`` on the netlists of the current RTL
+in three groups: the glue with the power controller, the front-end port, the
+rate switch, the sample ring and the DMA writer (about 50,000 cells), the
+correlator lane (51,656 cells) and the host (30,895 cells). All three
+``uc4_power`` runs passed with 42 epoch records matched over 1,994,239 core
+cycles, their windows started and ended at the same times, and every pin of
+the three designs took its activity from the simulation in every window.
+
+===============  ==========  =========  =========  =========
+Dynamic (mW)     continuous  on         off        wake
+===============  ==========  =========  =========  =========
+glue group       0.1496      0.1290     0.0892     0.0722
+correlator lane  0.1174      0.1207     0.0298     0.0005
+host             0.0106      0.0106     0.0092     0.0089
+total            0.2776      0.2602     0.1281     0.0816
+===============  ==========  =========  =========  =========
+
+=================================  ============  =======================
+Figure                             Value         Target
+=================================  ============  =======================
+continuous tracking, dynamic       0.2776 mW
+duty-cycled tracking, dynamic      0.1404 mW
+duty-cycled over continuous        50.6 %        below 40 %, not met
+=================================  ============  =======================
+
+The other units (``msl_data``, ``msl_meas``, ``msl_sched``,
+``msl_loop_engine`` and ``msl_acq``) ran as RTL and have no figure, so these
+numbers are not the power of the whole design. In the glue group the
+sample-ring macros (their internal power per clock, 77 uW of the 150 uW in the
+continuous window and 27 uW in the off window) and the free-running front-end
+port (37 uW in every window) dominate, and the front-end port does not scale
+with the duty cycle. The lane's off power comes from the SLEEP state at the
+start of the short off window. Verilator 5.052 spent more than ten minutes in
+its inlining step on the loop engine netlist (160,072 cells) and on a group of
+186,000 cells without finishing, and the acquisition engine (345,970 cells)
+was not attempted, so those units still need a run.
 
 Memory sleep
 ------------

@@ -646,8 +646,9 @@ floorplan with much longer edges.
 Gate-level simulation
 ---------------------
 
-Two targets simulate the netlists that ``make synth`` leaves in
-``build/syn``. Neither is part of CI.
+Three targets simulate the netlists that ``make synth`` leaves in the
+synthesis folder ``GATE_SYN`` (default ``build/syn``). None of them is part of
+CI.
 
 ``make gate-test`` builds the top-level testbench of ``dv/tb`` with
 Verilator, with the units named in ``GATE_UNITS`` replaced by their netlists,
@@ -657,6 +658,18 @@ all twelve units, so the whole top runs as gates. Any subset can be given and
 the rest stays RTL, for example::
 
    make gate-test GATE_UNITS=msl_rate_switch GATE_TEST=rs_switch
+
+Every gate-level build is made with ``MSL_TB_SAIF=1`` and without coverage,
+so that ``make power`` can use the same build in ``build/gate/tb``. When the
+glue stays RTL and a unit netlist replaces ``msl_host`` or ``msl_pwr``, the
+build defines ``SYNTHESIS``, because the assertions of ``msl_top`` name
+signals inside those units that a netlist does not keep.
+
+``make power`` runs the use-case-4 power analysis of :doc:`power` on the same
+netlists. ``POWER_GROUPS`` splits ``GATE_UNITS`` into groups separated by
+commas, each built and simulated on its own with the other units as RTL
+(``POWER_JOBS`` builds at a time, in ``build/gate/tb_<first unit>``), because
+the whole top could not be built in one Verilator run (below).
 
 ``make gate-reset`` compiles the netlist of ``GATE_RESET_TOP`` (default
 ``msl_top``, linked from the glue and every unit netlist) in Icarus with its
@@ -686,15 +699,16 @@ idle cycles. Note that the fakeram model shipped with the ORFS platform
 differs (its output goes unknown whenever ``ce_in`` is low, and a write ORs
 the data into the word), and the macros have no other behavioural
 description, so this assumption holds only as far as the real RAM is built
-to it. Neither netlist run so far contains a macro or a clock gate, so the
-models were checked by hand on their own: a 512 x 70 ``msl_ram_1p`` built
+to it. Before the group runs below, no netlist run contained a macro or a
+clock gate, so the models were first checked by hand on their own: a 512 x 70 ``msl_ram_1p`` built
 with ``MSL_ASAP7`` from four ``fakeram_256x64`` models read back every word
 written, and held its word through idle cycles and writes elsewhere
 (Verilator), and the clock-gate model gave the same gated clock as the RTL
 latch over 200 random enable cycles (Verilator and Icarus).
 
-The runs so far were on the rate switch, because the whole-top netlist takes
-hours to synthesize and the RTL is still changing:
+The first runs were on the rate switch, and the later ones on the netlists of
+the current RTL in groups (``GATE_SYN`` pointing at a folder with every
+netlist of one ``make synth``):
 
 =====================================================  ==========================================
 Run                                                    Result
@@ -705,10 +719,23 @@ with ``GATE_TEST=rs_switch``, the rest RTL             records matched over 12 c
 ``make gate-test GATE_UNITS=msl_rate_switch``          PASS, 28 epoch records matched over
 (``track_4ch``), the rest RTL                          4 channel runs, 591,553 core cycles
 ``make gate-reset GATE_RESET_TOP=msl_rate_switch``     PASS, no checked output unknown
+``uc4_power`` and ``track_4ch`` with the glue,         PASS, 42 and 28 epoch records matched,
+``msl_pwr``, ``msl_fe_port``, ``msl_rate_switch``,     1,994,239 and 591,597 core cycles
+``msl_sample_ring`` and ``msl_dma_writer`` as gates
+``uc4_power`` and ``track_4ch`` with ``msl_host`` as   PASS, 42 and 28 epoch records matched,
+gates, the rest RTL                                    1,994,239 and 591,597 core cycles
+``uc4_power`` and ``track_4ch`` with                   PASS, 42 and 28 epoch records matched,
+``msl_corr_lane`` as gates, the rest RTL               1,994,239 and 591,597 core cycles
 =====================================================  ==========================================
 
+The group with the glue contains the clock-gate cells and the sample-ring
+macros, so these runs exercise both models of ``dv/gate/asap7_extra.v``. Its
+Verilator build took 29 minutes on a loaded machine with two compile jobs, its
+largest process used 2.1 GB, and ``uc4_power`` ran in 126 seconds.
+
 The reset testbench was also run once by hand with reset never asserted, and
-it failed on every cycle, as it should. The testbench of ``msl_top`` has only
-been compiled in Icarus against the port list of a glue netlist (``make
-syn-glue``), which it matches. ``make gate-test`` and ``make gate-reset`` on
-the whole top have not been run.
+it failed on every cycle, as it should. ``make gate-test`` and ``make
+gate-reset`` on the whole top have not been run to the end. Verilator 5.052
+stays for more than ten minutes in its inlining step on the loop engine
+netlist (160,072 cells) and on any group of about 186,000 cells, and Icarus
+was stopped after 12 minutes of compiling the whole top at 8.8 GB.
