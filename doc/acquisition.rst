@@ -320,7 +320,10 @@ Host control
        (``ABORTED``) and ``ACQ_DONE`` is raised, all at most 8 cycles after
        the abort reaches the unit. The result registers keep their old values.
        Once the hand-off has been offered to the host the abort is ignored and
-       the channel start goes ahead.
+       the channel start goes ahead. The search then ends with the host's
+       answer. The host takes the hand-off only after the AXI4-Lite request in
+       progress has been answered, so a master that holds back a response
+       also holds back the end of the search.
    * - abort while idle
      - Nothing happens.
    * - illegal settings

@@ -431,6 +431,7 @@ module msl_acq
 
   `MSL_ASSERT(ScanOnlyBusy, scan_busy |-> busy, clk_i, rst_ni)
   `MSL_ASSERT(ResultOnlyBusy, result_busy |-> busy, clk_i, rst_ni)
+  `MSL_ASSERT(OfferNotStopped, result_offered |-> !stop, clk_i, rst_ni)
   `MSL_ASSERT(NoCaptureIdle, cap_req_o |-> busy, clk_i, rst_ni)
   // Tag fields that only the drain or the stream use
   logic unused_tags;

@@ -251,5 +251,7 @@ module msl_acq_handoff
   };
 
   `MSL_ASSERT(DoneOnlyWaiting, handoff_done_i |-> state_q == HoWait, clk_i, rst_ni)
+  `MSL_ASSERT(WaitHeld, (state_q == HoWait) && !handoff_done_i |=> state_q == HoWait, clk_i,
+              rst_ni)
 
 endmodule

@@ -132,6 +132,10 @@ class Bench {
 
   void set_writer_running(bool running) { writer_running_ = running; }
   void set_refuse_handoff(bool refuse) { refuse_handoff_ = refuse; }
+  void set_handoff_delays(int take, int answer) {
+    handoff_take_ = take;
+    handoff_answer_delay_ = answer;
+  }
 
   void tick() {
     // Writer takes the ring port in its cycle
@@ -173,15 +177,15 @@ class Bench {
       }
     }
 
-    // Hand-off: taken after three cycles, answered four cycles later
+    // Hand-off: taken after three cycles, answered four cycles later unless set otherwise
     top_->handoff_ready_i = 0;
     top_->handoff_done_i = 0;
     top_->handoff_refused_i = 0;
     if (top_->handoff_valid_o) {
-      if (++handoff_wait_ >= 3) {
+      if (++handoff_wait_ >= handoff_take_) {
         top_->handoff_ready_i = 1;
         handoff_wait_ = 0;
-        handoff_answer_ = 4;
+        handoff_answer_ = handoff_answer_delay_;
         handoffs_++;
         handoff_seen_ = {top_->handoff_chan_o,  top_->handoff_source_o, top_->handoff_slot_o,
                          top_->handoff_seed1_o, top_->handoff_seed2_o,  top_->handoff_block_o,
@@ -282,6 +286,8 @@ class Bench {
   int cm_wait_ = -1;
   int handoff_wait_ = 0;
   int handoff_answer_ = 0;
+  int handoff_take_ = 3;
+  int handoff_answer_delay_ = 4;
   bool refuse_handoff_ = false;
   int handoffs_ = 0;
   uint64_t done_events_ = 0;
@@ -328,9 +334,13 @@ uint64_t read40(Bench& bench, uint32_t lo) {
 
 uint32_t rate_k_of(double fs) { return static_cast<uint32_t>(std::llround(std::ldexp(1.0, 52) / fs)); }
 
-// A search against the reference, with result registers and the hand-off payload compared
+enum class AbortAt { Never, Offer, Answer };
+
+// A search against the reference, with result registers and the hand-off payload compared. An
+// abort written while the hand-off is offered or waits for its answer must leave the search to
+// end as if there were none.
 void search_case(const std::string& name, acq_ref::Settings s, Signal signal, bool handoff,
-                 uint64_t cycle_limit, bool refuse = false) {
+                 uint64_t cycle_limit, bool refuse = false, AbortAt abort_at = AbortAt::Never) {
   Bench bench;
   s.rate_k = rate_k_of(signal.fs);
   signal.code = s.source ? acq_ref::memory_code(s, bench.memory()) : acq_ref::lfsr_code(s);
@@ -348,6 +358,28 @@ void search_case(const std::string& name, acq_ref::Settings s, Signal signal, bo
   uint64_t start_cycle = bench.cycle();
   check(bench.write(kCtrl, kStart | (handoff ? kHandoff : 0)), name + ": start");
   check((bench.read(kCtrl) & kBusy) != 0, name + ": BUSY after start");
+
+  // Abort during the hand-off
+  if (abort_at != AbortAt::Never) {
+    bench.set_handoff_delays(abort_at == AbortAt::Offer ? 300 : 3,
+                             abort_at == AbortAt::Answer ? 300 : 4);
+    uint64_t end = bench.cycle() + cycle_limit;
+    auto reached = [&] {
+      return abort_at == AbortAt::Offer ? bench.top().handoff_valid_o != 0
+                                        : bench.handoffs() == 1;
+    };
+    while (!reached() && bench.done_events() == 0 && bench.cycle() < end) bench.tick();
+    check(reached(), name + ": hand-off reached before the abort");
+    for (int i = 0; i < 20; i++) bench.tick();
+    check(bench.write(kCtrl, kAbort), name + ": abort");
+    for (int i = 0; i < 20; i++) bench.tick();
+    check(bench.done_events() == 0 && (bench.read(kCtrl) & kBusy) != 0,
+          name + ": still busy after the abort");
+    if (abort_at == AbortAt::Offer) {
+      check(bench.top().handoff_valid_o && bench.handoffs() == 0,
+            name + ": offer still up after the abort");
+    }
+  }
   bool done = bench.wait_done(cycle_limit);
   check(done, name + ": search ends within " + std::to_string(cycle_limit) + " cycles");
   if (!done) return;
@@ -405,6 +437,8 @@ void search_case(const std::string& name, acq_ref::Settings s, Signal signal, bo
     check(bench.handoffs() == 0, name + ": no hand-off");
   }
   check(bench.reads_unwritten() == 0, name + ": capture read only written words");
+  for (int i = 0; i < 200; i++) bench.tick();
+  check(bench.done_events() == 1, name + ": one ACQ_DONE event");
 }
 
 void control_cases() {
@@ -604,6 +638,10 @@ int main(int argc, char** argv) {
 
   // Refused hand-off
   search_case("real2 refused", s, signal, true, 200000, true);
+
+  // Aborts while the host holds the hand-off back, then before it answers
+  search_case("real2 abort offered", s, signal, true, 200000, false, AbortAt::Offer);
+  search_case("real2 abort answer", s, signal, true, 200000, false, AbortAt::Answer);
 
   // 1-bit real with blanking
   s.format = 0;
