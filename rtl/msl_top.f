@@ -3,7 +3,6 @@ rtl/msl_pkg.sv
 rtl/host/msl_host_pkg.sv
 rtl/common/msl_sync_bit.sv
 rtl/common/msl_sync_reset.sv
-rtl/common/msl_sync_pulse.sv
 rtl/common/msl_clock_gate.sv
 rtl/common/msl_ram_1p.sv
 rtl/common/msl_async_fifo.sv
@@ -80,7 +79,6 @@ rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
 rtl/host/msl_host_decode.sv
 rtl/host/msl_host_front.sv
-rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv
 rtl/pwr/msl_pwr_pkg.sv

@@ -51,7 +51,6 @@ module msl_top
     output logic                   m_axi_awlock_o,
     output logic [            3:0] m_axi_awcache_o,
     output logic [            2:0] m_axi_awprot_o,
-    output logic [            3:0] m_axi_awqos_o,
     output logic                   m_axi_awvalid_o,
     input  logic                   m_axi_awready_i,
     output logic [   AxiDataW-1:0] m_axi_wdata_o,
@@ -334,11 +333,9 @@ module msl_top
 
   // Scheduler side of the duty cycle and the rate switch
   pwr_sched_t                        pwr_sched;
-  pwr_sched_t                        sched_pwr;
-  rs_sched_t                         sched_rs;
+  rs_sched_t                         rs_sched;
   logic                              pwr_on;
   logic                              units_busy;
-  logic                              sched_mem_sleep;
   logic                              sched_asleep;
   logic                              sched_prop_done;
   logic                              sched_rs_done;
@@ -389,13 +386,13 @@ module msl_top
       .active_o              (chan_active),
       .stopped_o             (chan_stopped),
       .refused_o             (start_refused),
-      .pwr_i                 (sched_pwr),
+      .pwr_i                 (pwr_sched),
       .asleep_o              (sched_asleep),
       .prop_done_o           (sched_prop_done),
-      .mem_sleep_i           (sched_mem_sleep),
+      .mem_sleep_i           (mem_sleep.track),
       .awake_i               (mem_settled.track),
       .clk_req_o             (clk_req[PwrSched]),
-      .rs_i                  (sched_rs),
+      .rs_i                  (rs_sched),
       .rs_done_o             (sched_rs_done),
       .rescale_valid_o       (rescale_valid),
       .rescale_ready_i       (rescale_ready),
@@ -408,16 +405,12 @@ module msl_top
   logic track_waking;
   logic acq_waking;
 
-  assign track_waking    = !mem_sleep.track && !mem_settled.track;
-  assign acq_waking      = !mem_sleep.acq && !mem_settled.acq;
-
-  // Scheduler and power controller
-  assign sched_pwr       = pwr_sched;
-  assign sched_mem_sleep = mem_sleep.track;
+  assign track_waking = !mem_sleep.track && !mem_settled.track;
+  assign acq_waking   = !mem_sleep.acq && !mem_settled.acq;
 
   // The lane clock runs only while a job is offered or in flight, or the host reaches the
   // code memory through it. The power controller also opens every gate during reset so that
-  // the checkers see the reset at a clock edge; Verilator does not abort a pending |=> attempt
+  // the checkers see the reset at a clock edge. Verilator does not abort a pending |=> attempt
   // at a disable that comes and goes between two edges of a stopped clock.
   logic lane_clk_en;
   logic lane_clk;
@@ -476,8 +469,6 @@ module msl_top
   assign unit_rsp[UnitNone]       = '0;
 
   // Rate switch
-  rs_sched_t            rs_sched;
-  logic                 rs_sched_done;
   msl_rs_pkg::rs_meas_t rs_meas;
 
   logic                 rs_clk_en;
@@ -502,7 +493,7 @@ module msl_top
       .fe_target_o         (rs_fe_target),
       .fe_event_i          (rs_fe_event),
       .sched_o             (rs_sched),
-      .sched_done_i        (rs_sched_done),
+      .sched_done_i        (sched_rs_done),
       .commit_o            (rs_commit),
       .rate_k_o            (rs_rate_k),
       .period_int_o        (rs_period_int),
@@ -511,9 +502,6 @@ module msl_top
       .irq_o               (rs_irq),
       .meas_o              (rs_meas)
   );
-
-  assign sched_rs      = rs_sched;
-  assign rs_sched_done = sched_rs_done;
 
   // Loss of lock to the host, and bit sync from data extraction
   logic                        loss_of_lock;
@@ -593,12 +581,12 @@ module msl_top
 
   // Measurement clock, also open while the writer nears or passes the latch, and at the first word
   // of every block so that the latch watch behind the same gate sees the writer move
-  sample_index_t                                                latch_after;
-  logic                                                         meas_near;
-  logic                                                         meas_wake_busy;
-  logic                                                         meas_busy;
-  logic                                                         meas_clk;
-  logic                                                         block_first_word;
+  sample_index_t                                                    latch_after;
+  logic                                                             meas_near;
+  logic                                                             meas_wake_busy;
+  logic                                                             meas_busy;
+  logic                                                             meas_clk;
+  logic                                                             block_first_word;
 
   assign block_first_word = word_strobe && (sample_index[SampleInWordW+:WordInBlockW] == '0);
 
@@ -661,8 +649,7 @@ module msl_top
   logic         acq_handoff_refused;
   logic         acq_done;
 
-  // Power control
-
+  // Power controller
   msl_pwr u_pwr (
       .clk_i            (core_clk_i),
       .rst_ni           (core_rst_n),
@@ -736,7 +723,6 @@ module msl_top
       .handoff_refused_i   (acq_handoff_refused),
       .done_o              (acq_done)
   );
-
 
   // Data extraction, inline between the loop engine and the record writer
   logic data_busy;
@@ -953,12 +939,12 @@ module msl_top
       .busy_o            (dma_busy)
   );
 
-  assign m_axi_awqos_o = '0;
-
   // The empty unit slot
   logic unused_unit_slot;
 
   assign unused_unit_slot = unit_req_valid[UnitNone];
+
+  `MSL_ASSERT(NoRequestToEmptySlot, !unit_req_valid[UnitNone], core_clk_i, core_rst_n)
 
 `ifndef SYNTHESIS
   // Every loop update lands within one code period of its record: the acknowledgement comes
@@ -997,53 +983,43 @@ module msl_top
 
   // A unit whose clock stops holds no strobe high
   `MSL_ASSERT(GateOpenOnRequest, (clk_req & ~clk_en) == '0, core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      LoopQuietWhenGated,
-      !clk_en[PwrLoop] |-> !ack_valid && !out_valid && !sched_cmd_valid && !loss_of_lock && !unit_rsp_valid[UnitLoop],
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      DataQuietWhenGated,
-      !clk_en[PwrData] |-> !data_valid && !nav_valid && !bit_sync_valid && !frame_sync && !frame_loss && !unit_rsp_valid[UnitData],
-      core_clk_i, core_rst_n)
   `MSL_ASSERT(MeasQuietWhenGated, !clk_en[PwrMeas] |-> !meas_rec_valid && !meas_done, core_clk_i,
-              core_rst_n)
-  `MSL_ASSERT(
-      SchedQuietWhenGated,
-      !clk_en[PwrSched] |-> !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid && !spacing_refused && !stream_break_pulse && !job_valid && !rescale_valid,
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      RingQuietWhenGated,
-      !clk_en[PwrRing] |-> !fe_word_valid && !word_strobe && !cap_req && !lane_ring_req && !cap_valid && !lane_ring_valid,
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(FeStatsQuietWhenGated,
-              !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart && !agc_done, core_clk_i,
               core_rst_n)
   `MSL_ASSERT(DmaQuietWhenGated,
               !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,
               core_clk_i, core_rst_n)
 
+`ifndef SYNTHESIS
   // Record writer and measurement unit behind their gates
   // While a gate is closed nothing may arrive that the unit would have to see on an edge, and
   // nothing the unit drives may move. Levels that the units only sample when they run (ring
   // configuration, read indices, sample index, channel status) are left out, and so is test mode,
   // which forces every gate open.
-  `MSL_ASSERT(
-      DmaQuietWhenClosed,
-      !clk_en[PwrDma] && !test_mode_i |-> !data_valid && !meas_rec_valid && !nav_valid && !m_axi_bvalid_i && (ring_sync == '0) && (ring_restart == '0) && (ring_drops_clear == '0) ##1 $stable
-      ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o, m_axi_wvalid_o,
-        m_axi_bready_o, ring_write_index, ring_drops, ring_halted, ring_resp, ring_full, ring_error}
-          ), core_clk_i, core_rst_n)
+  logic dma_arrivals;
+  logic meas_arrivals;
+
+  assign dma_arrivals = data_valid || meas_rec_valid || nav_valid || m_axi_bvalid_i
+      || (ring_sync != '0) || (ring_restart != '0) || (ring_drops_clear != '0);
+  assign meas_arrivals = slot_valid || data_valid || meas_enable_set || rs_meas.go
+      || block_first_word;
+
+  `MSL_ASSERT(DmaQuietWhenClosed,
+              !clk_en[PwrDma] && !test_mode_i |-> !dma_arrivals ##1 $stable
+              ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o,
+                m_axi_wvalid_o, m_axi_bready_o, ring_write_index, ring_drops, ring_halted,
+                ring_resp, ring_full, ring_error}), core_clk_i, core_rst_n)
   `MSL_ASSERT(DmaReadyOnlyWhenOpen, m_axi_bready_o |-> clk_en[PwrDma], core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      MeasQuietWhenClosed,
-      !clk_en[PwrMeas] && !test_mode_i |-> !slot_valid && !data_valid && !meas_enable_set && !rs_meas.go && !block_first_word ##1 $stable
-      ({latch_valid, latch_sample, latch_after, latch_seq, meas_rec_valid, meas_rec, meas_done_seq,
-        meas_done_count, meas_done}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(MeasQuietWhenClosed, !clk_en[PwrMeas] && !test_mode_i |-> !meas_arrivals ##1 $stable
+                                   ({latch_valid, latch_sample, latch_after, latch_seq,
+                                     meas_rec_valid, meas_rec, meas_done_seq, meas_done_count,
+                                     meas_done}), core_clk_i, core_rst_n)
+`endif
 
   // Front-end core side, stream monitor and rate switch
   // These units form their own enables. While a gate is shut, nothing arrives that would move
   // its unit, and the unit's outputs hold unless the gate was open in the cycle before.
 `ifndef SYNTHESIS
+  // Rate switch outputs, for the checks only
   typedef struct packed {
     logic                   fe_arm;
     msl_rs_pkg::rs_target_t fe_target;
@@ -1067,13 +1043,15 @@ module msl_top
   logic               fe_core_held;
   logic               monitor_held;
   logic               rs_held;
+  logic               fe_core_quiet;
+  logic               rs_quiet;
 
   assign fe_core_arrivals = !u_fe_port.u_fifo.rd_empty || !u_fe_port.u_fifo.rd_served
       || (u_fe_port.snap_request_core != u_fe_port.snap_ack_q) || fifo_clearing;
   assign monitor_arrivals = fifo_clear_start || stream_clear || u_stream_monitor.stall_event
       || u_stream_monitor.tick || u_stream_monitor.restart;
   assign rs_arrivals = unit_req_valid[UnitRateSwitch] || (rs_armed && stream_break_pulse)
-      || (rs_sched.go && rs_sched_done) || (fifo_clearing != u_rate_switch.clearing_q)
+      || (rs_sched.go && sched_rs_done) || (fifo_clearing != u_rate_switch.clearing_q)
       || (rs_armed && !rs_sched.go);
   assign rs_outputs = '{
           fe_arm: rs_fe_arm,
@@ -1097,66 +1075,81 @@ module msl_top
 
   assign fe_core_held = fe_core_clk_en_q || (lost_count == lost_count_q);
   assign monitor_held = monitor_clk_en_q || (stream_break == stream_break_q);
-  assign rs_held      = rs_clk_en_q || (rs_outputs == rs_outputs_q);
+  assign rs_held = rs_clk_en_q || (rs_outputs == rs_outputs_q);
+  assign fe_core_quiet = !fe_core_arrivals && !fe_word_valid && !fifo_clear_start && fe_core_held;
+  assign rs_quiet = !rs_arrivals && !unit_rsp_valid[UnitRateSwitch] && !rs_commit && !rs_irq
+      && rs_held;
 
-  `MSL_ASSERT(
-      FeCoreQuietWhenGated,
-      !fe_core_clk_en |-> !fe_core_arrivals && !fe_word_valid && !fifo_clear_start && fe_core_held,
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(FeCoreQuietWhenGated, !fe_core_clk_en |-> fe_core_quiet, core_clk_i, core_rst_n)
   `MSL_ASSERT(MonitorQuietWhenGated,
               !monitor_clk_en |-> !monitor_arrivals && !stream_break_pulse && monitor_held,
               core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      RateSwitchQuietWhenGated,
-      !rs_clk_en |-> !rs_arrivals && !unit_rsp_valid[UnitRateSwitch] && !rs_commit && !rs_irq && rs_held,
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(RateSwitchQuietWhenGated, !rs_clk_en |-> rs_quiet, core_clk_i, core_rst_n)
 
 `endif
 
 `ifndef SYNTHESIS
   // Gated units
   // While a gate is shut, no event or request reaches the unit unless it is held for a later
-  // edge, and the unit's registered outputs keep their value into the next cycle. Outputs that a
-  // unit forms from its inputs (the scheduler's asleep and done levels, the busy levels) are left
-  // out, because they may move with those inputs.
+  // edge, no strobe of the unit is high, and the unit's registered outputs keep their value into
+  // the next cycle. Outputs that a unit forms from its inputs (the scheduler's asleep and done
+  // levels, the busy levels) are left out, because they may move with those inputs.
+  logic acq_arrivals;
+  logic loop_quiet;
+  logic data_quiet;
+  logic sched_quiet;
+  logic ring_quiet;
+  logic host_front_arrivals;
+  logic host_events;
+
+  assign acq_arrivals = unit_req_valid[UnitAcq] || acq_cm_ack || cap_valid || acq_handoff_done
+      || (acq_handoff_valid && acq_handoff_ready);
+  assign loop_quiet = !ack_valid && !out_valid && !sched_cmd_valid && !loss_of_lock
+      && !unit_rsp_valid[UnitLoop] && !rec_valid && !start_valid && !ol_valid && !bit_sync_valid
+      && !unit_req_valid[UnitLoop] && !rescale_valid && !rs_commit;
+  assign data_quiet = !data_valid && !nav_valid && !bit_sync_valid && !frame_sync && !frame_loss
+      && !unit_rsp_valid[UnitData] && !out_valid && !unit_req_valid[UnitData];
+  assign sched_quiet = !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid
+      && !spacing_refused && !stream_break_pulse && !job_valid && !rescale_valid;
+  assign ring_quiet = !fe_word_valid && !word_strobe && !cap_req && !lane_ring_req && !cap_valid
+      && !lane_ring_valid;
+  assign host_front_arrivals = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i
+      || acq_handoff_valid || (unit_rsp_valid != '0);
+  assign host_events = (chan_stopped != '0) || stream_break_pulse || meas_done || ring_full
+      || ring_error || agc_done || acq_done || loss_of_lock || start_refused || frame_sync
+      || frame_loss || rs_irq || wake_irq;
+
   `MSL_ASSERT(LaneGated,
               !clk_en[PwrLane] |-> !job_valid && !lane_cm_req && !lane_ring_valid ##1 $stable
               ({wb_valid, rec_valid, slot_valid, spacing_refused}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      AcqGated,
-      !clk_en[PwrAcq] |-> !unit_req_valid[UnitAcq] && !acq_cm_ack && !cap_valid && !acq_handoff_done && !(acq_handoff_valid && acq_handoff_ready) ##1 $stable
-      ({unit_rsp_valid[UnitAcq], acq_done, acq_handoff_valid}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      LoopGated,
-      !clk_en[PwrLoop] |-> !rec_valid && !start_valid && !ol_valid && !bit_sync_valid && !unit_req_valid[UnitLoop] && !rescale_valid && !rs_commit ##1 $stable
-      ({ack_valid, out_valid, sched_cmd_valid, loss_of_lock, unit_rsp_valid[UnitLoop]}),
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(DataGated, !clk_en[PwrData] |-> !out_valid && !unit_req_valid[UnitData] ##1 $stable
+  `MSL_ASSERT(AcqGated, !clk_en[PwrAcq] |-> !acq_arrivals ##1 $stable
+                        ({unit_rsp_valid[UnitAcq], acq_done, acq_handoff_valid}), core_clk_i,
+              core_rst_n)
+  `MSL_ASSERT(LoopGated, !clk_en[PwrLoop] |-> loop_quiet ##1 $stable
+                         ({ack_valid, out_valid, sched_cmd_valid, loss_of_lock,
+                           unit_rsp_valid[UnitLoop]}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(DataGated, !clk_en[PwrData] |-> data_quiet ##1 $stable
                          ({data_valid, nav_valid, bit_sync_valid, frame_sync, frame_loss,
                            unit_rsp_valid[UnitData], chan_data}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(SchedGated, !clk_en[PwrSched] |-> sched_quiet ##1 $stable
+                          ({job_valid, chan_status, chan_active, chan_stopped, start_refused,
+                            rescale_valid}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(RingGated, !clk_en[PwrRing] |-> ring_quiet ##1 $stable
+                         ({sample_index, write_block, stream_start_block, word_strobe, cap_valid,
+                           lane_ring_valid}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(FeStatsGated,
+              !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart && !agc_done ##1 $stable
+              ({agc_stats, agc_seq, agc_done}), core_clk_i, core_rst_n)
   `MSL_ASSERT(
-      SchedGated,
-      !clk_en[PwrSched] |-> !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid && !spacing_refused && !stream_break_pulse ##1 $stable
-      ({job_valid, chan_status, chan_active, chan_stopped, start_refused, rescale_valid}),
-      core_clk_i, core_rst_n)
-  `MSL_ASSERT(RingGated,
-              !clk_en[PwrRing] |-> !fe_word_valid && !cap_req && !lane_ring_req ##1 $stable
-              ({sample_index, write_block, stream_start_block, word_strobe, cap_valid,
-                lane_ring_valid}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(FeStatsGated, !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart ##1 $stable
-                            ({agc_stats, agc_seq, agc_done}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      HostChanGated,
-      !clk_en[PwrHostChan] |-> !u_host.u_chan.store_we && !ack_valid ##1 $stable
-      ({u_host.u_chan.sel_q, u_host.u_chan.pending_q, u_host.u_chan.pend_epoch_q, open_loop}),
-      core_clk_i, core_rst_n)
+      HostChanGated, !clk_en[PwrHostChan] |-> !u_host.u_chan.store_we && !ack_valid ##1 $stable
+                     ({u_host.u_chan.sel_q, u_host.u_chan.pending_q, u_host.u_chan.pend_epoch_q,
+                       open_loop}), core_clk_i, core_rst_n)
   // The window RAM's port is gated, so the spacing of the scheduler's reads is checked here
   `MSL_ASSERT(SettingsReadApart, settings_rd_valid |=> !settings_rd_valid, core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      WindowPortGated,
-      !u_host.win_en |-> !settings_rd_valid && !u_host.u_chan.req_valid_i ##1 $stable
-      ({u_host.u_chan.rsp_valid_o, u_host.u_chan.rd_data_o, u_host.u_chan.start_o}),
-      core_clk_i, core_rst_n)
+  `MSL_ASSERT(WindowPortGated,
+              !u_host.win_en |-> !settings_rd_valid && !u_host.u_chan.req_valid_i ##1 $stable
+              ({u_host.u_chan.rsp_valid_o, u_host.u_chan.rd_data_o, u_host.u_chan.start_o}),
+              core_clk_i, core_rst_n)
 
   // Power controller registers, sequencer and host front, registers and events
   `MSL_ASSERT(PwrRegsGated, !u_pwr.u_regs.reg_en |-> !unit_req_valid[UnitPower] ##1 $stable
@@ -1165,21 +1158,18 @@ module msl_top
   `MSL_ASSERT(PwrSeqGated, !u_pwr.u_seq.seq_en |-> !mem_wake_req ##1 $stable
                            ({fe_enable_o, pwr_sched, mem_sleep, mem_settled, mem_awake, wake_irq,
                              pwr_on}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      HostFrontGated,
-      !u_host.front_en |-> !s_axil_awvalid_i && !s_axil_wvalid_i && !s_axil_arvalid_i && !acq_handoff_valid && (unit_rsp_valid == '0) ##1 $stable
-      ({s_axil_awready_o, s_axil_wready_o, s_axil_arready_o, s_axil_bvalid_o, s_axil_rvalid_o,
-        s_axil_rdata_o, unit_req_valid, start_valid, stop_valid, ol_valid, cm_req, mem_wake_req,
-        acq_handoff_done}), core_clk_i, core_rst_n)
+  `MSL_ASSERT(HostFrontGated, !u_host.front_en |-> !host_front_arrivals ##1 $stable
+                              ({s_axil_awready_o, s_axil_wready_o, s_axil_arready_o,
+                                s_axil_bvalid_o, s_axil_rvalid_o, s_axil_rdata_o, unit_req_valid,
+                                start_valid, stop_valid, ol_valid, cm_req, mem_wake_req,
+                                acq_handoff_done}), core_clk_i, core_rst_n)
   `MSL_ASSERT(HostRegsGated, !u_host.u_regs.regs_en |-> !rs_commit ##1 $stable
                              ({fe_cfg, fe_enable_cfg, rate_k, stall_limit, agc_window, agc_restart,
                                stream_clear, code_gen_cfg, meas_cfg, meas_enable_set, ring_enable,
                                ring_base, ring_size_log2, ring_read_index, ring_sync, ring_restart,
                                ring_drops_clear}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      HostEventsGated,
-      !u_host.u_regs.event_en |-> (chan_stopped == '0) && !stream_break_pulse && !meas_done && !ring_full && !ring_error && !agc_done && !acq_done && !loss_of_lock && !start_refused && !frame_sync && !frame_loss && !rs_irq && !wake_irq ##1 $stable
-      (irq_o), core_clk_i, core_rst_n)
+  `MSL_ASSERT(HostEventsGated, !u_host.u_regs.event_en |-> !host_events ##1 $stable(irq_o),
+              core_clk_i, core_rst_n)
 `endif
 
 endmodule

@@ -57,17 +57,15 @@ module msl_acq
   // Clock gate
   logic busy;
   logic done;
-  logic clk_en;
   logic clk;
 
   // The power controller opens the gate on this request, and also during reset so that the
   // checkers see the reset at a clock edge.
   assign clk_req_o = busy || done || reg_req_valid_i || reg_rsp_valid_o || cm_req_o;
-  assign clk_en    = clk_en_i;
 
   msl_clock_gate u_clock_gate (
       .clk_i      (clk_i),
-      .en_i       (clk_en),
+      .en_i       (clk_en_i),
       .test_mode_i(test_mode_i),
       .clk_o      (clk)
   );
@@ -231,14 +229,11 @@ module msl_acq
   logic                 snap_re;
   logic [SnapAddrW-1:0] snap_raddr;
   logic [SnapWordW-1:0] snap_rdata;
-  logic                 sleep;
-
-  assign sleep = mem_sleep_i;
 
   msl_acq_snapshot u_snapshot (
       .clk_i  (clk),
       .rst_ni (rst_ni),
-      .sleep_i(sleep),
+      .sleep_i(mem_sleep_i),
       .we_i   (snap_we),
       .waddr_i(snap_waddr),
       .wdata_i(snap_wdata),
@@ -359,7 +354,7 @@ module msl_acq
   msl_acq_drain u_drain (
       .clk_i    (clk),
       .rst_ni   (rst_ni),
-      .sleep_i  (sleep),
+      .sleep_i  (mem_sleep_i),
       .stop_i   (stop),
       .dump_i   (rot_valid && rot_tag.ms_last),
       .ctx_i    (rot_tag.ctx),
@@ -375,7 +370,7 @@ module msl_acq
   msl_acq_max_table u_max_table (
       .clk_i  (clk),
       .rst_ni (rst_ni),
-      .sleep_i(sleep),
+      .sleep_i(mem_sleep_i),
       .we_i   (mt_we),
       .waddr_i(mt_waddr),
       .wdata_i(mt_wdata),
@@ -429,15 +424,15 @@ module msl_acq
   assign done_o = done;
   assign busy_o = busy;
 
-  `MSL_ASSERT(ScanOnlyBusy, scan_busy |-> busy, clk_i, rst_ni)
-  `MSL_ASSERT(ResultOnlyBusy, result_busy |-> busy, clk_i, rst_ni)
-  `MSL_ASSERT(OfferNotStopped, result_offered |-> !stop, clk_i, rst_ni)
-  `MSL_ASSERT(NoCaptureIdle, cap_req_o |-> busy, clk_i, rst_ni)
   // Tag fields that only the drain or the stream use
   logic unused_tags;
 
   assign unused_tags = ^{mid_tag.ms_first, mid_tag.ms_last, rot_tag.unit_first};
 
+  `MSL_ASSERT(ScanOnlyBusy, scan_busy |-> busy, clk_i, rst_ni)
+  `MSL_ASSERT(ResultOnlyBusy, result_busy |-> busy, clk_i, rst_ni)
+  `MSL_ASSERT(OfferNotStopped, result_offered |-> !stop, clk_i, rst_ni)
+  `MSL_ASSERT(NoCaptureIdle, cap_req_o |-> busy, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `MSL_ASSERT(GateOpenOnRequest, clk_req_o |-> clk_en_i, clk_i, rst_ni)
 

@@ -37,7 +37,7 @@ module msl_acq_capture
     input  logic                                                        cap_gnt_i,
     input  logic                                                        cap_valid_i,
     input  ring_word_t                                                  cap_data_i,
-    // wiped samples and their decimation offsets; offset 16 is the completion count
+    // wiped samples and their decimation offsets, with the completion count in offset 16
     output logic                                                        valid_o,
     output wipe_t         [            SamplesPerWord-1:0]              wipe_i_o,
     output wipe_t         [            SamplesPerWord-1:0]              wipe_q_o,

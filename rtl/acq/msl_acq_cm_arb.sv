@@ -61,4 +61,13 @@ module msl_acq_cm_arb
   `MSL_ASSERT(OwnerKeepsRequest, (owner_q == OwnerAcq) |-> acq_req_i, clk_i, rst_ni)
   `MSL_ASSERT(HostKeepsRequest, (owner_q == OwnerHost) |-> host_req_i, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Write data is the host's bus even when acquisition owns the port, so it counts only on writes
+  logic [CodeMemAddrW+CodeMemWordW:0] cm_payload;
+
+  assign cm_payload = {cm_we_o, cm_addr_o, cm_we_o ? cm_wdata_o : '0};
+`endif
+
+  `MSL_ASSERT_HANDSHAKE(CodeMemRequest, cm_req_o, cm_ack_i, cm_payload, clk_i, rst_ni)
+
 endmodule

@@ -154,16 +154,17 @@ module msl_acq_code_fill
   assign fill_valid_o = ((state_q == FillLfsr) || (state_q == FillShift)) && !stop_i;
   assign fill_chips_o = (state_q == FillLfsr) ? lfsr_chips : data_q[FillChips-1:0];
   assign done_o       = !stop_i && (((state_q == FillLfsr) && (step_q == StepW'(Steps - 1))) ||
-                                    ((state_q == FillShift) && (shift_q == ShiftW'(ShiftsPerWord - 1))
-                                     && (word_q == WordW'(WordsPerCode - 1))));
+                                    ((state_q == FillShift) &&
+                                     (shift_q == ShiftW'(ShiftsPerWord - 1)) &&
+                                     (word_q == WordW'(WordsPerCode - 1))));
   assign cm_req_o = (state_q == FillRequest) || (state_q == FillDrain);
   assign cm_addr_o = {slot_q, word_q};
 
-  `MSL_ASSERT(AckOnlyWhenAsked, cm_ack_i |-> cm_req_o, clk_i, rst_ni)
   logic unused_length;
 
   assign unused_length = ^gen_cfg_i.length;
 
-  `MSL_ASSERT(AddressHeld, cm_req_o && !cm_ack_i |=> $stable(cm_addr_o) || !cm_req_o, clk_i, rst_ni)
+  `MSL_ASSERT(AckOnlyWhenAsked, cm_ack_i |-> cm_req_o, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(CodeRequest, cm_req_o, cm_ack_i, cm_addr_o, clk_i, rst_ni)
 
 endmodule

@@ -78,13 +78,14 @@ module msl_acq_ctrl
   logic                         abort_q;
 
   // Settings check
-  logic        [2*MsFieldW-1:0] snapshot_ms;
-  logic                         bad_settings;
+  logic            [2*MsFieldW-1:0] snapshot_ms;
+  logic                             bad_settings;
 
   assign snapshot_ms = (2 * MsFieldW)'(cfg_i.coherent) * (2 * MsFieldW)'(cfg_i.dwells);
   assign bad_settings = (cfg_i.bin_count == '0) || (cfg_i.bin_count > BinsFieldW'(MaxBins)) ||
       (cfg_i.coherent == '0) || (cfg_i.dwells == '0) ||
-      (snapshot_ms > (2 * MsFieldW)'(MaxSnapshotMs)) || (code_gen_cfg_i.length != chip_t'(CodeChips));
+      (snapshot_ms > (2 * MsFieldW)'(MaxSnapshotMs)) ||
+      (code_gen_cfg_i.length != chip_t'(CodeChips));
 
   // Increments through the shared rate multiplier: carrier, decimation, bin step
   logic            mul_valid;
@@ -360,7 +361,6 @@ module msl_acq_ctrl
   assign cycles_o         = cycles_q;
   assign stop_o           = fail;
 
-  `MSL_ASSERT(StartOnlyIdle, start_i |-> state_q == CtrlIdle, clk_i, rst_ni)
   // Settings read elsewhere and low index bits
   logic unused_inputs;
 
@@ -380,6 +380,7 @@ module msl_acq_ctrl
     sample_index_i[BlockShift-1:0]
   };
 
+  `MSL_ASSERT(StartOnlyIdle, start_i |-> state_q == CtrlIdle, clk_i, rst_ni)
   `MSL_ASSERT(DoneIdle, done_o |-> state_q == CtrlIdle, clk_i, rst_ni)
 
 endmodule

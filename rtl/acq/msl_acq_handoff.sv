@@ -231,8 +231,6 @@ module msl_acq_handoff
   assign status_o.refused    = refused_q;
   assign status_o.block      = block_q;
 
-  `MSL_ASSERT_HANDSHAKE(Handoff, handoff_valid_o, handoff_ready_i, handoff_o, clk_i, rst_ni)
-  `MSL_ASSERT(FoldDone, state_q == HoFrequency |-> fold_q < FoldW'(HalfChips), clk_i, rst_ni)
   // Only the phase and bin of the peak and the value of the second peak are needed here
   logic unused_inputs;
 
@@ -250,8 +248,9 @@ module msl_acq_handoff
     low_q[0]
   };
 
+  `MSL_ASSERT_HANDSHAKE(Handoff, handoff_valid_o, handoff_ready_i, handoff_o, clk_i, rst_ni)
+  `MSL_ASSERT(FoldDone, state_q == HoFrequency |-> fold_q < FoldW'(HalfChips), clk_i, rst_ni)
   `MSL_ASSERT(DoneOnlyWaiting, handoff_done_i |-> state_q == HoWait, clk_i, rst_ni)
-  `MSL_ASSERT(WaitHeld, (state_q == HoWait) && !handoff_done_i |=> state_q == HoWait, clk_i,
-              rst_ni)
+  `MSL_ASSERT(WaitHeld, (state_q == HoWait) && !handoff_done_i |=> state_q == HoWait, clk_i, rst_ni)
 
 endmodule

@@ -268,11 +268,11 @@ module msl_acq_regs
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o       = rsp_q;
 
-  `MSL_ASSERT(OneCommand, !(start_o && abort_o), clk_i, rst_ni)
   logic unused_valid;
 
   assign unused_valid = ^{peak_q.valid, second_q.valid};
 
+  `MSL_ASSERT(OneCommand, !(start_o && abort_o), clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(RequestKnown, req_valid_i, clk_i, rst_ni)
 
 endmodule

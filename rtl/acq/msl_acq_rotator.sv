@@ -92,5 +92,9 @@ module msl_acq_rotator
   assign rq_o        = rq2_q;
 
   `MSL_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(ValidAfterTwo, $past(valid_i && !stop_i, 2) && $past(!stop_i) |-> valid_o, clk_i,
+              rst_ni)
+  `MSL_ASSERT(ValidFromInput, valid_o |-> $past(valid_i, 2), clk_i, rst_ni)
+  `MSL_ASSERT(TagPassed, valid_o |-> tag_o == $past(tag_i, 2), clk_i, rst_ni)
 
 endmodule

@@ -1,10 +1,9 @@
 // Scan of the maximum table: peak and second peak in one pass
 //
 // Phases are read in order, one a cycle. Besides the peak and the second-peak candidate we keep
-// the largest entry of phases 0, 1 and 2 onwards up to three phases behind the current one. A
-// new peak takes the one of these that leaves out its own neighbourhood, including the wrap to
-// phases 0 and 1 for peaks at 2,044 and 2,045. Later phases more than two half chips from the
-// peak then compete with it directly. Strict compares keep the lowest phase on ties.
+// the largest entry of phases 0, 1 and 2 onwards up to three phases behind the current one, and a
+// new peak takes the one of these that leaves out its own neighbourhood. Strict compares keep the
+// lowest phase on ties.
 `include "msl_assert.svh"
 
 module msl_acq_scan
@@ -89,6 +88,8 @@ module msl_acq_scan
   assign distance = entry2_q.phase - peak_q.phase;
   assign far      = (distance > half_chip_t'(2)) && (distance < half_chip_t'(HalfChips - 2));
 
+  // Peaks at 2,044 and 2,045 also leave out phases 0 and 1 across the wrap. Later phases more
+  // than two half chips from the peak then compete with it directly.
   always_comb begin
     second_from_prefix = prefix_q[0];
     if (entry2_q.phase == half_chip_t'(HalfChips - 2)) begin

@@ -372,6 +372,11 @@ module msl_data
     end
   end
 
+  logic report_of_record;
+
+  assign report_of_record = (bit_sync_o.chan == out_o.epoch.rec.chan)
+      && (bit_sync_o.epoch == out_o.epoch.rec.epoch);
+
   `MSL_ASSERT(RecordsApart, in_valid_i |-> !hold_valid_q && !recent_valid_q[0], clk_i, rst_ni)
   `MSL_ASSERT(OneRecordPerChannel, in_valid_i |-> recent_same == '0, clk_i, rst_ni)
   `MSL_ASSERT(ReadInReadCycle, read_valid |-> !write_phase_q, clk_i, rst_ni)
@@ -381,10 +386,7 @@ module msl_data
   `MSL_ASSERT(StrobesWithRecord,
               (nav_valid_o || bit_sync_valid_o || frame_sync_o || frame_loss_o) |-> out_valid_o,
               clk_i, rst_ni)
-  `MSL_ASSERT(
-      ReportOfRecord,
-      bit_sync_valid_o |-> (bit_sync_o.chan == out_o.epoch.rec.chan) && (bit_sync_o.epoch == out_o.epoch.rec.epoch),
-      clk_i, rst_ni)
+  `MSL_ASSERT(ReportOfRecord, bit_sync_valid_o |-> report_of_record, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(StrobesKnown, {in_valid_i, reg_req_valid_i}, clk_i, rst_ni)
 
 endmodule

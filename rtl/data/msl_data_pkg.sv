@@ -100,18 +100,30 @@ package msl_data_pkg;
   function automatic logic [2:0] mod5(logic [5:0] value);
     logic [5:0] rest;
     rest = value;
-    if (rest >= 6'd40) rest = rest - 6'd40;
-    if (rest >= 6'd20) rest = rest - 6'd20;
-    if (rest >= 6'd10) rest = rest - 6'd10;
-    if (rest >= 6'd5) rest = rest - 6'd5;
+    if (rest >= 6'd40) begin
+      rest = rest - 6'd40;
+    end
+    if (rest >= 6'd20) begin
+      rest = rest - 6'd20;
+    end
+    if (rest >= 6'd10) begin
+      rest = rest - 6'd10;
+    end
+    if (rest >= 6'd5) begin
+      rest = rest - 6'd5;
+    end
     return rest[2:0];
   endfunction
 
   function automatic logic [PositionW-1:0] mod20(logic [5:0] sum, logic [1:0] low);
     logic [6:0] value;
     value = 7'(low) * 7'd5 + 7'(mod5(sum)) * 7'd16;
-    if (value >= 7'd40) value = value - 7'd40;
-    if (value >= 7'd20) value = value - 7'd20;
+    if (value >= 7'd40) begin
+      value = value - 7'd40;
+    end
+    if (value >= 7'd20) begin
+      value = value - 7'd20;
+    end
     return value[PositionW-1:0];
   endfunction
 
@@ -119,7 +131,9 @@ package msl_data_pkg;
                                                      logic [PositionW-1:0] b);
     logic [PositionW:0] diff;
     diff = {1'b0, a} - {1'b0, b};
-    if (diff[PositionW]) diff = diff + (PositionW + 1)'(BitEpochs);
+    if (diff[PositionW]) begin
+      diff = diff + (PositionW + 1)'(BitEpochs);
+    end
     return diff[PositionW-1:0];
   endfunction
 

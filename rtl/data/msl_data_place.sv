@@ -199,7 +199,6 @@ module msl_data_place
     end
   end
 
-
   assign place_valid_o      = s4_valid_q;
   assign place_early_o      = s4_early_q;
   assign place_enable_o     = s4_enable_q;

@@ -129,5 +129,6 @@ module msl_data_regs
   assign unused_addr = ^{req_i.addr[AxilAddrW-1:8], req_i.addr[1:0]};
 
   `MSL_ASSERT(InUnitRange, req_valid_i |-> reg_unit_of(req_i.addr) == UnitData, clk_i, rst_ni)
+  `MSL_ASSERT(OneResponsePerRequest, rsp_valid_o == $past(req_valid_i), clk_i, rst_ni)
 
 endmodule

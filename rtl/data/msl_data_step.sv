@@ -220,7 +220,8 @@ module msl_data_step
 
   always_comb begin
     for (int i = 0; i < NumBins; i++) begin
-      bin_below[i] = (PositionW'(i) == s5_position_q) || ({1'b0, s5_histogram_q[i]} <= s5_threshold_q);
+      bin_below[i] = (PositionW'(i) == s5_position_q) ||
+          ({1'b0, s5_histogram_q[i]} <= s5_threshold_q);
     end
   end
 

@@ -4,10 +4,7 @@
 // delay line while the blanking detector looks at the newest pairs, so a window that fires
 // is marked before any of its pairs leaves the line. Pairs leaving the line are packed into
 // ring words and written into the asynchronous FIFO, whose read side feeds the ring writer
-// in the core domain. Every FIFO clear flushes the whole sample pipeline and restarts
-// packing, parity and the detector at the first sample after the clear. The core side runs on
-// its own gated clock, which is open while the FIFO holds a word, a clear handshake runs or a
-// lost-count snapshot arrives, and only the synchronizers stay on the free-running clock.
+// in the core domain.
 `include "msl_assert.svh"
 
 module msl_fe_port
@@ -54,7 +51,9 @@ module msl_fe_port
   } pair_t;
 
   // Core-side clock gate
-  // The gate is also open in reset, so that the checkers on the gated clock see the reset.
+  // The core side is clocked only while the FIFO holds a word, a clear handshake runs or a
+  // lost-count snapshot arrives, and only the synchronizers stay on the free-running clock. The
+  // gate is also open in reset, so that the checkers on the gated clock see the reset.
   logic core_clk;
   logic core_clk_req;
   logic core_clk_en;
@@ -92,6 +91,8 @@ module msl_fe_port
   );
 
   // FIFO write side
+  // Every FIFO clear flushes the whole sample pipeline and restarts packing, parity and the
+  // detector at the first sample after the clear.
   logic         wr_valid;
   logic         wr_ready;
   logic         wr_clearing;

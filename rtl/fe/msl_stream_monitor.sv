@@ -43,9 +43,9 @@ module msl_stream_monitor (
   // Stall count
   // {ticks_q, prescale_q} counts the idle cycles of the current gap including this one, so it
   // restarts at 1 and the limit is compared as it stands. The compare is not an equality,
-  // because the host may lower the limit below the count in the middle of a gap. The prescaler runs free and the
-  // ticks move only at its wrap, so the gated part sees one cycle in 2^PrescaleW while a
-  // stream is stalled and none while words come at least that often.
+  // because the host may lower the limit below the count in the middle of a gap. The prescaler
+  // runs free and the ticks move only at its wrap, so the gated part sees one cycle in
+  // 2^PrescaleW while a stream is stalled and none while words come at least that often.
   logic [PrescaleW-1:0] prescale_q;
   logic [   TicksW-1:0] ticks_q;
   logic                 stalled_q;

@@ -2,7 +2,7 @@
 `ifndef MSL_ASSERT_SVH
 `define MSL_ASSERT_SVH
 
-// Synthesis and the formal front end see none of these; SymbiYosys properties are
+// Synthesis and the formal front end see none of these. SymbiYosys properties are
 // written as immediate asserts under `ifdef FORMAL in the modules that carry them.
 `ifndef SYNTHESIS
 

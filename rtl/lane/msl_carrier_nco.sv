@@ -96,7 +96,9 @@ module msl_carrier_nco
       s1_inc3_q   <= '0;
       s1_inc_q    <= '0;
       s1_cycles_q <= '0;
-      for (int j = 0; j < 4; j++) s1_low_q[j] <= '0;
+      for (int j = 0; j < 4; j++) begin
+        s1_low_q[j] <= '0;
+      end
     end else begin
       s1_valid_q <= advance_i && !load_i;
       if (advance_i) begin
@@ -148,5 +150,16 @@ module msl_carrier_nco
   end
 
   `MSL_ASSERT(NoAdvanceDuringLoad, load_i |-> !advance_i, clk_i, rst_ni)
+  `MSL_ASSERT(TwoCycleLatency, $past(rst_ni, 2) |-> valid_o == $past(advance_i && !load_i, 2),
+              clk_i, rst_ni)
+  `MSL_ASSERT(FirstSampleAtPhase, valid_o |-> sample_phase_o[0] == $past(phase_q, 2), clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic [NcoW-1:0] last_phase;
+
+  assign last_phase = sample_phase_o[0] + NcoW'(word_inc_o * NcoW'(SamplesPerWord - 1));
+`endif
+
+  `MSL_ASSERT(LastSampleOneWordOn, valid_o |-> sample_phase_o[SamplesPerWord-1] == last_phase,
+              clk_i, rst_ni)
 
 endmodule

@@ -88,9 +88,10 @@ module msl_lane_accum
   // Context fields that the front of the lane owns
   logic unused_ctx;
   assign unused_ctx = ^{ctx_i.code_phase, ctx_i.code_inc, ctx_i.carr_phase, ctx_i.carr_inc,
-                        ctx_i.carr_cycles, ctx_i.lfsr1, ctx_i.lfsr2, ctx_i.fresh, ctx_i.reslew, ctx_i.early_ahead,
-                        ctx_i.prompt_behind, ctx_i.late_behind, ctx_i.late_discard,
-                        ctx_i.epoch_count, ctx_i.rates_pending, ctx_i.rates_next, ctx_i.spare};
+                        ctx_i.carr_cycles, ctx_i.lfsr1, ctx_i.lfsr2, ctx_i.fresh, ctx_i.reslew,
+                        ctx_i.early_ahead, ctx_i.prompt_behind, ctx_i.late_behind,
+                        ctx_i.late_discard, ctx_i.epoch_count, ctx_i.rates_pending,
+                        ctx_i.rates_next, ctx_i.spare};
 
   // Flags of the current prompt epoch at word start
   track_cfg_t cfg_start;
@@ -139,7 +140,9 @@ module msl_lane_accum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < NumTaps; t++) begin
-        for (int c = 0; c < 2; c++) acc_q[t][c] <= '0;
+        for (int c = 0; c < 2; c++) begin
+          acc_q[t][c] <= '0;
+        end
       end
       early_dump_q        <= '0;
       prompt_dump_q       <= '0;

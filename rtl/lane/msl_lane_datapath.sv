@@ -216,7 +216,9 @@ module msl_lane_datapath
   always_comb begin
     boundary_sample = '0;
     for (int k = SamplesPerWord - 1; k >= 0; k--) begin
-      if (after_boundary[k]) boundary_sample = SampleInWordW'(k);
+      if (after_boundary[k]) begin
+        boundary_sample = SampleInWordW'(k);
+      end
     end
   end
 
@@ -329,7 +331,9 @@ module msl_lane_datapath
     discard = discard_q;
     if (s4_q.first) begin
       if (job_ctx_i.fresh) begin
-        for (int t = 0; t < NumTaps; t++) acc_rel[t] = rel[t][0];
+        for (int t = 0; t < NumTaps; t++) begin
+          acc_rel[t] = rel[t][0];
+        end
         discard = (rel[TapLate][0] == -2'sd1);
       end else begin
         acc_rel[TapPrompt] = job_ctx_i.prompt_behind ? -2'sd1 : 2'sd0;

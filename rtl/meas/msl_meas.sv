@@ -34,7 +34,6 @@ module msl_meas
     output logic                            busy_o
 );
 
-
   // Latch sequence
   sample_index_t prev_latch;
   logic          advance;

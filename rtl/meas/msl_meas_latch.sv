@@ -382,7 +382,8 @@ module msl_meas_latch
   logic                       near_stage_q;
   logic                       near_q;
 
-  assign near_high = near_high_latch_q - near_high_index_q - (BlockNumW - HalfW)'(near_low_q[HalfW]);
+  assign near_high = near_high_latch_q - near_high_index_q
+      - (BlockNumW - HalfW)'(near_low_q[HalfW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

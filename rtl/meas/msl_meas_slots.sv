@@ -98,7 +98,7 @@ module msl_meas_slots
   assign claim      = out_valid_i && out_i.epoch.rec.latch_marker && slot_valid_q[out_index]
       && (slot_gen_q[out_index] == out_i.epoch.rec.gen);
 
-  // Slot writes own the RAM port; joins are at most one every other cycle, so two entries cover
+  // Slot writes own the RAM port. Joins come at most one every other cycle, so two entries cover
   // the cycle lost to a slot write.
   assign join_issue = (join_count_q != '0) && !slot_write_q;
 
@@ -312,6 +312,11 @@ module msl_meas_slots
   };
 
   // Assertions
+  logic join_matches;
+
+  assign join_matches = (emit_slot.chan[IndexW-1:0] == emit_join_q.index)
+      && (emit_slot.gen == emit_join_q.gen);
+
   `MSL_ASSERT(OneSlotPerChannel,
               slot_current |-> !slot_live_q[slot_index] || (slot_gen_q[slot_index] != slot_i.gen),
               clk_i, rst_ni)
@@ -321,10 +326,7 @@ module msl_meas_slots
   `MSL_ASSERT(JoinSlotOfKnownLatch,
               emit_q |-> (emit_slot.latch_seq == seq_i) || (emit_slot.latch_seq == seq_i - 1'b1),
               clk_i, rst_ni)
-  `MSL_ASSERT(
-      JoinSlotMatches,
-      emit_q |-> emit_slot.chan[IndexW-1:0] == emit_join_q.index && emit_slot.gen == emit_join_q.gen,
-      clk_i, rst_ni)
+  `MSL_ASSERT(JoinSlotMatches, emit_q |-> join_matches, clk_i, rst_ni)
   `MSL_ASSERT(CompleteBeforeNextAdvance, advance_i |-> !done_pending_q || complete, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, advance_i, slot_valid_i, out_valid_i}, clk_i,
                     rst_ni)

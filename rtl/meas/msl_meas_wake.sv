@@ -24,6 +24,11 @@ module msl_meas_wake
   localparam logic [WordW-1:0] WindowLead = WordW'(LatchLead + BlockLookahead);
   localparam int unsigned Stages = 3;
 
+  // BusyEnds below spells out the three stages
+  if (Stages != 3) begin : gen_stages_check
+    $error("msl_meas_wake: BusyEnds assumes three settle stages");
+  end
+
   // Window start, low half first
   logic [WordW-1:0] start_low_q;
   logic             borrow_q;
@@ -102,5 +107,27 @@ module msl_meas_wake
   assign near_o = enable_i && near_q;
 
   `MSL_ASSERT_KNOWN(LatchKnown, latch_sample_i, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Window against a full-width compare, two edges behind the writer
+  sample_index_t sample_index_1q;
+  sample_index_t sample_index_2q;
+  logic          in_window;
+
+  always_ff @(posedge clk_i) begin
+    sample_index_1q <= sample_index_i;
+    sample_index_2q <= sample_index_1q;
+  end
+
+  assign in_window = (latch_sample_i < SampleIndexW'(WindowLead))
+      || (sample_index_2q >= latch_sample_i - SampleIndexW'(WindowLead));
+`endif
+
+  // The window settles four edges after a move, and busy_o ends Stages + 1 edges after it
+  `MSL_ASSERT(NearInWindow, !busy_o && $past(rst_ni, 4) |-> near_o == (enable_i && in_window),
+              clk_i, rst_ni)
+  `MSL_ASSERT(BusyRisesOnMove, $rose(busy_o) |-> moved, clk_i, rst_ni)
+  `MSL_ASSERT(BusyEnds, busy_o |-> moved || $past(moved) || $past(moved, 2) || $past(moved, 3),
+              clk_i, rst_ni)
 
 endmodule

@@ -184,7 +184,8 @@ module msl_pwr_seq
 
   assign take = !s3_in_window_q || (!s3_cut_off_q[RelW-1] && (s3_cut_off_q != '0));
   assign decided_wake = s3_off_block_q + (s3_in_window_q ? s3_cut_wake_q : block_t'(s3_span_q));
-  assign decided_on = s3_off_block_q + (s3_in_window_q ? block_t'(s3_cut_off_q) : block_t'(s3_off_q));
+  assign decided_on = s3_off_block_q
+      + (s3_in_window_q ? block_t'(s3_cut_off_q) : block_t'(s3_off_q));
   assign decided_retry = s3_off_block_q + s3_retry_q;
 
   // Sequencer state
@@ -337,8 +338,8 @@ module msl_pwr_seq
   end
 
   // Sleep groups
-  mem_sleep_t               sleep_d;
-  mem_sleep_t               sleep_q;
+  mem_sleep_t sleep_d;
+  mem_sleep_t sleep_q;
 
   assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached;
   assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
@@ -492,10 +493,16 @@ module msl_pwr_seq
   `MSL_ASSERT(WakeAfterRingAwake, state_q == PwrWake |-> !sleep_q.ring && !sleep_q.track, clk_i,
               rst_ni)
   // A shut gate loses no update
-  `MSL_ASSERT(
-      SeqQuietWhenGated,
-      !seq_en |-> state_d == state_q && candidate_d == candidate_q && !capture && !outcome_take && waking_d == waking_q && wake_count_d == wake_count_q && host_woken_d == host_woken_q && sleep_d == sleep_q && fe_enable_d == fe_enable_q && !duty_set_i && !(deciding && mem_wake_req_i),
-      clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic seq_held;
+
+  assign seq_held = (state_d == state_q) && (candidate_d == candidate_q) && !capture
+      && !outcome_take && (waking_d == waking_q) && (wake_count_d == wake_count_q)
+      && (host_woken_d == host_woken_q) && (sleep_d == sleep_q) && (fe_enable_d == fe_enable_q)
+      && !duty_set_i && !(deciding && mem_wake_req_i);
+`endif
+
+  `MSL_ASSERT(SeqQuietWhenGated, !seq_en |-> seq_held, clk_i, rst_ni)
   `MSL_ASSERT(OnOnlyInOn, on_q |-> state_q == PwrOn && !deciding, clk_i, rst_ni)
 
 endmodule

@@ -137,7 +137,7 @@ module msl_sample_ring
     end
   end
 
-  // First block of the stream since the last clear; older blocks hold words of another stream
+  // First block of the stream since the last clear. Older blocks hold words of another stream.
   assign stream_start_block_o = stream_start_q;
 
   assign sample_index_o       = sample_index_t'(index_q);
@@ -151,15 +151,11 @@ module msl_sample_ring
   logic [AddrW-1:0] ram_addr;
   logic [WordW-1:0] ram_rdata;
 
-  // The port stays closed until the power controller reports the RAM settled after a wake
-  logic             awake;
-
-  assign awake      = awake_i;
-
-  // A word with write_enable_i low still advances the pointer but leaves the port free.
-  assign ram_write  = word_valid_q && write_enable_i && awake;
-  assign cap_gnt_o  = cap_req_i && !ram_write && awake;
-  assign lane_gnt_o = lane_req_i && !ram_write && !cap_req_i && awake;
+  // The port stays closed until the power controller reports the RAM settled after a wake. A word
+  // with write_enable_i low still advances the pointer but leaves the port free.
+  assign ram_write  = word_valid_q && write_enable_i && awake_i;
+  assign cap_gnt_o  = cap_req_i && !ram_write && awake_i;
+  assign lane_gnt_o = lane_req_i && !ram_write && !cap_req_i && awake_i;
   assign ram_access = ram_write || cap_gnt_o || lane_gnt_o;
 
   always_comb begin
@@ -255,6 +251,12 @@ module msl_sample_ring
   `MSL_ASSERT(LaneValidFromGrant, lane_valid_o |-> $past(lane_gnt_o, RingReadLatency), clk_i,
               rst_ni)
   `MSL_ASSERT_KNOWN(GrantsKnown, {cap_gnt_o, lane_gnt_o, word_strobe_o}, clk_i, rst_ni)
+
+  // Requester side. Capture withdraws a request that is waiting when its search is stopped, so
+  // only the address is held there.
+  `MSL_ASSERT_HANDSHAKE(LaneRequest, lane_req_i, lane_gnt_o, lane_addr_i, clk_i, rst_ni)
+  `MSL_ASSERT(CapAddressHeld, cap_req_i && !cap_gnt_o |=> !cap_req_i || $stable(cap_addr_i), clk_i,
+              rst_ni)
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin

@@ -13,30 +13,30 @@ module msl_rate_switch
   import msl_pkg::*;
   import msl_rs_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 test_mode_i,
-    input  logic                 clk_force_i,
-    output logic                 clk_en_o,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            test_mode_i,
+    input  logic                            clk_force_i,
+    output logic                            clk_en_o,
     // unit register port
-    input  logic                 reg_req_valid_i,
-    input  unit_reg_req_t        reg_req_i,
-    output logic                 reg_rsp_valid_o,
-    output unit_reg_rsp_t        reg_rsp_o,
+    input  logic                            reg_req_valid_i,
+    input  unit_reg_req_t                   reg_req_i,
+    output logic                            reg_rsp_valid_o,
+    output unit_reg_rsp_t                   reg_rsp_o,
     // time base and stream
-    input  block_t               write_block_i,
-    input  block_t               stream_start_block_i,
-    input  logic                 clearing_i,
-    input  logic                 stream_break_i,
-    input  logic                 pwr_on_i,
-    input  logic                 acq_busy_i,
+    input  block_t                          write_block_i,
+    input  block_t                          stream_start_block_i,
+    input  logic                            clearing_i,
+    input  logic                            stream_break_i,
+    input  logic                            pwr_on_i,
+    input  logic                            acq_busy_i,
     // front-end port
-    output logic                 fe_arm_o,
-    output rs_target_t           fe_target_o,
-    input  rs_event_e            fe_event_i,
+    output logic                            fe_arm_o,
+    output rs_target_t                      fe_target_o,
+    input  rs_event_e                       fe_event_i,
     // scheduler
-    output rs_sched_t            sched_o,
-    input  logic                 sched_done_i,
+    output rs_sched_t                       sched_o,
+    input  logic                            sched_done_i,
     // host
     output logic                 commit_o,
     output logic          [31:0] rate_k_o,
@@ -45,7 +45,7 @@ module msl_rate_switch
     output logic                 armed_o,
     output logic                 irq_o,
     // measurement latch
-    output rs_meas_t             meas_o
+    output rs_meas_t                        meas_o
 );
 
   localparam int unsigned WordW = 32;
@@ -70,9 +70,9 @@ module msl_rate_switch
   logic   cancel;
 
   // Clock gate
-  logic   gated_clk;
-  logic   clk_req;
-  logic   clk_en;
+  logic      gated_clk;
+  logic      clk_req;
+  logic      clk_en;
 
   assign clk_en   = clk_req || clk_force_i || !rst_ni;
   assign clk_en_o = clk_en;
