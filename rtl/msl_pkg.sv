@@ -51,6 +51,12 @@ package msl_pkg;
     FmtComplex2 = 2'd2
   } sample_fmt_e;
 
+  // Two samples of one pair, the earlier one in the lower slot
+  typedef struct packed {
+    sample_slot_t second;
+    sample_slot_t first;
+  } sample_pair_t;
+
   // Code generator
   localparam int unsigned ChipW = 10;
   localparam int unsigned PhaseFracW = 32;
@@ -380,6 +386,9 @@ package msl_pkg;
     logic [BlankThresholdW-1:0] blank_threshold;
   } fe_cfg_t;
 
+  // Stall count and STALL_LIMIT, in core cycles
+  localparam int unsigned StallCountW = 32;
+
   // AGC statistics of one window
   localparam int unsigned AgcCountW = 32;
 
@@ -391,6 +400,19 @@ package msl_pkg;
     logic [AgcCountW-1:0] blanked;
   } agc_stats_t;
 
+  // AGC counts of one ring word, window length in words and window sequence number
+  localparam int unsigned AgcWordCountW = $clog2(SamplesPerWord + 1);
+  localparam int unsigned AgcWindowW = 16;
+  localparam int unsigned AgcSeqW = 32;
+
+  typedef struct packed {
+    logic [AgcWordCountW-1:0] i_mag;
+    logic [AgcWordCountW-1:0] q_mag;
+    logic [AgcWordCountW-1:0] i_neg;
+    logic [AgcWordCountW-1:0] q_neg;
+    logic [AgcWordCountW-1:0] blanked;
+  } agc_word_counts_t;
+
   // Measurement latch configuration
   typedef struct packed {
     logic enable;
@@ -398,6 +420,15 @@ package msl_pkg;
     logic [15:0] period_frac;
     sample_index_t first;
   } meas_cfg_t;
+
+  // Latch sequence number, channels done at one latch, the distance the writer must be past a
+  // latch before it advances, and the smallest legal MEAS_PERIOD_INT
+  localparam int unsigned LatchSeqW = 16;
+  localparam int unsigned LatchDoneCountW = $clog2(NumChannels + 1);
+  localparam int unsigned LatchLeadSamples = 67_584;
+  localparam int unsigned MinLatchPeriod = 131_072;
+
+  typedef logic [LatchSeqW-1:0] latch_seq_t;
 
   // Fixed read latency of the ring ports, request cycle to data
   localparam int unsigned RingReadLatency = 2;
@@ -489,6 +520,7 @@ package msl_pkg;
 
   localparam int unsigned NumRegUnits = 6;
   localparam int unsigned RegUnitTimeout = 15;
+  localparam int unsigned UnitOffsetW = 8;
 
   typedef struct packed {
     logic write;
@@ -677,5 +709,45 @@ package msl_pkg;
   localparam int unsigned IrqRateSwitch = 11;
   localparam int unsigned IrqWake = 12;
   localparam int unsigned NumIrq = 13;
+
+  // Measurement latch preparation and conversion states
+  typedef enum logic [1:0] {
+    PrepIdle,
+    PrepLow,
+    PrepMiddle,
+    PrepHigh
+  } latch_prep_e;
+
+  typedef enum logic [3:0] {
+    ConvIdle,
+    ConvBase,
+    ConvDiffLow,
+    ConvDiffMiddle,
+    ConvDiffHigh,
+    ConvMulLow,
+    ConvMulHigh,
+    ConvWait,
+    ConvSumLow,
+    ConvSumHigh,
+    ConvDeadLow,
+    ConvDeadMiddle,
+    ConvDeadHigh,
+    ConvAddLow,
+    ConvAddMiddle,
+    ConvAddHigh
+  } latch_conv_e;
+
+  // Loop and data status of one epoch record, waiting in the measurement join
+  localparam int unsigned Cn0W = 16;
+
+  typedef struct packed {
+    chan_t index;
+    gen_t gen;
+    loop_mode_e mode;
+    logic lock;
+    logic [Cn0W-1:0] cn0;
+    logic [EpochCountW-1:0] epoch;
+    data_status_t data;
+  } meas_join_t;
 
 endpackage

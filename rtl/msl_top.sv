@@ -101,7 +101,7 @@ module msl_top
   fe_cfg_t                                                                    fe_cfg;
   logic                   [            31:0]                                  rate_k;
   logic                   [            31:0]                                  stall_limit;
-  logic                   [            15:0]                                  agc_window;
+  logic                   [  AgcWindowW-1:0]                                  agc_window;
   logic                                                                       agc_restart;
   logic                                                                       stream_clear;
   code_gen_cfg_t                                                              code_gen_cfg;
@@ -324,7 +324,7 @@ module msl_top
   logic                              start_refused;
   logic                              latch_valid;
   sample_index_t                     latch_sample;
-  logic            [           15:0] latch_seq;
+  latch_seq_t                        latch_seq;
   logic                              slot_valid;
   meas_slot_t                        slot;
   logic                              lane_busy;
@@ -564,20 +564,20 @@ module msl_top
   );
 
   // Data extraction
-  logic                                                         data_valid;
-  data_out_t                                                    data_out;
-  logic                                                         nav_valid;
-  record_t                                                      nav_rec;
-  logic                                                         frame_sync;
-  logic                                                         frame_loss;
-  logic          [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+  logic                                                             data_valid;
+  data_out_t                                                        data_out;
+  logic                                                             nav_valid;
+  record_t                                                          nav_rec;
+  logic                                                             frame_sync;
+  logic                                                             frame_loss;
+  logic          [    NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic                                                         meas_rec_valid;
-  record_t                                                      meas_rec;
-  logic          [           15:0]                              meas_done_seq;
-  logic          [            6:0]                              meas_done_count;
-  logic                                                         meas_done;
+  logic                                                             meas_rec_valid;
+  record_t                                                          meas_rec;
+  latch_seq_t                                                       meas_done_seq;
+  logic          [LatchDoneCountW-1:0]                              meas_done_count;
+  logic                                                             meas_done;
 
   // Measurement clock, also open while the writer nears or passes the latch, and at the first word
   // of every block so that the latch watch behind the same gate sees the writer move
@@ -1021,13 +1021,13 @@ module msl_top
 `ifndef SYNTHESIS
   // Rate switch outputs, for the checks only
   typedef struct packed {
-    logic                   fe_arm;
-    msl_rs_pkg::rs_target_t fe_target;
-    rs_sched_t              sched;
-    msl_rs_pkg::rs_meas_t   meas;
-    logic [31:0]            rate_k;
-    logic [31:0]            period_int;
-    logic [15:0]            period_frac;
+    logic                     fe_arm;
+    msl_rs_pkg::rs_target_t   fe_target;
+    rs_sched_t                sched;
+    msl_rs_pkg::rs_meas_t     meas;
+    logic [31:0]              rate_k;
+    logic [31:0]              period_int;
+    msl_rs_pkg::period_frac_t period_frac;
   } rs_outputs_t;
 
   logic               fe_core_arrivals;

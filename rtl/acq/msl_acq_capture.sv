@@ -46,6 +46,7 @@ module msl_acq_capture
 
   localparam int unsigned WordIndexW = SampleIndexW - SampleInWordW;
   localparam int unsigned OverrunBlocks = RingBlocks - 1;
+  localparam int unsigned MultCountW = $clog2(SamplesPerWord + 1);
 
   typedef logic [WordIndexW-1:0] word_index_t;
   typedef logic [DecPosW-1:0] dec_pos_t;
@@ -55,7 +56,7 @@ module msl_acq_capture
   dec_pos_t [SamplesPerWord:0]           dec_mult_q;
   logic     [        NcoW-1:0]           carr_inc_q;
   dec_pos_t                              dec_inc_q;
-  logic     [             4:0]           mult_count_q;
+  logic     [  MultCountW-1:0]           mult_count_q;
   logic                                  preparing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,11 +64,11 @@ module msl_acq_capture
       mult_count_q <= '0;
       preparing_q  <= 1'b0;
     end else if (prepare_i) begin
-      mult_count_q <= 5'd1;
+      mult_count_q <= MultCountW'(1);
       preparing_q  <= 1'b1;
     end else if (preparing_q) begin
       mult_count_q <= mult_count_q + 1'b1;
-      if (mult_count_q == 5'(SamplesPerWord)) begin
+      if (mult_count_q == MultCountW'(SamplesPerWord)) begin
         preparing_q <= 1'b0;
       end
     end
@@ -81,7 +82,7 @@ module msl_acq_capture
       dec_mult_q[0]  <= '0;
     end else if (preparing_q) begin
       for (int k = 1; k <= SamplesPerWord; k++) begin
-        if (mult_count_q == 5'(k)) begin
+        if (mult_count_q == MultCountW'(k)) begin
           carr_mult_q[k] <= carr_mult_q[k-1] + carr_inc_q;
           dec_mult_q[k]  <= dec_mult_q[k-1] + dec_inc_q;
         end
@@ -210,7 +211,7 @@ module msl_acq_capture
   always_ff @(posedge clk_i) begin
     word1_q <= cap_data_i;
     for (int k = 0; k < SamplesPerWord; k++) begin
-      octant1_q[k] <= 3'((carr_phase_q + carr_mult_q[k]) >> (NcoW - TrigW));
+      octant1_q[k] <= TrigW'((carr_phase_q + carr_mult_q[k]) >> (NcoW - TrigW));
     end
     for (int k = 0; k <= SamplesPerWord; k++) begin
       offset1_q[k] <= position[k][DecPosW-1-:OffsetW];

@@ -7,6 +7,7 @@
 
 module msl_acq_cm_arb
   import msl_pkg::*;
+  import msl_acq_pkg::*;
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -28,13 +29,7 @@ module msl_acq_cm_arb
     input  logic                    cm_ack_i
 );
 
-  typedef enum logic [1:0] {
-    OwnerNone,
-    OwnerAcq,
-    OwnerHost
-  } owner_e;
-
-  owner_e owner_q;
+  code_mem_owner_e owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

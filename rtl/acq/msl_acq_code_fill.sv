@@ -32,14 +32,6 @@ module msl_acq_code_fill
   localparam int unsigned ShiftsPerWord = CodeMemWordW / FillChips;
   localparam int unsigned ShiftW = $clog2(ShiftsPerWord);
 
-  typedef enum logic [2:0] {
-    FillIdle,
-    FillLfsr,
-    FillRequest,
-    FillShift,
-    FillDrain
-  } fill_state_e;
-
   // LFSR output
   function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
     logic [LfsrStagesW-1:0] top;
@@ -50,21 +42,21 @@ module msl_acq_code_fill
     return state[top];
   endfunction
 
-  fill_state_e                    state_q;
-  logic                           start_pending_q;
-  logic        [       LfsrW-1:0] lfsr1_q;
-  logic        [       LfsrW-1:0] lfsr2_q;
-  logic        [       StepW-1:0] step_q;
-  logic        [       WordW-1:0] word_q;
-  logic        [      ShiftW-1:0] shift_q;
-  logic        [CodeMemWordW-1:0] data_q;
-  logic        [   CodeSlotW-1:0] slot_q;
-  logic        [       LfsrW-1:0] mask1;
-  logic        [       LfsrW-1:0] mask2;
-  logic        [       LfsrW-1:0] next1           [FillChips+1];
-  logic        [       LfsrW-1:0] next2           [FillChips+1];
-  logic        [   FillChips-1:0] lfsr_chips;
-  logic                           begin_fill;
+  code_fill_state_e                    state_q;
+  logic                                start_pending_q;
+  logic             [       LfsrW-1:0] lfsr1_q;
+  logic             [       LfsrW-1:0] lfsr2_q;
+  logic             [       StepW-1:0] step_q;
+  logic             [       WordW-1:0] word_q;
+  logic             [      ShiftW-1:0] shift_q;
+  logic             [CodeMemWordW-1:0] data_q;
+  logic             [   CodeSlotW-1:0] slot_q;
+  logic             [       LfsrW-1:0] mask1;
+  logic             [       LfsrW-1:0] mask2;
+  logic             [       LfsrW-1:0] next1           [FillChips+1];
+  logic             [       LfsrW-1:0] next2           [FillChips+1];
+  logic             [   FillChips-1:0] lfsr_chips;
+  logic                                begin_fill;
 
   assign mask1 = lfsr_stage_mask(gen_cfg_i.stages1);
   assign mask2 = lfsr_stage_mask(gen_cfg_i.stages2);

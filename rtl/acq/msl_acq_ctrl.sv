@@ -60,22 +60,8 @@ module msl_acq_ctrl
   localparam int unsigned RateMulLatency = 6;
   localparam int unsigned BlockShift = $clog2(BlockSamples);
 
-  typedef enum logic [3:0] {
-    CtrlIdle,
-    CtrlMultiply,
-    CtrlPrepare,
-    CtrlPrepareWait,
-    CtrlCapture,
-    CtrlFillWait,
-    CtrlSearch,
-    CtrlSettle,
-    CtrlDrain,
-    CtrlScan,
-    CtrlResult
-  } ctrl_state_e;
-
-  ctrl_state_e                  state_q;
-  logic                         abort_q;
+  acq_ctrl_state_e                  state_q;
+  logic                             abort_q;
 
   // Settings check
   logic            [2*MsFieldW-1:0] snapshot_ms;

@@ -33,49 +33,42 @@ module msl_acq_handoff
 );
 
   localparam int unsigned ProductW = PowerW + ThresholdW;
-  localparam int unsigned FoldSteps = 22;
+  // The folded sum is the high word of the product plus the peak phase, so subtracting
+  // HalfChips x 2^k for k = FoldSteps - 1 down to 0 leaves it below HalfChips
+  localparam longint unsigned FoldMax = (64'd1 << NcoW) + 64'(HalfChips);
+  localparam int unsigned FoldSteps = $clog2(FoldMax / 64'(HalfChips));
   localparam int unsigned FoldW = NcoW + 1;
   localparam int unsigned OffsetBitsW = BinsFieldW;
-  localparam int unsigned CountW = 6;
+  // The multiply is the longest loop, one step per bit of Delta
+  localparam int unsigned CountW = $clog2(NcoW + 1);
   localparam int unsigned BlockShift = $clog2(BlockSamples);
 
-  typedef enum logic [3:0] {
-    HoIdle,
-    HoThreshold,
-    HoCompare,
-    HoDelta,
-    HoMultiply,
-    HoSum,
-    HoFold,
-    HoFrequency,
-    HoOffer,
-    HoWait
-  } ho_state_e;
+  handoff_state_e                   state_q;
+  logic           [     CountW-1:0] count_q;
+  logic           [   ProductW-1:0] product_q;
+  logic           [ ThresholdW-1:0] multiplier_q;
+  logic                             found_q;
+  block_t                           block_q;
+  logic           [       NcoW-1:0] delta_q;
+  logic           [         NcoW:0] high_q;
+  logic           [       NcoW-1:0] low_q;
+  logic           [      FoldW-1:0] fold_q;
+  logic           [       NcoW-1:0] freq_q;
+  logic           [OffsetBitsW-1:0] offset_q;
+  logic           [       NcoW-1:0] step_shift_q;
+  logic                             handed_off_q;
+  logic                             refused_q;
+  logic                             done_q;
 
-  ho_state_e                   state_q;
-  logic      [     CountW-1:0] count_q;
-  logic      [   ProductW-1:0] product_q;
-  logic      [ ThresholdW-1:0] multiplier_q;
-  logic                        found_q;
-  block_t                      block_q;
-  logic      [       NcoW-1:0] delta_q;
-  logic      [         NcoW:0] high_q;
-  logic      [       NcoW-1:0] low_q;
-  logic      [      FoldW-1:0] fold_q;
-  logic      [       NcoW-1:0] freq_q;
-  logic      [OffsetBitsW-1:0] offset_q;
-  logic      [       NcoW-1:0] step_shift_q;
-  logic                        handed_off_q;
-  logic                        refused_q;
-  logic                        done_q;
+  logic           [   ProductW-1:0] peak_scaled;
+  logic           [      FoldW-1:0] fold_limit;
+  logic           [OffsetBitsW-1:0] bin_offset;
+  logic           [         NcoW:0] multiply_sum;
 
-  logic      [   ProductW-1:0] peak_scaled;
-  logic      [      FoldW-1:0] fold_limit;
-  logic      [OffsetBitsW-1:0] bin_offset;
-
-  assign peak_scaled = ProductW'(peak_i.value) << 8;
-  assign fold_limit  = FoldW'(HalfChips) << count_q;
-  assign bin_offset  = OffsetBitsW'(peak_i.bin) - (cfg_i.bin_count >> 1);
+  assign peak_scaled  = ProductW'(peak_i.value) << ThresholdFracW;
+  assign fold_limit   = FoldW'(HalfChips) << count_q;
+  assign bin_offset   = OffsetBitsW'(peak_i.bin) - (cfg_i.bin_count >> 1);
+  assign multiply_sum = high_q + (delta_q[0] ? (NcoW + 1)'(dec_inc_i) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,10 +137,8 @@ module msl_acq_handoff
 
           // Delta times dec_inc, least significant bit first into {high, low}
           HoMultiply: begin
-            logic [NcoW:0] sum;
-            sum = high_q + (delta_q[0] ? (NcoW + 1)'(dec_inc_i) : '0);
-            high_q  <= sum >> 1;
-            low_q   <= {sum[0], low_q[NcoW-1:1]};
+            high_q  <= multiply_sum >> 1;
+            low_q   <= {multiply_sum[0], low_q[NcoW-1:1]};
             delta_q <= delta_q >> 1;
             count_q <= count_q + 1'b1;
             if (count_q == CountW'(NcoW - 1)) begin

@@ -21,6 +21,7 @@ package msl_acq_pkg;
   localparam int unsigned MsFieldW = 5;
   localparam int unsigned MaxSnapshotMs = 20;
   localparam int unsigned ThresholdW = 16;
+  localparam int unsigned ThresholdFracW = 8;
   localparam int unsigned RequantW = 12;
 
   // Snapshot
@@ -51,6 +52,11 @@ package msl_acq_pkg;
   localparam logic [31:0] DecFreq = 32'd523776000;
   localparam logic [31:0] DecRateK = 32'h83333B66;
   localparam logic [31:0] NominalCodeFreq = 32'd261888000;
+
+  // Register reset values: bins 500 Hz apart, a peak over 1.5 times the second, ACQ_REQUANT 12
+  localparam logic [31:0] BinStepReset = 32'd128000;
+  localparam logic [ThresholdW-1:0] ThresholdReset = ThresholdW'(16'h0180);
+  localparam logic [RequantW-1:0] RequantReset = RequantW'(12);
 
   typedef logic signed [WipeW-1:0] wipe_t;
   typedef logic signed [CorrW-1:0] corr_t;
@@ -189,5 +195,72 @@ package msl_acq_pkg;
     out_q     = q_wide * cos_value - i_wide * sin_value;
     return {out_i, out_q};
   endfunction
+
+  // Register map and sequencer states
+  typedef enum logic [AxilAddrW-1:0] {
+    RegCtrl         = 16'h0400,
+    RegCode         = 16'h0404,
+    RegCenterFreq   = 16'h0408,
+    RegBinStep      = 16'h040C,
+    RegSearch       = 16'h0410,
+    RegSnapshotLo   = 16'h0414,
+    RegSnapshotHi   = 16'h0418,
+    RegThreshold    = 16'h041C,
+    RegHandoffChan  = 16'h0420,
+    RegCodeFreq     = 16'h0424,
+    RegRequant      = 16'h0428,
+    RegHandoffBlock = 16'h042C,
+    RegPeakLo       = 16'h0430,
+    RegPeakHi       = 16'h0434,
+    RegPeakPhase    = 16'h0438,
+    RegPeakBin      = 16'h043C,
+    RegSecondLo     = 16'h0440,
+    RegSecondHi     = 16'h0444,
+    RegStatus       = 16'h0448,
+    RegCycles       = 16'h044C,
+    RegStartLo      = 16'h0450,
+    RegStartHi      = 16'h0454
+  } acq_reg_e;
+
+  typedef enum logic [3:0] {
+    CtrlIdle,
+    CtrlMultiply,
+    CtrlPrepare,
+    CtrlPrepareWait,
+    CtrlCapture,
+    CtrlFillWait,
+    CtrlSearch,
+    CtrlSettle,
+    CtrlDrain,
+    CtrlScan,
+    CtrlResult
+  } acq_ctrl_state_e;
+
+  typedef enum logic [2:0] {
+    FillIdle,
+    FillLfsr,
+    FillRequest,
+    FillShift,
+    FillDrain
+  } code_fill_state_e;
+
+  typedef enum logic [1:0] {
+    OwnerNone,
+    OwnerAcq,
+    OwnerHost
+  } code_mem_owner_e;
+
+  typedef enum logic [3:0] {
+    HoIdle,
+    HoThreshold,
+    HoCompare,
+    HoDelta,
+    HoMultiply,
+    HoSum,
+    HoFold,
+    HoFrequency,
+    HoOffer,
+    HoWait
+  } handoff_state_e;
 
 endpackage

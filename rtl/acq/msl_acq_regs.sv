@@ -30,36 +30,11 @@ module msl_acq_regs
     input  sample_index_t              snapshot_i
 );
 
-  typedef enum logic [AxilAddrW-1:0] {
-    RegCtrl         = 16'h0400,
-    RegCode         = 16'h0404,
-    RegCenterFreq   = 16'h0408,
-    RegBinStep      = 16'h040C,
-    RegSearch       = 16'h0410,
-    RegSnapshotLo   = 16'h0414,
-    RegSnapshotHi   = 16'h0418,
-    RegThreshold    = 16'h041C,
-    RegHandoffChan  = 16'h0420,
-    RegCodeFreq     = 16'h0424,
-    RegRequant      = 16'h0428,
-    RegHandoffBlock = 16'h042C,
-    RegPeakLo       = 16'h0430,
-    RegPeakHi       = 16'h0434,
-    RegPeakPhase    = 16'h0438,
-    RegPeakBin      = 16'h043C,
-    RegSecondLo     = 16'h0440,
-    RegSecondHi     = 16'h0444,
-    RegStatus       = 16'h0448,
-    RegCycles       = 16'h044C,
-    RegStartLo      = 16'h0450,
-    RegStartHi      = 16'h0454
-  } acq_reg_e;
-
   localparam int unsigned CtrlStart = 0;
   localparam int unsigned CtrlBusy = 1;
   localparam int unsigned CtrlHandoff = 3;
   localparam int unsigned CtrlAbort = 4;
-  localparam int unsigned HiW = PowerW - 32;
+  localparam int unsigned HiW = PowerW - AxilDataW;
 
   // Settings
   acq_cfg_t                 cfg_q;
@@ -83,7 +58,7 @@ module msl_acq_regs
   logic       [         31:0] cycles_q;
   logic       [      HiW-1:0] peak_hi_q;
   logic       [      HiW-1:0] second_hi_q;
-  logic       [         31:0] start_hi_q;
+  logic       [AxilDataW-1:0] start_hi_q;
 
   // Decode
   logic                       write;
@@ -108,23 +83,23 @@ module msl_acq_regs
       RegCenterFreq: rdata = cfg_q.center_freq;
       RegBinStep: rdata = cfg_q.bin_step;
       RegSearch: rdata = {11'b0, cfg_q.dwells, 3'b0, cfg_q.coherent, 1'b0, cfg_q.bin_count};
-      RegSnapshotLo: rdata = {cfg_q.snapshot[31:SampleInWordW], SampleInWordW'(0)};
-      RegSnapshotHi: rdata = cfg_q.snapshot[63:32];
+      RegSnapshotLo: rdata = {cfg_q.snapshot[AxilDataW-1:SampleInWordW], SampleInWordW'(0)};
+      RegSnapshotHi: rdata = cfg_q.snapshot[SampleIndexW-1:AxilDataW];
       RegThreshold: rdata = 32'(cfg_q.threshold);
       RegHandoffChan: rdata = 32'(cfg_q.handoff_chan);
       RegCodeFreq: rdata = cfg_q.code_freq;
       RegRequant: rdata = 32'(cfg_q.requant);
       RegHandoffBlock: rdata = handoff_block_q;
-      RegPeakLo: rdata = peak_q.value[31:0];
+      RegPeakLo: rdata = peak_q.value[AxilDataW-1:0];
       RegPeakHi: rdata = 32'(peak_hi_q);
       RegPeakPhase: rdata = {5'b0, second_q.phase, 5'b0, peak_q.phase};
       RegPeakBin: rdata = {10'b0, second_q.bin, 10'b0, peak_q.bin};
-      RegSecondLo: rdata = second_q.value[31:0];
+      RegSecondLo: rdata = second_q.value[AxilDataW-1:0];
       RegSecondHi: rdata = 32'(second_hi_q);
       RegStatus:
       rdata = {24'b0, error_q, start_refused_q, handoff_refused_q, handed_off_q, found_q, done_q};
       RegCycles: rdata = cycles_q;
-      RegStartLo: rdata = snapshot_i[31:0];
+      RegStartLo: rdata = snapshot_i[AxilDataW-1:0];
       RegStartHi: rdata = start_hi_q;
       default: known = 1'b0;
     endcase
@@ -147,13 +122,13 @@ module msl_acq_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q           <= '0;
-      cfg_q.bin_step  <= 32'd128000;
+      cfg_q.bin_step  <= BinStepReset;
       cfg_q.bin_count <= BinsFieldW'(MaxBins);
       cfg_q.coherent  <= MsFieldW'(1);
       cfg_q.dwells    <= MsFieldW'(1);
-      cfg_q.threshold <= ThresholdW'(16'h0180);
+      cfg_q.threshold <= ThresholdReset;
       cfg_q.code_freq <= NominalCodeFreq;
-      cfg_q.requant   <= RequantW'(12);
+      cfg_q.requant   <= RequantReset;
     end else if (write && write_ok) begin
       unique case (addr)
         RegCtrl: begin
@@ -175,7 +150,7 @@ module msl_acq_regs
           cfg_q.dwells    <= req_i.wdata[20:16];
         end
         RegSnapshotLo:  cfg_q.snapshot[31:0] <= {req_i.wdata[31:SampleInWordW], SampleInWordW'(0)};
-        RegSnapshotHi:  cfg_q.snapshot[63:32] <= req_i.wdata;
+        RegSnapshotHi:  cfg_q.snapshot[SampleIndexW-1:AxilDataW] <= req_i.wdata;
         RegThreshold:   cfg_q.threshold <= req_i.wdata[ThresholdW-1:0];
         RegHandoffChan: cfg_q.handoff_chan <= req_i.wdata[ChanW-1:0];
         RegCodeFreq:    cfg_q.code_freq <= req_i.wdata;
@@ -237,13 +212,13 @@ module msl_acq_regs
       start_hi_q  <= '0;
     end else if (read) begin
       if (addr == RegPeakLo) begin
-        peak_hi_q <= peak_q.value[PowerW-1:32];
+        peak_hi_q <= peak_q.value[PowerW-1:AxilDataW];
       end
       if (addr == RegSecondLo) begin
-        second_hi_q <= second_q.value[PowerW-1:32];
+        second_hi_q <= second_q.value[PowerW-1:AxilDataW];
       end
       if (addr == RegStartLo) begin
-        start_hi_q <= snapshot_i[63:32];
+        start_hi_q <= snapshot_i[SampleIndexW-1:AxilDataW];
       end
     end
   end

@@ -10,27 +10,27 @@ module msl_data
   import msl_pkg::*;
   import msl_data_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 mem_sleep_i,
-    input  logic                                 in_valid_i,
-    input  epoch_out_t                           in_i,
-    input  chan_status_t  [NumChannels-1:0]      status_i,
-    input  logic                                 reg_req_valid_i,
-    input  unit_reg_req_t                        reg_req_i,
-    output logic                                 reg_rsp_valid_o,
-    output unit_reg_rsp_t                        reg_rsp_o,
-    output logic                                 out_valid_o,
-    output data_out_t                            out_o,
-    output logic                                 nav_valid_o,
-    output record_t                              nav_rec_o,
-    output logic                                 bit_sync_valid_o,
-    output bit_sync_t                            bit_sync_o,
-    output logic          [NumChannels-1:0][7:0] chan_data_o,
-    output logic                                 frame_sync_o,
-    output logic                                 frame_loss_o,
-    output logic          [NumChannels-1:0]      in_flight_o,
-    output logic                                 busy_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           mem_sleep_i,
+    input  logic                                           in_valid_i,
+    input  epoch_out_t                                     in_i,
+    input  chan_status_t  [NumChannels-1:0]                status_i,
+    input  logic                                           reg_req_valid_i,
+    input  unit_reg_req_t                                  reg_req_i,
+    output logic                                           reg_rsp_valid_o,
+    output unit_reg_rsp_t                                  reg_rsp_o,
+    output logic                                           out_valid_o,
+    output data_out_t                                      out_o,
+    output logic                                           nav_valid_o,
+    output record_t                                        nav_rec_o,
+    output logic                                           bit_sync_valid_o,
+    output bit_sync_t                                      bit_sync_o,
+    output logic          [NumChannels-1:0][ChanDataW-1:0] chan_data_o,
+    output logic                                           frame_sync_o,
+    output logic                                           frame_loss_o,
+    output logic          [NumChannels-1:0]                in_flight_o,
+    output logic                                           busy_o
 );
 
   localparam int unsigned OutLatency = 9;
@@ -110,7 +110,7 @@ module msl_data
   record_t                     done_nav_rec;
   logic                        done_bit_sync;
   bit_sync_t                   done_bit_sync_rec;
-  logic      [            7:0] done_chan_data;
+  logic      [  ChanDataW-1:0] done_chan_data;
   logic                        done_frame_sync;
   logic                        done_frame_loss;
   logic                        done_bit;
@@ -198,20 +198,20 @@ module msl_data
   end
 
   // Output, with records read at once held one more cycle
-  logic                 delay_valid_q;
-  logic                 delay_write_q;
-  data_out_t            delay_out_q;
-  logic                 delay_nav_q;
-  record_t              delay_nav_rec_q;
-  logic                 delay_bit_sync_q;
-  bit_sync_t            delay_bit_sync_rec_q;
-  logic      [     7:0] delay_chan_data_q;
-  logic                 delay_frame_sync_q;
-  logic                 delay_frame_loss_q;
-  logic                 delay_bit_q;
-  logic                 delay_raw_bit_q;
-  logic      [MagW-1:0] delay_magnitude_q;
-  logic                 delay_load;
+  logic                      delay_valid_q;
+  logic                      delay_write_q;
+  data_out_t                 delay_out_q;
+  logic                      delay_nav_q;
+  record_t                   delay_nav_rec_q;
+  logic                      delay_bit_sync_q;
+  bit_sync_t                 delay_bit_sync_rec_q;
+  logic      [ChanDataW-1:0] delay_chan_data_q;
+  logic                      delay_frame_sync_q;
+  logic                      delay_frame_loss_q;
+  logic                      delay_bit_q;
+  logic                      delay_raw_bit_q;
+  logic      [     MagW-1:0] delay_magnitude_q;
+  logic                      delay_load;
 
   assign delay_load = done_valid && done_early;
 
@@ -246,10 +246,10 @@ module msl_data
     end
   end
 
-  logic       take_late;
-  logic       take;
-  logic       out_write_q;
-  logic [7:0] out_chan_data_q;
+  logic                 take_late;
+  logic                 take;
+  logic                 out_write_q;
+  logic [ChanDataW-1:0] out_chan_data_q;
 
   assign take_late = done_valid && !done_early;
   assign take      = take_late || delay_valid_q;
@@ -305,8 +305,8 @@ module msl_data
   assign in_flight_o = in_flight_q;
 
   // Channel data status
-  chan_t                        out_chan;
-  logic  [NumChannels-1:0][7:0] chan_data_q;
+  chan_t                                  out_chan;
+  logic  [NumChannels-1:0][ChanDataW-1:0] chan_data_q;
 
   assign out_chan = out_o.epoch.rec.chan;
 

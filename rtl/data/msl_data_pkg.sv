@@ -17,6 +17,7 @@ package msl_data_pkg;
   localparam int unsigned BufferCountW = 7;
   localparam int unsigned DistanceW = EpochCountW;
   localparam int unsigned QuotientW = 9;
+  localparam int unsigned ChanDataW = 8;
 
   localparam logic [TowW-1:0] TowLast = TowW'(100_799);
   localparam logic [BitNumW-1:0] SubframeBits = BitNumW'(300);

@@ -20,16 +20,17 @@ module msl_data_regs
     input  logic                     nav_valid_i
 );
 
+  localparam int unsigned EnableBit = 0;
   localparam int unsigned MonValidBit = 31;
   localparam int unsigned MonRawBit = 24;
   localparam int unsigned MonChanLsb = 8;
   localparam int unsigned MarginLsb = 8;
 
-  logic [7:0] offset;
-  logic       write_ctrl;
-  logic       write_bit_sync;
+  logic [UnitOffsetW-1:0] offset;
+  logic                   write_ctrl;
+  logic                   write_bit_sync;
 
-  assign offset         = {req_i.addr[7:2], 2'b00};
+  assign offset         = {req_i.addr[UnitOffsetW-1:2], 2'b00};
   assign write_ctrl     = req_valid_i && req_i.write && (offset == RegCtrl);
   assign write_bit_sync = req_valid_i && req_i.write && (offset == RegBitSync);
 
@@ -44,7 +45,7 @@ module msl_data_regs
       cfg_q.margin   <= BitSyncReset[MarginLsb+:BinW];
     end else begin
       if (write_ctrl) begin
-        cfg_q.enable   <= req_i.wdata[0];
+        cfg_q.enable   <= req_i.wdata[EnableBit];
         cfg_q.mon_chan <= req_i.wdata[MonChanLsb+:ChanW];
       end
       if (write_bit_sync) begin
@@ -92,8 +93,14 @@ module msl_data_regs
     rdata = '0;
     error = 1'b0;
     unique case (offset)
-      RegCtrl:    rdata = 32'({cfg_q.mon_chan, 7'b0, cfg_q.enable});
-      RegBitSync: rdata = 32'({cfg_q.margin, cfg_q.count});
+      RegCtrl: begin
+        rdata[EnableBit]         = cfg_q.enable;
+        rdata[MonChanLsb+:ChanW] = cfg_q.mon_chan;
+      end
+      RegBitSync: begin
+        rdata[BinW-1:0]        = cfg_q.count;
+        rdata[MarginLsb+:BinW] = cfg_q.margin;
+      end
       RegMon: begin
         rdata[MonValidBit] = mon_valid_q;
         rdata[MonRawBit]   = mon_raw_q;
@@ -104,7 +111,7 @@ module msl_data_regs
         rdata = nav_count_q;
         error = req_i.write;
       end
-      default:    error = 1'b1;
+      default: error = 1'b1;
     endcase
     if (error || req_i.write) begin
       rdata = '0;
@@ -126,7 +133,7 @@ module msl_data_regs
   // Address bits outside the unit's window and 1:0 are decoded by the host
   logic unused_addr;
 
-  assign unused_addr = ^{req_i.addr[AxilAddrW-1:8], req_i.addr[1:0]};
+  assign unused_addr = ^{req_i.addr[AxilAddrW-1:UnitOffsetW], req_i.addr[1:0]};
 
   `MSL_ASSERT(InUnitRange, req_valid_i |-> reg_unit_of(req_i.addr) == UnitData, clk_i, rst_ni)
   `MSL_ASSERT(OneResponsePerRequest, rsp_valid_o == $past(req_valid_i), clk_i, rst_ni)

@@ -33,7 +33,7 @@ module msl_data_step
     output record_t                    done_nav_rec_o,
     output logic                       done_bit_sync_o,
     output bit_sync_t                  done_bit_sync_rec_o,
-    output logic       [          7:0] done_chan_data_o,
+    output logic       [ChanDataW-1:0] done_chan_data_o,
     output logic                       done_frame_sync_o,
     output logic                       done_frame_loss_o,
     output logic                       done_bit_o,
@@ -524,10 +524,16 @@ module msl_data_step
   assign unused_fields = ^{cfg_i.enable, cfg_i.mon_chan, bits, bits5, s6_state_q, bits_old};
 
   // Assertions
-  `MSL_ASSERT(
-      SumFitsBit,
-      s5_valid_q && s5_state_q.bit_sync && !s5_fresh_q |-> (s5_sum_q <= 25'sd10485740) && (s5_sum_q >= -25'sd10485760),
-      clk_i, rst_ni)
+  // A bit sums twenty prompts, so its sum stays within twenty times the prompt's own range
+  localparam logic signed [SumW-1:0] SumMax = SumW'(BitEpochs * ((1 << (AccW - 1)) - 1));
+  localparam logic signed [SumW-1:0] SumMin = -SumW'(BitEpochs * (1 << (AccW - 1)));
+
+  logic sum_fits_bit;
+
+  assign sum_fits_bit = (s5_sum_q <= SumMax) && (s5_sum_q >= SumMin);
+
+  `MSL_ASSERT(SumFitsBit, s5_valid_q && s5_state_q.bit_sync && !s5_fresh_q |-> sum_fits_bit, clk_i,
+              rst_ni)
   `MSL_ASSERT(
       BufferNeverFull,
       s6_valid_q && s6_state_q.bit_sync && !s6_fresh_q |-> 32'(bits_old.buffer_count) < BufferBits,

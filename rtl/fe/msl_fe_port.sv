@@ -45,10 +45,6 @@ module msl_fe_port
   localparam int unsigned InFlightW = $clog2(InFlightMax + 1);
   localparam logic [PairIndexW-1:0] LastPair = PairIndexW'(PairsPerWord - 1);
 
-  typedef struct packed {
-    sample_slot_t second;
-    sample_slot_t first;
-  } pair_t;
 
   // Core-side clock gate
   // The core side is clocked only while the FIFO holds a word, a clear handshake runs or a
@@ -156,7 +152,7 @@ module msl_fe_port
   logic                        half_blank_q;
   sample_slot_t                half_slot_q;
   logic                        pair_done;
-  pair_t                       pair_new;
+  sample_pair_t                pair_new;
   logic                        pair_new_blank;
   logic         [PairMagW-1:0] pair_new_mag;
 
@@ -185,17 +181,17 @@ module msl_fe_port
   // Blanking delay line
   // Entry 0 holds the newest pair. Pairs from before the clear are zeroed there, so they
   // count as zero in every window that reaches back past the clear.
-  pair_t                  line_pair_q   [LineDepth];
-  logic  [ LineDepth-1:0] line_valid_q;
-  logic  [ LineDepth-1:0] line_blank_q;
-  logic  [  PairMagW-1:0] line_mag_q    [LineDepth];
+  sample_pair_t                  line_pair_q   [LineDepth];
+  logic         [ LineDepth-1:0] line_valid_q;
+  logic         [ LineDepth-1:0] line_blank_q;
+  logic         [  PairMagW-1:0] line_mag_q    [LineDepth];
 
-  logic  [  PairMagW-1:0] shifted_mag   [LineDepth];
-  logic  [ LineDepth-1:0] shifted_blank;
-  logic  [ LineDepth-1:0] in_window;
-  logic  [WindowSumW-1:0] window_sum;
-  logic                   detector_on;
-  logic                   fire;
+  logic         [  PairMagW-1:0] shifted_mag   [LineDepth];
+  logic         [ LineDepth-1:0] shifted_blank;
+  logic         [ LineDepth-1:0] in_window;
+  logic         [WindowSumW-1:0] window_sum;
+  logic                          detector_on;
+  logic                          fire;
 
   assign detector_on = cfg_fe.blank_det && (cfg_fe.blank_threshold != '0);
 
@@ -246,14 +242,14 @@ module msl_fe_port
   end
 
   // Packing
-  logic                          line_exit;
-  pair_t                         exit_pair;
-  logic                          exit_blank;
-  logic       [  PairIndexW-1:0] pack_index_q;
-  pair_t                         pack_pair_q  [PairsPerWord-1];
-  logic       [PairsPerWord-2:0] pack_blank_q;
-  logic                          word_valid_q;
-  ring_word_t                    word_q;
+  logic                            line_exit;
+  sample_pair_t                    exit_pair;
+  logic                            exit_blank;
+  logic         [  PairIndexW-1:0] pack_index_q;
+  sample_pair_t                    pack_pair_q  [PairsPerWord-1];
+  logic         [PairsPerWord-2:0] pack_blank_q;
+  logic                            word_valid_q;
+  ring_word_t                      word_q;
 
   assign line_exit  = pair_done && line_valid_q[LineDepth-1];
   assign exit_pair  = line_pair_q[LineDepth-1];
@@ -345,18 +341,11 @@ module msl_fe_port
   // latency whatever the two clock periods are.
   localparam int unsigned SwitchCountW = RsTargetW + BlockSampleW;
 
-  typedef enum logic [1:0] {
-    SwitchIdle,
-    SwitchArmed,
-    SwitchOld,
-    SwitchDone
-  } switch_e;
-
   logic                          arm_fe;
   rs_target_t                    target_fe;
   logic       [SwitchCountW-1:0] taken_q;
   logic                          arm_block_q;
-  switch_e                       switch_q;
+  fe_switch_e                    switch_q;
   logic       [SwitchCountW-1:0] switch_last_q;
   logic       [SwitchCountW-1:0] taken_now;
   logic                          last_old;

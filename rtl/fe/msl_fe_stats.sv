@@ -9,51 +9,42 @@
 module msl_fe_stats
   import msl_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              word_strobe_i,
-    input  ring_word_t        word_i,
-    input  logic       [15:0] window_i,
-    input  logic              restart_i,
-    output agc_stats_t        stats_o,
-    output logic       [31:0] seq_o,
-    output logic              done_o,
-    output logic              clk_req_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        word_strobe_i,
+    input  ring_word_t                  word_i,
+    input  logic       [AgcWindowW-1:0] window_i,
+    input  logic                        restart_i,
+    output agc_stats_t                  stats_o,
+    output logic       [   AgcSeqW-1:0] seq_o,
+    output logic                        done_o,
+    output logic                        clk_req_o
 );
 
-  localparam int unsigned WordCountW = $clog2(SamplesPerWord + 1);
-  localparam int unsigned WindowW = 16;
 
-  typedef struct packed {
-    logic [WordCountW-1:0] i_mag;
-    logic [WordCountW-1:0] q_mag;
-    logic [WordCountW-1:0] i_neg;
-    logic [WordCountW-1:0] q_neg;
-    logic [WordCountW-1:0] blanked;
-  } word_counts_t;
 
   // Per-word counts
-  word_counts_t word_counts;
+  agc_word_counts_t word_counts;
 
   always_comb begin
     word_counts = '0;
     for (int p = 0; p < PairsPerWord; p++) begin
       if (word_i.blank[p]) begin
-        word_counts.blanked = word_counts.blanked + WordCountW'(2);
+        word_counts.blanked = word_counts.blanked + AgcWordCountW'(2);
       end else begin
         for (int s = 2 * p; s < 2 * p + 2; s++) begin
-          word_counts.i_mag = word_counts.i_mag + WordCountW'(word_i.slot[s].i_mag);
-          word_counts.q_mag = word_counts.q_mag + WordCountW'(word_i.slot[s].q_mag);
-          word_counts.i_neg = word_counts.i_neg + WordCountW'(word_i.slot[s].i_sign);
-          word_counts.q_neg = word_counts.q_neg + WordCountW'(word_i.slot[s].q_sign);
+          word_counts.i_mag = word_counts.i_mag + AgcWordCountW'(word_i.slot[s].i_mag);
+          word_counts.q_mag = word_counts.q_mag + AgcWordCountW'(word_i.slot[s].q_mag);
+          word_counts.i_neg = word_counts.i_neg + AgcWordCountW'(word_i.slot[s].i_sign);
+          word_counts.q_neg = word_counts.q_neg + AgcWordCountW'(word_i.slot[s].q_sign);
         end
       end
     end
   end
 
-  logic         counting;
-  logic         counts_valid_q;
-  word_counts_t counts_q;
+  logic             counting;
+  logic             counts_valid_q;
+  agc_word_counts_t counts_q;
 
   assign counting = window_i != '0;
 
@@ -70,13 +61,13 @@ module msl_fe_stats
   end
 
   // Window totals
-  agc_stats_t               totals_q;
-  agc_stats_t               totals_sum;
-  logic       [WindowW-1:0] words_q;
-  logic                     last_word;
-  agc_stats_t               stats_q;
-  logic       [       31:0] seq_q;
-  logic                     done_q;
+  agc_stats_t                  totals_q;
+  agc_stats_t                  totals_sum;
+  logic       [AgcWindowW-1:0] words_q;
+  logic                        last_word;
+  agc_stats_t                  stats_q;
+  logic       [   AgcSeqW-1:0] seq_q;
+  logic                        done_q;
 
   assign totals_sum = '{
           i_mag: totals_q.i_mag + AgcCountW'(counts_q.i_mag),
@@ -125,7 +116,7 @@ module msl_fe_stats
               clk_i, rst_ni)
   `MSL_ASSERT(DonePulse, done_o |=> !done_o, clk_i, rst_ni)
   `MSL_ASSERT(SeqStepsWithDone, seq_o != $past(seq_o) |-> done_o, clk_i, rst_ni)
-  `MSL_ASSERT(WordCountsBounded, counts_q.blanked + counts_q.i_mag <= WordCountW'(SamplesPerWord),
-              clk_i, rst_ni)
+  `MSL_ASSERT(WordCountsBounded,
+              counts_q.blanked + counts_q.i_mag <= AgcWordCountW'(SamplesPerWord), clk_i, rst_ni)
 
 endmodule

@@ -6,24 +6,25 @@
 // count is exact to the cycle, and a stopped sample clock is still found with every gate shut.
 `include "msl_assert.svh"
 
-module msl_stream_monitor (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        test_mode_i,
-    input  logic        clk_force_i,
-    output logic        clk_en_o,
-    input  logic        clear_start_i,
-    input  logic        word_strobe_i,
-    input  logic        fe_enable_i,
-    input  logic [31:0] stall_limit_i,
-    input  logic        host_clear_i,
-    output logic        stream_break_o,
-    output logic        break_o
+module msl_stream_monitor
+  import msl_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   test_mode_i,
+    input  logic                   clk_force_i,
+    output logic                   clk_en_o,
+    input  logic                   clear_start_i,
+    input  logic                   word_strobe_i,
+    input  logic                   fe_enable_i,
+    input  logic [StallCountW-1:0] stall_limit_i,
+    input  logic                   host_clear_i,
+    output logic                   stream_break_o,
+    output logic                   break_o
 );
 
-  localparam int unsigned CountW = 32;
   localparam int unsigned PrescaleW = 8;
-  localparam int unsigned TicksW = CountW - PrescaleW;
+  localparam int unsigned TicksW = StallCountW - PrescaleW;
 
   // Clock gate
   logic gated_clk;

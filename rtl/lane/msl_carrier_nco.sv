@@ -6,6 +6,8 @@
 
 module msl_carrier_nco
   import msl_pkg::*;
+  import msl_lane_pkg::QuarterSamples;
+  import msl_lane_pkg::WordQuarters;
 #(
     localparam int unsigned CycleDeltaW = 6
 ) (
@@ -85,7 +87,7 @@ module msl_carrier_nco
 
   // Stage 1: phase plus 0..3 increments
   logic                    s1_valid_q;
-  logic signed [ SumW-1:0] s1_low_q    [4];
+  logic signed [ SumW-1:0] s1_low_q    [QuarterSamples];
   logic signed [MultW-1:0] s1_inc3_q;
   logic        [ NcoW-1:0] s1_inc_q;
   logic        [ NcoW-1:0] s1_cycles_q;
@@ -96,7 +98,7 @@ module msl_carrier_nco
       s1_inc3_q   <= '0;
       s1_inc_q    <= '0;
       s1_cycles_q <= '0;
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < QuarterSamples; j++) begin
         s1_low_q[j] <= '0;
       end
     end else begin
@@ -114,7 +116,7 @@ module msl_carrier_nco
   end
 
   // Stage 2: add 0, 4, 8 or 12 increments
-  logic signed [SumW-1:0] quad      [             4];
+  logic signed [SumW-1:0] quad      [  WordQuarters];
   logic signed [SumW-1:0] sample_sum[SamplesPerWord];
 
   always_comb begin
@@ -123,7 +125,7 @@ module msl_carrier_nco
     quad[2] = SumW'(signed'({s1_inc_q, 3'b0}));
     quad[3] = SumW'(signed'({s1_inc3_q, 2'b0}));
     for (int k = 0; k < SamplesPerWord; k++) begin
-      sample_sum[k] = s1_low_q[k%4] + quad[k/4];
+      sample_sum[k] = s1_low_q[k%QuarterSamples] + quad[k/QuarterSamples];
     end
   end
 

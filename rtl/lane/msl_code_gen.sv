@@ -7,10 +7,10 @@
 
 module msl_code_gen
   import msl_pkg::*;
+  import msl_lane_pkg::*;
 #(
-    localparam int unsigned WindowChips = 6,
-    localparam int unsigned MaxAdvance  = 5,
-    localparam int unsigned AdvanceW    = 3
+    localparam int unsigned MaxAdvance = 5,
+    localparam int unsigned AdvanceW   = 3
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -39,46 +39,48 @@ module msl_code_gen
   localparam int unsigned SlotWordW = ChipW - WordChipW;
   localparam int unsigned SeedIndexW = $clog2(MaxAdvance);
 
-  typedef enum logic [1:0] {
-    GenIdle,
-    GenSlew,
-    GenFetch,
-    GenRun
-  } gen_state_e;
+  // Memory fetch: slot word 0, the base word and the word after it, then one cycle for the last
+  // read data
+  localparam int unsigned FetchReads = 3;
+  localparam int unsigned FetchW = $clog2(FetchReads + 1);
+  localparam logic [FetchW-1:0] FetchZero = FetchW'(0);
+  localparam logic [FetchW-1:0] FetchBase = FetchW'(1);
+  localparam logic [FetchW-1:0] FetchNext = FetchW'(2);
+  localparam logic [FetchW-1:0] FetchDone = FetchW'(FetchReads);
 
   // LFSR output
   function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
     return state[stages-1];
   endfunction
 
-  gen_state_e                      state_q;
-  code_src_e                       source_q;
-  logic       [     CodeSlotW-1:0] slot_q;
-  logic       [         LfsrW-1:0] seed1_q;
-  logic       [         LfsrW-1:0] seed2_q;
-  logic       [         LfsrW-1:0] lfsr1_q;
-  logic       [         LfsrW-1:0] lfsr2_q;
-  chip_t                           base_q;
-  chip_t                           slew_target_q;
-  logic       [  CodeMemWordW-1:0] word_cur_q;
-  logic       [  CodeMemWordW-1:0] word_next_q;
-  logic       [  CodeMemWordW-1:0] word_zero_q;
-  logic       [               1:0] fetch_count_q;
-  logic                            fetch_valid_q;
-  logic       [               1:0] fetch_dest_q;
+  code_gen_state_e                      state_q;
+  code_src_e                            source_q;
+  logic            [     CodeSlotW-1:0] slot_q;
+  logic            [         LfsrW-1:0] seed1_q;
+  logic            [         LfsrW-1:0] seed2_q;
+  logic            [         LfsrW-1:0] lfsr1_q;
+  logic            [         LfsrW-1:0] lfsr2_q;
+  chip_t                                base_q;
+  chip_t                                slew_target_q;
+  logic            [  CodeMemWordW-1:0] word_cur_q;
+  logic            [  CodeMemWordW-1:0] word_next_q;
+  logic            [  CodeMemWordW-1:0] word_zero_q;
+  logic            [        FetchW-1:0] fetch_count_q;
+  logic                                 fetch_valid_q;
+  logic            [        FetchW-1:0] fetch_dest_q;
 
-  logic       [         LfsrW-1:0] mask1;
-  logic       [         LfsrW-1:0] mask2;
-  logic       [         LfsrW-1:0] run1          [WindowChips];
-  logic       [         LfsrW-1:0] run2          [WindowChips];
-  logic       [         LfsrW-1:0] seed_run1     [ MaxAdvance];
-  logic       [         LfsrW-1:0] seed_run2     [ MaxAdvance];
-  logic       [   WindowChips-1:0] run_chips;
-  logic       [    MaxAdvance-1:0] seed_chips;
-  logic       [   WindowChips-1:0] lfsr_window;
-  logic       [   WindowChips-1:0] mem_window;
-  logic       [2*CodeMemWordW-1:0] mem_pair;
-  logic       [           ChipW:0] to_end;
+  logic            [         LfsrW-1:0] mask1;
+  logic            [         LfsrW-1:0] mask2;
+  logic            [         LfsrW-1:0] run1          [WindowChips];
+  logic            [         LfsrW-1:0] run2          [WindowChips];
+  logic            [         LfsrW-1:0] seed_run1     [ MaxAdvance];
+  logic            [         LfsrW-1:0] seed_run2     [ MaxAdvance];
+  logic            [   WindowChips-1:0] run_chips;
+  logic            [    MaxAdvance-1:0] seed_chips;
+  logic            [   WindowChips-1:0] lfsr_window;
+  logic            [   WindowChips-1:0] mem_window;
+  logic            [2*CodeMemWordW-1:0] mem_pair;
+  logic            [           ChipW:0] to_end;
 
   assign mask1 = lfsr_stage_mask(cfg_i.stages1);
   assign mask2 = lfsr_stage_mask(cfg_i.stages2);
@@ -194,12 +196,12 @@ module msl_code_gen
   always_comb begin
     mem_req_o  = 1'b0;
     mem_addr_o = '0;
-    if (state_q == GenFetch && fetch_count_q != 2'd3) begin
+    if (state_q == GenFetch && fetch_count_q != FetchDone) begin
       mem_req_o = 1'b1;
       unique case (fetch_count_q)
-        2'd0:    mem_addr_o = {slot_q, SlotWordW'(0)};
-        2'd1:    mem_addr_o = {slot_q, base_q[ChipW-1:WordChipW]};
-        default: mem_addr_o = {slot_q, base_q[ChipW-1:WordChipW] + SlotWordW'(1)};
+        FetchZero: mem_addr_o = {slot_q, SlotWordW'(0)};
+        FetchBase: mem_addr_o = {slot_q, base_q[ChipW-1:WordChipW]};
+        default:   mem_addr_o = {slot_q, base_q[ChipW-1:WordChipW] + SlotWordW'(1)};
       endcase
     end else if (word_move && source_q == CodeSrcMemory) begin
       mem_req_o  = 1'b1;
@@ -227,12 +229,12 @@ module msl_code_gen
     end else begin
       // Read data land one cycle after the request
       fetch_valid_q <= mem_req_o;
-      fetch_dest_q  <= (state_q == GenFetch) ? fetch_count_q : 2'd2;
+      fetch_dest_q  <= (state_q == GenFetch) ? fetch_count_q : FetchNext;
       if (fetch_valid_q) begin
         unique case (fetch_dest_q)
-          2'd0:    word_zero_q <= mem_data_i;
-          2'd1:    word_cur_q <= mem_data_i;
-          default: word_next_q <= mem_data_i;
+          FetchZero: word_zero_q <= mem_data_i;
+          FetchBase: word_cur_q <= mem_data_i;
+          default:   word_next_q <= mem_data_i;
         endcase
       end
 
@@ -268,8 +270,8 @@ module msl_code_gen
             end
           end
           GenFetch: begin
-            fetch_count_q <= fetch_count_q + 2'd1;
-            if (fetch_count_q == 2'd3) begin
+            fetch_count_q <= fetch_count_q + 1'b1;
+            if (fetch_count_q == FetchDone) begin
               state_q <= GenRun;
             end
           end

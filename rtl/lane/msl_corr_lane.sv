@@ -27,7 +27,7 @@ module msl_corr_lane
     output epoch_rec_t                         rec_o,
     input  logic                               latch_valid_i,
     input  sample_index_t                      latch_sample_i,
-    input  logic            [            15:0] latch_seq_i,
+    input  latch_seq_t                         latch_seq_i,
     output logic                               slot_valid_o,
     output meas_slot_t                         slot_o,
     output logic                               spacing_refused_o,

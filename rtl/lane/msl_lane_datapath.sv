@@ -48,20 +48,11 @@ module msl_lane_datapath
   assign length = {1'b0, code_length_i};
 
   // Fields of a word that the accumulators still need
-  typedef struct packed {
-    logic first;
-    logic last;
-    track_cfg_t cfg_after;
-    logic cfg_changed;
-    chan_t chan;
-    gen_t gen;
-  } word_tag_t;
-
   // Stage 2: fraction plus 0..3 increments, distance to the end of the code
   logic                         s2_valid_q;
   word_info_t                   s2_q;
   logic       [      Inc3W-1:0] s2_inc3_q;
-  logic       [ SampleSumW-1:0] s2_low_q    [4];
+  logic       [ SampleSumW-1:0] s2_low_q    [QuarterSamples];
   logic       [        ChipW:0] s2_to_end_q;
   logic       [WindowChips-1:0] s2_window_q;
 
@@ -99,7 +90,7 @@ module msl_lane_datapath
   logic       [   CycleDeltaW-1:0]            s3_carr_delta_q;
   logic       [          NcoW-1:0]            s3_carr_cycles_q;
   logic       [          NcoW-1:0]            s3_carr_inc_q;
-  logic       [    SampleSumW-1:0]            quad             [             4];
+  logic       [    SampleSumW-1:0]            quad             [  WordQuarters];
 
   always_comb begin
     quad[0] = '0;
@@ -128,7 +119,7 @@ module msl_lane_datapath
         s3_window_q <= s2_window_q;
         s3_octant_q <= carr_i.octant;
         for (int k = 0; k < SamplesPerWord; k++) begin
-          s3_phase_q[k] <= s2_low_q[k%4] + quad[k/4];
+          s3_phase_q[k] <= s2_low_q[k%QuarterSamples] + quad[k/QuarterSamples];
         end
         // Carrier state of the latch sample only
         s3_carr_phase_q  <= carr_i.sample_phase[s2_q.latch_sample];
@@ -250,17 +241,17 @@ module msl_lane_datapath
   end
 
   // Stage 4 registers
-  logic                          s4_valid_q;
-  word_tag_t                     s4_q;
-  chip_t                         s4_chip_q;
-  logic        [EpochCountW-1:0] s4_epoch_q;
-  logic                          s4_wrap16_q;
-  logic        [    OffsetW-1:0] s4_offset_q       [       NumTaps][SamplesPerWord];
-  logic signed [      WipeW-1:0] s4_wiped_q        [SamplesPerWord][             2];
-  logic        [        ChipW:0] s4_to_end_q;
-  logic        [WindowChips-1:0] s4_window_q;
-  logic                          s4_latch_q;
-  logic                          s4_latch_before_q;
+  logic                             s4_valid_q;
+  lane_word_tag_t                   s4_q;
+  chip_t                            s4_chip_q;
+  logic           [EpochCountW-1:0] s4_epoch_q;
+  logic                             s4_wrap16_q;
+  logic           [    OffsetW-1:0] s4_offset_q       [       NumTaps][SamplesPerWord];
+  logic signed    [      WipeW-1:0] s4_wiped_q        [SamplesPerWord][             2];
+  logic           [        ChipW:0] s4_to_end_q;
+  logic           [WindowChips-1:0] s4_window_q;
+  logic                             s4_latch_q;
+  logic                             s4_latch_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,7 +356,7 @@ module msl_lane_datapath
 
   // Stage 5 registers: masks and products
   logic s5_valid_q;
-  word_tag_t s5_q;
+  lane_word_tag_t s5_q;
   logic [NumTaps-1:0][SamplesPerWord-1:0] s5_before_mask_q;
   logic [NumTaps-1:0][SamplesPerWord-1:0] s5_after_mask_q;
   logic signed [WipeW-1:0] s5_product_q[NumTaps][SamplesPerWord][2];
@@ -462,18 +453,18 @@ module msl_lane_datapath
     end
   end
 
-  logic                                             s6_valid_q;
-  word_tag_t                                        s6_q;
-  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s6_before_q;
-  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s6_after_q;
-  logic        [    NumTaps-1:0]                    s6_cross_q;
-  logic                                             s6_discard_q;
-  logic        [EpochCountW-1:0]                    s6_rec_epoch_q;
-  logic                                             s6_latch_q;
-  logic                                             s6_latch_before_q;
-  logic                                             s6_ctx_early_ahead_q;
-  logic                                             s6_ctx_late_behind_q;
-  logic                                             s6_ctx_discard_q;
+  logic                                                s6_valid_q;
+  lane_word_tag_t                                      s6_q;
+  logic signed    [    NumTaps-1:0][1:0][WordSumW-1:0] s6_before_q;
+  logic signed    [    NumTaps-1:0][1:0][WordSumW-1:0] s6_after_q;
+  logic           [    NumTaps-1:0]                    s6_cross_q;
+  logic                                                s6_discard_q;
+  logic           [EpochCountW-1:0]                    s6_rec_epoch_q;
+  logic                                                s6_latch_q;
+  logic                                                s6_latch_before_q;
+  logic                                                s6_ctx_early_ahead_q;
+  logic                                                s6_ctx_late_behind_q;
+  logic                                                s6_ctx_discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

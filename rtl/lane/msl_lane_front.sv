@@ -22,7 +22,7 @@ module msl_lane_front
     input  ring_word_t                         ring_data_i,
     input  logic                               latch_valid_i,
     input  sample_index_t                      latch_sample_i,
-    input  logic            [            15:0] latch_seq_i,
+    input  latch_seq_t                         latch_seq_i,
     input  logic                               cm_req_i,
     input  logic                               cm_we_i,
     input  logic            [CodeMemAddrW-1:0] cm_addr_i,
@@ -56,39 +56,33 @@ module msl_lane_front
   localparam int unsigned LegalLimitBit = 34;
   localparam int unsigned SpacingShift = 29;
   localparam int unsigned BlockShift = $clog2(BlockSamples);
+  localparam int unsigned MaxJobs = 2;
+  localparam int unsigned JobCountW = $clog2(MaxJobs + 1);
   localparam int unsigned ReachW = ChipW + PhaseFracW + 2;
 
-  typedef enum logic [2:0] {
-    FrontIdle,
-    FrontPrep,
-    FrontLoad,
-    FrontRun,
-    FrontFlush
-  } front_state_e;
-
   // Job intake
-  front_state_e       front_q;
-  lane_job_t          job_q;
-  logic               job_take;
-  logic         [1:0] inflight_q;
-  logic               wb_fire;
+  lane_front_state_e                 front_q;
+  lane_job_t                         job_q;
+  logic                              job_take;
+  logic              [JobCountW-1:0] inflight_q;
+  logic                              wb_fire;
 
   assign job_ready_o = (front_q == FrontIdle) || (front_q == FrontFlush);
   assign job_take    = job_valid_i && job_ready_o;
 
   // Prep: increments in force, multiples and the latch hit
-  logic   [         NcoW-1:0] inc_start;
-  logic   [         NcoW-1:0] carr_inc_start;
-  logic   [         NcoW-1:0] prep_inc_q              [2];
-  logic   [         NcoW-1:0] prep_carr_inc_q         [2];
-  logic   [       Inc15W-1:0] prep_inc15_q            [2];
-  logic   [        Inc3W-1:0] prep_inc3_q             [2];
-  logic                       prep_latch_q;
-  logic   [ WordInBlockW-1:0] prep_latch_word_q;
-  logic   [SampleInWordW-1:0] prep_latch_sample_q;
-  logic   [             15:0] latch_seq_q;
-  block_t                     latch_block;
-  logic                       unused_latch_block_high;
+  logic       [         NcoW-1:0] inc_start;
+  logic       [         NcoW-1:0] carr_inc_start;
+  logic       [         NcoW-1:0] prep_inc_q              [2];
+  logic       [         NcoW-1:0] prep_carr_inc_q         [2];
+  logic       [       Inc15W-1:0] prep_inc15_q            [2];
+  logic       [        Inc3W-1:0] prep_inc3_q             [2];
+  logic                           prep_latch_q;
+  logic       [ WordInBlockW-1:0] prep_latch_word_q;
+  logic       [SampleInWordW-1:0] prep_latch_sample_q;
+  latch_seq_t                     latch_seq_q;
+  block_t                         latch_block;
+  logic                           unused_latch_block_high;
 
   // Only the low 32 bits of the block number are compared, the width the scheduler keeps.
   // A latch sample set 2^42 or more samples away from the stream would alias.
@@ -404,25 +398,11 @@ module msl_lane_front
   assign job_ctx_o    = job_q.ctx;
 
   // Front state of the next block, taken when the sequencer has passed word 63
-  typedef struct packed {
-    code_phase_t code_phase;
-    logic [NcoW-1:0] code_inc;
-    logic [NcoW-1:0] carr_phase;
-    logic [NcoW-1:0] carr_inc;
-    logic [NcoW-1:0] carr_cycles;
-    logic [LfsrW-1:0] lfsr1;
-    logic [LfsrW-1:0] lfsr2;
-    logic prompt_behind;
-    logic [EpochCountW-1:0] epoch_count;
-    logic rates_pending;
-    rates_t rates_next;
-  } front_state_t;
-
-  front_state_t                      front_state_q;
-  logic                              front_snap_q;
-  logic         [ChipW+PhaseFracW:0] span_q;
-  logic         [        ReachW-1:0] reach;
-  logic         [          NcoW-1:0] next_inc;
+  lane_front_state_t                      front_state_q;
+  logic                                   front_snap_q;
+  logic              [ChipW+PhaseFracW:0] span_q;
+  logic              [        ReachW-1:0] reach;
+  logic              [          NcoW-1:0] next_inc;
 
   assign next_inc = front_state_q.rates_pending ? front_state_q.rates_next.code_inc
       : front_state_q.code_inc;
@@ -526,7 +506,7 @@ module msl_lane_front
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + 2'(job_take) - 2'(wb_fire);
+      inflight_q <= inflight_q + JobCountW'(job_take) - JobCountW'(wb_fire);
     end
   end
 
@@ -535,7 +515,7 @@ module msl_lane_front
   `MSL_ASSERT_HANDSHAKE(RingRequest, ring_req_o, ring_gnt_i, ring_addr_o, clk_i, rst_ni)
   `MSL_ASSERT(WordsOnlyWhenRequested, ring_valid_i |-> front_q == FrontRun, clk_i, rst_ni)
   `MSL_ASSERT(OneBoundaryPerBlock, word_in && boundary_done_q |-> !has_boundary, clk_i, rst_ni)
-  `MSL_ASSERT(AtMostTwoJobs, inflight_q <= 2'd2, clk_i, rst_ni)
+  `MSL_ASSERT(AtMostTwoJobs, inflight_q <= JobCountW'(MaxJobs), clk_i, rst_ni)
   `MSL_ASSERT(WriteBackIsStrobe, wb_valid_o |=> !wb_valid_o, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(JobReadyKnown, job_ready_o, clk_i, rst_ni)
   `MSL_ASSERT(WriteBackAfterLastSum, sum_valid_i && writeback_info_i.last |=> wb_fire, clk_i,

@@ -6,6 +6,10 @@ package msl_lane_pkg;
   localparam int unsigned Inc3W = NcoW + 2;
   localparam int unsigned CycleDeltaW = 6;
 
+  // Sample phases are built per quarter word, from 0 to 3 increments plus a quarter offset
+  localparam int unsigned QuarterSamples = 4;
+  localparam int unsigned WordQuarters = SamplesPerWord / QuarterSamples;
+
   // Stage 1 registers: one word from the sequencer
   typedef struct packed {
     ring_word_t data;
@@ -25,7 +29,7 @@ package msl_lane_pkg;
     gen_t gen;
     logic latch;
     logic [SampleInWordW-1:0] latch_sample;
-    logic [15:0] latch_seq;
+    latch_seq_t latch_seq;
   } word_info_t;
 
   // Carrier NCO outputs of one word
@@ -46,5 +50,46 @@ package msl_lane_pkg;
     logic  late_behind;
     logic  late_discard;
   } writeback_info_t;
+
+  // Sequencer states
+  typedef enum logic [1:0] {
+    GenIdle,
+    GenSlew,
+    GenFetch,
+    GenRun
+  } code_gen_state_e;
+
+  typedef enum logic [2:0] {
+    FrontIdle,
+    FrontPrep,
+    FrontLoad,
+    FrontRun,
+    FrontFlush
+  } lane_front_state_e;
+
+  // Channel state the front keeps across the words of a job
+  typedef struct packed {
+    code_phase_t code_phase;
+    logic [NcoW-1:0] code_inc;
+    logic [NcoW-1:0] carr_phase;
+    logic [NcoW-1:0] carr_inc;
+    logic [NcoW-1:0] carr_cycles;
+    logic [LfsrW-1:0] lfsr1;
+    logic [LfsrW-1:0] lfsr2;
+    logic prompt_behind;
+    logic [EpochCountW-1:0] epoch_count;
+    logic rates_pending;
+    rates_t rates_next;
+  } lane_front_state_t;
+
+  // Tag that travels with a word through the datapath
+  typedef struct packed {
+    logic first;
+    logic last;
+    track_cfg_t cfg_after;
+    logic cfg_changed;
+    chan_t chan;
+    gen_t gen;
+  } lane_word_tag_t;
 
 endpackage

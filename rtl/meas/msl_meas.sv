@@ -9,29 +9,29 @@ module msl_meas
   import msl_pkg::*;
   import msl_rs_pkg::rs_meas_t;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            mem_sleep_i,
-    input  meas_cfg_t                       cfg_i,
-    input  logic                            enable_set_i,
-    input  rs_meas_t                        rs_i,
-    input  sample_index_t                   sample_index_i,
-    output logic                            latch_valid_o,
-    output sample_index_t                   latch_sample_o,
-    output sample_index_t                   latch_after_o,
-    output logic          [           15:0] latch_seq_o,
-    input  logic                            slot_valid_i,
-    input  meas_slot_t                      slot_i,
-    input  logic                            out_valid_i,
-    input  data_out_t                       out_i,
-    input  chan_status_t  [NumChannels-1:0] status_i,
-    input  logic          [NumChannels-1:0] in_flight_i,
-    output logic                            rec_valid_o,
-    output record_t                         rec_o,
-    output logic          [           15:0] done_seq_o,
-    output logic          [            6:0] done_count_o,
-    output logic                            done_o,
-    output logic                            busy_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                mem_sleep_i,
+    input  meas_cfg_t                           cfg_i,
+    input  logic                                enable_set_i,
+    input  rs_meas_t                            rs_i,
+    input  sample_index_t                       sample_index_i,
+    output logic                                latch_valid_o,
+    output sample_index_t                       latch_sample_o,
+    output sample_index_t                       latch_after_o,
+    output latch_seq_t                          latch_seq_o,
+    input  logic                                slot_valid_i,
+    input  meas_slot_t                          slot_i,
+    input  logic                                out_valid_i,
+    input  data_out_t                           out_i,
+    input  chan_status_t  [    NumChannels-1:0] status_i,
+    input  logic          [    NumChannels-1:0] in_flight_i,
+    output logic                                rec_valid_o,
+    output record_t                             rec_o,
+    output latch_seq_t                          done_seq_o,
+    output logic          [LatchDoneCountW-1:0] done_count_o,
+    output logic                                done_o,
+    output logic                                busy_o
 );
 
   // Latch sequence
@@ -84,5 +84,10 @@ module msl_meas
   assign busy_o = latch_busy || slots_busy;
 
   `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, slot_valid_i, out_valid_i}, clk_i, rst_ni)
+  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> latch_seq_o == '0, clk_i, rst_ni)
+  `MSL_ASSERT(SeqStepsOnAdvance, $changed(latch_seq_o) && !$past(enable_set_i) |-> $past(advance),
+              clk_i, rst_ni)
+  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> latch_seq_o - $past(latch_seq_o)
+                             <= latch_seq_t'(1), clk_i, rst_ni)
 
 endmodule

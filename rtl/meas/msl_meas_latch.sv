@@ -9,53 +9,48 @@
 module msl_meas_latch
   import msl_pkg::*;
   import msl_rs_pkg::rs_meas_t;
+  import msl_rs_pkg::RsDeadShift;
+  import msl_rs_pkg::RsDeadFracW;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  meas_cfg_t            cfg_i,
-    input  logic                 enable_set_i,
-    input  rs_meas_t             rs_i,
-    input  sample_index_t        sample_index_i,
-    output logic                 latch_valid_o,
-    output sample_index_t        latch_sample_o,
-    output sample_index_t        latch_after_o,
-    output logic          [15:0] latch_seq_o,
-    output sample_index_t        prev_latch_o,
-    output logic                 advance_o,
-    output logic                 busy_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  meas_cfg_t     cfg_i,
+    input  logic          enable_set_i,
+    input  rs_meas_t      rs_i,
+    input  sample_index_t sample_index_i,
+    output logic          latch_valid_o,
+    output sample_index_t latch_sample_o,
+    output sample_index_t latch_after_o,
+    output latch_seq_t    latch_seq_o,
+    output sample_index_t prev_latch_o,
+    output logic          advance_o,
+    output logic          busy_o
 );
 
   localparam int unsigned WordW = 32;
   localparam int unsigned FracW = 16;
-  localparam int unsigned SeqW = 16;
-  localparam logic [WordW-1:0] LatchDistance = WordW'(67_584);
+  localparam int unsigned BlockShift = $clog2(BlockSamples);
+  localparam logic [WordW-1:0] LatchDistance = WordW'(LatchLeadSamples);
 
   // Latch sequence
-  typedef enum logic [1:0] {
-    PrepIdle,
-    PrepLow,
-    PrepMiddle,
-    PrepHigh
-  } prep_e;
-
-  logic                      enabled_q;
-  sample_index_t             latch_q;
-  logic          [FracW-1:0] latch_frac_q;
-  logic          [ SeqW-1:0] seq_q;
-  sample_index_t             prev_latch_q;
-  prep_e                     prep_q;
-  logic                      armed_q;
-  sample_index_t             threshold_q;
-  logic                      threshold_carry_q;
-  logic          [  WordW:0] next_low_q;
-  logic          [  WordW:0] next_middle_q;
-  logic          [FracW-1:0] next_high_q;
-  logic                      compare_valid_q;
-  logic                      high_greater_q;
-  logic                      high_equal_q;
-  logic                      low_reached_q;
-  logic                      advance;
-  logic                      converting;
+  logic                          enabled_q;
+  sample_index_t                 latch_q;
+  logic          [    FracW-1:0] latch_frac_q;
+  logic          [LatchSeqW-1:0] seq_q;
+  sample_index_t                 prev_latch_q;
+  latch_prep_e                   prep_q;
+  logic                          armed_q;
+  sample_index_t                 threshold_q;
+  logic                          threshold_carry_q;
+  logic          [      WordW:0] next_low_q;
+  logic          [      WordW:0] next_middle_q;
+  logic          [    FracW-1:0] next_high_q;
+  logic                          compare_valid_q;
+  logic                          high_greater_q;
+  logic                          high_equal_q;
+  logic                          low_reached_q;
+  logic                          advance;
+  logic                          converting;
 
   assign advance = enabled_q && armed_q && compare_valid_q && !converting
       && (high_greater_q || (high_equal_q && low_reached_q));
@@ -67,69 +62,47 @@ module msl_meas_latch
   // commit, so B, RS_RATIO and D are kept from go. The steps take one 32-bit add each, and the
   // two partial products share one multiplier. The latch is not offered and does not advance
   // while a conversion runs, and the next latch is prepared again afterwards.
-  typedef enum logic [3:0] {
-    ConvIdle,
-    ConvBase,
-    ConvDiffLow,
-    ConvDiffMiddle,
-    ConvDiffHigh,
-    ConvMulLow,
-    ConvMulHigh,
-    ConvWait,
-    ConvSumLow,
-    ConvSumHigh,
-    ConvDeadLow,
-    ConvDeadMiddle,
-    ConvDeadHigh,
-    ConvAddLow,
-    ConvAddMiddle,
-    ConvAddHigh
-  } conv_e;
+  localparam int unsigned BlockUpperW = SampleIndexW - BlockShift - BlockW;
 
-  localparam int unsigned LatchBlockShift = 10;
-  localparam int unsigned BlockUpperW = SampleIndexW - LatchBlockShift - BlockW;
-  localparam int unsigned DeadShift = 24;
-  localparam int unsigned DeadFracW = 8;
-
-  conv_e                        conv_q;
-  logic                         go_q;
-  logic                         conv_request_q;
-  logic                         conv_pending_q;
-  logic                         new_period_q;
-  block_t                       conv_block_q;
-  logic   [          WordW-1:0] conv_ratio_q;
-  logic   [          WordW-1:0] conv_dead_q;
-  logic                         conv_done;
-  logic   [    BlockUpperW-1:0] base_upper_q;
-  logic   [   SampleIndexW-1:0] base;
-  logic   [        2*WordW-1:0] diff_q;
-  logic   [            FracW:0] diff_top;
-  logic                         carry_q;
-  logic                         product_valid;
-  logic   [        2*WordW-1:0] product;
-  logic   [2*WordW-1:DeadShift] product_low_q;
-  logic                         product_low_seen_q;
-  logic   [        2*WordW-1:0] product_high_q;
-  logic   [          WordW-1:0] sum_middle_q;
-  logic   [          WordW-1:0] sum_high_q;
-  logic   [          WordW-1:0] work_low_q;
-  logic   [          WordW-1:0] work_middle_q;
-  logic   [          FracW-1:0] work_high_q;
-  logic                         floor_q;
-  logic   [          WordW-1:0] index_block_low;
-  logic   [          WordW-1:0] block_ahead;
-  logic   [          WordW-1:0] period_int;
-  logic   [          FracW-1:0] period_frac;
+  latch_conv_e                         conv_q;
+  logic                                go_q;
+  logic                                conv_request_q;
+  logic                                conv_pending_q;
+  logic                                new_period_q;
+  block_t                              conv_block_q;
+  logic        [            WordW-1:0] conv_ratio_q;
+  logic        [            WordW-1:0] conv_dead_q;
+  logic                                conv_done;
+  logic        [      BlockUpperW-1:0] base_upper_q;
+  logic        [     SampleIndexW-1:0] base;
+  logic        [          2*WordW-1:0] diff_q;
+  logic        [              FracW:0] diff_top;
+  logic                                carry_q;
+  logic                                product_valid;
+  logic        [          2*WordW-1:0] product;
+  logic        [2*WordW-1:RsDeadShift] product_low_q;
+  logic                                product_low_seen_q;
+  logic        [          2*WordW-1:0] product_high_q;
+  logic        [            WordW-1:0] sum_middle_q;
+  logic        [            WordW-1:0] sum_high_q;
+  logic        [            WordW-1:0] work_low_q;
+  logic        [            WordW-1:0] work_middle_q;
+  logic        [            FracW-1:0] work_high_q;
+  logic                                floor_q;
+  logic        [            WordW-1:0] index_block_low;
+  logic        [            WordW-1:0] block_ahead;
+  logic        [            WordW-1:0] period_int;
+  logic        [            FracW-1:0] period_frac;
 
   assign converting      = conv_q != ConvIdle;
   assign conv_done       = conv_q == ConvAddHigh;
-  assign base            = {base_upper_q, conv_block_q, LatchBlockShift'(0)};
+  assign base            = {base_upper_q, conv_block_q, BlockShift'(0)};
   assign period_int      = new_period_q ? rs_i.period_int : cfg_i.period_int;
   assign period_frac     = new_period_q ? rs_i.period_frac : cfg_i.period_frac;
 
   // The writer is within a few blocks of B at go, so B's upper bits are those of the writer's
   // block, corrected when the low 32 bits wrap between the two.
-  assign index_block_low = sample_index_i[LatchBlockShift+:WordW];
+  assign index_block_low = sample_index_i[BlockShift+:WordW];
   assign block_ahead     = conv_block_q - index_block_low;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,7 +155,7 @@ module msl_meas_latch
             new_period_q <= rs_i.go;
             conv_q       <= ConvIdle;
           end
-          default: conv_q <= conv_e'(conv_q + 1'b1);
+          default: conv_q <= latch_conv_e'(conv_q + 1'b1);
         endcase
       end
     end
@@ -236,7 +209,7 @@ module msl_meas_latch
           if (product_low_seen_q) begin
             product_high_q <= product;
           end else begin
-            product_low_q <= product[2*WordW-1:DeadShift];
+            product_low_q <= product[2*WordW-1:RsDeadShift];
           end
         end
       end
@@ -248,18 +221,18 @@ module msl_meas_latch
         sum_high_q <= product_high_q[2*WordW-1:WordW] + WordW'(carry_q);
       end
       ConvDeadLow: begin
-        {carry_q, work_low_q} <= {1'b0, sum_middle_q[DeadShift-1:0],
-                                  product_low_q[WordW-1:DeadShift]}
-            - {1'b0, conv_dead_q[WordW-DeadFracW-1:0], DeadFracW'(0)};
+        {carry_q, work_low_q} <= {1'b0, sum_middle_q[RsDeadShift-1:0],
+                                  product_low_q[WordW-1:RsDeadShift]}
+            - {1'b0, conv_dead_q[WordW-RsDeadFracW-1:0], RsDeadFracW'(0)};
       end
       ConvDeadMiddle: begin
-        {carry_q, work_middle_q} <= {1'b0, sum_high_q[DeadShift-1:0],
-                                     sum_middle_q[WordW-1:DeadShift]}
-            - (WordW + 1)'(conv_dead_q[WordW-1:WordW-DeadFracW]) - (WordW + 1)'(carry_q);
+        {carry_q, work_middle_q} <= {1'b0, sum_high_q[RsDeadShift-1:0],
+                                     sum_middle_q[WordW-1:RsDeadShift]}
+            - (WordW + 1)'(conv_dead_q[WordW-1:WordW-RsDeadFracW]) - (WordW + 1)'(carry_q);
       end
       // A borrow out of the top means the dead interval reaches back before B.
       ConvDeadHigh: begin
-        {floor_q, work_high_q} <= {1'b0, FracW'(sum_high_q[WordW-1:DeadShift])}
+        {floor_q, work_high_q} <= {1'b0, FracW'(sum_high_q[WordW-1:RsDeadShift])}
             - (FracW + 1)'(carry_q);
       end
       ConvAddLow: begin
@@ -369,7 +342,6 @@ module msl_meas_latch
   // latch is offered only while its block lies between NearBehind blocks behind the writer and
   // 2^NearAheadW blocks ahead, far inside the 2^32-block alias distance. The block difference is
   // taken over two cycles in halves, and it restarts whenever the latch moves.
-  localparam int unsigned BlockShift = 10;
   localparam int unsigned BlockNumW = SampleIndexW - BlockShift;
   localparam int unsigned HalfW = BlockNumW / 2;
   localparam int unsigned NearAheadW = 26;
@@ -454,7 +426,7 @@ module msl_meas_latch
   `MSL_ASSERT(ConvDifferenceFits,
               conv_q == ConvDiffHigh && !diff_top[FracW] |-> diff_top[FracW-1:0] == '0, clk_i,
               rst_ni)
-  `MSL_ASSERT(PeriodLegal, enabled_q |-> cfg_i.period_int >= 32'd131_072, clk_i, rst_ni)
+  `MSL_ASSERT(PeriodLegal, enabled_q |-> cfg_i.period_int >= MinLatchPeriod, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(ControlKnown, {enable_set_i, rs_i.go}, clk_i, rst_ni)
 
 endmodule

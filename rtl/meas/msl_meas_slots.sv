@@ -9,47 +9,36 @@ module msl_meas_slots
   import msl_pkg::*;
   import msl_data_pkg::status_beats;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            mem_sleep_i,
-    input  logic                            enable_set_i,
-    input  logic                            advance_i,
-    input  logic          [           15:0] seq_i,
-    input  sample_index_t                   latch_sample_i,
-    input  sample_index_t                   prev_latch_i,
-    input  logic                            slot_valid_i,
-    input  meas_slot_t                      slot_i,
-    input  logic                            out_valid_i,
-    input  data_out_t                       out_i,
-    input  chan_status_t  [NumChannels-1:0] status_i,
-    input  logic          [NumChannels-1:0] in_flight_i,
-    output logic                            rec_valid_o,
-    output record_t                         rec_o,
-    output logic          [           15:0] done_seq_o,
-    output logic          [            6:0] done_count_o,
-    output logic                            done_o,
-    output logic                            busy_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                mem_sleep_i,
+    input  logic                                enable_set_i,
+    input  logic                                advance_i,
+    input  latch_seq_t                          seq_i,
+    input  sample_index_t                       latch_sample_i,
+    input  sample_index_t                       prev_latch_i,
+    input  logic                                slot_valid_i,
+    input  meas_slot_t                          slot_i,
+    input  logic                                out_valid_i,
+    input  data_out_t                           out_i,
+    input  chan_status_t  [    NumChannels-1:0] status_i,
+    input  logic          [    NumChannels-1:0] in_flight_i,
+    output logic                                rec_valid_o,
+    output record_t                             rec_o,
+    output latch_seq_t                          done_seq_o,
+    output logic          [LatchDoneCountW-1:0] done_count_o,
+    output logic                                done_o,
+    output logic                                busy_o
 );
 
   localparam int unsigned IndexW = $clog2(NumChannels);
   localparam int unsigned SlotRamW = 256;
   localparam int unsigned SlotDataW = $bits(meas_slot_t);
-  localparam int unsigned SeqW = 16;
-  localparam int unsigned CountW = 7;
   localparam int unsigned JoinDepth = 2;
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic [NumChannels-1:0] mask_t;
 
-  typedef struct packed {
-    index_t index;
-    gen_t gen;
-    loop_mode_e mode;
-    logic lock;
-    logic [15:0] cn0;
-    logic [EpochCountW-1:0] epoch;
-    data_status_t data;
-  } join_t;
 
   function automatic mask_t one_hot(index_t index);
     mask_t mask;
@@ -85,14 +74,14 @@ module msl_meas_slots
   end
 
   // Join requests
-  index_t       out_index;
-  logic         claim;
-  mask_t        slot_valid_q;
-  mask_t        slot_live_q;
-  gen_t         slot_gen_q   [NumChannels];
-  join_t        join_fifo_q  [  JoinDepth];
-  logic   [1:0] join_count_q;
-  logic         join_issue;
+  index_t           out_index;
+  logic             claim;
+  mask_t            slot_valid_q;
+  mask_t            slot_live_q;
+  gen_t             slot_gen_q   [NumChannels];
+  meas_join_t       join_fifo_q  [  JoinDepth];
+  logic       [1:0] join_count_q;
+  logic             join_issue;
 
   assign out_index = out_i.epoch.rec.chan[IndexW-1:0];
   assign claim      = out_valid_i && out_i.epoch.rec.latch_marker && slot_valid_q[out_index]
@@ -147,7 +136,7 @@ module msl_meas_slots
 
   // Record assembly
   logic       emit_q;
-  join_t      emit_join_q;
+  meas_join_t emit_join_q;
   meas_slot_t emit_slot;
   record_t    image;
 
@@ -239,16 +228,16 @@ module msl_meas_slots
   end
 
   // Completion
-  mask_t              waiting_q;
-  logic               done_pending_q;
-  logic  [  SeqW-1:0] done_pending_seq_q;
-  logic  [CountW-1:0] open_count_q;
-  logic  [CountW-1:0] closing_count_q;
-  logic               emit_closing;
-  logic               complete;
-  logic               done_q;
-  logic  [  SeqW-1:0] done_seq_q;
-  logic  [CountW-1:0] done_count_q;
+  mask_t                       waiting_q;
+  logic                        done_pending_q;
+  logic  [      LatchSeqW-1:0] done_pending_seq_q;
+  logic  [LatchDoneCountW-1:0] open_count_q;
+  logic  [LatchDoneCountW-1:0] closing_count_q;
+  logic                        emit_closing;
+  logic                        complete;
+  logic                        done_q;
+  logic  [      LatchSeqW-1:0] done_seq_q;
+  logic  [LatchDoneCountW-1:0] done_count_q;
 
   assign emit_closing = emit_q && waiting_q[emit_join_q.index];
   assign complete     = done_pending_q && (waiting_q == '0);
@@ -281,7 +270,7 @@ module msl_meas_slots
         done_pending_q     <= 1'b1;
         done_pending_seq_q <= seq_i;
         open_count_q       <= '0;
-        closing_count_q    <= open_count_q + CountW'(emit_q && !emit_closing);
+        closing_count_q    <= open_count_q + LatchDoneCountW'(emit_q && !emit_closing);
       end else begin
         waiting_q <= waiting_q & slot_live_d;
         if (emit_closing) begin

@@ -1,9 +1,9 @@
 // Measurement wake window: the writer is near the latch sample or past it
 //
 // We run on the measurement unit's gated clock, which opens at least at the first word of every
-// block. The window therefore starts two blocks ahead of LatchLead, so that near_o rises no later
-// than a watch on the free-running clock would raise it. After the latch moves, busy_o keeps the
-// clock open until the new latch has passed all four stages.
+// block. The window therefore starts two blocks ahead of LatchLeadSamples, so that near_o rises
+// no later than a watch on the free-running clock would raise it. After the latch moves, busy_o
+// keeps the clock open until the new latch has passed the settle stages.
 `include "msl_assert.svh"
 
 module msl_meas_wake
@@ -19,12 +19,14 @@ module msl_meas_wake
 );
 
   localparam int unsigned WordW = 32;
-  localparam int unsigned LatchLead = 67_584;
   localparam int unsigned BlockLookahead = 2_048;
-  localparam logic [WordW-1:0] WindowLead = WordW'(LatchLead + BlockLookahead);
+  localparam logic [WordW-1:0] WindowLead = WordW'(LatchLeadSamples + BlockLookahead);
   localparam int unsigned Stages = 3;
 
-  // BusyEnds below spells out the three stages
+  // Parameter checks
+  if (SampleIndexW != 2 * WordW) begin : gen_index_check
+    $error("msl_meas_wake compares the sample index in two halves of WordW bits");
+  end
   if (Stages != 3) begin : gen_stages_check
     $error("msl_meas_wake: BusyEnds assumes three settle stages");
   end
@@ -44,7 +46,7 @@ module msl_meas_wake
     end else begin
       {borrow_q, start_low_q} <= {1'b0, latch_sample_i[WordW-1:0]} - {1'b0, WindowLead};
       latch_low_q             <= latch_sample_i[WordW-1:0];
-      latch_high_q            <= latch_sample_i[2*WordW-1:WordW];
+      latch_high_q            <= latch_sample_i[SampleIndexW-1:WordW];
     end
   end
 
@@ -96,8 +98,8 @@ module msl_meas_wake
       at_zero_2q     <= 1'b0;
       near_q         <= 1'b0;
     end else begin
-      high_greater_q <= sample_index_i[2*WordW-1:WordW] > start_high_q;
-      high_equal_q   <= sample_index_i[2*WordW-1:WordW] == start_high_q;
+      high_greater_q <= sample_index_i[SampleIndexW-1:WordW] > start_high_q;
+      high_equal_q   <= sample_index_i[SampleIndexW-1:WordW] == start_high_q;
       low_reached_q  <= sample_index_i[WordW-1:0] >= start_low_2q;
       at_zero_2q     <= at_zero_q;
       near_q         <= at_zero_2q || high_greater_q || (high_equal_q && low_reached_q);

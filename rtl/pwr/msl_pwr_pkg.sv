@@ -20,7 +20,7 @@ package msl_pwr_pkg;
   localparam logic [OnBlocksW-1:0] OnBlocksReset = OnBlocksW'(100);
   localparam logic [OffBlocksW-1:0] OffBlocksReset = OffBlocksW'(890);
   localparam logic [WakeBlocksW-1:0] WakeBlocksReset = WakeBlocksW'(10);
-  localparam logic [GuardW-1:0] GuardReset = GuardW'(67584);
+  localparam logic [GuardW-1:0] GuardReset = GuardW'(LatchLeadSamples);
 
   typedef struct packed {
     logic duty_enable;

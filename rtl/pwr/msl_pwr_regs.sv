@@ -31,13 +31,13 @@ module msl_pwr_regs
   localparam int unsigned PrescaleW = 4;
   localparam int unsigned UpperW = HalfW - PrescaleW;
 
-  logic [7:0] offset;
-  logic       write;
-  logic       read;
-  logic       write_ctrl;
-  logic       stats_clear;
+  logic [UnitOffsetW-1:0] offset;
+  logic                   write;
+  logic                   read;
+  logic                   write_ctrl;
+  logic                   stats_clear;
 
-  assign offset      = {req_i.addr[7:2], 2'b00};
+  assign offset      = {req_i.addr[UnitOffsetW-1:2], 2'b00};
   assign write       = req_valid_i && req_i.write;
   assign read        = req_valid_i && !req_i.write;
   assign write_ctrl  = write && (offset == RegCtrl);
@@ -313,7 +313,7 @@ module msl_pwr_regs
   // Address bits outside the page and 1:0 are decoded by the host
   logic unused_addr;
 
-  assign unused_addr = ^{req_i.addr[AxilAddrW-1:8], req_i.addr[1:0]};
+  assign unused_addr = ^{req_i.addr[AxilAddrW-1:UnitOffsetW], req_i.addr[1:0]};
 
   `MSL_ASSERT(InUnitRange, req_valid_i |-> reg_unit_of(req_i.addr) == UnitPower, clk_i, rst_ni)
   `MSL_ASSERT(OneResponsePerRequest, rsp_valid_o == $past(req_valid_i), clk_i, rst_ni)

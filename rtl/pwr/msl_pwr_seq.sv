@@ -50,6 +50,7 @@ module msl_pwr_seq
   localparam int unsigned SettleW = $clog2(MemWakeCycles + 1);
   localparam int unsigned IdleW = $clog2(AcqIdleCycles);
   localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
+  localparam int unsigned DecideStages = 3;
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [RelW-1:0] rel_t;
@@ -60,16 +61,16 @@ module msl_pwr_seq
     return !lead[BlockW-1];
   endfunction
 
-  logic             seq_clk;
+  logic                          seq_clk;
 
   // Candidate reached
-  pwr_state_e       state_q;
-  block_t           candidate_q;
-  logic       [2:0] stage_valid_q;
-  logic             deciding;
-  logic             decide;
-  logic             postpone;
-  logic             capture;
+  pwr_state_e                    state_q;
+  block_t                        candidate_q;
+  logic       [DecideStages-1:0] stage_valid_q;
+  logic                          deciding;
+  logic                          decide;
+  logic                          postpone;
+  logic                          capture;
 
   assign deciding = |stage_valid_q;
   assign decide = (state_q == PwrOn) && cfg_i.duty_enable && !deciding && reaches(
@@ -205,7 +206,7 @@ module msl_pwr_seq
   logic                     outcome_take;
 
   assign on_reached   = reaches(write_block_i, on_block_q);
-  assign outcome_take = stage_valid_q[2] && take;
+  assign outcome_take = stage_valid_q[DecideStages-1] && take;
 
   always_comb begin
     state_d      = state_q;
@@ -224,7 +225,7 @@ module msl_pwr_seq
         end
         if (outcome_take) begin
           state_d = PwrSleep;
-        end else if (stage_valid_q[2] && !set_seen_q && !duty_set_i) begin
+        end else if (stage_valid_q[DecideStages-1] && !set_seen_q && !duty_set_i) begin
           candidate_d = decided_retry;
         end
       end
@@ -274,7 +275,7 @@ module msl_pwr_seq
     end else begin
       state_q       <= state_d;
       candidate_q   <= candidate_d;
-      stage_valid_q <= {stage_valid_q[1:0], capture};
+      stage_valid_q <= {stage_valid_q[DecideStages-2:0], capture};
       waking_q      <= waking_d;
       wake_count_q  <= wake_count_d;
       hold_load_q   <= outcome_take;

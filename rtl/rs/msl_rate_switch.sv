@@ -38,36 +38,24 @@ module msl_rate_switch
     output rs_sched_t                       sched_o,
     input  logic                            sched_done_i,
     // host
-    output logic                 commit_o,
-    output logic          [31:0] rate_k_o,
-    output logic          [31:0] period_int_o,
-    output logic          [15:0] period_frac_o,
-    output logic                 armed_o,
-    output logic                 irq_o,
+    output logic                            commit_o,
+    output logic          [           31:0] rate_k_o,
+    output logic          [           31:0] period_int_o,
+    output logic          [PeriodFracW-1:0] period_frac_o,
+    output logic                            armed_o,
+    output logic                            irq_o,
     // measurement latch
     output rs_meas_t                        meas_o
 );
 
   localparam int unsigned WordW = 32;
   localparam int unsigned ProductW = 64;
-  localparam int unsigned DeadShift = 24;
-  localparam int unsigned RatioShift = 8;
-
-  typedef enum logic [2:0] {
-    StIdle,
-    StWaitOn,
-    StWaitStream,
-    StWaitLast,
-    StTiming,
-    StCompute,
-    StGo
-  } state_e;
 
   typedef logic [WordW-1:0] word_t;
 
-  state_e state_q;
-  logic   commit;
-  logic   cancel;
+  rs_state_e state_q;
+  logic      commit;
+  logic      cancel;
 
   // Clock gate
   logic      gated_clk;
@@ -85,16 +73,16 @@ module msl_rate_switch
   );
 
   // Register decode
-  logic [7:0] offset;
-  logic       reg_write;
-  logic       reg_read;
-  logic       arm_write;
-  logic       arm_refused;
-  logic       arm_taken;
-  logic       clear_done;
-  logic       clear_cancelled;
+  logic [UnitOffsetW-1:0] offset;
+  logic                   reg_write;
+  logic                   reg_read;
+  logic                   arm_write;
+  logic                   arm_refused;
+  logic                   arm_taken;
+  logic                   clear_done;
+  logic                   clear_cancelled;
 
-  assign offset = {reg_req_i.addr[7:2], 2'b00};
+  assign offset = {reg_req_i.addr[UnitOffsetW-1:2], 2'b00};
   assign reg_write = reg_req_valid_i && reg_req_i.write;
   assign reg_read = reg_req_valid_i && !reg_req_i.write;
   assign arm_write = reg_write && (offset == RegRsCtrl) && reg_req_i.wdata[CtrlArm];
@@ -253,17 +241,17 @@ module msl_rate_switch
   // Dead interval
   // X = M x RS_CORE_RATIO and Y = RS_RATIO x 2^8, both in 2^-32 sample. We subtract in two
   // 32-bit halves and saturate D at the width of RS_DEAD.
-  logic                       product_valid;
-  logic [       ProductW-1:0] product;
-  logic                       low_valid_q;
-  logic [            WordW:0] low_diff_q;
-  logic [          WordW-1:0] high_x_q;
-  logic                       high_valid_q;
-  logic [            WordW:0] high_diff_q;
-  logic [WordW-DeadShift-1:0] low_top_q;
-  logic [          WordW-1:0] ratio_high;
-  logic                       product_start;
-  logic                       product_pending_q;
+  logic                         product_valid;
+  logic [         ProductW-1:0] product;
+  logic                         low_valid_q;
+  logic [              WordW:0] low_diff_q;
+  logic [            WordW-1:0] high_x_q;
+  logic                         high_valid_q;
+  logic [              WordW:0] high_diff_q;
+  logic [WordW-RsDeadShift-1:0] low_top_q;
+  logic [            WordW-1:0] ratio_high;
+  logic                         product_start;
+  logic                         product_pending_q;
 
   // A cancel can leave a product in the multiplier, which then drains before the gate shuts.
   assign product_start = (state_q == StTiming) && (fe_event_i == RsEventFirst) && !cancel;
@@ -289,7 +277,7 @@ module msl_rate_switch
       .product_o (product)
   );
 
-  assign ratio_high = WordW'(run_ratio_q >> (WordW - RatioShift));
+  assign ratio_high = WordW'(run_ratio_q >> (WordW - RsRatioShift));
 
   always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,22 +291,22 @@ module msl_rate_switch
 
   always_ff @(posedge gated_clk) begin
     if (product_valid) begin
-      low_diff_q <= {1'b0, product[WordW-1:0]} - {1'b0, run_ratio_q[WordW-RatioShift-1:0],
-                                                  RatioShift'(0)};
+      low_diff_q <= {1'b0, product[WordW-1:0]} - {1'b0, run_ratio_q[WordW-RsRatioShift-1:0],
+                                                  RsRatioShift'(0)};
       high_x_q <= product[ProductW-1:WordW];
     end
     if (low_valid_q) begin
       high_diff_q <= {1'b0, high_x_q} - {1'b0, ratio_high} - (WordW + 1)'(low_diff_q[WordW]);
-      low_top_q   <= low_diff_q[WordW-1:DeadShift];
+      low_top_q   <= low_diff_q[WordW-1:RsDeadShift];
     end
   end
 
   // A borrow out of the high half means X < Y, and a zero difference gives D = 0 as well.
   always_comb begin
-    dead = {high_diff_q[DeadShift-1:0], low_top_q};
+    dead = {high_diff_q[RsDeadShift-1:0], low_top_q};
     if (high_diff_q[WordW]) begin
       dead = '0;
-    end else if (high_diff_q[WordW-1:DeadShift] != '0) begin
+    end else if (high_diff_q[WordW-1:RsDeadShift] != '0) begin
       dead = '1;
     end
   end
@@ -468,7 +456,7 @@ module msl_rate_switch
   // Reserved
   logic unused_addr;
 
-  assign unused_addr = ^{reg_req_i.addr[AxilAddrW-1:8], reg_req_i.addr[1:0]};
+  assign unused_addr = ^{reg_req_i.addr[AxilAddrW-1:UnitOffsetW], reg_req_i.addr[1:0]};
 
   // Assertions
   `MSL_ASSERT(GoHoldsScale, sched_o.go && $past(sched_o.go) |-> $stable(sched_o.scale), clk_i,

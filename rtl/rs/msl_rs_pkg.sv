@@ -38,8 +38,14 @@ package msl_rs_pkg;
     RsEventFirst = 2'b11
   } rs_event_e;
 
-  // Rate switch to the measurement latch
+  // Rate switch to the measurement latch. RS_RATIO carries RsDeadShift fraction bits and the
+  // dead interval RsDeadFracW, and the ratio's integer part sits RsRatioShift bits below the top.
   localparam int unsigned PeriodFracW = 16;
+  localparam int unsigned RsDeadShift = 24;
+  localparam int unsigned RsDeadFracW = 8;
+  localparam int unsigned RsRatioShift = 8;
+
+  typedef logic [PeriodFracW-1:0] period_frac_t;
 
   typedef struct packed {
     logic go;
@@ -49,5 +55,23 @@ package msl_rs_pkg;
     logic [31:0] period_int;
     logic [PeriodFracW-1:0] period_frac;
   } rs_meas_t;
+
+  // Rate switch and front-end port switch states
+  typedef enum logic [2:0] {
+    StIdle,
+    StWaitOn,
+    StWaitStream,
+    StWaitLast,
+    StTiming,
+    StCompute,
+    StGo
+  } rs_state_e;
+
+  typedef enum logic [1:0] {
+    SwitchIdle,
+    SwitchArmed,
+    SwitchOld,
+    SwitchDone
+  } fe_switch_e;
 
 endpackage
