@@ -58,6 +58,7 @@ module msl_acq_ctrl
 
   localparam int unsigned SettleCycles = 6;
   localparam int unsigned RateMulLatency = 6;
+  localparam int unsigned MulAgeW = $clog2(RateMulLatency + 1);
   localparam int unsigned BlockShift = $clog2(BlockSamples);
 
   acq_ctrl_state_e                  state_q;
@@ -74,19 +75,19 @@ module msl_acq_ctrl
       (code_gen_cfg_i.length != chip_t'(CodeChips));
 
   // Increments through the shared rate multiplier: carrier, decimation, bin step
-  logic            mul_valid;
-  logic            mul_signed;
-  logic [    31:0] mul_freq;
-  logic [    31:0] mul_rate_k;
-  logic            mul_done;
-  logic            mul_taken;
-  logic [     2:0] mul_age_q;
-  logic [NcoW-1:0] mul_inc;
-  logic [     1:0] issue_q;
-  logic [     1:0] taken_q;
+  logic                   mul_valid;
+  logic                   mul_signed;
+  logic     [       31:0] mul_freq;
+  logic     [       31:0] mul_rate_k;
+  logic                   mul_done;
+  logic                   mul_taken;
+  logic     [MulAgeW-1:0] mul_age_q;
+  logic     [   NcoW-1:0] mul_inc;
+  acq_inc_e               issue_q;
+  acq_inc_e               taken_q;
 
   // Every operation rounds at bit 28 and results come back in order, so no tag is needed
-  logic            mul_tag;
+  logic                   mul_tag;
 
   msl_loop_rate_mul u_rate_mul (
       .clk_i   (clk_i),
@@ -108,10 +109,10 @@ module msl_acq_ctrl
     mul_freq   = cfg_i.center_freq;
     mul_rate_k = rate_k_i;
     if (state_q == CtrlMultiply) begin
-      mul_valid = issue_q != 2'd3;
+      mul_valid = issue_q != IncDone;
       unique case (issue_q)
-        2'd0: mul_signed = 1'b1;
-        2'd1: mul_freq = DecFreq;
+        IncCarrier:    mul_signed = 1'b1;
+        IncDecimation: mul_freq = DecFreq;
         default: begin
           mul_freq   = cfg_i.bin_step;
           mul_rate_k = DecRateK;
@@ -132,7 +133,7 @@ module msl_acq_ctrl
     end
   end
 
-  assign mul_taken = mul_done && (mul_age_q >= 3'(RateMulLatency));
+  assign mul_taken = mul_done && (mul_age_q >= MulAgeW'(RateMulLatency));
 
   // Phases
   logic          [      NcoW-1:0] carr_inc_q;
@@ -169,7 +170,7 @@ module msl_acq_ctrl
     end else if ((state_q == CtrlCapture) && cap_error_i) begin
       fail      = 1'b1;
       fail_code = cap_error_code_i;
-    end else if ((state_q == CtrlMultiply) && mul_taken && (taken_q == 2'd1) &&
+    end else if ((state_q == CtrlMultiply) && mul_taken && (taken_q == IncDecimation) &&
                  ((mul_inc < DecIncMin) || (mul_inc > DecIncMax))) begin
       fail      = 1'b1;
       fail_code = AcqErrBadConfig;
@@ -179,8 +180,8 @@ module msl_acq_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= CtrlIdle;
-      issue_q     <= '0;
-      taken_q     <= '0;
+      issue_q     <= IncCarrier;
+      taken_q     <= IncCarrier;
       carr_inc_q  <= '0;
       dec_inc_q   <= '0;
       step_inc_q  <= '0;
@@ -211,8 +212,8 @@ module msl_acq_ctrl
           CtrlIdle: begin
             if (start_i) begin
               cycles_q    <= 32'd1;
-              issue_q     <= '0;
-              taken_q     <= '0;
+              issue_q     <= IncCarrier;
+              taken_q     <= IncCarrier;
               fill_done_q <= 1'b0;
               length_q    <= SnapIndexW'(snapshot_ms) * SnapIndexW'(SamplesPerMs);
               if (cfg_i.snapshot[SampleIndexW-1:SampleInWordW] == '0) begin
@@ -231,14 +232,14 @@ module msl_acq_ctrl
           end
 
           CtrlMultiply: begin
-            if (issue_q != 2'd3) begin
-              issue_q <= issue_q + 1'b1;
+            if (issue_q != IncDone) begin
+              issue_q <= acq_inc_e'(issue_q + 1'b1);
             end
             if (mul_taken) begin
-              taken_q <= taken_q + 1'b1;
+              taken_q <= acq_inc_e'(taken_q + 1'b1);
               unique case (taken_q)
-                2'd0: carr_inc_q <= mul_inc;
-                2'd1: dec_inc_q <= mul_inc;
+                IncCarrier:    carr_inc_q <= mul_inc;
+                IncDecimation: dec_inc_q <= mul_inc;
                 default: begin
                   step_inc_q <= mul_inc;
                   state_q    <= CtrlPrepare;

@@ -24,6 +24,22 @@ package msl_acq_pkg;
   localparam int unsigned ThresholdFracW = 8;
   localparam int unsigned RequantW = 12;
 
+  // Register fields shared by the writes and the readback
+  localparam int unsigned CodeSeed1Lsb = 0;
+  localparam int unsigned CodeSeed2Lsb = 10;
+  localparam int unsigned CodeSourceBit = 20;
+  localparam int unsigned CodeSlotLsb = 21;
+  localparam int unsigned SearchBinsLsb = 0;
+  localparam int unsigned SearchCoherentLsb = 8;
+  localparam int unsigned SearchDwellsLsb = 16;
+  localparam int unsigned SecondLsb = 16;
+  localparam int unsigned StatusDoneBit = 0;
+  localparam int unsigned StatusFoundBit = 1;
+  localparam int unsigned StatusHandedOffBit = 2;
+  localparam int unsigned StatusHandoffRefusedBit = 3;
+  localparam int unsigned StatusStartRefusedBit = 4;
+  localparam int unsigned StatusErrorLsb = 5;
+
   // Snapshot
   localparam int unsigned SamplesPerMs = HalfChips;
   localparam int unsigned SnapIndexW = 16;
@@ -262,5 +278,13 @@ package msl_acq_pkg;
     HoOffer,
     HoWait
   } handoff_state_e;
+
+  // Increments formed by the rate multiplier at the start of a search, in issue order
+  typedef enum logic [1:0] {
+    IncCarrier,
+    IncDecimation,
+    IncBinStep,
+    IncDone
+  } acq_inc_e;
 
 endpackage

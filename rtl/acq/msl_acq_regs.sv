@@ -78,30 +78,50 @@ module msl_acq_regs
         rdata[CtrlBusy]    = busy_i;
         rdata[CtrlHandoff] = cfg_q.handoff;
       end
-      RegCode:
-      rdata = 32'({cfg_q.code.slot, cfg_q.code.source, cfg_q.code.seed2, cfg_q.code.seed1});
-      RegCenterFreq: rdata = cfg_q.center_freq;
-      RegBinStep: rdata = cfg_q.bin_step;
-      RegSearch: rdata = {11'b0, cfg_q.dwells, 3'b0, cfg_q.coherent, 1'b0, cfg_q.bin_count};
-      RegSnapshotLo: rdata = {cfg_q.snapshot[AxilDataW-1:SampleInWordW], SampleInWordW'(0)};
-      RegSnapshotHi: rdata = cfg_q.snapshot[SampleIndexW-1:AxilDataW];
-      RegThreshold: rdata = 32'(cfg_q.threshold);
-      RegHandoffChan: rdata = 32'(cfg_q.handoff_chan);
-      RegCodeFreq: rdata = cfg_q.code_freq;
-      RegRequant: rdata = 32'(cfg_q.requant);
+      RegCode: begin
+        rdata[CodeSeed1Lsb+:LfsrW]    = cfg_q.code.seed1;
+        rdata[CodeSeed2Lsb+:LfsrW]    = cfg_q.code.seed2;
+        rdata[CodeSourceBit]          = cfg_q.code.source;
+        rdata[CodeSlotLsb+:CodeSlotW] = cfg_q.code.slot;
+      end
+      RegCenterFreq:   rdata = cfg_q.center_freq;
+      RegBinStep:      rdata = cfg_q.bin_step;
+      RegSearch: begin
+        rdata[SearchBinsLsb+:BinsFieldW]   = cfg_q.bin_count;
+        rdata[SearchCoherentLsb+:MsFieldW] = cfg_q.coherent;
+        rdata[SearchDwellsLsb+:MsFieldW]   = cfg_q.dwells;
+      end
+      RegSnapshotLo:   rdata = {cfg_q.snapshot[AxilDataW-1:SampleInWordW], SampleInWordW'(0)};
+      RegSnapshotHi:   rdata = cfg_q.snapshot[SampleIndexW-1:AxilDataW];
+      RegThreshold:    rdata = 32'(cfg_q.threshold);
+      RegHandoffChan:  rdata = 32'(cfg_q.handoff_chan);
+      RegCodeFreq:     rdata = cfg_q.code_freq;
+      RegRequant:      rdata = 32'(cfg_q.requant);
       RegHandoffBlock: rdata = handoff_block_q;
-      RegPeakLo: rdata = peak_q.value[AxilDataW-1:0];
-      RegPeakHi: rdata = 32'(peak_hi_q);
-      RegPeakPhase: rdata = {5'b0, second_q.phase, 5'b0, peak_q.phase};
-      RegPeakBin: rdata = {10'b0, second_q.bin, 10'b0, peak_q.bin};
-      RegSecondLo: rdata = second_q.value[AxilDataW-1:0];
-      RegSecondHi: rdata = 32'(second_hi_q);
-      RegStatus:
-      rdata = {24'b0, error_q, start_refused_q, handoff_refused_q, handed_off_q, found_q, done_q};
-      RegCycles: rdata = cycles_q;
-      RegStartLo: rdata = snapshot_i[AxilDataW-1:0];
-      RegStartHi: rdata = start_hi_q;
-      default: known = 1'b0;
+      RegPeakLo:       rdata = peak_q.value[AxilDataW-1:0];
+      RegPeakHi:       rdata = 32'(peak_hi_q);
+      RegPeakPhase: begin
+        rdata[HalfChipW-1:0]        = peak_q.phase;
+        rdata[SecondLsb+:HalfChipW] = second_q.phase;
+      end
+      RegPeakBin: begin
+        rdata[BinW-1:0]        = peak_q.bin;
+        rdata[SecondLsb+:BinW] = second_q.bin;
+      end
+      RegSecondLo:     rdata = second_q.value[AxilDataW-1:0];
+      RegSecondHi:     rdata = 32'(second_hi_q);
+      RegStatus: begin
+        rdata[StatusDoneBit]                      = done_q;
+        rdata[StatusFoundBit]                     = found_q;
+        rdata[StatusHandedOffBit]                 = handed_off_q;
+        rdata[StatusHandoffRefusedBit]            = handoff_refused_q;
+        rdata[StatusStartRefusedBit]              = start_refused_q;
+        rdata[StatusErrorLsb+:$bits(acq_error_e)] = error_q;
+      end
+      RegCycles:       rdata = cycles_q;
+      RegStartLo:      rdata = snapshot_i[AxilDataW-1:0];
+      RegStartHi:      rdata = start_hi_q;
+      default:         known = 1'b0;
     endcase
   end
 
@@ -137,17 +157,17 @@ module msl_acq_regs
           end
         end
         RegCode: begin
-          cfg_q.code.seed1  <= req_i.wdata[9:0];
-          cfg_q.code.seed2  <= req_i.wdata[19:10];
-          cfg_q.code.source <= code_src_e'(req_i.wdata[20]);
-          cfg_q.code.slot   <= req_i.wdata[24:21];
+          cfg_q.code.seed1  <= req_i.wdata[CodeSeed1Lsb+:LfsrW];
+          cfg_q.code.seed2  <= req_i.wdata[CodeSeed2Lsb+:LfsrW];
+          cfg_q.code.source <= code_src_e'(req_i.wdata[CodeSourceBit]);
+          cfg_q.code.slot   <= req_i.wdata[CodeSlotLsb+:CodeSlotW];
         end
         RegCenterFreq:  cfg_q.center_freq <= req_i.wdata;
         RegBinStep:     cfg_q.bin_step <= req_i.wdata;
         RegSearch: begin
-          cfg_q.bin_count <= req_i.wdata[6:0];
-          cfg_q.coherent  <= req_i.wdata[12:8];
-          cfg_q.dwells    <= req_i.wdata[20:16];
+          cfg_q.bin_count <= req_i.wdata[SearchBinsLsb+:BinsFieldW];
+          cfg_q.coherent  <= req_i.wdata[SearchCoherentLsb+:MsFieldW];
+          cfg_q.dwells    <= req_i.wdata[SearchDwellsLsb+:MsFieldW];
         end
         RegSnapshotLo:  cfg_q.snapshot[31:0] <= {req_i.wdata[31:SampleInWordW], SampleInWordW'(0)};
         RegSnapshotHi:  cfg_q.snapshot[SampleIndexW-1:AxilDataW] <= req_i.wdata;

@@ -40,12 +40,14 @@ module msl_data_place
 
   localparam logic [PositionW-1:0] LastEpoch = PositionW'(BitEpochs - 1);
   localparam logic [DistanceW-1:0] ContigMax = DistanceW'(BitEpochs);
-  localparam logic [16:0] NewBitMin = 17'(BitEpochs);
-  localparam int unsigned XW = 17;
+  localparam int unsigned XW = DistanceW + 1;
+  localparam logic [XW-1:0] NewBitMin = XW'(BitEpochs);
+  // x * 3277 >> 16 equals x / 20 for x up to 16,379. The quotient is used only below the gap
+  // limit, where x stays under GapLimit + BitEpochs and fits QuotientInW bits.
   localparam int unsigned ProductW = 32;
   localparam logic [ProductW-1:0] InverseTwenty = 32'd3277;
   localparam int unsigned InverseShift = 16;
-  localparam int unsigned QuotientInW = 13;
+  localparam int unsigned QuotientInW = $clog2(32'(GapLimit) + BitEpochs);
 
   // Read to select
   logic       s1_valid_q;
@@ -222,6 +224,9 @@ module msl_data_place
   // Assertions
   `MSL_ASSERT(QuotientInRange, s4_valid_q && !s4_big_gap_q |-> s4_quotient_q <= QuotientW'(300),
               clk_i, rst_ni)
+  `MSL_ASSERT(XFitsReciprocal,
+              s3_valid_q && (s3_distance_q < GapLimit) |-> s3_x_q[XW-1:QuotientInW] == '0, clk_i,
+              rst_ni)
   `MSL_ASSERT(EpochsMove, s2_valid_q && !s2_fresh_q |-> s2_distance_q != '0, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(ValidKnown, read_valid_i, clk_i, rst_ni)
 

@@ -38,7 +38,6 @@ module msl_lane_datapath
   localparam int unsigned OffsetW = 3;
   localparam int unsigned WipeW = 5;
   localparam int unsigned WordSumW = 9;
-  localparam int unsigned ChipSixteenths = 16;
   localparam int unsigned SixteenthShift = $clog2(ChipSixteenths);
 
   typedef logic signed [1:0] rel_t;
@@ -162,13 +161,13 @@ module msl_lane_datapath
 
   always_comb begin
     for (int k = 0; k < SamplesPerWord; k++) begin
-      logic        [SixteenthW-1:0] sixteenths;
-      logic        [           3:0] spacing;
-      logic signed [           2:0] value_i;
-      logic signed [           2:0] value_q;
-      logic signed [           2:0] cos_value;
-      logic signed [           2:0] sin_value;
-      logic                         blanked;
+      logic        [        SixteenthW-1:0] sixteenths;
+      logic        [SpacingSixteenthsW-1:0] spacing;
+      logic signed [                   2:0] value_i;
+      logic signed [                   2:0] value_q;
+      logic signed [                   2:0] cos_value;
+      logic signed [                   2:0] sin_value;
+      logic                                 blanked;
 
       prompt_wrap[k] = ((ChipW + 1)'(s3_phase_q[k][SampleSumW-1:PhaseFracW]) >= s3_to_end_q);
       after_boundary[k] = s3_q.bstart || (s3_q.boundary && prompt_wrap[k]);

@@ -53,12 +53,20 @@ module msl_lane_front
 
   localparam int unsigned AdvanceW = 3;
   localparam int unsigned Inc15W = NcoW + 4;
-  localparam int unsigned LegalLimitBit = 34;
-  localparam int unsigned SpacingShift = 29;
+  // Legality: 15 increments plus twice the spacing stay under four chips. A sixteenth of a chip
+  // is 2^(PhaseFracW - 4) in phase units, so twice the spacing is spacing << (PhaseFracW - 3).
+  localparam int unsigned LegalChips = 4;
+  localparam int unsigned LegalLimitBit = PhaseFracW + $clog2(LegalChips);
+  localparam int unsigned SpacingShift = PhaseFracW - $clog2(ChipSixteenths) + 1;
   localparam int unsigned BlockShift = $clog2(BlockSamples);
   localparam int unsigned MaxJobs = 2;
   localparam int unsigned JobCountW = $clog2(MaxJobs + 1);
   localparam int unsigned ReachW = ChipW + PhaseFracW + 2;
+
+  // Fifteen increments, from the first to the last sample of a word
+  function automatic logic [Inc15W-1:0] times15(logic [NcoW-1:0] inc);
+    return {inc, SampleInWordW'(0)} - Inc15W'(inc);
+  endfunction
 
   // Job intake
   lane_front_state_e                 front_q;
@@ -113,8 +121,8 @@ module msl_lane_front
         prep_inc_q[1]       <= job_q.rates.code_inc;
         prep_carr_inc_q[0]  <= carr_inc_start;
         prep_carr_inc_q[1]  <= job_q.rates.carr_inc;
-        prep_inc15_q[0]     <= {inc_start, 4'b0} - Inc15W'(inc_start);
-        prep_inc15_q[1]     <= {job_q.rates.code_inc, 4'b0} - Inc15W'(job_q.rates.code_inc);
+        prep_inc15_q[0]     <= times15(inc_start);
+        prep_inc15_q[1]     <= times15(job_q.rates.code_inc);
         prep_inc3_q[0]      <= {inc_start, 1'b0} + Inc3W'(inc_start);
         prep_inc3_q[1]      <= {job_q.rates.code_inc, 1'b0} + Inc3W'(job_q.rates.code_inc);
         prep_latch_q        <= latch_valid_i && (latch_block == job_q.block);
@@ -134,7 +142,7 @@ module msl_lane_front
   logic                           cfg_differs;
 
   assign legal_sum = (LegalLimitBit + 3)'(prep_inc15_q[0])
-      + ((LegalLimitBit + 3)'(job_q.cfg_host.spacing_m1) + 1'b1 << SpacingShift);
+      + (((LegalLimitBit + 3)'(job_q.cfg_host.spacing_m1) + 1'b1) << SpacingShift);
   assign cfg_legal = (legal_sum < LegalLimit);
   assign cfg_differs = (job_q.cfg_host != job_q.ctx.cfg);
   assign cfg_new = cfg_legal ? job_q.cfg_host : job_q.ctx.cfg;
@@ -209,9 +217,10 @@ module msl_lane_front
   assign length = {1'b0, code_gen_cfg_i.length};
   assign inc_word = prep_inc_q[use_new_q];
   assign inc15_word = prep_inc15_q[use_new_q];
-  assign frac16 = {1'b0, frac_q} + {1'b0, inc_word[NcoW-5:0], 4'b0};
+  assign frac16 = {1'b0, frac_q} + {1'b0, inc_word[NcoW-SampleInWordW-1:0], SampleInWordW'(0)};
   assign frac15 = {1'b0, frac_q} + {1'b0, inc15_word[PhaseFracW-1:0]};
-  assign chip16 = {1'b0, chip_q} + (ChipW + 1)'(inc_word[NcoW-1:NcoW-4]) + frac16[PhaseFracW];
+  assign chip16 = {1'b0, chip_q} + (ChipW + 1)'(inc_word[NcoW-1:NcoW-SampleInWordW])
+      + frac16[PhaseFracW];
   assign chip15     = {1'b0, chip_q} + (ChipW + 1)'(inc15_word[Inc15W-1:PhaseFracW])
       + frac15[PhaseFracW];
   assign wrap16 = (chip16 >= length);
@@ -245,7 +254,7 @@ module msl_lane_front
       chip_q    <= wrap16 ? ChipW'(chip16 - length) : chip16[ChipW-1:0];
       epoch_q   <= epoch_q + EpochCountW'(wrap16);
       bstart_q  <= wrap16 && !has15;
-      advance_q <= AdvanceW'(inc_word[NcoW-1:NcoW-4]) + AdvanceW'(frac16[PhaseFracW]);
+      advance_q <= AdvanceW'(inc_word[NcoW-1:NcoW-SampleInWordW]) + AdvanceW'(frac16[PhaseFracW]);
       if (has_boundary) begin
         armed_q         <= 1'b0;
         boundary_done_q <= 1'b1;
@@ -256,13 +265,14 @@ module msl_lane_front
   end
 
   // Spacing in sixteenths of a chip
-  track_cfg_t       cfg_word;
-  logic       [3:0] spacing_before;
-  logic       [3:0] spacing_after;
+  track_cfg_t                          cfg_word;
+  logic       [SpacingSixteenthsW-1:0] spacing_before;
+  logic       [SpacingSixteenthsW-1:0] spacing_after;
 
-  assign cfg_word       = boundary_done_q ? cfg_new : job_q.ctx.cfg;
-  assign spacing_before = {1'b0, cfg_word.spacing_m1} + 4'd1;
-  assign spacing_after  = has_boundary ? {1'b0, cfg_new.spacing_m1} + 4'd1 : spacing_before;
+  assign cfg_word = boundary_done_q ? cfg_new : job_q.ctx.cfg;
+  assign spacing_before = {1'b0, cfg_word.spacing_m1} + SpacingSixteenthsW'(1);
+  assign spacing_after  = has_boundary ? {1'b0, cfg_new.spacing_m1} + SpacingSixteenthsW'(1)
+      : spacing_before;
 
   // Code generator and memory
   logic  [       LfsrW-1:0] gen_lfsr1;
@@ -415,7 +425,7 @@ module msl_lane_front
     end else begin
       front_snap_q <= (front_q == FrontFlush);
       if (front_snap_q) begin
-        span_q <= {next_inc, 10'b0} - (ChipW + PhaseFracW + 1)'(next_inc);
+        span_q <= {next_inc, BlockShift'(0)} - (ChipW + PhaseFracW + 1)'(next_inc);
       end
       if (front_q == FrontFlush) begin
         front_state_q                 <= '0;

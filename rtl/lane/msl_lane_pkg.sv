@@ -5,6 +5,9 @@ package msl_lane_pkg;
   localparam int unsigned WindowChips = 6;
   localparam int unsigned Inc3W = NcoW + 2;
   localparam int unsigned CycleDeltaW = 6;
+  // Correlator spacing in sixteenths of a chip, SPACING_M1 + 1
+  localparam int unsigned ChipSixteenths = 16;
+  localparam int unsigned SpacingSixteenthsW = SpacingW + 1;
 
   // Sample phases are built per quarter word, from 0 to 3 increments plus a quarter offset
   localparam int unsigned QuarterSamples = 4;
@@ -21,8 +24,8 @@ package msl_lane_pkg;
     logic boundary;
     logic wrap16;
     logic [NcoW-1:0] inc;
-    logic [3:0] spacing_before;
-    logic [3:0] spacing_after;
+    logic [SpacingSixteenthsW-1:0] spacing_before;
+    logic [SpacingSixteenthsW-1:0] spacing_after;
     track_cfg_t cfg_after;
     logic cfg_changed;
     chan_t chan;
