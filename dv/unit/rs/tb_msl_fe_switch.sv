@@ -89,6 +89,8 @@ module tb_msl_fe_switch;
       .clk_i               (core_clk),
       .rst_ni              (core_rst_n),
       .sleep_i             (1'b0),
+      .awake_i             (1'b1),
+      .clk_req_o           (),
       .write_enable_i      (1'b1),
       .word_valid_i        (word_valid),
       .word_i              (word),
