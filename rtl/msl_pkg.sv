@@ -750,4 +750,38 @@ package msl_pkg;
     data_status_t data;
   } meas_join_t;
 
+  // Sample levels and the 3-bit carrier table of the numerics, shared by the lane and
+  // acquisition. Cos and sin are taken at the centre of each octant.
+  localparam int unsigned LevelW = 3;
+
+  typedef logic signed [LevelW-1:0] level_t;
+
+  function automatic level_t sample_level(logic sign, logic magnitude);
+    level_t value;
+    value = magnitude ? 3'sd3 : 3'sd1;
+    return sign ? -value : value;
+  endfunction
+
+  function automatic level_t carrier_cos(logic [TrigW-1:0] octant);
+    level_t value;
+    unique case (octant)
+      3'd0, 3'd7: value = 3'sd2;
+      3'd1, 3'd6: value = 3'sd1;
+      3'd2, 3'd5: value = -3'sd1;
+      default:    value = -3'sd2;
+    endcase
+    return value;
+  endfunction
+
+  function automatic level_t carrier_sin(logic [TrigW-1:0] octant);
+    level_t value;
+    unique case (octant)
+      3'd1, 3'd2: value = 3'sd2;
+      3'd0, 3'd3: value = 3'sd1;
+      3'd4, 3'd7: value = -3'sd1;
+      default:    value = -3'sd2;
+    endcase
+    return value;
+  endfunction
+
 endpackage

@@ -238,12 +238,13 @@ module msl_acq_capture
   always_ff @(posedge clk_i) begin
     offset2_q <= offset1_q;
     for (int k = 0; k < SamplesPerWord; k++) begin
-      logic signed [        2:0] i_level;
-      logic signed [        2:0] q_level;
-      logic        [2*WipeW-1:0] wiped;
-      i_level = level(word1_q.slot[k].i_sign, (format_i != FmtReal1) && word1_q.slot[k].i_mag);
-      q_level = complex_format ? level(word1_q.slot[k].q_sign, word1_q.slot[k].q_mag) : 3'sd0;
-      wiped   = rotate(i_level, q_level, octant1_q[k]);
+      level_t               i_level;
+      level_t               q_level;
+      logic   [2*WipeW-1:0] wiped;
+      i_level =
+          sample_level(word1_q.slot[k].i_sign, (format_i != FmtReal1) && word1_q.slot[k].i_mag);
+      q_level = complex_format ? sample_level(word1_q.slot[k].q_sign, word1_q.slot[k].q_mag) : '0;
+      wiped = rotate(i_level, q_level, octant1_q[k]);
       if (word1_q.blank[k/2]) begin
         wipe_i2_q[k] <= '0;
         wipe_q2_q[k] <= '0;

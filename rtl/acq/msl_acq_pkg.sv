@@ -164,47 +164,16 @@ package msl_acq_pkg;
     block_t block;
   } acq_handoff_status_t;
 
-  // 3-bit carrier table of the numerics, cos and sin at the centre of each octant
-  function automatic logic signed [2:0] trig_cos(logic [TrigW-1:0] octant);
-    logic signed [2:0] value;
-    unique case (octant)
-      3'd0, 3'd7: value = 3'sd2;
-      3'd1, 3'd6: value = 3'sd1;
-      3'd2, 3'd5: value = -3'sd1;
-      default:    value = -3'sd2;
-    endcase
-    return value;
-  endfunction
-
-  function automatic logic signed [2:0] trig_sin(logic [TrigW-1:0] octant);
-    logic signed [2:0] value;
-    unique case (octant)
-      3'd1, 3'd2: value = 3'sd2;
-      3'd0, 3'd3: value = 3'sd1;
-      3'd4, 3'd7: value = -3'sd1;
-      default:    value = -3'sd2;
-    endcase
-    return value;
-  endfunction
-
-  // Sample level of a sign and magnitude pair: -3, -1, +1 or +3
-  function automatic logic signed [2:0] level(logic sign, logic magnitude);
-    logic signed [2:0] value;
-    value = magnitude ? 3'sd3 : 3'sd1;
-    return sign ? -value : value;
-  endfunction
-
   // Rotation by cos - j sin, as in the wipe-off
-  function automatic logic [2*WipeW-1:0] rotate(logic signed [2:0] i, logic signed [2:0] q,
-                                                logic [TrigW-1:0] octant);
+  function automatic logic [2*WipeW-1:0] rotate(level_t i, level_t q, logic [TrigW-1:0] octant);
     logic signed [WipeW-1:0] cos_value;
     logic signed [WipeW-1:0] sin_value;
     logic signed [WipeW-1:0] i_wide;
     logic signed [WipeW-1:0] q_wide;
     wipe_t                   out_i;
     wipe_t                   out_q;
-    cos_value = WipeW'(trig_cos(octant));
-    sin_value = WipeW'(trig_sin(octant));
+    cos_value = WipeW'(carrier_cos(octant));
+    sin_value = WipeW'(carrier_sin(octant));
     i_wide    = WipeW'(i);
     q_wide    = WipeW'(q);
     out_i     = i_wide * cos_value + q_wide * sin_value;

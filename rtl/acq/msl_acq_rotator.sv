@@ -62,7 +62,7 @@ module msl_acq_rotator
 
   assign slot = sample_slot_t'(sample1_q);
   assign rotated = rotate(
-      level(slot.i_sign, slot.i_mag), level(slot.q_sign, slot.q_mag), octant1_q
+      sample_level(slot.i_sign, slot.i_mag), sample_level(slot.q_sign, slot.q_mag), octant1_q
   );
 
   logic        valid2_q;

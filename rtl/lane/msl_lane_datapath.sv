@@ -135,39 +135,20 @@ module msl_lane_datapath
   logic        [       OffsetW-1:0] offset         [       NumTaps][SamplesPerWord];
   logic signed [         WipeW-1:0] wiped          [SamplesPerWord][             2];
 
-  function automatic logic signed [2:0] sample_value(logic sign, logic mag, sample_fmt_e format);
-    logic signed [2:0] value;
-    value = (mag && format != FmtReal1) ? 3'sd3 : 3'sd1;
-    return sign ? -value : value;
-  endfunction
-
-  function automatic logic signed [2:0] cos_table(logic [TrigW-1:0] octant_value);
-    unique case (octant_value)
-      3'd0, 3'd7: return 3'sd2;
-      3'd1, 3'd6: return 3'sd1;
-      3'd2, 3'd5: return -3'sd1;
-      default:    return -3'sd2;
-    endcase
-  endfunction
-
-  function automatic logic signed [2:0] sin_table(logic [TrigW-1:0] octant_value);
-    unique case (octant_value)
-      3'd0, 3'd3: return 3'sd1;
-      3'd1, 3'd2: return 3'sd2;
-      3'd4, 3'd7: return -3'sd1;
-      default:    return -3'sd2;
-    endcase
+  // A 1-bit real sample has no magnitude bit
+  function automatic level_t sample_value(logic sign, logic mag, sample_fmt_e format);
+    return sample_level(sign, mag && (format != FmtReal1));
   endfunction
 
   always_comb begin
     for (int k = 0; k < SamplesPerWord; k++) begin
-      logic        [        SixteenthW-1:0] sixteenths;
-      logic        [SpacingSixteenthsW-1:0] spacing;
-      logic signed [                   2:0] value_i;
-      logic signed [                   2:0] value_q;
-      logic signed [                   2:0] cos_value;
-      logic signed [                   2:0] sin_value;
-      logic                                 blanked;
+      logic   [        SixteenthW-1:0] sixteenths;
+      logic   [SpacingSixteenthsW-1:0] spacing;
+      level_t                          value_i;
+      level_t                          value_q;
+      level_t                          cos_value;
+      level_t                          sin_value;
+      logic                            blanked;
 
       prompt_wrap[k] = ((ChipW + 1)'(s3_phase_q[k][SampleSumW-1:PhaseFracW]) >= s3_to_end_q);
       after_boundary[k] = s3_q.bstart || (s3_q.boundary && prompt_wrap[k]);
@@ -182,8 +163,8 @@ module msl_lane_datapath
       value_i = sample_value(s3_q.data.slot[k].i_sign, s3_q.data.slot[k].i_mag, format_i);
       value_q = (format_i == FmtReal1 || format_i == FmtReal2) ? 3'sd0 :
           sample_value(s3_q.data.slot[k].q_sign, s3_q.data.slot[k].q_mag, format_i);
-      cos_value = cos_table(s3_octant_q[k]);
-      sin_value = sin_table(s3_octant_q[k]);
+      cos_value = carrier_cos(s3_octant_q[k]);
+      sin_value = carrier_sin(s3_octant_q[k]);
       blanked = s3_q.data.blank[k/2];
       wiped[k][0] = value_i * cos_value + value_q * sin_value;
       wiped[k][1] = value_q * cos_value - value_i * sin_value;
