@@ -7,6 +7,7 @@
 
 module msl_acq_cm_arb
   import msl_pkg::*;
+  import msl_acq_pkg::*;
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -28,13 +29,7 @@ module msl_acq_cm_arb
     input  logic                    cm_ack_i
 );
 
-  typedef enum logic [1:0] {
-    OwnerNone,
-    OwnerAcq,
-    OwnerHost
-  } owner_e;
-
-  owner_e owner_q;
+  code_mem_owner_e owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,5 +55,14 @@ module msl_acq_cm_arb
   `MSL_ASSERT(AckHasOwner, cm_ack_i |-> owner_q != OwnerNone, clk_i, rst_ni)
   `MSL_ASSERT(OwnerKeepsRequest, (owner_q == OwnerAcq) |-> acq_req_i, clk_i, rst_ni)
   `MSL_ASSERT(HostKeepsRequest, (owner_q == OwnerHost) |-> host_req_i, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Write data is the host's bus even when acquisition owns the port, so it counts only on writes
+  logic [CodeMemAddrW+CodeMemWordW:0] cm_payload;
+
+  assign cm_payload = {cm_we_o, cm_addr_o, cm_we_o ? cm_wdata_o : '0};
+`endif
+
+  `MSL_ASSERT_HANDSHAKE(CodeMemRequest, cm_req_o, cm_ack_i, cm_payload, clk_i, rst_ni)
 
 endmodule

@@ -21,7 +21,24 @@ package msl_acq_pkg;
   localparam int unsigned MsFieldW = 5;
   localparam int unsigned MaxSnapshotMs = 20;
   localparam int unsigned ThresholdW = 16;
+  localparam int unsigned ThresholdFracW = 8;
   localparam int unsigned RequantW = 12;
+
+  // Register fields shared by the writes and the readback
+  localparam int unsigned CodeSeed1Lsb = 0;
+  localparam int unsigned CodeSeed2Lsb = 10;
+  localparam int unsigned CodeSourceBit = 20;
+  localparam int unsigned CodeSlotLsb = 21;
+  localparam int unsigned SearchBinsLsb = 0;
+  localparam int unsigned SearchCoherentLsb = 8;
+  localparam int unsigned SearchDwellsLsb = 16;
+  localparam int unsigned SecondLsb = 16;
+  localparam int unsigned StatusDoneBit = 0;
+  localparam int unsigned StatusFoundBit = 1;
+  localparam int unsigned StatusHandedOffBit = 2;
+  localparam int unsigned StatusHandoffRefusedBit = 3;
+  localparam int unsigned StatusStartRefusedBit = 4;
+  localparam int unsigned StatusErrorLsb = 5;
 
   // Snapshot
   localparam int unsigned SamplesPerMs = HalfChips;
@@ -51,6 +68,11 @@ package msl_acq_pkg;
   localparam logic [31:0] DecFreq = 32'd523776000;
   localparam logic [31:0] DecRateK = 32'h83333B66;
   localparam logic [31:0] NominalCodeFreq = 32'd261888000;
+
+  // Register reset values: bins 500 Hz apart, a peak over 1.5 times the second, ACQ_REQUANT 12
+  localparam logic [31:0] BinStepReset = 32'd128000;
+  localparam logic [ThresholdW-1:0] ThresholdReset = ThresholdW'(16'h0180);
+  localparam logic [RequantW-1:0] RequantReset = RequantW'(12);
 
   typedef logic signed [WipeW-1:0] wipe_t;
   typedef logic signed [CorrW-1:0] corr_t;
@@ -142,52 +164,96 @@ package msl_acq_pkg;
     block_t block;
   } acq_handoff_status_t;
 
-  // 3-bit carrier table of the numerics, cos and sin at the centre of each octant
-  function automatic logic signed [2:0] trig_cos(logic [TrigW-1:0] octant);
-    logic signed [2:0] value;
-    unique case (octant)
-      3'd0, 3'd7: value = 3'sd2;
-      3'd1, 3'd6: value = 3'sd1;
-      3'd2, 3'd5: value = -3'sd1;
-      default:    value = -3'sd2;
-    endcase
-    return value;
-  endfunction
-
-  function automatic logic signed [2:0] trig_sin(logic [TrigW-1:0] octant);
-    logic signed [2:0] value;
-    unique case (octant)
-      3'd1, 3'd2: value = 3'sd2;
-      3'd0, 3'd3: value = 3'sd1;
-      3'd4, 3'd7: value = -3'sd1;
-      default:    value = -3'sd2;
-    endcase
-    return value;
-  endfunction
-
-  // Sample level of a sign and magnitude pair: -3, -1, +1 or +3
-  function automatic logic signed [2:0] level(logic sign, logic magnitude);
-    logic signed [2:0] value;
-    value = magnitude ? 3'sd3 : 3'sd1;
-    return sign ? -value : value;
-  endfunction
-
   // Rotation by cos - j sin, as in the wipe-off
-  function automatic logic [2*WipeW-1:0] rotate(logic signed [2:0] i, logic signed [2:0] q,
-                                                logic [TrigW-1:0] octant);
+  function automatic logic [2*WipeW-1:0] rotate(level_t i, level_t q, logic [TrigW-1:0] octant);
     logic signed [WipeW-1:0] cos_value;
     logic signed [WipeW-1:0] sin_value;
     logic signed [WipeW-1:0] i_wide;
     logic signed [WipeW-1:0] q_wide;
     wipe_t                   out_i;
     wipe_t                   out_q;
-    cos_value = WipeW'(trig_cos(octant));
-    sin_value = WipeW'(trig_sin(octant));
+    cos_value = WipeW'(carrier_cos(octant));
+    sin_value = WipeW'(carrier_sin(octant));
     i_wide    = WipeW'(i);
     q_wide    = WipeW'(q);
     out_i     = i_wide * cos_value + q_wide * sin_value;
     out_q     = q_wide * cos_value - i_wide * sin_value;
     return {out_i, out_q};
   endfunction
+
+  // Register map and sequencer states
+  typedef enum logic [AxilAddrW-1:0] {
+    RegCtrl         = 16'h0400,
+    RegCode         = 16'h0404,
+    RegCenterFreq   = 16'h0408,
+    RegBinStep      = 16'h040C,
+    RegSearch       = 16'h0410,
+    RegSnapshotLo   = 16'h0414,
+    RegSnapshotHi   = 16'h0418,
+    RegThreshold    = 16'h041C,
+    RegHandoffChan  = 16'h0420,
+    RegCodeFreq     = 16'h0424,
+    RegRequant      = 16'h0428,
+    RegHandoffBlock = 16'h042C,
+    RegPeakLo       = 16'h0430,
+    RegPeakHi       = 16'h0434,
+    RegPeakPhase    = 16'h0438,
+    RegPeakBin      = 16'h043C,
+    RegSecondLo     = 16'h0440,
+    RegSecondHi     = 16'h0444,
+    RegStatus       = 16'h0448,
+    RegCycles       = 16'h044C,
+    RegStartLo      = 16'h0450,
+    RegStartHi      = 16'h0454
+  } acq_reg_e;
+
+  typedef enum logic [3:0] {
+    CtrlIdle,
+    CtrlMultiply,
+    CtrlPrepare,
+    CtrlPrepareWait,
+    CtrlCapture,
+    CtrlFillWait,
+    CtrlSearch,
+    CtrlSettle,
+    CtrlDrain,
+    CtrlScan,
+    CtrlResult
+  } acq_ctrl_state_e;
+
+  typedef enum logic [2:0] {
+    FillIdle,
+    FillLfsr,
+    FillRequest,
+    FillShift,
+    FillDrain
+  } code_fill_state_e;
+
+  typedef enum logic [1:0] {
+    OwnerNone,
+    OwnerAcq,
+    OwnerHost
+  } code_mem_owner_e;
+
+  typedef enum logic [3:0] {
+    HoIdle,
+    HoThreshold,
+    HoCompare,
+    HoDelta,
+    HoMultiply,
+    HoSum,
+    HoFold,
+    HoFrequency,
+    HoOffer,
+    HoWait
+  } handoff_state_e;
+
+  // Increments formed by the rate multiplier at the start of a search, in issue order
+  typedef enum logic [1:0] {
+    IncCarrier,
+    IncDecimation,
+    IncBinStep,
+    IncDone
+  } acq_inc_e;
 
 endpackage

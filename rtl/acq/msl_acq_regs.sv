@@ -30,36 +30,11 @@ module msl_acq_regs
     input  sample_index_t              snapshot_i
 );
 
-  typedef enum logic [AxilAddrW-1:0] {
-    RegCtrl         = 16'h0400,
-    RegCode         = 16'h0404,
-    RegCenterFreq   = 16'h0408,
-    RegBinStep      = 16'h040C,
-    RegSearch       = 16'h0410,
-    RegSnapshotLo   = 16'h0414,
-    RegSnapshotHi   = 16'h0418,
-    RegThreshold    = 16'h041C,
-    RegHandoffChan  = 16'h0420,
-    RegCodeFreq     = 16'h0424,
-    RegRequant      = 16'h0428,
-    RegHandoffBlock = 16'h042C,
-    RegPeakLo       = 16'h0430,
-    RegPeakHi       = 16'h0434,
-    RegPeakPhase    = 16'h0438,
-    RegPeakBin      = 16'h043C,
-    RegSecondLo     = 16'h0440,
-    RegSecondHi     = 16'h0444,
-    RegStatus       = 16'h0448,
-    RegCycles       = 16'h044C,
-    RegStartLo      = 16'h0450,
-    RegStartHi      = 16'h0454
-  } acq_reg_e;
-
   localparam int unsigned CtrlStart = 0;
   localparam int unsigned CtrlBusy = 1;
   localparam int unsigned CtrlHandoff = 3;
   localparam int unsigned CtrlAbort = 4;
-  localparam int unsigned HiW = PowerW - 32;
+  localparam int unsigned HiW = PowerW - AxilDataW;
 
   // Settings
   acq_cfg_t                 cfg_q;
@@ -83,7 +58,7 @@ module msl_acq_regs
   logic       [         31:0] cycles_q;
   logic       [      HiW-1:0] peak_hi_q;
   logic       [      HiW-1:0] second_hi_q;
-  logic       [         31:0] start_hi_q;
+  logic       [AxilDataW-1:0] start_hi_q;
 
   // Decode
   logic                       write;
@@ -103,30 +78,50 @@ module msl_acq_regs
         rdata[CtrlBusy]    = busy_i;
         rdata[CtrlHandoff] = cfg_q.handoff;
       end
-      RegCode:
-      rdata = 32'({cfg_q.code.slot, cfg_q.code.source, cfg_q.code.seed2, cfg_q.code.seed1});
-      RegCenterFreq: rdata = cfg_q.center_freq;
-      RegBinStep: rdata = cfg_q.bin_step;
-      RegSearch: rdata = {11'b0, cfg_q.dwells, 3'b0, cfg_q.coherent, 1'b0, cfg_q.bin_count};
-      RegSnapshotLo: rdata = {cfg_q.snapshot[31:SampleInWordW], SampleInWordW'(0)};
-      RegSnapshotHi: rdata = cfg_q.snapshot[63:32];
-      RegThreshold: rdata = 32'(cfg_q.threshold);
-      RegHandoffChan: rdata = 32'(cfg_q.handoff_chan);
-      RegCodeFreq: rdata = cfg_q.code_freq;
-      RegRequant: rdata = 32'(cfg_q.requant);
+      RegCode: begin
+        rdata[CodeSeed1Lsb+:LfsrW]    = cfg_q.code.seed1;
+        rdata[CodeSeed2Lsb+:LfsrW]    = cfg_q.code.seed2;
+        rdata[CodeSourceBit]          = cfg_q.code.source;
+        rdata[CodeSlotLsb+:CodeSlotW] = cfg_q.code.slot;
+      end
+      RegCenterFreq:   rdata = cfg_q.center_freq;
+      RegBinStep:      rdata = cfg_q.bin_step;
+      RegSearch: begin
+        rdata[SearchBinsLsb+:BinsFieldW]   = cfg_q.bin_count;
+        rdata[SearchCoherentLsb+:MsFieldW] = cfg_q.coherent;
+        rdata[SearchDwellsLsb+:MsFieldW]   = cfg_q.dwells;
+      end
+      RegSnapshotLo:   rdata = {cfg_q.snapshot[AxilDataW-1:SampleInWordW], SampleInWordW'(0)};
+      RegSnapshotHi:   rdata = cfg_q.snapshot[SampleIndexW-1:AxilDataW];
+      RegThreshold:    rdata = 32'(cfg_q.threshold);
+      RegHandoffChan:  rdata = 32'(cfg_q.handoff_chan);
+      RegCodeFreq:     rdata = cfg_q.code_freq;
+      RegRequant:      rdata = 32'(cfg_q.requant);
       RegHandoffBlock: rdata = handoff_block_q;
-      RegPeakLo: rdata = peak_q.value[31:0];
-      RegPeakHi: rdata = 32'(peak_hi_q);
-      RegPeakPhase: rdata = {5'b0, second_q.phase, 5'b0, peak_q.phase};
-      RegPeakBin: rdata = {10'b0, second_q.bin, 10'b0, peak_q.bin};
-      RegSecondLo: rdata = second_q.value[31:0];
-      RegSecondHi: rdata = 32'(second_hi_q);
-      RegStatus:
-      rdata = {24'b0, error_q, start_refused_q, handoff_refused_q, handed_off_q, found_q, done_q};
-      RegCycles: rdata = cycles_q;
-      RegStartLo: rdata = snapshot_i[31:0];
-      RegStartHi: rdata = start_hi_q;
-      default: known = 1'b0;
+      RegPeakLo:       rdata = peak_q.value[AxilDataW-1:0];
+      RegPeakHi:       rdata = 32'(peak_hi_q);
+      RegPeakPhase: begin
+        rdata[HalfChipW-1:0]        = peak_q.phase;
+        rdata[SecondLsb+:HalfChipW] = second_q.phase;
+      end
+      RegPeakBin: begin
+        rdata[BinW-1:0]        = peak_q.bin;
+        rdata[SecondLsb+:BinW] = second_q.bin;
+      end
+      RegSecondLo:     rdata = second_q.value[AxilDataW-1:0];
+      RegSecondHi:     rdata = 32'(second_hi_q);
+      RegStatus: begin
+        rdata[StatusDoneBit]                      = done_q;
+        rdata[StatusFoundBit]                     = found_q;
+        rdata[StatusHandedOffBit]                 = handed_off_q;
+        rdata[StatusHandoffRefusedBit]            = handoff_refused_q;
+        rdata[StatusStartRefusedBit]              = start_refused_q;
+        rdata[StatusErrorLsb+:$bits(acq_error_e)] = error_q;
+      end
+      RegCycles:       rdata = cycles_q;
+      RegStartLo:      rdata = snapshot_i[AxilDataW-1:0];
+      RegStartHi:      rdata = start_hi_q;
+      default:         known = 1'b0;
     endcase
   end
 
@@ -147,13 +142,13 @@ module msl_acq_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q           <= '0;
-      cfg_q.bin_step  <= 32'd128000;
+      cfg_q.bin_step  <= BinStepReset;
       cfg_q.bin_count <= BinsFieldW'(MaxBins);
       cfg_q.coherent  <= MsFieldW'(1);
       cfg_q.dwells    <= MsFieldW'(1);
-      cfg_q.threshold <= ThresholdW'(16'h0180);
+      cfg_q.threshold <= ThresholdReset;
       cfg_q.code_freq <= NominalCodeFreq;
-      cfg_q.requant   <= RequantW'(12);
+      cfg_q.requant   <= RequantReset;
     end else if (write && write_ok) begin
       unique case (addr)
         RegCtrl: begin
@@ -162,20 +157,20 @@ module msl_acq_regs
           end
         end
         RegCode: begin
-          cfg_q.code.seed1  <= req_i.wdata[9:0];
-          cfg_q.code.seed2  <= req_i.wdata[19:10];
-          cfg_q.code.source <= code_src_e'(req_i.wdata[20]);
-          cfg_q.code.slot   <= req_i.wdata[24:21];
+          cfg_q.code.seed1  <= req_i.wdata[CodeSeed1Lsb+:LfsrW];
+          cfg_q.code.seed2  <= req_i.wdata[CodeSeed2Lsb+:LfsrW];
+          cfg_q.code.source <= code_src_e'(req_i.wdata[CodeSourceBit]);
+          cfg_q.code.slot   <= req_i.wdata[CodeSlotLsb+:CodeSlotW];
         end
         RegCenterFreq:  cfg_q.center_freq <= req_i.wdata;
         RegBinStep:     cfg_q.bin_step <= req_i.wdata;
         RegSearch: begin
-          cfg_q.bin_count <= req_i.wdata[6:0];
-          cfg_q.coherent  <= req_i.wdata[12:8];
-          cfg_q.dwells    <= req_i.wdata[20:16];
+          cfg_q.bin_count <= req_i.wdata[SearchBinsLsb+:BinsFieldW];
+          cfg_q.coherent  <= req_i.wdata[SearchCoherentLsb+:MsFieldW];
+          cfg_q.dwells    <= req_i.wdata[SearchDwellsLsb+:MsFieldW];
         end
         RegSnapshotLo:  cfg_q.snapshot[31:0] <= {req_i.wdata[31:SampleInWordW], SampleInWordW'(0)};
-        RegSnapshotHi:  cfg_q.snapshot[63:32] <= req_i.wdata;
+        RegSnapshotHi:  cfg_q.snapshot[SampleIndexW-1:AxilDataW] <= req_i.wdata;
         RegThreshold:   cfg_q.threshold <= req_i.wdata[ThresholdW-1:0];
         RegHandoffChan: cfg_q.handoff_chan <= req_i.wdata[ChanW-1:0];
         RegCodeFreq:    cfg_q.code_freq <= req_i.wdata;
@@ -237,13 +232,13 @@ module msl_acq_regs
       start_hi_q  <= '0;
     end else if (read) begin
       if (addr == RegPeakLo) begin
-        peak_hi_q <= peak_q.value[PowerW-1:32];
+        peak_hi_q <= peak_q.value[PowerW-1:AxilDataW];
       end
       if (addr == RegSecondLo) begin
-        second_hi_q <= second_q.value[PowerW-1:32];
+        second_hi_q <= second_q.value[PowerW-1:AxilDataW];
       end
       if (addr == RegStartLo) begin
-        start_hi_q <= snapshot_i[63:32];
+        start_hi_q <= snapshot_i[SampleIndexW-1:AxilDataW];
       end
     end
   end
@@ -268,11 +263,11 @@ module msl_acq_regs
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o       = rsp_q;
 
-  `MSL_ASSERT(OneCommand, !(start_o && abort_o), clk_i, rst_ni)
   logic unused_valid;
 
   assign unused_valid = ^{peak_q.valid, second_q.valid};
 
+  `MSL_ASSERT(OneCommand, !(start_o && abort_o), clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(RequestKnown, req_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -62,7 +62,7 @@ module msl_acq_rotator
 
   assign slot = sample_slot_t'(sample1_q);
   assign rotated = rotate(
-      level(slot.i_sign, slot.i_mag), level(slot.q_sign, slot.q_mag), octant1_q
+      sample_level(slot.i_sign, slot.i_mag), sample_level(slot.q_sign, slot.q_mag), octant1_q
   );
 
   logic        valid2_q;
@@ -92,5 +92,9 @@ module msl_acq_rotator
   assign rq_o        = rq2_q;
 
   `MSL_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(ValidAfterTwo, $past(valid_i && !stop_i, 2) && $past(!stop_i) |-> valid_o, clk_i,
+              rst_ni)
+  `MSL_ASSERT(ValidFromInput, valid_o |-> $past(valid_i, 2), clk_i, rst_ni)
+  `MSL_ASSERT(TagPassed, valid_o |-> tag_o == $past(tag_i, 2), clk_i, rst_ni)
 
 endmodule

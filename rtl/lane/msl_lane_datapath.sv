@@ -38,7 +38,6 @@ module msl_lane_datapath
   localparam int unsigned OffsetW = 3;
   localparam int unsigned WipeW = 5;
   localparam int unsigned WordSumW = 9;
-  localparam int unsigned ChipSixteenths = 16;
   localparam int unsigned SixteenthShift = $clog2(ChipSixteenths);
 
   typedef logic signed [1:0] rel_t;
@@ -48,20 +47,11 @@ module msl_lane_datapath
   assign length = {1'b0, code_length_i};
 
   // Fields of a word that the accumulators still need
-  typedef struct packed {
-    logic first;
-    logic last;
-    track_cfg_t cfg_after;
-    logic cfg_changed;
-    chan_t chan;
-    gen_t gen;
-  } word_tag_t;
-
   // Stage 2: fraction plus 0..3 increments, distance to the end of the code
   logic                         s2_valid_q;
   word_info_t                   s2_q;
   logic       [      Inc3W-1:0] s2_inc3_q;
-  logic       [ SampleSumW-1:0] s2_low_q    [4];
+  logic       [ SampleSumW-1:0] s2_low_q    [QuarterSamples];
   logic       [        ChipW:0] s2_to_end_q;
   logic       [WindowChips-1:0] s2_window_q;
 
@@ -99,7 +89,7 @@ module msl_lane_datapath
   logic       [   CycleDeltaW-1:0]            s3_carr_delta_q;
   logic       [          NcoW-1:0]            s3_carr_cycles_q;
   logic       [          NcoW-1:0]            s3_carr_inc_q;
-  logic       [    SampleSumW-1:0]            quad             [             4];
+  logic       [    SampleSumW-1:0]            quad             [  WordQuarters];
 
   always_comb begin
     quad[0] = '0;
@@ -128,7 +118,7 @@ module msl_lane_datapath
         s3_window_q <= s2_window_q;
         s3_octant_q <= carr_i.octant;
         for (int k = 0; k < SamplesPerWord; k++) begin
-          s3_phase_q[k] <= s2_low_q[k%4] + quad[k/4];
+          s3_phase_q[k] <= s2_low_q[k%QuarterSamples] + quad[k/QuarterSamples];
         end
         // Carrier state of the latch sample only
         s3_carr_phase_q  <= carr_i.sample_phase[s2_q.latch_sample];
@@ -145,39 +135,20 @@ module msl_lane_datapath
   logic        [       OffsetW-1:0] offset         [       NumTaps][SamplesPerWord];
   logic signed [         WipeW-1:0] wiped          [SamplesPerWord][             2];
 
-  function automatic logic signed [2:0] sample_value(logic sign, logic mag, sample_fmt_e format);
-    logic signed [2:0] value;
-    value = (mag && format != FmtReal1) ? 3'sd3 : 3'sd1;
-    return sign ? -value : value;
-  endfunction
-
-  function automatic logic signed [2:0] cos_table(logic [TrigW-1:0] octant_value);
-    unique case (octant_value)
-      3'd0, 3'd7: return 3'sd2;
-      3'd1, 3'd6: return 3'sd1;
-      3'd2, 3'd5: return -3'sd1;
-      default:    return -3'sd2;
-    endcase
-  endfunction
-
-  function automatic logic signed [2:0] sin_table(logic [TrigW-1:0] octant_value);
-    unique case (octant_value)
-      3'd0, 3'd3: return 3'sd1;
-      3'd1, 3'd2: return 3'sd2;
-      3'd4, 3'd7: return -3'sd1;
-      default:    return -3'sd2;
-    endcase
+  // A 1-bit real sample has no magnitude bit
+  function automatic level_t sample_value(logic sign, logic mag, sample_fmt_e format);
+    return sample_level(sign, mag && (format != FmtReal1));
   endfunction
 
   always_comb begin
     for (int k = 0; k < SamplesPerWord; k++) begin
-      logic        [SixteenthW-1:0] sixteenths;
-      logic        [           3:0] spacing;
-      logic signed [           2:0] value_i;
-      logic signed [           2:0] value_q;
-      logic signed [           2:0] cos_value;
-      logic signed [           2:0] sin_value;
-      logic                         blanked;
+      logic   [        SixteenthW-1:0] sixteenths;
+      logic   [SpacingSixteenthsW-1:0] spacing;
+      level_t                          value_i;
+      level_t                          value_q;
+      level_t                          cos_value;
+      level_t                          sin_value;
+      logic                            blanked;
 
       prompt_wrap[k] = ((ChipW + 1)'(s3_phase_q[k][SampleSumW-1:PhaseFracW]) >= s3_to_end_q);
       after_boundary[k] = s3_q.bstart || (s3_q.boundary && prompt_wrap[k]);
@@ -192,8 +163,8 @@ module msl_lane_datapath
       value_i = sample_value(s3_q.data.slot[k].i_sign, s3_q.data.slot[k].i_mag, format_i);
       value_q = (format_i == FmtReal1 || format_i == FmtReal2) ? 3'sd0 :
           sample_value(s3_q.data.slot[k].q_sign, s3_q.data.slot[k].q_mag, format_i);
-      cos_value = cos_table(s3_octant_q[k]);
-      sin_value = sin_table(s3_octant_q[k]);
+      cos_value = carrier_cos(s3_octant_q[k]);
+      sin_value = carrier_sin(s3_octant_q[k]);
       blanked = s3_q.data.blank[k/2];
       wiped[k][0] = value_i * cos_value + value_q * sin_value;
       wiped[k][1] = value_q * cos_value - value_i * sin_value;
@@ -216,7 +187,9 @@ module msl_lane_datapath
   always_comb begin
     boundary_sample = '0;
     for (int k = SamplesPerWord - 1; k >= 0; k--) begin
-      if (after_boundary[k]) boundary_sample = SampleInWordW'(k);
+      if (after_boundary[k]) begin
+        boundary_sample = SampleInWordW'(k);
+      end
     end
   end
 
@@ -248,17 +221,17 @@ module msl_lane_datapath
   end
 
   // Stage 4 registers
-  logic                          s4_valid_q;
-  word_tag_t                     s4_q;
-  chip_t                         s4_chip_q;
-  logic        [EpochCountW-1:0] s4_epoch_q;
-  logic                          s4_wrap16_q;
-  logic        [    OffsetW-1:0] s4_offset_q       [       NumTaps][SamplesPerWord];
-  logic signed [      WipeW-1:0] s4_wiped_q        [SamplesPerWord][             2];
-  logic        [        ChipW:0] s4_to_end_q;
-  logic        [WindowChips-1:0] s4_window_q;
-  logic                          s4_latch_q;
-  logic                          s4_latch_before_q;
+  logic                             s4_valid_q;
+  lane_word_tag_t                   s4_q;
+  chip_t                            s4_chip_q;
+  logic           [EpochCountW-1:0] s4_epoch_q;
+  logic                             s4_wrap16_q;
+  logic           [    OffsetW-1:0] s4_offset_q       [       NumTaps][SamplesPerWord];
+  logic signed    [      WipeW-1:0] s4_wiped_q        [SamplesPerWord][             2];
+  logic           [        ChipW:0] s4_to_end_q;
+  logic           [WindowChips-1:0] s4_window_q;
+  logic                             s4_latch_q;
+  logic                             s4_latch_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,7 +302,9 @@ module msl_lane_datapath
     discard = discard_q;
     if (s4_q.first) begin
       if (job_ctx_i.fresh) begin
-        for (int t = 0; t < NumTaps; t++) acc_rel[t] = rel[t][0];
+        for (int t = 0; t < NumTaps; t++) begin
+          acc_rel[t] = rel[t][0];
+        end
         discard = (rel[TapLate][0] == -2'sd1);
       end else begin
         acc_rel[TapPrompt] = job_ctx_i.prompt_behind ? -2'sd1 : 2'sd0;
@@ -361,7 +336,7 @@ module msl_lane_datapath
 
   // Stage 5 registers: masks and products
   logic s5_valid_q;
-  word_tag_t s5_q;
+  lane_word_tag_t s5_q;
   logic [NumTaps-1:0][SamplesPerWord-1:0] s5_before_mask_q;
   logic [NumTaps-1:0][SamplesPerWord-1:0] s5_after_mask_q;
   logic signed [WipeW-1:0] s5_product_q[NumTaps][SamplesPerWord][2];
@@ -458,18 +433,18 @@ module msl_lane_datapath
     end
   end
 
-  logic                                             s6_valid_q;
-  word_tag_t                                        s6_q;
-  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s6_before_q;
-  logic signed [    NumTaps-1:0][1:0][WordSumW-1:0] s6_after_q;
-  logic        [    NumTaps-1:0]                    s6_cross_q;
-  logic                                             s6_discard_q;
-  logic        [EpochCountW-1:0]                    s6_rec_epoch_q;
-  logic                                             s6_latch_q;
-  logic                                             s6_latch_before_q;
-  logic                                             s6_ctx_early_ahead_q;
-  logic                                             s6_ctx_late_behind_q;
-  logic                                             s6_ctx_discard_q;
+  logic                                                s6_valid_q;
+  lane_word_tag_t                                      s6_q;
+  logic signed    [    NumTaps-1:0][1:0][WordSumW-1:0] s6_before_q;
+  logic signed    [    NumTaps-1:0][1:0][WordSumW-1:0] s6_after_q;
+  logic           [    NumTaps-1:0]                    s6_cross_q;
+  logic                                                s6_discard_q;
+  logic           [EpochCountW-1:0]                    s6_rec_epoch_q;
+  logic                                                s6_latch_q;
+  logic                                                s6_latch_before_q;
+  logic                                                s6_ctx_early_ahead_q;
+  logic                                                s6_ctx_late_behind_q;
+  logic                                                s6_ctx_discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -22,7 +22,7 @@ module msl_lane_front
     input  ring_word_t                         ring_data_i,
     input  logic                               latch_valid_i,
     input  sample_index_t                      latch_sample_i,
-    input  logic            [            15:0] latch_seq_i,
+    input  latch_seq_t                         latch_seq_i,
     input  logic                               cm_req_i,
     input  logic                               cm_we_i,
     input  logic            [CodeMemAddrW-1:0] cm_addr_i,
@@ -53,42 +53,44 @@ module msl_lane_front
 
   localparam int unsigned AdvanceW = 3;
   localparam int unsigned Inc15W = NcoW + 4;
-  localparam int unsigned LegalLimitBit = 34;
-  localparam int unsigned SpacingShift = 29;
+  // Legality: 15 increments plus twice the spacing stay under four chips. A sixteenth of a chip
+  // is 2^(PhaseFracW - 4) in phase units, so twice the spacing is spacing << (PhaseFracW - 3).
+  localparam int unsigned LegalChips = 4;
+  localparam int unsigned LegalLimitBit = PhaseFracW + $clog2(LegalChips);
+  localparam int unsigned SpacingShift = PhaseFracW - $clog2(ChipSixteenths) + 1;
   localparam int unsigned BlockShift = $clog2(BlockSamples);
+  localparam int unsigned MaxJobs = 2;
+  localparam int unsigned JobCountW = $clog2(MaxJobs + 1);
   localparam int unsigned ReachW = ChipW + PhaseFracW + 2;
 
-  typedef enum logic [2:0] {
-    FrontIdle,
-    FrontPrep,
-    FrontLoad,
-    FrontRun,
-    FrontFlush
-  } front_state_e;
+  // Fifteen increments, from the first to the last sample of a word
+  function automatic logic [Inc15W-1:0] times15(logic [NcoW-1:0] inc);
+    return {inc, SampleInWordW'(0)} - Inc15W'(inc);
+  endfunction
 
   // Job intake
-  front_state_e       front_q;
-  lane_job_t          job_q;
-  logic               job_take;
-  logic         [1:0] inflight_q;
-  logic               wb_fire;
+  lane_front_state_e                 front_q;
+  lane_job_t                         job_q;
+  logic                              job_take;
+  logic              [JobCountW-1:0] inflight_q;
+  logic                              wb_fire;
 
   assign job_ready_o = (front_q == FrontIdle) || (front_q == FrontFlush);
   assign job_take    = job_valid_i && job_ready_o;
 
   // Prep: increments in force, multiples and the latch hit
-  logic   [         NcoW-1:0] inc_start;
-  logic   [         NcoW-1:0] carr_inc_start;
-  logic   [         NcoW-1:0] prep_inc_q              [2];
-  logic   [         NcoW-1:0] prep_carr_inc_q         [2];
-  logic   [       Inc15W-1:0] prep_inc15_q            [2];
-  logic   [        Inc3W-1:0] prep_inc3_q             [2];
-  logic                       prep_latch_q;
-  logic   [ WordInBlockW-1:0] prep_latch_word_q;
-  logic   [SampleInWordW-1:0] prep_latch_sample_q;
-  logic   [             15:0] latch_seq_q;
-  block_t                     latch_block;
-  logic                       unused_latch_block_high;
+  logic       [         NcoW-1:0] inc_start;
+  logic       [         NcoW-1:0] carr_inc_start;
+  logic       [         NcoW-1:0] prep_inc_q              [2];
+  logic       [         NcoW-1:0] prep_carr_inc_q         [2];
+  logic       [       Inc15W-1:0] prep_inc15_q            [2];
+  logic       [        Inc3W-1:0] prep_inc3_q             [2];
+  logic                           prep_latch_q;
+  logic       [ WordInBlockW-1:0] prep_latch_word_q;
+  logic       [SampleInWordW-1:0] prep_latch_sample_q;
+  latch_seq_t                     latch_seq_q;
+  block_t                         latch_block;
+  logic                           unused_latch_block_high;
 
   // Only the low 32 bits of the block number are compared, the width the scheduler keeps.
   // A latch sample set 2^42 or more samples away from the stream would alias.
@@ -119,8 +121,8 @@ module msl_lane_front
         prep_inc_q[1]       <= job_q.rates.code_inc;
         prep_carr_inc_q[0]  <= carr_inc_start;
         prep_carr_inc_q[1]  <= job_q.rates.carr_inc;
-        prep_inc15_q[0]     <= {inc_start, 4'b0} - Inc15W'(inc_start);
-        prep_inc15_q[1]     <= {job_q.rates.code_inc, 4'b0} - Inc15W'(job_q.rates.code_inc);
+        prep_inc15_q[0]     <= times15(inc_start);
+        prep_inc15_q[1]     <= times15(job_q.rates.code_inc);
         prep_inc3_q[0]      <= {inc_start, 1'b0} + Inc3W'(inc_start);
         prep_inc3_q[1]      <= {job_q.rates.code_inc, 1'b0} + Inc3W'(job_q.rates.code_inc);
         prep_latch_q        <= latch_valid_i && (latch_block == job_q.block);
@@ -140,7 +142,7 @@ module msl_lane_front
   logic                           cfg_differs;
 
   assign legal_sum = (LegalLimitBit + 3)'(prep_inc15_q[0])
-      + ((LegalLimitBit + 3)'(job_q.cfg_host.spacing_m1) + 1'b1 << SpacingShift);
+      + (((LegalLimitBit + 3)'(job_q.cfg_host.spacing_m1) + 1'b1) << SpacingShift);
   assign cfg_legal = (legal_sum < LegalLimit);
   assign cfg_differs = (job_q.cfg_host != job_q.ctx.cfg);
   assign cfg_new = cfg_legal ? job_q.cfg_host : job_q.ctx.cfg;
@@ -215,9 +217,10 @@ module msl_lane_front
   assign length = {1'b0, code_gen_cfg_i.length};
   assign inc_word = prep_inc_q[use_new_q];
   assign inc15_word = prep_inc15_q[use_new_q];
-  assign frac16 = {1'b0, frac_q} + {1'b0, inc_word[NcoW-5:0], 4'b0};
+  assign frac16 = {1'b0, frac_q} + {1'b0, inc_word[NcoW-SampleInWordW-1:0], SampleInWordW'(0)};
   assign frac15 = {1'b0, frac_q} + {1'b0, inc15_word[PhaseFracW-1:0]};
-  assign chip16 = {1'b0, chip_q} + (ChipW + 1)'(inc_word[NcoW-1:NcoW-4]) + frac16[PhaseFracW];
+  assign chip16 = {1'b0, chip_q} + (ChipW + 1)'(inc_word[NcoW-1:NcoW-SampleInWordW])
+      + frac16[PhaseFracW];
   assign chip15     = {1'b0, chip_q} + (ChipW + 1)'(inc15_word[Inc15W-1:PhaseFracW])
       + frac15[PhaseFracW];
   assign wrap16 = (chip16 >= length);
@@ -251,7 +254,7 @@ module msl_lane_front
       chip_q    <= wrap16 ? ChipW'(chip16 - length) : chip16[ChipW-1:0];
       epoch_q   <= epoch_q + EpochCountW'(wrap16);
       bstart_q  <= wrap16 && !has15;
-      advance_q <= AdvanceW'(inc_word[NcoW-1:NcoW-4]) + AdvanceW'(frac16[PhaseFracW]);
+      advance_q <= AdvanceW'(inc_word[NcoW-1:NcoW-SampleInWordW]) + AdvanceW'(frac16[PhaseFracW]);
       if (has_boundary) begin
         armed_q         <= 1'b0;
         boundary_done_q <= 1'b1;
@@ -262,13 +265,14 @@ module msl_lane_front
   end
 
   // Spacing in sixteenths of a chip
-  track_cfg_t       cfg_word;
-  logic       [3:0] spacing_before;
-  logic       [3:0] spacing_after;
+  track_cfg_t                          cfg_word;
+  logic       [SpacingSixteenthsW-1:0] spacing_before;
+  logic       [SpacingSixteenthsW-1:0] spacing_after;
 
-  assign cfg_word       = boundary_done_q ? cfg_new : job_q.ctx.cfg;
-  assign spacing_before = {1'b0, cfg_word.spacing_m1} + 4'd1;
-  assign spacing_after  = has_boundary ? {1'b0, cfg_new.spacing_m1} + 4'd1 : spacing_before;
+  assign cfg_word = boundary_done_q ? cfg_new : job_q.ctx.cfg;
+  assign spacing_before = {1'b0, cfg_word.spacing_m1} + SpacingSixteenthsW'(1);
+  assign spacing_after  = has_boundary ? {1'b0, cfg_new.spacing_m1} + SpacingSixteenthsW'(1)
+      : spacing_before;
 
   // Code generator and memory
   logic  [       LfsrW-1:0] gen_lfsr1;
@@ -404,25 +408,11 @@ module msl_lane_front
   assign job_ctx_o    = job_q.ctx;
 
   // Front state of the next block, taken when the sequencer has passed word 63
-  typedef struct packed {
-    code_phase_t code_phase;
-    logic [NcoW-1:0] code_inc;
-    logic [NcoW-1:0] carr_phase;
-    logic [NcoW-1:0] carr_inc;
-    logic [NcoW-1:0] carr_cycles;
-    logic [LfsrW-1:0] lfsr1;
-    logic [LfsrW-1:0] lfsr2;
-    logic prompt_behind;
-    logic [EpochCountW-1:0] epoch_count;
-    logic rates_pending;
-    rates_t rates_next;
-  } front_state_t;
-
-  front_state_t                      front_state_q;
-  logic                              front_snap_q;
-  logic         [ChipW+PhaseFracW:0] span_q;
-  logic         [        ReachW-1:0] reach;
-  logic         [          NcoW-1:0] next_inc;
+  lane_front_state_t                      front_state_q;
+  logic                                   front_snap_q;
+  logic              [ChipW+PhaseFracW:0] span_q;
+  logic              [        ReachW-1:0] reach;
+  logic              [          NcoW-1:0] next_inc;
 
   assign next_inc = front_state_q.rates_pending ? front_state_q.rates_next.code_inc
       : front_state_q.code_inc;
@@ -435,7 +425,7 @@ module msl_lane_front
     end else begin
       front_snap_q <= (front_q == FrontFlush);
       if (front_snap_q) begin
-        span_q <= {next_inc, 10'b0} - (ChipW + PhaseFracW + 1)'(next_inc);
+        span_q <= {next_inc, BlockShift'(0)} - (ChipW + PhaseFracW + 1)'(next_inc);
       end
       if (front_q == FrontFlush) begin
         front_state_q                 <= '0;
@@ -526,7 +516,7 @@ module msl_lane_front
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + 2'(job_take) - 2'(wb_fire);
+      inflight_q <= inflight_q + JobCountW'(job_take) - JobCountW'(wb_fire);
     end
   end
 
@@ -535,7 +525,7 @@ module msl_lane_front
   `MSL_ASSERT_HANDSHAKE(RingRequest, ring_req_o, ring_gnt_i, ring_addr_o, clk_i, rst_ni)
   `MSL_ASSERT(WordsOnlyWhenRequested, ring_valid_i |-> front_q == FrontRun, clk_i, rst_ni)
   `MSL_ASSERT(OneBoundaryPerBlock, word_in && boundary_done_q |-> !has_boundary, clk_i, rst_ni)
-  `MSL_ASSERT(AtMostTwoJobs, inflight_q <= 2'd2, clk_i, rst_ni)
+  `MSL_ASSERT(AtMostTwoJobs, inflight_q <= JobCountW'(MaxJobs), clk_i, rst_ni)
   `MSL_ASSERT(WriteBackIsStrobe, wb_valid_o |=> !wb_valid_o, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(JobReadyKnown, job_ready_o, clk_i, rst_ni)
   `MSL_ASSERT(WriteBackAfterLastSum, sum_valid_i && writeback_info_i.last |=> wb_fire, clk_i,

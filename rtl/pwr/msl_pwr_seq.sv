@@ -50,6 +50,7 @@ module msl_pwr_seq
   localparam int unsigned SettleW = $clog2(MemWakeCycles + 1);
   localparam int unsigned IdleW = $clog2(AcqIdleCycles);
   localparam int unsigned AwakeW = $clog2(MemWakeCycles + 2);
+  localparam int unsigned DecideStages = 3;
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [RelW-1:0] rel_t;
@@ -60,16 +61,16 @@ module msl_pwr_seq
     return !lead[BlockW-1];
   endfunction
 
-  logic             seq_clk;
+  logic                          seq_clk;
 
   // Candidate reached
-  pwr_state_e       state_q;
-  block_t           candidate_q;
-  logic       [2:0] stage_valid_q;
-  logic             deciding;
-  logic             decide;
-  logic             postpone;
-  logic             capture;
+  pwr_state_e                    state_q;
+  block_t                        candidate_q;
+  logic       [DecideStages-1:0] stage_valid_q;
+  logic                          deciding;
+  logic                          decide;
+  logic                          postpone;
+  logic                          capture;
 
   assign deciding = |stage_valid_q;
   assign decide = (state_q == PwrOn) && cfg_i.duty_enable && !deciding && reaches(
@@ -184,7 +185,8 @@ module msl_pwr_seq
 
   assign take = !s3_in_window_q || (!s3_cut_off_q[RelW-1] && (s3_cut_off_q != '0));
   assign decided_wake = s3_off_block_q + (s3_in_window_q ? s3_cut_wake_q : block_t'(s3_span_q));
-  assign decided_on = s3_off_block_q + (s3_in_window_q ? block_t'(s3_cut_off_q) : block_t'(s3_off_q));
+  assign decided_on = s3_off_block_q
+      + (s3_in_window_q ? block_t'(s3_cut_off_q) : block_t'(s3_off_q));
   assign decided_retry = s3_off_block_q + s3_retry_q;
 
   // Sequencer state
@@ -204,7 +206,7 @@ module msl_pwr_seq
   logic                     outcome_take;
 
   assign on_reached   = reaches(write_block_i, on_block_q);
-  assign outcome_take = stage_valid_q[2] && take;
+  assign outcome_take = stage_valid_q[DecideStages-1] && take;
 
   always_comb begin
     state_d      = state_q;
@@ -223,7 +225,7 @@ module msl_pwr_seq
         end
         if (outcome_take) begin
           state_d = PwrSleep;
-        end else if (stage_valid_q[2] && !set_seen_q && !duty_set_i) begin
+        end else if (stage_valid_q[DecideStages-1] && !set_seen_q && !duty_set_i) begin
           candidate_d = decided_retry;
         end
       end
@@ -273,7 +275,7 @@ module msl_pwr_seq
     end else begin
       state_q       <= state_d;
       candidate_q   <= candidate_d;
-      stage_valid_q <= {stage_valid_q[1:0], capture};
+      stage_valid_q <= {stage_valid_q[DecideStages-2:0], capture};
       waking_q      <= waking_d;
       wake_count_q  <= wake_count_d;
       hold_load_q   <= outcome_take;
@@ -337,8 +339,8 @@ module msl_pwr_seq
   end
 
   // Sleep groups
-  mem_sleep_t               sleep_d;
-  mem_sleep_t               sleep_q;
+  mem_sleep_t sleep_d;
+  mem_sleep_t sleep_q;
 
   assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached;
   assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
@@ -492,10 +494,16 @@ module msl_pwr_seq
   `MSL_ASSERT(WakeAfterRingAwake, state_q == PwrWake |-> !sleep_q.ring && !sleep_q.track, clk_i,
               rst_ni)
   // A shut gate loses no update
-  `MSL_ASSERT(
-      SeqQuietWhenGated,
-      !seq_en |-> state_d == state_q && candidate_d == candidate_q && !capture && !outcome_take && waking_d == waking_q && wake_count_d == wake_count_q && host_woken_d == host_woken_q && sleep_d == sleep_q && fe_enable_d == fe_enable_q && !duty_set_i && !(deciding && mem_wake_req_i),
-      clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic seq_held;
+
+  assign seq_held = (state_d == state_q) && (candidate_d == candidate_q) && !capture
+      && !outcome_take && (waking_d == waking_q) && (wake_count_d == wake_count_q)
+      && (host_woken_d == host_woken_q) && (sleep_d == sleep_q) && (fe_enable_d == fe_enable_q)
+      && !duty_set_i && !(deciding && mem_wake_req_i);
+`endif
+
+  `MSL_ASSERT(SeqQuietWhenGated, !seq_en |-> seq_held, clk_i, rst_ni)
   `MSL_ASSERT(OnOnlyInOn, on_q |-> state_q == PwrOn && !deciding, clk_i, rst_ni)
 
 endmodule
