@@ -44,7 +44,8 @@ proc msl_reference_pin {clock} {
   return [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
 }
 
-foreach clock [get_name [all_clocks]] {
+foreach clock_object [all_clocks] {
+  set clock [get_name $clock_object]
   set io_budget($clock) [expr {[get_property [get_clocks $clock] period] * $io_max_fraction}]
   set io_options($clock) [concat -clock $clock [msl_reference_pin $clock]]
 }
