@@ -41,6 +41,30 @@ foreach line [split [read_report $drc_file] "\n"] {
   }
 }
 
+# Wall time and peak memory of the flow, from the closing line of every stage log. A stage that
+# was run again counts with its last run only.
+set stage_logs [lsort [glob -nocomplain -directory $::env(LOG_DIR) {[1-5]_[0-9]_*.log}]]
+foreach stage {1_2_yosys 2_1_floorplan 3_3_place_gp 4_1_cts 5_1_grt 5_2_route} {
+  if {[lsearch -glob $stage_logs */$stage.log] < 0} {
+    fail "missing stage log $stage.log in $::env(LOG_DIR)"
+  }
+}
+set wall_seconds 0.0
+set peak_kb 0
+foreach log $stage_logs {
+  set lines [regexp -all -inline -line {^Elapsed time: .*$} [read_report $log]]
+  if {[llength $lines] == 0} {
+    fail "no elapsed time line in $log"
+  }
+  if {![regexp {^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\. .*Peak memory: ([0-9]+)KB\.$} \
+        [lindex $lines end] -> hours minutes seconds memory_kb]} {
+    fail "cannot parse '[lindex $lines end]' in $log"
+  }
+  scan "0$hours 0$minutes $seconds" %d%d%f hours minutes seconds
+  set wall_seconds [expr {$wall_seconds + 3600 * $hours + 60 * $minutes + $seconds}]
+  set peak_kb [expr {max($peak_kb, $memory_kb)}]
+}
+
 # Cells leave out fillers and taps, unrouted nets are signal nets with pins but no wire
 set block [ord::get_db_block]
 set cells 0
@@ -79,8 +103,9 @@ set failed 0
 foreach corner $::env(CORNERS) {
   set setup [worst_slack $corner max]
   set hold [worst_slack $corner min]
-  puts [format "PNR %s cells %d area %.0f utilization %.0f setup %.1f hold %.1f drc %d unrouted %d" \
-    $corner $cells $area $utilization $setup $hold $drc_count $unrouted]
+  puts [format "PNR %s cells %d area %.0f utilization %.0f setup %.1f hold %.1f drc %d unrouted %d\
+    wall %.0f min peak %.1f GB" $corner $cells $area $utilization $setup $hold $drc_count $unrouted \
+    [expr {$wall_seconds / 60}] [expr {$peak_kb / 1048576.0}]]
   if {$setup < 0 || $hold < 0} {
     set failed 1
   }
