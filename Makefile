@@ -137,8 +137,11 @@ syn-glue:
 	  { tail -30 $(call syn_dir,msl_top)/orfs_synth.log; exit 1; }
 
 # Place and route runs one unit at a time in build/pnr/<unit>, apart from the synthesis netlists,
-# because a unit may run at a reduced size
-PNR_UNITS ?= $(if $(filter msl_top,$(UNIT)),$(SYN_UNITS),$(UNIT))
+# because a unit may run at a reduced size. The lane's detailed routing needs more memory than
+# the machine has, so the lane is routed as its three sub-units.
+PNR_PARTS_msl_corr_lane = msl_lane_front msl_lane_datapath msl_lane_accum
+pnr_parts = $(or $(PNR_PARTS_$(1)),$(1))
+PNR_UNITS ?= $(foreach unit,$(if $(filter msl_top,$(UNIT)),$(SYN_UNITS),$(UNIT)),$(call pnr_parts,$(unit)))
 PNR_CORES ?= 4
 pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(1)
 pnr_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

@@ -48,6 +48,10 @@ PNR_CORE_msl_sample_ring = 120 190
 PNR_CORE_msl_dma_writer = 100
 PNR_CORE_msl_loop_engine = 150
 PNR_CORE_msl_sched = 130
+PNR_CORE_msl_host = 140
+PNR_CORE_msl_lane_front = 150
+PNR_CORE_msl_lane_datapath = 130
+PNR_CORE_msl_lane_accum = 70
 
 PNR_DENSITY_msl_corr_lane = 0.60
 
@@ -55,13 +59,14 @@ PNR_DENSITY_msl_corr_lane = 0.60
 # tracks, and the buffers behind them into the strip inside that edge, so the lane's pins keep
 # four tracks apart
 PNR_PIN_TRACKS_msl_corr_lane = 4
+PNR_PIN_TRACKS_msl_lane_front = 3
+PNR_PIN_TRACKS_msl_lane_datapath = 3
 
-PNR_PARAMS_msl_dma_writer = FIFO_DEPTH 2
 PNR_PARAMS_msl_loop_engine = NumChannels 8
 PNR_PARAMS_msl_sched = NumChannels 8
 
 ifneq ($(MSL_PNR),)
-ifneq ($(filter $(UNIT),msl_acq msl_host),)
+ifneq ($(filter $(UNIT),msl_acq),)
 $(error config.mk: $(UNIT) is past 40,000 cells and has no parameter that sets its size)
 endif
 core_edges := $(PNR_CORE_$(UNIT))
@@ -83,3 +88,8 @@ endif
 
 export MACRO_PLACE_HALO = 2 2
 export SKIP_LAST_GASP ?= 1
+
+# Hold is repaired to 20 ps rather than to zero. After a repair to zero the front-end port's
+# reset removal checks came out of routing 4.1 ps short at BC, because the port paths are timed
+# from one register's clock pin and the routed wires shift the rest of the tree against it.
+export HOLD_SLACK_MARGIN = 20
