@@ -478,11 +478,15 @@ Place and route
 
 ``make pnr`` takes every unit of ``SYN_UNITS`` in turn through the ORFS flow
 to the end of detailed routing, one unit at a time. ``make pnr UNIT=<unit>``
-runs one unit and ``make pnr PNR_UNITS="<units>"`` a list. Each unit runs in
+runs one unit and ``make pnr PNR_UNITS="<units>"`` a list. The lane is routed
+as its three sub-units (``PNR_PARTS_msl_corr_lane`` in the Makefile), so
+``make pnr UNIT=msl_corr_lane`` runs ``msl_lane_front``,
+``msl_lane_datapath`` and ``msl_lane_accum``. Each unit runs in
 ``build/pnr/<unit>`` with its own synthesis, apart from the netlists of
 ``make synth``, because a unit may run at a reduced size there. ORFS gets
-``PNR_CORES`` threads (default 4). A routed unit of about 60,000 cells needs
-about 18 GB, so only one unit should run at a time on a shared machine.
+``PNR_CORES`` threads (default 4). The detailed router needs about 0.45 GB
+per thousand cells whatever the thread count (see the lane below), so only
+one unit should run at a time on a shared machine.
 
 Every unit uses ``syn/config.mk`` and ``syn/constraint.sdc``. The lines a
 unit needs are set in ``syn/config.mk`` by unit name: the core edge
@@ -492,149 +496,160 @@ tracks (``PNR_PIN_TRACKS_<unit>``, default 2) and the parameters of a reduced
 size (``PNR_PARAMS_<unit>``, passed as ``VERILOG_TOP_PARAMS``). A unit past
 40,000 cells runs at a reduced size. The macro halo is 2 µm on every unit.
 
-=======================  ======================  ===========  ===============================
-Unit                     Size                    Core (µm)    Status
-=======================  ======================  ===========  ===============================
-``msl_corr_lane``        full (51,656 cells)     140 x 140    reproduced to detailed routing,
-                                                              rerun with the fixes below
-``msl_data``             full (32,997)           130 x 130    not run
-``msl_meas``             full (19,703)           110 x 110    not run
-``msl_rate_switch``      full (10,999)           70 x 70      not run
-``msl_pwr``              full (11,342)           70 x 70      not run
-``msl_fe_port``          full (9,416)            65 x 65      not run
-``msl_sample_ring``      full (1,736 and four    120 x 190    not run
-                         2048x39 macros)
-``msl_dma_writer``       ``FIFO_DEPTH`` 2        100 x 100    not run
-``msl_loop_engine``      ``NumChannels`` 8       150 x 150    not run
-``msl_sched``            ``NumChannels`` 8       130 x 130    not run
-``msl_acq``              none                                 refused
-``msl_host``             none                                 refused
-=======================  ======================  ===========  ===============================
+Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``) in CTS and after
+global routing. With a margin of zero, ``msl_fe_port`` came out of detailed
+routing clean at WC but 4.1 ps short at BC, on the removal checks of its
+reset port. The port is timed from the clock pin of one register on the
+gated branch of the tree (73.9 ps at BC), and the failing synchronizer sits
+on the free-running branch, which arrives 10.8 ps later. The routed wires
+moved the repaired paths by a few picoseconds, which a margin of zero does
+not cover.
 
-The cores of the units not yet run are first estimates from their synthesis
-area at about 40 % utilization, and their reduced sizes have not been
-synthesized, so their cell counts are not known. ``msl_acq`` (512
-correlators from the package constant ``NumCorr``) and ``msl_host`` (one
-register window per channel of ``NumChannels``) have no parameter of their
-own that sets their size, so ``syn/config.mk`` stops a place and route run of
-either with an error until they get one. The lane's own sub-units have file
-lists for ``make synth`` and synthesize to 24,266 cells
-(``msl_lane_front``, with the code memory), 29,868 cells
-(``msl_lane_datapath``) and 3,506 cells (``msl_lane_accum``), but the first
-two have 3,563 and 2,396 port bits against the lane's 1,917, so they would be
-pin-bound, and the lane runs whole.
+===========================  =========================  ===========  ==========================
+Unit                         Size                       Core (µm)    Status
+===========================  =========================  ===========  ==========================
+``msl_fe_port``              full (9,387 cells)         65 x 65      routed, see the results
+``msl_rate_switch``          full (11,240)              70 x 70      see the results
+``msl_pwr``                  full (12,009)              70 x 70      see the results
+``msl_sample_ring``          full (1,736 and four       120 x 190    see the results
+                             2048x39 macros)
+``msl_dma_writer``           full (12,438)              100 x 100    see the results
+``msl_meas``                 full (19,703)              110 x 110    see the results
+``msl_data``                 full (32,997)              130 x 130    see the results
+``msl_host``                 full (31,114)              140 x 140    see the results
+``msl_lane_front``           full (24,266), lane part   150 x 150    not run
+``msl_lane_datapath``        full (29,868), lane part   130 x 130    not run
+``msl_lane_accum``           full (3,506), lane part    70 x 70      not run
+``msl_sched``                ``NumChannels`` 8          130 x 130    not run
+``msl_loop_engine``          ``NumChannels`` 8          150 x 150    not run
+``msl_acq``                  by sub-units, see below                 refused by ``config.mk``
+===========================  =========================  ===========  ==========================
+
+The cores of the units not yet run are estimates from their synthesis area
+at about 35 % utilization, and the cell counts of the reduced sizes are not
+known until they are synthesized. The lane's parts keep their pins three
+tracks apart, because ``msl_lane_front`` has 3,563 port bits and
+``msl_lane_datapath`` 2,396.
 
 After routing, ``syn/pnr_report.tcl`` loads ``5_route.odb`` in OpenROAD,
 extracts the routed parasitics with the platform's OpenRCX rules and prints
 one line per corner in this form::
 
-   <unit> <corner> cells <count> area <µm²> utilization <%> setup <ps> hold <ps> drc <count> unrouted <count>
+   <unit> <corner> cells <count> area <µm²> utilization <%> setup <ps> hold <ps> drc <count> unrouted <count> wall <min> min peak <GB> GB
 
 The cell count leaves out fillers and tap cells. Area (µm²) and utilization
 (%) come from the router's own log (``5_2_route.log``), and the DRC count
 from ``5_route_drc.rpt``. A net is unrouted when it has two or more pins and
 no wire. One extraction corner serves both timing corners, so only the cell
-libraries differ between WC and BC. The script fails on a missing report, a
-missing area line or a line of the DRC report it cannot read, and the target
-fails on any DRC violation, unrouted net or negative slack. The lines are
-kept in ``build/pnr/<unit>/summary.txt``.
+libraries differ between WC and BC. Wall time and peak memory come from the
+closing line of every stage log (``1_1`` to ``5_3``), so a stage that was run
+again counts with its last run. The script fails on a missing report or
+stage log, a missing area line, a stage log without its closing line, or a
+line of the DRC report or a closing line it cannot read, and the target fails
+on any DRC violation, unrouted net or negative slack. The lines are kept in
+``build/pnr/<unit>/summary.txt``.
+
+Results
+~~~~~~~
+
+Each row is the summary of ``make pnr UNIT=<unit> PNR_CORES=2`` on the RTL
+committed with this page, on the machine shared with a whole-top synthesis
+and simulations at a load of about 15 on eight cores. The detailed router
+got little more than one core, so the wall times are long for the sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Cells
+     - Area (µm²)
+     - Util. (%)
+     - Setup (ps)
+     - Hold (ps)
+     - DRC
+     - Unrouted
+     - Wall (min)
+     - Peak (GB)
+   * - ``msl_fe_port``, hold margin 0
+     - WC
+     - 9,811
+     - 1,426
+     - 34
+     - 1307.1
+     - 6.5
+     - 0
+     - 0
+     - 58
+     - 4.4
+   * - 
+     - BC
+     - 9,811
+     - 1,426
+     - 34
+     - 1439.7
+     - -4.1
+     - 0
+     - 0
+     - 58
+     - 4.4
 
 The correlator lane
 ~~~~~~~~~~~~~~~~~~~
 
-The lane had stopped twice before, once in CTS at the resizer's buffer limit
-and once in detailed routing with half the work done and 2,274 violations
-open, and the logs of those runs were lost. We reproduced it with the earlier
-configuration (core 140 x 140 µm, density 0.60, one ``fakeram_256x64``, halo
-2 µm, 10 % minimum port delays) by ``make pnr UNIT=msl_corr_lane`` and stopped
-it during the detailed router's pin access, about 75 minutes in. The figures are
-from its ORFS stage logs and from the databases of each stage.
+The lane whole (58,092 cells after synthesis in the flow, one
+``fakeram_256x64``, core 140 x 140 µm, density 0.60) stopped twice in
+earlier runs, once in CTS at the resizer's buffer limit and once in detailed
+routing with half of the first iteration done and 2,274 violations open.
+The logs of those runs were not kept. A reproduction showed no overflow
+after global routing (M2 25.8 %, M3 22.4 %, M4 7.8 %, M5 and above under
+3 %), no pin without an access point at the macro, and the macro's pins
+facing open core, so layer capacity, layer limits, the halo and macro pin
+access are not the cause. Two local problems were found and fixed. The
+minimum input delay of 10 % of the period fell 150 to 230 ps short of the
+lane's insertion delay and asked CTS for 5,205 hold buffers, which the
+placer put in the strip behind the input pins (72 to 84 % local density).
+The ports are now timed from a register's clock pin (see Constraints), and
+the lane's pins keep four tracks apart, which halved the densest pin
+clusters. With both fixes CTS added 756 hold buffers, the densest 10 µm bin
+fell from 84 % to 63 %, and global routing again had no overflow and no
+setup or hold violation at WC. The reset recovery of
+``u_front.u_code_gen.word_next_q[17]`` was then the lane's worst check, with
+0.3 ps to spare, and it may fail once the routed wires are extracted.
 
-=============================  =====================================================
-Stage                          Result
-=============================  =====================================================
-Floorplan and macro            58,092 cells and one macro, 41 % utilization; macro
-                               in the lower left corner, turned (R180) so that its
-                               138 pins face the core
-Pin placement                  1,917 pins, 377 of them within 41 µm of the right
-                               edge and 687 on the left edge
-Global placement               no overflowed routing tile, top 0.5 % congestion
-                               0.90
-CTS and repair                 insertion delay 370 to 450 ps at WC, 240 to 320 ps
-                               at BC; 935 hold endpoints, mostly fed from input ports,
-                               repaired with 5,205 buffers (4.6 % area)
-Global route and repair        no overflow; M2 25.8 %, M3 22.4 %, M4 7.8 %, M5 and
-                               above under 3 % of capacity; no setup or hold
-                               violation, core_clk slack 471.9 ps
-Detailed route                 stopped in pin access; pin access alone takes about
-                               25 minutes on this machine in each of the global
-                               and detailed routing stages
-=============================  =====================================================
+What stops the lane is the detailed router's memory. With four threads the
+rerun grew through its first iteration as 5.7 GB at 10 %, 11.1 GB at 20 %
+and 12.7 GB at 30 % of the work, and it was stopped there to protect the
+shared 23 GB machine. The routed ``msl_fe_port`` shows that the thread count
+is not what sets this. With two threads and 9,811 cells its router used
+2.7 GB at 30 % of the first iteration and peaked at 4.4 GB, so memory follows
+the size of the unit at about 0.45 GB per thousand cells, and the lane whole
+would need over 20 GB. Its open violations were normal as well.
+``msl_fe_port`` had 1,917 after its first iteration and none after its fifth.
 
-The global router sees plenty of room, so the lane does not fail on layer
-capacity, layer limits or the routing layer adjustment. The earlier stop was
-most likely the router running out of memory (see the rerun below), but the
-placement also had a local problem at the pins, which would have held up the
-router even with enough memory. Of the 5,205 hold buffers, 3,762 were placed in the
-10 µm strip inside the core edge, behind the input pins whose paths they
-lengthen. In 10 µm bins the cell density there rose from about 60 % (the
-placement target) to 72 to 84 % along the left edge and to 65 to 72 % behind
-the right-edge pin cluster, on top of the pins themselves, which the placer
-had packed at nearly the densest spacing it allows. Local utilization above
-about 70 % is hard for the M2 and M3 pin access of ASAP7 cells, and we
-expect these strips to be where a detailed router with a clean global route
-is left with violations. The macro is not the cause: its pins
-face open core, the cells beside it are at or below about 60 %, and the pin
-access step reported no pin without an access point. We did not run the
-router far enough on this configuration to see its violation map, so the hot
-spots are inferred from the placement and not confirmed by a DRC report.
+The lane is therefore routed as its three sub-units, each of which fits the
+machine by that estimate (about 11 GB for ``msl_lane_front`` and 13 GB for
+``msl_lane_datapath``). They carry many more port bits than the lane, so
+their cores are sized for the pins rather than for the cells.
 
-The fixes are in the constraints and the floorplan. The port delays are now
-taken from the clock arrival at a register of the unit (see Constraints), so
-the inputs no longer need hold buffers against a tree that is 150 to 230 ps
-later than the assumed 222 ps, and the lane's pins keep four tracks apart
-(``PNR_PIN_TRACKS_msl_corr_lane``), which halves the densest pin clusters.
-Density, halo and layers are unchanged. The lane was restarted with both
-fixes and with its reset ports timed once placed (``make pnr
-UNIT=msl_corr_lane``, ``build/pnr/msl_corr_lane``). Up to CTS it shows the
-effect:
+Large units
+~~~~~~~~~~~
 
-=============================  ==================  ==================
-After CTS                      Reproduction        Rerun
-=============================  ==================  ==================
-Hold endpoints repaired        935                 532
-Hold buffers                   5,205               756
-Densest 10 µm bin              84 %                63 %
-Span of the right-edge pins    41 µm (377 pins)    77 µm (400 pins)
-=============================  ==================  ==================
+About 60,000 ASAP7 cells take 18 GB through routing here, and about 30,000
+route in an hour, so the large units run at sizes well under 40,000 cells.
 
-With the reset timed, the rerun's CTS repair found recovery violations on
-2,535 reset pins, down to -847.8 ps, because global placement had buffered
-``rst_ni`` as a chain while its path was still cut. The repair shortened the
-chain and left 54 endpoints failing, by at most 22.3 ps. After global
-routing the rerun has no overflow (M2 25.5 %, M3 23.6 %, M4 6.4 %), and the
-repair there fixed the 620 endpoints that failed on the global routes, all of
-them reset recovery, leaving no setup or hold violation and a core_clk slack
-of only 0.3 ps at WC, on a reset pin (``u_front.u_code_gen.word_next_q[17]``).
-The reset recovery is therefore the lane's critical check, and it may fail
-once the routed wires are extracted. If it does, the reset port needs either
-a tree built for it or a smaller input budget than the 30 % of data ports,
-which is still to be decided.
-
-The rerun's detailed routing then showed what most likely stopped the earlier
-run. With four threads the router's memory grew through its first iteration
-as 5.7 GB at 10 %, 11.1 GB at 20 % and 12.7 GB at 30 % of the work (2,476
-violations open, which is normal at that point of the first iteration), so it
-would have passed the free memory of the shared 23 GB machine near half of
-the iteration. That matches the earlier stop with half the work done and
-2,274 violations open, whose log did not survive. We stopped the rerun at
-30 % to keep it from taking the machine down (``drt_4threads_stopped.log`` in
-``build/pnr/msl_corr_lane``) and restarted detailed routing alone with two
-threads (``make pnr UNIT=msl_corr_lane PNR_CORES=2``, which resumes from the
-global route). Whether that keeps the lane within the machine is not known
-yet. If it does not, the lane has to be split or reduced for this machine,
-and its sub-units are pin-bound as noted above, so the split needs a
-floorplan with much longer edges.
+* ``msl_sched`` and ``msl_loop_engine`` run with ``NumChannels`` 8 of 64. Both
+  elaborate at that size (slang), and their cell counts are not known yet.
+* ``msl_acq`` (342,678 cells) has no size parameter. About 280,000 of its
+  cells are the 512 correlators of ``msl_acq_corr``, each with four 16-bit
+  registers and two adders, and the search depends on 512 correlators in four
+  groups covering the 2,046 half chips. We therefore route it by its
+  sub-units, with ``msl_acq_corr`` at 32 correlators through a parameter of
+  that module whose default stays ``NumCorr``, and every other sub-unit at
+  full size. That parameter and the sub-unit file lists are not written yet,
+  so ``syn/config.mk`` still stops a run of ``msl_acq``.
+* ``msl_host`` is 31,114 cells since its channel windows moved into RAM and
+  runs whole.
 
 Gate-level simulation
 ---------------------
