@@ -508,19 +508,21 @@ not cover.
 ===========================  =========================  ===========  ==========================
 Unit                         Size                       Core (µm)    Status
 ===========================  =========================  ===========  ==========================
-``msl_fe_port``              full (9,387 cells)         65 x 65      routed, see the results
-``msl_rate_switch``          full (11,240)              70 x 70      see the results
-``msl_pwr``                  full (12,009)              70 x 70      see the results
-``msl_sample_ring``          full (1,736 and four       120 x 190    see the results
+``msl_fe_port``              full (9,387 cells)         65 x 65      routed, hold -4.1 ps at BC
+                                                                     with margin 0, not rerun
+``msl_rate_switch``          full (11,240)              70 x 70      routed, meets every check
+``msl_pwr``                  full (12,009)              70 x 70      not run
+``msl_sample_ring``          full (1,736 and four       120 x 190    not run
                              2048x39 macros)
-``msl_dma_writer``           full (12,438)              100 x 100    see the results
-``msl_meas``                 full (19,703)              110 x 110    see the results
-``msl_data``                 full (32,997)              130 x 130    see the results
-``msl_host``                 full (31,114)              140 x 140    see the results
+``msl_dma_writer``           full (12,438)              100 x 100    not run
+``msl_meas``                 full (19,703)              110 x 110    not run
+``msl_data``                 full (32,997)              130 x 130    not run
+``msl_host``                 full (31,114)              140 x 140    not run
 ``msl_lane_front``           full (24,266), lane part   150 x 150    not run
 ``msl_lane_datapath``        full (29,868), lane part   130 x 130    not run
 ``msl_lane_accum``           full (3,506), lane part    70 x 70      not run
-``msl_sched``                ``NumChannels`` 8          130 x 130    not run
+``msl_sched``                ``NumChannels`` 8          130 x 130    refused by ``config.mk``
+                             (53,280)
 ``msl_loop_engine``          ``NumChannels`` 8          150 x 150    not run
 ``msl_acq``                  by sub-units, see below                 refused by ``config.mk``
 ===========================  =========================  ===========  ==========================
@@ -552,10 +554,16 @@ on any DRC violation, unrouted net or negative slack. The lines are kept in
 Results
 ~~~~~~~
 
-Each row is the summary of ``make pnr UNIT=<unit> PNR_CORES=2`` on the RTL
-committed with this page, on the machine shared with a whole-top synthesis
-and simulations at a load of about 15 on eight cores. The detailed router
-got little more than one core, so the wall times are long for the sizes.
+Each row is the summary of ``make pnr UNIT=<unit>`` on the RTL committed
+with this page, on the machine shared with a whole-top synthesis and
+simulations at a load of 15 to 20 on eight cores. ``msl_fe_port`` ran with
+``PNR_CORES=2`` and a hold margin of zero. ``msl_rate_switch`` ran with the
+20 ps margin, with ``PNR_CORES=2`` up to global routing, and its detailed
+routing was started again with ``PNR_CORES=4`` (37 minutes of its 54). The
+detailed router got about one core with two threads and two cores with
+four, so the wall times are long for the sizes. ``msl_rate_switch`` is the
+first unit that meets every check. No other unit has been run, and
+``msl_fe_port`` has not been run again with the margin.
 
 .. list-table::
    :header-rows: 1
@@ -582,7 +590,7 @@ got little more than one core, so the wall times are long for the sizes.
      - 0
      - 58
      - 4.4
-   * - 
+   * - ``msl_fe_port``, hold margin 0
      - BC
      - 9,811
      - 1,426
@@ -593,6 +601,32 @@ got little more than one core, so the wall times are long for the sizes.
      - 0
      - 58
      - 4.4
+   * - ``msl_rate_switch``
+     - WC
+     - 11,901
+     - 1,622
+     - 33
+     - 843.1
+     - 50.1
+     - 0
+     - 0
+     - 54
+     - 4.8
+   * - ``msl_rate_switch``
+     - BC
+     - 11,901
+     - 1,622
+     - 33
+     - 1222.3
+     - 22.7
+     - 0
+     - 0
+     - 54
+     - 4.8
+
+The detailed router of ``msl_fe_port`` left 1,917, 129, 33 and 0 violations
+after its successive iterations, and that of ``msl_rate_switch`` 2,213, 103,
+44, 1 and 0.
 
 The correlator lane
 ~~~~~~~~~~~~~~~~~~~
@@ -638,8 +672,17 @@ Large units
 About 60,000 ASAP7 cells take 18 GB through routing here, and about 30,000
 route in an hour, so the large units run at sizes well under 40,000 cells.
 
-* ``msl_sched`` and ``msl_loop_engine`` run with ``NumChannels`` 8 of 64. Both
-  elaborate at that size (slang), and their cell counts are not known yet.
+* ``msl_sched`` with ``NumChannels`` 8 of 64 still has 53,280 cells
+  (7,452 µm², the flow's own synthesis in ``build/pnr/msl_sched``), because
+  much of it does not scale with the parameter (for example
+  ``TreeInputs``, which stays at the package's 64). A smaller channel count
+  cannot bring it under 40,000, so the scheduler has to be routed by its
+  sub-units (``msl_sched_elig``, ``msl_sched_pick``, ``msl_sched_job``,
+  ``msl_sched_store`` and ``msl_sched_chan``), which have no file list or
+  floorplan yet, and ``syn/config.mk`` stops a run of the scheduler until
+  they do.
+* ``msl_loop_engine`` runs with ``NumChannels`` 8 of 64. It elaborates at
+  that size (slang), and its cell count is not known yet.
 * ``msl_acq`` (342,678 cells) has no size parameter. About 280,000 of its
   cells are the 512 correlators of ``msl_acq_corr``, each with four 16-bit
   registers and two adders, and the search depends on 512 correlators in four

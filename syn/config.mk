@@ -66,8 +66,9 @@ PNR_PARAMS_msl_loop_engine = NumChannels 8
 PNR_PARAMS_msl_sched = NumChannels 8
 
 ifneq ($(MSL_PNR),)
-ifneq ($(filter $(UNIT),msl_acq),)
-$(error config.mk: $(UNIT) is past 40,000 cells and has no parameter that sets its size)
+# msl_sched is still 53,280 cells at 8 channels and goes by its sub-units once they have floorplans
+ifneq ($(filter $(UNIT),msl_acq msl_sched),)
+$(error config.mk: $(UNIT) has no size under 40,000 cells to route at)
 endif
 core_edges := $(PNR_CORE_$(UNIT))
 ifeq ($(core_edges),)
