@@ -484,9 +484,9 @@ as its three sub-units (``PNR_PARTS_msl_corr_lane`` in the Makefile), so
 ``msl_lane_datapath`` and ``msl_lane_accum``. Each unit runs in
 ``build/pnr/<unit>`` with its own synthesis, apart from the netlists of
 ``make synth``, because a unit may run at a reduced size there. ORFS gets
-``PNR_CORES`` threads (default 4). The detailed router needs about 0.45 GB
-per thousand cells whatever the thread count (see the lane below), so only
-one unit should run at a time on a shared machine.
+``PNR_CORES`` threads (default 4). The detailed router needs about 0.4 to
+0.45 GB per thousand cells with two threads as with four (see the lane
+below), so only one unit should run at a time on a shared machine.
 
 Every unit uses ``syn/config.mk`` and ``syn/constraint.sdc``. The lines a
 unit needs are set in ``syn/config.mk`` by unit name: the core edge
@@ -528,8 +528,8 @@ Unit                         Size                       Core (µm)    Status
 ===========================  =========================  ===========  ==========================
 
 The cores of the units not yet run are estimates from their synthesis area
-at about 35 % utilization, and the cell counts of the reduced sizes are not
-known until they are synthesized. The lane's parts keep their pins three
+at about 35 % utilization, and the cell count of the loop engine's reduced
+size is not known yet. The lane's parts keep their pins three
 tracks apart, because ``msl_lane_front`` has 3,563 port bits and
 ``msl_lane_datapath`` 2,396.
 
@@ -654,11 +654,12 @@ setup or hold violation at WC. The reset recovery of
 What stops the lane is the detailed router's memory. With four threads the
 rerun grew through its first iteration as 5.7 GB at 10 %, 11.1 GB at 20 %
 and 12.7 GB at 30 % of the work, and it was stopped there to protect the
-shared 23 GB machine. The routed ``msl_fe_port`` shows that the thread count
-is not what sets this. With two threads and 9,811 cells its router used
-2.7 GB at 30 % of the first iteration and peaked at 4.4 GB, so memory follows
-the size of the unit at about 0.45 GB per thousand cells, and the lane whole
-would need over 20 GB. Its open violations were normal as well.
+shared 23 GB machine. The routed units show that the thread count is not what sets this. With
+two threads and 9,811 cells the router of ``msl_fe_port`` used 2.7 GB at 30 %
+of the first iteration and peaked at 4.4 GB, and with four threads and
+11,901 cells that of ``msl_rate_switch`` peaked at 4.8 GB. Memory therefore
+follows the size of the unit at about 0.4 to 0.45 GB per thousand cells, and
+the lane whole would need over 20 GB. Its open violations were normal as well.
 ``msl_fe_port`` had 1,917 after its first iteration and none after its fifth.
 
 The lane is therefore routed as its three sub-units, each of which fits the
