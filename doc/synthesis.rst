@@ -512,8 +512,8 @@ Unit                         Size                       Core (µm)    Status
                                                                      with margin 0, not rerun
 ``msl_rate_switch``          full (11,240)              70 x 70      routed, meets every check
 ``msl_pwr``                  full (12,009)              70 x 70      not run
-``msl_sample_ring``          full (1,736 and four       120 x 190    not run
-                             2048x39 macros)
+``msl_sample_ring``          full (1,736 and four       120 x 190    stopped at 20 % of the
+                             2048x39 macros)                         first routing iteration
 ``msl_dma_writer``           full (12,438)              100 x 100    not run
 ``msl_meas``                 full (19,703)              110 x 110    not run
 ``msl_data``                 full (32,997)              130 x 130    not run
@@ -623,6 +623,12 @@ first unit that meets every check. No other unit has been run, and
      - 0
      - 54
      - 4.8
+
+``msl_sample_ring`` (``PNR_CORES=4``) was stopped for time in its first
+detailed routing iteration, at 20 % of the work with no violation open and
+3.9 GB in use. Its floorplan has 61 % utilization with the four macros, its
+global route has no overflow, and CTS and the repair after global routing
+added 381 and 66 hold buffers.
 
 The detailed router of ``msl_fe_port`` left 1,917, 129, 33 and 0 violations
 after its successive iterations, and that of ``msl_rate_switch`` 2,213, 103,
