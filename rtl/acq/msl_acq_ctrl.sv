@@ -342,7 +342,8 @@ module msl_acq_ctrl
   assign cap_word_o       = snapshot_q[SampleIndexW-1:SampleInWordW];
   assign length_o         = length_q;
   assign snapshot_o       = snapshot_q;
-  assign busy_o           = state_q != CtrlIdle;
+  // Busy covers the cycle of the done pulse, so a START meeting it is refused
+  assign busy_o           = (state_q != CtrlIdle) || done_q;
   assign done_o           = done_q;
   assign error_o          = error_q;
   assign cycles_o         = cycles_q;
