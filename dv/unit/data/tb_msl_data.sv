@@ -128,6 +128,35 @@ module tb_msl_data;
   logic                         wvalid;
   logic                         bready;
 
+  // Navigation records reach the writer at most once per 8 cycles in the chip, because the loop
+  // engine grants one channel per 8-cycle slot. This bench drives data extraction at its own
+  // two-cycle limit, so a queue spaces the records out to keep the writer's input rule.
+  localparam int unsigned NavSpacing = 8;
+
+  record_t     nav_queue[$];
+  logic        spaced_valid;
+  record_t     spaced_rec;
+  int unsigned since_spaced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nav_queue.delete();
+      spaced_valid <= 1'b0;
+      spaced_rec   <= '0;
+      since_spaced <= NavSpacing;
+    end else begin
+      automatic bit send = (nav_queue.size() > 0) && (since_spaced >= NavSpacing - 1);
+      if (nav_valid) nav_queue.push_back(nav_rec);
+      spaced_valid <= send;
+      if (send) begin
+        spaced_rec   <= nav_queue.pop_front();
+        since_spaced <= 0;
+      end else if (since_spaced < NavSpacing) begin
+        since_spaced <= since_spaced + 1;
+      end
+    end
+  end
+
   msl_dma_writer u_dma (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -135,8 +164,8 @@ module tb_msl_data;
       .epoch_rec_i       ('0),
       .meas_valid_i      (1'b0),
       .meas_rec_i        ('0),
-      .nav_valid_i       (nav_valid),
-      .nav_rec_i         (nav_rec),
+      .nav_valid_i       (spaced_valid),
+      .nav_rec_i         (spaced_rec),
       .ring_enable_i     (3'b100),
       .ring_base_i       ('0),
       .ring_size_log2_i  ({5'd4, 5'd4, 5'd4}),
@@ -309,6 +338,7 @@ module tb_msl_data;
       end
     end
 
+    wait (nav_queue.size() == 0);
     repeat (20) @(posedge clk);
     result = tb_final(int'(ring_drops[RingNav]));
     if (result == 0) $display("PASS seed %0d", seed);
