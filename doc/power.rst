@@ -181,14 +181,15 @@ are all that stay there:
   the rate-switch event code (4),
 * the stream monitor's stall prescaler (8 flops), so a stopped ``fe_clk_i``
   is found with every gate shut,
-* the four-bit prescalers of the ``CYCLES`` and ``PWR_COUNT`` 0 counters.
+* the four-bit prescalers of the ``CYCLES`` and ``PWR_COUNT`` 0 counters,
+* the owner register of the code-memory arbiter between the host and the
+  acquisition engine (3 flops). It is not behind a gate of its own, which the
+  rules above would ask for.
 
-Counted from the RTL, the front end, stream monitor and rate switch leave 39
-flops on the free-running clock, and the power controller and the host 4 each.
-``make synth`` reports the count for every unit (:doc:`synthesis`). The unit
-runs of ``msl_fe_port``, ``msl_rate_switch``, ``msl_pwr`` and ``msl_host``
-agree with these figures. The whole top has not been synthesized with the
-gates, so there is no design-wide figure from a netlist yet.
+``make synth`` counts them in the netlist of the linked top (:doc:`synthesis`):
+52 in all, 31 in the front-end port, 4 each in the power controller and the
+host, and 13 in the glue of ``msl_top`` (reset synchronizer 2, stall
+prescaler 8, arbiter owner 3).
 
 Gating is invisible at the ports and in the records, so every test passes with
 ``FORCE_CLOCKS`` set or clear.

@@ -222,32 +222,16 @@ timed with the present port delays (OpenSTA on the lane's CTS database).
 Results
 -------
 
-The netlists below were built from the RTL as committed with this page, and
-the timing figures come from one ``make synth`` over those netlists, except
-that ``msl_pwr`` and ``msl_host`` were synthesized again alone after their
-clock gates went in, with their run times from those runs. Their slack in the
-top, and the figures of the linked top, are from the run before. Cell
-counts are Yosys counts and include the macros. Area is the Yosys cell area in
-µm², macros included. Slack is core-clock setup slack at WC with ideal clocks.
-The run times are the wall time of each unit's Yosys step in the first run of
-the flow, on the RTL of revision 1561565 under a machine load of 20 to 35.
-Units whose RTL has not changed since were not synthesized again.
-``msl_fe_port`` and ``msl_rate_switch`` were synthesized again alone with
-their clock gates (``make synth UNIT=msl_fe_port`` and ``make synth
-UNIT=msl_rate_switch``, ``SYN_CORES=2``). Their rows give the new figures with
-the earlier ones in parentheses, and the linked top was not rerun, so their
-slack in the top is that of the earlier RTL. The worst path of the port alone
-now runs from ``clk_force_i`` to ``clk_en_o``, through both port budgets, and
-that of the rate switch is still the add of four to ``write_block_i`` into
-``block_q``, which Yosys now builds as a longer carry chain.
-
-The rows of ``msl_sched`` and ``msl_host`` give the figures of ``make synth
-UNIT=msl_sched`` and ``make synth UNIT=msl_host`` on the RTL with the channel
-windows in RAM, before the host's front, registers and window port were put
-behind their gates (the host alone with those gates and its windows still in
-flops gave 134,598 cells, 19,246 µm² and 568.7 ps), the new figure first and the one of the full run in
-parentheses. The top was not linked again with those two netlists, so its
-figures and the two in-top columns of these rows are those of the full run.
+The figures below come from one ``make synth`` of the whole top on the RTL of
+revision d479bd7 (``SYN_JOBS=3``, ``SYN_CORES=2``). Later revisions rename
+constants, add assertions, reorder the DMA writer's staging priority and let
+the acquisition engine's busy flag cover its done pulse. A run on the landed
+RTL is given below if it finished. The figures in parentheses are those of the
+previous whole-top run, on the RTL before the clock gates, the window RAM, the
+shared record RAM, the slot-based loop engine and the channel RAM went in.
+Cell counts are Yosys counts and include the macros. Area is the Yosys cell
+area in µm², macros included. Slack is core-clock setup slack at WC with ideal
+clocks.
 
 .. list-table::
    :header-rows: 1
@@ -258,138 +242,114 @@ figures and the two in-top columns of these rows are those of the full run.
      - Slack alone (ps)
      - Slack in the top, ending in the unit (ps)
      - Slack in the top, leaving the unit (ps)
-     - Synthesis (min)
    * - ``msl_acq``
-     - 342,678
-     - 62,103
-     - 234.2
-     - 513.8
-     - 1223.4
-     - 73
+     - 345,970 (342,678)
+     - 62,570 (62,103)
+     - 203.8 (234.2)
+     - 542.9 (513.8)
+     - 1433.5 (1223.4)
    * - ``msl_loop_engine``
-     - 96,072 (160,072 with the flop arrays)
-     - 20,918 (26,786)
-     - 330.1, reg-to-reg 721.5 (353.7, reg-to-reg 770.5)
-     - 740.1 (previous RTL, not run again)
-     - 193.2 (previous RTL, not run again)
-     - 11 (65 at a load of about 20 to 30)
+     - 96,016 (200,375)
+     - 20,926 (35,750)
+     - 203.5 (401.7)
+     - 824.7 (740.1)
+     - 197.3 (193.2)
    * - ``msl_sched``
-     - 111,343 (127,552)
-     - 16,279 (17,707)
-     - 55.0 (-555.0)
-     - not rerun (193.2)
-     - not rerun (445.1)
-     - 22 (58 before the serial propagation unit)
-   * - ``msl_host``
-     - 31,114 (134,168)
-     - 7,103 (19,217)
-     - 458.9 (551.1)
-     - not rerun (1154.2)
-     - not rerun (932.1)
-     - 17 (26)
-   * - ``msl_dma_writer``
-     - 12,438 (75,789 with flop FIFOs)
-     - 4,776 (10,594)
-     - 399.1 (495.0)
-     - 802.4 (flop FIFOs)
-     - 1183.5 (flop FIFOs)
-     - 8 (4)
+     - 111,813 (127,552)
+     - 16,374 (17,707)
+     - -4.9 (-555.0)
+     - 147.2 (193.2)
+     - 147.2 (445.1)
    * - ``msl_corr_lane``
-     - 51,656
-     - 7,636
-     - 459.8
-     - 921.2
-     - 775.6
-     - 10
+     - 51,656 (51,656)
+     - 7,636 (7,636)
+     - 459.8 (459.8)
+     - 833.8 (921.2)
+     - 729.4 (775.6)
    * - ``msl_data``
-     - 32,997
-     - 6,385
-     - 584.1
-     - 1127.0
-     - 1309.6
-     - 5
+     - 32,921 (32,997)
+     - 6,378 (6,385)
+     - 582.6 (584.1)
+     - 1095.6 (1127.0)
+     - 1222.8 (1309.6)
+   * - ``msl_host``
+     - 30,890 (134,168)
+     - 7,059 (19,217)
+     - 422.5 (551.1)
+     - 735.9 (1154.2)
+     - 935.6 (932.1)
    * - ``msl_meas``
-     - 19,703
-     - 4,257
-     - 354.9
-     - 710.4
-     - 1256.7
-     - 4
+     - 19,663 (19,703)
+     - 4,256 (4,257)
+     - 455.8 (354.9)
+     - 834.9 (710.4)
+     - 1225.3 (1256.7)
+   * - ``msl_dma_writer``
+     - 12,413 (75,789)
+     - 4,775 (10,594)
+     - 502.3 (495.0)
+     - 754.6 (802.4)
+     - 1183.5 (1183.5)
+   * - ``msl_pwr``
+     - 11,857 (12,009 alone after its gates)
+     - 1,766 (1,771)
+     - 153.3 (247.9)
+     - 794.3 (271.1)
+     - 247.1 (422.1)
    * - ``msl_rate_switch``
-     - 11,240 (10,999 before its clock gate)
+     - 11,240 (10,999)
      - 1,529 (1,506)
      - 641.3 (793.5)
-     - 913.7 (before the gate, not rerun)
-     - 531.1 (before the gate, not rerun)
-     - 1 (4)
-   * - ``msl_pwr``
-     - 12,009
-     - 1,771
-     - 247.9
-     - 271.1 (before its gates)
-     - 422.1 (before its gates)
-     - 1
+     - 1020.8 (913.7)
+     - 678.8 (531.1)
    * - ``msl_fe_port``
-     - 9,387 (9,416 before its core-side clock gate)
+     - 9,387 (9,416)
      - 1,342 (1,341)
-     - 744.7 (core), 21562.8 (fe); before the gate 1139.7 and 21573.3
-     - 1641.4 (before the gate, not rerun)
-     - 938.3 (before the gate, not rerun)
-     - 0.5 (1)
+     - 744.7 core, 21562.8 fe (1139.7, 21573.3)
+     - 1688.1 (1641.4)
+     - 1037.2 (938.3)
    * - ``msl_sample_ring``
-     - 1,736
-     - 13,641
-     - 711.8
-     - 864.8
-     - 513.8
-     - 0.5
+     - 1,736 (1,736)
+     - 13,641 (13,641)
+     - 711.8 (711.8)
+     - 752.5 (864.8)
+     - 540.5 (513.8)
    * - glue of ``msl_top``
-     - 3,621 (12 of them the unit instances)
-     - 536
+     - 3,880 (3,621)
+     - 554 (536)
      - not timed alone
      - see below
      - see below
-     - 1
    * - ``msl_top`` linked
-     - 1,022,020
-     - 182,409
-     - 193.2 (core), 21573.3 (fe)
-     - 193.2
-     - 193.2 (worst path between instances)
-     - about 10 for the unit timing runs and the linked top
+     - 739,430 (1,022,020)
+     - 148,807 (182,409)
+     - 147.2 core, 21562.8 fe (193.2, 21573.3)
+     - 147.2 (193.2)
+     - 147.2 between instances (193.2)
 
-The ``msl_dma_writer`` row was measured again with ``make synth
-UNIT=msl_dma_writer`` after its three flop FIFOs moved into one shared RAM, and
-the figures of the flop FIFOs are given in parentheses. The top was not
-synthesized again, so both top columns of that row and the ``msl_top`` rows
-still describe the flop FIFOs. The Yosys step took 22 s of CPU time, and its
-wall time of 8 minutes reflects the machine load of that run.
+The linked top meets 450 MHz with no failing endpoint. Its worst path stays
+inside the scheduler, from a channel state register of ``u_sched/u_chan`` to
+the registered ``asleep_o`` in ``u_sched/u_power``, with 147.2 ps to spare. The
+worst path between two instances leaves the loop engine with 197.3 ps to spare.
 
-The loop engine was synthesized again alone with
-``make synth UNIT=msl_loop_engine`` after the armed open-loop updates, the
-flags and the bit-sync reports moved from flop arrays into the channel RAM and
-the rate table got a single write port. Its row gives the new figures with
-those of the flop arrays in parentheses. The linked top was not run again, so
-its two columns still come from the previous RTL. The netlist has 14,492 flops
-(21,121 before) and four ``fakeram7_64x256``. The worst path of the unit run is
-the port budget of the scheduler's combinational table read, from
-``rate_rd_chan_i`` to ``rate_rd_data_o``.
+The scheduler alone misses its own port budgets by 4.9 ps on one path, from
+``pwr_i`` to ``clk_req_o``. That path runs from a register of the power
+controller through the scheduler's clock request into the enable of its clock
+gate, and the unit run gives each end 30 % of the cycle. In the linked top the
+same path has its real delays and meets timing.
 
-The engine is still far above the target of about 50,000 cells. A Yosys
-``synth`` of the same RTL with the hierarchy kept (generic cells, not ASAP7)
-puts 25,353 of its 76,450 cells in ``msl_loop_update``, most of them the rate
-table with its 4,096 flops and two 64-way read multiplexers of 64 bits. The
-table stays in flops as long as the scheduler reads it combinationally. The
-datapath arithmetic takes about 35,000 of those cells (``msl_loop_rate_mul``
-7,096, ``msl_loop_disc`` 6,249, ``msl_loop_window`` 4,925,
-``msl_loop_divider`` 4,642, three ``msl_loop_mul16`` 5,961 together). The acquisition unit's instance of the rate multiplier
-gained a tag and a rounding input, which it ties off, so its logic is the same
-and it was not synthesized again.
-
-The linked top meets 450 MHz with no failing endpoint. Its worst path runs
-from the loop engine's result register (``u_loop_engine/loop_result_q``) into
-the scheduler's issue stage (``u_sched/u_issue.read_chan_o``) with 193.2 ps to
-spare.
+The loop engine's worst path alone is the port budget of the scheduler's
+combinational rate-table read, from ``rate_rd_chan_i`` to ``rate_rd_data_o``.
+The netlist has 14,491 flops (21,121 with the flop arrays) and four
+``fakeram7_64x256``. It is still far above the architecture's estimate of
+about 50,000 cells. A Yosys ``synth`` of the same RTL with the hierarchy kept
+(generic cells, not ASAP7) puts 25,353 of its 76,450 cells in
+``msl_loop_update``, most of them the rate table with its 4,096 flops and two
+64-way read multiplexers of 64 bits. The table stays in flops as long as the
+scheduler reads it combinationally. The datapath arithmetic takes about 35,000
+of those cells (``msl_loop_rate_mul`` 7,096, ``msl_loop_disc`` 6,249,
+``msl_loop_window`` 4,925, ``msl_loop_divider`` 4,642, three
+``msl_loop_mul16`` 5,961 together).
 
 The synchronized core reset ``core_rst_n`` is one unbuffered net of about
 46,000 loads until placement builds its tree. ``syn/constraint_top.sdc`` cuts
@@ -397,85 +357,40 @@ it as a false path and disables its driver, so that its slew of tens of
 nanoseconds does not reach the data paths it feeds, for example the clock
 enables that ``msl_pwr`` holds open during reset.
 
-A first run with the scheduler, ring and host windows gated failed by
+An earlier run with the scheduler, ring and host windows gated failed by
 163.1 ps on nine endpoints. Every one was a power counter, reached from a
 level that ``msl_pwr`` sends to the scheduler, through the scheduler's clock
-request (a compare of that level with its own copy, then an OR over the
-channels) and back into the enable of the counter's adder. The counters then
-took registered enables and ran one cycle behind. Each counter now sits behind
-its own clock gate, so the request ends at a gate enable as it does for the
-unit itself, and no adder lies on that path.
+request and back into the enable of the counter's adder. Each counter now sits
+behind its own clock gate, so the request ends at a gate enable as it does for
+the unit itself, and no adder lies on that path. ``asleep_o`` and
+``prop_done_o`` of the scheduler are registered for the same reason.
 
-``msl_sched`` failed its own run with three endpoints, all fed from the
-``pwr_i`` port, the worst at -555.0 ps, because ``asleep_o``, ``prop_done_o``
-and ``clk_req_o`` were reached through the compare of every channel with the
-sequencer's blocks. The unit run gives each side of such a path 30 % of the
-cycle. ``asleep_o`` and ``prop_done_o`` are now registered, and the clock
-request no longer compares the blocks of ``pwr_i`` and ``rs_i`` and looks only
-at the lowest bit of the writer's block (:doc:`design/scheduler`). Two runs on
-the way failed on the clock request alone, by 239.5 ps from
-``pwr_i.wake_block`` and by 108.4 ps from ``write_block_i``, each through the
-buffer chain that synthesis puts on an input every channel reads. The last run
-meets the unit's budgets with 55.0 ps to spare, and its worst path runs from
-``write_block_i`` into the eligibility flags.
-
-With the channel windows in two ``fakeram7_64x256`` macros ``msl_host`` has a
-quarter of its former cells. Its worst path, with 458.9 ps to spare, runs from
-``ack_i`` through the choice of the CH_TRACK slot into the write data of the
-window RAM.
-
-``msl_acq``, ``msl_loop_engine`` and ``msl_sched`` dominate the run time.
-With every netlist up to date, ``make synth`` takes about ten minutes for the
-unit timing runs and the linked top. The syntheses above ran three at a time
-on a shared machine with a load of 20 to 35, so each took about three times
-its CPU time. The flat synthesis of the whole top did not finish in ABC
-within three hours, which is why the top is now built this way.
+The whole run took about 50 minutes of wall time on a shared machine with a
+load of 15 to 20. ``msl_acq`` took about 35 of them, the scheduler about 25
+and the loop engine about 11. With every netlist up to date, ``make synth``
+takes about ten minutes for the unit timing runs and the linked top. The flat
+synthesis of the whole top did not finish in ABC within three hours, which is
+why the top is built this way.
 
 Free-running flops
 ~~~~~~~~~~~~~~~~~~
 
-The count of flops on the free-running core clock comes from ``make synth
-UNIT=<unit>`` on the RTL as committed with this page. The linked top was not
-run again, so there is no top-level count yet.
+``make synth`` counts the flops on the free-running core clock of the linked
+top by following the net of ``core_clk_i`` to its leaf loads. The same run
+gives 52 in all, against the limit of 100.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Flops on the free-running clock
-     - Cells
-     - Slack alone (ps)
-     - Note
-   * - ``msl_pwr``
-     - 4 (2,082 before its gates)
-     - 12,009
-     - 247.9
-     - the core-cycle prescaler, 14 clock gates
-   * - ``msl_host``
-     - 4
-     - 134,598
-     - 568.7
-     - the ``CYCLES`` prescaler, 6 clock gates
-   * - ``msl_fe_port``
-     - 88
-     - 9,416
-     - 1139.7 (core)
-     - core side not gated yet
-   * - ``msl_sample_ring``
-     - 258
-     - 1,736
-     - 711.8
-     - every flop, because the unit run sees the ring's gated clock as its
-       port. In the top they sit behind ``u_ring_clock_gate``
-
-The worst path of ``msl_pwr`` alone runs from ``write_block_i`` to
-``ring_write_hold_o``, the one port-to-port path of the unit, with both port
-budgets. OpenSTA times the enable pin of every ICG. The sequencer's gate
-request, an OR of about twenty terms that include the next state, reaches its
-gate with 842.7 ps to spare, and the counter gates, fed from the
-``clk_req_i`` port with its input budget, with at least 1134.8 ps. The
-``msl_host`` run took 15 minutes and the ``msl_pwr`` run 1, with the machine
-shared at a load of 25 to 30.
+=====================  =====  ==============================================
+Instance               Flops  What they are
+=====================  =====  ==============================================
+``u_fe_port``          31     the synchronizers of the write pointer and
+                              clear handshake, and the rate-switch event
+glue of ``msl_top``    13     the reset synchronizer (2), the stream
+                              monitor's stall prescaler (8) and the owner
+                              of the code-memory arbiter (3)
+``u_host``             4      the ``CYCLES`` prescaler
+``u_pwr``              4      the core-cycle prescaler
+every other unit       0      behind their clock gates
+=====================  =====  ==============================================
 
 No place and route was run on the top and nothing was run at the typical
 corner, so none of these figures is sign-off timing.

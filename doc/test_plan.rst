@@ -675,6 +675,70 @@ back at once, and one other channel's ``CH_TRACK`` with it.
        assertion checks that each update lands within a code period, and
        every record is compared with the model
 
+Where requests meet
+-------------------
+
+These tests make two requests meet in one cycle, or sweep one across the
+other cycle by cycle, and check the outcome that :doc:`interface` states for
+that meeting. Each runs in well under a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what meets what
+   * - ``meet_break_w1c``
+     - W1C of ``IRQ_STATUS`` bits (STREAM_BREAK, CHAN_STOP, ACQ_DONE) against
+       the front-end reset that sets them, from 4 cycles before to 4 after,
+       and the clears of ``FE_STATUS`` and ``CH_STOPPED`` swept over 21 cycles
+   * - ``meet_latch_w1c``, ``meet_wake_w1c``, ``meet_full_w1c``,
+       ``meet_error_w1c``, ``meet_switch_w1c``
+     - W1C of MEAS_DONE, WAKE, RING_FULL, RING_ERROR and RATE_SWITCH aimed at
+       events that repeat on an exact cycle grid, and the clear of
+       ``RS_CTRL.DONE`` swept over 21 cycles
+   * - ``meet_stop_break``
+     - host stop against a stream break, from 12 cycles before to 30 after
+   * - ``meet_stopping_break``
+     - a stream break that finds a channel already stopping keeps its first
+       cause
+   * - ``meet_stop_overrun``
+     - stop 0 to 12 cycles after a start whose first block is already overrun
+   * - ``meet_start_break``
+     - channel start against a stream break, from 16 cycles before to 24 after
+   * - ``meet_rw_order``
+     - a write and a read offered together, 13 times, the first in the first
+       cycle after a core reset
+   * - ``meet_window_read``
+     - channel-window reads and ``CH_TRACK`` writes against the scheduler's
+       reads of the window RAM
+   * - ``meet_handoff``
+     - back-to-back static window writes against an acquisition hand-off to
+       that channel
+   * - ``meet_handoff_armed``
+     - a hand-off while a rate switch is armed is refused and leaves the
+       window as it was
+   * - ``meet_start_at_end``
+     - a START swept across the end of a search is refused or starts a new
+       search with a clear status
+   * - ``meet_code_staging``
+     - code-memory staging across a channel start between the two halves
+   * - ``meet_ol_replace``
+     - a second ``CH_OL_EPOCH`` write replaces an update not yet applied
+   * - ``meet_switch_constants``
+     - rate-switch constants written while a switch is armed, and the commit
+       of ``FE_RATE_K`` and ``MEAS_PERIOD``
+   * - ``meet_duty_writes``
+     - power settings and ``DUTY_ENABLE`` written during an off interval
+   * - ``meet_stop_sleep``
+     - stop and start during an off interval, and a stop while the sequencer
+       shows WAKE
+   * - ``meet_irq_latency``
+     - ``irq_o`` after ``IRQ_ENABLE`` and ``IRQ_STATUS`` writes and after an
+       event
+   * - ``stall_limit_lowered``
+     - ``FE_STALL_LIMIT`` written below the length of a running gap gives the
+       stream break within a few cycles of the write
+
 Unit testbenches
 ----------------
 
@@ -704,7 +768,11 @@ Unit testbenches
        (``tb_msl_meas_switch``), with the host's period load after the latch
        advances
    * - ``dv/unit/host``
-     - register access rules and the DMA writer against an AXI slave model
+     - register access rules and the DMA writer against an AXI slave model,
+       and the DMA writer with every source at its closest spacing, the three
+       lined up in every phase, random AXI backpressure, full and disabled
+       rings, error responses and ring syncs, every burst and drop against a
+       model of each ring's buffer (``tb_dma_flood``)
    * - ``dv/unit/pwr``
      - duty-cycle decisions with the latch at either end and inside the guarded
        window, postponements, skipped blocks, sleep groups, host wakes, power

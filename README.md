@@ -57,7 +57,10 @@ software is `include/msl_regs.h`.
   3-bit carrier table, per-tap epoch split inside a word, rate and
   configuration carry at the prompt boundary, measurement latch.
 - Loop engine: mailboxes and round-robin grant of one channel per 8-cycle
-  slot, stage registers a slot long, loop state in two RAM macros, coherent
+  slot, mailbox reads that own the RAM port in their cycle, so a pending
+  channel is granted within 8N cycles, stage registers a slot long, loop state
+  in two RAM macros, armed open-loop updates, mode flags and bit-sync reports
+  in a channel RAM, `CH_CFG.OPEN_LOOP` forwarded with each write, coherent
   windows of 1 to 20 ms on a 20-epoch grid that restarts at the bit edge once
   bit sync is reported, pipelined DLL (Robertson envelope), FLL (cross and
   dot) and Costas PLL discriminators through one shared pipelined divider and
@@ -77,7 +80,8 @@ software is `include/msl_regs.h`.
   threshold test and hand-off to a channel through the host.
 - AXI4-Lite registers with unit register ports, interrupts, counters, and the
   AXI4 write master with three record rings, whose records wait in one shared
-  RAM. The per-channel window settings live in two RAM macros, and the
+  RAM behind staging registers that reach it within three cycles (records of
+  one source at least 8 cycles apart, checked by assertions). The per-channel window settings live in two RAM macros, and the
   scheduler reads a channel's settings from them at every pick.
 - Power control: clock gates for the lane, acquisition engine, loop engine,
   data extraction, measurement unit and DMA writer, each open only while the
@@ -127,14 +131,15 @@ waived. No other heavy job ran on the machine during either run.
 | `make lint` | Verilator `-Wall` and slang on the wrapper build and the full top, waivers in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net, and on loop-engine mailboxes that are not exactly one `fakeram7_64x256` |
 | `make test` | every test in `dv/tests.list`: unit testbenches and top-level tests against the C++ reference model, the top-level ones on a coverage-instrumented testbench |
-| `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded, also with its read side behind a clock gate), the ring reader, the loop-engine grant and the scheduler pick |
+| `make formal` | SymbiYosys jobs under `formal/`: the sample FIFO (bounded, also with its read side behind a clock gate, and covers of the handshake after a one-side reset), the ring reader, the loop-engine grant (the arbiter at 8 and 64 channels, the engine at 4 and 8) and the scheduler pick |
 | `make mutants` | the planted faults of `mutants/table.tsv`, each on a copy of the tree, against its catching test |
 | `make test-long` | the tests of `dv/tests_long.list` (frame sync over 7 to 20 s of signal, long use-case-4, use-case-5 and rate-switch runs), outside CI |
-| `make formal-long` | the sample-FIFO check to depth 58 with either clock at its fastest, and with both clocks at their slowest, outside CI |
+| `make formal-long` | the sample-FIFO check to depth 58 with either clock at its fastest, with both clocks at their slowest, and from a running FIFO to depth 32 with free clocks (`running`, `running_gated`), and the loop grant proof at 16 channels, outside CI |
 | `make uc1` | use case 1 at full length, outside CI |
 | `make uc2` | 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI |
 | `make synth` | ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (`doc/synthesis.rst`) |
-| `make pnr` | the OpenROAD flow to routing for every unit of `msl_top` in turn (or `UNIT=` one, `PNR_UNITS=` a list), with cells, area, DRC count, unrouted nets and slack at WC and BC, outside CI (`doc/synthesis.rst`) |
+| `make pnr` | the OpenROAD flow to routing for every unit of `msl_top` in turn (or `UNIT=` one, `PNR_UNITS=` a list; the lane goes as its three sub-units), with cells, area, DRC count, unrouted nets, slack at WC and BC, wall time and peak memory, then `make power`, outside CI (`doc/synthesis.rst`) |
+| `make power` | use-case-4 dynamic power in OpenSTA `report_power` on the synthesized netlists, every cell pin annotated from SAIF windows of a gate-level `uc4_power` run, continuous against duty-cycled, outside CI (`doc/power.rst`) |
 | `make gate-test` | one top-level test (`GATE_TEST`, default `track_4ch`) in Verilator with the synthesized netlists of `GATE_UNITS` (default the glue and every unit) against the reference model, outside CI |
 | `make gate-reset` | the synthesized netlist of `GATE_RESET_TOP` (default `msl_top`) in Icarus from unknown state through reset, every named control output known, outside CI |
 | `make coverage` | line and branch coverage of the RTL and the cover points from the data that `make test` leaves, against 90% each and the cover-point table of `doc/test_plan.rst` (`doc/coverage.rst`) |
@@ -168,15 +173,16 @@ repository. Targets are the requirements' figures.
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
 | use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
 | use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 4,284 s of simulation, run on revision 1561565); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`); a false preamble rejected by the 300-bit confirmation, 14,549 epoch and 12 navigation-bit records bit-exact (`nav_false_preamble`, 14.55 s of signal, 7,802 s); 180-degree carrier jumps before and after frame sync, the polarity found afresh, 39,498 epoch and 32 navigation-bit records bit-exact (`nav_slip`, 19.75 s of signal, 9,413 s); `nav_frame`, `nav_false_preamble` and `nav_slip` on revision 1561565 | `make test-long` |
-| loop-engine grant bound | at most 64 x 8 cycles plus latency | not met in the worst case: one grant per 8-cycle slot, but each read can lose cycles to mailbox writes, so the argued bound is 10N (640 cycles at 64 channels against 569); proved at 4 channels (granted within 40 cycles), at 8 channels only one grant of a channel in flight is proved; largest grant wait in the 64-channel unit testbench about 518 cycles | `make formal` |
+| loop-engine grant bound | at most 64 x 8 cycles plus latency | met: a pending channel that is not busy is granted within 8N cycles (512 at 64 channels), because a mailbox read owns the RAM port in the cycle after its grant; proved by k-induction on the arbiter at 8 and 64 channels (`arbiter.sby`) and by PDR with the whole engine, datapath as a 4-stage delay, at 4 and 8 channels (16 in `make formal-long`); record to acknowledgement at most 8N + 64 = 576 cycles, at most 567 seen in the 64-channel unit testbench | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
-| core clock | 450 MHz (2,220 ps) at the slow corner | the whole top, synthesized unit by unit and timed linked in OpenSTA on the revision before the clock gating and area changes, met with ideal clocks (193.2 ps, 1,022,020 cells); not linked again since. Units alone on this revision's RTL, with port budgets: `msl_loop_engine` 160,072 cells and 353.7 ps, `msl_sched` 111,343 and 55.0 ps, `msl_dma_writer` 12,438 and 399.1 ps, `msl_fe_port` 9,387 and 744.7 ps, `msl_rate_switch` 11,240 and 641.3 ps, `msl_pwr` 12,009 and 247.9 ps, `msl_host` 31,114 and 458.9 ps with the windows in RAM but before its front and window port were gated (`doc/synthesis.rst`) | `make synth` |
-| flops on the free-running core clock | at most 100 in the whole design | 47 in the units that keep any, counted from their RTL (front-end synchronizers 31, stall prescaler 8, host and power-controller cycle prescalers 4 each), plus the reset synchronizer; the unit netlists of `msl_fe_port` (31), `msl_rate_switch` (0), `msl_pwr` (4) and `msl_host` (4, before the window RAM merge) agree; the whole top has not been counted from a netlist, so the glue is not counted | `make synth` |
-| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | no unit routed to the end yet. The lane, rerun with the earlier constraints, needed 5,205 hold buffers, most of them crowded behind its pins, and was stopped in the detailed router's pin access. Rerun with the port delays taken from a register's clock, its pins spaced four tracks apart and its resets timed once placed: 756 hold buffers, and after global routing no overflow and no setup or hold violation at WC, with 0.3 ps of slack on a reset recovery check; detailed routing not finished (`doc/synthesis.rst`) | `make pnr UNIT=msl_corr_lane` |
+| core clock | 450 MHz (2,220 ps) at the slow corner | met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision d479bd7: 147.2 ps of slack, 739,430 cells and 148,807 µm² (1,022,020 cells before the gating and area changes); the scheduler alone misses its own port budget by 4.9 ps on `pwr_i` to `clk_req_o`, a path that meets in the linked top (`doc/synthesis.rst`) | `make synth` |
+| flops on the free-running core clock | at most 100 in the whole design | 52 in the netlist of the linked top: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4 | `make synth` |
+| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | `msl_rate_switch` routed clean: 11,901 cells at 33% utilization, setup 843.1 and 1222.3 ps, hold 50.1 and 22.7 ps at WC and BC, 0 DRC, 0 unrouted, 54 min, 4.8 GB. `msl_fe_port` routed with 0 DRC and 0 unrouted, setup met, hold 6.5 ps at WC and -4.1 ps at BC, run before the 20 ps hold margin and not rerun. The others were not routed (`doc/synthesis.rst`) | `make pnr UNIT=...` |
 | line and branch coverage of the RTL | 90% each | 97.8% of lines (2,731 of 2,792) and 95.9% of branches (2,343 of 2,442) from the top-level tests of CI on revision 747897c, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
-| gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
+| gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass; 21 tests where two requests meet in one cycle or window (`meet_*`), each against the outcome that `doc/interface.rst` states, and `stall_limit_lowered` (a stall limit written below a running gap), pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
+| DMA writer with every source at its closest spacing (epoch and navigation records 8 cycles apart, measurement records 7), all three lined up, AXI backpressure, full and disabled rings, error responses and ring syncs | no record lost or duplicated outside the drop rules | every burst and drop matched the ring model, about 135,000 checks per seed on three seeds (`dv/unit/host`, bench `tb_dma_flood`) | `make test` |
 
 ## Known issues
 
@@ -194,13 +200,16 @@ weakness found by a test, a proof or by reading the design.
   source. A front-end reset in the core cycle after the strobe, or a stall
   that cancels the switch less than three sample clocks before the last old
   sample, can leave `STROBED` clear although the strobe went out.
-- Use case 4's power target (duty-cycled below 40% of continuous dynamic power,
-  from VCD windows in `make pnr`) is not measured, because the power run from
-  simulated activity does not exist, and the whole top has not been
-  synthesized with the new gates. The counter estimate is 83.6% to 93.7%
-  (`uc4_power`); it counts the front-end port's core side as always clocked
-  because its gate has no `PWR_COUNT` counter, and it weights cells equally,
-  whether clocked idle or switching, so it is no substitute for the power run.
+- Use case 4's power target (duty-cycled below 40% of continuous dynamic power)
+  is not met in the part of the design that `make power` can simulate as
+  gates: 50.6% on the netlists of the glue, power controller, front-end port,
+  rate switch, sample ring, DMA writer, lane and host. Data extraction,
+  measurement, scheduler, loop engine and acquisition engine ran as RTL and
+  are not counted, because Verilator 5.052 stalls for more than ten minutes in
+  its inlining step on netlists of 160,000 cells and more. The largest terms
+  do not scale with the duty cycle: the sample-ring macros and the front-end
+  port (`doc/power.rst`). The counter estimate of `uc4_power` (83.6% to 93.7%)
+  stays an estimate.
 - The clock requests of the gated units were read against every flop they
   guard. `msl_top` now checks on the free-running clock, in every top-level
   test, that each gated unit sees no event while its gate is shut and that its
@@ -211,31 +220,35 @@ weakness found by a test, a proof or by reading the design.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
-- The whole top has not been synthesized or timed since the clock gates, the
-  window RAM, the shared record RAM and the slot-based loop engine went in.
-  Each of those units was synthesized alone (`make synth UNIT=...`), but the
-  host only before its front and window port were gated. The core reset is
+- The whole top was synthesized and timed on revision d479bd7. The later
+  commits rename constants, add assertions, give the DMA writer's staging
+  priority over its fetch and let the acquisition engine's busy flag cover its
+  done pulse, and were not synthesized again as a whole. The core reset is
   unbuffered until placement, so the top's timing treats it as ideal.
-- The loop engine is 160,072 cells against the architecture's estimate of
-  about 50,000. About 12,000 of its 21,121 flops are per-channel flop arrays
-  (rate table, armed open-loop updates, flags and bit-sync reports) with
-  64-way read multiplexers, which would have to move into RAM.
-- The loop engine still reads `CH_CFG.OPEN_LOOP` of every channel from a
-  64-bit bus out of the host, which keeps a flop copy beside the window RAM.
+- The loop engine is 96,016 cells against the architecture's estimate of
+  about 50,000, after two rounds of reduction (200,375 and 160,072 before).
+  The rate table (4,096 flops and two 64-way read multiplexers) stays in
+  flops because the scheduler reads it combinationally at its commit. Moving
+  it into the channel RAM needs the scheduler to take the entry a cycle later.
+  The channel RAM's write queue depth of 4 is argued and asserted, not proved,
+  and words of channels that never had a report read as unknown values that
+  no output uses.
 - The scheduler reads a channel's settings when it commits a pick, up to about
   60 cycles before the lane starts that block, so an `AT_EPOCH` write must be
   answered before the block holding its boundary is picked, not only before it
   starts. Tests write three epochs ahead.
-- The DMA writer stages one record per source in front of its shared RAM. Four
-  or more epoch records in a row that each also carry a navigation bit and a
-  latch marker, every other cycle, would overflow a staging register
-  (`StagingNoOverflow` asserts it). The loop engine's one grant per 8 cycles
-  keeps records further apart, and no test comes near it.
-- The loop-engine grant bound is 10N cycles, above the limit of 64 x 8 cycles
-  plus latency when mailbox writes keep delaying the reads (design document of
-  the loop engine). The proof of the bound converges at 4 channels but not at
-  8 (`formal/loop` task `eight_bound`), so design review row R21 is not
-  covered above 4 channels.
+- The DMA writer relies on its sources keeping records of one source at
+  least 8 cycles apart (7 for measurement records), which the loop engine's
+  one grant per 8-cycle slot gives. Assertions at its inputs check it in every
+  test, and its staging is safe down to 5 cycles. Its W channel carries one
+  record per 10 cycles at most, so a long run at the closest spacing with a
+  slow bus fills the 8-record buffers and drops records (counted in
+  `RING_DROPS`). No register shows whether a ring still has bursts in flight,
+  which the rule for rewriting `RING_CFG.ENABLE` needs.
+- The loop engine takes a lane record only every other cycle (`RecordsApart`
+  asserts it). The lane posts at most one record per block, so this holds,
+  and the loop unit testbench was changed to post no faster. The engine-level
+  grant proofs run with the datapath as a 4-stage delay.
 - No duty-cycle gap in the data tests holds a subframe boundary, because that
   needs more than 12 s of signal (`nav_duty`, `nav_duty_frame`).
 - The sequencer decides on block numbers, but a few outcomes also depend on
@@ -276,38 +289,47 @@ weakness found by a test, a proof or by reading the design.
   1561565, before the loop pipeline was trimmed and the scheduler gated, and
   `nav_frame_short` and `nav_duty_frame` passed with the current testbench on
   an intermediate revision. None has been run on this revision.
-- No unit has been routed to the end, so there is no DRC count and no routed
-  figure at either corner, and the top has no floorplan. The lane's detailed
-  routing grows past the free memory of the shared 23 GB machine at four
-  threads (12.7 GB at 30 % of its first iteration), which most likely stopped
-  the earlier run; its hold buffers and pins had also crowded the strips
-  inside the core edge (72 to 84 % local density), which is fixed. A
-  two-thread detailed routing had not finished when this was written
-  (`doc/synthesis.rst`).
-  `msl_acq` and `msl_host` have no size parameter, so they cannot be placed
-  and routed below 40,000 cells, and the reduced sizes of the loop engine,
-  scheduler and DMA writer have not been synthesized. The power run from VCD
-  windows does not exist.
-- `make gate-test` and `make gate-reset` have been run on the rate switch
-  only (`rs_switch` with its netlist in the RTL top, and its reset from
-  unknown state), not on the whole top. The fakeram simulation models assume
-  that the read word holds through writes and idle cycles, which the macros'
-  own views do not say.
+- Only `msl_rate_switch` is routed clean at both corners. `msl_fe_port`
+  routed with 0 DRC but -4.1 ps of hold slack at BC, on a run before the
+  20 ps hold margin, and was not rerun. `msl_sample_ring` was stopped in
+  detailed routing, and `msl_pwr`, `msl_dma_writer`, `msl_meas`, `msl_data`
+  and `msl_host` were not run. The lane goes by its three sub-units, whose
+  floorplans have not been run, because the detailed router needs about
+  0.4 GB per thousand cells. The scheduler at 8 channels is still 53,280
+  cells and has to go by its sub-units, and `msl_acq` needs a correlator-count
+  parameter that is not written, so neither has been placed.
+- `make gate-test` and `make gate-reset` have not been run on the whole top.
+  `uc4_power` and `track_4ch` pass with the glue, power controller, front-end
+  port, rate switch, sample ring and DMA writer as gates, and again with the
+  lane and with the host as gates. The fakeram simulation models assume that
+  the read word holds through writes and idle cycles, which the macros' own
+  views do not say.
 - Coverage is measured from the top-level tests only. The unit testbenches
   build their own models without counters, and the frame-sync paths of data
   extraction are reached only by `make test-long`. Several clamp arms of the
   loop filter, lock and window functions show no hits and are not excluded.
-- The sample-FIFO check is bounded, not a proof. `make formal` checks it to
-  depth 48 with free clocks up to 3:1, which covers the first clear handshake
-  and a reset in the middle of a handshake, and its cover task reaches the
-  handshake that a reset of one side of a running FIFO starts (steps 54 and
-  57). The properties are checked through that handshake only with one clock
-  held at its fastest, to depth 58 in `make formal-long`: `fast_read` passed
-  with 203 s of CPU and `fast_write` with 1,384 s (an hour of wall time on a
-  shared machine). With both clocks free the check did not get past step 50
-  in 21 minutes. With both clocks at their slowest
-  `make formal-long` checks depth 140, short of the handshake after a
-  single-side reset, which ends after step 146.
+- The sample-FIFO check is bounded, not a proof. From reset with free clocks,
+  a one-side reset's handshake first ends at step 53 (read side) and 61 (write
+  side), deeper than `make formal` reaches (depth 48). `make formal-long`
+  starts from any running state instead, with one reset of either side at any
+  time, and holds every property to depth 32 (`running`, `running_gated`,
+  about 35 minutes each), which covers the whole handshake when the reset
+  comes early in the window. That rests on every such start state being
+  reachable. No upper bound on the handshake length was found, and skew
+  between the bits of a crossing vector is not modelled.
+- Some formal properties have no concurrent form in the top-level tests: the
+  sample-FIFO harness's word-order, generation and handshake-end checks, the
+  ring harness's readiness and tag checks with its induction invariants, and
+  the scheduler harness's lane model (`doc/test_plan.rst` lists them and where
+  each would go).
+- The owner register of the code-memory arbiter (3 flops) sits on the
+  free-running clock, which the gating rules of `doc/power.rst` do not allow,
+  although the count of 52 is within the limit.
+- `MEAS_PERIOD` is read in slices over the cycles after each latch load or
+  advance, so a write while `MEAS_CTRL.ENABLE` is set could give a latch that
+  mixes old and new halves. `doc/interface.rst` makes it a software rule.
+- `duty_12ch` prints a measurement-unit clock duty of 100.001%, which points
+  to an off-by-one in the enable-cycle count of that unit.
 - The scheduler's earliest-deadline pick is proved at 4 channels only. At 64
   channels it rests on simulation. A channel that becomes eligible within the
   four-cycle tree latency is outside the proved ordering, and a cover in
