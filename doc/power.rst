@@ -82,6 +82,9 @@ stopped clock.
      - from the ARM write until D is known, and otherwise a register access or
        its response, a commit, a stream break while armed, or a change of the
        FIFO clear level
+   * - code-memory arbiter (no counter)
+     - the host window or the acquisition engine requests the code memory, or
+       the lane acknowledges
 
 The scheduler's levels are the writer's block, the stream start block, the
 stream-break level, the sequencer's sleep and propagate, the rate switch's
@@ -181,15 +184,15 @@ are all that stay there:
   the rate-switch event code (4),
 * the stream monitor's stall prescaler (8 flops), so a stopped ``fe_clk_i``
   is found with every gate shut,
-* the four-bit prescalers of the ``CYCLES`` and ``PWR_COUNT`` 0 counters,
-* the owner register of the code-memory arbiter between the host and the
-  acquisition engine (3 flops). It is not behind a gate of its own, which the
-  rules above would ask for.
+* the four-bit prescalers of the ``CYCLES`` and ``PWR_COUNT`` 0 counters.
 
-``make synth`` counts them in the netlist of the linked top (:doc:`synthesis`):
-52 in all, 31 in the front-end port, 4 each in the power controller and the
-host, and 13 in the glue of ``msl_top`` (reset synchronizer 2, stall
-prescaler 8, arbiter owner 3).
+``make synth`` counts them in the netlist of the linked top (:doc:`synthesis`).
+The run on revision d479bd7 gave 52: 31 in the front-end port, 4 each in the
+power controller and the host, and 13 in the glue of ``msl_top``. Three of
+the glue's were the owner register of the code-memory arbiter between the
+host and the acquisition engine, which has since moved behind a gate of its
+own, open while either side requests the port or the lane acknowledges. That
+leaves 49, counted from the RTL.
 
 Gating is invisible at the ports and in the records, so every test passes with
 ``FORCE_CLOCKS`` set or clear.

@@ -377,7 +377,9 @@ Free-running flops
 
 ``make synth`` counts the flops on the free-running core clock of the linked
 top by following the net of ``core_clk_i`` to its leaf loads. The same run
-gives 52 in all, against the limit of 100.
+gives 52 in all, against the limit of 100. The code-memory arbiter's owner has
+moved behind its own clock gate since that run, so 49 remain, counted from the
+RTL.
 
 =====================  =====  ==============================================
 Instance               Flops  What they are

@@ -288,6 +288,8 @@ module msl_top
   msl_acq_cm_arb u_cm_arb (
       .clk_i       (core_clk_i),
       .rst_ni      (core_rst_n),
+      .test_mode_i (test_mode_i),
+      .clk_force_i (clk_force),
       .host_req_i  (cm_req),
       .host_we_i   (cm_we),
       .host_addr_i (cm_addr),

@@ -2,7 +2,8 @@
 //
 // Both requesters hold their request until the acknowledge strobe, and the lane's code memory
 // sees one of them at a time. A free port goes to acquisition first. The owner is released at
-// the acknowledge, so the request seen in that cycle is never forwarded twice.
+// the acknowledge, so the request seen in that cycle is never forwarded twice. The owner sits
+// behind its own clock gate, open while a request or an acknowledge is present.
 `include "msl_assert.svh"
 
 module msl_acq_cm_arb
@@ -11,6 +12,8 @@ module msl_acq_cm_arb
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    test_mode_i,
+    input  logic                    clk_force_i,
     // host window
     input  logic                    host_req_i,
     input  logic                    host_we_i,
@@ -29,9 +32,23 @@ module msl_acq_cm_arb
     input  logic                    cm_ack_i
 );
 
+  // Clock gate
+  // A held owner always has its request up, so the owner can only change while the gate is open.
+  logic gated_clk;
+  logic clk_en;
+
+  assign clk_en = host_req_i || acq_req_i || cm_ack_i || clk_force_i || !rst_ni;
+
+  msl_clock_gate u_clock_gate (
+      .clk_i      (clk_i),
+      .en_i       (clk_en),
+      .test_mode_i(test_mode_i),
+      .clk_o      (gated_clk)
+  );
+
   code_mem_owner_e owner_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_q <= OwnerNone;
     end else if (cm_ack_i) begin
@@ -52,6 +69,7 @@ module msl_acq_cm_arb
   assign acq_ack_o = cm_ack_i && (owner_q == OwnerAcq);
   assign host_ack_o = cm_ack_i && (owner_q == OwnerHost);
 
+  `MSL_ASSERT(OwnerStillWhenGated, !clk_en |=> $stable(owner_q), clk_i, rst_ni)
   `MSL_ASSERT(AckHasOwner, cm_ack_i |-> owner_q != OwnerNone, clk_i, rst_ni)
   `MSL_ASSERT(OwnerKeepsRequest, (owner_q == OwnerAcq) |-> acq_req_i, clk_i, rst_ni)
   `MSL_ASSERT(HostKeepsRequest, (owner_q == OwnerHost) |-> host_req_i, clk_i, rst_ni)

@@ -177,7 +177,7 @@ repository. Targets are the requirements' figures.
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision d479bd7: 147.2 ps of slack, 739,430 cells and 148,807 µm² (1,022,020 cells before the gating and area changes); the scheduler alone misses its own port budget by 4.9 ps on `pwr_i` to `clk_req_o`, a path that meets in the linked top (`doc/synthesis.rst`) | `make synth` |
-| flops on the free-running core clock | at most 100 in the whole design | 52 in the netlist of the linked top: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4 | `make synth` |
+| flops on the free-running core clock | at most 100 in the whole design | 52 in the netlist of the linked top on revision d479bd7: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4; the arbiter's owner has since moved behind its own gate, so 49 counted from the RTL | `make synth` |
 | placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | `msl_rate_switch` routed clean: 11,901 cells at 33% utilization, setup 843.1 and 1222.3 ps, hold 50.1 and 22.7 ps at WC and BC, 0 DRC, 0 unrouted, 54 min, 4.8 GB. `msl_fe_port` routed with 0 DRC and 0 unrouted, setup met, hold 6.5 ps at WC and -4.1 ps at BC, run before the 20 ps hold margin and not rerun. The others were not routed (`doc/synthesis.rst`) | `make pnr UNIT=...` |
 | line and branch coverage of the RTL | 90% each | 97.8% of lines (2,731 of 2,792) and 95.9% of branches (2,343 of 2,442) from the top-level tests of CI on revision 747897c, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
@@ -322,9 +322,6 @@ weakness found by a test, a proof or by reading the design.
   ring harness's readiness and tag checks with its induction invariants, and
   the scheduler harness's lane model (`doc/test_plan.rst` lists them and where
   each would go).
-- The owner register of the code-memory arbiter (3 flops) sits on the
-  free-running clock, which the gating rules of `doc/power.rst` do not allow,
-  although the count of 52 is within the limit.
 - `MEAS_PERIOD` is read in slices over the cycles after each latch load or
   advance, so a write while `MEAS_CTRL.ENABLE` is set could give a latch that
   mixes old and new halves. `doc/interface.rst` makes it a software rule.
