@@ -176,7 +176,7 @@ $(PNR_SINGLE): pnr-unit-%:
 #                      (msl_top is the glue), by default the whole top
 #   make gate-reset [GATE_RESET_TOP=msl_top]
 #                      reset from unknown state in Icarus, every control output known after it
-#   make power [GATE_UNITS=...]
+#   make power [POWER_UNITS=all]
 #                      use-case-4 dynamic power in OpenSTA from SAIF windows of the gate-level
 #                      uc4_power run, sharing the testbench build of make gate-test
 GATE_DIR = $(CURDIR)/$(BUILD)/gate
@@ -188,9 +188,15 @@ GATE_RESET_TOP ?= msl_top
 GATE_JOBS ?= 2
 export GATE_SYN
 
-# The whole top could not be built in one Verilator run, so the power run simulates the units in groups
-POWER_GROUPS ?= msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer,msl_corr_lane,\
+# The whole top could not be built in one Verilator run, so the power run simulates the units in groups.
+# By default it takes only the groups whose gate-level build has finished on the 23 GB machine, and
+# leaves msl_data, msl_meas, msl_sched, msl_loop_engine and msl_acq as RTL with no figure, so that a
+# whole-top make pnr does not stall in Verilator. POWER_UNITS=all runs every unit of GATE_UNITS.
+POWER_UNITS ?= msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer msl_corr_lane msl_host
+POWER_GROUPS_ALL = msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer,msl_corr_lane,\
   msl_data msl_meas,msl_host,msl_sched,msl_loop_engine,msl_acq
+POWER_GROUPS_BUILT = msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer,msl_corr_lane,msl_host
+POWER_GROUPS ?= $(if $(filter all,$(POWER_UNITS)),$(POWER_GROUPS_ALL),$(POWER_GROUPS_BUILT))
 POWER_JOBS ?= 2
 export POWER_GROUPS POWER_JOBS
 
@@ -210,7 +216,8 @@ gate-test: gate-cells
 	@MSL_TB_JOBS=$(GATE_JOBS) syn/gate_tb.sh $(GATE_DIR)/tb $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)
 
 power: gate-cells
-	@MSL_TB_JOBS=$(GATE_JOBS) syn/power.sh $(GATE_DIR) "$(call syn_orfs,msl_top)" $(GATE_CELLS) $(GATE_UNITS)
+	@MSL_TB_JOBS=$(GATE_JOBS) syn/power.sh $(GATE_DIR) "$(call syn_orfs,msl_top)" $(GATE_CELLS) \
+	  $(if $(filter all,$(POWER_UNITS)),$(GATE_UNITS),$(POWER_UNITS))
 
 gate-reset: gate-cells
 	@syn/gate_reset.sh $(GATE_DIR)/reset_$(GATE_RESET_TOP) $(GATE_RESET_TOP) $(GATE_CELLS) \

@@ -14,10 +14,10 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 syn=${GATE_SYN:-$root/build/syn}
 
 # Scenario of the gate-level run and the uc4 weights
-# The run programs an off interval of 4 blocks so that it ends in minutes. The duty-cycled power
-# weighs the on, off and wake windows by the uc4 times of the test plan (5, 44 and 1 blocks).
-window_blocks=${POWER_WINDOW_BLOCKS:-3}
-run_args=${POWER_RUN_ARGS:-+enable_block=12 +on_blocks=8 +off_blocks=4 +wake_blocks=1}
+# The run programs the uc4 times of the test plan (5 on, 44 off and 1 wake block), and the off, wake and
+# on windows cover one whole period from Boff, so each window is weighted by its own length in blocks.
+window_blocks=${POWER_WINDOW_BLOCKS:-20}
+run_args=${POWER_RUN_ARGS:-+enable_block=26 +on_blocks=5 +off_blocks=44 +wake_blocks=1}
 read -r weight_on weight_off weight_wake <<< "${POWER_WEIGHTS:-5 44 1}"
 floor=${POWER_FLOOR:-99.9}
 target=40
@@ -109,6 +109,12 @@ for group in "${groups[@]}"; do
     echo "$line" >> "$report/windows.txt"
   done
   grep '^uc4 activity window' "$tb/uc4_power.log" | sed "s/^/${members[0]} run: /"
+  for window in on off wake; do
+    weight=weight_$window
+    blocks=$(sed -nE "s/^uc4 activity window $window: blocks ([0-9]+) to ([0-9]+)$/\2 - \1/p" "$tb/uc4_power.log")
+    [[ -n $blocks && $((blocks)) == "${!weight}" ]] ||
+      fail "the $window window of $tb is not ${!weight} blocks long, so its weight does not match"
+  done
 
   # Designs
   # With the glue, the group is read as msl_top and the units of other groups are black boxes.
@@ -170,8 +176,13 @@ fi
 {
   echo "simulated as gates: ${units[*]}"
   echo "left out (RTL in the simulation, no power figure): ${left_out[*]:-none}"
+  [[ ${#left_out[@]} == 0 ]] ||
+    echo "power: PARTIAL, the figures below cover only the units simulated as gates, not the whole design"
 } | tee "$report/summary.txt"
-awk -v floor="$floor" -v target="$target" -v on="$weight_on" -v off="$weight_off" -v wake="$weight_wake" '
+scope="whole design"
+[[ ${#left_out[@]} == 0 ]] || scope="units simulated as gates only"
+awk -v floor="$floor" -v target="$target" -v on="$weight_on" -v off="$weight_off" -v wake="$weight_wake" \
+  -v scope="$scope" '
   $2 == "PINS" {
     share = 100 * $4 / $5
     printf "%s %s window: %d of %d pins annotated from the simulation (%.2f %%)\n", $1, $3, $4, $5, share
@@ -199,9 +210,10 @@ awk -v floor="$floor" -v target="$target" -v on="$weight_on" -v off="$weight_off
     printf "leakage, continuous window: %.4f mW\n", 1e3 * leakage["continuous"]
     continuous = dynamic["continuous"]
     duty = (on * dynamic["on"] + off * dynamic["off"] + wake * dynamic["wake"]) / (on + off + wake)
-    printf "continuous tracking: dynamic %.4f mW\n", 1e3 * continuous
-    printf "duty-cycled tracking (%d on, %d off, %d wake blocks): dynamic %.4f mW\n", on, off, wake, 1e3 * duty
+    printf "continuous tracking (%s): dynamic %.4f mW\n", scope, 1e3 * continuous
+    printf "duty-cycled tracking (%d on, %d off, %d wake blocks, %s): dynamic %.4f mW\n", on, off, wake, scope,
+      1e3 * duty
     ratio = 100 * duty / continuous
-    printf "duty-cycled over continuous: %.1f %% (target below %d %%, %s)\n", ratio, target,
+    printf "duty-cycled over continuous (%s): %.1f %% (target below %d %%, %s)\n", scope, ratio, target,
       ratio < target ? "met" : "not met"
   }' "$report/power.txt" | tee -a "$report/summary.txt"

@@ -523,8 +523,9 @@ constexpr double kPwrCells = 12009.0;
 // Use case 4: twelve channels at 8 MHz complex with the core at 450 MHz, first tracking continuously and then
 // duty-cycled. +full=1 runs the reset on, off and wake times instead of a tenth of them. The gate-level power run
 // sets other times with +on_blocks, +off_blocks, +wake_blocks and +enable_block, and +saif_blocks=N writes the
-// switching activity of four windows as SAIF: N blocks of continuous tracking, the whole off and wake parts of the
-// first off interval, and up to N on blocks after it.
+// switching activity of four windows as SAIF: N blocks of continuous tracking, and the whole off, wake and on
+// parts of one period from the first Boff. The stimulus then runs on to the next Boff, so the statistics read at the
+// end of the duty-cycled part falls inside the on window and is made without draining.
 MSL_TEST(uc4_power, 125000, 2222) {
   tb::Tb& tb = env.tb;
   const bool full = plus_value(env, "full", 0) != 0;
@@ -545,11 +546,12 @@ MSL_TEST(uc4_power, 125000, 2222) {
   const uint64_t duty_to = duty_from + period;
 
   msl::model::MeasConfig meas;
-  DutyPlan duty = msl::model::plan_duty(config, {{enable_block, true}}, meas, duty_to + 3);
+  const uint64_t stimulus_blocks = duty_to + (saif_blocks > 0 ? config.on_blocks : 0) + 3;
+  DutyPlan duty = msl::model::plan_duty(config, {{enable_block, true}}, meas, stimulus_blocks);
   tests::print_plan(duty);
   tb.check(duty.off_blocks_between(duty_from, duty_to) == config.off_blocks, "model window holds no whole period");
 
-  tests::TrackPlan plan = twelve_channels(env, duty_to + 3);
+  tests::TrackPlan plan = twelve_channels(env, stimulus_blocks);
   plan.min_records_per_channel = 2;
 
   // No record arrives during an off interval, so the watchdog must outlast one
@@ -569,6 +571,7 @@ MSL_TEST(uc4_power, 125000, 2222) {
   plan.actions.push_back({mid_block(duty_from), [](tb::Env& env) {
                             env.axil.write_ok(tests::kPwrCtrl, tests::kDutyEnable | tests::kStatsClear);
                           }});
+  const bool drain_at_end = saif_blocks == 0;
   plan.actions.push_back({mid_block(duty_to), [continuous, config, &duty, duty_from, duty_to](tb::Env& env) {
                             tests::PwrCounters cycled = tests::read_pwr_counters(env);
                             tests::print_shares("uc4 continuous", *continuous);
@@ -618,16 +621,18 @@ MSL_TEST(uc4_power, 125000, 2222) {
                                           "%.1f %%\n",
                                           state, 100.0 * (fixed + cycled_load) / (fixed + load));
                             }
-                          }});
+                          },
+                          drain_at_end});
 
   // Activity windows
   // Each one starts and ends on a block boundary without draining, so the stream runs on as in the rest of the
-  // test. The pauses of the statistics reads lie outside every window.
+  // test. The drained pauses of the statistics reads lie outside every window.
   if (saif_blocks > 0) {
     tb.check(!duty.intervals.empty(), "model takes no off interval for the activity windows");
     if (duty.intervals.empty()) return;
     const msl::model::SleepInterval& interval = duty.intervals.front();
-    const uint64_t on_end = std::min(interval.wake_block + saif_blocks, duty_to);
+    const uint64_t on_end = interval.wake_block + config.on_blocks;
+    tb.check(on_end + 3 <= stimulus_blocks, "on window does not hold the whole on interval");
     const std::pair<const char*, std::pair<uint64_t, uint64_t>> windows[] = {
         {"continuous", {continuous_from + 1, continuous_from + 1 + saif_blocks}},
         {"off", {interval.off_block, interval.on_block}},
