@@ -233,28 +233,31 @@ and the clock pins behind it. A gated flop is therefore clocked in the analysis
 exactly as often as its gate opened in the simulation. The simulation has no
 delays, so glitches are not counted.
 
-For the power run the test programs 8 on, 4 off and 1 wake block and sets
-``DUTY_ENABLE`` at block 12 (plusargs ``+on_blocks``, ``+off_blocks``,
-``+wake_blocks`` and ``+enable_block``), so a run covers 32 blocks, about 4.1 ms
-of signal and two million core cycles. ``+saif_blocks=3`` gives the window
-length. Each window is 3 blocks (384 us) long, except the wake window, which is
-the single wake block, and the off window, which is the whole off part.
+The power run uses the use-case-4 times of the test plan, 5 on, 44 off and
+1 wake block, and sets ``DUTY_ENABLE`` at block 26 (plusargs ``+on_blocks``,
+``+off_blocks``, ``+wake_blocks`` and ``+enable_block``), so a run covers 86
+blocks, about 11 ms of signal and five million core cycles. The off, wake and
+on windows together are exactly one period from ``Boff``, so the off window
+holds the SLEEP entry once, as every off interval does in operation. The
+continuous window is 20 blocks long (``+saif_blocks=20``). The stimulus leaves
+a gap on 2 % of the sample clock edges, so every window is about 2 % longer
+than its blocks.
 
-==========  =============================================  ======
-Window      Blocks of the run                              Weight
-==========  =============================================  ======
-continuous  5 to 8, before ``DUTY_ENABLE``                 \-
-off         20 to 24, the off part (SLEEP, then OFF)       44
-wake        24 to 25, the wake block                       1
-on          25 to 28, the first on blocks after the wake   5
-==========  =============================================  ======
+==========  ===========================================  ======
+Window      Blocks of the run                            Weight
+==========  ===========================================  ======
+continuous  5 to 25, before ``DUTY_ENABLE``              \-
+off         31 to 75, ``Boff`` to ``Bon`` (SLEEP, OFF)   44
+wake        75 to 76, ``Bon`` to ``W``                   1
+on          76 to 81, ``W`` to the next ``Boff``         5
+==========  ===========================================  ======
 
 The continuous power is the power of the continuous window. The duty-cycled
-power is the mean of the on, off and wake windows weighted by the uc4 times of
-5, 44 and 1 blocks. Note that the off window starts with the SLEEP state,
-which takes a larger share of 4 blocks than of 44, so the off power is
-slightly overstated. The windows are short to keep the gate-level run within
-minutes.
+power is the mean of the on, off and wake windows weighted by their lengths,
+which are the uc4 times, and ``syn/power.sh`` fails if a window is not as long
+as its weight. The statistics read at the end of the duty-cycled part falls
+inside the on window, so in the power run it is made without draining the
+stream.
 
 Unit groups
 ~~~~~~~~~~~
@@ -286,38 +289,86 @@ The figures below come from ``make power`` on the netlists of the current RTL
 in three groups: the glue with the power controller, the front-end port, the
 rate switch, the sample ring and the DMA writer (about 50,000 cells), the
 correlator lane (51,656 cells) and the host (30,895 cells). All three
-``uc4_power`` runs passed with 42 epoch records matched over 1,994,239 core
+``uc4_power`` runs passed with 56 epoch records matched over 5,146,535 core
 cycles, their windows started and ended at the same times, and every pin of
 the three designs took its activity from the simulation in every window.
 
 ===============  ==========  =========  =========  =========
 Dynamic (mW)     continuous  on         off        wake
 ===============  ==========  =========  =========  =========
-glue group       0.1496      0.1290     0.0892     0.0722
-correlator lane  0.1174      0.1207     0.0298     0.0005
-host             0.0106      0.0106     0.0092     0.0089
-total            0.2776      0.2602     0.1281     0.0816
+glue group       0.1493      0.1342     0.0720     0.0713
+correlator lane  0.1171      0.1210     0.0027     0.0005
+host             0.0237      0.0130     0.0237     0.0089
+total            0.2901      0.2682     0.0984     0.0807
 ===============  ==========  =========  =========  =========
 
 =================================  ============  =======================
-Figure                             Value         Target
+Figure (these three groups)        Value         Target
 =================================  ============  =======================
-continuous tracking, dynamic       0.2776 mW
-duty-cycled tracking, dynamic      0.1404 mW
-duty-cycled over continuous        50.6 %        below 40 %, not met
+continuous tracking, dynamic       0.2901 mW
+duty-cycled tracking, dynamic      0.1150 mW
+duty-cycled over continuous        39.7 %        below 40 %
 =================================  ============  =======================
 
 The other units (``msl_data``, ``msl_meas``, ``msl_sched``,
 ``msl_loop_engine`` and ``msl_acq``) ran as RTL and have no figure, so these
-numbers are not the power of the whole design. In the glue group the
-sample-ring macros (their internal power per clock, 77 uW of the 150 uW in the
-continuous window and 27 uW in the off window) and the free-running front-end
-port (37 uW in every window) dominate, and the front-end port does not scale
-with the duty cycle. The lane's off power comes from the SLEEP state at the
-start of the short off window. Verilator 5.052 spent more than ten minutes in
-its inlining step on the loop engine netlist (160,072 cells) and on a group of
+numbers are not the power of the whole design, and they do not show that the
+design meets the target. Verilator 5.052 spent more than ten minutes in its
+inlining step on the loop engine netlist (160,072 cells) and on a group of
 186,000 cells without finishing, and the acquisition engine (345,970 cells)
-was not attempted, so those units still need a run.
+was not attempted. The data-extraction, measurement and scheduler netlists
+have not been simulated as gates either. ``make power`` therefore runs only the
+three groups above and prints the units it leaves out, and
+``make power POWER_UNITS=all`` runs every group.
+
+Off interval
+~~~~~~~~~~~~
+
+In the off interval only the free-running parts should draw power, yet the
+off window still takes a third of the continuous power. ``syn/power_detail.tcl``
+splits one window by unit, by cell kind and by clock domain. It finds the
+share of the clock pins by setting the clock pin of every flop, clock gate and
+macro to no activity and taking the power again. ``make power`` writes it for
+the off window of every design. The table gives the off window of the run
+above.
+
+=========================================================  ============  ====
+Term                                                       Kind          uW
+=========================================================  ============  ====
+front-end port, 32 synchronizer flops on the core clock    clock pins    17.4
+front-end port, 1,708 flops on ``fe_clk_i``                clock pins    16.1
+front-end port, sample path flops and logic                data nets     3.5
+sample ring, four ``fakeram7_2048x39`` macros              macro         12.0
+sample ring, flops and logic                               mixed         0.9
+glue, 592 flops on the core clock and 9 clock gates        clock pins    9.7
+power controller                                           mixed         10.7
+DMA writer and rate switch                                 mixed         1.3
+host, two channel-window macros                            macro         8.2
+host, cycle prescaler and other flops, gates and logic     mixed         15.5
+correlator lane                                            mixed         2.7
+=========================================================  ============  ====
+
+The front-end port has no ``fe_enable`` input and keeps capturing, formatting
+and packing samples in the off interval, because the ring writer counts the
+words to find ``Bon``. Its core-side synchronizers run on the ungated core
+clock in every window. The ring's clock gate opens for every word the port
+delivers (``clk_req_o`` includes ``word_valid_i``), about 1.1 million edges per
+second in the off window, and the macros sit on that clock. Their ``ce_in`` is
+high for only 15 accesses in the whole off window, but the ``fakeram`` Liberty
+model charges 1.345 pJ on every clock edge with no condition on ``ce_in``, so
+the macros cost 12.0 uW while asleep. The same model makes the two macros of
+the second row, which this test never selects, cost as much as the two it
+uses. In the host, the channel-window macros are clocked whenever the front
+clock gate is open, which is on every AXI4-Lite access. Their power follows
+the polling rate of the testbench, which is higher in the off window than in
+the on window.
+
+The front-end driver of the testbench does not look at ``fe_enable_o``. It
+keeps ``fe_valid_i`` high and drives the synthesized signal and noise on
+``fe_data_i`` through the off interval (3.5 to 4.0 transitions per us on each
+data bit, against 16 on ``fe_clk_i``). The test plan says nothing about the
+pins in the off interval. The 3.5 uW of the port's sample path therefore
+depends on the stimulus, while the clock-pin terms do not.
 
 Memory sleep
 ------------

@@ -161,6 +161,17 @@ for group in "${groups[@]}"; do
         fail "no annotation count of the $window window of $top in $log"
     done
     sed -n "s/^POWER_\(PINS\|WINDOW\) /$top \1 /p" "$log" >> "$report/power.txt"
+
+    # Off window by unit, cell kind and clock domain
+    detail=$report/detail_${top}_off.txt
+    MSL_POWER_TOP=$top MSL_POWER_SCOPE=$scope MSL_POWER_SAIF=$tb/uc4_off.saif MSL_LIBS="$libs" \
+      MSL_NETLISTS="$files" sta -no_splash -exit "$root/syn/power_detail.tcl" > "$report/sta_detail_$top.log" 2>&1 ||
+      fail "OpenSTA breakdown of $top, see $report/sta_detail_$top.log"
+    grep -E '^Error' "$report/sta_detail_$top.log" && fail "OpenSTA reported an error on $top, see $report/sta_detail_$top.log"
+    grep '^DETAIL_' "$report/sta_detail_$top.log" > "$detail"
+    grep -q '^DETAIL_KIND ' "$detail" && grep -q '^DETAIL_CLOCK ' "$detail" ||
+      fail "no breakdown of the off window of $top in $report/sta_detail_$top.log"
+    echo "power $top: off-window breakdown in $detail"
   done
 done
 
@@ -215,5 +226,5 @@ awk -v floor="$floor" -v target="$target" -v on="$weight_on" -v off="$weight_off
       1e3 * duty
     ratio = 100 * duty / continuous
     printf "duty-cycled over continuous (%s): %.1f %% (target below %d %%, %s)\n", scope, ratio, target,
-      ratio < target ? "met" : "not met"
+      ratio < target ? (scope == "whole design" ? "met" : "met for these units only") : "not met"
   }' "$report/power.txt" | tee -a "$report/summary.txt"
