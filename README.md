@@ -160,7 +160,7 @@ repository. Targets are the requirements' figures.
 | epoch, measurement and navigation-bit records against the reference model | bit-exact | every record of every passing top-level test bit-exact, loop fields included | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact, no overrun (`track_64ch`); 448 closed-loop records with the one-code-period update assertion (`loop_64ch`) | `make test` |
 | lane enable, 12 channels at 8 MHz complex (use case 4) | at most 3% of core cycles | continuous tracking 1.38% and duty-cycled tracking 0.17% of core cycles from `PWR_COUNT` (`uc4_power`); 1.28% from `LANE_CYCLES` (`lane_duty`) | `make test` |
-| duty-cycled against continuous dynamic power, same scenario | below 40% | not measured: the power run from VCD windows in `make pnr` does not exist. An estimate from the enable counters weighted by each unit's cell count gives 83.6% with the host and power controller taken as always shut and 93.7% with them taken as always open, because their new gates have no counter, and the front-end port's core side, gated now but also without a counter, is still counted as always clocked (93.1% and 99.5% at the two earlier steps of gating; `uc4_power` prints both; an estimate, not a power analysis) | `make test` |
+| duty-cycled against continuous dynamic power, same scenario | below 40% | 39.7% (0.1150 mW duty-cycled against 0.2901 mW continuous) for the netlists simulated as gates: glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL and are not counted. OpenSTA `report_power` on the synthesis netlists of revision 9ccc121, every cell pin annotated from SAIF windows of the gate-level `uc4_power` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; the first run, with 3-block windows scaled to those lengths, gave 50.6%. The counter estimate of `uc4_power` (83.6% to 93.7%) is an estimate only | `make power` |
 | duty cycle, 12 channels at 8 MHz complex over several off intervals | records bit-exact, no overrun | 108 epoch and 12 measurement records bit-exact, no overrun, off intervals where the model predicts them, the last records before each off interval written before OFF (`duty_12ch`); bit sync across off intervals that are not whole bits, then four more such gaps, records and navigation bits bit-exact (`nav_duty`); latches at the start, middle and end of the guarded window complete on time (`duty_latch`) | `make test` |
 | sample-rate switch 16 to 32 MHz and back with 12 channels tracking, dead intervals of 0, 0.3 and 5 µs | records bit-exact, PLL lock held, latch on time | 948 epoch and 36 measurement records bit-exact over three switches, dead interval measured within 0.56 sample of the truth, all 292 records from two blocks before the first switch in PLL lock and the carrier within 0.046 cycle of the truth (`rs_switch`); prompt epochs spanning block B with the carried rates rescaled (`rs_carried`); a switch armed during an off interval (`rs_off`); latches just before, at and after block B converted to the new time line (`rs_latch`, `rs_latch_floor`) | `make test` |
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
@@ -200,16 +200,19 @@ weakness found by a test, a proof or by reading the design.
   source. A front-end reset in the core cycle after the strobe, or a stall
   that cancels the switch less than three sample clocks before the last old
   sample, can leave `STROBED` clear although the strobe went out.
-- Use case 4's power target (duty-cycled below 40% of continuous dynamic power)
-  is not met in the part of the design that `make power` can simulate as
-  gates: 50.6% on the netlists of the glue, power controller, front-end port,
-  rate switch, sample ring, DMA writer, lane and host. Data extraction,
-  measurement, scheduler, loop engine and acquisition engine ran as RTL and
-  are not counted, because Verilator 5.052 stalls for more than ten minutes in
-  its inlining step on netlists of 160,000 cells and more. The largest terms
-  do not scale with the duty cycle: the sample-ring macros and the front-end
-  port (`doc/power.rst`). The counter estimate of `uc4_power` (83.6% to 93.7%)
-  stays an estimate.
+- Use case 4's power figure (39.7%, target below 40%) covers only the part of
+  the design that `make power` can simulate as gates: the glue, power
+  controller, front-end port, rate switch, sample ring, DMA writer, lane and
+  host. Data extraction, measurement, scheduler, loop engine and acquisition
+  engine ran as RTL and are not counted, because Verilator 5.052 stalls for
+  more than ten minutes in its inlining step on netlists of 160,000 cells and
+  more. In the off interval the largest terms are the front-end port's 32
+  free-running synchronizers (17.4 µW) and its 1,708 flops on `fe_clk_i`,
+  which keep capturing samples that are thrown away (16.1 µW), and the sample
+  ring's macros, whose clock toggles for every packed word (12.0 µW). The
+  fakeram Liberty charges every clock edge whether the macro is selected or
+  not. The testbench keeps driving noise on `fe_data_i` during off
+  intervals, which a switched-off front end would not (3.5 µW).
 - The clock requests of the gated units were read against every flop they
   guard. `msl_top` now checks on the free-running clock, in every top-level
   test, that each gated unit sees no event while its gate is shut and that its
