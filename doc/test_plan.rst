@@ -878,6 +878,13 @@ neither hit by the top-level tests nor excluded with its reason in
        taken by a scheduler read or by the row clear after reset, hit by
        ``gates_regs`` (accesses in the first cycles after a reset) and the
        window tests
+   * - ``WorstWait``
+     - the loop arbiter's grant wait at its bound of 8N - 1 cycles. Not hit in
+       simulation, because in the engine a channel stays busy through the
+       datapath after each grant, so no request pattern of the lane reaches
+       the bound. The arbiter's formal cover (``formal/loop/arbiter.sby``,
+       task ``cover``) reaches it at step 34 with free requests, which shows
+       the bound is tight
 
 Cases for units not yet built
 -----------------------------
