@@ -117,14 +117,20 @@ runs `make lint elab test coverage formal mutants`. The top-level testbench is
 built once, with coverage counters, and each test runs once for its verdict
 and its coverage.
 
-| `.ci/run` on a clean clone of revision 0525433 | wall time | CPU time (user and system) |
+| `.ci/run` on a clean clone | wall time | CPU time (user and system) |
 |---|---|---|
-| eight cores | 16 min 4 s | 95 min |
-| two cores (`taskset -c 0,1`, so `nproc` is 2) | 47 min 38 s | 93 min |
+| eight cores, revision 0525433 | 16 min 4 s | 95 min |
+| two cores (`taskset -c 0,1`, so `nproc` is 2), revision 0525433 | 47 min 38 s | 93 min |
+| eight cores, revision bda4c4e, lint, elab and test only, with a synthesis running beside it | 14 min 21 s | 82 min |
 
-Both runs passed: lint and elab clean, `make test` 84 passed and 0 failed,
-coverage targets met, `make formal` 4 passed, `make mutants` 29 killed and M01
-waived. No other heavy job ran on the machine during either run.
+Both runs on 0525433 passed, with no other heavy job on the machine. On
+bda4c4e, which has 22 more top-level tests and two more formal jobs, lint and
+elab were clean and `make test` gave 106 passed and 0 failed, and the run
+stopped at `make coverage` on an exclusion that no longer matched any code.
+With that fixed (f82d653, which changes only `lint/coverage_exclusions` and
+`doc/test_plan.rst`), `make coverage formal mutants` on the same clone passed
+in 14 min 35 s (82 min of CPU): coverage targets met, `make formal` 5 passed,
+`make mutants` 29 killed and M01 waived. The two-core time was not measured again on this revision.
 
 | target | what it does |
 |---|---|
@@ -179,7 +185,7 @@ repository. Targets are the requirements' figures.
 | core clock | 450 MHz (2,220 ps) at the slow corner | met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision d479bd7: 147.2 ps of slack, 739,430 cells and 148,807 µm² (1,022,020 cells before the gating and area changes); the scheduler alone misses its own port budget by 4.9 ps on `pwr_i` to `clk_req_o`, a path that meets in the linked top (`doc/synthesis.rst`) | `make synth` |
 | flops on the free-running core clock | at most 100 in the whole design | 52 in the netlist of the linked top on revision d479bd7: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4; the arbiter's owner has since moved behind its own gate, so 49 counted from the RTL | `make synth` |
 | placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | `msl_rate_switch` routed clean: 11,901 cells at 33% utilization, setup 843.1 and 1222.3 ps, hold 50.1 and 22.7 ps at WC and BC, 0 DRC, 0 unrouted, 54 min, 4.8 GB. `msl_fe_port` routed with 0 DRC and 0 unrouted, setup met, hold 6.5 ps at WC and -4.1 ps at BC, run before the 20 ps hold margin and not rerun. The others were not routed (`doc/synthesis.rst`) | `make pnr UNIT=...` |
-| line and branch coverage of the RTL | 90% each | 97.8% of lines (2,731 of 2,792) and 95.9% of branches (2,343 of 2,442) from the top-level tests of CI on revision 747897c, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit (`doc/coverage.rst`) | `make test coverage` |
+| line and branch coverage of the RTL | 90% each | 97.9% of lines (2,875 of 2,936) and 96.0% of branches (2,477 of 2,579) from the top-level tests of CI on revision f82d653, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit and `WorstWait` is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
 | gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass; 21 tests where two requests meet in one cycle or window (`meet_*`), each against the outcome that `doc/interface.rst` states, and `stall_limit_lowered` (a stall limit written below a running gap), pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
 | DMA writer with every source at its closest spacing (epoch and navigation records 8 cycles apart, measurement records 7), all three lined up, AXI backpressure, full and disabled rings, error responses and ring syncs | no record lost or duplicated outside the drop rules | every burst and drop matched the ring model, about 135,000 checks per seed on three seeds (`dv/unit/host`, bench `tb_dma_flood`) | `make test` |
