@@ -14,7 +14,7 @@ for bench in $benches; do
   obj="$build/obj_$bench"
   verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
     -j "$(nproc)" -Irtl/include -f rtl/loop.f lint/verilator.vlt \
-    "dv/unit/loop/tb_$bench.sv" dv/unit/loop/tb_loop_dpi.cpp --top-module "tb_$bench" \
+    dv/unit/loop/tb_open_loop_forward.sv "dv/unit/loop/tb_$bench.sv" dv/unit/loop/tb_loop_dpi.cpp --top-module "tb_$bench" \
     --Mdir "$obj" -o tb >"$build/build_$bench.log" 2>&1 || {
     tail -40 "$build/build_$bench.log"
     exit 1

@@ -62,24 +62,15 @@ module tb_msl_loop_race;
   logic                   open_loop_bit;
   logic [NumChannels-1:0] open_sent;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      open_loop_valid <= 1'b0;
-      open_sent       <= '0;
-    end else begin
-      int changed;
-      changed = -1;
-      for (int c = NumChannels - 1; c >= 0; c--) begin
-        if (open_loop[c] != open_sent[c]) changed = c;
-      end
-      open_loop_valid <= changed >= 0;
-      if (changed >= 0) begin
-        open_loop_chan            <= chan_t'(changed);
-        open_loop_bit             <= open_loop[changed];
-        open_sent[changed] <= open_loop[changed];
-      end
-    end
-  end
+  tb_open_loop_forward u_open_loop (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .open_loop_i(open_loop),
+      .valid_o    (open_loop_valid),
+      .chan_o     (open_loop_chan),
+      .bit_o      (open_loop_bit),
+      .sent_o     (open_sent)
+  );
 
   msl_loop_engine u_dut (
       .clk_i         (clk),
