@@ -2,13 +2,13 @@
 module tb_open_loop_forward
   import msl_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic [NumChannels-1:0] open_loop_i,
-    output logic                   valid_o,
-    output chan_t                  chan_o,
-    output logic                   bit_o,
-    output logic [NumChannels-1:0] sent_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic  [NumChannels-1:0] open_loop_i,
+    output logic                    valid_o,
+    output chan_t                   chan_o,
+    output logic                    bit_o,
+    output logic  [NumChannels-1:0] sent_o
 );
 
   always @(posedge clk_i) begin
