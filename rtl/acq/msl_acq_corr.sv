@@ -4,23 +4,28 @@
 // 16-bit I and Q sum. At the last sample of a millisecond all sums move into the result bank
 // in the same cycle and the next sample starts them again from zero. The drain then shifts the
 // bank down one hypothesis a cycle and reads entry 0.
+//
+// CorrCount is the number of correlators built. The engine always has NumCorr; the place and
+// route run builds a smaller bank through it, because each correlator is the same cell.
 `include "msl_assert.svh"
 
 module msl_acq_corr
   import msl_pkg::*;
   import msl_acq_pkg::*;
-(
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                valid_i,
-    input  logic                ms_first_i,
-    input  logic                ms_last_i,
-    input  wipe_t               ri_i,
-    input  wipe_t               rq_i,
-    input  logic  [NumCorr-1:0] code_i,
-    input  logic                shift_i,
-    output corr_t               bank_i_o,
-    output corr_t               bank_q_o
+#(
+    parameter int unsigned CorrCount = NumCorr
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  valid_i,
+    input  logic                  ms_first_i,
+    input  logic                  ms_last_i,
+    input  wipe_t                 ri_i,
+    input  wipe_t                 rq_i,
+    input  logic  [CorrCount-1:0] code_i,
+    input  logic                  shift_i,
+    output corr_t                 bank_i_o,
+    output corr_t                 bank_q_o
 );
 
   // Shared terms
@@ -35,12 +40,12 @@ module msl_acq_corr
   assign minus_q = -plus_q;
 
   // Correlators
-  corr_t [NumCorr-1:0] acc_i_q;
-  corr_t [NumCorr-1:0] acc_q_q;
-  corr_t [NumCorr-1:0] bank_i_q;
-  corr_t [NumCorr-1:0] bank_q_q;
+  corr_t [CorrCount-1:0] acc_i_q;
+  corr_t [CorrCount-1:0] acc_q_q;
+  corr_t [CorrCount-1:0] bank_i_q;
+  corr_t [CorrCount-1:0] bank_q_q;
 
-  for (genvar j = 0; j < NumCorr; j++) begin : gen_corr
+  for (genvar j = 0; j < CorrCount; j++) begin : gen_corr
     corr_t base_i;
     corr_t base_q;
     corr_t next_i;
@@ -59,7 +64,7 @@ module msl_acq_corr
     end
 
     // Result bank
-    if (j < NumCorr - 1) begin : gen_shift
+    if (j < CorrCount - 1) begin : gen_shift
       always_ff @(posedge clk_i) begin
         if (valid_i && ms_last_i) begin
           bank_i_q[j] <= next_i;
