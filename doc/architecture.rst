@@ -129,6 +129,12 @@ Memories
    * - loop state (two full copies)
      - 2 x 64 x 256
      - 2 x fakeram7_64x256
+   * - loop-engine channel words
+     - 64 x 125
+     - 1 x fakeram7_64x256
+   * - loop-engine delay rings (two banks each)
+     - 2 x 32 x 178, 2 x 32 x 177, 2 x 32 x 213
+     - 26 x fakeram_32x46
    * - data-extraction state
      - 64 x 256
      - 1 x fakeram7_64x256

@@ -137,12 +137,15 @@ front end from their Liberty views.
 ===================  ============================  =========================
 Macro                Used by                       Instances per unit
 ===================  ============================  =========================
-fakeram7_2048x39     ``msl_sample_ring``           4
+fakeram7_2048x39     ``msl_sample_ring``,          4, 2
+                     ``msl_acq`` (maximum table)
 fakeram7_64x256      ``msl_sched``, ``msl_host``,  2, 2, 1, 4, 1, 2
                      ``msl_meas``,
                      ``msl_loop_engine``,
                      ``msl_data``,
                      ``msl_dma_writer``
+fakeram_256x128      ``msl_acq`` (snapshot and     7
+                     hypothesis stores)
 fakeram_256x64       ``msl_corr_lane`` (code       1
                      memory)
 fakeram_32x46        ``msl_loop_engine`` (delay    26

@@ -416,7 +416,9 @@ never happens while that group sleeps.
      - gain products, Doppler updates with saturation, code aiding, code and
        carrier frequencies, and the one ``msl_loop_rate_mul`` of the engine
    * - ``msl_loop_mul16``
-     - signed 16 x 16 multiply over two stages
+     - signed 17 x 17 multiply over two stages, so that unsigned 16-bit
+       operands (the grid sum, the low half of the Doppler) fit as positive
+       values
 
 The filter adds the DLL term to the nominal code rate before the code aiding
 is ready and the aiding afterwards, which gives the same 32-bit sum as the

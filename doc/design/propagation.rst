@@ -167,8 +167,10 @@ RAM port contention and loop-engine handshakes add a few cycles per request.
 Multiplier and divider
 ----------------------
 
-``msl_mul32`` (``rtl/common``) is the project's one 32 x 32 multiplier, also
-used by the rate switch and the measurement unit. It takes an operand pair in
+``msl_mul32`` (``rtl/common``) is the 32 x 32 multiplier that the scheduler
+shares with the rate switch and the measurement unit. The loop engine and
+acquisition use ``msl_loop_rate_mul`` instead, which rounds its product to an
+NCO increment. ``msl_mul32`` takes an operand pair in
 every cycle and gives the 64-bit product six cycles later with ``valid_o``. The
 low half of a is multiplied in the first two stages and the high half in the
 next two, each 16 x 16 partial product as two 8 x 16 products summed a stage
