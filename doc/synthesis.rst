@@ -173,9 +173,19 @@ Clock              Period      Port             Notes
                                                 exists
 =================  ==========  ===============  ==============================
 
-The two clocks are asynchronous (``set_clock_groups -asynchronous``). The only
-crossing is the sample FIFO with its synchronizers, so no path between the
-domains is timed.
+The two clocks are asynchronous, and every crossing between them ends in a
+synchronizer: the Gray pointers and clear counts of the sample FIFO, the
+rate-switch event with its target, and the lost-sample count of the
+front-end port. These are not cut. A Gray code is read correctly only while
+the skew between its bits stays under one core period, and a bus that a
+synchronized flag qualifies must settle within that period too, so every
+path between the clocks has a maximum delay of one core period (2,220 ps)
+without the clock latencies (``set_max_delay -ignore_clock_latency``). Their
+hold checks are dropped, because a hold time has no meaning between these
+clocks. The FIFO's storage is written on ``fe_clk`` and read on the core
+side, so the path from a storage register to the ring's word input is bound
+the same way. In the synthesis netlist of ``msl_fe_port`` the longest such
+path takes 666 ps.
 
 Every input and output gets its own ``-max`` and ``-min`` delay, both taken
 from the clock arrival at one register of the unit on the port's clock (the

@@ -16,7 +16,17 @@ create_clock -name core_clk -period $clk_period $core_clk_port
 set fe_clk_port [get_ports -quiet fe_clk_i]
 if {[llength $fe_clk_port] > 0} {
   create_clock -name fe_clk -period $fe_clk_period $fe_clk_port
-  set_clock_groups -asynchronous -group {core_clk} -group {fe_clk}
+
+  # The clocks are asynchronous, and every crossing ends in a synchronizer. The Gray pointers and
+  # counts of the sample FIFO and the rate-switch event are read correctly only while the skew
+  # between their bits stays under one core period, and the buses qualified by a synchronized
+  # flag (the switch target, the lost-sample count) must settle within that period too. We
+  # therefore bound every crossing to one core period without the clock latencies instead of
+  # cutting it, and drop its hold check, which has no meaning between these clocks.
+  foreach {from to} {core_clk fe_clk fe_clk core_clk} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $clk_period
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # Sample-side pins belong to the sample clock, everything else to the core clock
