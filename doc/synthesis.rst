@@ -184,8 +184,7 @@ without the clock latencies (``set_max_delay -ignore_clock_latency``). Their
 hold checks are dropped, because a hold time has no meaning between these
 clocks. The FIFO's storage is written on ``fe_clk`` and read on the core
 side, so the path from a storage register to the ring's word input is bound
-the same way. In the synthesis netlist of ``msl_fe_port`` the longest such
-path takes 666 ps.
+the same way.
 
 Every input and output gets its own ``-max`` and ``-min`` delay, both taken
 from the clock arrival at one register of the unit on the port's clock (the
