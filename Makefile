@@ -32,6 +32,9 @@ elab:
 	  ELAB_TOP=$$top ELAB_LISTS=$$list yosys -q -l $(BUILD)/elab/$$top.log -c scripts/elab.tcl \
 	    >/dev/null || { tail -20 $(BUILD)/elab/$$top.log; exit 1; }; \
 	done
+	@echo "elab msl_top: ASAP7 macro build"
+	@slang --quiet -DMSL_ASAP7 -DSYNTHESIS -Wunassigned-variable -Werror --top msl_top -f rtl/msl_top.f \
+	  dv/gate/asap7_extra.v
 	@echo "elab msl_loop_engine: mailboxes in one fakeram7_64x256"
 	@MACRO_REPORT=$(BUILD)/elab/macros.log yosys -q -l $(BUILD)/elab/macros_run.log -c scripts/macros.tcl \
 	  >/dev/null || { tail -20 $(BUILD)/elab/macros_run.log; exit 1; }

@@ -153,7 +153,14 @@ Memories
 
 Arrays of 4,096 bits or fewer (rate table, FIFOs, record buffers) are flops.
 Every RAM sits behind ``msl_ram_1p``, which carries the behavioural model and
-the macro tiling.
+the macro tiling. Its read word appears in the cycle after the read and holds
+until the next read, which the DMA writer and the acquisition search rely on.
+A fakeram macro drives its word only in the cycle after a read (a write loads
+the old word, and a cycle without select leaves the output unknown), so the
+macro build keeps the word in a register of the wrapper. ``dv/unit/host``
+runs the DMA writer benches a second time on that build, with macro models
+that behave this way (``dv/gate/asap7_extra.v``), and ``make elab``
+elaborates the macro build of the whole top.
 
 Budgets
 -------

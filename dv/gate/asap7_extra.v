@@ -1,9 +1,10 @@
 // Simulation models for the gate-level runs: the ASAP7 clock gate and the fakeram macros
 //
 // The ASAP7 Liberty gives the clock gate as a state table, which Yosys cannot turn into a
-// model, and the fakeram macros have timing views only. The RAM models follow what
-// msl_ram_1p expects of a macro: a read returns the word on the next edge, a write leaves
-// rd_out alone, and rd_out holds while ce_in is low.
+// model, and the fakeram macros have timing views only. The RAM models behave as the ORFS
+// fakeram models do: every selected cycle loads rd_out with the word at addr_in, a write
+// included (the old word), and rd_out goes unknown in a cycle without select. msl_ram_1p must
+// therefore take the word in the cycle after its read.
 
 module ICGx1_ASAP7_75t_R (GCLK, ENA, SE, CLK);
   output GCLK;
@@ -29,9 +30,9 @@ module msl_fakeram_model (clk, ce_in, we_in, addr_in, wd_in, rd_out);
   always @(posedge clk)
     if (ce_in === 1'b1) begin
       if (we_in === 1'b1) mem[addr_in] <= wd_in;
-      else if (we_in === 1'b0) rd_out <= mem[addr_in];
+      if (we_in === 1'b1 || we_in === 1'b0) rd_out <= mem[addr_in];
       else rd_out <= {WIDTH{1'bx}};
-    end else if (ce_in !== 1'b0) begin
+    end else begin
       rd_out <= {WIDTH{1'bx}};
     end
 endmodule

@@ -6,6 +6,8 @@
 // high the contents are kept, every access is illegal and rdata_o reads as zero, and no
 // access may come for WAKE_CYCLES cycles after it falls. The ASAP7 fakeram macros have no
 // sleep pin, so the sleep behaviour lives in this model and the macro simply sees no access.
+// A macro drives its word only in the cycle after a read, and a write or an idle cycle
+// changes its output, so the macro build holds the word in a register of its own.
 `include "msl_assert.svh"
 
 module msl_ram_1p #(
@@ -79,17 +81,23 @@ module msl_ram_1p #(
     localparam int unsigned RowW = (TilesDeep > 1) ? $clog2(TilesDeep) : 1;
     localparam int unsigned PaddedW = TilesWide * MacroWidth;
 
-    logic [   RowW-1:0] row;
-    logic [   RowW-1:0] read_row_q;
-    logic               read_q;
-    logic [PaddedW-1:0] wdata_padded;
-    logic [PaddedW-1:0] row_rdata    [TilesDeep];
+    logic [      RowW-1:0] row;
+    logic [MacroAddrW-1:0] macro_addr;
+    logic [      RowW-1:0] read_row_q;
+    logic                  read_q;
+    logic [   PaddedW-1:0] wdata_padded;
+    logic [   PaddedW-1:0] row_rdata    [TilesDeep];
+    logic [     WIDTH-1:0] macro_rdata;
+    logic [     WIDTH-1:0] held_q;
 
     if (TilesDeep > 1) begin : gen_row_decode
       assign row = addr_i[AddrW-1:MacroAddrW];
     end else begin : gen_single_row
       assign row = '0;
     end
+
+    // An array shallower than one macro leaves the upper macro address bits at zero
+    assign macro_addr = MacroAddrW'(addr_i);
 
     always_comb begin
       wdata_padded            = '0;
@@ -100,10 +108,16 @@ module msl_ram_1p #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_row_q <= '0;
-        read_q     <= 1'b0;
       end else if (access && !we_i) begin
         read_row_q <= row;
-        read_q     <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= access && !we_i;
       end
     end
 
@@ -120,7 +134,7 @@ module msl_ram_1p #(
               .clk    (clk_i),
               .ce_in  (tile_ce),
               .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
+              .addr_in(macro_addr),
               .wd_in  (wdata_padded[Lsb+:MacroWidth]),
               .rd_out (row_rdata[r][Lsb+:MacroWidth])
           );
@@ -129,7 +143,7 @@ module msl_ram_1p #(
               .clk    (clk_i),
               .ce_in  (tile_ce),
               .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
+              .addr_in(macro_addr),
               .wd_in  (wdata_padded[Lsb+:MacroWidth]),
               .rd_out (row_rdata[r][Lsb+:MacroWidth])
           );
@@ -138,7 +152,7 @@ module msl_ram_1p #(
               .clk    (clk_i),
               .ce_in  (tile_ce),
               .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
+              .addr_in(macro_addr),
               .wd_in  (wdata_padded[Lsb+:MacroWidth]),
               .rd_out (row_rdata[r][Lsb+:MacroWidth])
           );
@@ -147,7 +161,7 @@ module msl_ram_1p #(
               .clk    (clk_i),
               .ce_in  (tile_ce),
               .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
+              .addr_in(macro_addr),
               .wd_in  (wdata_padded[Lsb+:MacroWidth]),
               .rd_out (row_rdata[r][Lsb+:MacroWidth])
           );
@@ -156,7 +170,7 @@ module msl_ram_1p #(
               .clk    (clk_i),
               .ce_in  (tile_ce),
               .we_in  (we_i),
-              .addr_in(addr_i[MacroAddrW-1:0]),
+              .addr_in(macro_addr),
               .wd_in  (wdata_padded[Lsb+:MacroWidth]),
               .rd_out (row_rdata[r][Lsb+:MacroWidth])
           );
@@ -164,8 +178,18 @@ module msl_ram_1p #(
       end
     end
 
-    // Macro outputs are undefined before the first read, so the mux is gated until then
-    assign rdata_o = (sleep_i || !read_q) ? '0 : row_rdata[read_row_q][WIDTH-1:0];
+    // Read word held
+    assign macro_rdata = row_rdata[read_row_q][WIDTH-1:0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+      end else if (read_q) begin
+        held_q <= macro_rdata;
+      end
+    end
+
+    assign rdata_o = sleep_i ? '0 : (read_q ? macro_rdata : held_q);
 `endif
   end else begin : gen_flops
     logic [WIDTH-1:0] mem_q   [DEPTH];

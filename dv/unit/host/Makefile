@@ -13,9 +13,13 @@ HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
 	$(ROOT)/rtl/host/msl_host_decode.sv $(ROOT)/rtl/host/msl_host_front.sv \
 	$(ROOT)/rtl/host/msl_host.sv
 
-.PHONY: test dma flood host clean
+# The macro builds map the record RAM to fakeram7_64x256 with the gate-level macro model, whose
+# output changes on every cycle that is not a read
+MACRO_FLAGS = -DMSL_ASAP7 --x-assign unique --x-initial unique $(ROOT)/dv/gate/asap7_extra.v
 
-test: dma flood host
+.PHONY: test dma flood host dma_macro flood_macro clean
+
+test: dma flood host dma_macro flood_macro
 
 dma: $(BUILD)/dma/Vmsl_dma_writer
 	$< +seed=$(SEED)
@@ -26,14 +30,28 @@ flood: $(BUILD)/flood/Vmsl_dma_writer
 host: $(BUILD)/host/Vmsl_host
 	$< +seed=$(SEED)
 
+dma_macro: $(BUILD)/dma_macro/Vmsl_dma_writer
+	$< +seed=$(SEED) +verilator+rand+reset+2
+
+flood_macro: $(BUILD)/flood_macro/Vmsl_dma_writer
+	$< +seed=$(SEED) +verilator+rand+reset+2
+
 $(BUILD)/dma/Vmsl_dma_writer: tb_dma_writer.cpp tb_bits.h $(DMA_SOURCES)
 	verilator $(VFLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/dma $(DMA_SOURCES) $(CURDIR)/tb_dma_writer.cpp
 
 $(BUILD)/flood/Vmsl_dma_writer: tb_dma_flood.cpp tb_bits.h $(DMA_SOURCES)
 	verilator $(VFLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/flood $(DMA_SOURCES) $(CURDIR)/tb_dma_flood.cpp
 
+$(BUILD)/dma_macro/Vmsl_dma_writer: tb_dma_writer.cpp tb_bits.h $(DMA_SOURCES) $(ROOT)/dv/gate/asap7_extra.v
+	verilator $(VFLAGS) $(MACRO_FLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/dma_macro $(DMA_SOURCES) \
+	  $(CURDIR)/tb_dma_writer.cpp
+
+$(BUILD)/flood_macro/Vmsl_dma_writer: tb_dma_flood.cpp tb_bits.h $(DMA_SOURCES) $(ROOT)/dv/gate/asap7_extra.v
+	verilator $(VFLAGS) $(MACRO_FLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/flood_macro $(DMA_SOURCES) \
+	  $(CURDIR)/tb_dma_flood.cpp
+
 $(BUILD)/host/Vmsl_host: tb_host.cpp tb_bits.h $(HOST_SOURCES)
 	verilator $(VFLAGS) --top-module msl_host -Mdir $(BUILD)/host $(HOST_SOURCES) $(CURDIR)/tb_host.cpp
 
 clean:
-	rm -rf $(BUILD)/dma $(BUILD)/flood $(BUILD)/host
+	rm -rf $(BUILD)/dma $(BUILD)/flood $(BUILD)/host $(BUILD)/dma_macro $(BUILD)/flood_macro
