@@ -210,10 +210,14 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
   ``FE_STATUS.STREAM_BREAK`` is set, or a start whose initial code increment and
   spacing break the legality rule of :doc:`numerics`, is refused. The channel
   keeps its state, ``CH_STATUS.REFUSED`` and ``IRQ_STATUS.REFUSED`` are set.
-- A stop (``CH_CMD`` = 2) of an active channel makes it ineligible at once and
-  moves it to stopping with cause ``HOST``. It becomes idle once its block in
-  flight or prefetched has been written back and its outstanding epoch record
-  has been acknowledged. A stop of an idle or stopping channel does nothing.
+- A stop (``CH_CMD`` = 2) of an active or sleeping channel makes it
+  ineligible at once and moves it to stopping with cause ``HOST``. It becomes
+  idle once its block in flight or prefetched has been written back and its
+  outstanding epoch record has been acknowledged. A sleeping channel has
+  neither and becomes idle within a few cycles, or after the answer of a
+  propagation that is under way, which is then discarded. A stop of an idle
+  or stopping channel does nothing. A read of ``CH_STATUS`` issued after the write response of a stop
+  shows the stop.
 - Overrun and stream break stop a channel in the same way with their own cause.
   Every stop that is not a host stop sets the channel's bit in ``CH_STOPPED``
   and ``IRQ_STATUS.CHAN_STOP``. Like a host stop, they do nothing to a channel
@@ -291,7 +295,11 @@ A read of a global, ring or channel window register is answered (RVALID) five
 core cycles after its address handshake. A channel window read that meets the
 scheduler's read of the window RAM is answered six cycles after it. Reads in a
 unit's range and in the code memory window take as long as the unit or the
-lane needs.
+lane needs. The window rows are cleared during the first 64 core cycles after
+a core reset, and a channel window access in that time waits for the clear to
+finish. During an off interval, an access to ``CH_CMD``, to the code memory
+window or to the loop, acquisition or data-extraction range waits until the
+memories it needs have woken (:doc:`power`).
 
 The register port and the register blocks behind it are clock-gated. Each gate
 opens in the cycle in which ``AWVALID``, ``WVALID``, ``ARVALID`` or the unit
@@ -494,7 +502,8 @@ Global registers
      - 0
      - 0 ENABLE, 12:8 SIZE_LOG2 (ring holds 2^SIZE_LOG2 records, 0 to 16).
        Writing it with ENABLE set resets the write index to the read index.
-       Change base and size only while ENABLE is 0.
+       Change base and size only while ENABLE is 0. SIZE_LOG2 values 17 to
+       31 act as 16.
    * - 0x010C + 0x20r
      - RING_WRITE_INDEX
      - RO
@@ -1031,9 +1040,10 @@ asserted, and an event one cycle after the event has set its status bit.
 Channel windows
 ~~~~~~~~~~~~~~~
 
-Channel c has 64 bytes at ``0x1000 + 0x40 * c``. Fields marked static can only
-be written while the channel is idle; a write to a static field of a channel
-that is not idle is answered with SLVERR and changes nothing.
+Channel c has 64 bytes at ``0x1000 + 0x40 * c``, and every field resets to 0.
+Fields marked static can only be written while the channel is idle; a write to
+a static field of a channel that is not idle is answered with SLVERR and
+changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1166,6 +1176,10 @@ Record rings
 
 - A record that meets a ``RING_READ_INDEX`` write which frees a slot of a full
   ring is written or dropped, in no fixed order.
+- ``RING_READ_INDEX`` must lie between ``RING_WRITE_INDEX`` - 2^SIZE_LOG2 and
+  ``RING_WRITE_INDEX`` (modulo 2^32). The full test compares for equality, so
+  with any other value the ring is never seen as full and records overwrite
+  slots that the host has not read.
 - Clearing ``RING_CFG.ENABLE`` does not recall bursts already issued. Their
   OKAY responses still advance the write index, and an error response still
   halts the ring.
@@ -1191,11 +1205,17 @@ Channel commands and windows
 - ``CH_STATUS.CAUSE`` keeps the cause of the last stop until the next stop.
 - A start that reaches the scheduler in the cycle in which a stream break is
   raised is refused.
+- A start that meets the cycle in which its channel becomes idle is taken or
+  refused, in no fixed order.
 - A start that meets the cycle in which ``RS_CTRL.ARMED`` clears is taken or
   refused, in no fixed order.
 - A static window write that meets the cycle in which its channel becomes
   idle is applied (OKAY) or refused (SLVERR, nothing changed), in no fixed
   order.
+- A ``CH_TRACK`` write that meets the acknowledgement which puts the pending
+  setting in force is applied after it. The pending setting goes in force, and
+  the write then replaces it (AT_EPOCH clear) or becomes the new pending
+  setting (AT_EPOCH set).
 - A ``CH_OL_EPOCH`` write replaces an armed update that has not yet been
   applied, so only the later increments and epoch are used. An epoch that has
   already passed, by less than 2^15 epochs, applies at the next boundary whose
@@ -1251,6 +1271,11 @@ Rate switch, measurement and power
   has advanced and not yet completed is then abandoned. It never sets
   ``MEAS_STATUS`` or ``MEAS_DONE``, although its records can still reach
   ring 1.
+- Clearing ``MEAS_CTRL.ENABLE`` stops the latch where it is. It no longer
+  advances and no further channel takes it. A latch that has already advanced
+  still completes and sets ``MEAS_STATUS`` and ``MEAS_DONE``. Channels that
+  took the current latch before the clear still write their measurement
+  records to ring 1, but that latch never completes.
 - ``MEAS_FIRST`` is read only when ENABLE is set. ``MEAS_PERIOD_INT`` and
   ``MEAS_PERIOD_FRAC`` are read over several cycles after every load or
   advance, so software changes them only while ENABLE is 0 and leaves changes
@@ -1262,6 +1287,9 @@ Rate switch, measurement and power
 - Setting ``PWR_CTRL.DUTY_ENABLE`` again before a running off interval has
   ended changes nothing in that interval. It runs to its end, and the next on
   interval starts at its wake block W as after any off interval.
+- Clearing ``DUTY_ENABLE`` also lets a running off interval run to its end. A
+  clear that meets the decision at ``Bc`` either lets that off interval start
+  or keeps the sequencer in ON, in no fixed order.
 
 Register port
 ^^^^^^^^^^^^^
@@ -1536,7 +1564,8 @@ Ring 0 takes every epoch record, ring 1 every measurement record and ring 2
 every navigation-bit record. Records come from a bounded buffer per ring in
 front of the writer. When the buffer is
 full a new record is dropped and counted in the drops of its ring, so the
-tracking path never stalls.
+tracking path never stalls. Such a drop does not set ``IRQ_STATUS.RING_FULL``,
+and neither does a drop for a disabled or halted ring.
 
 Resets
 ------
