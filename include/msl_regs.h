@@ -294,7 +294,7 @@
 #define MSL_CH_OL_EPOCH_MASK               0x0000FFFFu
 #define MSL_CH_EPOCH_MASK                  0x0000FFFFu
 
-/* Unit registers: fixed addresses, every access answered with SLVERR until the unit lands */
+/* Rate switch and loop registers */
 #define MSL_RS_CTRL                0x00C0u
 #define MSL_RS_RATE_K              0x00C4u
 #define MSL_RS_RATIO               0x00C8u
@@ -412,8 +412,9 @@
 #define MSL_PWR_ON_BLOCKS_RESET            100u
 #define MSL_PWR_OFF_BLOCKS_RESET           890u
 #define MSL_PWR_WAKE_BLOCKS_RESET          10u
-#define MSL_PWR_LATCH_GUARD_RESET          65536u
+#define MSL_PWR_LATCH_GUARD_RESET          67584u
 
+/* Acquisition */
 #define MSL_ACQ_CTRL               0x0400u
 #define MSL_ACQ_CODE               0x0404u
 #define MSL_ACQ_CENTER_FREQ        0x0408u
@@ -431,10 +432,6 @@
 #define MSL_ACQ_SECOND_HI          0x0444u
 #define MSL_ACQ_STATUS             0x0448u
 #define MSL_ACQ_CYCLES             0x044Cu
-#define MSL_PWR_CTRL               0x0500u
-#define MSL_PWR_ON_BLOCKS          0x0504u
-#define MSL_PWR_OFF_BLOCKS         0x0508u
-#define MSL_PWR_STATUS             0x050Cu
 
 /* Data extraction */
 #define MSL_DE_CTRL                        0x0600u
