@@ -525,7 +525,8 @@ Global registers
      - RING_STATUS
      - W1C
      - 0
-     - 0 HALTED (W1C restarts the ring), 2:1 the error response seen
+     - 0 HALTED (W1C restarts the ring and clears 2:1), 2:1 the error
+       response seen
    * - 0x0180
      - IRQ_STATUS
      - W1C
@@ -1118,7 +1119,9 @@ changes nothing.
    * - 0x38
      - CH_EPOCH
      - RO
-     - 15:0 last acknowledged epoch
+     - 15:0 last acknowledged epoch of the current generation. After a
+       start it keeps the value of the previous run until the first
+       acknowledgement of the new one.
    * - 0x3C
      - CH_DATA
      - RO
