@@ -650,6 +650,41 @@ MSL_TEST(uc4_power, 125000, 2222) {
     tb.check(continuous_from + 1 + saif_blocks <= enable_block, "continuous window runs past the duty-cycle enable");
   }
 
+  // Record timing around the off intervals (+dma_log=1)
+  if (plus_value(env, "dma_log", 0)) {
+    plan.check_model = [&duty](const msl::model::Scenario&, const msl::model::Result& result) {
+      for (const msl::model::SleepInterval& interval : duty.intervals) {
+        for (const msl::model::ChannelResult& channel : result.channels) {
+          const msl::model::EpochRecord* before = nullptr;
+          const msl::model::EpochRecord* after = nullptr;
+          for (const msl::model::EpochRecord& record : channel.records) {
+            if (record.post_sample <= interval.off_block * kSamplesPerBlock) before = &record;
+            if (!after && record.post_sample >= interval.wake_block * kSamplesPerBlock) after = &record;
+          }
+          if (!before || !after) continue;
+          std::printf("model channel %d around W %llu: last epoch %u posted at block %.2f, first epoch %u covers "
+                      "blocks %.2f to %.2f\n",
+                      channel.channel, static_cast<unsigned long long>(interval.wake_block), before->epoch,
+                      static_cast<double>(before->post_sample) / kSamplesPerBlock, after->epoch,
+                      static_cast<double>(after->boundary_sample) / kSamplesPerBlock,
+                      static_cast<double>(after->post_sample) / kSamplesPerBlock);
+        }
+      }
+    };
+    plan.setup = [](tb::Env& env) {
+      env.memory.on_complete = [&env](const tb::AxiBurst& burst) {
+        msl::model::RecordImage image = tb::image_from_beats(burst.data);
+        std::printf("dma ring %u burst %llu: aw %llu b %llu core cycles, sample %llu (block %.2f), channel %llu epoch %llu\n",
+                    burst.id, static_cast<unsigned long long>(burst.ring_number),
+                    static_cast<unsigned long long>(burst.aw_cycle), static_cast<unsigned long long>(burst.b_cycle),
+                    static_cast<unsigned long long>(env.fe.taken()),
+                    static_cast<double>(env.fe.taken()) / kSamplesPerBlock,
+                    static_cast<unsigned long long>(tb::record_bits(image, 0, 8, 6)),
+                    static_cast<unsigned long long>(tb::record_bits(image, 0, 32, 16)));
+      };
+    };
+  }
+
   sort_actions(plan);
   tests::run_loops(env, plan, fll_profiles(), [&duty](msl::model::Scenario& scenario) { scenario.sleeps = duty.intervals; });
 }
