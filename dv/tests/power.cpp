@@ -1,5 +1,6 @@
 // Duty-cycled tracking, latch guard, power registers and use case 4
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -554,11 +555,18 @@ MSL_TEST(uc4_power, 125000, 2222) {
   tests::TrackPlan plan = twelve_channels(env, stimulus_blocks);
   plan.min_records_per_channel = 2;
 
-  // No record arrives during an off interval, so the watchdog must outlast one
-  const uint64_t ratio = tb.fe_clock().period_ps / tb.core_clock().period_ps + 1;
-  tb.set_watchdog(std::max<uint64_t>(tb.options().watchdog_cycles,
-                                     (config.off_blocks + config.wake_blocks + 8) * kSamplesPerBlock * ratio));
   plan.gap = 0.02;
+
+  // Watchdog across an off interval
+  // No record is posted from the last one before Boff to the first after W. Either end can be a whole prompt epoch
+  // away from the interval, and the record leaves only after the block that holds its boundary, so we allow two
+  // epochs and three blocks beyond W - Boff. A block takes longer than 1,024 sample periods because the driver
+  // leaves gaps in the stream, so the core cycles per block are counted with the gap probability.
+  const double epoch_blocks = std::ceil(plan.synth.sample_rate_hz * 1e-3 / kSamplesPerBlock);
+  const double block_cycles = std::ceil(kSamplesPerBlock * static_cast<double>(tb.fe_clock().period_ps) /
+                                        static_cast<double>(tb.core_clock().period_ps) / (1.0 - plan.gap));
+  const double quiet_blocks = config.off_blocks + config.wake_blocks + 2.0 * epoch_blocks + 3.0;
+  tb.set_watchdog(std::max<uint64_t>(tb.options().watchdog_cycles, static_cast<uint64_t>(quiet_blocks * block_cycles)));
   auto continuous = std::make_shared<tests::PwrCounters>();
   plan.actions.push_back({mid_block(continuous_from), [](tb::Env& env) {
                             env.axil.write_ok(tests::kPwrCtrl, tests::kStatsClear);
@@ -662,11 +670,11 @@ MSL_TEST(uc4_power, 125000, 2222) {
             if (!after && record.post_sample >= interval.wake_block * kSamplesPerBlock) after = &record;
           }
           if (!before || !after) continue;
-          std::printf("model channel %d around W %llu: last epoch %u posted at block %.2f, first epoch %u covers "
-                      "blocks %.2f to %.2f\n",
-                      channel.channel, static_cast<unsigned long long>(interval.wake_block), before->epoch,
+          std::printf("model channel %d, off interval from block %llu to W %llu: epoch %u ends at block %.2f, "
+                      "then epoch %u at block %.2f\n",
+                      channel.channel, static_cast<unsigned long long>(interval.off_block),
+                      static_cast<unsigned long long>(interval.wake_block), before->epoch,
                       static_cast<double>(before->post_sample) / kSamplesPerBlock, after->epoch,
-                      static_cast<double>(after->boundary_sample) / kSamplesPerBlock,
                       static_cast<double>(after->post_sample) / kSamplesPerBlock);
         }
       }
