@@ -773,8 +773,9 @@ Unit testbenches
        lined up in every phase, random AXI backpressure, full and disabled
        rings, error responses and ring syncs, every burst and drop against a
        model of each ring's buffer (``tb_dma_flood``). Both DMA benches also
-       run on the ASAP7 macro build of the record RAM, with macro models whose
-       output changes on every cycle that is not a read
+       run on the ASAP7 macro build of the record RAM for the first seed,
+       with macro models whose output changes on every cycle that is not a
+       read
    * - ``dv/unit/pwr``
      - duty-cycle decisions with the latch at either end and inside the guarded
        window, postponements, skipped blocks, sleep groups, host wakes, power

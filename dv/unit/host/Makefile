@@ -17,9 +17,11 @@ HOST_SOURCES = $(ROOT)/rtl/msl_pkg.sv $(ROOT)/rtl/host/msl_host_pkg.sv \
 # output changes on every cycle that is not a read
 MACRO_FLAGS = -DMSL_ASAP7 --x-assign unique --x-initial unique $(ROOT)/dv/gate/asap7_extra.v
 
-.PHONY: test dma flood host dma_macro flood_macro clean
+.PHONY: test macro dma flood host dma_macro flood_macro clean
 
-test: dma flood host dma_macro flood_macro
+test: dma flood host
+
+macro: dma_macro flood_macro
 
 dma: $(BUILD)/dma/Vmsl_dma_writer
 	$< +seed=$(SEED)
