@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was worked through by reviewers who had no part in it, with concrete
-cases that collide on shared state, fill queues, or reset in mid-operation.
-Each row below is a fault that they showed, the change made, and the test or
-run that covers it. A row whose test does not exist or does not pass yet says
-so, and the same item stands in the known-issues list of the README.
+The plan was worked through with concrete cases that collide on shared state,
+fill queues, or reset in mid-operation. Each row below is a fault that such a
+case showed, the change made, and the test or run that covers it. A row whose
+test does not exist or does not pass yet says so, and the same item stands in
+the known-issues list of the README.
 
 Plan review
 -----------
@@ -124,11 +124,15 @@ Plan review
      - The duty-cycle power target fails if wake reuses the start-up FLL delay,
        and a 1 s VCD is too long for the flow.
      - medium
-     - Separate short FLL re-entry time, and power from short weighted VCD
-       windows.
+     - Separate short FLL re-entry time, and power from short weighted
+       activity windows.
      - ``dv/unit/loop`` (wake after an epoch gap, handoff after the wake
-       time); ``uc4_power`` gives an estimate from the enable counters. The
-       power run from VCD windows is not built.
+       time); ``make power`` (OpenSTA on the synthesis netlists with SAIF
+       windows of a gate-level ``uc4_power`` run, off, wake and on weighted
+       by their lengths, :doc:`power`). It was run on the netlists of
+       revision 9ccc121 with data extraction, measurement, scheduler, loop
+       engine and acquisition engine left as RTL, so it gives no figure for
+       the whole design
    * - R14
      - A front end whose clock stops freezes the sample count and the
        sequencer never wakes.
@@ -161,9 +165,12 @@ Plan review
        for the stream monitor's stall count and the two core-cycle counters
        stay on the free-running clock, at most 100 flops in the whole design. Every other part runs behind a
        clock gate that its own request opens.
-     - ``make synth`` (flops on the free-running clock, per unit and for the
-       top) and the use-case-4 power run. Neither has been run on the whole
-       top, so the design-wide count is from the unit runs only
+     - ``make synth`` counts the flops on the free-running clock in the
+       netlist of the linked top. It gave 52 on revision d479bd7, and 49
+       remain by the RTL since the code-memory arbiter's owner moved behind a
+       gate. It has not been run on the current revision. ``make power``
+       splits the off window by unit and clock domain (:doc:`power`), for the
+       units simulated as gates only
    * - R18
      - A gated AXI4-Lite slave left with ``AWREADY`` and ``WREADY`` at 1
        completes a handshake on the edge that opens its gate, so the write is
@@ -173,7 +180,7 @@ Plan review
      - Every ready or accept is qualified by its own gate enable, and the DMA
        writer stays open while a burst is outstanding.
      - one assertion per gated interface (for example
-       ``HandshakeOnOpenEdge`` in ``msl_host``); top-level ``gates_regs`` and
+       ``HandshakeOnOpenEdge`` in ``msl_host_front``); top-level ``gates_regs`` and
        ``gates_events``
    * - R19
      - The stall watchdog and the dead-interval timer stop when the front-end
@@ -199,7 +206,8 @@ Plan review
        or not, and a window write is ordered against those reads as given
        under "Where requests meet" in :doc:`interface`.
      - ``dv/unit/sched`` (settings of every job), ``dv/unit/host`` (settings
-       read after writes, against scheduler reads in every third cycle).
+       read after writes, against random scheduler reads in about one cycle
+       of three).
        Top-level ``win_lone`` (one active channel whose spacing and
        integration length change with and without ``AT_EPOCH``) and
        ``win_race`` (window writes stepped across the picks of a block)
@@ -210,8 +218,9 @@ Plan review
      - low
      - The grant bound applies to a channel that is pending and not busy.
      - ``formal/loop``: the bound of 8N cycles is proved on the arbiter
-       alone at 8 and 64 channels, and with the whole engine at 4, 8 and 16
-       channels.
+       alone at 8 and 64 channels and with the whole engine at 4 and 8
+       channels in ``make formal``, and with the engine at 16 channels in
+       ``make formal-long``.
 
 Second review
 -------------
@@ -360,16 +369,17 @@ Found during design
      - A candidate also fails when the parity of its TLM or HOW word does not
        hold.
      - ``dv/unit/data`` (false preambles rejected); ``nav_false_preamble`` in
-       ``make test-long``, which has not finished on a recent revision
+       ``make test-long``, which passed on revision 1561565 and has not been
+       run since
 
 Power and rate-switch review
 ----------------------------
 
 The plan for power control, duty cycling, propagation, the rate switch and
-epoch-timed ``CH_TRACK`` (:doc:`power`) was worked through in the same way by a
-reviewer who had no part in it. Rows whose fix is a rule for software name the
-rule's place in :doc:`power` or :doc:`interface`. The hardware does not check
-those rules, and no test breaks them on purpose.
+epoch-timed ``CH_TRACK`` (:doc:`power`) was worked through in the same way.
+Rows whose fix is a rule for software name the rule's place in :doc:`power` or
+:doc:`interface`. The hardware does not check those rules, and no test breaks
+them on purpose.
 
 .. list-table::
    :header-rows: 1
