@@ -48,8 +48,10 @@ We build one testbench, with the counters, and run every top-level test on it
 once. The alternative, a plain testbench for the verdicts and an instrumented
 one for coverage, costs a second build and a second run of every top-level
 test, while the counters themselves cost little. The figures below are CPU
-times (user and system) on a machine that other jobs were loading heavily at
-the time, so the wall times were several times longer.
+times (user and system) of ``dv/tb/build.sh``, with ``MSL_TB_COVERAGE=0`` for
+the plain build, and of each test's ``run.sh``, taken on revision 010ff01. Other
+jobs were loading the machine heavily at the time, so the wall times were
+several times longer.
 
 ========================= ============= ============= ==========
 Run                       Plain (s)     Counters (s)  Change

@@ -289,13 +289,15 @@ simulation fails the run instead of taking default activity.
 Results
 ~~~~~~~
 
-The figures below come from ``make power`` on the netlists of the current RTL
-in three groups: the glue with the power controller, the front-end port, the
-rate switch, the sample ring and the DMA writer (about 50,000 cells), the
-correlator lane (51,656 cells) and the host (30,895 cells). All three
-``uc4_power`` runs passed with 56 epoch records matched over 5,146,535 core
-cycles, their windows started and ended at the same times, and every pin of
-the three designs took its activity from the simulation in every window.
+The figures below come from ``make power`` on the synthesis netlists of
+revision 9ccc121 in three groups: the glue with the power controller, the
+front-end port, the rate switch, the sample ring and the DMA writer (about
+50,000 cells), the correlator lane (51,656 cells) and the host (30,895 cells).
+All three ``uc4_power`` runs passed with 56 epoch records matched over
+5,146,535 core cycles, their windows started and ended at the same times, and
+every pin of the three designs took its activity from the simulation in every
+window. The RTL of several of these units has changed since that revision, and
+the run has not been repeated.
 
 ===============  ==========  =========  =========  =========
 Dynamic (mW)     continuous  on         off        wake

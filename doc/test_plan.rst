@@ -332,7 +332,7 @@ Long runs
 ---------
 
 Frame sync needs two preambles 300 bits apart, so the navigation tests need 7
-to 20 s of signal and 15 to 35 minutes of simulation each. ``make test-long``
+to 20 s of signal and one to three hours of simulation each. ``make test-long``
 runs them from ``dv/tests_long.list``, outside CI.
 
 ``nav_ring_full`` also runs there, although it needs only 1.5 s of signal,
@@ -886,20 +886,27 @@ neither hit by the top-level tests nor excluded with its reason in
        task ``cover``) reaches it at step 34 with free requests, which shows
        the bound is tight
 
-Cases for units not yet built
------------------------------
+Cases set down before power control
+-----------------------------------
 
-These cases are fixed in :doc:`architecture` and get their tests with the
-units. Each must run against the model.
+Two cases were set down before the power controller and the rate switch were
+built. They are now covered as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - test to add
-   * - propagation across a duty-cycle gap skips epochs
-     - 8 MHz, bit sync found, off time of 500 blocks; epoch numbers in records
-       after the wake advance by the skipped count and 20 ms sums start on the
-       true bit edge
+     - tests
+   * - propagation across a duty-cycle gap skips epochs, and 20 ms sums start
+       on the true bit edge after it
+     - ``duty_12ch`` (every record after each wake bit-exact, epoch numbers
+       included), ``nav_duty`` and ``nav_duty_frame`` (bit edges, BIT_COUNT
+       and TOW after each gap against the synthesizer, ``nav_duty_frame`` in
+       ``make test-long``), ``dv/unit/loop`` (windows and grid after gaps of
+       up to 60 epochs, with bit sync)
    * - latch in off time, rescale racing a record
-     - as in the design review rows R3, R4 and R8
+     - the design review rows R3, R4 and R8
+
+The duty-cycle tests with bit sync run their channels in open loop, so the
+20 ms windows of a closed-loop channel after a wake are checked on the loop
+engine alone.

@@ -74,7 +74,9 @@ chip, so it stays one add deep. The carrier carries into ``carr_cycles`` one wor
 late for the same reason.
 
 The masks and the sums sit in separate stages because together they form a
-path of about 40 cells that fails setup once the lane is routed. S4 registers
+path of about 40 cells, too deep to keep its setup margin once routed. The
+lane has not been routed in full, but with the split its global routing met
+setup at WC (:doc:`../synthesis`). S4 registers
 the masks and products (``s5_*``), and S5 adds them up in trees of depth four
 (``s6_before_q`` and ``s6_after_q``). The side-band fields of a word (tag,
 crossing flags, discard, record epoch, latch flags and the write-back tap
