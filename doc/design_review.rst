@@ -255,7 +255,9 @@ Second review
        has been rescaled.
      - top-level ``rs_off`` (B taken after the wake, the strobe after sample
        1,024 B - 1, ``RS_CYCLES`` and ``RS_DEAD`` against the testbench's
-       clock, the next off interval after the completion)
+       clock, the next off interval after the completion). It reads no
+       record ring, so the rescale of the woken channels is not compared
+       with the model
    * - S3
      - A rescale converts the rate table and the increments in use but not the
        copy carried in the context, so old-rate increments return at block B.
@@ -341,8 +343,8 @@ Found during design
      - medium
      - The grid position is carried from record to record, and a bit-sync
        report is placed by its own epoch number.
-     - ``dv/unit/loop`` (epoch wraps with bit sync in force, counted and
-       reached on three of the four seeds)
+     - ``dv/unit/loop`` (epoch wraps with bit sync in force, counted but not
+       required, reached on all four seeds)
    * - D6
      - A channel stopped, idled and started again within four cycles is still
        in the pick tree with the age of its old block, and wins over older

@@ -295,8 +295,9 @@ first two switches.
    * - ``rs_off``
      - a switch armed in an off interval decides B only when the sequencer is
        back in ON with every channel awake, and the candidate block that falls
-       while it is armed is postponed until it completes. Records after a wake
-       are not compared, because the model has no propagation
+       while it is armed is postponed until it completes. The test reads no
+       record ring, so the rescale of the woken channels is not compared with
+       the model here
    * - ``rs_resets``
      - core and front-end reset alone after ARM and in the dead interval after
        the strobe, with a read of ``RS_CTRL`` at the release. A core reset
