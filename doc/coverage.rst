@@ -83,8 +83,10 @@ not part of the figures, because their run scripts build their own models.
 Results
 -------
 
-The figures below come from ``make test`` followed by ``make coverage`` on this
-revision, 63 top-level tests, with the exclusions applied.
+The figures below come from ``make test`` followed by ``make coverage`` on
+revision 010ff01, which had 63 top-level tests, with the exclusions of that
+revision applied. Later revisions add top-level tests and change the
+exclusions, and the table has not been measured again.
 
 ======= =========== ========= ============= =========
 Unit    Line (%)    Lines     Branch (%)    Arms
@@ -105,9 +107,9 @@ rs      98.6        70/71     96.5          83/86
 total   98.0        2805/2863 95.5          2162/2263
 ======= =========== ========= ============= =========
 
-The one cover point, ``HostWaitsForPort`` in ``msl_host_chan``, must be hit
-(:doc:`test_plan`). Merging and checking the 63
-files takes about 3 s.
+Of the two cover points, ``HostWaitsForPort`` in ``msl_host_chan`` must be
+hit, and ``WorstWait`` in ``msl_loop_arbiter`` is excluded (:doc:`test_plan`).
+Merging and checking the 63 files took about 3 s.
 
 Exclusions
 ----------
@@ -125,15 +127,17 @@ Excluded                            Reason
 =================================== ==========================================
 ``macro_depth``, ``macro_width``    Constant functions of ``msl_ram_1p``. They
                                     are evaluated at elaboration and never run.
-``cos_table``, ``sin_table``        Verilator 5.052 records no hit on a
-                                    ``case`` item that returns from a
-                                    function, although the calling block runs
-                                    every cycle.
 Wake counter of ``msl_ram_1p``      Code under ``ifndef SYNTHESIS`` that feeds
                                     only the ``NoAccessWaking`` assertion. No
                                     top-level test reaches it, because a unit's
                                     clock is usually stopped while its
                                     memories sleep.
+``cover:WorstWait``                 The arbiter's wait reaches 8N - 1 only
+                                    with request patterns the engine cannot
+                                    make, because a granted channel stays
+                                    busy through the datapath. The formal
+                                    cover of ``formal/loop/arbiter.sby``
+                                    reaches it.
 =================================== ==========================================
 
 What is not covered
@@ -146,8 +150,9 @@ The largest gaps left are these:
   tests run in ``make test-long`` and do not feed the figures.
 * In ``msl_loop_filter``, ``msl_loop_lock`` and ``msl_loop_window`` the arms
   that return from a function (the frequency and term clamps, the lock count
-  test) show no hit, as in ``cos_table``. We have not checked whether this is
-  the same Verilator limit or a real gap, so they are not excluded.
+  test) show no hit. We have not checked whether this is a Verilator limit on
+  ``case`` items that return from a function or a real gap, so they are not
+  excluded.
 * ``msl_acq_decim`` never writes a partly filled last word (``flush_q``), and
   ``msl_acq_code_fill`` never holds a start that comes while it is filling
   (``start_pending_q``).
