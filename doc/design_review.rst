@@ -193,8 +193,10 @@ Plan review
        switch has its own gate, open from the ARM write until the dead
        interval is known, so rescales wait for the converted interval.
      - top-level ``gates_stall`` (``fe_clk_i`` stopped with every gate
-       closed) and ``gates_rs`` (rate switch with 0.3 and 5 µs dead
-       intervals and all gates closed before it); ``dv/unit/ring`` (exact stall count with the monitor and the
+       closed) and ``gates_rs`` (rate switches with 0.3 and 5 µs dead
+       intervals, every gate closed before the 0.3 µs one, and every gate but
+       the measurement unit's, which its latch keeps open, before the 5 µs
+       one); ``dv/unit/ring`` (exact stall count with the monitor and the
        port's core side gated); ``dv/unit/rs`` (M and D with the rate switch
        gated)
    * - R20
