@@ -257,9 +257,9 @@ Second review
        has been rescaled.
      - top-level ``rs_off`` (B taken after the wake, the strobe after sample
        1,024 B - 1, ``RS_CYCLES`` and ``RS_DEAD`` against the testbench's
-       clock, the next off interval after the completion). It reads no
-       record ring, so the rescale of the woken channels is not compared
-       with the model
+       clock, the next off interval after the completion); top-level
+       ``rs_off_records`` (the same case with every epoch record after the
+       wake, after B and after the next off interval against the model)
    * - S3
      - A rescale converts the rate table and the increments in use but not the
        copy carried in the context, so old-rate increments return at block B.

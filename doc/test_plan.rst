@@ -296,8 +296,13 @@ first two switches.
      - a switch armed in an off interval decides B only when the sequencer is
        back in ON with every channel awake, and the candidate block that falls
        while it is armed is postponed until it completes. The test reads no
-       record ring, so the rescale of the woken channels is not compared with
-       the model here
+       record ring
+   * - ``rs_off_records``
+     - the case of ``rs_off`` with the epoch ring read: two open-loop channels
+       through an off interval, a switch to 32 MHz armed in it, and a second
+       off interval after the switch. Every epoch record, before the first
+       interval, after B and after the second wake, is compared with the
+       model run on both intervals and the switch as the design reports them
    * - ``rs_resets``
      - core and front-end reset alone after ARM and in the dead interval after
        the strobe, with a read of ``RS_CTRL`` at the release. A core reset
