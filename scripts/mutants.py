@@ -696,9 +696,15 @@ def main():
     parser.add_argument("out", type=Path, nargs="?", default=ROOT / "build" / "mutants")
     parser.add_argument("--draw", action="store_true", help="append rows up to every unit's share")
     parser.add_argument("--only", default="", help="comma-separated ids to run")
-    # Two cores are left free on large machines, but a two-core machine still runs two mutants
-    parser.add_argument("--jobs", type=int, default=max(2, (os.cpu_count() or 4) - 2))
-    parser.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "600")))
+    # Two cores are left free on large machines, but a two-core machine still runs two mutants.
+    # The cores are those this process may run on, so that taskset limits the jobs too, and the
+    # wall-clock limit grows on a small machine, where each test gets a core to itself at most.
+    cores = len(os.sched_getaffinity(0))
+    parser.add_argument("--jobs", type=int, default=max(2, cores - 2))
+    default_timeout = 600 * max(1, 8 // max(1, cores))
+    parser.add_argument(
+        "--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", str(default_timeout)))
+    )
     args = parser.parse_args()
     if args.draw:
         draw(args.table)
