@@ -212,8 +212,9 @@ gate-cells:
 	@libs=$$($(call syn_orfs,msl_top) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | \
 	  tr ' ' '\n' | grep -v /fakeram | xargs); \
 	  [[ -n "$$libs" ]] || { echo "gate-cells: could not read WC_LIB_FILES"; exit 1; }; \
-	  yosys -q -l $(GATE_DIR)/cells.log \
-	    -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GATE_CELLS)"
+	  python3 dv/gate/cells.py $$libs > $(GATE_CELLS).new 2> $(GATE_DIR)/cells.log || \
+	    { cat $(GATE_DIR)/cells.log; exit 1; }; \
+	  if cmp -s $(GATE_CELLS).new $(GATE_CELLS); then rm $(GATE_CELLS).new; else mv $(GATE_CELLS).new $(GATE_CELLS); fi
 
 gate-test: gate-cells
 	@MSL_TB_JOBS=$(GATE_JOBS) syn/gate_tb.sh $(GATE_DIR)/tb $(GATE_TEST) $(GATE_CELLS) $(GATE_UNITS)

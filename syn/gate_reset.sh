@@ -25,14 +25,22 @@ fi
 mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${names[@]}")
 [[ ${#netlists[@]} == "${#names[@]}" ]] || { echo "gate reset $top: FAIL (netlist missing)"; exit 1; }
 
+# With every cell written out in place, Icarus needs no scope per cell
+mapfile -t netlists < <("$root/syn/gate_flatten.sh" "$cells" "$out/flat" "${netlists[@]}")
+[[ ${#netlists[@]} == "${#names[@]}" ]] || { echo "gate reset $top: FAIL (flatten)"; exit 1; }
+
 echo "gate reset $top: compiling, log in $out/reset.log"
-iverilog -g2012 -o "$out/reset.vvp" -s "reset_${top#msl_}" "$bench" "${netlists[@]}" "$cells" \
-  "$root/dv/gate/asap7_extra.v" > "$out/compile.log" 2>&1 || {
+/usr/bin/time -f '%e %M' -o "$out/compile.time" iverilog -g2012 -o "$out/reset.vvp" -s "reset_${top#msl_}" \
+  "$bench" "${netlists[@]}" "$root/dv/gate/asap7_extra.v" > "$out/compile.log" 2>&1 || {
   tail -20 "$out/compile.log"
   echo "gate reset $top: FAIL (compile)"
   exit 1
 }
-vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || true
+read -r seconds kilobytes < <(tail -1 "$out/compile.time")
+echo "gate reset $top: compiled in $seconds s, $((kilobytes / 1024)) MB"
+/usr/bin/time -f '%e %M' -o "$out/reset.time" vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || true
+read -r seconds kilobytes < <(tail -1 "$out/reset.time")
+echo "gate reset $top: ran in $seconds s, $((kilobytes / 1024)) MB"
 grep '^RESET' "$out/reset.log" || tail -10 "$out/reset.log"
 grep -q '^RESET PASS$' "$out/reset.log" || { echo "gate reset $top: FAIL"; exit 1; }
 echo "gate reset $top: PASS"

@@ -2,13 +2,13 @@
 `timescale 1ns / 1ps
 
 module reset_rate_switch;
-  reg clk_i, rst_ni;
+  reg clk_i, rst_ni, test_mode_i, clk_force_i;
   reg reg_req_valid_i, clearing_i, stream_break_i, pwr_on_i, acq_busy_i, sched_done_i;
   reg [48:0] reg_req_i;
   reg [31:0] write_block_i, stream_start_block_i;
   reg [1:0] fe_event_i;
 
-  wire reg_rsp_valid_o, fe_arm_o, commit_o, armed_o, irq_o;
+  wire clk_en_o, reg_rsp_valid_o, fe_arm_o, commit_o, armed_o, irq_o;
   wire [32:0] reg_rsp_o;
   wire [7:0] fe_target_o;
   wire [97:0] sched_o;
@@ -19,9 +19,9 @@ module reset_rate_switch;
   msl_rate_switch u_dut (.*);
 
   // Checked outputs, sched_o and meas_o lead with their armed and go flags
-  wire [7:0] control = {reg_rsp_valid_o, fe_arm_o, commit_o, armed_o, irq_o, sched_o[97:96],
-                        meas_o[144]};
-  localparam NAMES = "reg_rsp_valid_o fe_arm_o commit_o armed_o irq_o sched_o.armed sched_o.go meas_o.go";
+  wire [8:0] control = {clk_en_o, reg_rsp_valid_o, fe_arm_o, commit_o, armed_o, irq_o,
+                        sched_o[97:96], meas_o[144]};
+  localparam NAMES = "clk_en_o reg_rsp_valid_o fe_arm_o commit_o armed_o irq_o sched_o.armed sched_o.go meas_o.go";
 
   always #1.111 clk_i = (clk_i === 1'b0);
 
@@ -30,7 +30,8 @@ module reset_rate_switch;
   initial begin
     errors = 0;
     #1;
-    {rst_ni, reg_req_valid_i, clearing_i, stream_break_i, pwr_on_i, acq_busy_i, sched_done_i} = 0;
+    {rst_ni, test_mode_i, clk_force_i, reg_req_valid_i, clearing_i, stream_break_i, pwr_on_i} = 0;
+    {acq_busy_i, sched_done_i} = 0;
     {reg_req_i, write_block_i, stream_start_block_i, fe_event_i} = 0;
 
     repeat (8) @(negedge clk_i);
