@@ -19,6 +19,14 @@ mkdir -p "$out"
 mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${units[@]}")
 [[ ${#netlists[@]} == "${#units[@]}" ]] || exit 1
 
+# Cells written out in place, because Verilator stalls for hours inlining a few hundred thousand
+# instances. GATE_FLATTEN=0 keeps the instances for the power run, which reads its SAIF by cell pin.
+flatten=${GATE_FLATTEN:-1}
+if [[ $flatten != 0 ]]; then
+  mapfile -t netlists < <("$root/syn/gate_flatten.sh" "$cells" "$out/flat" "${netlists[@]}")
+  [[ ${#netlists[@]} == "${#units[@]}" ]] || exit 1
+fi
+
 # RTL of msl_top without the files of the replaced modules
 mapfile -t rtl < <("$root/syn/files.sh" msl_top)
 list=$out/sources.f
@@ -38,7 +46,9 @@ for unit in "${units[@]}"; do
     exit 1
   fi
 done
-printf '%s\n' "${netlists[@]}" "$cells" "$root/dv/gate/asap7_extra.v" >> "$list.new"
+printf '%s\n' "${netlists[@]}" >> "$list.new"
+[[ $flatten != 0 ]] || echo "$cells" >> "$list.new"
+echo "$root/dv/gate/asap7_extra.v" >> "$list.new"
 
 # The list is rewritten only when it changes, so that Verilator can skip an identical run
 if cmp -s "$list.new" "$list"; then

@@ -81,7 +81,8 @@ if [[ ${POWER_SIM:-1} != 0 ]]; then
       rm -f "$tb/uc4_$window.saif"
     done
     echo "power: simulating ${members[*]}, log in $tb/power_run.log"
-    GATE_PLUSARGS="+saif_blocks=$window_blocks $run_args" \
+    # OpenSTA reads the activity by cell pin, so the cells stay instances here
+    GATE_FLATTEN=0 GATE_PLUSARGS="+saif_blocks=$window_blocks $run_args" \
       "$root/syn/gate_tb.sh" "$tb" uc4_power "$cells" "${members[@]}" > "$tb/power_run.log" 2>&1 &
     running=$((running + 1))
     if [[ $running -ge ${POWER_JOBS:-1} ]]; then
