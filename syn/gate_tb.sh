@@ -71,11 +71,14 @@ if [[ " ${units[*]} " != *" msl_top "* ]]; then
   done
 fi
 
-# Every gate-level build can write SAIF, so that the power run and the gate test share one build.
-# Coverage is left out, because it would count every statement of every cell model.
+# Only a build that keeps the cell instances writes SAIF, because the power run needs nothing else and
+# tracing every net of the whole top doubles the generated code. Coverage is left out, because it would
+# count every statement of every cell.
+saif=
+[[ $flatten != 0 ]] || saif=1
 echo "gate $test: building the testbench with ${units[*]} as netlists in $out"
 status=0
-MSL_TB_SAIF=1 MSL_TB_COVERAGE=0 MSL_TB_ARGS="$extra" /usr/bin/time -f '%e %M' -o "$out/build.time" \
+MSL_TB_SAIF=$saif MSL_TB_COVERAGE=0 MSL_TB_ARGS="$extra" /usr/bin/time -f '%e %M' -o "$out/build.time" \
   "$root/dv/tb/build.sh" "$out" "$list" || status=$?
 [[ $status == 0 ]] || { echo "gate $test: FAIL (testbench build)"; exit 1; }
 read -r seconds kilobytes < <(tail -1 "$out/build.time")
