@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Write compact Verilog models of the standard cells from their Liberty functions.
-
-Every combinational output becomes one continuous assignment and every flop or latch one
-process, so that a netlist of several hundred thousand cells stays small in Verilator and
-Icarus. Cells without a function (the clock gates, given as a state table) are left out.
-"""
+"""Write one-statement Verilog models of the standard cells from their Liberty functions."""
 
 import argparse
 import gzip
@@ -52,8 +47,7 @@ def attribute(body, name):
 
 
 class Expression:
-    """Liberty boolean expression to Verilog: ! and ' invert, * & and juxtaposition AND,
-    + and | OR, ^ XOR."""
+    """Liberty boolean expression to Verilog (! and ' invert, * & and a space AND, + and | OR, ^ XOR)"""
 
     def __init__(self, text):
         self.tokens = re.findall(r"[A-Za-z_][A-Za-z0-9_]*|[01]|[!'*&+|^()]", text)

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Replace the standard-cell instances of a netlist by the statements of their models.
-
-Verilator spends hours inlining a netlist of several hundred thousand cell instances, and
-Icarus needs a scope for each, so the gate-level builds read the netlists with every cell
-written out in place. Nets keep their names, and the state of a flop or latch is a reg named
-after its instance. Instances of modules that are not in the cell models (macros, clock gates,
-units under the glue) are copied as they are.
-"""
+"""Replace the standard-cell instances of a netlist by the statements of their models."""
 
 import argparse
 import re
