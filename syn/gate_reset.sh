@@ -25,13 +25,13 @@ fi
 mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${names[@]}")
 [[ ${#netlists[@]} == "${#names[@]}" ]] || { echo "gate reset $top: FAIL (netlist missing)"; exit 1; }
 
-# With every cell written out in place, Icarus needs no scope per cell
-mapfile -t netlists < <("$root/syn/gate_flatten.sh" "$cells" "$out/flat" "${netlists[@]}")
+# The combinational cells are written out in place, so that Icarus needs a scope only per flop
+mapfile -t netlists < <("$root/syn/gate_flatten.sh" --keep-storage "$cells" "$out/flat" "${netlists[@]}")
 [[ ${#netlists[@]} == "${#names[@]}" ]] || { echo "gate reset $top: FAIL (flatten)"; exit 1; }
 
 echo "gate reset $top: compiling, log in $out/reset.log"
 /usr/bin/time -f '%e %M' -o "$out/compile.time" iverilog -g2012 -o "$out/reset.vvp" -s "reset_${top#msl_}" \
-  "$bench" "${netlists[@]}" "$root/dv/gate/asap7_extra.v" > "$out/compile.log" 2>&1 || {
+  "$bench" "${netlists[@]}" "$cells" "$root/dv/gate/asap7_extra.v" > "$out/compile.log" 2>&1 || {
   tail -20 "$out/compile.log"
   echo "gate reset $top: FAIL (compile)"
   exit 1
