@@ -10,6 +10,8 @@ KEYWORDS = {"always", "if", "else", "posedge", "negedge", "or", "assign", "reg",
 INSTANCE = re.compile(r"^  (\w+) (\\\S+ |\w+ )\s*\(\n((?:    \.\w+\(.*\),?\n)*)  \);\n", re.M)
 CONNECTION = re.compile(r"^    \.(\w+)\((.*)\),?$", re.M)
 MODULE = re.compile(r"^module .*?^endmodule", re.M | re.S)
+PIN_LINE = re.compile(r"^    \.(\w+)\((.*)\)(,?)$", re.M)
+FANOUT = 256
 
 
 class Model:
@@ -18,6 +20,8 @@ class Model:
         self.ports = ports
         self.statements = statements
         self.state = [text.split()[1].rstrip(";") for text in statements if text.startswith(("reg ", "wire "))]
+        outputs = {text.split()[1] for text in statements if text.startswith("assign ")}
+        self.inputs = [port for port in ports if port not in outputs]
 
 
 def read_models(path):
@@ -81,17 +85,51 @@ def expand(model, instance, connections, processes):
     return lines
 
 
+def storage_fanout(text, models):
+    """How many flop and latch inputs each net drives."""
+    fanout = {}
+    for match in INSTANCE.finditer(text):
+        model = models.get(match.group(1))
+        if model is not None and model.state:
+            for pin, net in CONNECTION.findall(match.group(3)):
+                if pin in model.inputs:
+                    fanout[net.strip()] = fanout.get(net.strip(), 0) + 1
+    return fanout
+
+
 def flatten_module(text, models, counts, keep_storage):
     position = 0
     pieces = []
     processes = {}
+
+    # Icarus checks every new connection of a net against all it already has, so a clock or reset
+    # that reaches some ten thousand kept flops is split into branches of at most FANOUT loads.
+    # The branches are continuous assignments, which add a delta cycle but no delay to the clock.
+    fanout = storage_fanout(text, models) if keep_storage else {}
+    branches = {}
+
+    def branch(connection):
+        net = connection.group(2).strip()
+        if fanout.get(net, 0) <= FANOUT:
+            return connection.group(0)
+        index = branches.get(net, 0)
+        branches[net] = index + 1
+        name = "\\%s.branch%d " % (net.lstrip("\\").replace(" ", ""), index // FANOUT)
+        if index % FANOUT == 0:
+            pieces.append("  wire %s = %s%s;\n" % (name, net, " " if "\\" in net else ""))
+        return "    .%s(%s)%s" % (connection.group(1), name, connection.group(3))
+
     for match in INSTANCE.finditer(text):
         pieces.append(text[position:match.start()])
         position = match.end()
         cell, instance, pins = match.groups()
         model = models.get(cell)
         if model is None or (keep_storage and model.state):
-            pieces.append(match.group(0))
+            if model is not None and fanout:
+                pins = PIN_LINE.sub(branch, pins)
+                pieces.append("  %s %s (\n%s  );\n" % (cell, instance.rstrip(), pins))
+            else:
+                pieces.append(match.group(0))
             counts["kept"] += 1
             continue
         connections = dict(CONNECTION.findall(pins))
