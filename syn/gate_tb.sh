@@ -19,6 +19,14 @@ mkdir -p "$out"
 mapfile -t netlists < <("$root/syn/gate_netlists.sh" "$syn" "$out" "${units[@]}")
 [[ ${#netlists[@]} == "${#units[@]}" ]] || exit 1
 
+# Cells written out in place, because Verilator stalls for hours inlining a few hundred thousand
+# instances. GATE_FLATTEN=0 keeps the instances for the power run, which reads its SAIF by cell pin.
+flatten=${GATE_FLATTEN:-1}
+if [[ $flatten != 0 ]]; then
+  mapfile -t netlists < <("$root/syn/gate_flatten.sh" "$cells" "$out/flat" "${netlists[@]}")
+  [[ ${#netlists[@]} == "${#units[@]}" ]] || exit 1
+fi
+
 # RTL of msl_top without the files of the replaced modules
 mapfile -t rtl < <("$root/syn/files.sh" msl_top)
 list=$out/sources.f
@@ -38,7 +46,9 @@ for unit in "${units[@]}"; do
     exit 1
   fi
 done
-printf '%s\n' "${netlists[@]}" "$cells" "$root/dv/gate/asap7_extra.v" >> "$list.new"
+printf '%s\n' "${netlists[@]}" >> "$list.new"
+[[ $flatten != 0 ]] || echo "$cells" >> "$list.new"
+echo "$root/dv/gate/asap7_extra.v" >> "$list.new"
 
 # The list is rewritten only when it changes, so that Verilator can skip an identical run
 if cmp -s "$list.new" "$list"; then
@@ -61,11 +71,14 @@ if [[ " ${units[*]} " != *" msl_top "* ]]; then
   done
 fi
 
-# Every gate-level build can write SAIF, so that the power run and the gate test share one build.
-# Coverage is left out, because it would count every statement of every cell model.
+# Only a build that keeps the cell instances writes SAIF, because the power run needs nothing else and
+# tracing every net of the whole top doubles the generated code. Coverage is left out, because it would
+# count every statement of every cell.
+saif=
+[[ $flatten != 0 ]] || saif=1
 echo "gate $test: building the testbench with ${units[*]} as netlists in $out"
 status=0
-MSL_TB_SAIF=1 MSL_TB_COVERAGE=0 MSL_TB_ARGS="$extra" /usr/bin/time -f '%e %M' -o "$out/build.time" \
+MSL_TB_SAIF=$saif MSL_TB_COVERAGE=0 MSL_TB_ARGS="$extra" /usr/bin/time -f '%e %M' -o "$out/build.time" \
   "$root/dv/tb/build.sh" "$out" "$list" || status=$?
 [[ $status == 0 ]] || { echo "gate $test: FAIL (testbench build)"; exit 1; }
 read -r seconds kilobytes < <(tail -1 "$out/build.time")
