@@ -19,6 +19,12 @@ else
   rtl=("$repo/rtl/msl_pkg.sv" "${rest[@]}")
 fi
 
+# Checkers bound into the RTL, left out when a netlist or another top replaces it
+checkers=()
+if [[ -z "$top_override" ]]; then
+  checkers=("$repo"/dv/tb/checkers/*.sv)
+fi
+
 # Model, synthesizer and tests are compiled into one executable
 mapfile -t sources < <(ls "$repo"/dv/tb/*.cpp "$repo"/dv/tests/*.cpp "$repo"/dv/model/*.cpp "$repo"/dv/synth/*.cpp 2>/dev/null | grep -v -e '/main_.*\.cpp$' || true)
 
@@ -50,5 +56,5 @@ verilator --cc --exe --build -j "${MSL_TB_JOBS:-8}" --assert "${trace[@]}" "${co
   -I"$repo/rtl/include" -I"$repo/rtl" \
   -CFLAGS "-std=c++17 -I$repo/dv/tb -I$repo/dv/model -I$repo/dv/synth -I$repo/include" \
   -MAKEFLAGS "${MSL_TB_OPT:-OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0}" ${MSL_TB_ARGS:-} \
-  "${rtl[@]}" "${sources[@]}" > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+  "${rtl[@]}" "${checkers[@]}" "${sources[@]}" > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 echo "built $out/msl_tb"
