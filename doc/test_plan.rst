@@ -830,26 +830,69 @@ holds for that commit. What matters for such a channel is that it is picked
 before its block is overrun, which depends on the lane load over many blocks
 and is left to simulation (``track_64ch``, ``loop_64ch``, ``overrun_load``).
 
-The properties that the sample FIFO, the ring and the scheduler carry under
-``FORMAL`` also run as concurrent assertions in every top-level test, with the
-exceptions below. Those written in the harnesses do not, because they speak
-of the harness's own stimulus. The loop-engine proof is not listed here,
-because it is being redone.
+Every property of the four proofs also runs as a concurrent assertion in every
+top-level test, with the exceptions listed below. The properties that the RTL carries
+under ``FORMAL`` run as its own assertions. Those written in the harnesses run
+in checkers under ``dv/tb/checkers``, which ``dv/tb/build.sh`` binds into the
+RTL of the top-level testbench. Netlist builds leave the checkers out, and
+they carry no coverage points.
 
-* ``formal/fifo`` tags every word with its clear generation and position, which
-  the samples of a top-level test do not carry. Lost, repeated and stale
-  samples show up in simulation as ring words and records that differ from the
-  model, and ``dv/unit/fifo`` runs a scoreboard of its own. The same holds for
-  the checks at the end of a single-side handshake, which count the words
-  written since the write side reopened. Their concurrent form would be a
-  checker bound to ``msl_async_fifo`` in the top-level testbench that counts
-  words per write epoch on both clocks.
-* ``formal/ring`` checks a reader that follows the readiness rule. In the top
-  the reader is the scheduler and the lane, whose reads end up in records that
-  are compared with the model. A concurrent form would sit in ``msl_top``,
-  comparing the block of each lane read with the ring's ``write_block_o``.
-* The lane model of ``formal/sched`` matches the scheduler's in-flight set,
-  which the lane holds in the top by construction.
+.. list-table::
+   :header-rows: 1
+
+   * - checker, bound to
+     - proof
+     - assertions
+   * - ``msl_async_fifo_checker``, ``msl_async_fifo``
+     - ``formal/fifo``
+     - ``FreshReadStartsEpoch``, ``FreshReadAfterClear``, ``ReadInOrder``,
+       ``ReadSameEpoch``, ``ReadDataAsWritten``, ``HandshakeEndsUnread``,
+       ``HandshakeEndsAtNewWord``
+   * - ``msl_ring_read_checker``, ``msl_top``
+     - ``formal/ring``
+     - ``LaneReadsWritten``, ``LaneReadsNotOverwritten``,
+       ``LaneReadsItsWord``, ``LaneDataAsWritten``, and the same four for
+       capture (``CapReadsWritten`` and so on)
+   * - ``msl_sched_lane_checker``, ``msl_top``
+     - ``formal/sched``
+     - ``JobForFreeChannel``, ``WritebackOfHeldBlock``,
+       ``LaneMatchesInFlight``, ``LaneGenCurrent``, and the harness's rules on
+       the sequencer and rate-switch inputs (``PropagateOnlyAsleep``,
+       ``SleepBlocksHeld``, ``PropagateHeld``, ``GoOnlyArmed``,
+       ``GoHeldUntilDone``, ``GoBlockHeld``, ``ContextsSleepWhenAsleep``)
+   * - ``msl_loop_record_checker``, ``msl_loop_engine``
+     - ``formal/loop``
+     - ``RecordForLiveChannel``, ``IdleChannelHoldsNoRecord``
+
+The samples of a top-level test cannot carry the tags of the FIFO harness, so
+the FIFO checker keeps each tag beside the FIFO word, written at the FIFO's own
+write address. A tag holds the clear generation of each side at the push, a
+first-of-epoch flag and the push count, and every pop is checked against the
+tag at the read address. The one-side reset handshake is followed on the read
+clock, which in the top is the faster one. The ring checker mirrors the ring
+RAM with the word index of the word last written at each address. A lane read
+names its word by the job's block and the lane's word count, and a capture read
+by the capture's word counter, so a read that the readiness rule should not
+have allowed fails even where the address alone would look right.
+
+The loop-engine properties are carried by the RTL, which runs them at 64
+channels: the grant bound of 8N cycles as ``GrantInBound`` in
+``msl_loop_arbiter``, and the single grant in flight as ``OneRecordInFlight``,
+``BusyMatchesPipeline`` and ``GrantNotBusy``. The engine proof assumes that
+records are at least two cycles apart, that a record comes only for a channel
+that is not idle and holds no other record, and that a channel goes idle only
+after its last acknowledgement. ``RecordsApart`` and ``OneRecordPerChannel`` in
+``msl_loop_intake`` check the first two in part, and the checker adds the
+rest. The scheduler proof's rule on the write block runs as
+``WriteBlockSteps`` in ``msl_sched_power``. The exceptions are these.
+
+* The harnesses' environments are their own stimulus and have no concurrent
+  form: the FIFO clocks within a factor of three and the running start, the
+  ring's free cycle after every word and idle capture, and the scheduler's
+  stand-in for ``msl_sched_prop``. Most top-level tests run the core clock
+  four to eight times as fast as the sample clock, so the FIFO checker covers
+  ratios the proof does not, and the ring checker sees lane and capture reads
+  together.
 * The earliest-deadline check of ``msl_sched`` compares ages both truncated
   and at full width under ``FORMAL``, and only the full-width comparison runs
   in simulation (``PickOldest``).
@@ -860,6 +903,8 @@ because it is being redone.
 * The ring's check that the capture and lane ports are never granted together
   is not one assertion in simulation, but it follows from
   ``CapGrantNeedsRequest`` and ``CapOutranksLane``.
+* The harnesses' cover points show that the proofs reach their cases and are
+  not run in simulation.
 
 Cover points
 ------------

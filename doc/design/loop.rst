@@ -686,7 +686,9 @@ Verification
        comes only for a channel that is not idle, that a channel goes idle only
        after its last acknowledgement, and that records are at least two
        cycles apart. The same properties run as concurrent assertions in every
-       simulation, with the real datapath.
+       simulation, with the real datapath, and the top-level tests check the
+       three assumptions (``RecordForLiveChannel``,
+       ``IdleChannelHoldsNoRecord`` and ``RecordsApart``).
    * - mailbox reads at least 8 cycles apart, records at least two cycles
        apart, a held record never overwritten, loop stage within
        8N + 6 + 57 cycles of the record, records entering each datapath

@@ -494,9 +494,12 @@ Each of these is written once as an immediate assertion under ``FORMAL`` for
 SymbiYosys and once as a concurrent assertion for simulation. The history that
 ``PickWasSeen`` and ``PickOldest`` compare against (eligibility, age and next
 block over the four cycles of tree latency) is kept in ``msl_sched`` in both
-builds and is left out of synthesis. The harness adds its own lane view, which
-only the proof checks: the lane never receives a second block of a channel,
-and its blocks match ``in_flight_q`` and the channel's generation. A cover task
+builds and is left out of synthesis. The harness adds its own lane view: the
+lane never receives a second block of a channel, and its blocks match
+``in_flight_q`` and the channel's generation. The same lane view runs in every
+top-level test as a checker bound into ``msl_top`` (see :doc:`../test_plan`,
+Proofs), together with the harness's rules on the sequencer and rate-switch
+inputs. A cover task
 reaches a commit that passes over two lower channels with younger blocks, a
 commit of the channel in the lane, a wait that ends in a job and one that ends
 in a drop, a context taken from the write-back buffer, a propagation written
