@@ -89,12 +89,21 @@ module msl_ring_read_checker
     end
   end
 
+  // The mirror is compared in a flop at the grant and the flop is asserted one edge later.
+  // An assertion that indexes the mirror makes Verilator copy all of it on every eval.
+  logic lane_wrong_word_q;
+  logic cap_wrong_word_q;
+
+  always_ff @(posedge clk_i) begin
+    lane_wrong_word_q <= lane_gnt_i && (tag_q[lane_addr_i] != lane_want);
+    cap_wrong_word_q  <= cap_gnt_i && (tag_q[cap_addr_i] != cap_want);
+  end
+
   `MSL_ASSERT(LaneReadsWritten, lane_gnt_i |-> (lane_behind != '0) && !lane_behind[ReadWordW-1],
               clk_i, rst_ni)
   `MSL_ASSERT(LaneReadsNotOverwritten, lane_gnt_i |-> lane_behind <= word_index_t'(RingDepth), clk_i,
               rst_ni)
-  `MSL_ASSERT(LaneReadsItsWord, lane_gnt_i |-> tag_q[lane_addr_i] == lane_want, clk_i,
-              rst_ni)
+  `MSL_ASSERT(LaneReadsItsWord, !lane_wrong_word_q, clk_i, rst_ni)
   `MSL_ASSERT(LaneDataAsWritten, lane_valid_i |-> lane_data_i == lane_expect_q[RingReadLatency-1],
               clk_i, rst_ni)
 
@@ -102,8 +111,7 @@ module msl_ring_read_checker
               rst_ni)
   `MSL_ASSERT(CapReadsNotOverwritten, cap_gnt_i |-> cap_behind <= word_index_t'(RingDepth), clk_i,
               rst_ni)
-  `MSL_ASSERT(CapReadsItsWord, cap_gnt_i |-> tag_q[cap_addr_i] == cap_want, clk_i,
-              rst_ni)
+  `MSL_ASSERT(CapReadsItsWord, !cap_wrong_word_q, clk_i, rst_ni)
   `MSL_ASSERT(CapDataAsWritten, cap_valid_i |-> cap_data_i == cap_expect_q[RingReadLatency-1],
               clk_i, rst_ni)
 
