@@ -46,19 +46,19 @@ module msl_async_fifo_checker #(
   // Write side
   // A generation starts at every reset edge and every rise of the clearing level. The first
   // push after either side has started one is the first word of a new epoch.
-  logic             wr_push;
-  logic             wr_rst_seen_q = 1'b0;
-  logic             wr_clearing_seen_q = 1'b0;
-  logic             wr_gen_step;
-  count_t           wr_gen_q = '0;
-  count_t           wr_seq_q = '0;
-  count_t           wr_open_seq_q = '0;
-  count_t           last_wr_gen_q = '0;
-  count_t           last_rd_gen_q = '0;
-  count_t           rd_gen_q = '0;
-  tag_t             wr_tag;
-  tag_t             tag_q           [DEPTH];
-  logic [WIDTH-1:0] data_q          [DEPTH];
+  logic               wr_push;
+  logic               wr_rst_seen_q = 1'b0;
+  logic               wr_clearing_seen_q = 1'b0;
+  logic               wr_gen_step;
+  count_t             wr_gen_q = '0;
+  count_t             wr_seq_q = '0;
+  count_t             wr_open_seq_q = '0;
+  count_t             last_wr_gen_q = '0;
+  count_t             last_rd_gen_q = '0;
+  count_t             rd_gen_q = '0;
+  tag_t               wr_tag;
+  tag_t               tag_q                     [DEPTH];
+  logic   [WIDTH-1:0] data_q                    [DEPTH];
 
   assign wr_push     = wr_valid_i && wr_ready_i;
   assign wr_gen_step = (wr_rst_seen_q && !wr_rst_ni) || (wr_clearing_i && !wr_clearing_seen_q);
@@ -117,18 +117,29 @@ module msl_async_fifo_checker #(
     end
   end
 
-  `MSL_ASSERT(FreshReadStartsEpoch, rd_take && rd_fresh_q |-> rd_tag.first, rd_clk_i, rd_rst_ni)
-  `MSL_ASSERT(FreshReadAfterClear, rd_take && rd_fresh_q |-> not_before(rd_tag.rd_gen, rd_floor_q),
-              rd_clk_i, rd_rst_ni)
-  `MSL_ASSERT(ReadInOrder,
-              rd_take && !rd_fresh_q |-> !rd_tag.first && (rd_tag.seq == rd_last_q.seq + 1'b1),
-              rd_clk_i, rd_rst_ni)
-  `MSL_ASSERT(ReadSameEpoch,
-              rd_take && !rd_fresh_q |-> (rd_tag.wr_gen == rd_last_q.wr_gen)
-                                         && (rd_tag.rd_gen == rd_last_q.rd_gen),
-              rd_clk_i, rd_rst_ni)
-  `MSL_ASSERT(ReadDataAsWritten, rd_take |-> rd_data_i == data_q[rd_ptr_i[AddrW-1:0]], rd_clk_i,
-              rd_rst_ni)
+  // The pop checks are formed in flops and asserted one read edge later. An assertion that
+  // indexes the tag array makes Verilator copy the whole array on every eval.
+  logic fresh_not_first_q;
+  logic fresh_too_old_q;
+  logic out_of_order_q;
+  logic epoch_changed_q;
+  logic data_changed_q;
+
+  always_ff @(posedge rd_clk_i) begin
+    fresh_not_first_q <= rd_rst_ni && rd_take && rd_fresh_q && !rd_tag.first;
+    fresh_too_old_q <= rd_rst_ni && rd_take && rd_fresh_q && !not_before(rd_tag.rd_gen, rd_floor_q);
+    out_of_order_q    <= rd_rst_ni && rd_take && !rd_fresh_q
+        && (rd_tag.first || (rd_tag.seq != rd_last_q.seq + 1'b1));
+    epoch_changed_q   <= rd_rst_ni && rd_take && !rd_fresh_q
+        && ((rd_tag.wr_gen != rd_last_q.wr_gen) || (rd_tag.rd_gen != rd_last_q.rd_gen));
+    data_changed_q <= rd_rst_ni && rd_take && (rd_data_i != data_q[rd_ptr_i[AddrW-1:0]]);
+  end
+
+  `MSL_ASSERT(FreshReadStartsEpoch, !fresh_not_first_q, rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(FreshReadAfterClear, !fresh_too_old_q, rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(ReadInOrder, !out_of_order_q, rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(ReadSameEpoch, !epoch_changed_q, rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(ReadDataAsWritten, !data_changed_q, rd_clk_i, rd_rst_ni)
 
   // One-side reset of a running FIFO
   // We follow the handshake on the read clock, which in the top level is by far the faster
