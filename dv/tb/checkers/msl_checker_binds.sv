@@ -42,23 +42,23 @@ bind msl_top msl_ring_read_checker u_ring_read_checker (
 );
 
 bind msl_top msl_sched_lane_checker u_sched_lane_checker (
-    .clk_i       (core_clk_i),
-    .rst_ni      (core_rst_n),
-    .lane_clk_i  (lane_clk),
-    .sched_clk_i (sched_clk),
-    .job_valid_i (job_valid),
-    .job_ready_i (job_ready),
-    .job_i       (job),
-    .wb_valid_i  (wb_valid),
-    .wb_i        (wb),
-    .in_flight_i (u_sched.in_flight_q),
-    .status_i    (chan_status),
-    .pwr_i       (pwr_sched),
-    .rs_i        (rs_sched),
-    .rs_done_i   (sched_rs_done),
-    .break_i     (stream_break_pulse),
-    .mem_sleep_i (mem_sleep.track),
-    .asleep_i    (sched_asleep)
+    .clk_i      (core_clk_i),
+    .rst_ni     (core_rst_n),
+    .lane_clk_i (lane_clk),
+    .sched_clk_i(sched_clk),
+    .job_valid_i(job_valid),
+    .job_ready_i(job_ready),
+    .job_i      (job),
+    .wb_valid_i (wb_valid),
+    .wb_i       (wb),
+    .in_flight_i(u_sched.in_flight_q),
+    .status_i   (chan_status),
+    .pwr_i      (pwr_sched),
+    .rs_i       (rs_sched),
+    .rs_done_i  (sched_rs_done),
+    .break_i    (stream_break_pulse),
+    .mem_sleep_i(mem_sleep.track),
+    .asleep_i   (sched_asleep)
 );
 
 bind msl_loop_engine msl_loop_record_checker #(

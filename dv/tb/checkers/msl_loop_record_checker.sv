@@ -8,15 +8,15 @@ module msl_loop_record_checker
     parameter  int unsigned NumChannels = msl_pkg::NumChannels,
     localparam int unsigned IndexW      = $clog2(NumChannels)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             rec_current_i,
-    input epoch_rec_t                       rec_i,
-    input chan_status_t [NumChannels-1:0]   status_i,
-    input logic         [NumChannels-1:0]   pending_i,
-    input logic         [NumChannels-1:0]   busy_i,
-    input logic                             intake_valid_i,
-    input logic         [     IndexW-1:0]   intake_index_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           rec_current_i,
+    input epoch_rec_t                     rec_i,
+    input chan_status_t [NumChannels-1:0] status_i,
+    input logic         [NumChannels-1:0] pending_i,
+    input logic         [NumChannels-1:0] busy_i,
+    input logic                           intake_valid_i,
+    input logic         [     IndexW-1:0] intake_index_i
 );
 
   // Channels that are idle yet still hold a record somewhere in the engine

@@ -13,24 +13,24 @@ module msl_ring_read_checker
 #(
     localparam int unsigned WordIndexW = SampleIndexW - SampleInWordW
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          write_i,
-    input ring_addr_t                    write_addr_i,
-    input sample_index_t                 write_index_i,
-    input ring_word_t                    write_word_i,
-    input sample_index_t                 index_i,
-    input logic                          lane_gnt_i,
-    input ring_addr_t                    lane_addr_i,
-    input block_t                        lane_block_i,
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           write_i,
+    input ring_addr_t                     write_addr_i,
+    input sample_index_t                  write_index_i,
+    input ring_word_t                     write_word_i,
+    input sample_index_t                  index_i,
+    input logic                           lane_gnt_i,
+    input ring_addr_t                     lane_addr_i,
+    input block_t                         lane_block_i,
     input logic          [WordInBlockW:0] lane_count_i,
-    input logic                          lane_valid_i,
-    input ring_word_t                    lane_data_i,
-    input logic                          cap_gnt_i,
-    input ring_addr_t                    cap_addr_i,
+    input logic                           lane_valid_i,
+    input ring_word_t                     lane_data_i,
+    input logic                           cap_gnt_i,
+    input ring_addr_t                     cap_addr_i,
     input logic          [WordIndexW-1:0] cap_word_i,
-    input logic                          cap_valid_i,
-    input ring_word_t                    cap_data_i
+    input logic                           cap_valid_i,
+    input ring_word_t                     cap_data_i
 );
 
   // Word indices are compared modulo 2^ReadWordW, the span of the lane's 32-bit block
@@ -46,8 +46,8 @@ module msl_ring_read_checker
   // Mirror
   logic        [31:0] epoch_q = '0;
   logic               rst_seen_q = 1'b0;
-  tag_t               tag_q       [RingDepth];
-  ring_word_t         data_q      [RingDepth];
+  tag_t               tag_q             [RingDepth];
+  ring_word_t         data_q            [RingDepth];
   word_index_t        written;
 
   assign written = word_index_t'(index_i >> SampleInWordW);
@@ -58,7 +58,10 @@ module msl_ring_read_checker
       epoch_q <= epoch_q + 1'b1;
     end
     if (write_i) begin
-      tag_q[write_addr_i]  <= tag_t'{epoch: epoch_q, index: word_index_t'(write_index_i >> SampleInWordW)};
+      tag_q[write_addr_i] <= tag_t'{
+          epoch: epoch_q,
+          index: word_index_t'(write_index_i >> SampleInWordW)
+      };
       data_q[write_addr_i] <= write_word_i;
     end
   end
@@ -70,8 +73,8 @@ module msl_ring_read_checker
   word_index_t cap_behind;
   tag_t        lane_want;
   tag_t        cap_want;
-  ring_word_t  lane_expect_q [RingReadLatency];
-  ring_word_t  cap_expect_q  [RingReadLatency];
+  ring_word_t  lane_expect_q[RingReadLatency];
+  ring_word_t  cap_expect_q [RingReadLatency];
 
   assign lane_word   = {lane_block_i, lane_count_i[WordInBlockW-1:0]};
   assign cap_word    = word_index_t'(cap_word_i);
@@ -101,8 +104,8 @@ module msl_ring_read_checker
 
   `MSL_ASSERT(LaneReadsWritten, lane_gnt_i |-> (lane_behind != '0) && !lane_behind[ReadWordW-1],
               clk_i, rst_ni)
-  `MSL_ASSERT(LaneReadsNotOverwritten, lane_gnt_i |-> lane_behind <= word_index_t'(RingDepth), clk_i,
-              rst_ni)
+  `MSL_ASSERT(LaneReadsNotOverwritten, lane_gnt_i |-> lane_behind <= word_index_t'(RingDepth),
+              clk_i, rst_ni)
   `MSL_ASSERT(LaneReadsItsWord, !lane_wrong_word_q, clk_i, rst_ni)
   `MSL_ASSERT(LaneDataAsWritten, lane_valid_i |-> lane_data_i == lane_expect_q[RingReadLatency-1],
               clk_i, rst_ni)

@@ -11,23 +11,23 @@
 module msl_sched_lane_checker
   import msl_pkg::*;
 (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               lane_clk_i,
-    input logic                               sched_clk_i,
-    input logic                               job_valid_i,
-    input logic                               job_ready_i,
-    input lane_job_t                          job_i,
-    input logic                               wb_valid_i,
-    input lane_writeback_t                    wb_i,
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              lane_clk_i,
+    input logic                              sched_clk_i,
+    input logic                              job_valid_i,
+    input logic                              job_ready_i,
+    input lane_job_t                         job_i,
+    input logic                              wb_valid_i,
+    input lane_writeback_t                   wb_i,
     input logic            [NumChannels-1:0] in_flight_i,
     input chan_status_t    [NumChannels-1:0] status_i,
-    input pwr_sched_t                         pwr_i,
-    input rs_sched_t                          rs_i,
-    input logic                               rs_done_i,
-    input logic                               break_i,
-    input logic                               mem_sleep_i,
-    input logic                               asleep_i
+    input pwr_sched_t                        pwr_i,
+    input rs_sched_t                         rs_i,
+    input logic                              rs_done_i,
+    input logic                              break_i,
+    input logic                              mem_sleep_i,
+    input logic                              asleep_i
 );
 
   // Lane model
@@ -68,8 +68,8 @@ module msl_sched_lane_checker
 
   // Sequencer and rate-switch rules
   `MSL_ASSERT(PropagateOnlyAsleep, pwr_i.propagate |-> pwr_i.sleep, sched_clk_i, rst_ni)
-  `MSL_ASSERT(SleepBlocksHeld,
-              pwr_i.sleep && $past(pwr_i.sleep) |-> $stable({pwr_i.off_block, pwr_i.wake_block}),
+  `MSL_ASSERT(SleepBlocksHeld, pwr_i.sleep && $past(pwr_i.sleep) |-> $stable({pwr_i.off_block,
+                                                                              pwr_i.wake_block}),
               sched_clk_i, rst_ni)
   `MSL_ASSERT(PropagateHeld, $past(pwr_i.propagate) && pwr_i.sleep |-> pwr_i.propagate,
               sched_clk_i, rst_ni)
