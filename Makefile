@@ -138,8 +138,15 @@ syn-glue:
 
 # Place and route runs one unit at a time in build/pnr/<unit>, apart from the synthesis netlists,
 # because a unit may run at a reduced size. The lane's detailed routing needs more memory than
-# the machine has, so the lane is routed as its three sub-units.
+# the machine has, so the lane is routed as its three sub-units. msl_sched and msl_acq have no
+# reduced size under 40,000 cells and go by their sub-units too, smallest first, with the
+# acquisition correlators at the size in config.mk.
 PNR_PARTS_msl_corr_lane = msl_lane_front msl_lane_datapath msl_lane_accum
+PNR_PARTS_msl_sched = msl_sched_power msl_sched_pick msl_sched_job msl_sched_elig msl_sched_chan \
+  msl_sched_store
+PNR_PARTS_msl_acq = msl_acq_max_table msl_acq_rotator msl_acq_code_fill msl_acq_snapshot \
+  msl_acq_stream msl_acq_regs msl_acq_scan msl_acq_handoff msl_acq_drain msl_acq_code_line \
+  msl_acq_ctrl msl_acq_corr msl_acq_decim msl_acq_capture
 pnr_parts = $(or $(PNR_PARTS_$(1)),$(1))
 PNR_UNITS ?= $(foreach unit,$(if $(filter msl_top,$(UNIT)),$(SYN_UNITS),$(UNIT)),$(call pnr_parts,$(unit)))
 PNR_CORES ?= 4

@@ -47,11 +47,36 @@ PNR_CORE_msl_fe_port = 65
 PNR_CORE_msl_sample_ring = 120 190
 PNR_CORE_msl_dma_writer = 100
 PNR_CORE_msl_loop_engine = 150
-PNR_CORE_msl_sched = 130
 PNR_CORE_msl_host = 140
 PNR_CORE_msl_lane_front = 150
 PNR_CORE_msl_lane_datapath = 130
 PNR_CORE_msl_lane_accum = 70
+
+# Parts of msl_sched. The job register, store and the two channel arrays carry whole contexts
+# or per-channel vectors at their ports, so their cores are sized for the pins at two tracks
+# rather than for the cells.
+PNR_CORE_msl_sched_power = 40
+PNR_CORE_msl_sched_pick = 40
+PNR_CORE_msl_sched_job = 150
+PNR_CORE_msl_sched_elig = 110
+PNR_CORE_msl_sched_chan = 115
+PNR_CORE_msl_sched_store = 170
+
+# Parts of msl_acq
+PNR_CORE_msl_acq_max_table = 80 180
+PNR_CORE_msl_acq_rotator = 30
+PNR_CORE_msl_acq_code_fill = 30
+PNR_CORE_msl_acq_snapshot = 130 100
+PNR_CORE_msl_acq_stream = 35
+PNR_CORE_msl_acq_regs = 40
+PNR_CORE_msl_acq_scan = 40
+PNR_CORE_msl_acq_handoff = 40
+PNR_CORE_msl_acq_drain = 100
+PNR_CORE_msl_acq_code_line = 60
+PNR_CORE_msl_acq_ctrl = 65
+PNR_CORE_msl_acq_corr = 85
+PNR_CORE_msl_acq_decim = 85
+PNR_CORE_msl_acq_capture = 85
 
 PNR_DENSITY_msl_corr_lane = 0.60
 
@@ -63,12 +88,12 @@ PNR_PIN_TRACKS_msl_lane_front = 3
 PNR_PIN_TRACKS_msl_lane_datapath = 3
 
 PNR_PARAMS_msl_loop_engine = NumChannels 8
-PNR_PARAMS_msl_sched = NumChannels 8
+PNR_PARAMS_msl_acq_corr = CorrCount 32
 
 ifneq ($(MSL_PNR),)
-# msl_sched is still 53,280 cells at 8 channels and goes by its sub-units once they have floorplans
+# msl_sched is 53,280 cells even at 8 channels and msl_acq 345,970, so both go by their parts
 ifneq ($(filter $(UNIT),msl_acq msl_sched),)
-$(error config.mk: $(UNIT) has no size under 40,000 cells to route at)
+$(error config.mk: $(UNIT) is routed by its parts, PNR_PARTS_$(UNIT) in the Makefile)
 endif
 core_edges := $(PNR_CORE_$(UNIT))
 ifeq ($(core_edges),)

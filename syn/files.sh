@@ -8,11 +8,14 @@ unit=${1:?usage: files.sh <top module>}
 case "$unit" in
   msl_top) lists="rtl/msl_top.f" ;;
   msl_corr_lane | msl_lane_front | msl_lane_datapath | msl_lane_accum) lists="rtl/lane.f" ;;
-  msl_sched | msl_sched_prop) lists="rtl/sched.f" ;;
+  msl_sched | msl_sched_elig | msl_sched_pick | msl_sched_job | msl_sched_store | msl_sched_chan | \
+    msl_sched_power | msl_sched_prop) lists="rtl/sched.f" ;;
   msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
   msl_data) lists="rtl/data.f" ;;
   msl_fe_port | msl_sample_ring | msl_fe_stats) lists="rtl/fe.f" ;;
-  msl_acq) lists="rtl/acq.f" ;;
+  msl_acq | msl_acq_regs | msl_acq_ctrl | msl_acq_capture | msl_acq_decim | msl_acq_snapshot | \
+    msl_acq_code_fill | msl_acq_stream | msl_acq_rotator | msl_acq_code_line | msl_acq_corr | \
+    msl_acq_drain | msl_acq_max_table | msl_acq_scan | msl_acq_handoff) lists="rtl/acq.f" ;;
   msl_rate_switch) lists="rtl/rs.f" ;;
   msl_host | msl_host_chan | msl_dma_writer) lists="rtl/host.f" ;;
   msl_pwr) lists="rtl/pwr.f" ;;
