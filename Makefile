@@ -138,12 +138,15 @@ syn-glue:
 
 # Place and route runs one unit at a time in build/pnr/<unit>, apart from the synthesis netlists,
 # because a unit may run at a reduced size. The lane's detailed routing needs more memory than
-# the machine has, so the lane is routed as its three sub-units. msl_sched and msl_acq have no
-# reduced size under 40,000 cells and go by their sub-units too, smallest first, with the
-# acquisition correlators at the size in config.mk.
+# the machine has, so the lane is routed as its three sub-units. msl_sched, msl_loop_engine and
+# msl_acq have no reduced size under 40,000 cells and go by their sub-units, smallest first, some
+# at the reduced sizes in config.mk. The parts leave out the logic of the unit top itself, and
+# msl_sched_store and the loop's delay rings are covered only by what they contain or not at all.
 PNR_PARTS_msl_corr_lane = msl_lane_front msl_lane_datapath msl_lane_accum
-PNR_PARTS_msl_sched = msl_sched_power msl_sched_pick msl_sched_job msl_sched_elig msl_sched_chan \
-  msl_sched_store
+PNR_PARTS_msl_sched = msl_sched_power msl_sched_pick msl_sched_prop_issue msl_sched_job \
+  msl_sched_prop msl_sched_elig msl_sched_chan
+PNR_PARTS_msl_loop_engine = msl_loop_state msl_loop_intake msl_loop_lock msl_loop_start \
+  msl_loop_regs msl_loop_window msl_loop_filter msl_loop_disc msl_loop_update
 PNR_PARTS_msl_acq = msl_acq_max_table msl_acq_rotator msl_acq_code_fill msl_acq_snapshot \
   msl_acq_stream msl_acq_regs msl_acq_scan msl_acq_handoff msl_acq_drain msl_acq_code_line \
   msl_acq_ctrl msl_acq_corr msl_acq_decim msl_acq_capture

@@ -46,21 +46,34 @@ PNR_CORE_msl_pwr = 70
 PNR_CORE_msl_fe_port = 65
 PNR_CORE_msl_sample_ring = 120 190
 PNR_CORE_msl_dma_writer = 100
-PNR_CORE_msl_loop_engine = 150
 PNR_CORE_msl_host = 140
 PNR_CORE_msl_lane_front = 150
 PNR_CORE_msl_lane_datapath = 130
 PNR_CORE_msl_lane_accum = 70
 
-# Parts of msl_sched. The job register, store and the two channel arrays carry whole contexts
-# or per-channel vectors at their ports, so their cores are sized for the pins at two tracks
-# rather than for the cells.
+# Parts of msl_sched. The job register and the issue stage carry whole contexts or
+# per-channel vectors at their ports, so their cores are sized for the pins at two tracks
+# rather than for the cells. msl_sched_store has no size that fits and is routed as its two
+# sub-units. At 32 channels msl_ram_1p cannot address the 64-deep macro with five bits, and at
+# 16 the contexts turn into 8,192 flops.
 PNR_CORE_msl_sched_power = 40
 PNR_CORE_msl_sched_pick = 40
 PNR_CORE_msl_sched_job = 150
-PNR_CORE_msl_sched_elig = 110
-PNR_CORE_msl_sched_chan = 115
-PNR_CORE_msl_sched_store = 170
+PNR_CORE_msl_sched_elig = 75
+PNR_CORE_msl_sched_chan = 80
+PNR_CORE_msl_sched_prop = 75
+PNR_CORE_msl_sched_prop_issue = 90
+
+# Parts of msl_loop_engine
+PNR_CORE_msl_loop_intake = 70
+PNR_CORE_msl_loop_state = 90
+PNR_CORE_msl_loop_regs = 45
+PNR_CORE_msl_loop_start = 50
+PNR_CORE_msl_loop_update = 95
+PNR_CORE_msl_loop_window = 60
+PNR_CORE_msl_loop_disc = 85
+PNR_CORE_msl_loop_lock = 40
+PNR_CORE_msl_loop_filter = 80
 
 # Parts of msl_acq
 PNR_CORE_msl_acq_max_table = 80 180
@@ -87,12 +100,17 @@ PNR_PIN_TRACKS_msl_corr_lane = 4
 PNR_PIN_TRACKS_msl_lane_front = 3
 PNR_PIN_TRACKS_msl_lane_datapath = 3
 
-PNR_PARAMS_msl_loop_engine = NumChannels 8
+# Channel arrays of 64 come out of synthesis above 25,000 cells (msl_sched_elig 33,079), so the
+# scheduler's run at 32 and the loop's update stage at 8, where its channel RAM is flops.
+PNR_PARAMS_msl_sched_elig = NumChannels 32
+PNR_PARAMS_msl_sched_chan = NumChannels 32
+PNR_PARAMS_msl_loop_update = NumChannels 8
 PNR_PARAMS_msl_acq_corr = CorrCount 32
 
 ifneq ($(MSL_PNR),)
-# msl_sched is 53,280 cells even at 8 channels and msl_acq 345,970, so both go by their parts
-ifneq ($(filter $(UNIT),msl_acq msl_sched),)
+# msl_sched is 53,280 cells even at 8 channels, msl_loop_engine about 80,000 at 8 and msl_acq
+# 345,970, so they go by their parts
+ifneq ($(filter $(UNIT),msl_acq msl_sched msl_loop_engine),)
 $(error config.mk: $(UNIT) is routed by its parts, PNR_PARTS_$(UNIT) in the Makefile)
 endif
 core_edges := $(PNR_CORE_$(UNIT))

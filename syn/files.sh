@@ -9,8 +9,9 @@ case "$unit" in
   msl_top) lists="rtl/msl_top.f" ;;
   msl_corr_lane | msl_lane_front | msl_lane_datapath | msl_lane_accum) lists="rtl/lane.f" ;;
   msl_sched | msl_sched_elig | msl_sched_pick | msl_sched_job | msl_sched_store | msl_sched_chan | \
-    msl_sched_power | msl_sched_prop) lists="rtl/sched.f" ;;
-  msl_loop_engine | msl_meas) lists="rtl/loop.f" ;;
+    msl_sched_power | msl_sched_prop | msl_sched_prop_issue) lists="rtl/sched.f" ;;
+  msl_loop_engine | msl_meas | msl_loop_intake | msl_loop_state | msl_loop_regs | msl_loop_start | \
+    msl_loop_update | msl_loop_window | msl_loop_disc | msl_loop_lock | msl_loop_filter) lists="rtl/loop.f" ;;
   msl_data) lists="rtl/data.f" ;;
   msl_fe_port | msl_sample_ring | msl_fe_stats) lists="rtl/fe.f" ;;
   msl_acq | msl_acq_regs | msl_acq_ctrl | msl_acq_capture | msl_acq_decim | msl_acq_snapshot | \
