@@ -140,8 +140,9 @@ syn-glue:
 # because a unit may run at a reduced size. The lane's detailed routing needs more memory than
 # the machine has, so the lane is routed as its three sub-units. msl_sched, msl_loop_engine and
 # msl_acq have no reduced size under 40,000 cells and go by their sub-units, smallest first, some
-# at the reduced sizes in config.mk. The parts leave out the logic of the unit top itself, and
-# msl_sched_store and the loop's delay rings are covered only by what they contain or not at all.
+# at the reduced sizes in config.mk. The parts leave out the logic in the unit top itself.
+# msl_sched_store is routed as its two sub-units, and the delay rings of the loop datapath are
+# left out.
 PNR_PARTS_msl_corr_lane = msl_lane_front msl_lane_datapath msl_lane_accum
 PNR_PARTS_msl_sched = msl_sched_power msl_sched_pick msl_sched_prop_issue msl_sched_job \
   msl_sched_prop msl_sched_elig msl_sched_chan
