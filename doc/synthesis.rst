@@ -444,8 +444,7 @@ not cover.
 ===========================  =========================  ===========  ==========================
 Unit                         Size                       Core (µm)    Status
 ===========================  =========================  ===========  ==========================
-``msl_fe_port``              full (9,387 cells)         65 x 65      routed, hold -4.1 ps at BC
-                                                                     with margin 0, not rerun
+``msl_fe_port``              full (9,387 cells)         65 x 65      routed, meets every check
 ``msl_rate_switch``          full (11,240)              70 x 70      routed, meets every check
 ``msl_pwr``                  full (12,009)              70 x 70      not run
 ``msl_sample_ring``          full (1,736 and four       120 x 190    stopped at 20 % of the
@@ -454,20 +453,22 @@ Unit                         Size                       Core (µm)    Status
 ``msl_meas``                 full (19,703)              110 x 110    not run
 ``msl_data``                 full (32,997)              130 x 130    not run
 ``msl_host``                 full (31,114)              140 x 140    not run
-``msl_lane_front``           full (24,266), lane part   150 x 150    not run
-``msl_lane_datapath``        full (29,868), lane part   130 x 130    not run
-``msl_lane_accum``           full (3,506), lane part    70 x 70      not run
-``msl_sched``                ``NumChannels`` 8          130 x 130    refused by ``config.mk``
-                             (53,280)
-``msl_loop_engine``          ``NumChannels`` 8          150 x 150    not run
-``msl_acq``                  by sub-units, see below                 refused by ``config.mk``
+``msl_corr_lane``            three parts, full size     see below    ``msl_lane_*`` not run
+``msl_sched``                seven parts, see below     see below    ``msl_sched_power`` routed,
+                                                                     meets every check
+``msl_loop_engine``          nine parts, see below      see below    not run
+``msl_acq``                  fourteen parts, see below  see below    ``msl_acq_rotator`` and
+                                                                     ``msl_acq_code_fill``
+                                                                     routed, meet every check
 ===========================  =========================  ===========  ==========================
 
-The cores of the units not yet run are estimates from their synthesis area
-at about 35 % utilization, and the cell count of the loop engine's reduced
-size is not known yet. The lane's parts keep their pins three
-tracks apart, because ``msl_lane_front`` has 3,563 port bits and
-``msl_lane_datapath`` 2,396.
+The cores of the units and parts not yet run are estimates from their
+synthesis area at about 30 to 40 % utilization. The lane's parts keep their
+pins three tracks apart, because ``msl_lane_front`` has 3,563 port bits and
+``msl_lane_datapath`` 2,396. ``make pnr UNIT=<unit>`` on a unit with parts
+runs the parts in turn, and ``syn/config.mk`` refuses the whole unit. Note
+that ORFS reuses the synthesis in ``build/pnr/<part>`` when only
+``PNR_PARAMS_<part>`` changes, so that folder must be removed first.
 
 After routing, ``syn/pnr_report.tcl`` loads ``5_route.odb`` in OpenROAD,
 extracts the routed parasitics with the platform's OpenRCX rules and prints
@@ -490,16 +491,17 @@ on any DRC violation, unrouted net or negative slack. The lines are kept in
 Results
 ~~~~~~~
 
-Each row is the summary of ``make pnr UNIT=<unit>`` on the RTL committed
-with this page, on the machine shared with a whole-top synthesis and
-simulations at a load of 15 to 20 on eight cores. ``msl_fe_port`` ran with
-``PNR_CORES=2`` and a hold margin of zero. ``msl_rate_switch`` ran with the
-20 ps margin, with ``PNR_CORES=2`` up to global routing, and its detailed
-routing was started again with ``PNR_CORES=4`` (37 minutes of its 54). The
-detailed router got about one core with two threads and two cores with
-four, so the wall times are long for the sizes. ``msl_rate_switch`` is the
-first unit that meets every check. No other unit has been run, and
-``msl_fe_port`` has not been run again with the margin.
+Each row is the summary of ``make pnr UNIT=<unit>`` (or the part's name), on
+the machine shared with simulations at a load of 15 to 28 on eight cores, so
+the wall times are long for the sizes. ``msl_rate_switch`` ran with
+``PNR_CORES=2`` up to global routing and ``PNR_CORES=4`` in detailed routing,
+on an earlier revision. The other rows ran with ``PNR_CORES=2`` on revision
+615c822 with the part lists that followed it. Every row ran with the 20 ps
+hold margin. ``msl_fe_port`` ran while the clock crossings were still cut,
+so its crossing paths have not been timed against the bound of one core
+period. None of the routed units contains a RAM, so the wrapper's hold
+register leaves them as they were. The earlier run of ``msl_fe_port`` with a
+margin of zero had -4.1 ps of hold at BC.
 
 .. list-table::
    :header-rows: 1
@@ -515,28 +517,28 @@ first unit that meets every check. No other unit has been run, and
      - Unrouted
      - Wall (min)
      - Peak (GB)
-   * - ``msl_fe_port``, hold margin 0
+   * - ``msl_fe_port``
      - WC
-     - 9,811
-     - 1,426
+     - 9,826
+     - 1,427
      - 34
-     - 1307.1
-     - 6.5
+     - 1312.3
+     - 37.0
      - 0
      - 0
-     - 58
-     - 4.4
-   * - ``msl_fe_port``, hold margin 0
+     - 148
+     - 3.9
+   * - ``msl_fe_port``
      - BC
-     - 9,811
-     - 1,426
+     - 9,826
+     - 1,427
      - 34
-     - 1439.7
-     - -4.1
+     - 1440.7
+     - 17.7
      - 0
      - 0
-     - 58
-     - 4.4
+     - 148
+     - 3.9
    * - ``msl_rate_switch``
      - WC
      - 11,901
@@ -559,6 +561,72 @@ first unit that meets every check. No other unit has been run, and
      - 0
      - 54
      - 4.8
+   * - ``msl_acq_rotator``
+     - WC
+     - 1,088
+     - 137
+     - 15
+     - 1339.8
+     - 53.7
+     - 0
+     - 0
+     - 47
+     - 3.1
+   * - ``msl_acq_rotator``
+     - BC
+     - 1,088
+     - 137
+     - 15
+     - 1458.5
+     - 23.8
+     - 0
+     - 0
+     - 47
+     - 3.1
+   * - ``msl_acq_code_fill``
+     - WC
+     - 1,237
+     - 156
+     - 18
+     - 1275.9
+     - 56.1
+     - 0
+     - 0
+     - 35
+     - 1.7
+   * - ``msl_acq_code_fill``
+     - BC
+     - 1,237
+     - 156
+     - 18
+     - 1429.3
+     - 24.5
+     - 0
+     - 0
+     - 35
+     - 1.7
+   * - ``msl_sched_power``
+     - WC
+     - 2,127
+     - 204
+     - 13
+     - 1315.1
+     - 45.2
+     - 0
+     - 0
+     - 29
+     - 3.0
+   * - ``msl_sched_power``
+     - BC
+     - 2,127
+     - 204
+     - 13
+     - 1449.8
+     - 22.5
+     - 0
+     - 0
+     - 29
+     - 3.0
 
 ``msl_sample_ring`` (``PNR_CORES=4``) was stopped for time in its first
 detailed routing iteration, at 20 % of the work with no violation open and
@@ -566,9 +634,13 @@ detailed routing iteration, at 20 % of the work with no violation open and
 global route has no overflow, and CTS and the repair after global routing
 added 381 and 66 hold buffers.
 
-The detailed router of ``msl_fe_port`` left 1,917, 129, 33 and 0 violations
-after its successive iterations, and that of ``msl_rate_switch`` 2,213, 103,
-44, 1 and 0.
+The detailed router of ``msl_fe_port`` left 1,969, 112, 31 and 0 violations
+after its successive iterations, that of ``msl_rate_switch`` 2,213, 103, 44, 1
+and 0, and those of the three parts 317 to 608 after the first and 0 after the
+fourth to sixth. ``msl_fe_port`` came out of routing with 17.7 ps of hold at
+BC, 2.3 ps under the repair margin. CTS added 23 hold buffers there, and 46,
+23 and 83 in the parts. ``msl_sched_power`` grew from 967 cells to 2,127, most
+of them buffers behind its 1,054 port bits.
 
 The correlator lane
 ~~~~~~~~~~~~~~~~~~~
@@ -613,29 +685,58 @@ Large units
 ~~~~~~~~~~~
 
 About 60,000 ASAP7 cells take 18 GB through routing here, and about 30,000
-route in an hour, so the large units run at sizes well under 40,000 cells.
+route in an hour, so the large units go by their sub-units (``PNR_PARTS_<unit>``
+in the Makefile), each under about 21,000 cells. Cell counts below are from
+the flow's own synthesis of each part.
 
-* ``msl_sched`` with ``NumChannels`` 8 of 64 still has 53,280 cells
-  (7,452 µm², the flow's own synthesis in ``build/pnr/msl_sched``), because
-  much of it does not scale with the parameter (for example
-  ``TreeInputs``, which stays at the package's 64). A smaller channel count
-  cannot bring it under 40,000, so the scheduler has to be routed by its
-  sub-units (``msl_sched_elig``, ``msl_sched_pick``, ``msl_sched_job``,
-  ``msl_sched_store`` and ``msl_sched_chan``), which have no file list or
-  floorplan yet, and ``syn/config.mk`` stops a run of the scheduler until
-  they do.
-* ``msl_loop_engine`` runs with ``NumChannels`` 8 of 64. It elaborates at
-  that size (slang), and its cell count is not known yet.
-* ``msl_acq`` (342,678 cells) has no size parameter. About 280,000 of its
-  cells are the 512 correlators of ``msl_acq_corr``, each with four 16-bit
-  registers and two adders, and the search depends on 512 correlators in four
-  groups covering the 2,046 half chips. We therefore route it by its
-  sub-units, with ``msl_acq_corr`` at 32 correlators through a parameter of
-  that module whose default stays ``NumCorr``, and every other sub-unit at
-  full size. That parameter and the sub-unit file lists are not written yet,
-  so ``syn/config.mk`` still stops a run of ``msl_acq``.
-* ``msl_host`` is 31,114 cells since its channel windows moved into RAM and
-  runs whole.
+=========================  =======================  =======  ================================
+Part                       Size                     Cells    Core (µm)
+=========================  =======================  =======  ================================
+``msl_sched_power``        full                     967      40 x 40
+``msl_sched_pick``         full                     3,371    40 x 40
+``msl_sched_prop_issue``   full                     3,805    90 x 90 (3,456 port bits)
+``msl_sched_job``          full                     12,735   150 x 150 (5,181 port bits)
+``msl_sched_prop``         full                     13,461   75 x 75
+``msl_sched_elig``         ``NumChannels`` 32       17,512   75 x 75
+``msl_sched_chan``         ``NumChannels`` 32       15,490   80 x 80
+``msl_loop_state``         full, 2 macros           1,983    90 x 90
+``msl_loop_intake``        full, 1 macro            2,453    70 x 70
+``msl_loop_lock``          full                     2,710    40 x 40
+``msl_loop_start``         full                     3,961    50 x 50
+``msl_loop_regs``          full                     3,546    45 x 45
+``msl_loop_window``        full                     8,905    60 x 60
+``msl_loop_filter``        full                     14,756   80 x 80
+``msl_loop_disc``          full                     15,848   85 x 85
+``msl_loop_update``        ``NumChannels`` 8        20,982   95 x 95
+``msl_acq_max_table``      full, 2 macros           120      80 x 180
+``msl_acq_rotator``        full                     951      30 x 30
+``msl_acq_code_fill``      full                     1,018    30 x 30
+``msl_acq_snapshot``       full, 5 macros           1,089    130 x 100
+``msl_acq_stream``         full                     1,736    35 x 35
+``msl_acq_regs``           full                     2,426    40 x 40
+``msl_acq_scan``           full                     3,268    40 x 40
+``msl_acq_handoff``        full                     3,874    40 x 40
+``msl_acq_drain``          full, 2 macros           6,611    100 x 100
+``msl_acq_code_line``      full                     9,462    60 x 60
+``msl_acq_ctrl``           full                     9,997    65 x 65
+``msl_acq_corr``           ``CorrCount`` 32         20,493   85 x 85
+``msl_acq_decim``          full                     15,859   85 x 85
+``msl_acq_capture``        full                     18,696   85 x 85
+=========================  =======================  =======  ================================
+
+The scheduler's channel count barely changes its size (53,280 cells at 8
+channels), because much of it is sized by the package (for example
+``TreeInputs``). ``msl_sched_elig`` is 33,079 cells at 64 channels. The loop
+engine at 8 channels is still about 80,000 cells, so it goes by its parts
+too. ``msl_acq_corr`` at its default of 512 correlators is about 280,000 of
+the acquisition engine's cells, and every correlator is the same cell, so 32
+stand for the bank. Some logic is in no part: the top level of
+``msl_sched``, ``msl_loop_engine`` and ``msl_acq`` (clock gates and wiring),
+``msl_sched_store`` (32,000 to 42,000 cells estimated at 64 channels, and
+at 16 channels its contexts become 8,192 flops, while 32 channels did not
+elaborate until the RAM wrapper's address fix and have not been tried since),
+and the three ``msl_loop_delay`` rings of the loop
+datapath with their 26 macros. ``msl_host`` is 31,114 cells and runs whole.
 
 Gate-level simulation
 ---------------------

@@ -172,13 +172,14 @@ repository. Targets are the requirements' figures.
 | use case 5: channels added and dropped, spacing and integration length changed while others track, no pause | untouched channels bit-exact | every record of untouched channels bit-exact, and of changed channels too with `AT_EPOCH`; dropped channels a prefix of the model (`uc5_add_drop`, `uc5_spacing`, `uc5_int_len`, `uc5_mixed`; 5,081 records over 117 commands in `uc5_mixed`) | `make test` |
 | sample-to-ring latency, ratios 1.5 to 14 | at most 40 sample clocks plus 10 core clocks | at most 94.1% of the bound (1.372 us against 1.458 us at 32 MHz and ratio 1.5), each figure including up to one register read (`ring_latency`) | `make test` |
 | lane cycles per block, next job overlapped | at most 72 | every block within 72 with the ring always granting, checked by `dv/unit/lane` (the count itself is not printed) | `make test` |
-| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model; measured on the revision before power control was added (data extraction and the packed loop pipeline included) and not repeated since (`uc1_short` passes on this revision) | `make uc1` |
+| use case 1: four channels at 35 dB-Hz, 1-bit real IF at 40/7 MHz, core at 1.5 times the sample clock, 2 s held after the handoff | PLL lock held with no half-cycle slip against the true carrier; fixed-point code-phase rms within 10% of double precision | every channel in PLL lock from its handoff at 1,501 ms to the end at 3.75 s, largest carrier excursion 0.083 cycle; code-phase rms 0.0190 chip in fixed point against 0.0173 chip in double precision (ratio 1.098 over the four channels); all 14,998 design records bit-exact with the model; on revision 615c822, whose RTL simulates exactly as this revision's (27 min 44 s on a loaded machine) | `make uc1` |
 | use case 1 shortened: 150 ms of FLL time, 200 ms held | as above | 1,918 records bit-exact, every channel locked, largest excursion 0.120 cycle, code-phase ratio 1.064 (`uc1_short`) | `make test` |
 | cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz | at most 560,000 core cycles from start to done | 528,437 cycles from the START write response to `irq_o` (`ACQ_CYCLES` 528,438) in `acq_cold_64ch`, results and 200 tracking records bit-exact | `make test` |
 | acquisition results against the reference model | bit-exact | every result register of the acquisition top-level tests and of `dv/unit/acq_trials`, and the hand-off records of `acq_assist` | `make test` |
 | acquisition sums at full scale, 20 ms x 1 and 1 ms x 20 | no sum wraps | peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (`acq_full_scale`, `dv/unit/acq_trials`) | `make test` |
-| use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase | `make uc2` |
-| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 4,284 s of simulation, run on revision 1561565); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`); a false preamble rejected by the 300-bit confirmation, 14,549 epoch and 12 navigation-bit records bit-exact (`nav_false_preamble`, 14.55 s of signal, 7,802 s); 180-degree carrier jumps before and after frame sync, the polarity found afresh, 39,498 epoch and 32 navigation-bit records bit-exact (`nav_slip`, 19.75 s of signal, 9,413 s); `nav_frame`, `nav_false_preamble` and `nav_slip` on revision 1561565 | `make test-long` |
+| use case 2: 40 seeded trials at 40 dB-Hz | at least 38 of 40 in the right bin within half a chip | 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase; on revision 615c822 (69 min 37 s, two trials at a time) | `make uc2` |
+| use case 3: records and navigation bits by DMA, frame sync in both polarities | field for field with the model | 15,799 epoch, 12 measurement and 12 navigation-bit records bit-exact, frame sync in both polarities at bit 646 (`nav_frame`, 7.9 s of signal, 1,180 s of simulation); one channel from bit sync to frame sync in 7.2 s of signal, 7,225 epoch records bit-exact (`nav_frame_short`); frame sync in both polarities reached across off intervals and held through three more gaps of 183 ms, 16,741 epoch, 74 measurement and 21 navigation-bit records bit-exact (`nav_duty_frame`); a false preamble rejected by the 300-bit confirmation, 14,549 epoch and 12 navigation-bit records bit-exact (`nav_false_preamble`, 14.55 s of signal, 1,693 s); 180-degree carrier jumps before and after frame sync, the polarity found afresh, 39,498 epoch and 32 navigation-bit records bit-exact (`nav_slip`, 19.75 s of signal, 2,421 s); every test of `make test-long` on revision 615c822, all nine in parallel in 41 min 56 s on a loaded machine, `uc4_power_long` after the fix of its watchdog budget on adfae23 | `make test-long` |
+| long runs of use cases 4 and 5 and of the rate switch | as in their short forms | `uc4_power_long` (reset times of 100 on, 890 off and 10 wake blocks): 254 epoch records bit-exact, lane enabled on 1.38% of cycles continuous and 0.14% duty-cycled; `uc5_mixed_long`: 21,205 epoch records over 84 channel runs and 538 commands; `rs_switch_450` (450 MHz core): 1,236 epoch and 72 measurement records bit-exact over three switches, 580 of 580 design records in PLL lock from the first switch, largest excursion 0.073 cycle; `nav_ring_full`: 5,877 epoch records bit-exact with the epoch ring full; revisions as above | `make test-long` |
 | loop-engine grant bound | at most 64 x 8 cycles plus latency | met: a pending channel that is not busy is granted within 8N cycles (512 at 64 channels), because a mailbox read owns the RAM port in the cycle after its grant; proved by k-induction on the arbiter at 8 and 64 channels (`arbiter.sby`) and by PDR with the whole engine, datapath as a 4-stage delay, at 4 and 8 channels (16 in `make formal-long`); record to acknowledgement at most 8N + 64 = 576 cycles, at most 567 seen in the 64-channel unit testbench | `make formal` |
 | scheduler pick | oldest eligible block, never an inactive channel | proved by k-induction at 4 channels (depth 8) | `make formal` |
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
@@ -288,16 +289,18 @@ weakness found by a test, a proof or by reading the design.
   not supported.
 - Data extraction follows one frame-sync candidate at a time, and a gap of
   6,000 epochs or more drops frame sync.
-- Frame sync needs at least 7 s of signal, about an hour of simulation, so the
-  frame-sync tests are in `make test-long`, outside CI. Neither `make uc1`,
-  `make uc2` nor `make test-long` has been run on this revision. `nav_bits`,
-  `nav_duty` and `nav_resets` run in CI, and `nav_ring_full` moved to
-  `make test-long` because shorter CI tests reach its case
-  (`doc/test_plan.rst`). Of the long ones,
-  `nav_frame`, `nav_false_preamble` and `nav_slip` passed on revision
-  1561565, before the loop pipeline was trimmed and the scheduler gated, and
-  `nav_frame_short` and `nav_duty_frame` passed with the current testbench on
-  an intermediate revision. None has been run on this revision.
+- Frame sync needs at least 7 s of signal, 20 to 40 minutes of simulation
+  each, so the frame-sync tests are in `make test-long`, outside CI.
+  `nav_bits`, `nav_duty` and `nav_resets` run in CI, and `nav_ring_full`
+  moved to `make test-long` because shorter CI tests reach its case
+  (`doc/test_plan.rst`). `make uc1`, `make uc2` and `make test-long` ran on
+  revision 615c822. Later revisions change the RTL only in the macro build of
+  the RAM wrapper, which simulation does not compile, and change the
+  testbench (proof checkers, new tests). On 615c822 `uc4_power_long` tripped
+  its own watchdog 0.4 block before the first record after a 890-block off
+  interval, because the budget left out the stream gaps of the driver and
+  allowed too little for the epochs either side of the interval. The budget
+  is fixed in the test, and it passes on adfae23.
 - Only `msl_rate_switch` is routed clean at both corners. `msl_fe_port`
   routed with 0 DRC but -4.1 ps of hold slack at BC, on a run before the
   20 ps hold margin, and was not rerun. `msl_sample_ring` was stopped in
@@ -307,12 +310,23 @@ weakness found by a test, a proof or by reading the design.
   0.4 GB per thousand cells. The scheduler at 8 channels is still 53,280
   cells and has to go by its sub-units, and `msl_acq` needs a correlator-count
   parameter that is not written, so neither has been placed.
-- `make gate-test` and `make gate-reset` have not been run on the whole top.
-  `uc4_power` and `track_4ch` pass with the glue, power controller, front-end
-  port, rate switch, sample ring and DMA writer as gates, and again with the
-  lane and with the host as gates. The fakeram simulation models assume that
-  the read word holds through writes and idle cycles, which the macros' own
-  views do not say.
+- A fakeram macro drives its read word only in the cycle after the read: a
+  write loads the old word and a cycle without select leaves the output
+  unknown. The RAM wrapper's macro build relied on the word holding, which
+  the DMA writer's W beats and the acquisition search need, so the netlists
+  of every synthesis before revision c338482 could send wrong record data.
+  The wrapper now holds the word in a register of its own, and the DMA
+  benches run on the macro build with models that behave like the macros.
+  No synthesis, layout or gate-level run has been made since that change.
+- `make gate-reset` passes on the whole top (glue and twelve unit netlists of
+  an older synthesis, revision acdb58c, before the hold register above) in
+  Icarus: 12 named control outputs known from the last reset cycle to 256
+  cycles after release. `make gate-test` has not run to the end on the whole
+  top. `track_4ch` passes with the glue, rate switch and power controller as
+  flattened netlists, and the groups of the power run passed before the cell
+  models were rewritten, which they have not been run with since. A gate-level
+  run with the old netlists needs the macro models of before the wrapper
+  change, because those netlists lack the hold register.
 - Coverage is measured from the top-level tests only. The unit testbenches
   build their own models without counters, and the frame-sync paths of data
   extraction are reached only by `make test-long`. Several clamp arms of the
@@ -326,11 +340,11 @@ weakness found by a test, a proof or by reading the design.
   comes early in the window. That rests on every such start state being
   reachable. No upper bound on the handshake length was found, and skew
   between the bits of a crossing vector is not modelled.
-- Some formal properties have no concurrent form in the top-level tests: the
-  sample-FIFO harness's word-order, generation and handshake-end checks, the
-  ring harness's readiness and tag checks with its induction invariants, and
-  the scheduler harness's lane model (`doc/test_plan.rst` lists them and where
-  each would go).
+- The proof properties run as bound checkers in every top-level test
+  (`dv/tb/checkers`). Some were shown failing only on hand-edited copies of a
+  few of them (`doc/test_plan.rst`), and the scheduler's wait for a block still
+  in the lane and the loop rule for a stopping channel with records in flight
+  are not stressed by any test: removing either went undetected.
 - `MEAS_PERIOD` is read in slices over the cycles after each latch load or
   advance, so a write while `MEAS_CTRL.ENABLE` is set could give a latch that
   mixes old and new halves. `doc/interface.rst` makes it a software rule.
