@@ -739,6 +739,105 @@ that meeting. Each runs in well under a minute.
      - ``FE_STALL_LIMIT`` written below the length of a running gap gives the
        stream break within a few cycles of the write
 
+Stress tests
+------------
+
+``stress_host`` and ``stress_power`` drive the block as firmware would under
+load, with every choice drawn from the seed (``+seed=``, 1 by default). The
+stream is 2-bit complex at 8 MHz with six satellites. Ten channels spread over
+the 64 are started, stopped and started again while the samples keep coming,
+six of them before the first sample. Each step of the host draws one action,
+then waits between 0 and 6,000 core cycles and reads both record rings. The
+DMA memory changes its AW, W and B readiness every few thousand cycles, and
+now and then holds all three (2,000 to 12,000 cycles) or one of them. The
+AXI4-Lite ready probability changes with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - what is checked
+   * - channel start, open or closed loop, random satellite, spacing and
+       integration length
+     - ``CH_STATUS`` right after the start, with the new generation
+   * - late start (``stress_host`` only), first block up to 40 blocks behind
+       the writer
+     - as for a start. The channel catches up on blocks still in the ring
+   * - host stop
+     - the channel is idle within 200,000 cycles (longer than an off interval
+       in ``stress_power``) with cause HOST, and
+       ``CH_EPOCH`` then equals the last record on the ring
+   * - start of a running channel
+     - refused, state kept, ``CH_STATUS.REFUSED`` and ``IRQ_STATUS.REFUSED``
+   * - static window write
+     - SLVERR and no change while the channel runs, OKAY and the new value
+       while it is idle
+   * - window read
+     - static fields and ``CH_TRACK`` read the last value written, by the host
+       or by a hand-off, and ``CH_STATUS`` the state the host expects
+   * - ``CH_TRACK`` written again with its own value
+     - no record changes
+   * - ``CH_ACTIVE`` read
+     - every running channel set, every idle channel clear
+   * - ``IRQ_ENABLE`` written, ``IRQ_STATUS`` bits cleared at random
+     - ``irq_o`` high whenever a set bit is enabled. A bit whose event the
+       host has seen is set unless it was cleared after the event, and no bit
+       is set whose event the test never causes
+   * - search (``stress_host`` only), 1 to 6 bins, 1 or 2 ms, 1 or 2 dwells,
+       with hand-off to an idle channel, to a running one or off, and an abort
+       at a random time in a third of the searches
+     - ``ACQ_START`` within the host's timing of START, every result register
+       against the model, an aborted search keeps the earlier results, a
+       hand-off only when the model finds the satellite and refused when the
+       channel runs, the window and ``ACQ_HANDOFF_BLOCK`` after a hand-off,
+       and the handed-off channel's records
+   * - ``MEAS_STATUS`` read
+     - the sequence moves by at most one between reads and raises MEAS_DONE
+
+``stress_power`` takes no searches and adds duty-cycle phases and rate switches
+in turn, planned before the stream starts. A phase sets ``DUTY_ENABLE`` and
+clears it 80 to 240 blocks later, with on, off and wake times drawn per seed.
+A switch to another of the rates 5, 8, 10 and 16 MHz is armed outside the
+phases, 6 to 20 blocks after the last off interval of a phase has ended, with a
+dead interval of 0 or 0.3 to 5 µs, so no off interval meets an armed switch. Channels are started
+in every sequencer state, but their first block always lies ahead of the
+writer, and no start goes out from about 10 blocks before an ARM until
+``DONE``.
+Spacings are those legal at every rate of the plan. The latch period is 400,000 to
+700,000 samples, so that some off intervals are cut or skipped, and a plan whose
+decisions would depend on the cycle in which a latch advances is drawn again.
+At the end the test checks ``RS_BLOCK``, ``RS_CYCLES`` against the testbench's
+own count, ``RS_DEAD`` against ``RS_CYCLES``, ``FE_RATE_K`` and
+``MEAS_PERIOD_INT`` after each switch, ``PWR_OFF_BLOCK``, ``PWR_WAKE_BLOCK``,
+``PWR_ON_COUNT`` and ``PWR_OFF_COUNT`` against the duty-cycle model, and the
+WAKE and RATE_SWITCH interrupts.
+
+Every record read from rings 0 and 1 is kept with its run, found by channel
+and generation. Once the stream has ended, each run is modelled on its own
+from the rate in force at its start, with the switches and off intervals that
+came after it, and its records must be the model's in order. A record that is
+missing counts against ``RING_DROPS``, because a long stall fills the record
+buffers in front of the writer. A run that the host stopped gives a prefix of
+the model and no record from beyond the block the writer was in when the stop
+was answered. The other runs must deliver every record of their complete
+blocks. ``LOOP_LOL``, the last latch in ``MEAS_STATUS`` and its record count,
+``FE_LOST``, ``CH_STOPPED`` and ``RING_STATUS`` are read at the end.
+
+A hang shows as no record or write response for 2,000,000 core cycles (the
+watchdog), an AXI4-Lite access unanswered for 200,000 cycles, a stop not idle
+in time, a search without ``DONE`` after 6,000,000 cycles or a switch without
+``DONE`` 12 blocks after its switch block.
+
+The tests leave out what the specification does not settle or forbids:
+resets, stream breaks, overruns and error responses (``resets``,
+``reset_dma`` and the ``meet_*`` tests take them), searches while the
+sequencer is outside ON or a switch is armed, a switch armed while an off
+interval may be decided, starts while ``ARMED`` is set, a start during an off
+interval whose first block lies before ``Boff``, and timed ``CH_TRACK`` and
+open-loop updates (``uc5_mixed``). The testbench's clock mux needs a dead
+interval past the old clock's next falling edge, so none falls between 0 and
+0.3 µs.
+
 Unit testbenches
 ----------------
 

@@ -31,4 +31,5 @@ mkdir -p "$data"
 rm -f "$data/coverage.dat"
 
 cd "$out"
-exec "$binary" +test="$test" +seed=1 +verilator+rand+reset+2 +verilator+coverage+file+"$data/coverage.dat" "$@"
+# Arguments come first, so that a +seed= given to run.sh wins over the default
+exec "$binary" +test="$test" "$@" +seed=1 +verilator+rand+reset+2 +verilator+coverage+file+"$data/coverage.dat"
