@@ -124,7 +124,6 @@ struct Run {
   std::vector<RecordImage> meas;    // as read from ring 1
   bool closed = false;
   uint64_t start_index = 0;  // SAMPLE_INDEX after the start was answered
-  uint32_t start_power = 0;  // PWR_STATUS.STATE then
   bool stop_sent = false;
   bool ended_in_stream = false;  // stopped while samples were still coming
   uint64_t stop_block = UINT64_MAX;
@@ -196,6 +195,7 @@ class Stress {
   uint64_t cycle_at_sample(uint64_t sample) const;
   void write_window(Slot& slot, uint32_t offset, uint32_t value);
   bool starts_allowed(uint64_t start_block) const;
+  uint64_t clear_of_wake(uint64_t writer_block, uint64_t start_block) const;
   double rate_now() const;
   uint32_t rate_k_after(size_t switches) const;
   ChannelResult model_run(const Run& run) const;
@@ -253,6 +253,7 @@ class Stress {
   bool meas_seen_ = false;
 
   uint64_t phase_end_ = 0;
+  uint32_t epoch_drops_ = 0;  // RING_DROPS(0) at the last CH_EPOCH check
   std::array<int, 12> counts_{};
 };
 
@@ -441,6 +442,21 @@ bool Stress::starts_allowed(uint64_t start_block) const {
   return true;
 }
 
+// A start that meets the end of WAKE, with its first block before W, is propagated or tracks the settling
+// samples depending on the cycle, so such a start is moved to W
+uint64_t Stress::clear_of_wake(uint64_t writer_block, uint64_t start_block) const {
+  std::vector<msl::model::RateSwitch> done;
+  for (const Switch& change : switches_)
+    if (change.done) done.push_back(change.constants);
+  msl::model::DutyPlan plan = msl::model::plan_duty(duty_, duty_writes_, msl::model::convert_latches(meas_, done),
+                                                    writer_block + 16);
+  for (const msl::model::SleepInterval& interval : plan.intervals)
+    if (writer_block + 2 >= interval.on_block && writer_block < interval.wake_block + 2 &&
+        start_block < interval.wake_block)
+      start_block = interval.wake_block;
+  return start_block;
+}
+
 size_t Stress::add_run(int channel, const ChannelRun& setup, bool handed_off) {
   Slot* slot = pick([channel](const Slot& candidate) { return candidate.channel == channel; });
   Run run;
@@ -476,6 +492,7 @@ void Stress::start_channel(Slot& slot) {
   if (load_.late_starts && random_.chance(0.3))
     first = static_cast<int64_t>(block) - static_cast<int64_t>(random_.below(40));
   uint64_t start_block = static_cast<uint64_t>(std::max<int64_t>(first, 1));
+  if (load_.power) start_block = clear_of_wake(block, start_block);
   if (!starts_allowed(start_block)) return;
   int satellite = static_cast<int>(random_.below(kSatellites));
   bool open_loop = random_.chance(0.5);
@@ -508,7 +525,6 @@ void Stress::start_channel(Slot& slot) {
 
   size_t index = add_run(slot.channel, channel_run, false);
   runs_[index].start_index = answered_index;
-  if (load_.power) runs_[index].start_power = env_.axil.read_ok(tests::kPwrStatus) & 3;
   uint32_t status = env_.channel_status(slot.channel);
   uint32_t state = status & MSL_CH_STATUS_STATE_MASK;
   uint32_t expected = runs_[index].generation << MSL_CH_STATUS_GEN_SHIFT | slot.cause << MSL_CH_STATUS_CAUSE_SHIFT;
@@ -992,8 +1008,14 @@ void Stress::service_stops() {
       if (run.epochs.empty()) continue;
       uint32_t epoch = env_.axil.read_ok(MSL_CH_EPOCH(slot.channel)) & MSL_CH_EPOCH_MASK;
       uint32_t last = static_cast<uint32_t>(tb::record_bits(run.epochs.back(), 0, 32, 16));
-      tb_.check(epoch == last, name(slot) + ": CH_EPOCH " + std::to_string(epoch) +
-                                   " once idle, last record on the ring " + std::to_string(last));
+
+      // The run's last records may have been dropped in front of the writer, after the loop engine took them
+      uint32_t drops = env_.axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+      bool dropped = drops != epoch_drops_;
+      epoch_drops_ = drops;
+      bool right = dropped ? ((epoch - last) & 0xFFFF) < 64 : epoch == last;
+      tb_.check(right, name(slot) + ": CH_EPOCH " + std::to_string(epoch) + " once idle, last record on the ring " +
+                           std::to_string(last) + (dropped ? ", with records dropped" : ""));
     }
   }
 }
@@ -1075,11 +1097,11 @@ ChannelResult Stress::model_run(const Run& run) const {
 
 // The run's place among the off intervals and switches, for the report of a mismatch
 void Stress::describe(const Run& run, const ChannelResult& model) const {
-  std::printf("run of channel %d: CH_CFG %s CH_TRACK %s, start block %llu answered at sample %llu in power state %u, "
+  std::printf("run of channel %d: CH_CFG %s CH_TRACK %s, start block %llu answered at sample %llu, "
               "%zu switches before it, stop block %s, %zu model records, %zu read, sleeps at",
               run.channel, tb::hex(run.setup.cfg).c_str(), tb::hex(run.setup.track).c_str(),
               static_cast<unsigned long long>(run.setup.start_block), static_cast<unsigned long long>(run.start_index),
-              run.start_power, run.switches_before,
+              run.switches_before,
               run.stop_sent ? std::to_string(run.stop_block).c_str() : "none", model.records.size(), run.epochs.size());
   for (uint64_t block : model.sleep_blocks) std::printf(" %llu", static_cast<unsigned long long>(block));
   std::printf("\n");
