@@ -834,7 +834,10 @@ resets, stream breaks, overruns and error responses (``resets``,
 sequencer is outside ON or a switch is armed, a switch armed while an off
 interval may be decided, starts while ``ARMED`` is set, a start during an off
 interval whose first block lies before ``Boff``, and timed ``CH_TRACK`` and
-open-loop updates (``uc5_mixed``). The testbench's clock mux needs a dead
+open-loop updates (``uc5_mixed``). A start answered around the end of WAKE
+with its first block before ``W`` is moved to ``W``, because the channel is
+propagated when the start comes in WAKE and tracks the settling samples when
+it comes in ON. The testbench's clock mux needs a dead
 interval past the old clock's next falling edge, so none falls between 0 and
 0.3 µs.
 

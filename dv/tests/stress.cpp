@@ -254,7 +254,19 @@ class Stress {
 
   uint64_t phase_end_ = 0;
   uint32_t epoch_drops_ = 0;  // RING_DROPS(0) at the last CH_EPOCH check
-  std::array<int, 12> counts_{};
+  struct Counts {
+    int starts = 0;
+    int stops = 0;
+    int refused_starts = 0;
+    int refused_writes = 0;
+    int taken_writes = 0;
+    int window_reads = 0;
+    int track_rewrites = 0;
+    int acknowledgements = 0;
+    int duty_writes = 0;
+    int arms = 0;
+    int stalls = 0;
+  } counts_;
 };
 
 void Stress::prepare() {
@@ -405,7 +417,7 @@ void Stress::shuffle_backpressure() {
   if (draw < 0.15) {
     env_.memory.set_backpressure(0.0, 0.0, 0.0);
     phase_end_ = tb_.core_cycles() + random_.range(2000, 12000);
-    counts_[10]++;
+    counts_.stalls++;
   } else if (draw < 0.3) {
     // One channel held, the others free
     double held[3] = {1.0, 1.0, 1.0};
@@ -448,8 +460,8 @@ uint64_t Stress::clear_of_wake(uint64_t writer_block, uint64_t start_block) cons
   std::vector<msl::model::RateSwitch> done;
   for (const Switch& change : switches_)
     if (change.done) done.push_back(change.constants);
-  msl::model::DutyPlan plan = msl::model::plan_duty(duty_, duty_writes_, msl::model::convert_latches(meas_, done),
-                                                    writer_block + 16);
+  msl::model::DutyPlan plan =
+      msl::model::plan_duty(duty_, duty_writes_, msl::model::convert_latches(meas_, done), writer_block + 16);
   for (const msl::model::SleepInterval& interval : plan.intervals)
     if (writer_block + 2 >= interval.on_block && writer_block < interval.wake_block + 2 &&
         start_block < interval.wake_block)
@@ -532,7 +544,7 @@ void Stress::start_channel(Slot& slot) {
   tb_.check(
       state_right && (status & ~MSL_CH_STATUS_STATE_MASK) == expected,
       name(slot) + ": CH_STATUS " + tb::hex(status) + " after the start, expected active with " + tb::hex(expected));
-  counts_[0]++;
+  counts_.starts++;
 }
 
 void Stress::stop_channel(Slot& slot) {
@@ -544,7 +556,7 @@ void Stress::stop_channel(Slot& slot) {
   slot.state = SlotState::kStopping;
   slot.stop_cycle = tb_.core_cycles();
   slot.cause = msl::model::kCauseHost;
-  counts_[1]++;
+  counts_.stops++;
 }
 
 // A start of a running channel is refused and leaves it running
@@ -561,7 +573,7 @@ void Stress::refused_start(Slot& slot) {
       name(slot) + ": CH_STATUS " + tb::hex(status) + " after a start while active, expected " + tb::hex(expected));
   slot.refused = true;
   expect_irq(MSL_IRQ_REFUSED_SHIFT, before, name(slot) + " refused start");
-  counts_[2]++;
+  counts_.refused_starts++;
 }
 
 // Static fields: SLVERR and no change while the channel runs, OKAY while it is idle
@@ -574,11 +586,11 @@ void Stress::static_write(Slot& slot) {
     tb_.check(response == 0, name(slot) + ": " + field.name + " write while idle answered " + std::to_string(response));
     slot.window[field.offset / 4] = value;
     slot.known[field.offset / 4] = true;
-    counts_[4]++;
+    counts_.taken_writes++;
   } else {
     tb_.check(response == MSL_RESP_SLVERR,
               name(slot) + ": " + field.name + " write while active answered " + std::to_string(response));
-    counts_[3]++;
+    counts_.refused_writes++;
   }
   if (slot.known[field.offset / 4]) {
     uint32_t seen = env_.axil.read_ok(address);
@@ -614,14 +626,14 @@ void Stress::window_read(Slot& slot) {
               name(slot) + ": CH_STATUS " + tb::hex(status) + ", expected state " +
                   std::to_string(static_cast<int>(slot.state)) + " and " + tb::hex(rest));
   }
-  counts_[5]++;
+  counts_.window_reads++;
 }
 
 // The same setting again, without AT_EPOCH, changes nothing in the records
 void Stress::track_rewrite(Slot& slot) {
   if (!slot.track_known) return;
   env_.axil.write_ok(MSL_CH_TRACK(slot.channel), slot.track & MSL_CH_TRACK_MASK);
-  counts_[6]++;
+  counts_.track_rewrites++;
 }
 
 void Stress::read_active() {
@@ -694,7 +706,7 @@ void Stress::acknowledge_irq() {
   env_.axil.write_ok(MSL_IRQ_STATUS, clear);
   for (uint32_t bit = 0; bit < acked_.size(); bit++)
     if ((clear >> bit) & 1) acked_[bit] = tb_.core_cycles();
-  counts_[7]++;
+  counts_.acknowledgements++;
 }
 
 void Stress::start_search() {
@@ -859,7 +871,7 @@ void Stress::finish_search(uint32_t status) {
 
 void Stress::duty_write(bool enable) {
   env_.axil.write_ok(tests::kPwrCtrl, enable ? tests::kDutyEnable : 0);
-  counts_[8]++;
+  counts_.duty_writes++;
 }
 
 void Stress::arm_switch(Switch& change) {
@@ -880,7 +892,7 @@ void Stress::arm_switch(Switch& change) {
             where + "RS_BLOCK " + std::to_string(block) + ", expected " + std::to_string(change.constants.block));
   env_.fe.switch_at(change.constants.block * kSamplesPerBlock, period_ps(change.rate),
                     static_cast<uint64_t>(std::llround(change.dead_s * 1e12)));
-  counts_[9]++;
+  counts_.arms++;
 }
 
 void Stress::complete_switch(Switch& change) {
@@ -1097,12 +1109,13 @@ ChannelResult Stress::model_run(const Run& run) const {
 
 // The run's place among the off intervals and switches, for the report of a mismatch
 void Stress::describe(const Run& run, const ChannelResult& model) const {
-  std::printf("run of channel %d: CH_CFG %s CH_TRACK %s, start block %llu answered at sample %llu, "
-              "%zu switches before it, stop block %s, %zu model records, %zu read, sleeps at",
-              run.channel, tb::hex(run.setup.cfg).c_str(), tb::hex(run.setup.track).c_str(),
-              static_cast<unsigned long long>(run.setup.start_block), static_cast<unsigned long long>(run.start_index),
-              run.switches_before,
-              run.stop_sent ? std::to_string(run.stop_block).c_str() : "none", model.records.size(), run.epochs.size());
+  std::printf(
+      "run of channel %d: CH_CFG %s CH_TRACK %s, start block %llu answered at sample %llu, "
+      "%zu switches before it, stop block %s, %zu model records, %zu read, sleeps at",
+      run.channel, tb::hex(run.setup.cfg).c_str(), tb::hex(run.setup.track).c_str(),
+      static_cast<unsigned long long>(run.setup.start_block), static_cast<unsigned long long>(run.start_index),
+      run.switches_before, run.stop_sent ? std::to_string(run.stop_block).c_str() : "none", model.records.size(),
+      run.epochs.size());
   for (uint64_t block : model.sleep_blocks) std::printf(" %llu", static_cast<unsigned long long>(block));
   std::printf("\n");
   if (load_.power) {
@@ -1321,11 +1334,12 @@ void Stress::finish() {
   std::printf(
       "host: %d starts, %d stops, %d refused starts, %d refused and %d taken static writes, %d window reads, "
       "%d CH_TRACK rewrites, %d interrupt acknowledgements, %d DMA stalls\n",
-      counts_[0], counts_[1], counts_[2], counts_[3], counts_[4], counts_[5], counts_[6], counts_[7], counts_[10]);
+      counts_.starts, counts_.stops, counts_.refused_starts, counts_.refused_writes, counts_.taken_writes,
+      counts_.window_reads, counts_.track_rewrites, counts_.acknowledgements, counts_.stalls);
   if (load_.searches)
     std::printf("acquisition: %d searches, %d aborted, %d hand-offs taken, %d refused\n", searches_, aborts_, handoffs_,
                 handoff_refusals_);
-  tb_.check(counts_[0] >= 8 && counts_[1] >= 4 && (!load_.searches || searches_ >= 2),
+  tb_.check(counts_.starts >= 8 && counts_.stops >= 4 && (!load_.searches || searches_ >= 2),
             "the seed gives too little load");
   env_.epoch_ring = nullptr;
 }
