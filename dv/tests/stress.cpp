@@ -537,6 +537,8 @@ void Stress::start_channel(Slot& slot) {
 
   size_t index = add_run(slot.channel, channel_run, false);
   runs_[index].start_index = answered_index;
+  tb_.note(name(slot) + " started, CH_CFG " + tb::hex(channel_run.cfg) + " CH_TRACK " + tb::hex(track) +
+           " start block " + std::to_string(start_block) + " writer block " + std::to_string(answered));
   uint32_t status = env_.channel_status(slot.channel);
   uint32_t state = status & MSL_CH_STATUS_STATE_MASK;
   uint32_t expected = runs_[index].generation << MSL_CH_STATUS_GEN_SHIFT | slot.cause << MSL_CH_STATUS_CAUSE_SHIFT;
@@ -556,6 +558,7 @@ void Stress::stop_channel(Slot& slot) {
   slot.state = SlotState::kStopping;
   slot.stop_cycle = tb_.core_cycles();
   slot.cause = msl::model::kCauseHost;
+  tb_.note(name(slot) + " stopped in writer block " + std::to_string(run.stop_block));
   counts_.stops++;
 }
 
@@ -759,6 +762,10 @@ void Stress::start_search() {
   search.index_after = env_.sample_index();
   if (random_.chance(0.35)) search.abort_cycle = tb_.core_cycles() + random_.below(300000);
   search.busy = true;
+  tb_.note("search " + std::to_string(searches_ + 1) + " started, " + std::to_string(settings.bins) + " bins, " +
+           std::to_string(settings.coherent_ms) + " ms x " + std::to_string(settings.dwells) + ", hand-off " +
+           (settings.handoff ? std::to_string(settings.handoff_chan) : "off") +
+           (search.abort_cycle != UINT64_MAX ? ", abort at cycle " + std::to_string(search.abort_cycle) : ""));
   search_ = search;
   searches_++;
 }
@@ -771,6 +778,7 @@ void Stress::service_search() {
   }
   uint32_t status = env_.axil.read_ok(msl::model::kAcqStatus);
   if (status & msl::model::kAcqStatusDone) {
+    tb_.note("search done, ACQ_STATUS " + tb::hex(status));
     finish_search(status);
     return;
   }
@@ -1163,7 +1171,12 @@ void Stress::compare() {
       auto found =
           std::find(expected.begin() + static_cast<long>(std::min(next, expected.size())), expected.end(), image);
       if (found == expected.end()) {
-        if (next < expected.size()) tb::compare_record(tb_, tb::kEpochFields, expected[next], image, at);
+        if (next < expected.size()) {
+          tb::compare_record(tb_, tb::kEpochFields, expected[next], image, at);
+          std::printf("model record %zu of the run: prompt boundary at sample %llu, posted at sample %llu\n", next,
+                      static_cast<unsigned long long>(model.records[next].boundary_sample),
+                      static_cast<unsigned long long>(model.records[next].post_sample));
+        }
         tb_.error(at + ": not among the model's next records of the run, later records are not compared");
         describe(run, model);
         break;
