@@ -195,6 +195,8 @@ class Stress {
   uint64_t cycle_at_sample(uint64_t sample) const;
   void write_window(Slot& slot, uint32_t offset, uint32_t value);
   bool starts_allowed(uint64_t start_block) const;
+  msl::model::DutyPlan duty_plan(const std::vector<msl::model::RateSwitch>& switches, uint64_t end_block) const;
+  std::vector<msl::model::RateSwitch> switch_constants(bool done_only) const;
   uint64_t clear_of_wake(uint64_t writer_block, uint64_t start_block) const;
   double rate_now() const;
   uint32_t rate_k_after(size_t switches) const;
@@ -361,8 +363,7 @@ void Stress::plan_power() {
       }
       duty_next = !duty_next;
     }
-    msl::model::DutyPlan plan =
-        msl::model::plan_duty(duty_, duty_writes_, msl::model::convert_latches(meas_, planned), total);
+    msl::model::DutyPlan plan = duty_plan(planned, total);
     if (plan.timing_dependent.empty() && !duty_writes_.empty()) break;
   }
   power_blocks_ = total;
@@ -454,14 +455,37 @@ bool Stress::starts_allowed(uint64_t start_block) const {
   return true;
 }
 
+// Each phase decides against the latches as the switches before it left them, so the phases are planned one by one
+msl::model::DutyPlan Stress::duty_plan(const std::vector<msl::model::RateSwitch>& switches, uint64_t end_block) const {
+  msl::model::DutyPlan plan;
+  for (size_t write = 0; write + 1 < duty_writes_.size(); write += 2) {
+    uint64_t first = duty_writes_[write].block;
+    if (first >= end_block) break;
+    std::vector<msl::model::RateSwitch> before;
+    for (const msl::model::RateSwitch& change : switches)
+      if (change.block < first) before.push_back(change);
+    uint64_t last = write + 2 < duty_writes_.size() ? std::min(end_block, duty_writes_[write + 2].block) : end_block;
+    msl::model::DutyPlan phase = msl::model::plan_duty(duty_, {duty_writes_[write], duty_writes_[write + 1]},
+                                                       msl::model::convert_latches(meas_, before), last);
+    plan.decisions.insert(plan.decisions.end(), phase.decisions.begin(), phase.decisions.end());
+    plan.intervals.insert(plan.intervals.end(), phase.intervals.begin(), phase.intervals.end());
+    plan.timing_dependent.insert(plan.timing_dependent.end(), phase.timing_dependent.begin(),
+                                 phase.timing_dependent.end());
+  }
+  return plan;
+}
+
+std::vector<msl::model::RateSwitch> Stress::switch_constants(bool done_only) const {
+  std::vector<msl::model::RateSwitch> constants;
+  for (const Switch& change : switches_)
+    if (change.done || !done_only) constants.push_back(change.constants);
+  return constants;
+}
+
 // A start that meets the end of WAKE, with its first block before W, is propagated or tracks the settling
 // samples depending on the cycle, so such a start is moved to W
 uint64_t Stress::clear_of_wake(uint64_t writer_block, uint64_t start_block) const {
-  std::vector<msl::model::RateSwitch> done;
-  for (const Switch& change : switches_)
-    if (change.done) done.push_back(change.constants);
-  msl::model::DutyPlan plan =
-      msl::model::plan_duty(duty_, duty_writes_, msl::model::convert_latches(meas_, done), writer_block + 16);
+  msl::model::DutyPlan plan = duty_plan(switch_constants(true), writer_block + 16);
   for (const msl::model::SleepInterval& interval : plan.intervals)
     if (writer_block + 2 >= interval.on_block && writer_block < interval.wake_block + 2 &&
         start_block < interval.wake_block)
@@ -1101,9 +1125,7 @@ ChannelResult Stress::model_run(const Run& run) const {
   scenario.meas = msl::model::convert_latches(meas_, all);
   scenario.switches.assign(all.begin() + static_cast<long>(run.switches_before), all.end());
   if (load_.power) {
-    msl::model::DutyPlan plan =
-        msl::model::plan_duty(duty_, duty_writes_, scenario.meas, complete_samples_ / kSamplesPerBlock + 1);
-    scenario.sleeps = plan.intervals;
+    scenario.sleeps = duty_plan(all, complete_samples_ / kSamplesPerBlock + 1).intervals;
   }
   scenario.runs.push_back(run.setup);
   std::unique_ptr<msl::model::FixedLoops> loops;
@@ -1127,10 +1149,7 @@ void Stress::describe(const Run& run, const ChannelResult& model) const {
   for (uint64_t block : model.sleep_blocks) std::printf(" %llu", static_cast<unsigned long long>(block));
   std::printf("\n");
   if (load_.power) {
-    std::vector<msl::model::RateSwitch> all;
-    for (const Switch& change : switches_) all.push_back(change.constants);
-    msl::model::DutyPlan plan = msl::model::plan_duty(duty_, duty_writes_, msl::model::convert_latches(meas_, all),
-                                                      complete_samples_ / kSamplesPerBlock + 1);
+    msl::model::DutyPlan plan = duty_plan(switch_constants(false), complete_samples_ / kSamplesPerBlock + 1);
     for (const msl::model::SleepInterval& interval : plan.intervals)
       if (interval.wake_block + 40 > run.setup.start_block && interval.off_block < run.setup.start_block + 200)
         std::printf("  off interval Boff %llu Bon %llu W %llu\n", static_cast<unsigned long long>(interval.off_block),
@@ -1307,14 +1326,7 @@ void Stress::finish() {
 
   // Duty cycle: the intervals the model decides, and the blocks spent with the front end off
   if (load_.power) {
-    msl::model::DutyPlan plan = msl::model::plan_duty(
-        duty_, duty_writes_,
-        [&] {
-          std::vector<msl::model::RateSwitch> all;
-          for (const Switch& change : switches_) all.push_back(change.constants);
-          return msl::model::convert_latches(meas_, all);
-        }(),
-        complete_samples_ / kSamplesPerBlock + 1);
+    msl::model::DutyPlan plan = duty_plan(switch_constants(false), complete_samples_ / kSamplesPerBlock + 1);
     for (const std::string& text : plan.timing_dependent) tb_.error("duty-cycle decision depends on timing: " + text);
     uint64_t final_block = env_.sample_index() / kSamplesPerBlock;
     uint32_t off_count = env_.axil.read_ok(tests::kPwrOffCount);
