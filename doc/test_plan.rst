@@ -823,6 +823,10 @@ was answered. The other runs must deliver every record of their complete
 blocks. ``LOOP_LOL``, the last latch in ``MEAS_STATUS`` and its record count,
 ``FE_LOST``, ``CH_STOPPED`` and ``RING_STATUS`` are read at the end.
 
+A mismatch prints the run's setup, the model record's samples, its sleeps and
+the switches. ``+verbose`` adds the host's starts, stops and searches as they go
+out, and ``+ms=`` changes the length of the stream for a quick look.
+
 A hang shows as no record or write response for 2,000,000 core cycles (the
 watchdog), an AXI4-Lite access unanswered for 200,000 cycles, a stop not idle
 in time, a search without ``DONE`` after 6,000,000 cycles or a switch without
