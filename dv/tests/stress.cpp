@@ -124,6 +124,7 @@ struct Run {
   std::vector<RecordImage> meas;    // as read from ring 1
   bool closed = false;
   uint64_t start_index = 0;  // SAMPLE_INDEX after the start was answered
+  uint32_t drops_before = 0;  // RING_DROPS(0) as last read before the start
   bool stop_sent = false;
   bool ended_in_stream = false;  // stopped while samples were still coming
   uint64_t stop_block = UINT64_MAX;
@@ -255,7 +256,7 @@ class Stress {
   bool meas_seen_ = false;
 
   uint64_t phase_end_ = 0;
-  uint32_t epoch_drops_ = 0;  // RING_DROPS(0) at the last CH_EPOCH check
+  uint32_t epoch_drops_ = 0;  // RING_DROPS(0) as last read
   struct Counts {
     int starts = 0;
     int stops = 0;
@@ -501,6 +502,7 @@ size_t Stress::add_run(int channel, const ChannelRun& setup, bool handed_off) {
   run.setup = setup;
   run.setup.stopped_anywhere = true;
   run.handed_off = handed_off;
+  run.drops_before = epoch_drops_;
   run.switches_before = 0;
   for (const Switch& change : switches_) run.switches_before += change.done;
   runs_.push_back(run);
@@ -1055,7 +1057,7 @@ void Stress::service_stops() {
 
       // The run's last records may have been dropped in front of the writer, after the loop engine took them
       uint32_t drops = env_.axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
-      bool dropped = drops != epoch_drops_;
+      bool dropped = drops != run.drops_before;
       epoch_drops_ = drops;
       bool right = dropped ? ((epoch - last) & 0xFFFF) < 64 : epoch == last;
       tb_.check(right, name(slot) + ": CH_EPOCH " + std::to_string(epoch) + " once idle, last record on the ring " +
