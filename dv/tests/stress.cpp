@@ -1111,9 +1111,11 @@ void Stress::step() {
   // Host spacing: back to back, short or long gaps
   uint64_t gap = random_.chance(0.3) ? 0 : random_.chance(0.8) ? random_.below(400) : random_.below(6000);
   tb_.run_core_cycles(gap);
+
+  // The end of a search goes first, so that a handed-off channel's run is known before its first record is read
+  service_search();
   poll_rings();
   service_stops();
-  service_search();
   service_power();
 }
 
@@ -1294,8 +1296,8 @@ void Stress::finish() {
   while (search_.busy) {
     if (tb_.core_cycles() > end) tb_.fail("acquisition search never ended");
     tb_.run_core_cycles(2000);
-    poll_rings();
     service_search();
+    poll_rings();
   }
   for (int pass = 0; pass < 20; pass++) {
     tb_.run_core_cycles(2000);
