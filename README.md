@@ -185,10 +185,12 @@ repository. Targets are the requirements' figures.
 | ring reader | no word used twice or skipped, never past the writer | proved by k-induction at a 16-word ring (depth 12) | `make formal` |
 | core clock | 450 MHz (2,220 ps) at the slow corner | met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision d479bd7: 147.2 ps of slack, 739,430 cells and 148,807 µm² (1,022,020 cells before the gating and area changes); the scheduler alone misses its own port budget by 4.9 ps on `pwr_i` to `clk_req_o`, a path that meets in the linked top (`doc/synthesis.rst`) | `make synth` |
 | flops on the free-running core clock | at most 100 in the whole design | 52 in the netlist of the linked top on revision d479bd7: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4; the arbiter's owner has since moved behind its own gate, so 49 counted from the RTL | `make synth` |
-| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | `msl_rate_switch` routed clean: 11,901 cells at 33% utilization, setup 843.1 and 1222.3 ps, hold 50.1 and 22.7 ps at WC and BC, 0 DRC, 0 unrouted, 54 min, 4.8 GB. `msl_fe_port` routed with 0 DRC and 0 unrouted, setup met, hold 6.5 ps at WC and -4.1 ps at BC, run before the 20 ps hold margin and not rerun. The others were not routed (`doc/synthesis.rst`) | `make pnr UNIT=...` |
+| placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | routed clean (0 DRC, 0 unrouted, setup and hold met at WC and BC): `msl_rate_switch` (11,901 cells, hold 50.1 and 22.7 ps), `msl_fe_port` (9,826 cells, setup 1312.3 and 1440.7 ps, hold 37.0 and 17.7 ps, 148 min, 3.9 GB, revision 615c822), and three parts of the large units, `msl_acq_rotator`, `msl_acq_code_fill` and `msl_sched_power` (1,088 to 2,127 cells). The other units and parts were not routed (`doc/synthesis.rst` lists each with its size) | `make pnr UNIT=...` |
 | line and branch coverage of the RTL | 90% each | 97.9% of lines (2,875 of 2,936) and 96.0% of branches (2,477 of 2,579) from the top-level tests of CI on revision f82d653, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit and `WorstWait` is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
 | gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass; 21 tests where two requests meet in one cycle or window (`meet_*`), each against the outcome that `doc/interface.rst` states, and `stall_limit_lowered` (a stall limit written below a running gap), pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
+| seeded stress of host load, searches, DMA backpressure, duty cycle and rate switches | records and registers against the model, no hang | `stress_host` (ten channels started, stopped and restarted at random, searches with hand-off and aborts, interrupts acknowledged at random, AW/W/B stalls of 2,000 to 12,000 cycles) and `stress_power` (duty-cycle phases and rate switches to 5, 8, 10 and 16 MHz) pass at their CI seed; seeds 1 to 15 of `stress_host` and 1 to 13 of `stress_power` passed on earlier revisions of the tests, and one seed found the `AcqGated` fault in the known issues | `make test` |
+| proof properties in simulation | every property of `formal/` also as concurrent SVA in the top-level tests | checkers bound to the sample FIFO, the ring reads, the lane jobs and the loop records (`dv/tb/checkers`), on in every top-level test; the loop grant bound and the one-record rule were RTL assertions already; each checker kind shown failing on a hand-edited copy | `make test` |
 | DMA writer with every source at its closest spacing (epoch and navigation records 8 cycles apart, measurement records 7), all three lined up, AXI backpressure, full and disabled rings, error responses and ring syncs | no record lost or duplicated outside the drop rules | every burst and drop matched the ring model, about 135,000 checks per seed on three seeds (`dv/unit/host`, bench `tb_dma_flood`) | `make test` |
 
 ## Known issues
@@ -301,15 +303,20 @@ weakness found by a test, a proof or by reading the design.
   interval, because the budget left out the stream gaps of the driver and
   allowed too little for the epochs either side of the interval. The budget
   is fixed in the test, and it passes on adfae23.
-- Only `msl_rate_switch` is routed clean at both corners. `msl_fe_port`
-  routed with 0 DRC but -4.1 ps of hold slack at BC, on a run before the
-  20 ps hold margin, and was not rerun. `msl_sample_ring` was stopped in
-  detailed routing, and `msl_pwr`, `msl_dma_writer`, `msl_meas`, `msl_data`
-  and `msl_host` were not run. The lane goes by its three sub-units, whose
-  floorplans have not been run, because the detailed router needs about
-  0.4 GB per thousand cells. The scheduler at 8 channels is still 53,280
-  cells and has to go by its sub-units, and `msl_acq` needs a correlator-count
-  parameter that is not written, so neither has been placed.
+- `make pnr` does not pass. Routed clean: `msl_rate_switch`, `msl_fe_port`
+  and three small parts (`msl_acq_rotator`, `msl_acq_code_fill`,
+  `msl_sched_power`). Not routed: `msl_pwr`, `msl_dma_writer`, `msl_meas`,
+  `msl_data`, `msl_host`, the lane's three parts, and the other parts of
+  the scheduler (at 32 channels where needed), loop engine and acquisition
+  engine (`msl_acq_corr` at 32 correlators). `msl_sample_ring` stopped in
+  detailed routing on an earlier run. The routed units took 29 to 148
+  minutes each at the machine's load, so one unit at a time leaves most of
+  them for later. Some logic is in no part: the top levels of the three
+  large units, `msl_sched_store` and the loop datapath's delay rings.
+- The clock crossings are now bounded to one core period without the clock
+  latencies instead of cut (`syn/constraint.sdc`). `msl_fe_port` was routed
+  while they were still cut, and no synthesis has been timed with the bound
+  in the linked top.
 - A fakeram macro drives its read word only in the cycle after the read: a
   write loads the old word and a cycle without select leaves the output
   unknown. The RAM wrapper's macro build relied on the word holding, which
@@ -356,6 +363,27 @@ weakness found by a test, a proof or by reading the design.
   `formal/sched` shows that a younger channel can then win. Whether such a
   channel is still served before its block is overrun depends on the lane load
   and is checked only in simulation (`doc/test_plan.rst`).
+- `stress_host` on seed 8, on one revision of the test, had the acquisition
+  engine's gate shut while an event reached it (`AcqGated` in `msl_top`):
+  a search with hand-off to a running channel, aborted about 13,000 cycles
+  after START while its snapshot was being captured, with DMA backpressure.
+  The cause has not been found. The test's timing has moved since, so the
+  seed no longer reaches the case.
+- The specification does not say what happens to a start that meets the end
+  of WAKE with its first block before W, or to a start during OFF whose
+  first block lies before Boff. The stress tests keep clear of both.
+- A read of the whole RTL for release found faults not yet fixed in this
+  revision: a `CODE_LFSR.STAGES` value outside 2 to 10 indexes outside the
+  LFSR state in the lane (X in simulation, and the lane and the acquisition
+  engine disagree), pipeline latencies of the loop engine and the rate
+  multiplier copied by hand between modules, the spacing rule coded twice,
+  `code_gen_cfg_i` of the loop engine never read, the scheduler command's
+  `op` field unused, `msl_sync_pulse` and `msl_reg_unit_absent` in the file
+  lists but instantiated nowhere, `msl_top` past 600 lines of logic and not
+  in Verible format, and record images packed by bit positions. Re-enabling
+  a ring while bursts are in flight inflates its write index, and a unit that
+  never answers a register request hangs the host port (its 15-cycle bound
+  is a simulation assertion only).
 - Control and data labels of the mutants come from signal names, so some are
   rough. M01 is waived as equivalent on a Yosys `equiv_induct` proof whose
   script is not committed. One row is kept for power control.
