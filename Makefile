@@ -42,7 +42,7 @@ elab:
 test:
 	@scripts/run_tests.sh dv/tests.list $(BUILD)/tests
 
-# Frame-sync tests need 7 to 20 s of signal each, one to three hours of simulation
+# Frame-sync tests need 7 to 20 s of signal each, 20 to 40 minutes of simulation
 test-long:
 	@TEST_TIMEOUT=14400 scripts/run_tests.sh dv/tests_long.list $(BUILD)/tests_long
 

@@ -338,8 +338,10 @@ Long runs
 ---------
 
 Frame sync needs two preambles 300 bits apart, so the navigation tests need 7
-to 20 s of signal and one to three hours of simulation each. ``make test-long``
-runs them from ``dv/tests_long.list``, outside CI.
+to 20 s of signal and 20 to 40 minutes of simulation each (``make test-long``
+on revision 615c822, all nine tests in parallel on a loaded eight-core
+machine, 41 minutes in all). It runs them from ``dv/tests_long.list``,
+outside CI.
 
 ``nav_ring_full`` also runs there, although it needs only 1.5 s of signal,
 because it was the slowest test of CI and shorter CI tests reach its case. A
