@@ -235,10 +235,10 @@ weakness found by a test, a proof or by reading the design.
 - The whole top was synthesized and timed on revision d479bd7. The later
   commits rename constants, add assertions, give the DMA writer's staging
   priority over its fetch and let the acquisition engine's busy flag cover its
-  done pulse, add the RAM wrapper's hold register for the macros (about one
-  flop per bit of every macro-mapped RAM) and bound the clock crossings, and
-  were not synthesized again as a whole. The core reset is unbuffered until
-  placement, so the top's timing treats it as ideal.
+  done pulse, add the RAM wrapper's hold register for the macros (one flop
+  per bit of the word of every macro-mapped RAM) and bound the clock
+  crossings, and were not synthesized again as a whole. The core reset is
+  unbuffered until placement, so the top's timing treats it as ideal.
 - The loop engine is 96,016 cells against the architecture's estimate of
   about 50,000, after two rounds of reduction (200,375 and 160,072 before).
   The rate table (4,096 flops and two 64-way read multiplexers) stays in
