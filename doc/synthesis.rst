@@ -754,8 +754,15 @@ the rest stays RTL, for example::
 
    make gate-test GATE_UNITS=msl_rate_switch GATE_TEST=rs_switch
 
-Every gate-level build is made with ``MSL_TB_SAIF=1`` and without coverage,
-so that ``make power`` can use the same build in ``build/gate/tb``. When the
+The cell models come from the Liberty functions of the synthesis libraries
+(``dv/gate/cells.py``), one ``assign`` per output and one process per flop
+or latch, and the clock gate and the macros from ``dv/gate/asap7_extra.v``.
+By default ``make gate-test`` writes every cell of a netlist out in place
+(``syn/gate_flatten.sh``), keeping the macros, clock gates and unit
+instances, and merges flops with one event control into one process.
+``GATE_FLATTEN=0`` keeps the cell instances. ``make power`` builds that way
+with ``MSL_TB_SAIF=1``, because OpenSTA reads activity by cell pin, so the two
+targets no longer share a build. Gate-level builds have no coverage. When the
 glue stays RTL and a unit netlist replaces ``msl_host`` or ``msl_pwr``, the
 build defines ``SYNTHESIS``, because the assertions of ``msl_top`` name
 signals inside those units that a netlist does not keep.
@@ -769,7 +776,12 @@ the whole top could not be built in one Verilator run (below).
 ``make gate-reset`` compiles the netlist of ``GATE_RESET_TOP`` (default
 ``msl_top``, linked from the glue and every unit netlist) in Icarus with its
 testbench ``dv/gate/reset_<name>.v``, where ``<name>`` is the top without
-``msl_``. Every flop starts unknown. The inputs are held idle, and from the
+``msl_``. The netlists are flattened with their flops and latches kept as
+instances, and the clocks and resets of those instances are split into
+branches of at most 256 loads. Icarus looks up events, signals and net
+connections one by one within a scope, which took hours on the whole top
+before these steps and takes about seven minutes after them. Every flop
+starts unknown. The inputs are held idle, and from the
 last cycle of reset to 256 core cycles after it every checked output must be
 0 or 1. A unit needs its own testbench to be checked this way.
 
@@ -781,25 +793,20 @@ Top                    Checked outputs
                        ``arready`` and ``rvalid``, the AXI4 ``awvalid``,
                        ``wvalid``, ``wlast`` and ``bready``
 ``msl_rate_switch``    ``reg_rsp_valid_o``, ``fe_arm_o``, ``commit_o``,
-                       ``armed_o``, ``irq_o``, the armed and go flags of
-                       ``sched_o`` and the go flag of ``meas_o``
+                       ``armed_o``, ``irq_o``, ``clk_en_o``, the armed and go
+                       flags of ``sched_o`` and the go flag of ``meas_o``
 =====================  ======================================================
 
-The cell models are written by Yosys from the functions in the synthesis
-Liberty files (``make gate-cells``, ``build/gate/asap7_cells.v``). The clock
-gate and the fakeram macros have no function there, so their models are in
-``dv/gate/asap7_extra.v``. The RAM models do what ``msl_ram_1p`` expects of a
-macro: the read word appears on the next edge and holds through writes and
-idle cycles. Note that the fakeram model shipped with the ORFS platform
-differs (its output goes unknown whenever ``ce_in`` is low, and a write ORs
-the data into the word), and the macros have no other behavioural
-description, so this assumption holds only as far as the real RAM is built
-to it. Before the group runs below, no netlist run contained a macro or a
-clock gate, so the models were first checked by hand on their own: a 512 x 70 ``msl_ram_1p`` built
-with ``MSL_ASAP7`` from four ``fakeram_256x64`` models read back every word
-written, and held its word through idle cycles and writes elsewhere
-(Verilator), and the clock-gate model gave the same gated clock as the RTL
-latch over 200 random enable cycles (Verilator and Icarus).
+The clock gate and the fakeram macros have no function in the Liberty files,
+so their models are in ``dv/gate/asap7_extra.v``. The RAM models behave as
+the ORFS fakeram models do: every selected cycle loads the output with the
+word at the address, a write included, and the output goes unknown in a
+cycle without select. ``msl_ram_1p`` keeps the read word in a register of
+its own in the macro build. The netlists of every synthesis so far predate
+that register and were run with an earlier model, whose word held through
+writes and idle cycles, so a gate-level run of those netlists needs that
+model back. The clock-gate model gave the same gated clock as the RTL latch
+over 200 random enable cycles (Verilator and Icarus).
 
 The first runs were on the rate switch, and the later ones on the netlists of
 the current RTL in groups (``GATE_SYN`` pointing at a folder with every
@@ -828,9 +835,23 @@ macros, so these runs exercise both models of ``dv/gate/asap7_extra.v``. Its
 Verilator build took 29 minutes on a loaded machine with two compile jobs, its
 largest process used 2.1 GB, and ``uc4_power`` ran in 126 seconds.
 
-The reset testbench was also run once by hand with reset never asserted, and
-it failed on every cycle, as it should. ``make gate-test`` and ``make
-gate-reset`` on the whole top have not been run to the end. Verilator 5.052
-stays for more than ten minutes in its inlining step on the loop engine
-netlist (160,072 cells) and on any group of about 186,000 cells, and Icarus
-was stopped after 12 minutes of compiling the whole top at 8.8 GB.
+These runs used the cell models that Yosys wrote before ``dv/gate/cells.py``
+replaced them, and none has been repeated since. With the present models
+and flattened netlists, ``track_4ch`` passes with the glue, ``msl_pwr`` and
+``msl_rate_switch`` as gates (28 epoch records matched, 591,597 core cycles,
+built in 277 s with its largest process at 536 MB), on the netlists of
+revision acdb58c.
+
+``make gate-reset`` passes on the whole top, the glue and the twelve unit
+netlists of revision acdb58c: every checked output is known from the last
+reset cycle to 256 cycles after it. Icarus compiled it in 415 s with a peak
+of 4.8 GB and ran it in 127 s. The reset testbench was also run once by hand
+with reset never asserted on the rate switch, and it failed on every cycle,
+as it should.
+
+``make gate-test`` on the whole top has not been run to the end. Verilator
+5.052 stays for more than ten minutes in its inlining step on the loop engine
+netlist (160,072 cells) and on any group of about 186,000 cells when the
+cells are instances. With the cells written out in place, the conversion of
+the whole top used 10 minutes of CPU and 5.4 GB in 44 minutes of wall time
+at low priority on a loaded machine, and was stopped unfinished.

@@ -119,18 +119,21 @@ and its coverage.
 
 | `.ci/run` on a clean clone | wall time | CPU time (user and system) |
 |---|---|---|
-| eight cores, revision 0525433 | 16 min 4 s | 95 min |
-| two cores (`taskset -c 0,1`, so `nproc` is 2), revision 0525433 | 47 min 38 s | 93 min |
-| eight cores, revision bda4c4e, lint, elab and test only, with a synthesis running beside it | 14 min 21 s | 82 min |
+| eight cores, revision f1a0c40, no other job on the machine | CI8_WALL | CI8_CPU |
+| six cores (`taskset -c 2-7`), revision 19ee4d9, beside the two-core run, a gate-level build and a layout | 36 min 4 s | 163 min |
+| two cores (`taskset -c 0,1`, so `nproc` is 2), revision b2d62bd, with the other six cores loaded | 82 min 42 s | 160 min |
 
-Both runs on 0525433 passed, with no other heavy job on the machine. On
-bda4c4e, which has 22 more top-level tests and two more formal jobs, lint and
-elab were clean and `make test` gave 106 passed and 0 failed, and the run
-stopped at `make coverage` on an exclusion that no longer matched any code.
-With that fixed (f82d653, which changes only `lint/coverage_exclusions` and
-`doc/test_plan.rst`), `make coverage formal mutants` on the same clone passed
-in 14 min 35 s (82 min of CPU): coverage targets met, `make formal` 5 passed,
-`make mutants` 29 killed and M01 waived. The two-core time was not measured again on this revision.
+Every run in the table passed: lint and elab clean, `make test` 109 passed
+and 0 failed (107 on b2d62bd, before the two stress tests), coverage targets
+met (97.9% of lines and 96.2% of branches on 19ee4d9), `make formal` 5
+passed, and `make mutants` 29 killed with M01 waived. Revisions b2d62bd and
+19ee4d9 differ from f1a0c40 as follows. b2d62bd has neither the proof
+checkers of the top-level testbench nor the stress tests, the gate-level
+scripts and the layout parts, and 19ee4d9 differs only in documents and a
+Makefile comment. An
+earlier two-core attempt went red in `make mutants`, because the script took
+its job count and wall-clock limit from all the machine's cores rather than
+those it may use, so six mutants shared two cores and one test ran past 600 s.
 
 | target | what it does |
 |---|---|
@@ -186,7 +189,7 @@ repository. Targets are the requirements' figures.
 | core clock | 450 MHz (2,220 ps) at the slow corner | met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision d479bd7: 147.2 ps of slack, 739,430 cells and 148,807 µm² (1,022,020 cells before the gating and area changes); the scheduler alone misses its own port budget by 4.9 ps on `pwr_i` to `clk_req_o`, a path that meets in the linked top (`doc/synthesis.rst`) | `make synth` |
 | flops on the free-running core clock | at most 100 in the whole design | 52 in the netlist of the linked top on revision d479bd7: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4; the arbiter's owner has since moved behind its own gate, so 49 counted from the RTL | `make synth` |
 | placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | routed clean (0 DRC, 0 unrouted, setup and hold met at WC and BC): `msl_rate_switch` (11,901 cells, hold 50.1 and 22.7 ps), `msl_fe_port` (9,826 cells, setup 1312.3 and 1440.7 ps, hold 37.0 and 17.7 ps, 148 min, 3.9 GB, revision 615c822), and three parts of the large units, `msl_acq_rotator`, `msl_acq_code_fill` and `msl_sched_power` (1,088 to 2,127 cells). The other units and parts were not routed (`doc/synthesis.rst` lists each with its size) | `make pnr UNIT=...` |
-| line and branch coverage of the RTL | 90% each | 97.9% of lines (2,875 of 2,936) and 96.0% of branches (2,477 of 2,579) from the top-level tests of CI on revision f82d653, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit and `WorstWait` is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
+| line and branch coverage of the RTL | 90% each | 97.9% of lines (2,875 of 2,936) and 96.2% of branches (2,481 of 2,579) from the top-level tests of CI on revision 19ee4d9, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit and `WorstWait` is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
 | gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass; 21 tests where two requests meet in one cycle or window (`meet_*`), each against the outcome that `doc/interface.rst` states, and `stall_limit_lowered` (a stall limit written below a running gap), pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
 | seeded stress of host load, searches, DMA backpressure, duty cycle and rate switches | records and registers against the model, no hang | `stress_host` (ten channels started, stopped and restarted at random, searches with hand-off and aborts, interrupts acknowledged at random, AW/W/B stalls of 2,000 to 12,000 cycles) and `stress_power` (duty-cycle phases and rate switches to 5, 8, 10 and 16 MHz) pass at their CI seed; seeds 1 to 15 of `stress_host` and 1 to 13 of `stress_power` passed on earlier revisions of the tests, and one seed found the `AcqGated` fault in the known issues | `make test` |
@@ -331,8 +334,10 @@ weakness found by a test, a proof or by reading the design.
   an older synthesis, revision acdb58c, before the hold register above) in
   Icarus: 12 named control outputs known from the last reset cycle to 256
   cycles after release. `make gate-test` has not run to the end on the whole
-  top. `track_4ch` passes with the glue, rate switch and power controller as
-  flattened netlists, and the groups of the power run passed before the cell
+  top: Verilator's conversion of the flattened whole top used 10 minutes of
+  CPU and 5.4 GB (44 minutes of wall time at low priority on a loaded
+  machine) and was stopped unfinished. `track_4ch` passes with the glue,
+  rate switch and power controller as flattened netlists, and the groups of the power run passed before the cell
   models were rewritten, which they have not been run with since. A gate-level
   run with the old netlists needs the macro models of before the wrapper
   change, because those netlists lack the hold register.
