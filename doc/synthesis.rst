@@ -779,8 +779,9 @@ testbench ``dv/gate/reset_<name>.v``, where ``<name>`` is the top without
 ``msl_``. The netlists are flattened with their flops and latches kept as
 instances, and the clocks and resets of those instances are split into
 branches of at most 256 loads. Icarus looks up events, signals and net
-connections one by one within a scope, which took hours on the whole top
-before these steps and takes about seven minutes after them. Every flop
+connections one by one within a scope. Before these steps the whole top had
+not finished compiling after 50 minutes, and after them it compiles in about
+seven. Every flop
 starts unknown. The inputs are held idle, and from the
 last cycle of reset to 256 core cycles after it every checked output must be
 0 or 1. A unit needs its own testbench to be checked this way.
