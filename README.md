@@ -119,7 +119,7 @@ and its coverage.
 
 | `.ci/run` on a clean clone | wall time | CPU time (user and system) |
 |---|---|---|
-| eight cores, revision f1a0c40, no other job on the machine | CI8_WALL | CI8_CPU |
+| eight cores, revision f1a0c40, no other job on the machine | 27 min 54 s | 168 min |
 | six cores (`taskset -c 2-7`), revision 19ee4d9, beside the two-core run, a gate-level build and a layout | 36 min 4 s | 163 min |
 | two cores (`taskset -c 0,1`, so `nproc` is 2), revision b2d62bd, with the other six cores loaded | 82 min 42 s | 160 min |
 
