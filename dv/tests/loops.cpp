@@ -5,16 +5,14 @@
 
 #include "loops.h"
 
+using tests::track_word;
+
 namespace {
 
 using msl::model::EpochRecord;
 using msl::model::LoopRegisters;
 using msl::synth::Format;
 using tests::LoopGains;
-
-uint32_t track_word(uint32_t spacing, uint32_t window_ms, uint32_t profile) {
-  return spacing | (window_ms - 1) << MSL_CH_TRACK_INT_LEN_SHIFT | profile << 8;
-}
 
 uint32_t fe_format(Format format) {
   switch (format) {

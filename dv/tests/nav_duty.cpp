@@ -5,6 +5,9 @@
 
 #include "data.h"
 #include "power.h"
+#include "track.h"
+
+using tests::mid_block;
 
 namespace {
 
@@ -14,8 +17,6 @@ using tests::DataPlan;
 using tests::kBitEpochs;
 using tests::kDataCorePs;
 using tests::kDataFePs;
-
-uint64_t mid_block(uint64_t block) { return block * kSamplesPerBlock + kSamplesPerBlock / 2; }
 
 // Two open-loop channels at 4.092 MHz, the second with its carrier half a cycle off
 DataPlan duty_plan(tb::Env& env, double seconds, uint64_t first_bit_a, uint64_t first_bit_b) {

@@ -12,6 +12,9 @@
 #include "msl_data.h"
 #include "power.h"
 
+using tests::mid_block;
+using tests::track_word;
+
 namespace {
 
 using msl::model::DutyConfig;
@@ -20,12 +23,6 @@ using msl::model::DutyPlan;
 using msl::model::DutyWrite;
 using msl::model::kSamplesPerBlock;
 using tests::kPwrStatus;
-
-uint32_t track_word(uint32_t spacing, uint32_t window_ms, uint32_t profile) {
-  return spacing | (window_ms - 1) << MSL_CH_TRACK_INT_LEN_SHIFT | profile << 8;
-}
-
-uint64_t mid_block(uint64_t block) { return block * kSamplesPerBlock + kSamplesPerBlock / 2; }
 
 int plus_value(tb::Env& env, const char* name, int fallback) {
   std::string prefix = std::string(name) + "=";

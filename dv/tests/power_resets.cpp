@@ -6,6 +6,8 @@
 #include "loops.h"
 #include "power.h"
 
+using tests::mid_block;
+
 namespace {
 
 using msl::model::DutyConfig;
@@ -18,8 +20,6 @@ constexpr uint64_t kAfterBlocks = 44;  // blocks streamed after the reset
 
 enum class Domain { kCore, kFrontEnd };
 enum class Moment { kOff, kWake };
-
-uint64_t mid_block(uint64_t block) { return block * kSamplesPerBlock + kSamplesPerBlock / 2; }
 
 class ResetCase {
  public:

@@ -9,6 +9,11 @@
 #include "loops.h"
 #include "power.h"
 
+using tests::channel_on;
+using tests::fixed24;
+using tests::period_ps;
+using tests::track_word;
+
 namespace {
 
 using msl::model::kSamplesPerBlock;
@@ -17,10 +22,6 @@ using tb::hex;
 constexpr uint64_t kAdvanceSamples = 67584;
 constexpr double kLatchSeconds = 0.01;
 constexpr uint64_t kCoreResetPs = 150000;
-
-uint64_t period_ps(double rate) { return static_cast<uint64_t>(std::llround(1e12 / rate)); }
-
-uint32_t fixed24(double value) { return static_cast<uint32_t>(std::llround(std::ldexp(value, 24))); }
 
 // Latch period at a rate, 32 integer and 16 fraction bits of samples
 void latch_period(double rate, uint32_t* period_int, uint32_t* period_frac) {
@@ -110,20 +111,6 @@ msl::synth::Satellite boundary_satellite(const msl::synth::Config& synth, int pr
 // Boundary a quarter of an old sample period before a sample
 double before_sample(const msl::synth::Config& synth, uint64_t sample) {
   return msl::synth::sample_position(synth, sample) - 0.25;
-}
-
-// Channel on a satellite at its start block, with the code phase taken on the switched time line. A start beyond
-// a switch block is written in the old rate's units, which the switch scales.
-tb::ChannelSetup channel_on(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
-                            uint64_t start_block, uint32_t track) {
-  tb::ChannelSetup setup = tests::channel_for(channel, synth, satellite, start_block, track);
-  double chips_per_position = msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / synth.sample_rate_hz;
-  double chips = satellite.code_phase_chips +
-                 chips_per_position * msl::synth::sample_position(synth, start_block * kSamplesPerBlock);
-  chips -= 1023.0 * std::floor(chips / 1023.0);
-  setup.code_chip = static_cast<uint32_t>(std::floor(chips));
-  setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
-  return setup;
 }
 
 // Current latch while the writer is at `index`: the first that has not yet advanced
@@ -346,10 +333,6 @@ void run_switches(tb::Env& env, SwitchPlan& plan) {
 // Block of a record's prompt boundary, close enough to sort boundaries into blocks B - 1 and B
 uint64_t boundary_block(const msl::model::EpochRecord& record) {
   return (record.post_sample - 16) / kSamplesPerBlock;
-}
-
-uint32_t track_word(uint32_t spacing, uint32_t window_ms, uint32_t profile) {
-  return spacing | (window_ms - 1) << MSL_CH_TRACK_INT_LEN_SHIFT | profile << 8;
 }
 
 msl::model::LoopRegisters switch_profiles() {

@@ -13,6 +13,12 @@
 #include "msl_power.h"
 #include "power.h"
 
+using tests::channel_on;
+using tests::fixed24;
+using tests::mid_block;
+using tests::period_ps;
+using tests::track_word;
+
 namespace {
 
 using msl::model::AcqOutcome;
@@ -54,35 +60,6 @@ msl::synth::Satellite sky(int index) {
   static const double chips[kSatellites] = {118.3, 402.9, 655.1, 871.6, 247.4, 990.2};
   static const double doppler[kSatellites] = {-2100.0, 1350.0, 420.0, -760.0, 2650.0, -1480.0};
   return tests::loop_satellite(prns[index], chips[index], doppler[index], 47.0 + index % 3, 0.17 * index);
-}
-
-uint32_t track_word(uint32_t spacing, uint32_t milliseconds, uint32_t profile) {
-  return spacing << MSL_CH_TRACK_SPACING_SHIFT | (milliseconds - 1) << MSL_CH_TRACK_INT_LEN_SHIFT |
-         profile << MSL_CH_TRACK_PROFILE_SHIFT;
-}
-
-uint64_t period_ps(double rate) { return static_cast<uint64_t>(std::llround(1e12 / rate)); }
-uint32_t fixed24(double value) { return static_cast<uint32_t>(std::llround(std::ldexp(value, 24))); }
-uint64_t mid_block(uint64_t block) { return block * kSamplesPerBlock + kSamplesPerBlock / 2; }
-
-// Channel aligned to a satellite at the first sample of its start block, on a time line with rate changes
-tb::ChannelSetup channel_on(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
-                            uint64_t start_block, uint32_t track, double code_error, double doppler_error) {
-  tb::ChannelSetup setup;
-  setup.channel = channel;
-  setup.seeds = msl::model::ca_seeds(satellite.prn);
-  setup.start_block = start_block;
-  setup.track = track;
-  double chips_per_position =
-      msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / synth.sample_rate_hz;
-  double chips = satellite.code_phase_chips + code_error +
-                 chips_per_position * msl::synth::sample_position(synth, start_block * kSamplesPerBlock);
-  chips -= 1023.0 * std::floor(chips / 1023.0);
-  setup.code_chip = static_cast<uint32_t>(std::floor(chips));
-  setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
-  setup.carr_freq = msl::synth::carr_freq_word(synth.if_hz, satellite.doppler_hz + doppler_error);
-  setup.code_freq = msl::synth::code_freq_word(satellite.doppler_hz + doppler_error);
-  return setup;
 }
 
 // What a seed may do

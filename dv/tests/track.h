@@ -51,6 +51,21 @@ struct TrackOutcome {
   msl::model::Scenario scenario;
 };
 
+// CH_TRACK word from the correlator spacing, the coherent window in milliseconds and the loop profile
+inline uint32_t track_word(uint32_t spacing, uint32_t window_ms, uint32_t profile) {
+  return spacing << MSL_CH_TRACK_SPACING_SHIFT | (window_ms - 1) << MSL_CH_TRACK_INT_LEN_SHIFT |
+         profile << MSL_CH_TRACK_PROFILE_SHIFT;
+}
+
+// Sample in the middle of a block, where host actions are placed
+inline uint64_t mid_block(uint64_t block) {
+  return block * msl::model::kSamplesPerBlock + msl::model::kSamplesPerBlock / 2;
+}
+
+inline uint64_t period_ps(double rate) { return static_cast<uint64_t>(std::llround(1e12 / rate)); }
+
+inline uint32_t fixed24(double value) { return static_cast<uint32_t>(std::llround(std::ldexp(value, 24))); }
+
 inline double code_chips_at(const msl::synth::Satellite& satellite, double sample_rate_hz, uint64_t sample) {
   double chips_per_sample = msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / sample_rate_hz;
   return std::fmod(satellite.code_phase_chips + chips_per_sample * static_cast<double>(sample), 1023.0);
@@ -69,6 +84,29 @@ inline tb::ChannelSetup channel_for(int channel, const msl::synth::Config& synth
   setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
   setup.carr_freq = msl::synth::carr_freq_word(synth.if_hz, satellite.doppler_hz);
   setup.code_freq = msl::synth::code_freq_word(satellite.doppler_hz);
+  return setup;
+}
+
+// Channel aligned to a satellite at the first sample of its start block, with the code phase taken on a time line
+// that may hold rate switches, and optional code and Doppler errors. A start beyond a switch block is written in
+// the old rate's units, which the switch scales.
+inline tb::ChannelSetup channel_on(int channel, const msl::synth::Config& synth, const msl::synth::Satellite& satellite,
+                                   uint64_t start_block, uint32_t track, double code_error = 0.0,
+                                   double doppler_error = 0.0) {
+  tb::ChannelSetup setup;
+  setup.channel = channel;
+  setup.seeds = msl::model::ca_seeds(satellite.prn);
+  setup.start_block = start_block;
+  setup.track = track;
+  double chips_per_position =
+      msl::synth::kChipRate * (1.0 + satellite.doppler_hz / msl::synth::kL1Hz) / synth.sample_rate_hz;
+  double chips = satellite.code_phase_chips + code_error +
+                 chips_per_position * msl::synth::sample_position(synth, start_block * msl::model::kSamplesPerBlock);
+  chips -= 1023.0 * std::floor(chips / 1023.0);
+  setup.code_chip = static_cast<uint32_t>(std::floor(chips));
+  setup.code_frac = static_cast<uint32_t>(std::ldexp(chips - std::floor(chips), 32));
+  setup.carr_freq = msl::synth::carr_freq_word(synth.if_hz, satellite.doppler_hz + doppler_error);
+  setup.code_freq = msl::synth::code_freq_word(satellite.doppler_hz + doppler_error);
   return setup;
 }
 
