@@ -438,8 +438,9 @@ Global registers
      - RW
      - 0x0AAE9A04
      - 9:0 TAPS1 (reset 0x204), 19:10 TAPS2 (reset 0x3A6), 23:20 STAGES1
-       (reset 10), 27:24 STAGES2 (reset 10). Change only while no channel is
-       active.
+       (reset 10), 27:24 STAGES2 (reset 10). A write stores each STAGES field
+       clamped to 2 to 10 (0 and 1 store 2, 11 to 15 store 10), and a read
+       returns the stored value. Change only while no channel is active.
    * - 0x0064
      - CODE_LENGTH
      - RW

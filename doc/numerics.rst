@@ -155,9 +155,9 @@ Code generator
 Codes come from two Fibonacci LFSRs or from the code memory, chosen per channel
 by ``CH_CFG.CODE_SOURCE``.
 
-Each LFSR has N stages (``CODE_LFSR.STAGES1`` and ``STAGES2``, 2 to 10) held as a
-vector whose bit k-1 is stage k. Its output is stage N. One chip step computes
-the feedback as the XOR of every stage k whose tap bit k-1 is set
+Each LFSR has N stages (the stored ``CODE_LFSR.STAGES1`` and ``STAGES2``, 2 to
+10) held as a vector whose bit k-1 is stage k. Its output is stage N. One chip
+step computes the feedback as the XOR of every stage k whose tap bit k-1 is set
 (``CODE_LFSR.TAPS1``, ``TAPS2``), shifts stage k-1 into stage k for k = N down
 to 2, and puts the feedback into stage 1. The code bit of chip n is the XOR of
 the two outputs before the nth step. Both LFSRs are loaded with the channel's

@@ -180,6 +180,9 @@
 #define MSL_CODE_LFSR_TAPS2_RESET      0x3A6u
 #define MSL_CODE_LFSR_STAGES1_RESET    10u
 #define MSL_CODE_LFSR_STAGES2_RESET    10u
+/* A write stores each STAGES field clamped to MIN..MAX, and a read returns the stored value */
+#define MSL_CODE_LFSR_STAGES_MIN       2u
+#define MSL_CODE_LFSR_STAGES_MAX       10u
 #define MSL_CODE_LENGTH_SHIFT          0u
 #define MSL_CODE_LENGTH_MASK           0x000003FFu
 

@@ -68,9 +68,28 @@ package msl_pkg;
   localparam int unsigned CodeMemWordW = 64;
   localparam int unsigned CodeMemAddrW = $clog2(CodeMemWords);
 
+  localparam logic [LfsrStagesW-1:0] LfsrStagesMin = LfsrStagesW'(2);
+  localparam logic [LfsrStagesW-1:0] LfsrStagesMax = LfsrStagesW'(LfsrW);
+
   typedef logic [ChipW-1:0] chip_t;
 
   // Fibonacci LFSR of the code generators, shared by the lane and acquisition
+  // A CODE_LFSR write stores each STAGES field clamped, so the generators only see 2 to 10
+  function automatic logic [LfsrStagesW-1:0] lfsr_stages_clamp(logic [LfsrStagesW-1:0] stages);
+    if (stages < LfsrStagesMin) begin
+      return LfsrStagesMin;
+    end else if (stages > LfsrStagesMax) begin
+      return LfsrStagesMax;
+    end
+    return stages;
+  endfunction
+
+  function automatic logic lfsr_stages_legal(logic [LfsrStagesW-1:0] stages1,
+                                             logic [LfsrStagesW-1:0] stages2);
+    return (stages1 >= LfsrStagesMin) && (stages1 <= LfsrStagesMax) && (stages2 >= LfsrStagesMin)
+        && (stages2 <= LfsrStagesMax);
+  endfunction
+
   function automatic logic [LfsrW-1:0] lfsr_stage_mask(logic [LfsrStagesW-1:0] stages);
     logic [LfsrW-1:0] mask;
     for (int k = 0; k < LfsrW; k++) begin
@@ -84,6 +103,11 @@ package msl_pkg;
     logic feedback;
     feedback = ^(state & taps & mask);
     return ({state[LfsrW-2:0], feedback}) & mask;
+  endfunction
+
+  // Output is stage N, bit N-1 of the state
+  function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
+    return state[stages-1];
   endfunction
 
   typedef struct packed {

@@ -32,6 +32,8 @@ constexpr uint8_t kMeasRecordType = 2;
 // Register reset values
 constexpr uint32_t kFeRateKReset = 0x08637BD0u;
 constexpr uint32_t kCodeLfsrReset = 0x0AAE9A04u;
+constexpr uint32_t kLfsrStagesMin = 2;
+constexpr uint32_t kLfsrStagesMax = 10;
 constexpr uint32_t kCodeLengthReset = 1023u;
 constexpr uint32_t kMeasPeriodIntReset = 32000000u;
 
@@ -61,9 +63,13 @@ struct CodeLfsr {
   uint32_t taps2 = 0x3A6;
   uint32_t stages1 = 10;
   uint32_t stages2 = 10;
+  // Register fields as stored, with each STAGES field clamped to kLfsrStagesMin..kLfsrStagesMax
   static CodeLfsr decode(uint32_t value);
   uint32_t encode() const;
 };
+
+// CODE_LFSR as it reads back after a write of `written`
+uint32_t code_lfsr_stored(uint32_t written);
 
 struct ChTrack {
   uint32_t spacing = 0;

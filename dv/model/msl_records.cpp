@@ -1,4 +1,5 @@
 // Register fields, record encoders and the initialization arithmetic
+#include <algorithm>
 #include <cstdio>
 #include <cmath>
 
@@ -70,10 +71,12 @@ CodeLfsr CodeLfsr::decode(uint32_t value) {
   CodeLfsr lfsr;
   lfsr.taps1 = bits(value, 9, 0);
   lfsr.taps2 = bits(value, 19, 10);
-  lfsr.stages1 = bits(value, 23, 20);
-  lfsr.stages2 = bits(value, 27, 24);
+  lfsr.stages1 = std::clamp<uint32_t>(bits(value, 23, 20), kLfsrStagesMin, kLfsrStagesMax);
+  lfsr.stages2 = std::clamp<uint32_t>(bits(value, 27, 24), kLfsrStagesMin, kLfsrStagesMax);
   return lfsr;
 }
+
+uint32_t code_lfsr_stored(uint32_t written) { return CodeLfsr::decode(written).encode(); }
 
 uint32_t CodeLfsr::encode() const {
   return place(taps1, 9, 0) | place(taps2, 19, 10) | place(stages1, 23, 20) | place(stages2, 27, 24);

@@ -32,16 +32,6 @@ module msl_acq_code_fill
   localparam int unsigned ShiftsPerWord = CodeMemWordW / FillChips;
   localparam int unsigned ShiftW = $clog2(ShiftsPerWord);
 
-  // LFSR output
-  function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
-    logic [LfsrStagesW-1:0] top;
-    top = (stages == '0) ? '0 : stages - 1'b1;
-    if (top > LfsrStagesW'(LfsrW - 1)) begin
-      top = LfsrStagesW'(LfsrW - 1);
-    end
-    return state[top];
-  endfunction
-
   code_fill_state_e                    state_q;
   logic                                start_pending_q;
   logic             [       LfsrW-1:0] lfsr1_q;
@@ -157,6 +147,7 @@ module msl_acq_code_fill
   assign unused_length = ^gen_cfg_i.length;
 
   `MSL_ASSERT(AckOnlyWhenAsked, cm_ack_i |-> cm_req_o, clk_i, rst_ni)
+  `MSL_ASSERT(StagesLegal, lfsr_stages_legal(gen_cfg_i.stages1, gen_cfg_i.stages2), clk_i, rst_ni)
   `MSL_ASSERT_HANDSHAKE(CodeRequest, cm_req_o, cm_ack_i, cm_addr_o, clk_i, rst_ni)
 
 endmodule

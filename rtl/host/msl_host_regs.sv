@@ -200,8 +200,8 @@ module msl_host_regs
           AddrCodeLfsr: begin
             code_gen_q.taps1   <= wdata_i[0+:LfsrW];
             code_gen_q.taps2   <= wdata_i[LfsrW+:LfsrW];
-            code_gen_q.stages1 <= wdata_i[2*LfsrW+:LfsrStagesW];
-            code_gen_q.stages2 <= wdata_i[2*LfsrW+LfsrStagesW+:LfsrStagesW];
+            code_gen_q.stages1 <= lfsr_stages_clamp(wdata_i[2*LfsrW+:LfsrStagesW]);
+            code_gen_q.stages2 <= lfsr_stages_clamp(wdata_i[2*LfsrW+LfsrStagesW+:LfsrStagesW]);
           end
           AddrCodeLength:     code_gen_q.length <= wdata_i[ChipW-1:0];
           AddrMeasCtrl: begin

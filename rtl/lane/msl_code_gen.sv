@@ -48,11 +48,6 @@ module msl_code_gen
   localparam logic [FetchW-1:0] FetchNext = FetchW'(2);
   localparam logic [FetchW-1:0] FetchDone = FetchW'(FetchReads);
 
-  // LFSR output
-  function automatic logic lfsr_out(logic [LfsrW-1:0] state, logic [LfsrStagesW-1:0] stages);
-    return state[stages-1];
-  endfunction
-
   code_gen_state_e                      state_q;
   code_src_e                            source_q;
   logic            [     CodeSlotW-1:0] slot_q;
@@ -294,5 +289,6 @@ module msl_code_gen
   `MSL_ASSERT(AdvanceInRange, advance_i |-> advance_chips_i <= AdvanceW'(MaxAdvance), clk_i, rst_ni)
   `MSL_ASSERT(AdvanceOnlyWhenReady, advance_i && !load_i |-> ready_o, clk_i, rst_ni)
   `MSL_ASSERT(BaseBelowLength, ready_o |-> base_q < cfg_i.length, clk_i, rst_ni)
+  `MSL_ASSERT(StagesLegal, lfsr_stages_legal(cfg_i.stages1, cfg_i.stages2), clk_i, rst_ni)
 
 endmodule

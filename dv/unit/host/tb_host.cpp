@@ -517,7 +517,6 @@ int main(int argc, char** argv) {
       {MSL_FE_RATE_K, 0xFFFFFFFFu},
       {MSL_FE_STALL_LIMIT, 0xFFFFFFFFu},
       {MSL_AGC_WINDOW, MSL_AGC_WINDOW_MASK},
-      {MSL_CODE_LFSR, MSL_CODE_LFSR_MASK},
       {MSL_CODE_LENGTH, MSL_CODE_LENGTH_MASK},
       {MSL_MEAS_PERIOD_INT, 0xFFFFFFFFu},
       {MSL_MEAS_PERIOD_FRAC, MSL_MEAS_PERIOD_FRAC_MASK},
@@ -537,6 +536,23 @@ int main(int argc, char** argv) {
     tb.check(tb.write(r.addr, value) == MSL_RESP_OKAY, "RW write answered OKAY");
     tb.expect_read(r.addr, value & r.mask, "RW read back with reserved bits zero");
   }
+
+  // CODE_LFSR stores each STAGES field clamped to 2..10
+  const auto clamp_stages = [](uint32_t stages) {
+    return stages < MSL_CODE_LFSR_STAGES_MIN   ? MSL_CODE_LFSR_STAGES_MIN
+           : stages > MSL_CODE_LFSR_STAGES_MAX ? MSL_CODE_LFSR_STAGES_MAX
+                                               : stages;
+  };
+  for (uint32_t stages = 0; stages < 16; stages++) {
+    const uint32_t value = (uint32_t(rng()) & ~(MSL_CODE_LFSR_STAGES1_MASK | MSL_CODE_LFSR_STAGES2_MASK)) |
+                           stages << MSL_CODE_LFSR_STAGES1_SHIFT | (15 - stages) << MSL_CODE_LFSR_STAGES2_SHIFT;
+    const uint32_t stored = (value & (MSL_CODE_LFSR_TAPS1_MASK | MSL_CODE_LFSR_TAPS2_MASK)) |
+                            clamp_stages(stages) << MSL_CODE_LFSR_STAGES1_SHIFT |
+                            clamp_stages(15 - stages) << MSL_CODE_LFSR_STAGES2_SHIFT;
+    tb.check(tb.write(MSL_CODE_LFSR, value) == MSL_RESP_OKAY, "CODE_LFSR write answered OKAY");
+    tb.expect_read(MSL_CODE_LFSR, stored, "CODE_LFSR read back with STAGES clamped");
+  }
+  tb.write(MSL_CODE_LFSR, MSL_CODE_LFSR_RESET);
   tb.write(MSL_FE_CFG, MSL_FE_CFG_FE_ENABLE_MASK | 2);
   tb.check(tb.dut_->fe_enable_o == 1, "FE_ENABLE drives fe_enable_o");
   tb.write(MSL_FE_RATE_K, 0x12345678);

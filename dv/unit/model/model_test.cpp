@@ -103,6 +103,46 @@ void test_codes() {
     check(ones == 512, format("PRN %lld balance %lld", prn, ones));
   }
 
+  // Shorter LFSRs on primitive taps give m-sequences of period 2^N - 1
+  struct ShortLfsr {
+    uint32_t stages;
+    uint32_t taps;
+  };
+  for (const ShortLfsr& entry : {ShortLfsr{7, 0x060}, ShortLfsr{9, 0x110}}) {
+    model::CodeLfsr lfsr;
+    lfsr.taps1 = entry.taps;
+    lfsr.stages1 = entry.stages;
+    lfsr.taps2 = 0;
+    lfsr.stages2 = 2;
+    const uint32_t period = (1u << entry.stages) - 1;
+    const std::vector<uint8_t> code = model::lfsr_code(lfsr, 1, 2 * period);
+    int ones = 0;
+    for (uint32_t chip = 0; chip < period; ++chip) ones += code[chip];
+    bool repeats = true;
+    for (uint32_t chip = 0; chip < period; ++chip) repeats &= code[chip] == code[chip + period];
+    bool shorter = false;
+    for (uint32_t divisor = 1; divisor < period; ++divisor) {
+      if (period % divisor) continue;
+      bool same = true;
+      for (uint32_t chip = 0; chip + divisor < period; ++chip) same &= code[chip] == code[chip + divisor];
+      shorter |= same;
+    }
+    check(repeats && !shorter && ones == static_cast<int>(period + 1) / 2,
+          format("%lld-stage LFSR period and balance (%lld ones)", entry.stages, ones));
+  }
+
+  // STAGES fields clamp to 2..10 on decode, taps unchanged
+  for (uint32_t value = 0; value < 16; ++value) {
+    const uint32_t expected = value < 2 ? 2 : value > 10 ? 10 : value;
+    const uint32_t written = 0x155u | 0x2AAu << 10 | value << 20 | (15 - value) << 24;
+    const model::CodeLfsr lfsr = model::CodeLfsr::decode(written);
+    const uint32_t other = 15 - value < 2 ? 2 : 15 - value > 10 ? 10 : 15 - value;
+    check(lfsr.stages1 == expected && lfsr.stages2 == other && lfsr.taps1 == 0x155 && lfsr.taps2 == 0x2AA,
+          format("CODE_LFSR STAGES %lld decodes to %lld", value, lfsr.stages1));
+    check(model::code_lfsr_stored(written) == (0x155u | 0x2AAu << 10 | expected << 20 | other << 24),
+          format("CODE_LFSR STAGES %lld stored value", value));
+  }
+
   // Code memory layout
   std::array<uint64_t, model::kCodeMemoryWords> memory{};
   const std::vector<uint8_t> code = model::ca_code_phase_selector(9);
