@@ -198,6 +198,10 @@ a settled design.
      - full rings with drops, SLVERR and DECERR halting a ring, restart
    * - ``code_memory``
      - channels on code-memory codes next to LFSR channels, window refusal
+   * - ``code_stages``
+     - every ``CODE_LFSR.STAGES`` value written to both fields and read back,
+       and channels on LFSRs of 7 and 9 stages and on fields written as 1 and
+       12 (stored as 2 and 10)
    * - ``prn_sweep``
      - all 32 C/A PRNs from seed settings
    * - ``lane_duty``
@@ -485,6 +489,9 @@ from 80 ms after the handoff.
      - acquisition result registers against the model for each sample
        format, with IF, spectral inversion, pin blanking and a snapshot at
        the next block
+   * - ``code_stages_acq``
+     - acquisition searches on LFSRs of 7 and 9 stages and on fields written
+       as 1 and 12, result registers against the model
    * - ``acq_full_scale``
      - a full-scale snapshot at 20 x 1 and 1 x 20 ms, sums at the width
        bound

@@ -34,20 +34,6 @@ void bring_up(tb::Env& env, AcqHost& host, const AcqStimulus& stimulus) {
   env.fe.run_to(0);
 }
 
-// The search must have found the synthesized satellite
-void check_truth(tb::Env& env, const AcqSettings& settings, const AcqOutcome& outcome, const msl::synth::Satellite& source,
-                 double rate_hz, double if_hz, const std::string& where) {
-  const msl::synth::AcqTruth truth = msl::synth::acq_truth(source, rate_hz, outcome.start_sample);
-  uint32_t best = 0;
-  for (uint32_t bin = 1; bin < settings.bins; bin++) {
-    const double offset = std::fabs(msl::model::acq_bin_freq(settings, bin) / 256.0 - if_hz - truth.doppler_hz);
-    if (offset < std::fabs(msl::model::acq_bin_freq(settings, best) / 256.0 - if_hz - truth.doppler_hz)) best = bin;
-  }
-  const bool phase_ok = msl::synth::code_distance(outcome.peak_phase / 2.0, truth.code_chips) <= 0.5;
-  env.tb.check(phase_ok && outcome.peak_bin == best && outcome.found,
-               where + ": " + tests::acq_hit_text(outcome, truth, best) + (outcome.found ? "" : ", not found"));
-}
-
 // Ring words of a stream segment that starts with pin `position` at sample index `first_index`
 std::vector<msl::model::RingWord> segment_words(const AcqStimulus& stimulus, uint64_t position, uint64_t first_index) {
   msl::model::FrontEnd front_end(stimulus.global);
@@ -115,7 +101,7 @@ void run_format(tb::Env& env, const FormatCase& entry) {
                                                            msl::model::SampleStore(stimulus.words), start);
   tb.check(expected.error == 0, "model capture error " + std::to_string(expected.error));
   host.check_results(expected, "format " + std::to_string(static_cast<int>(entry.format)));
-  check_truth(env, settings, expected, synth.satellites[0], rate, entry.if_hz, "PRN 11");
+  tests::check_acq_truth(env, settings, expected, synth.satellites[0], rate, entry.if_hz, "PRN 11");
   std::printf("format %d: %s, %llu cycles\n", static_cast<int>(entry.format), msl::model::describe(expected).c_str(),
               static_cast<unsigned long long>(env.axil.read_ok(msl::model::kAcqCycles)));
 
@@ -129,7 +115,7 @@ void run_format(tb::Env& env, const FormatCase& entry) {
   const AcqOutcome second = msl::model::run_acquisition(stimulus.global, settings,
                                                          msl::model::SampleStore(stimulus.words), settings.snapshot);
   host.check_results(second, "second search");
-  check_truth(env, settings, second, synth.satellites[1], rate, entry.if_hz, "PRN 20");
+  tests::check_acq_truth(env, settings, second, synth.satellites[1], rate, entry.if_hz, "PRN 20");
 }
 
 }  // namespace
@@ -272,7 +258,7 @@ MSL_TEST(acq_cold_64ch, 31250, 2222) {
   const AcqOutcome expected = tests::acq_expected(stimulus, settings, settings.snapshot);
   tb.check(expected.error == 0, "model capture error");
   host.check_results(expected, "cold search");
-  check_truth(env, settings, expected, synth.satellites[2], rate, 0, "PRN 3");
+  tests::check_acq_truth(env, settings, expected, synth.satellites[2], rate, 0, "PRN 3");
 
   // Tracking went on undisturbed
   env.stream_all({&ring});
@@ -331,7 +317,7 @@ MSL_TEST(acq_assist, 125000, 15625) {
   const AcqOutcome expected =
       msl::model::run_acquisition(stimulus.global, settings, msl::model::SampleStore(stimulus.words), start);
   host.check_results(expected, "assisted search", expected.found ? msl::model::kAcqStatusHandedOff : 0);
-  check_truth(env, settings, expected, synth.satellites[0], rate, 0, "PRN 5");
+  tests::check_acq_truth(env, settings, expected, synth.satellites[0], rate, 0, "PRN 5");
   tb.check((status & msl::model::kAcqStatusHandedOff) != 0, "ACQ_STATUS " + tb::hex(status) + " without HANDED_OFF");
   const uint32_t channel_status = env.channel_status(channel);
   tb.check((channel_status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE,

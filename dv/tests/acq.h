@@ -2,6 +2,7 @@
 #pragma once
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -160,6 +161,21 @@ inline std::string acq_hit_text(const msl::model::AcqOutcome& outcome, const msl
   std::snprintf(text, sizeof(text), "truth PRN %d bin %u (%.1f Hz) phase %.3f chips, result bin %u phase %.1f chips",
                 truth.prn, truth_bin, truth.doppler_hz, truth.code_chips, outcome.peak_bin, outcome.peak_phase / 2.0);
   return text;
+}
+
+// The search must have found the synthesized satellite
+inline void check_acq_truth(tb::Env& env, const msl::model::AcqSettings& settings,
+                            const msl::model::AcqOutcome& outcome, const msl::synth::Satellite& source, double rate_hz,
+                            double if_hz, const std::string& where) {
+  const msl::synth::AcqTruth truth = msl::synth::acq_truth(source, rate_hz, outcome.start_sample);
+  uint32_t best = 0;
+  for (uint32_t bin = 1; bin < settings.bins; bin++) {
+    const double offset = std::fabs(msl::model::acq_bin_freq(settings, bin) / 256.0 - if_hz - truth.doppler_hz);
+    if (offset < std::fabs(msl::model::acq_bin_freq(settings, best) / 256.0 - if_hz - truth.doppler_hz)) best = bin;
+  }
+  const bool phase_ok = msl::synth::code_distance(outcome.peak_phase / 2.0, truth.code_chips) <= 0.5;
+  env.tb.check(phase_ok && outcome.peak_bin == best && outcome.found,
+               where + ": " + acq_hit_text(outcome, truth, best) + (outcome.found ? "" : ", not found"));
 }
 
 }  // namespace tests
