@@ -2,6 +2,7 @@
 rtl/msl_pkg.sv
 rtl/common/msl_clock_gate.sv
 rtl/common/msl_ram_1p.sv
+rtl/loop/msl_loop_pkg.sv
 rtl/loop/msl_loop_rate_mul.sv
 rtl/acq/msl_acq_pkg.sv
 rtl/acq/msl_acq_regs.sv

@@ -333,6 +333,13 @@ records, and the next record overwrites it only after the last stage of the
 slot has read it. For example, the window section spans 10 stages in two slot
 registers, and the discriminators span 29 stages in four.
 
+The latency of each section, of the divider and of the rate multiplier is a
+constant of ``msl_loop_pkg`` (``WindowLatency``, ``DiscLatency``,
+``LockLatency``, ``FilterLatency``, ``DividerLatency``, ``RateMulLatency``),
+and ``DatapathLatency`` is the sum of the four sections. A module whose stages
+do not add up to its constant stops elaboration with an error. The
+acquisition engine takes ``RateMulLatency`` from there too.
+
 The shared units take their operands from different stages of the same record,
 no more than 8 stages apart, so two records never meet on a unit:
 

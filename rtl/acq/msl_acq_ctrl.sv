@@ -57,8 +57,7 @@ module msl_acq_ctrl
 );
 
   localparam int unsigned SettleCycles = 6;
-  localparam int unsigned RateMulLatency = 6;
-  localparam int unsigned MulAgeW = $clog2(RateMulLatency + 1);
+  localparam int unsigned MulAgeW = $clog2(msl_loop_pkg::RateMulLatency + 1);
   localparam int unsigned BlockShift = $clog2(BlockSamples);
 
   acq_ctrl_state_e                  state_q;
@@ -133,7 +132,7 @@ module msl_acq_ctrl
     end
   end
 
-  assign mul_taken = mul_done && (mul_age_q >= MulAgeW'(RateMulLatency));
+  assign mul_taken = mul_done && (mul_age_q >= MulAgeW'(msl_loop_pkg::RateMulLatency));
 
   // Phases
   logic          [      NcoW-1:0] carr_inc_q;

@@ -25,8 +25,7 @@ module msl_loop_datapath
     output rate_result_t rate_o
 );
 
-  localparam int unsigned WindowLatency = 10;
-  localparam int unsigned LockStart = 39;
+  localparam int unsigned LockStart = WindowLatency + DiscLatency;
   localparam int unsigned Latency = DatapathLatency;
 
   settings_t   settings;

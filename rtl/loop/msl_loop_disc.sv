@@ -10,10 +10,9 @@ module msl_loop_disc
   import msl_pkg::*;
   import msl_loop_pkg::*;
 #(
-    localparam int unsigned FrontLatency   = 7,
-    localparam int unsigned DividerLatency = 18,
-    localparam int unsigned NumQuotients   = 4,
-    localparam int unsigned Latency        = FrontLatency + DividerLatency + NumQuotients
+    localparam int unsigned FrontLatency = 7,
+    localparam int unsigned NumQuotients = 4,
+    localparam int unsigned Latency      = FrontLatency + DividerLatency + NumQuotients
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -40,6 +39,11 @@ module msl_loop_disc
   // Stage k works in the cycle in which at[k] is high, and slot register k / GrantInterval holds
   // the record meanwhile
   localparam int unsigned NumSlots = (Latency + GrantInterval - 1) / GrantInterval;
+
+  // Parameter checks
+  if (Latency != DiscLatency) begin : gen_latency_check
+    $error("msl_loop_disc: the stages do not add up to DiscLatency");
+  end
 
   // Quotients leave the divider in this order, one a cycle
   localparam int unsigned DllStage = FrontLatency;

@@ -9,7 +9,7 @@ module msl_loop_divider #(
     parameter  int unsigned OperandW  = 32,
     localparam int unsigned QuotientW = 16,
     localparam int unsigned Steps     = QuotientW - 1,
-    localparam int unsigned Latency   = Steps + 3
+    localparam int unsigned Latency   = msl_loop_pkg::DividerLatency
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -19,6 +19,11 @@ module msl_loop_divider #(
 );
 
   localparam int unsigned RemW = OperandW + 1;
+
+  // Parameter checks: magnitude, the restoring steps, saturation and sign
+  if (Latency != Steps + 3) begin : gen_latency_check
+    $error("msl_loop_divider: the stages do not add up to DividerLatency");
+  end
   localparam logic [QuotientW-2:0] QuotientMax = '1;
 
   typedef struct packed {

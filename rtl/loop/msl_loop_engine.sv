@@ -234,25 +234,23 @@ module msl_loop_engine
 `else
   // The proof only needs the channel of each stage, which the engine tracks below. Start and
   // rescale operations come back after the multiplier's latency with their owner and no data.
-  localparam int unsigned RateLatency = 6;
-
-  logic        [RateLatency-1:0] f_rate_valid_q;
-  rate_owner_e [RateLatency-1:0] f_rate_owner_q;
+  logic        [RateMulLatency-1:0] f_rate_valid_q;
+  rate_owner_e [RateMulLatency-1:0] f_rate_owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f_rate_valid_q <= '0;
       f_rate_owner_q <= '{default: RateForStart};
     end else begin
-      f_rate_valid_q <= {f_rate_valid_q[RateLatency-2:0], rate_valid && rate_ready};
-      f_rate_owner_q <= {f_rate_owner_q[RateLatency-2:0], rate_op.owner};
+      f_rate_valid_q <= {f_rate_valid_q[RateMulLatency-2:0], rate_valid && rate_ready};
+      f_rate_owner_q <= {f_rate_owner_q[RateMulLatency-2:0], rate_op.owner};
     end
   end
 
   assign datapath_valid = track_valid_q[PipeLatency-1];
   assign rate_ready     = 1'b1;
-  assign rate_done      = f_rate_valid_q[RateLatency-1];
-  assign rate_result    = '{owner: f_rate_owner_q[RateLatency-1], inc: '0};
+  assign rate_done      = f_rate_valid_q[RateMulLatency-1];
+  assign rate_result    = '{owner: f_rate_owner_q[RateMulLatency-1], inc: '0};
 
   always_comb begin
     datapath_work                 = '0;
@@ -293,8 +291,8 @@ module msl_loop_engine
       .mem_sleep_i      (mem_sleep_i),
       .read_valid_i     (read_valid),
       .read_index_i     (read_index),
-      .late_valid_i     (track_valid_q[PipeLatency-3]),
-      .late_index_i     (track_index_q[PipeLatency-3]),
+      .late_valid_i     (track_valid_q[PipeLatency-1-RatesReadLead]),
+      .late_index_i     (track_index_q[PipeLatency-1-RatesReadLead]),
       .datapath_valid_i (track_valid_q[PipeLatency-1]),
       .datapath_index_i (datapath_index),
       .datapath_work_i  (datapath_work),

@@ -11,10 +11,10 @@ module msl_loop_filter
   import msl_pkg::*;
   import msl_loop_pkg::*;
 #(
-    localparam int unsigned CarrStage   = 6,
-    localparam int unsigned CodeStage   = 9,
-    localparam int unsigned RateLatency = 6,
-    localparam int unsigned Latency     = CodeStage + RateLatency
+    localparam int unsigned CarrStage = 6,
+    localparam int unsigned CodeStage = 9,
+    localparam int unsigned CarrDone  = CarrStage + RateMulLatency,
+    localparam int unsigned Latency   = CodeStage + RateMulLatency
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -51,6 +51,9 @@ module msl_loop_filter
   // Parameter checks
   if ((NumSlots != 2) || (CodeStage <= GrantInterval)) begin : gen_slot_check
     $error("msl_loop_filter: the stages must span exactly two slots");
+  end
+  if (Latency != FilterLatency) begin : gen_latency_check
+    $error("msl_loop_filter: the stages do not add up to FilterLatency");
   end
 
   logic         [ Latency-1:0] valid_q;
@@ -164,7 +167,7 @@ module msl_loop_filter
       work_q[1]           <= w;
       work_q[1].code_freq <= w.code_base + w.aid;
     end
-    if (at[CarrStage+RateLatency]) begin
+    if (at[CarrDone]) begin
       work_q[1].carr_inc <= rate_inc;
     end
   end
@@ -222,10 +225,9 @@ module msl_loop_filter
 
   assign valid_o = valid_q[Latency-1];
 
-  `MSL_ASSERT(
-      IncrementsAligned,
-      (rate_valid && !rate_tag.command) == (valid_q[CarrStage+RateLatency-1] || valid_q[Latency-1]),
-      clk_i, rst_ni)
+  `MSL_ASSERT(IncrementsAligned,
+              (rate_valid && !rate_tag.command) == (valid_q[CarrDone-1] || valid_q[Latency-1]),
+              clk_i, rst_ni)
   `MSL_ASSERT(RecordsApart, valid_i |-> (valid_q[GrantInterval-2:0] == '0), clk_i, rst_ni)
 
 endmodule

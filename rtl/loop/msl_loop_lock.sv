@@ -9,7 +9,7 @@ module msl_loop_lock
   import msl_pkg::*;
   import msl_loop_pkg::*;
 #(
-    localparam int unsigned Latency = 3
+    localparam int unsigned Latency = LockLatency
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,

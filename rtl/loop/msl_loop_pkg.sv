@@ -18,8 +18,20 @@ package msl_loop_pkg;
   // Cycles from one grant to the next at the least, one slot of the datapath
   localparam int unsigned GrantInterval = 8;
 
+  // Pipeline latencies in cycles, each unit checks its own at elaboration
+  localparam int unsigned RateMulLatency = 6;
+  localparam int unsigned DividerLatency = 18;
+  localparam int unsigned WindowLatency = 10;
+  localparam int unsigned DiscLatency = 29;
+  localparam int unsigned LockLatency = 3;
+  localparam int unsigned FilterLatency = 15;
+
   // Cycles from the data stage to the loop stage
-  localparam int unsigned DatapathLatency = 57;
+  localparam int unsigned DatapathLatency = WindowLatency + DiscLatency + LockLatency
+      + FilterLatency;
+
+  // The loop stage reads a channel's rate-table entry this many cycles ahead of its result
+  localparam int unsigned RatesReadLead = 2;
 
   typedef logic signed [DiscW-1:0] disc_t;
 

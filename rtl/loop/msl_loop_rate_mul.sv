@@ -32,7 +32,7 @@ module msl_loop_rate_mul
   localparam int unsigned PartW = ByteW + HalfW;
   localparam int unsigned RoundShift = 28;
   localparam int unsigned ScaleShift = 24;
-  localparam int unsigned Latency = 6;
+  localparam int unsigned Latency = msl_loop_pkg::RateMulLatency;
   localparam logic [OperandW-1:0] RoundBias = OperandW'(1) << (RoundShift - 1);
   localparam logic [OperandW-1:0] ScaleBias = OperandW'(1) << (ScaleShift - 1);
 

@@ -498,7 +498,8 @@ module msl_loop_update
               clk_i, rst_ni)
   `MSL_ASSERT(OpenChannelInRange, open_loop_valid_i |-> 32'(open_loop_chan_i) < NumChannels, clk_i,
               rst_ni)
-  `MSL_ASSERT(LateReadAhead, datapath_valid_i |-> $past(late_valid_i, 2), clk_i, rst_ni)
+  `MSL_ASSERT(RatesReadAhead, datapath_valid_i |-> $past(late_valid_i, RatesReadLead), clk_i,
+              rst_ni)
   `MSL_ASSERT(TableReadsApart, !(rates_defer_q && entry_read_i), clk_i, rst_ni)
   `MSL_ASSERT(HeldWritesDrain,
               !(init_write_i && init_held_q) && !(rescale_write_i && rescale_held_q), clk_i, rst_ni)

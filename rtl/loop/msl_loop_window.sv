@@ -11,7 +11,7 @@ module msl_loop_window
   import msl_pkg::*;
   import msl_loop_pkg::*;
 #(
-    localparam int unsigned Latency = 10
+    localparam int unsigned Latency = WindowLatency
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
