@@ -144,6 +144,19 @@ package msl_pkg;
   localparam int unsigned EpochCountW = 16;
   localparam int unsigned IntLenW = 5;
 
+  // Spacing rule of the loop engine's starts and the lane's changes: 15 code increments plus twice
+  // the spacing stay under four chips. SPACING d is d + 1 sixteenths of a chip, so twice the
+  // spacing is (d + 1) << SpacingShift in phase units, and the rule becomes
+  // 15 * inc < (SpacingSteps - 1 - d) << SpacingShift.
+  localparam int unsigned Inc15W = NcoW + 4;
+  localparam int unsigned SpacingLimitChips = 4;
+  localparam int unsigned SpacingShift = PhaseFracW - 3;
+  localparam int unsigned SpacingSteps = SpacingLimitChips << 3;
+
+  function automatic logic spacing_legal(logic [Inc15W-1:0] inc15, logic [SpacingW-1:0] spacing);
+    return inc15 < ((Inc15W'(SpacingSteps - 1) - Inc15W'(spacing)) << SpacingShift);
+  endfunction
+
   typedef logic signed [AccW-1:0] acc_t;
 
   typedef enum logic [1:0] {

@@ -52,12 +52,6 @@ module msl_lane_front
 );
 
   localparam int unsigned AdvanceW = 3;
-  localparam int unsigned Inc15W = NcoW + 4;
-  // Legality: 15 increments plus twice the spacing stay under four chips. A sixteenth of a chip
-  // is 2^(PhaseFracW - 4) in phase units, so twice the spacing is spacing << (PhaseFracW - 3).
-  localparam int unsigned LegalChips = 4;
-  localparam int unsigned LegalLimitBit = PhaseFracW + $clog2(LegalChips);
-  localparam int unsigned SpacingShift = PhaseFracW - $clog2(ChipSixteenths) + 1;
   localparam int unsigned BlockShift = $clog2(BlockSamples);
   localparam int unsigned MaxJobs = 2;
   localparam int unsigned JobCountW = $clog2(MaxJobs + 1);
@@ -134,18 +128,13 @@ module msl_lane_front
   end
 
   // Legality of the host configuration against the increment at block start
-  localparam logic [LegalLimitBit+2:0] LegalLimit = (LegalLimitBit + 3)'(1) << LegalLimitBit;
+  logic       cfg_legal;
+  track_cfg_t cfg_new;
+  logic       cfg_differs;
 
-  logic       [LegalLimitBit+2:0] legal_sum;
-  logic                           cfg_legal;
-  track_cfg_t                     cfg_new;
-  logic                           cfg_differs;
-
-  assign legal_sum = (LegalLimitBit + 3)'(prep_inc15_q[0])
-      + (((LegalLimitBit + 3)'(job_q.cfg_host.spacing_m1) + 1'b1) << SpacingShift);
-  assign cfg_legal = (legal_sum < LegalLimit);
+  assign cfg_legal   = spacing_legal(prep_inc15_q[0], job_q.cfg_host.spacing_m1);
   assign cfg_differs = (job_q.cfg_host != job_q.ctx.cfg);
-  assign cfg_new = cfg_legal ? job_q.cfg_host : job_q.ctx.cfg;
+  assign cfg_new     = cfg_legal ? job_q.cfg_host : job_q.ctx.cfg;
 
   // Front state machine and ring requests
   logic                  gen_ready;

@@ -62,9 +62,6 @@ module msl_loop_start
     output logic                           busy_o
 );
 
-  localparam int unsigned ScaledW = NcoW + 4;
-  localparam int unsigned SpacingShift = 29;
-  localparam int unsigned SpacingSteps = 32;
   localparam logic [FreqW:0] DopplerLimit = (FreqW + 1)'(1) << (FreqW - 9);
 
   typedef logic [IndexW-1:0] index_t;
@@ -206,21 +203,21 @@ module msl_loop_start
     StartCommand
   } start_state_e;
 
-  start_state_e               start_state_q;
-  loop_start_t                start_q;
-  logic         [       31:0] rate_k_q;
-  logic                       code_done_q;
-  logic         [   NcoW-1:0] code_inc_q;
-  logic         [   NcoW-1:0] carr_inc_q;
-  logic         [ScaledW-1:0] scaled_q;
-  logic                       legal_q;
-  logic                       product_valid;
-  logic         [   NcoW-1:0] product_inc;
-  logic                       start_blocked;
-  logic                       start_accept;
-  index_t                     start_index;
-  logic signed  [    FreqW:0] doppler_diff_q;
-  logic signed  [  FreqW-1:0] doppler_init_q;
+  start_state_e              start_state_q;
+  loop_start_t               start_q;
+  logic         [      31:0] rate_k_q;
+  logic                      code_done_q;
+  logic         [  NcoW-1:0] code_inc_q;
+  logic         [  NcoW-1:0] carr_inc_q;
+  logic         [Inc15W-1:0] scaled_q;
+  logic                      legal_q;
+  logic                      product_valid;
+  logic         [  NcoW-1:0] product_inc;
+  logic                      start_blocked;
+  logic                      start_accept;
+  index_t                    start_index;
+  logic signed  [   FreqW:0] doppler_diff_q;
+  logic signed  [ FreqW-1:0] doppler_init_q;
 
   assign start_index = start_i.chan[IndexW-1:0];
   assign start_blocked = pending_i[start_index] || busy_i[start_index]
@@ -306,7 +303,6 @@ module msl_loop_start
     end
   end
 
-  // 15 * code_inc + (spacing + 1) * 2^29 < 2^34, with the spacing term moved to the right
   always_ff @(posedge clk_i) begin
     if (start_accept) begin
       start_q  <= start_i;
@@ -319,11 +315,10 @@ module msl_loop_start
       carr_inc_q <= product_inc;
     end
     if (start_state_q == StartScale) begin
-      scaled_q <= {code_inc_q, 4'b0000} - ScaledW'(code_inc_q);
+      scaled_q <= {code_inc_q, 4'b0000} - Inc15W'(code_inc_q);
     end
     if (start_state_q == StartCompare) begin
-      legal_q <= scaled_q
-          < ((ScaledW'(SpacingSteps - 1) - ScaledW'(start_q.cfg.spacing_m1)) << SpacingShift);
+      legal_q <= spacing_legal(scaled_q, start_q.cfg.spacing_m1);
     end
   end
 
