@@ -538,7 +538,6 @@ module msl_top
       .rescale_valid_i (rescale_valid),
       .rescale_ready_o (rescale_ready),
       .rescale_i       (rescale),
-      .code_gen_cfg_i  (code_gen_cfg),
       .start_valid_i   (start_valid),
       .start_ready_o   (start_ready),
       .start_i         (start),

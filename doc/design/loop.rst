@@ -40,10 +40,6 @@ Ports
      - in
      - 1
      - the rate switch committed, every switched bit clears
-   * - ``code_gen_cfg_i``
-     - in
-     - ``code_gen_cfg_t``
-     - unused, kept for the rate switch
    * - ``start_valid_i``, ``start_ready_o``, ``start_i``
      - in/out/in
      - ``loop_start_t``

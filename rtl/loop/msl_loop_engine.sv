@@ -26,7 +26,6 @@ module msl_loop_engine
     input  logic                            rescale_valid_i,
     output logic                            rescale_ready_o,
     input  rescale_req_t                    rescale_i,
-    input  code_gen_cfg_t                   code_gen_cfg_i,
     input  logic                            start_valid_i,
     output logic                            start_ready_o,
     input  loop_start_t                     start_i,
@@ -396,7 +395,7 @@ module msl_loop_engine
   // Reserved
   logic unused_inputs;
 
-  assign unused_inputs = ^{code_gen_cfg_i, datapath_valid, grant_valid, grant_index};
+  assign unused_inputs = ^{datapath_valid, grant_valid, grant_index};
 
   // Assertions
   `MSL_ASSERT(LoopHoldsBusy, loop_valid |-> busy[loop_index], clk_i, rst_ni)

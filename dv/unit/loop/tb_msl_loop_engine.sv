@@ -143,7 +143,6 @@ module tb_msl_loop_engine;
       .rescale_valid_i (rescale_valid),
       .rescale_ready_o (rescale_ready),
       .rescale_i       (rescale),
-      .code_gen_cfg_i  ('0),
       .start_valid_i   (start_valid),
       .start_ready_o   (start_ready),
       .start_i         (start),

@@ -83,7 +83,6 @@ module tb_msl_loop_race;
       .rescale_valid_i (1'b0),
       .rescale_ready_o (),
       .rescale_i       ('0),
-      .code_gen_cfg_i('0),
       .start_valid_i (start_valid),
       .start_ready_o (start_ready),
       .start_i       (start),
