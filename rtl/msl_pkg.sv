@@ -293,15 +293,9 @@ package msl_pkg;
     logic [EpochCountW-1:0] epoch;
   } epoch_ack_t;
 
-  // Commands into the scheduler's command port
-  typedef enum logic [1:0] {
-    SchedCmdInit = 2'd0,
-    SchedCmdAdvance = 2'd1
-  } sched_cmd_e;
-
-  // Init carries the channel's start; refuse marks a start the loop engine found illegal
+  // Init command into the scheduler: a channel's start, with refuse set on a start that the loop
+  // engine found illegal
   typedef struct packed {
-    sched_cmd_e op;
     chan_t chan;
     logic refuse;
     block_t start_block;

@@ -644,7 +644,7 @@ module msl_top
   // A start is done when the scheduler takes or refuses its Init command
   logic start_done;
 
-  assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
+  assign start_done = sched_cmd_valid && sched_cmd_ready;
 
   // Acquisition hand-off and ACQ_DONE event
   logic         acq_handoff_valid;

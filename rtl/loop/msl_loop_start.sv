@@ -341,7 +341,6 @@ module msl_loop_start
   // Init command
   assign cmd_valid_o = start_state_q == StartCommand;
   assign cmd_o = '{
-          op: SchedCmdInit,
           chan: start_q.chan,
           refuse: !legal_q || start_q.refuse,
           start_block: start_q.start_block,

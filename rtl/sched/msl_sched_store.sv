@@ -98,7 +98,6 @@ module msl_sched_store
   logic       cmd_pending_q;
   sched_cmd_t cmd_q;
   logic       cmd_apply;
-  logic       cmd_is_init;
   logic       init_accept;
   logic       init_refuse;
   logic       init_has_epoch;
@@ -106,10 +105,9 @@ module msl_sched_store
 
   assign cmd_ready_o = !cmd_pending_q && ram_awake && !cmd_hold_i;
   assign cmd_apply = cmd_pending_q && ram_awake && !ram_read_i && !wb_pending_q && !prop_write;
-  assign cmd_is_init = (cmd_q.op == SchedCmdInit);
-  assign init_refuse = cmd_apply && cmd_is_init && (cmd_q.refuse
+  assign init_refuse = cmd_apply && (cmd_q.refuse
       || (state_i[cmd_q.chan] != ChIdle) || stream_break_i || break_i || armed_i);
-  assign init_accept = cmd_apply && cmd_is_init && !init_refuse;
+  assign init_accept = cmd_apply && !init_refuse;
   assign init_ctx = context_init(cmd_q);
 
   // First block holds a boundary when the phase after 1024 samples reaches L chips

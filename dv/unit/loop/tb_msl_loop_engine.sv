@@ -610,7 +610,6 @@ module tb_msl_loop_engine;
         if (started_idle) armed[c] = 1'b0;
         start_rate_k = switched[c] ? rs_rate_k : rate_k;
         expected_cmd = '{
-            op: SchedCmdInit,
             chan: start.chan,
             refuse:
             !

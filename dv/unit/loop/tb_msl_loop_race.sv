@@ -194,7 +194,6 @@ module tb_msl_loop_race;
   function automatic sched_cmd_t init_for(loop_start_t value);
     sched_cmd_t result;
     result = '{
-        op: SchedCmdInit,
         chan: value.chan,
         refuse: !tb_spacing_legal(tb_code_inc(value.code_freq, rate_k), value.cfg.spacing_m1),
         start_block: value.start_block,

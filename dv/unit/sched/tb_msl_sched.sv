@@ -319,7 +319,6 @@ module tb_msl_sched;
   function automatic sched_cmd_t make_start(int chan, int age, bit boundary, bit refuse);
     sched_cmd_t command;
     command                 = '0;
-    command.op              = SchedCmdInit;
     command.chan            = chan_t'(chan);
     command.refuse          = refuse;
     command.start_block     = write_block - block_t'(age);
