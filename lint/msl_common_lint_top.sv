@@ -12,7 +12,6 @@ module msl_common_lint_top #(
     input  logic                  core_rst_ni,
     input  logic                  test_mode_i,
     input  logic                  gate_en_i,
-    input  logic                  pulse_i,
     input  logic                  level_i,
     input  logic                  sleep_i,
     input  logic                  ce_i,
@@ -23,7 +22,6 @@ module msl_common_lint_top #(
     input  logic [ RingWordW-1:0] fifo_data_i,
     input  logic                  fifo_ready_i,
     output logic                  gated_clk_o,
-    output logic                  pulse_o,
     output logic                  level_o,
     output logic                  fe_rst_no,
     output logic [ RingWordW-1:0] rdata_o,
@@ -55,15 +53,6 @@ module msl_common_lint_top #(
       .rst_ni(core_rst_ni),
       .d_i   (level_i),
       .q_o   (level_o)
-  );
-
-  msl_sync_pulse u_pulse (
-      .src_clk_i  (fe_clk_i),
-      .src_rst_ni (fe_rst_ni),
-      .src_pulse_i(pulse_i),
-      .dst_clk_i  (core_clk_i),
-      .dst_rst_ni (core_rst_ni),
-      .dst_pulse_o(pulse_o)
   );
 
   msl_ram_1p #(

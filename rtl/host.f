@@ -4,6 +4,5 @@ rtl/host/msl_host_chan.sv
 rtl/host/msl_host_regs.sv
 rtl/host/msl_host_decode.sv
 rtl/host/msl_host_front.sv
-rtl/host/msl_reg_unit_absent.sv
 rtl/host/msl_host.sv
 rtl/host/msl_dma_writer.sv

@@ -51,9 +51,6 @@ The design is split over six files:
    * - ``msl_host_chan``
      - the 64 channel windows in the window RAM, the scheduler's settings read,
        the AT_EPOCH flops, CH_EPOCH and CH_DATA
-   * - ``msl_reg_unit_absent``
-     - stand-in register port of a unit that is not built, not instantiated
-       in the top level
 
 The window fields of a channel are one row of the window RAM, two
 ``msl_ram_1p`` instances of 64 x 256 (``fakeram7_64x256``) with a shared
@@ -198,10 +195,6 @@ unit does not have to clear it. A unit must answer exactly once, one to
 in hardware. The assertions ``UnitResponseInTime`` and ``UnitResponseAsked``
 catch a late, missing, early or unasked response in simulation. Slot
 ``UnitNone`` (index 0) is never requested and is tied off in the top level.
-
-A unit that is not built can be stood in for by ``msl_reg_unit_absent``,
-which answers every request one cycle later with the error bit set. Every unit
-of the top level is now built, so the top level has no instance of it.
 
 Acquisition hand-off
 --------------------
