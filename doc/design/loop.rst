@@ -332,9 +332,10 @@ registers, and the discriminators span 29 stages in four.
 The latency of each section, of the divider and of the rate multiplier is a
 constant of ``msl_loop_pkg`` (``WindowLatency``, ``DiscLatency``,
 ``LockLatency``, ``FilterLatency``, ``DividerLatency``, ``RateMulLatency``),
-and ``DatapathLatency`` is the sum of the four sections. A module whose stages
-do not add up to its constant stops elaboration with an error. The
-acquisition engine takes ``RateMulLatency`` from there too.
+and ``DatapathLatency`` is the sum of the four sections. The discriminators,
+the filter and the divider stop elaboration with an error when their stages do
+not add up to their constant. The acquisition engine takes ``RateMulLatency``
+from there too.
 
 The shared units take their operands from different stages of the same record,
 no more than 8 stages apart, so two records never meet on a unit:

@@ -19,12 +19,12 @@ module msl_loop_divider #(
 );
 
   localparam int unsigned RemW = OperandW + 1;
+  localparam logic [QuotientW-2:0] QuotientMax = '1;
 
-  // Parameter checks: magnitude, the restoring steps, saturation and sign
+  // Parameter checks: two stages for magnitude and saturation, the steps, one for the sign
   if (Latency != Steps + 3) begin : gen_latency_check
     $error("msl_loop_divider: the stages do not add up to DividerLatency");
   end
-  localparam logic [QuotientW-2:0] QuotientMax = '1;
 
   typedef struct packed {
     logic negative;

@@ -18,7 +18,8 @@ package msl_loop_pkg;
   // Cycles from one grant to the next at the least, one slot of the datapath
   localparam int unsigned GrantInterval = 8;
 
-  // Pipeline latencies in cycles, each unit checks its own at elaboration
+  // Pipeline latencies in cycles. The discriminators, the filter and the divider check at
+  // elaboration that their stages add up to theirs.
   localparam int unsigned RateMulLatency = 6;
   localparam int unsigned DividerLatency = 18;
   localparam int unsigned WindowLatency = 10;
