@@ -501,14 +501,16 @@ Global registers
      - RW
      - 0
      - 0 ENABLE, 12:8 SIZE_LOG2 (ring holds 2^SIZE_LOG2 records, 0 to 16).
-       Writing it with ENABLE set resets the write index to the read index.
-       Change base and size only while ENABLE is 0. SIZE_LOG2 values 17 to
+       Writing it with ENABLE set copies the read index into the write index
+       and starts a new enable generation (see the DMA writer). Change base
+       and size only while ENABLE is 0 and BUSY is 0. SIZE_LOG2 values 17 to
        31 act as 16.
    * - 0x010C + 0x20r
      - RING_WRITE_INDEX
      - RO
      - 0
-     - free-running count of records whose write response was OKAY
+     - free-running count of records whose write response was OKAY, counted
+       from the read index copied by the last enable
    * - 0x0110 + 0x20r
      - RING_READ_INDEX
      - RW
@@ -526,7 +528,8 @@ Global registers
      - W1C
      - 0
      - 0 HALTED (W1C restarts the ring and clears 2:1), 2:1 the error
-       response seen
+       response seen, 3 BUSY (RO, a burst of the ring has been issued and not
+       yet answered)
    * - 0x0180
      - IRQ_STATUS
      - W1C
@@ -1183,15 +1186,21 @@ Record rings
   ``RING_WRITE_INDEX`` (modulo 2^32). The full test compares for equality, so
   with any other value the ring is never seen as full and records overwrite
   slots that the host has not read.
+- Software writes ``RING_BASE_LO``, ``RING_BASE_HI`` and a new SIZE_LOG2 only
+  while ENABLE is 0 and BUSY is 0. The ``RING_CFG`` write that sets ENABLE may
+  carry the new SIZE_LOG2 when it is written in that state. A burst reads base
+  and size during the cycles after it is issued, so a change while BUSY is 1
+  can send a burst to an address of neither layout.
 - Clearing ``RING_CFG.ENABLE`` does not recall bursts already issued. Their
   OKAY responses still advance the write index, and an error response still
   halts the ring.
-- Writing ``RING_CFG`` with ENABLE set copies the read index into the write
-  index in one cycle, and a response in that cycle is not counted. A response
-  of a burst issued before the write still counts on top of the copied index,
-  so software writes ENABLE only while no burst of the ring is in flight (for
-  example after a core reset, or after ENABLE was cleared and every burst of
-  the ring has been answered).
+- Writing ``RING_CFG`` with ENABLE set while BUSY is 1 is allowed and keeps
+  the write index exact. Every burst of the ring in flight at the write
+  becomes an old burst, and a response in the cycle of the write is the
+  response of an old burst. Old bursts complete as described under the DMA
+  writer: their records reach memory, their OKAY responses do not move the
+  write index, and an error response halts the ring. BUSY stays 1 until the
+  last old and new burst has been answered.
 - An error response halts its ring also when its burst was issued before the
   last restart, and also in the cycle of the ``RING_STATUS`` write that
   restarts the ring. ``HALTED`` then stays set, bits 2:1 take the new response
@@ -1554,14 +1563,54 @@ response. ``awid`` is the ring number.
 Records of one ring are written and completed in order; rings are served
 round-robin.
 
-- A ring's write index advances when the write response of its record is OKAY.
+- A ring's write index advances when the write response of its record is OKAY
+  and the record was issued after the last enable.
 - A record for a ring that is disabled, halted, or full (write index plus
-  bursts in flight minus read index equal to the size) is dropped and counted,
-  and a full ring sets ``IRQ_STATUS.RING_FULL``.
+  bursts of the current generation in flight minus read index equal to the
+  size) is dropped and counted, and a full ring sets ``IRQ_STATUS.RING_FULL``.
 - A SLVERR or DECERR response halts the ring: ``RING_STATUS.HALTED`` and the
   response code are set, ``IRQ_STATUS.RING_ERROR`` is set, the write index
   does not advance for that record, and later records for the ring are dropped
   until the host restarts it. Bursts already issued complete normally.
+
+A burst is in flight from the cycle in which the writer decides to write its
+record, at least two cycles before the AW handshake, until its write response
+is taken (BVALID and BREADY). ``RING_STATUS.BUSY`` is 1 while any burst of the
+ring is in flight and 0 from the cycle after the last write response.
+
+Enabling and disabling a ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every write of ``RING_CFG`` with ENABLE set starts a new enable generation of
+the ring. The write index takes the value of ``RING_READ_INDEX``, and the next
+record of the ring goes to ``base + 64 * (read index mod size)``. Bursts
+issued before the write are old bursts. They are not recalled: each one still
+writes its record to the slot chosen when it was issued, but its OKAY response
+never moves the write index, and it does not count toward the full test of the
+new generation. An error response of an old burst halts the ring as any other
+error response does (HALTED, the response code and ``IRQ_STATUS.RING_ERROR``
+are set, and the write index is unchanged), because the fault is likely to
+hit the new generation too.
+
+After an enable, ``RING_WRITE_INDEX`` therefore reads the read index that was
+copied plus the number of OKAY responses of records issued after the enable,
+whether or not bursts were in flight at the write. For example, with read
+index 10 and two bursts in flight at the enable, the write index reads 10 until
+the first record issued after the enable is answered, and then 11, whatever
+the two old bursts return.
+
+Old and new bursts can write the same slot, since the new generation starts at
+the read index. The writer issues them on one AW channel with the same
+``awid``, old first, so the interconnect, which keeps writes of one ID in
+order, leaves the new record in memory.
+
+A ring whose ENABLE is cleared drops and counts every later record. The
+bursts in flight at the disable write their records to memory, and their OKAY
+responses advance the write index as long as no enable has been written since.
+To drain a ring, software clears ENABLE, waits until BUSY reads 0, and then
+reads ``RING_WRITE_INDEX``, which now covers every record that reached memory.
+If it enables the ring again before BUSY reads 0, the records still in flight
+reach memory but are never counted.
 
 Ring 0 takes every epoch record, ring 1 every measurement record and ring 2
 every navigation-bit record. Records come from a bounded buffer per ring in

@@ -352,8 +352,8 @@ record of that FIFO has sent its W beats, because the FIFO is popped in order.
 The burst address is ``base + 64 * ((write index + in flight) mod size)``. It is
 computed over two cycles, one 32-bit add each.
 
-Ring occupancy (write index plus bursts in flight minus read index) is also
-pipelined over two cycles. Only our own issue can make a ring fuller, and the
+Ring occupancy (write index plus bursts of the current generation in flight
+minus read index) is also pipelined over two cycles. Only our own issue can make a ring fuller, and the
 next decision waits until the AW handshake, so the pipelined value is always
 current when it is used. A ring sync is different, because it moves the write
 index from outside. The ring is passed over in the cycle of the sync and in the
@@ -365,6 +365,19 @@ W beats follow AW order through a four-entry queue of ring numbers. Write
 responses are matched by ``bid``. OKAY advances the ring's write index. SLVERR
 or DECERR sets HALTED and the response code and raises RING_ERROR, and later
 records for the ring are dropped until HALTED is written with one.
+
+Each ring keeps two counts of bursts in flight, from the issue decision to the
+write response: ``live_q`` for bursts of the current enable generation and
+``stale_q`` for bursts issued before the last enable. A sync moves every live
+burst to the stale count (less a response taken in the same cycle) and clears
+the live count. We need no tag per burst, because the responses of one ring
+come back in order, so the next ``stale_q`` responses of the ring are exactly
+the old ones. An old OKAY only decrements ``stale_q``. An old error halts the
+ring like any other. Only ``live_q`` enters the occupancy and the slot
+address, so the first record after a sync goes to the slot of the read index.
+RING_STATUS.BUSY is the OR of the two counts being non-zero. The arbiter never
+issues for a ring in the cycle of its sync (the ring is settling), so a sync
+and an issue never meet on the counts.
 
 The writer sits behind its own clock gate. ``busy_o`` is high while a record
 waits in a FIFO or staging register, a burst is being issued, written or
@@ -467,6 +480,10 @@ by ring:
    * - ``ring_drops_clear_o``
      - ``ring_drops_clear_i``
      - strobe, any write of RING_DROPS
+
+In the other direction the writer returns, per ring, the write index, the drop
+count, HALTED with the response code, and BUSY (``ring_busy_o`` to
+``ring_busy_i``), which the host reads in RING_STATUS bit 3.
 
 Tests
 -----
