@@ -137,6 +137,7 @@ module msl_top
   logic                   [ NumDmaRings-1:0][                           31:0] ring_drops;
   logic                   [ NumDmaRings-1:0]                                  ring_halted;
   logic                   [ NumDmaRings-1:0][                            1:0] ring_resp;
+  logic                   [ NumDmaRings-1:0]                                  ring_busy;
   logic                                                                       ring_full;
   logic                                                                       ring_error;
 
@@ -878,6 +879,7 @@ module msl_top
       .ring_drops_i         (ring_drops),
       .ring_halted_i        (ring_halted),
       .ring_resp_i          (ring_resp),
+      .ring_busy_i          (ring_busy),
       .ring_full_i          (ring_full),
       .ring_error_i         (ring_error)
   );
@@ -923,6 +925,7 @@ module msl_top
       .ring_drops_o      (ring_drops),
       .ring_halted_o     (ring_halted),
       .ring_resp_o       (ring_resp),
+      .ring_busy_o       (ring_busy),
       .ring_full_o       (ring_full),
       .ring_error_o      (ring_error),
       .m_axi_awid_o      (m_axi_awid_o),
@@ -1015,7 +1018,7 @@ module msl_top
               !clk_en[PwrDma] && !test_mode_i |-> !dma_arrivals ##1 $stable
               ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o,
                 m_axi_wvalid_o, m_axi_bready_o, ring_write_index, ring_drops, ring_halted,
-                ring_resp, ring_full, ring_error}), core_clk_i, core_rst_n)
+                ring_resp, ring_busy, ring_full, ring_error}), core_clk_i, core_rst_n)
   `MSL_ASSERT(DmaReadyOnlyWhenOpen, m_axi_bready_o |-> clk_en[PwrDma], core_clk_i, core_rst_n)
   `MSL_ASSERT(MeasQuietWhenClosed, !clk_en[PwrMeas] && !test_mode_i |-> !meas_arrivals ##1 $stable
                                    ({latch_valid, latch_sample, latch_after, latch_seq,

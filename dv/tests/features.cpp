@@ -265,7 +265,7 @@ MSL_TEST(dma, 125000, 31250) {
   // Each error halts the ring until the host restarts it
   auto check_halt = [](uint32_t response) {
     return [response](tb::Env& env) {
-      uint32_t status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
+      uint32_t status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & ~MSL_RING_STATUS_BUSY_MASK;
       uint32_t wanted = MSL_RING_STATUS_HALTED_MASK | response << MSL_RING_STATUS_RESP_SHIFT;
       env.tb.check(status == wanted, "RING_STATUS " + tb::hex(status) + ", expected " + tb::hex(wanted));
       uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);

@@ -842,7 +842,7 @@ MSL_TEST(gates_events, 125000, 15625) {
     uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
     tb.check((irq & (MSL_IRQ_RING_FULL_MASK | MSL_IRQ_RING_ERROR_MASK)) == MSL_IRQ_RING_ERROR_MASK,
              where + ": IRQ_STATUS " + hex(irq) + " after the second latch");
-    uint32_t status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_MEAS));
+    uint32_t status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_MEAS)) & ~MSL_RING_STATUS_BUSY_MASK;
     uint32_t wanted = MSL_RING_STATUS_HALTED_MASK | MSL_RESP_SLVERR << MSL_RING_STATUS_RESP_SHIFT;
     tb.check(status == wanted, where + ": RING_STATUS(1) " + hex(status) + ", expected " + hex(wanted));
     uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));

@@ -843,7 +843,7 @@ MSL_TEST(meet_error_w1c, 23436, 15624) {
   };
   // A halted ring with SLVERR in 2:1 and no record counted, then restarted
   auto restart = [&](const std::string& where) {
-    uint32_t ring_status = axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
+    uint32_t ring_status = axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & ~MSL_RING_STATUS_BUSY_MASK;
     tb.check(ring_status == (MSL_RING_STATUS_HALTED_MASK | 2u << MSL_RING_STATUS_RESP_SHIFT),
              where + ": RING_STATUS " + hex(ring_status) + ", expected HALTED with SLVERR");
     uint32_t written = axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));

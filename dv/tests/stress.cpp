@@ -1294,7 +1294,7 @@ void Stress::finish() {
   for (const Slot& slot : slots_)
     tb_.check(slot.state == SlotState::kIdle && !slot.epoch_pending, name(slot) + " did not settle at the end");
   for (unsigned ring = 0; ring < 2; ring++) {
-    uint32_t status = env_.axil.read_ok(MSL_RING_STATUS(ring));
+    uint32_t status = env_.axil.read_ok(MSL_RING_STATUS(ring)) & ~MSL_RING_STATUS_BUSY_MASK;
     tb_.check(status == 0, "RING_STATUS(" + std::to_string(ring) + ") " + tb::hex(status));
   }
   uint32_t lost = env_.axil.read_ok(MSL_FE_LOST);

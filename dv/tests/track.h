@@ -203,7 +203,7 @@ inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
   if (plan.allow_missing) return finish_track(env, plan, outcome, ring);
   uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
   tb.check(drops == 0, "RING_DROPS(0) = " + std::to_string(drops));
-  uint32_t ring_status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
+  uint32_t ring_status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & ~MSL_RING_STATUS_BUSY_MASK;
   tb.check(ring_status == 0, "RING_STATUS(0) = " + tb::hex(ring_status));
   uint32_t lost = env.axil.read_ok(MSL_FE_LOST);
   tb.check(lost == 0, "FE_LOST = " + std::to_string(lost));

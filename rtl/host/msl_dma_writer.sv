@@ -2,7 +2,8 @@
 // Each source feeds its own record FIFO through a staging register, and the three FIFOs share one
 // single-port RAM. An arbiter visits the rings round-robin and, for the record at the head, either
 // reserves a ring slot and issues one 8-beat burst or drops the record (ring disabled, halted or
-// full). W beats follow AW order, and write responses move the ring's write index or halt the ring.
+// full). W beats follow AW order, and a write response halts its ring on an error, while an OKAY
+// for a burst issued since the ring's last enable moves the write index.
 `include "msl_assert.svh"
 
 module msl_dma_writer
@@ -32,6 +33,7 @@ module msl_dma_writer
     output logic    [NumDmaRings-1:0][             31:0] ring_drops_o,
     output logic    [NumDmaRings-1:0]                    ring_halted_o,
     output logic    [NumDmaRings-1:0][              1:0] ring_resp_o,
+    output logic    [NumDmaRings-1:0]                    ring_busy_o,
     output logic                                         ring_full_o,
     output logic                                         ring_error_o,
     // AXI4 write master
@@ -190,7 +192,8 @@ module msl_dma_writer
   // makes a ring fuller, and the next decision waits for the AW channel to
   // drain, by which time both stages include it.
   logic [NumDmaRings-1:0][            31:0] write_index_q;
-  logic [NumDmaRings-1:0][OutstandingW-1:0] inflight_q;
+  logic [NumDmaRings-1:0][OutstandingW-1:0] live_q;
+  logic [NumDmaRings-1:0][OutstandingW-1:0] stale_q;
   logic [NumDmaRings-1:0][            31:0] pending_q;
   logic [NumDmaRings-1:0][            31:0] used_q;
   logic [NumDmaRings-1:0][            31:0] ring_size;
@@ -213,7 +216,7 @@ module msl_dma_writer
       used_q    <= '0;
     end else begin
       for (int r = 0; r < NumDmaRings; r++) begin
-        pending_q[r] <= write_index_q[r] + 32'(inflight_q[r]);
+        pending_q[r] <= write_index_q[r] + 32'(live_q[r]);
         used_q[r]    <= pending_q[r] - ring_read_index_i[r];
       end
     end
@@ -464,6 +467,7 @@ module msl_dma_writer
   logic [ NumDmaRings-1:0][31:0] drops_q;
   logic                          ring_full_q;
   logic                          ring_error_q;
+  logic [ NumDmaRings-1:0]       busy_ring;
 
   assign b_done        = m_axi_bvalid_i && bready_q;
   assign b_error       = b_done && m_axi_bresp_i[1];
@@ -477,7 +481,8 @@ module msl_dma_writer
       bready_q      <= 1'b0;
       outstanding_q <= '0;
       write_index_q <= '0;
-      inflight_q    <= '0;
+      live_q        <= '0;
+      stale_q       <= '0;
       halted_q      <= '0;
       resp_q        <= '0;
       drops_q       <= '0;
@@ -491,17 +496,31 @@ module msl_dma_writer
       for (int r = 0; r < NumDmaRings; r++) begin
         logic       issue_here;
         logic       b_here;
+        logic       b_stale;
+        logic       b_live;
         logic [1:0] drop_count;
         issue_here = issue && (32'(pick) == r);
         b_here = b_done && (32'(m_axi_bid_i) == r);
+        b_stale = b_here && (stale_q[r] != '0);
+        b_live = b_here && (stale_q[r] == '0);
         drop_count = 2'(r < NumSources && fifo_overflow[r % NumSources]) +
             2'(drop && (32'(pick) == r));
 
-        inflight_q[r] <= inflight_q[r] + OutstandingW'(issue_here) - OutstandingW'(b_here);
+        // Enable generations
+        // Responses of one ring return in order, so after a sync the next stale_q responses of
+        // the ring are those of the bursts it found in flight. A response in the sync cycle is
+        // one of them.
+        if (ring_sync_i[r]) begin
+          live_q[r]  <= '0;
+          stale_q[r] <= live_q[r] + stale_q[r] - OutstandingW'(b_here);
+        end else begin
+          live_q[r]  <= live_q[r] + OutstandingW'(issue_here) - OutstandingW'(b_live);
+          stale_q[r] <= stale_q[r] - OutstandingW'(b_stale);
+        end
 
         if (ring_sync_i[r]) begin
           write_index_q[r] <= ring_read_index_i[r];
-        end else if (b_here && !m_axi_bresp_i[1]) begin
+        end else if (b_live && !m_axi_bresp_i[1]) begin
           write_index_q[r] <= write_index_q[r] + 1'b1;
         end
 
@@ -522,6 +541,12 @@ module msl_dma_writer
           drops_q[r] <= drops_q[r] + 32'(drop_count);
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumDmaRings; r++) begin
+      busy_ring[r] = (live_q[r] != '0) || (stale_q[r] != '0);
     end
   end
 
@@ -552,6 +577,7 @@ module msl_dma_writer
   assign ring_drops_o       = drops_q;
   assign ring_halted_o      = halted_q;
   assign ring_resp_o        = resp_q;
+  assign ring_busy_o        = busy_ring;
   assign ring_full_o        = ring_full_q;
   assign ring_error_o       = ring_error_q;
   assign m_axi_awid_o       = aw_ring;
@@ -579,10 +605,10 @@ module msl_dma_writer
               awvalid_q |-> (32'(awaddr_q[PageW-1:0]) + RecordBeats * AxiDataW / 8 <= (1 << PageW)),
               clk_i, rst_ni)
   `MSL_ASSERT(RecordAligned, awvalid_q |-> awaddr_q[RecordOffsetW-1:0] == '0, clk_i, rst_ni)
-  `MSL_ASSERT(
-      ResponseExpected,
-      m_axi_bvalid_i |-> (32'(m_axi_bid_i) < NumDmaRings) && (inflight_q[m_axi_bid_i] != '0),
-      clk_i, rst_ni)
+  `MSL_ASSERT(ResponseExpected,
+              m_axi_bvalid_i |-> (32'(m_axi_bid_i) < NumDmaRings) && busy_ring[m_axi_bid_i], clk_i,
+              rst_ni)
+  `MSL_ASSERT(NoIssueOnSync, !(issue && ring_sync_i[pick_ring]), clk_i, rst_ni)
   `MSL_ASSERT(OrderQueueBound, (order_wr_q - order_rd_q) <= (OrderAddrW + 1)'(MaxOutstanding),
               clk_i, rst_ni)
   `MSL_ASSERT(NoTransferAfterReset, !armed_q |-> !awvalid_q && !wvalid_q && !bready_q, clk_i,
@@ -612,6 +638,18 @@ module msl_dma_writer
   end
 
   `MSL_ASSERT(FetchAfterWrite, w_fetch |-> row_written_q[ram_addr], clk_i, rst_ni)
+
+  // Per-ring counts against the shared one
+  logic [31:0] inflight_total;
+
+  always_comb begin
+    inflight_total = '0;
+    for (int r = 0; r < NumDmaRings; r++) begin
+      inflight_total = inflight_total + 32'(live_q[r]) + 32'(stale_q[r]);
+    end
+  end
+
+  `MSL_ASSERT(InflightSum, inflight_total == 32'(outstanding_q), clk_i, rst_ni)
 
   // Cycles each record has spent in its staging register
   logic [NumSources-1:0][1:0] stage_age_q;

@@ -130,6 +130,7 @@ module msl_host
     input  logic           [ NumDmaRings-1:0][             31:0] ring_drops_i,
     input  logic           [ NumDmaRings-1:0]                    ring_halted_i,
     input  logic           [ NumDmaRings-1:0][              1:0] ring_resp_i,
+    input  logic           [ NumDmaRings-1:0]                    ring_busy_i,
     input  logic                                                 ring_full_i,
     input  logic                                                 ring_error_i
 );
@@ -385,6 +386,7 @@ module msl_host
       .ring_drops_i      (ring_drops_i),
       .ring_halted_i     (ring_halted_i),
       .ring_resp_i       (ring_resp_i),
+      .ring_busy_i       (ring_busy_i),
       .ring_full_i       (ring_full_i),
       .ring_error_i      (ring_error_i)
   );

@@ -73,6 +73,7 @@ module msl_host_regs
     input  logic          [NumDmaRings-1:0][             31:0] ring_drops_i,
     input  logic          [NumDmaRings-1:0]                    ring_halted_i,
     input  logic          [NumDmaRings-1:0][              1:0] ring_resp_i,
+    input  logic          [NumDmaRings-1:0]                    ring_busy_i,
     input  logic                                               ring_full_i,
     input  logic                                               ring_error_i
 );
@@ -430,7 +431,11 @@ module msl_host_regs
         RingWriteIndex: global_rdata = ring_write_index_i[addr_ring];
         RingReadIndex:  global_rdata = ring_read_index_q[addr_ring];
         RingDrops:      global_rdata = ring_drops_i[addr_ring];
-        RingStatus:     global_rdata[2:0] = {ring_resp_i[addr_ring], ring_halted_i[addr_ring]};
+        RingStatus: begin
+          global_rdata[0]   = ring_halted_i[addr_ring];
+          global_rdata[2:1] = ring_resp_i[addr_ring];
+          global_rdata[3]   = ring_busy_i[addr_ring];
+        end
         default:        ;
       endcase
     end else begin

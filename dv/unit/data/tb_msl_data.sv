@@ -111,6 +111,7 @@ module tb_msl_data;
   logic [NumDmaRings-1:0][31:0] ring_drops;
   logic [NumDmaRings-1:0]       ring_halted;
   logic [NumDmaRings-1:0][ 1:0] ring_resp;
+  logic [NumDmaRings-1:0]       ring_busy;
   logic                         ring_full;
   logic                         ring_error;
   logic [AxiIdW-1:0]            awid;
@@ -177,6 +178,7 @@ module tb_msl_data;
       .ring_drops_o      (ring_drops),
       .ring_halted_o     (ring_halted),
       .ring_resp_o       (ring_resp),
+      .ring_busy_o       (ring_busy),
       .ring_full_o       (ring_full),
       .ring_error_o      (ring_error),
       .m_axi_awid_o      (awid),
@@ -349,8 +351,8 @@ module tb_msl_data;
   logic unused_master;
 
   assign unused_master = ^{
-      ring_write_index, ring_halted, ring_resp, ring_full, ring_error, awid, awaddr, awlen,
-      awsize, awburst, awlock, awcache, awprot, awvalid, wdata, wstrb, wlast, wvalid, bready
+      ring_write_index, ring_halted, ring_resp, ring_busy, ring_full, ring_error, awid, awaddr,
+      awlen, awsize, awburst, awlock, awcache, awprot, awvalid, wdata, wstrb, wlast, wvalid, bready
   };
 
 endmodule

@@ -726,6 +726,10 @@ int main(int argc, char** argv) {
   setf(tb.dut_->ring_resp_i, 2, 2, 2);
   tb.expect_read(MSL_RING_WRITE_INDEX(1), 77, "RING_WRITE_INDEX from the writer");
   tb.expect_read(MSL_RING_STATUS(1), 0x5, "RING_STATUS from the writer");
+  setf(tb.dut_->ring_busy_i, 1, 1, 1);
+  tb.expect_read(MSL_RING_STATUS(1), 0x5 | MSL_RING_STATUS_BUSY_MASK, "RING_STATUS.BUSY from the writer");
+  tb.expect_read(MSL_RING_STATUS(0), 0, "RING_STATUS.BUSY of the ring read");
+  setf(tb.dut_->ring_busy_i, 1, 1, 0);
   {
     int restarts = 0;
     tb.each_cycle = [&]() { restarts += getf(tb.dut_->ring_restart_o, 1, 1); };
