@@ -379,6 +379,12 @@ RING_STATUS.BUSY is the OR of the two counts being non-zero. The arbiter never
 issues for a ring in the cycle of its sync (the ring is settling), so a sync
 and an issue never meet on the counts.
 
+Note that an error response of a live burst parts the write index from the
+slots. The failed record's slot is counted by the OKAY of the next burst, whose
+record lies one slot further on, and after a restart a new burst can be sent to
+a slot whose burst is still in flight. An enable after BUSY has fallen brings
+index and slots together again.
+
 The writer sits behind its own clock gate. ``busy_o`` is high while a record
 waits in a FIFO or staging register, a burst is being issued, written or
 answered, a RING_FULL or RING_ERROR strobe is up, or a ring register strobe
@@ -503,7 +509,16 @@ spacings. Because measurement records come every 7 cycles and the others every
 backpressure, with a ready bus, a stalled AW channel that fills the buffers,
 disabled rings, ring syncs just ahead of records, error responses and full
 rings, and it checks every burst and every drop against a model of each ring's
-buffer. ``+spacing=E,M,N`` brings the sources closer than the rules allow. The
+buffer. The model also dates each burst's issue from its AWVALID (three cycles
+later), so it knows which bursts an enable made old. It checks the write index
+in every cycle, BUSY two cycles back, the slot of every burst and, for each
+counted OKAY, that memory holds the record. The last phases disable and
+re-enable rings under a B channel that waits up to 150 cycles, once without
+waiting for BUSY (with responses forced into the cycle of the enable and 10%
+error responses) and once in the documented order, which waits for BUSY 0
+and then moves base and size. After an error response of a live burst the
+write index no longer matches the slots (see above), so slots and memory are
+compared only until the next enable. ``+spacing=E,M,N`` brings the sources closer than the rules allow. The
 spacing assertions then fail, and with assertions off
 (``+verilator+noassert``) the ring models report lost records from a spacing
 of 2 down.

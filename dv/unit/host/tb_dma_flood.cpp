@@ -3,7 +3,9 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <map>
 #include <random>
+#include <unordered_map>
 
 #include "Vmsl_dma_writer.h"
 #include "msl_regs.h"
@@ -16,6 +18,10 @@ constexpr int kRings = 3;
 constexpr int kBufferDepth = 8;
 constexpr int kBeats = 8;
 constexpr int kReadIndexLag = 3;
+constexpr int kHistory = 16;
+constexpr uint64_t kNever = UINT64_MAX;
+// Cycles from the issue decision to AWVALID
+constexpr uint64_t kIssueToAw = 3;
 // Closest spacing of two records of one source at the writer inputs (epoch, measurement, navigation)
 constexpr uint64_t kSpacing[kRings] = {8, 7, 8};
 
@@ -32,16 +38,30 @@ bool same(const Record& a, const Record& b) {
 struct Burst {
   int ring;
   Record data;
+  uint64_t addr;
+  uint64_t issue;
 };
 
 struct Response {
   int ring;
   int resp;
   uint64_t due;
+  uint64_t issue;
+  uint64_t addr;
+  Record data;
+};
+
+// A burst from its issue, three cycles before AWVALID, to its write response
+struct Flight {
+  uint64_t issue;
+  uint64_t addr;
+  uint64_t answer = kNever;
 };
 
 // Ring state as seen from the ports. A record stays in its ring's buffer from the cycle it is
-// accepted until the last beat of its burst is taken or the writer drops it for its ring.
+// accepted until the last beat of its burst is taken or the writer drops it for its ring. A burst
+// issued before the ring's last enable is old: it still writes memory, but its OKAY response does
+// not count in the write index.
 struct RingModel {
   bool enable = false;
   uint64_t base = 0;
@@ -49,13 +69,31 @@ struct RingModel {
   uint32_t read_index = 0;
   uint32_t read_history[kReadIndexLag] = {};
   uint32_t write_index = 0;
-  int inflight = 0;
   bool halted = false;
   std::deque<Record> buffer;
   size_t issued = 0;
   uint32_t drops_seen = 0;
-  uint32_t errors_since_aw = 0;
   uint64_t halted_at = 0;
+
+  // Bursts seen issued, oldest first, and the enables that made some of them old
+  std::deque<Flight> flights;
+  std::deque<uint64_t> syncs;
+  uint64_t last_sync = 0;
+  bool synced = false;
+
+  // Per cycle: the write index after the cycle's edge, and the ring inputs and BUSY during it
+  uint32_t write_index_after[kHistory] = {};
+  bool enable_at[kHistory] = {};
+  uint64_t base_at[kHistory] = {};
+  int size_log2_at[kHistory] = {};
+  bool busy_at[kHistory] = {};
+
+  // Record counted in the write index for each slot since the last enable. After an error of a
+  // live burst, the OKAY of a later burst counts the failed burst's slot, and a burst issued after
+  // the restart can reuse a slot still in flight, so slots and memory are compared only until the
+  // next enable.
+  std::map<uint32_t, Record> counted;
+  bool slipped = false;
 
   uint64_t offered = 0;
   uint64_t accepted = 0;
@@ -63,8 +101,49 @@ struct RingModel {
   uint64_t ring_drops = 0;
   uint64_t written = 0;
   uint64_t errors = 0;
+  uint64_t old_written = 0;
+  uint64_t old_errors = 0;
+  uint64_t busy_enables = 0;
+  uint64_t sync_responses = 0;
 
   uint32_t size() const { return 1u << size_log2; }
+
+  bool old(const Flight& f) const { return synced && last_sync > f.issue; }
+
+  // Bursts of the current generation not yet answered
+  int live() const {
+    int n = 0;
+    for (const Flight& f : flights)
+      if (f.answer == kNever && !old(f)) n++;
+    return n;
+  }
+
+  int unanswered() const {
+    int n = 0;
+    for (const Flight& f : flights)
+      if (f.answer == kNever) n++;
+    return n;
+  }
+
+  // Live bursts after the edge of cycle j, as the writer counts them
+  int live_after(uint64_t j) const {
+    int n = 0;
+    for (const Flight& f : flights) {
+      if (f.issue > j || (f.answer != kNever && f.answer <= j)) continue;
+      bool made_old = false;
+      for (uint64_t s : syncs)
+        if (s > f.issue && s <= j) made_old = true;
+      if (!made_old) n++;
+    }
+    return n;
+  }
+
+  // Some burst in flight after the edge of cycle j
+  bool busy_after(uint64_t j) const {
+    for (const Flight& f : flights)
+      if (f.issue <= j && (f.answer == kNever || f.answer > j)) return true;
+    return false;
+  }
 };
 
 class Bench {
@@ -103,13 +182,34 @@ class Bench {
     dut_->eval();
   }
 
-  void configure(int ring, bool enable, uint64_t base, int size_log2) {
+  // Like a RING_CFG write, so only an enable syncs the write index. The sync is driven in the
+  // next cycle, and with answer_at_sync the ring's oldest waiting response comes in that cycle.
+  void configure(int ring, bool enable, uint64_t base, int size_log2, bool answer_at_sync = false) {
     RingModel& m = ring_[ring];
     m.enable = enable;
     m.base = base;
     m.size_log2 = size_log2;
+    if (!enable) return;
+    if (m.unanswered() || m.issued || busy(ring)) m.busy_enables++;
     m.write_index = m.read_index;
+    m.last_sync = cycle_;
+    m.synced = true;
+    m.syncs.push_back(cycle_);
+    m.counted.clear();
+    m.slipped = false;
     sync_[ring] = true;
+    if (answer_at_sync) answer_ring_ = ring;
+  }
+
+  bool busy(int ring) const { return getf(dut_->ring_busy_o, ring, 1); }
+
+  // Run until BUSY of the ring reads 0
+  bool wait_idle(int ring, int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (!busy(ring)) return true;
+      paced(1);
+    }
+    return false;
   }
 
   // Offer pattern: bit r of the mask offers a record to ring r this cycle
@@ -168,7 +268,17 @@ class Bench {
   void step() {
     drive();
     observe();
+    for (int r = 0; r < kRings; r++)
+      ring_[r].write_index_after[cycle_ % kHistory] = ring_[r].write_index;
     tick();
+    for (int r = 0; r < kRings; r++) {
+      uint32_t seen = uint32_t(getf(dut_->ring_write_index_o, 32 * r, 32));
+      if (seen != ring_[r].write_index) {
+        check(false, "write index follows the model in every cycle");
+        if (failed <= 20)
+          std::printf("  ring %d: write index %u, model %u\n", r, seen, ring_[r].write_index);
+      }
+    }
     account_drops();
     if (host_consumes) consume();
   }
@@ -211,17 +321,30 @@ class Bench {
   void final_checks(const char* phase) {
     for (int r = 0; r < kRings; r++) {
       RingModel& m = ring_[r];
-      check(m.buffer.empty() && m.inflight == 0, "every accepted record has left its buffer");
-      check(m.accepted == m.written + m.errors + m.ring_drops,
+      check(m.buffer.empty() && m.unanswered() == 0, "every accepted record has left its buffer");
+      check(!busy(r), "BUSY 0 once every burst is answered");
+      check(m.accepted == m.written + m.old_written + m.errors + m.ring_drops,
             "every accepted record is written, answered with an error or dropped for its ring");
       check(m.offered == m.accepted + m.overflows, "every offered record accepted or counted");
       check(uint32_t(getf(dut_->ring_write_index_o, 32 * r, 32)) == m.write_index,
             "write index counts the OKAY responses");
+      // Records the host has not read yet are still in memory
+      uint32_t mask = m.size() - 1;
+      for (uint32_t i = m.read_index; i != m.write_index && !m.slipped; i++) {
+        auto counted = m.counted.find(i & mask);
+        auto stored = memory_.find(m.base + 64ull * (i & mask));
+        if (counted == m.counted.end() || stored == memory_.end() ||
+            !same(counted->second, stored->second)) {
+          check(false, "unread slot holds the record counted for it");
+          break;
+        }
+      }
     }
     summary(phase);
   }
 
   const RingModel& ring(int r) const { return ring_[r]; }
+  RingModel& ring(int r) { return ring_[r]; }
   void reseed(uint64_t seed) { rng_.seed(seed); }
   uint64_t pick(uint64_t n) { return rng_() % n; }
 
@@ -244,6 +367,11 @@ class Bench {
 
   std::deque<Burst> aw_order_;
   std::deque<Response> b_queue_;
+  std::unordered_map<uint64_t, Record> memory_;
+  bool aw_seen_ = false;
+  int answer_ring_ = -1;
+  uint64_t aw_issue_ = 0;
+  uint64_t aw_expected_ = 0;
   bool b_presenting_ = false;
   Response b_current_{};
   bool w_open_ = false;
@@ -262,7 +390,7 @@ class Bench {
 
   bool idle() {
     for (int r = 0; r < kRings; r++)
-      if (!ring_[r].buffer.empty() || ring_[r].inflight) return false;
+      if (!ring_[r].buffer.empty() || ring_[r].unanswered()) return false;
     return aw_order_.empty() && b_queue_.empty() && !b_presenting_ && !dut_->busy_o;
   }
 
@@ -298,7 +426,10 @@ class Bench {
     if (taken == kRings) taken_together++;
 
     for (int r = 0; r < kRings; r++) {
-      const RingModel& m = ring_[r];
+      RingModel& m = ring_[r];
+      m.enable_at[cycle_ % kHistory] = m.enable;
+      m.base_at[cycle_ % kHistory] = m.base;
+      m.size_log2_at[cycle_ % kHistory] = m.size_log2;
       setf(dut_->ring_enable_i, r, 1, m.enable);
       setf(dut_->ring_base_i, 40 * r, 40, m.base);
       setf(dut_->ring_size_log2_i, 5 * r, 5, uint64_t(m.size_log2));
@@ -310,14 +441,22 @@ class Bench {
 
     dut_->m_axi_awready_i = chance(aw_ready_pct);
     dut_->m_axi_wready_i = chance(w_ready_pct);
+    // Responses of one ID keep their order, responses of different IDs do not
     if (!b_presenting_ && !b_queue_.empty()) {
-      size_t pick = size_t(rng_() % b_queue_.size());
-      if (b_queue_[pick].due <= cycle_) {
+      int ring = b_queue_[size_t(rng_() % b_queue_.size())].ring;
+      bool forced = false;
+      for (const Response& response : b_queue_)
+        if (response.ring == answer_ring_) forced = true;
+      if (forced) ring = answer_ring_;
+      size_t pick = 0;
+      while (b_queue_[pick].ring != ring) pick++;
+      if (b_queue_[pick].due <= cycle_ || forced) {
         b_current_ = b_queue_[pick];
         b_queue_.erase(b_queue_.begin() + long(pick));
         b_presenting_ = true;
       }
     }
+    answer_ring_ = -1;
     dut_->m_axi_bvalid_i = b_presenting_;
     dut_->m_axi_bid_i = b_presenting_ ? b_current_.ring : 0;
     dut_->m_axi_bresp_i = b_presenting_ ? b_current_.resp : 0;
@@ -338,29 +477,63 @@ class Bench {
   }
 
   void observe() {
+    // A new AWVALID dates the issue decision. The ring's slot is the write index plus the live
+    // bursts as they stood two cycles before the decision, because the occupancy pipeline is two
+    // registers deep.
+    if (dut_->m_axi_awvalid_o && !aw_seen_) {
+      int r = dut_->m_axi_awid_o;
+      aw_seen_ = true;
+      aw_issue_ = cycle_ - kIssueToAw;
+      if (r < kRings) {
+        RingModel& m = ring_[r];
+        uint64_t before = aw_issue_ - 2;
+        uint32_t index = m.write_index_after[before % kHistory] + uint32_t(m.live_after(before));
+        uint32_t mask = (1u << m.size_log2_at[aw_issue_ % kHistory]) - 1;
+        aw_expected_ = m.base_at[aw_issue_ % kHistory] + 64ull * (index & mask);
+        check(m.enable_at[aw_issue_ % kHistory], "AW issued for an enabled ring");
+        m.flights.push_back(Flight{aw_issue_, aw_expected_});
+      }
+    }
+
     if (dut_->m_axi_awvalid_o && dut_->m_axi_awready_i) {
       int r = dut_->m_axi_awid_o;
+      aw_seen_ = false;
       if (r >= kRings) {
         check(false, "AW id names a ring");
       } else {
-        // The slot is reserved when the burst is issued, a few cycles before the AW handshake. An
-        // error response in between takes a burst out of flight without moving the write index,
-        // so such a burst keeps the slot that counted the failed one. A halted ring issues
-        // nothing, so these are the errors since its restart.
         RingModel& m = ring_[r];
-        uint32_t mask = m.size() - 1;
-        uint32_t slot = (m.write_index + uint32_t(m.inflight)) & mask;
-        uint32_t reserved = (m.write_index + uint32_t(m.inflight) + m.errors_since_aw) & mask;
-        check(dut_->m_axi_awaddr_o == m.base + 64ull * slot ||
-                  dut_->m_axi_awaddr_o == m.base + 64ull * reserved,
-              "AW address at write index plus bursts in flight");
-        m.errors_since_aw = 0;
+        if (dut_->m_axi_awaddr_o != aw_expected_) {
+          check(false, "AW address at write index plus live bursts");
+          if (failed <= 20)
+            std::printf("  ring %d: address %llx, model %llx\n", r,
+                        (unsigned long long)dut_->m_axi_awaddr_o, (unsigned long long)aw_expected_);
+        }
         check(m.issued < m.buffer.size(), "AW issued for a record in the buffer");
-        check(m.enable, "AW issued for an enabled ring");
         m.issued++;
-        m.inflight++;
-        aw_order_.push_back(Burst{r, {}});
+        aw_order_.push_back(Burst{r, {}, dut_->m_axi_awaddr_o, aw_issue_});
       }
+    }
+
+    // BUSY two cycles back, when every issue it covers has shown its AWVALID
+    for (int r = 0; r < kRings; r++) {
+      RingModel& m = ring_[r];
+      m.busy_at[cycle_ % kHistory] = busy(r);
+      if (cycle_ < 8) continue;
+      uint64_t j = cycle_ - 2;
+      bool seen = m.busy_at[j % kHistory];
+      if (seen != m.busy_after(j - 1)) {
+        check(false, "BUSY while a burst of the ring is in flight");
+        if (failed <= 20)
+          std::printf("  ring %d cycle %llu: BUSY %d\n", r, (unsigned long long)j, int(seen));
+      }
+
+      // Forget old answers and the enables before the oldest burst
+      while (!m.flights.empty() && m.flights.front().answer != kNever &&
+             m.flights.front().answer + kHistory < cycle_)
+        m.flights.pop_front();
+      while (!m.syncs.empty() && m.syncs.front() + 4 * kHistory < cycle_ &&
+             (m.flights.empty() || m.syncs.front() < m.flights.front().issue))
+        m.syncs.pop_front();
     }
 
     if (dut_->m_axi_wvalid_o && dut_->m_axi_wready_i) {
@@ -385,15 +558,40 @@ class Bench {
 
     if (b_presenting_ && dut_->m_axi_bready_o) {
       RingModel& m = ring_[b_current_.ring];
-      m.inflight--;
-      if (b_current_.resp == MSL_RESP_OKAY) {
-        m.write_index++;
-        m.written++;
+      Flight* flight = nullptr;
+      for (Flight& f : m.flights) {
+        if (f.answer == kNever) {
+          flight = &f;
+          break;
+        }
+      }
+      if (!flight || flight->issue != b_current_.issue) {
+        check(false, "write response for the oldest burst of its ring in flight");
       } else {
-        m.halted = true;
-        m.halted_at = cycle_;
-        m.errors++;
-        m.errors_since_aw++;
+        bool old = m.old(*flight);
+        flight->answer = cycle_;
+        if (m.synced && m.last_sync == cycle_) m.sync_responses++;
+        if (b_current_.resp == MSL_RESP_OKAY && !old) {
+          uint32_t slot = m.write_index & (m.size() - 1);
+          if (!m.slipped) {
+            auto stored = memory_.find(b_current_.addr);
+            check(stored != memory_.end() && same(stored->second, b_current_.data),
+                  "memory holds the record when its OKAY is counted");
+            check(b_current_.addr == m.base + 64ull * slot, "OKAY counts the slot the burst wrote");
+            m.counted[slot] = b_current_.data;
+          }
+          m.write_index++;
+          m.written++;
+        } else if (b_current_.resp == MSL_RESP_OKAY) {
+          m.old_written++;
+        } else {
+          // An error halts the ring whether or not the burst is old
+          m.halted = true;
+          m.halted_at = cycle_;
+          m.errors++;
+          if (old) m.old_errors++;
+          if (!old) m.slipped = true;
+        }
       }
       b_presenting_ = false;
     }
@@ -415,10 +613,12 @@ class Bench {
     }
     m.buffer.pop_front();
     m.issued--;
+    memory_[burst.addr] = burst.data;
     int resp = MSL_RESP_OKAY;
     if (chance(error_pct)) resp = chance(50) ? MSL_RESP_SLVERR : MSL_RESP_DECERR;
     uint64_t delay = b_delay_max ? rng_() % uint64_t(b_delay_max + 1) : 0;
-    b_queue_.push_back(Response{burst.ring, resp, cycle_ + delay});
+    b_queue_.push_back(
+        Response{burst.ring, resp, cycle_ + delay, burst.issue, burst.addr, burst.data});
   }
 
   // Drops seen after the edge: buffer-full drops as the model predicted, the rest for the ring
@@ -439,7 +639,7 @@ class Bench {
       ring_drops_this_cycle++;
       bool full = false;
       for (int k = 0; k < kReadIndexLag; k++)
-        if (m.write_index + uint32_t(m.inflight) - m.read_history[k] >= m.size()) full = true;
+        if (m.write_index + uint32_t(m.live()) - m.read_history[k] >= m.size()) full = true;
       check(!m.enable || m.halted || full, "ring drop only while disabled, halted or full");
       check(m.issued == 0 && !m.buffer.empty(), "ring drop takes the oldest record, none issued");
       if (!m.buffer.empty()) m.buffer.pop_front();
@@ -449,10 +649,7 @@ class Bench {
 
     for (int r = 0; r < kRings; r++) {
       RingModel& m = ring_[r];
-      if (restart_[r]) {
-        m.halted = false;
-        m.errors_since_aw = 0;
-      }
+      if (restart_[r]) m.halted = false;
       sync_[r] = false;
       restart_[r] = false;
       for (int k = kReadIndexLag - 1; k > 0; k--) m.read_history[k] = m.read_history[k - 1];
@@ -572,8 +769,6 @@ int main(int argc, char** argv) {
   tb.configure(1, false, 0x4000ull, 4);
   tb.line_up(kAll, 0);
   tb.paced(2000);
-  // A sync and a response of the same ring in one cycle are left out, as the rings are
-  // reconfigured only after their bursts have ended
   tb.check(tb.drain(20000), "disabled ring drains");
   tb.configure(0, false, 0x5000ull, 4);
   tb.configure(2, false, 0x6000ull, 4);
@@ -603,8 +798,8 @@ int main(int argc, char** argv) {
     tb.check(tb.ring(r).errors > before[r], "errors: error responses seen");
 
   // Ring syncs while the write index is ahead of the read index, with records in the cycle of the
-  // sync and in each of the three cycles after it. The bursts before a sync have their responses
-  // by then.
+  // sync and in each of the three cycles after it. Here the bursts before a sync have their
+  // responses by then, and the phases at the end re-enable rings with bursts in flight.
   const uint64_t base[kRings] = {0x12'3456'7000ull, 0xAB'FFFF'F000ull, 0x00'0000'1000ull};
   for (int i = 0; i < 48; i++) {
     int r = i % kRings;
@@ -633,6 +828,102 @@ int main(int argc, char** argv) {
   tb.final_checks("full rings");
   for (int r = 0; r < kRings; r++)
     tb.check(tb.ring(r).ring_drops > before[r], "full rings: ring drops seen");
+
+  // Disables and re-enables under a slow B channel without waiting for BUSY, so that old bursts
+  // are answered after the enable, in its cycle and while the ring is disabled again. Every
+  // write index and record is checked against the model above.
+  tb.host_consumes = true;
+  tb.b_delay_max = 150;
+  for (int r = 0; r < kRings; r++) tb.configure(r, true, base[r], 6);
+  uint64_t busy_enables = 0;
+  uint64_t old_written = 0;
+  for (int r = 0; r < kRings; r++) {
+    busy_enables += tb.ring(r).busy_enables;
+    old_written += tb.ring(r).old_written;
+  }
+  for (int i = 0; i < 150; i++) {
+    int r = int(tb.pick(kRings));
+    tb.line_up(kAll, int(tb.pick(3)));
+    tb.paced(10 + int(tb.pick(60)));
+    if (tb.pick(3)) {
+      tb.configure(r, false, base[r], 6);
+      tb.paced(int(tb.pick(40)));
+    }
+    tb.configure(r, true, base[r], 6, i % 2);
+    tb.paced(int(tb.pick(4)));
+  }
+  tb.check(tb.drain(40000), "re-enables while busy drain");
+  tb.final_checks("re-enables while busy");
+  {
+    uint64_t now_busy = 0;
+    uint64_t now_old = 0;
+    uint64_t at_sync = 0;
+    for (int r = 0; r < kRings; r++) {
+      now_busy += tb.ring(r).busy_enables;
+      now_old += tb.ring(r).old_written;
+      at_sync += tb.ring(r).sync_responses;
+    }
+    std::printf("responses in the cycle of an enable %llu\n", (unsigned long long)at_sync);
+    tb.check(at_sync >= 10, "re-enables while busy: responses in the cycle of the enable");
+    std::printf("enables while busy %llu, old bursts written %llu\n",
+                (unsigned long long)(now_busy - busy_enables),
+                (unsigned long long)(now_old - old_written));
+    tb.check(now_busy - busy_enables >= 50, "re-enables while busy: enables with bursts in flight");
+    tb.check(now_old - old_written >= 50, "re-enables while busy: old bursts answered OKAY");
+  }
+
+  // The same with error responses, which halt the ring also when they answer an old burst
+  tb.error_pct = 10;
+  uint64_t old_errors = 0;
+  for (int r = 0; r < kRings; r++) old_errors += tb.ring(r).old_errors;
+  for (int i = 0; i < 150; i++) {
+    int r = int(tb.pick(kRings));
+    tb.line_up(kAll, 0);
+    for (int k = 0; k < 4; k++) {
+      tb.restart_halted();
+      tb.paced(5 + int(tb.pick(20)));
+    }
+    tb.configure(r, false, base[r], 6);
+    tb.paced(int(tb.pick(20)));
+    tb.configure(r, true, base[r], 6);
+  }
+  tb.error_pct = 0;
+  tb.restart_halted();
+  tb.check(tb.drain(40000), "re-enables with errors drain");
+  tb.final_checks("re-enables with errors");
+  {
+    uint64_t now_old = 0;
+    for (int r = 0; r < kRings; r++) now_old += tb.ring(r).old_errors;
+    std::printf("old bursts answered with an error %llu\n",
+                (unsigned long long)(now_old - old_errors));
+    tb.check(now_old > old_errors, "re-enables with errors: old bursts answered with an error");
+  }
+  tb.restart_halted();
+  tb.paced(4);
+
+  // The documented way: disable, wait for BUSY 0, then move base and size and enable. The write
+  // index then counts every record that reached memory before the enable.
+  uint64_t base_now[kRings] = {base[0], base[1], base[2]};
+  int size_now[kRings] = {6, 6, 6};
+  for (int r = 0; r < kRings; r++) tb.configure(r, true, base_now[r], size_now[r]);
+  for (int i = 0; i < 90; i++) {
+    int r = int(tb.pick(kRings));
+    tb.line_up(kAll, int(tb.pick(3)));
+    tb.paced(20 + int(tb.pick(60)));
+    tb.configure(r, false, base_now[r], size_now[r]);
+    tb.check(tb.busy(r) || tb.ring(r).unanswered() == 0,
+             "BUSY at the disable with bursts in flight");
+    tb.check(tb.wait_idle(r, 20000), "BUSY falls after a disable");
+    tb.check(tb.ring(r).unanswered() == 0, "no burst of the ring in flight once BUSY reads 0");
+    if (i % 2) {
+      base_now[r] = base[r] + 0x10000ull * uint64_t(1 + tb.pick(4));
+      size_now[r] = 3 + int(tb.pick(5));
+    }
+    tb.configure(r, true, base_now[r], size_now[r]);
+  }
+  tb.check(tb.drain(40000), "enables after BUSY drain");
+  tb.final_checks("enables after BUSY");
+  tb.b_delay_max = 12;
 
   std::printf("%d passed, %d failed\n", tb.passed, tb.failed);
   return tb.failed ? 1 : 0;
