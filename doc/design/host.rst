@@ -349,11 +349,12 @@ An arbiter visits the three FIFOs round-robin. For the oldest record not yet
 issued it either reserves a slot and sends the AW request, or drops the record
 when the ring is disabled, halted or full. A drop waits until every earlier
 record of that FIFO has sent its W beats, because the FIFO is popped in order.
-The burst address is ``base + 64 * ((write index + in flight) mod size)``. It is
-computed over two cycles, one 32-bit add each.
+The burst address is ``base + 64 * ((write index + live bursts) mod size)``,
+where the live bursts are those of the current generation in flight (see
+below). It is computed over two cycles, one 32-bit add each.
 
-Ring occupancy (write index plus bursts of the current generation in flight
-minus read index) is also pipelined over two cycles. Only our own issue can make a ring fuller, and the
+Ring occupancy (write index plus live bursts minus read index) is also
+pipelined over two cycles. Only our own issue can make a ring fuller, and the
 next decision waits until the AW handshake, so the pipelined value is always
 current when it is used. A ring sync is different, because it moves the write
 index from outside. The ring is passed over in the cycle of the sync and in the
@@ -513,15 +514,15 @@ buffer. The model also dates each burst's issue from its AWVALID (three cycles
 later), so it knows which bursts an enable made old. It checks the write index
 in every cycle, BUSY two cycles back, the slot of every burst and, for each
 counted OKAY, that memory holds the record. The last phases disable and
-re-enable rings under a B channel that waits up to 150 cycles, once without
-waiting for BUSY (with responses forced into the cycle of the enable and 10%
-error responses) and once in the documented order, which waits for BUSY 0
-and then moves base and size. After an error response of a live burst the
-write index no longer matches the slots (see above), so slots and memory are
-compared only until the next enable. ``+spacing=E,M,N`` brings the sources closer than the rules allow. The
-spacing assertions then fail, and with assertions off
-(``+verilator+noassert``) the ring models report lost records from a spacing
-of 2 down.
+re-enable rings under a B channel that waits up to 150 cycles. Two of them do
+not wait for BUSY, one with responses forced into the cycle of the enable and
+one with 10% error responses, and the third keeps the documented order, which
+waits for BUSY 0 and then moves base and size. After an error response of a
+live burst the write index no longer matches the slots (see above), so slots
+and memory are compared only until the next enable. ``+spacing=E,M,N`` brings
+the sources closer than the rules allow. The spacing assertions then fail, and
+with assertions off (``+verilator+noassert``) the ring models report lost
+records from a spacing of 2 down.
 
 The host testbench checks reset values against ``include/msl_regs.h``, read
 back of RW registers, every SLVERR case, the start and open-loop payloads, the
