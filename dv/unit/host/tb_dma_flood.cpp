@@ -54,7 +54,6 @@ struct Response {
 // A burst from its issue, three cycles before AWVALID, to its write response
 struct Flight {
   uint64_t issue;
-  uint64_t addr;
   uint64_t answer = kNever;
 };
 
@@ -344,7 +343,6 @@ class Bench {
   }
 
   const RingModel& ring(int r) const { return ring_[r]; }
-  RingModel& ring(int r) { return ring_[r]; }
   void reseed(uint64_t seed) { rng_.seed(seed); }
   uint64_t pick(uint64_t n) { return rng_() % n; }
 
@@ -491,7 +489,7 @@ class Bench {
         uint32_t mask = (1u << m.size_log2_at[aw_issue_ % kHistory]) - 1;
         aw_expected_ = m.base_at[aw_issue_ % kHistory] + 64ull * (index & mask);
         check(m.enable_at[aw_issue_ % kHistory], "AW issued for an enabled ring");
-        m.flights.push_back(Flight{aw_issue_, aw_expected_});
+        m.flights.push_back(Flight{aw_issue_});
       }
     }
 
