@@ -342,10 +342,11 @@ An arbiter visits the three FIFOs round-robin. For the oldest record not yet
 issued it either reserves a slot and sends the AW request, or drops the record
 when the ring is disabled, halted or full. A drop waits until every earlier
 record of that FIFO has sent its W beats, because the FIFO is popped in order.
-The burst address is ``base + 64 * ((write index + in flight) mod size)``. It is
-computed over two cycles, one 32-bit add each.
+The burst address is ``base + 64 * ((write index + live bursts) mod size)``,
+where the live bursts are those of the current generation in flight (see
+below). It is computed over two cycles, one 32-bit add each.
 
-Ring occupancy (write index plus bursts in flight minus read index) is also
+Ring occupancy (write index plus live bursts minus read index) is also
 pipelined over two cycles. Only our own issue can make a ring fuller, and the
 next decision waits until the AW handshake, so the pipelined value is always
 current when it is used. A ring sync is different, because it moves the write
@@ -358,6 +359,25 @@ W beats follow AW order through a four-entry queue of ring numbers. Write
 responses are matched by ``bid``. OKAY advances the ring's write index. SLVERR
 or DECERR sets HALTED and the response code and raises RING_ERROR, and later
 records for the ring are dropped until HALTED is written with one.
+
+Each ring keeps two counts of bursts in flight, from the issue decision to the
+write response: ``live_q`` for bursts of the current enable generation and
+``stale_q`` for bursts issued before the last enable. A sync moves every live
+burst to the stale count (less a response taken in the same cycle) and clears
+the live count. We need no tag per burst, because the responses of one ring
+come back in order, so the next ``stale_q`` responses of the ring are exactly
+the old ones. An old OKAY only decrements ``stale_q``. An old error halts the
+ring like any other. Only ``live_q`` enters the occupancy and the slot
+address, so the first record after a sync goes to the slot of the read index.
+RING_STATUS.BUSY is the OR of the two counts being non-zero. The arbiter never
+issues for a ring in the cycle of its sync (the ring is settling), so a sync
+and an issue never meet on the counts.
+
+Note that an error response of a live burst parts the write index from the
+slots. The failed record's slot is counted by the OKAY of the next burst, whose
+record lies one slot further on, and after a restart a new burst can be sent to
+a slot whose burst is still in flight. An enable after BUSY has fallen brings
+index and slots together again.
 
 The writer sits behind its own clock gate. ``busy_o`` is high while a record
 waits in a FIFO or staging register, a burst is being issued, written or
@@ -461,6 +481,10 @@ by ring:
      - ``ring_drops_clear_i``
      - strobe, any write of RING_DROPS
 
+In the other direction the writer returns, per ring, the write index, the drop
+count, HALTED with the response code, and BUSY (``ring_busy_o`` to
+``ring_busy_i``), which the host reads in RING_STATUS bit 3.
+
 Tests
 -----
 
@@ -479,10 +503,19 @@ spacings. Because measurement records come every 7 cycles and the others every
 backpressure, with a ready bus, a stalled AW channel that fills the buffers,
 disabled rings, ring syncs just ahead of records, error responses and full
 rings, and it checks every burst and every drop against a model of each ring's
-buffer. ``+spacing=E,M,N`` brings the sources closer than the rules allow. The
-spacing assertions then fail, and with assertions off
-(``+verilator+noassert``) the ring models report lost records from a spacing
-of 2 down.
+buffer. The model also dates each burst's issue from its AWVALID (three cycles
+later), so it knows which bursts an enable made old. It checks the write index
+in every cycle, BUSY two cycles back, the slot of every burst and, for each
+counted OKAY, that memory holds the record. The last phases disable and
+re-enable rings under a B channel that waits up to 150 cycles. Two of them do
+not wait for BUSY, one with responses forced into the cycle of the enable and
+one with 10% error responses, and the third keeps the documented order, which
+waits for BUSY 0 and then moves base and size. After an error response of a
+live burst the write index no longer matches the slots (see above), so slots
+and memory are compared only until the next enable. ``+spacing=E,M,N`` brings
+the sources closer than the rules allow. The spacing assertions then fail, and
+with assertions off (``+verilator+noassert``) the ring models report lost
+records from a spacing of 2 down.
 
 The host testbench checks reset values against ``include/msl_regs.h``, read
 back of RW registers, every SLVERR case, the start and open-loop payloads, the
