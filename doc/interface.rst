@@ -294,8 +294,8 @@ word captures the high word, which the next read of the high word returns.
 A read of a global, ring or channel window register is answered (RVALID) five
 core cycles after its address handshake. A channel window read that meets the
 scheduler's read of the window RAM is answered six cycles after it. Reads in a
-unit's range and in the code memory window take as long as the unit or the
-lane needs. The window rows are cleared during the first 64 core cycles after
+unit's range take as long as the unit needs, up to the timeout below, and
+reads in the code memory window as long as the lane needs. The window rows are cleared during the first 64 core cycles after
 a core reset, and a channel window access in that time waits for the clear to
 finish. During an off interval, an access to ``CH_CMD``, to the code memory
 window or to the loop, acquisition or data-extraction range waits until the
@@ -323,16 +323,49 @@ SLVERR.
 
    * - range
      - unit
+     - unit number u
    * - 0x00C0 to 0x00FF
      - rate switch
+     - 1
    * - 0x0200 to 0x03FF
      - loop filters
+     - 2
    * - 0x0400 to 0x04FF
      - acquisition
+     - 3
    * - 0x0500 to 0x05FF
      - power control
+     - 4
    * - 0x0600 to 0x06FF
      - data extraction
+     - 5
+
+The host sends a forwarded access to its unit as one request and waits for
+the unit's one answer. Every unit answers one cycle after the request, and a
+unit must answer within 15 cycles. The host gives up after 64 cycles. If the
+unit has not answered by the 64th cycle after the request, the access is
+answered with SLVERR in the next cycle (RVALID or BVALID 65 cycles after the
+request), a read returns 0, ``UNIT_TIMEOUT.COUNT`` counts the access and
+``IRQ_STATUS.UNIT_TIMEOUT`` is set. Nothing that the host holds is changed
+by such a write. The unit itself may still apply the write if it answers
+late.
+
+The limit of 64 is far above anything a working unit can take. The request
+opens the unit's clock gate in its own cycle, so the gate adds nothing. An
+access that needs a sleeping memory group waits for the wake (``WakeCycles``
+= 4 cycles and the handshake, :doc:`power`) before the request is sent, so the
+wake is not counted either. No unit reads a RAM to answer a register access,
+so no busy RAM port can hold an answer back. The 15-cycle rule leaves room for
+a unit that would, and 64 is more than four times that rule.
+
+After a timeout the unit still owes its answer, and ``UNIT_TIMEOUT.OWED``
+bit 16 + u shows it for unit u. The host drops that answer when it arrives
+and clears the bit, so a late answer is never taken for a later access.
+While the bit is set, every access to that unit is answered at once with
+SLVERR (reads return 0) and is not sent to the unit. It is not counted and
+does not set the interrupt. Accesses to the other units and to the rest of
+the map go on as usual. Only the late answer or a core reset clears the bit,
+so a unit that never answers again stays refused until the next core reset.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -577,6 +610,13 @@ Global registers
      - W1C
      - 0
      - channels 63:32 likewise
+   * - 0x01D0
+     - UNIT_TIMEOUT
+     - W1C/RO
+     - 0
+     - 15:0 COUNT, unit accesses ended by the timeout (saturating, any write
+       clears it), 21:17 OWED (RO), bit 16 + u set while unit u owes a late
+       answer
    * - 0x0600
      - DE_CTRL
      - RW
@@ -1032,6 +1072,9 @@ Interrupts
    * - 12
      - WAKE
      - an off interval ends: every sleeping channel has been propagated
+   * - 13
+     - UNIT_TIMEOUT
+     - a unit access is ended by the timeout (see ``UNIT_TIMEOUT``)
 
 An event in the same cycle as a write of one to its bit leaves the bit set.
 ``irq_o`` is a flop behind ``IRQ_STATUS`` and ``IRQ_ENABLE``. It follows a
@@ -1302,6 +1345,17 @@ Register port
   core reset. The alternation belongs to these contests alone and is kept
   across idle periods and single requests, so after a contest won by the
   write, the next contest goes to the read however late it comes.
+- A unit answer in the 64th cycle after its request is taken as usual. The
+  timeout ends the access only when that cycle has passed without one.
+- The late answer of a unit may arrive while another access is in progress,
+  including an access to another unit that answers in the same cycle. It is
+  dropped, and the other access is answered as usual.
+- An access to a unit that meets the cycle in which that unit's late answer
+  arrives is refused (SLVERR, not sent) or sent to the unit, in no fixed
+  order. Either way the late answer is dropped, and an access that is sent is
+  answered by its own answer.
+- Several units can owe an answer at the same time, each with its own
+  ``OWED`` bit.
 
 Records
 -------

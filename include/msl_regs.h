@@ -40,6 +40,7 @@
 #define MSL_CH_ACTIVE_HI           0x01C4u
 #define MSL_CH_STOPPED_LO          0x01C8u
 #define MSL_CH_STOPPED_HI          0x01CCu
+#define MSL_UNIT_TIMEOUT           0x01D0u
 
 /* Record rings */
 #define MSL_NUM_RINGS              3u
@@ -110,6 +111,13 @@
 #define MSL_NAV_BLOCK_BASE         0x0600u
 #define MSL_NAV_BLOCK_END          0x06FFu
 
+/* Unit numbers of UNIT_TIMEOUT.OWED */
+#define MSL_UNIT_RATE_SWITCH       1u
+#define MSL_UNIT_LOOP              2u
+#define MSL_UNIT_ACQ               3u
+#define MSL_UNIT_POWER             4u
+#define MSL_UNIT_DATA              5u
+
 /* Reset values */
 #define MSL_ID_RESET               0x4D534C31u
 #define MSL_VERSION_RESET          0x01000000u
@@ -124,6 +132,7 @@
 #define MSL_MEAS_PERIOD_INT_RESET  32000000u
 #define MSL_MEAS_PERIOD_FRAC_RESET 0x00000000u
 #define MSL_IRQ_ENABLE_RESET       0x00000000u
+#define MSL_UNIT_TIMEOUT_RESET     0x00000000u
 
 /* VERSION */
 #define MSL_VERSION_MAJOR_SHIFT    24u
@@ -220,6 +229,7 @@
 #define MSL_IRQ_FRAME_LOSS_SHIFT           10u
 #define MSL_IRQ_RATE_SWITCH_SHIFT          11u
 #define MSL_IRQ_WAKE_SHIFT                 12u
+#define MSL_IRQ_UNIT_TIMEOUT_SHIFT         13u
 #define MSL_IRQ_CHAN_STOP_MASK             0x00000001u
 #define MSL_IRQ_STREAM_BREAK_MASK          0x00000002u
 #define MSL_IRQ_MEAS_DONE_MASK             0x00000004u
@@ -233,7 +243,15 @@
 #define MSL_IRQ_FRAME_LOSS_MASK            0x00000400u
 #define MSL_IRQ_RATE_SWITCH_MASK           0x00000800u
 #define MSL_IRQ_WAKE_MASK                  0x00001000u
-#define MSL_IRQ_MASK                       0x00001FFFu
+#define MSL_IRQ_UNIT_TIMEOUT_MASK          0x00002000u
+#define MSL_IRQ_MASK                       0x00003FFFu
+
+/* UNIT_TIMEOUT */
+#define MSL_UNIT_TIMEOUT_COUNT_SHIFT       0u
+#define MSL_UNIT_TIMEOUT_COUNT_MASK        0x0000FFFFu
+#define MSL_UNIT_TIMEOUT_OWED_SHIFT        16u
+#define MSL_UNIT_TIMEOUT_OWED_MASK         0x003E0000u
+#define MSL_UNIT_TIMEOUT_CYCLES            64u
 
 /* CH_CMD */
 #define MSL_CH_CMD_SHIFT                   0u

@@ -19,8 +19,9 @@ The request sequencer, the decode flops and the two read stages of the channel
 windows run on the front's own gate (``u_front_clock_gate``). It opens in the
 cycle in which ``AWVALID``, ``WVALID``, ``ARVALID`` or an acquisition hand-off
 arrives, stays open while the sequencer is out of idle, which lasts until the
-response has been taken, and opens for the one edge that ends each strobe the
-front drives (stop, open-loop update, unit request, hand-off done). The AXI
+response has been taken or while a unit owes a late answer, and opens for the
+one edge that ends each strobe the front drives (stop, open-loop update, unit
+request, hand-off done). The AXI
 readies (``AWREADY``, ``WREADY``, ``ARREADY``) are their flops ANDed with
 ``front_busy``, the registered part of the request (the sequencer out of
 idle), so each ready implies an open gate and no path runs from a valid pin to
@@ -46,8 +47,8 @@ The design is split over six files:
    * - ``msl_host_decode``
      - address decode, the decode flops and the SLVERR checks
    * - ``msl_host_regs``
-     - global and ring registers, IRQ_STATUS, CH_STOPPED, the cycle counters and
-       the high-half capture of 64-bit quantities
+     - global and ring registers, IRQ_STATUS, CH_STOPPED, UNIT_TIMEOUT, the
+       cycle counters and the high-half capture of 64-bit quantities
    * - ``msl_host_chan``
      - the 64 channel windows in the window RAM, the scheduler's settings read,
        the AT_EPOCH flops, CH_EPOCH and CH_DATA
@@ -160,7 +161,8 @@ clear, ``MEAS_CTRL`` enable, ring sync, restart and drops clear).
 Interrupts are set by the event strobes and cleared by a write of one. The
 status is updated as ``(status & ~clear) | event``, so an event in the cycle of
 its clear keeps the bit. ``irq_o`` is a flop of ``|(status & enable)``.
-``IRQ_STATUS``, ``irq_o`` and ``CH_STOPPED`` run on the event gate, which opens
+``IRQ_STATUS``, ``irq_o``, ``CH_STOPPED`` and ``UNIT_TIMEOUT.COUNT`` run on
+the event gate, which opens
 in the cycle of any event, of any register write, and while ``irq_o`` differs
 from ``|(status & enable)``. Every event is a strobe that opens the gate in
 its own cycle, so it is taken on that edge and no source has to hold it.
@@ -194,10 +196,43 @@ cycle with the captured write flag, address and data on the shared
 ``unit_req_o``. It then waits for ``unit_rsp_valid_i[u]`` and turns the
 response into OKAY or SLVERR. The read data is forced to 0 on an error, so a
 unit does not have to clear it. A unit must answer exactly once, one to
-``RegUnitTimeout`` (15) cycles after the request. We do not build a timeout
-in hardware. The assertions ``UnitResponseInTime`` and ``UnitResponseAsked``
-catch a late, missing, early or unasked response in simulation. Slot
-``UnitNone`` (index 0) is never requested and is tied off in the top level.
+``RegUnitTimeout`` (15) cycles after the request, and every unit of the top
+level answers after one cycle. Slot ``UnitNone`` (index 0) is never requested and is
+tied off in the top level.
+
+A unit that never answers would hold the port for good, so the front counts
+the wait in ``unit_wait_q``, which is cleared by the request and steps once
+per cycle in ``StUnitWait``. When it reaches ``UnitWaitLimit`` (64, in
+``msl_host_pkg``) with no answer in that cycle, the front ends the access with
+SLVERR and read data 0, sends nothing anywhere else, and pulses
+``unit_timeout_o`` for one cycle beside BVALID or RVALID. ``msl_host_regs``
+counts that pulse in ``UNIT_TIMEOUT.COUNT`` and takes it as the event of IRQ
+bit 13 (UNIT_TIMEOUT), both on the event gate. The limit is well clear of the
+unit rule. A unit's gate opens with the request, the memory wake is done in
+the decode stage before the request goes out, and no unit answers from a RAM.
+
+The answer is still owed after a timeout, and we must not take it for a later
+access. The front sets the unit's bit of ``unit_owed_q`` on the timeout and
+clears it on any answer of that unit, which is then dropped. While the bit is
+set, ``msl_host_decode`` counts an access to that unit among the SLVERR
+checks, so the access is answered like a hole and never sent. An answer of an
+owed unit can therefore only be the late one. The front's gate is held open
+while any bit is set, because the late answer can come at any time. Only the
+late answer or a core reset clears the bit. ``OWED`` in ``UNIT_TIMEOUT`` shows
+the bits.
+
+For example, say the loop engine is requested in cycle r and stays silent. In
+cycle r + 64 the wait ends, and RVALID with SLVERR follows in r + 65 together
+with ``unit_timeout_o``. ``IRQ_STATUS.UNIT_TIMEOUT`` and the count show from
+r + 66. An access to acquisition after that runs as usual, and an access to
+the loop range is refused in its launch cycle until the loop engine's answer
+arrives and clears bit 2 of ``unit_owed_q``.
+
+``UnitResponseAsked`` checks that every answer belongs to the access in
+``StUnitWait`` or to an owed unit, and ``UnitWaitBounded`` that no wait goes
+past the limit. The 15-cycle rule is checked by ``UnitResponseInTime`` in
+simulation, except in a build with ``MSL_UNIT_FAULTS`` defined, which the host
+testbench uses to make a unit fall silent.
 
 A unit that is not built can be stood in for by ``msl_reg_unit_absent``,
 which answers every request one cycle later with the error bit set. Every unit
@@ -511,5 +546,17 @@ strobes, CH_DATA, the four unit interrupt events (with a clear in the same
 cycle), and the hand-off: an idle channel written and started, a busy channel
 refused, a channel that goes idle behind a refused hand-off, and a hand-off
 that arrives during a unit read, during a host start or together with a read.
+
+A bench unit can also be made silent. It then takes requests and does not
+answer until it is told to, and then answers once for the oldest request it
+holds, as a slow unit would. With a silent unit the testbench checks that a
+read and a write end with SLVERR exactly 65 cycles after the request, that the
+read returns 0, the count, the OWED bit and the interrupt, that accesses to
+another unit and to a global register go on as usual while the answer is owed,
+that an access to the silent unit is refused without a request, and that
+after the late answer (dropped, as ``UnitResponseAsked`` and the model's
+checks show) the unit is served again with its own answer. An answer in the
+64th cycle is still taken. Two units can owe at once, and a write of
+``UNIT_TIMEOUT`` clears the count but not OWED.
 A small scheduler model in the testbench decides each start one to four
 cycles after ``start_done_i``.
