@@ -708,7 +708,8 @@ package msl_pkg;
   localparam int unsigned IrqFrameLoss = 10;
   localparam int unsigned IrqRateSwitch = 11;
   localparam int unsigned IrqWake = 12;
-  localparam int unsigned NumIrq = 13;
+  localparam int unsigned IrqUnitTimeout = 13;
+  localparam int unsigned NumIrq = 14;
 
   // Measurement latch preparation and conversion states
   typedef enum logic [1:0] {

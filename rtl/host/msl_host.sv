@@ -175,6 +175,8 @@ module msl_host
   logic                           regs_we;
   logic                           regs_re;
   logic         [  AxilDataW-1:0] regs_rdata;
+  logic                           unit_timeout;
+  logic         [NumRegUnits-1:0] unit_owed;
 
   msl_host_front u_front (
       .clk_i                (clk_i),
@@ -244,6 +246,8 @@ module msl_host
       .unit_req_o           (unit_req_o),
       .unit_rsp_valid_i     (unit_rsp_valid_i),
       .unit_rsp_i           (unit_rsp_i),
+      .unit_timeout_o       (unit_timeout),
+      .unit_owed_o          (unit_owed),
       .cm_req_o             (cm_req_o),
       .cm_we_o              (cm_we_o),
       .cm_addr_o            (cm_addr_o),
@@ -261,6 +265,7 @@ module msl_host
       .handoff_active_i(handoff_active),
       .chan_status_i   (chan_status_i),
       .code_source_i   (code_source),
+      .unit_owed_i     (unit_owed),
       .chan_o          (addr_chan),
       .field_o         (addr_field),
       .needs_wake_o    (needs_wake),
@@ -368,6 +373,8 @@ module msl_host
       .rs_period_frac_i  (rs_period_frac_i),
       .rs_irq_i          (rs_irq_i),
       .wake_irq_i        (wake_irq_i),
+      .unit_timeout_i    (unit_timeout),
+      .unit_owed_i       (unit_owed),
       .meas_cfg_o        (meas_cfg_o),
       .meas_enable_set_o (meas_enable_set_o),
       .meas_next_i       (meas_next_i),

@@ -16,6 +16,7 @@ module msl_host_decode
     input  logic                           handoff_active_i,
     input  chan_status_t [NumChannels-1:0] chan_status_i,
     input  logic         [NumChannels-1:0] code_source_i,
+    input  logic         [NumRegUnits-1:0] unit_owed_i,
     output chan_t                          chan_o,
     output chan_field_t                    field_o,
     output logic                           needs_wake_o,
@@ -81,7 +82,7 @@ module msl_host_decode
         AddrFeCfg, AddrFeBlank, AddrFeRateK, AddrFeStallLimit, AddrFeStatus, AddrAgcWindow,
           AddrCodeLfsr, AddrCodeLength, AddrMeasCtrl, AddrMeasPeriodInt, AddrMeasPeriodFrac,
           AddrMeasFirstLo, AddrMeasFirstHi, AddrIrqStatus, AddrIrqEnable, AddrChStoppedLo,
-          AddrChStoppedHi: begin
+          AddrChStoppedHi, AddrUnitTimeout: begin
           dec_kind = KindGlobal;
         end
         default: ;
@@ -134,9 +135,16 @@ module msl_host_decode
   end
 
   // Response checks
+  // A unit that still owes the answer of a timed-out access is refused, so that its late
+  // answer can never be taken for this one.
+  logic unit_owed;
+
+  assign unit_owed = (kind_q == KindUnit) && unit_owed_i[unit_q];
+
   assign write_error_o = (kind_q == KindNone) || read_only_q || (wstrb_i != FullStrobe) ||
-      (static_q && !chan_idle_q) || ((kind_q == KindCodeMem) && code_mem_busy_q);
-  assign read_error_o = (kind_q == KindNone) || ((kind_q == KindCodeMem) && code_mem_busy_q);
+      (static_q && !chan_idle_q) || ((kind_q == KindCodeMem) && code_mem_busy_q) || unit_owed;
+  assign read_error_o = (kind_q == KindNone) || ((kind_q == KindCodeMem) && code_mem_busy_q) ||
+      unit_owed;
 
   assign chan_o = addr_chan;
   assign field_o = addr_field;

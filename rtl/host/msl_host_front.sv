@@ -2,8 +2,8 @@
 // One request is handled at a time: the address is captured, decoded in the next cycle, and
 // then applied or read through a registered mux. Channel window accesses wait for the answer
 // of the window RAM, code memory accesses for the lane's acknowledge and unit accesses for the
-// unit's response strobe. An acquisition hand-off is taken between requests and runs the
-// CH_CMD start sequence on the window it wrote.
+// unit's response strobe, which we give up on after UnitWaitLimit cycles. An acquisition
+// hand-off is taken between requests and runs the CH_CMD start sequence on the window it wrote.
 `include "msl_assert.svh"
 
 module msl_host_front
@@ -85,6 +85,8 @@ module msl_host_front
     output unit_reg_req_t                    unit_req_o,
     input  logic          [ NumRegUnits-1:0] unit_rsp_valid_i,
     input  unit_reg_rsp_t [ NumRegUnits-1:0] unit_rsp_i,
+    output logic                             unit_timeout_o,
+    output logic          [ NumRegUnits-1:0] unit_owed_o,
     // Code memory window
     output logic                             cm_req_o,
     output logic                             cm_we_o,
@@ -174,16 +176,20 @@ module msl_host_front
   logic          [NumRegUnits-1:0] unit_req_valid_q;
   logic          [NumRegUnits-1:0] unit_select;
   unit_reg_rsp_t                   unit_rsp;
+  logic                            unit_answer;
+  logic                            unit_wait_last;
+  logic          [NumRegUnits-1:0] unit_owed_q;
+  logic                            unit_timeout_q;
   logic                            handoff_active_q;
   logic                            handoff_done_q;
   logic                            handoff_refused_q;
 
-  // Open from the cycle a valid or a hand-off arrives until the response has been taken, and
-  // for the edge that ends each one-cycle strobe
+  // Open from the cycle a valid or a hand-off arrives until the response has been taken, for
+  // the edge that ends each one-cycle strobe, and while a late unit answer is owed
   assign front_busy = state_q != StIdle;
   assign front_req_o = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i ||
       acq_handoff_valid_i || front_busy || !armed_q || stop_valid_q || ol_valid_q ||
-      (unit_req_valid_q != '0) || handoff_done_q;
+      (unit_req_valid_q != '0) || handoff_done_q || (unit_owed_q != '0);
 
   assign decode_o = state_q == StDecode;
   assign mem_wake_req_o = decode_o && needs_wake_i;
@@ -194,6 +200,7 @@ module msl_host_front
   end
 
   assign unit_rsp = unit_rsp_i[unit_i];
+  assign unit_answer = unit_rsp_valid_i[unit_i];
 
   assign code_half = addr_high_half ? cm_rdata_i[CodeMemWordW-1:AxilDataW] :
       cm_rdata_i[AxilDataW-1:0];
@@ -229,12 +236,14 @@ module msl_host_front
       handoff_active_q  <= 1'b0;
       handoff_done_q    <= 1'b0;
       handoff_refused_q <= 1'b0;
+      unit_timeout_q    <= 1'b0;
     end else begin
       armed_q          <= 1'b1;
       stop_valid_q     <= 1'b0;
       ol_valid_q       <= 1'b0;
       unit_req_valid_q <= '0;
       handoff_done_q   <= 1'b0;
+      unit_timeout_q   <= 1'b0;
 
       unique case (state_q)
         // A waiting hand-off goes ahead of AXI requests. It enters the decode stage as a
@@ -392,15 +401,26 @@ module msl_host_front
         end
 
         StUnitWait: begin
-          if (unit_rsp_valid_i[unit_i] && is_write_q) begin
+          if (unit_answer && is_write_q) begin
             bresp_q  <= unit_rsp.error ? RespSlvErr : RespOkay;
             bvalid_q <= 1'b1;
             state_q  <= StWriteResp;
-          end else if (unit_rsp_valid_i[unit_i]) begin
+          end else if (unit_answer) begin
             rdata_q  <= unit_rsp.error ? '0 : unit_rsp.rdata;
             rresp_q  <= unit_rsp.error ? RespSlvErr : RespOkay;
             rvalid_q <= 1'b1;
             state_q  <= StReadResp;
+          end else if (unit_wait_last && is_write_q) begin
+            bresp_q        <= RespSlvErr;
+            bvalid_q       <= 1'b1;
+            unit_timeout_q <= 1'b1;
+            state_q        <= StWriteResp;
+          end else if (unit_wait_last) begin
+            rdata_q        <= '0;
+            rresp_q        <= RespSlvErr;
+            rvalid_q       <= 1'b1;
+            unit_timeout_q <= 1'b1;
+            state_q        <= StReadResp;
           end
         end
 
@@ -421,7 +441,7 @@ module msl_host_front
         end
 
         StReadLaunch: begin
-          if (kind_i == KindUnit) begin
+          if ((kind_i == KindUnit) && !read_error_i) begin
             unit_req_valid_q <= unit_select;
             state_q          <= StUnitWait;
           end else if ((kind_i == KindCodeMem) && !read_error_i) begin
@@ -501,6 +521,35 @@ module msl_host_front
   assign acq_handoff_done_o    = handoff_done_q;
   assign acq_handoff_refused_o = handoff_refused_q;
 
+  // Unit wait and owed answers
+  // The wait counts from 0 in the request cycle, so the last cycle that can bring the answer is
+  // UnitWaitLimit cycles after the request. A timed-out unit owes its answer until it comes,
+  // and every answer of an owed unit is that late one, because an owed unit is not requested.
+  localparam int unsigned UnitWaitW = $clog2(UnitWaitLimit + 2);
+
+  logic [UnitWaitW-1:0] unit_wait_q;
+
+  always_ff @(posedge front_clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_wait_q <= '0;
+      unit_owed_q <= '0;
+    end else begin
+      if (state_q == StUnitWait) begin
+        unit_wait_q <= unit_wait_q + 1'b1;
+      end else begin
+        unit_wait_q <= '0;
+      end
+      unit_owed_q <= unit_owed_q & ~unit_rsp_valid_i;
+      if ((state_q == StUnitWait) && unit_wait_last && !unit_answer) begin
+        unit_owed_q[unit_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign unit_wait_last = unit_wait_q == UnitWaitW'(UnitWaitLimit);
+  assign unit_timeout_o = unit_timeout_q;
+  assign unit_owed_o    = unit_owed_q;
+
   // Stop channel follows the captured address
   chan_t stop_chan_q;
 
@@ -535,30 +584,32 @@ module msl_host_front
                                      s_axil_bready_i, s_axil_rready_i}, clk_i, rst_ni)
 
   // Unit register ports
+  logic [NumRegUnits-1:0] unit_asked;
+
+  assign unit_asked = ((state_q == StUnitWait) && (unit_req_valid_q == '0)) ? unit_select : '0;
+
   `MSL_ASSERT_KNOWN(UnitResponseKnown, unit_rsp_valid_i, clk_i, rst_ni)
-  `MSL_ASSERT(UnitNoneUnused, !unit_req_valid_q[UnitNone], clk_i, rst_ni)
+  `MSL_ASSERT(UnitNoneUnused, !unit_req_valid_q[UnitNone] && !unit_owed_q[UnitNone], clk_i,
+              rst_ni)
   `MSL_ASSERT_ONEHOT0(UnitOneRequest, unit_req_valid_q, clk_i, rst_ni)
+  `MSL_ASSERT(UnitResponseAsked, (unit_rsp_valid_i & ~(unit_asked | unit_owed_q)) == '0, clk_i,
+              rst_ni)
+  `MSL_ASSERT(UnitOwedNotAsked, (unit_req_valid_q & unit_owed_q) == '0, clk_i, rst_ni)
+  `MSL_ASSERT(UnitAnswerOnOpenEdge, (unit_rsp_valid_i != '0) |-> front_en_i, clk_i, rst_ni)
+  `MSL_ASSERT(UnitWaitBounded, state_q == StUnitWait |-> 32'(unit_wait_q) <= UnitWaitLimit, clk_i,
+              rst_ni)
   `MSL_ASSERT(
-      UnitResponseAsked,
-      (unit_rsp_valid_i != '0) |-> (state_q == StUnitWait) && (unit_req_valid_q == '0) && (unit_rsp_valid_i == unit_select),
+      UnitTimeoutEndsAccess,
+      unit_timeout_q |-> (bvalid_q && (bresp_q == RespSlvErr)) || (rvalid_q && (rresp_q == RespSlvErr) && (rdata_q == '0)),
       clk_i, rst_ni)
 
+  // Every unit of the top level keeps the RegUnitTimeout rule. The host testbench breaks it on
+  // purpose to check the timeout, and builds with MSL_UNIT_FAULTS.
 `ifndef SYNTHESIS
-  localparam int unsigned UnitWaitW = $clog2(RegUnitTimeout + 2);
-  logic [UnitWaitW-1:0] unit_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unit_wait_q <= '0;
-    end else if (state_q != StUnitWait) begin
-      unit_wait_q <= '0;
-    end else if (32'(unit_wait_q) <= RegUnitTimeout) begin
-      unit_wait_q <= unit_wait_q + 1'b1;
-    end
-  end
-
+`ifndef MSL_UNIT_FAULTS
   `MSL_ASSERT(UnitResponseInTime, state_q == StUnitWait |-> 32'(unit_wait_q) <= RegUnitTimeout,
               clk_i, rst_ni)
+`endif
 `endif
 
   // Acquisition hand-off

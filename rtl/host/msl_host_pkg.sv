@@ -50,6 +50,7 @@ package msl_host_pkg;
   localparam logic [AxilAddrW-1:0] AddrChActiveHi = 16'h01C4;
   localparam logic [AxilAddrW-1:0] AddrChStoppedLo = 16'h01C8;
   localparam logic [AxilAddrW-1:0] AddrChStoppedHi = 16'h01CC;
+  localparam logic [AxilAddrW-1:0] AddrUnitTimeout = 16'h01D0;
 
   // Register word offsets inside a ring block
   localparam int unsigned RingRegW = 3;
@@ -183,6 +184,13 @@ package msl_host_pkg;
   localparam int unsigned RingSizeLog2W = 5;
   localparam int unsigned RingSizeLog2Max = 16;
   localparam int unsigned RecordOffsetW = 6;
+
+  // Unit register ports
+  // A unit access ends with SLVERR when no answer has come by this many cycles after the
+  // request, well above the one to RegUnitTimeout cycles a unit may take.
+  localparam int unsigned UnitWaitLimit = 64;
+  localparam int unsigned UnitTimeoutCountW = 16;
+  localparam int unsigned UnitOwedLsb = 16;
 
   // AXI responses
   localparam logic [1:0] RespOkay = 2'b00;

@@ -54,6 +54,9 @@ module msl_host_regs
     input  logic          [           15:0]                    rs_period_frac_i,
     input  logic                                               rs_irq_i,
     input  logic                                               wake_irq_i,
+    // unit register ports
+    input  logic                                               unit_timeout_i,
+    input  logic          [NumRegUnits-1:0]                    unit_owed_i,
     // measurements
     output meas_cfg_t                                          meas_cfg_o,
     output logic                                               meas_enable_set_o,
@@ -286,6 +289,7 @@ module msl_host_regs
     irq_event[IrqFrameLoss]   = frame_loss_i;
     irq_event[IrqRateSwitch]  = rs_irq_i;
     irq_event[IrqWake]        = wake_irq_i;
+    irq_event[IrqUnitTimeout] = unit_timeout_i;
   end
 
   assign irq_clear = (we_i && (addr_i == AddrIrqStatus)) ? wdata_i[NumIrq-1:0] : '0;
@@ -340,6 +344,23 @@ module msl_host_regs
       stopped_q <= '0;
     end else begin
       stopped_q <= (stopped_q & ~stopped_clear) | chan_stopped_i;
+    end
+  end
+
+  // Unit timeouts
+  // Any write of UNIT_TIMEOUT clears the count, and a timeout in the same cycle counts after it
+  logic [UnitTimeoutCountW-1:0] unit_timeout_count_q;
+  logic                         unit_timeout_clear;
+
+  assign unit_timeout_clear = we_i && (addr_i == AddrUnitTimeout);
+
+  always_ff @(posedge event_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_timeout_count_q <= '0;
+    end else if (unit_timeout_clear) begin
+      unit_timeout_count_q <= UnitTimeoutCountW'(unit_timeout_i);
+    end else if (unit_timeout_i && (unit_timeout_count_q != '1)) begin
+      unit_timeout_count_q <= unit_timeout_count_q + 1'b1;
     end
   end
 
@@ -479,6 +500,10 @@ module msl_host_regs
         AddrChActiveHi:     global_rdata = chan_active_i[63:32];
         AddrChStoppedLo:    global_rdata = stopped_q[31:0];
         AddrChStoppedHi:    global_rdata = stopped_q[63:32];
+        AddrUnitTimeout: begin
+          global_rdata[0+:UnitTimeoutCountW]     = unit_timeout_count_q;
+          global_rdata[UnitOwedLsb+:NumRegUnits] = unit_owed_i;
+        end
         default:            ;
       endcase
     end
