@@ -52,8 +52,11 @@ $(BUILD)/flood_macro/Vmsl_dma_writer: tb_dma_flood.cpp tb_bits.h $(DMA_SOURCES) 
 	verilator $(VFLAGS) $(MACRO_FLAGS) --top-module msl_dma_writer -Mdir $(BUILD)/flood_macro $(DMA_SOURCES) \
 	  $(CURDIR)/tb_dma_flood.cpp
 
-$(BUILD)/host/Vmsl_host: tb_host.cpp tb_bits.h $(HOST_SOURCES)
-	verilator $(VFLAGS) --top-module msl_host -Mdir $(BUILD)/host $(HOST_SOURCES) $(CURDIR)/tb_host.cpp
+# The host bench makes units fall silent, so the rule that a unit answers within RegUnitTimeout
+# cycles is not asserted there
+$(BUILD)/host/Vmsl_host: tb_host.cpp tb_bits.h $(HOST_SOURCES) $(ROOT)/include/msl_regs.h
+	verilator $(VFLAGS) -DMSL_UNIT_FAULTS --top-module msl_host -Mdir $(BUILD)/host $(HOST_SOURCES) \
+	  $(CURDIR)/tb_host.cpp
 
 clean:
 	rm -rf $(BUILD)/dma $(BUILD)/flood $(BUILD)/host $(BUILD)/dma_macro $(BUILD)/flood_macro

@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <random>
@@ -64,6 +65,7 @@ struct UnitRequest {
   bool write;
   uint32_t addr;
   uint32_t wdata;
+  uint64_t cycle;
 };
 
 struct UnitAnswer {
@@ -96,6 +98,12 @@ struct Access {
   int resp;
 };
 
+// Answer a silent unit owes, with the request it answers
+struct HeldAnswer {
+  UnitRequest request;
+  UnitAnswer answer;
+};
+
 class Bench {
  public:
   explicit Bench(uint64_t seed) : rng_(seed), sched_rng_(seed ^ 0x5EED) {
@@ -122,6 +130,22 @@ class Bench {
   int unit_error_percent = 20;
   std::vector<UnitRequest> unit_requests;
   UnitAnswer last_answer{};
+  int unit_latency = 0;
+
+  // Silent units keep every answer until it is released, and then give the oldest one as a
+  // slow unit would. A late answer can also be timed to come with the next normal answer, or
+  // a fixed number of cycles after its request.
+  std::array<bool, kNumUnits> unit_silent{};
+  std::array<std::deque<HeldAnswer>, kNumUnits> unit_held;
+  int release_with_next_answer = kUnitNone;
+  int silent_answer_after = 0;
+  int late_answers = 0;
+  bool late_beside_answer = false;
+  uint64_t last_late_cycle = 0;
+  uint64_t address_cycle = 0;
+  uint64_t response_cycle = 0;
+
+  void release(int unit, int delay) { release_due_[unit] = delay; }
 
   // Hand-off driver and scheduler decisions
   bool handoff_pending = false;
@@ -212,6 +236,7 @@ class Bench {
     for (int i = 0; i < 200 && !aw_done; i++) {
       aw_done = dut_->s_axil_awready_o;
       if (aw_done && !dut_->s_axil_wready_o) check(false, "AW and W taken together");
+      if (aw_done) address_cycle = cycle_;
       cycle();
     }
     dut_->s_axil_awvalid_i = 0;
@@ -219,7 +244,7 @@ class Bench {
     dut_->s_axil_bready_i = 1;
     int resp = -1;
     for (int i = 0; i < 400 && resp < 0; i++) {
-      if (dut_->s_axil_bvalid_o) resp = dut_->s_axil_bresp_o;
+      if (dut_->s_axil_bvalid_o) resp = dut_->s_axil_bresp_o, response_cycle = cycle_;
       cycle();
     }
     dut_->s_axil_bready_i = 0;
@@ -233,6 +258,7 @@ class Bench {
     bool ar_done = false;
     for (int i = 0; i < 200 && !ar_done; i++) {
       ar_done = dut_->s_axil_arready_o;
+      if (ar_done) address_cycle = cycle_;
       cycle();
     }
     dut_->s_axil_arvalid_i = 0;
@@ -243,6 +269,7 @@ class Bench {
       if (dut_->s_axil_rvalid_o) {
         result = Access{dut_->s_axil_rdata_o, dut_->s_axil_rresp_o};
         latency = i + 1;
+        response_cycle = cycle_;
       }
       cycle();
     }
@@ -293,27 +320,50 @@ class Bench {
 
     // unit responder
     dut_->unit_rsp_valid_i = 0;
+    bool normal_answer = false;
     if (unit_due_ > 0 && --unit_due_ == 0) {
-      dut_->unit_rsp_valid_i = 1u << unit_pending_;
-      setf(dut_->unit_rsp_i, kUnitRspBits * unit_pending_, 32, last_answer.rdata);
-      setf(dut_->unit_rsp_i, kUnitRspBits * unit_pending_ + 32, 1, last_answer.error);
+      drive_answer(unit_pending_, last_answer);
+      normal_answer = true;
+    }
+    for (int u = 0; u < kNumUnits; u++) {
+      if (release_due_[u] > 0 && --release_due_[u] == 0 && !unit_held[u].empty()) {
+        HeldAnswer late = unit_held[u].front();
+        unit_held[u].pop_front();
+        if (late.request.write && !late.answer.error) unit_regs[late.request.addr] = late.request.wdata;
+        drive_answer(u, late.answer);
+        late_answers++;
+        late_beside_answer = normal_answer;
+        last_late_cycle = cycle_;
+      }
     }
     if (uint32_t strobes = dut_->unit_req_valid_o) {
       uint64_t req = dut_->unit_req_o;
       UnitRequest r{__builtin_ctz(strobes), bool((req >> 48) & 1), uint32_t((req >> 32) & 0xFFFF),
-                    uint32_t(req)};
+                    uint32_t(req), cycle_};
       unit_requests.push_back(r);
       check((strobes & (strobes - 1)) == 0, "one unit request strobe at a time");
       check(r.unit == unit_of(r.addr) && r.unit != kUnitNone, "request goes to the unit of its address");
       check(unit_due_ == 0, "no request while a unit answer is due");
       bool exists = unit_regs.count(r.addr) != 0;
       bool error = !exists || int(rng_() % 100) < unit_error_percent;
-      if (r.write && !error) unit_regs[r.addr] = r.wdata;
-      // junk read data with every error, which the host must not pass on
-      uint32_t rdata = (error || r.write) ? uint32_t(rng_()) | 1u : unit_regs[r.addr];
-      last_answer = UnitAnswer{error, rdata, 1 + int(rng_() % 15)};
-      unit_pending_ = r.unit;
-      unit_due_ = last_answer.latency;
+      int latency = 1 + int(rng_() % 15);
+      if (unit_latency) latency = unit_latency;
+      if (unit_silent[r.unit]) {
+        // the answer a host must never take: no error and a recognizable word
+        unit_held[r.unit].push_back(HeldAnswer{r, UnitAnswer{false, 0xBAD00000u | r.addr, 0}});
+        if (silent_answer_after) release_due_[r.unit] = silent_answer_after;
+      } else {
+        if (r.write && !error) unit_regs[r.addr] = r.wdata;
+        // junk read data with every error, which the host must not pass on
+        uint32_t rdata = (error || r.write) ? uint32_t(rng_()) | 1u : unit_regs[r.addr];
+        last_answer = UnitAnswer{error, rdata, latency};
+        unit_pending_ = r.unit;
+        unit_due_ = last_answer.latency;
+        if (release_with_next_answer != kUnitNone) {
+          release_due_[release_with_next_answer] = latency;
+          release_with_next_answer = kUnitNone;
+        }
+      }
     }
 
     // code memory responder
@@ -439,6 +489,13 @@ class Bench {
   bool refused_pulse_ = false;
   int unit_due_ = 0;
   int unit_pending_ = 0;
+  std::array<int, kNumUnits> release_due_{};
+
+  void drive_answer(int unit, const UnitAnswer& answer) {
+    dut_->unit_rsp_valid_i |= 1u << unit;
+    setf(dut_->unit_rsp_i, kUnitRspBits * unit, 32, answer.rdata);
+    setf(dut_->unit_rsp_i, kUnitRspBits * unit + 32, 1, answer.error);
+  }
   bool axi_busy_ = false;
 
   void tick() {
@@ -494,6 +551,7 @@ int main(int argc, char** argv) {
       {MSL_IRQ_ENABLE, MSL_IRQ_ENABLE_RESET},
       {MSL_CH_STOPPED_LO, 0},
       {MSL_CH_STOPPED_HI, 0},
+      {MSL_UNIT_TIMEOUT, MSL_UNIT_TIMEOUT_RESET},
       {MSL_RING_BASE_LO(0), 0},
       {MSL_RING_CFG(2), 0},
       {MSL_RING_READ_INDEX(1), 0},
@@ -551,7 +609,7 @@ int main(int argc, char** argv) {
   }
 
   // SLVERR cases
-  const uint32_t unmapped[] = {0x0008, 0x004C, 0x00A0, 0x00BC, 0x0160, 0x011C, 0x01D0, 0x01FC,
+  const uint32_t unmapped[] = {0x0008, 0x004C, 0x00A0, 0x00BC, 0x0160, 0x011C, 0x01D4, 0x01FC,
                                0x0700, 0x0802, 0x0FFC, 0x3000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     size_t forwarded = tb.unit_requests.size();
@@ -865,6 +923,122 @@ int main(int argc, char** argv) {
       tb.expect_read(MSL_IRQ_STATUS, 0, "unit event bit cleared by W1C");
     }
     tb.write(MSL_IRQ_ENABLE, 0);
+  }
+
+  // Silent units
+  {
+    const uint64_t limit = MSL_UNIT_TIMEOUT_CYCLES;
+    auto owed = [](int unit) { return 1u << (MSL_UNIT_TIMEOUT_OWED_SHIFT + unit); };
+    auto sent = [&](size_t before) { return tb.unit_requests.size() - before; };
+    auto after_request = [&]() { return tb.response_cycle - tb.unit_requests.back().cycle; };
+    tb.unit_error_percent = 0;
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    tb.write(MSL_IRQ_ENABLE, MSL_IRQ_UNIT_TIMEOUT_MASK);
+
+    // A read of a silent loop engine ends with SLVERR and 0 one cycle after the limit
+    tb.unit_silent[kUnitLoop] = true;
+    size_t before = tb.unit_requests.size();
+    Access a = tb.read(MSL_LOOP_PLL_K1(1));
+    tb.check(sent(before) == 1, "read of a silent unit sent once");
+    tb.check(a.resp == MSL_RESP_SLVERR && a.data == 0, "timed-out read answered SLVERR with 0");
+    tb.check(after_request() == limit + 1, "timed-out read answered one cycle after the limit");
+    tb.cycle();
+    tb.check(tb.dut_->irq_o == 1, "unit timeout raises irq_o when enabled");
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_UNIT_TIMEOUT_MASK, "timeout sets IRQ_STATUS.UNIT_TIMEOUT");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 1 | owed(kUnitLoop), "timeout counted and the answer owed");
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_UNIT_TIMEOUT_MASK);
+    tb.check(tb.dut_->irq_o == 0, "UNIT_TIMEOUT cleared by W1C");
+
+    // A write to a silent power controller ends the same way and touches no host state
+    tb.unit_silent[kUnitPower] = true;
+    tb.write(MSL_FE_STALL_LIMIT, 0x1357);
+    const int stops = tb.stops, ols = tb.ols, starts = tb.starts_taken;
+    const uint64_t cm = tb.cm_word[5];
+    before = tb.unit_requests.size();
+    tb.check(tb.write(MSL_PWR_ON_BLOCKS, 0x2468) == MSL_RESP_SLVERR,
+             "timed-out write answered SLVERR");
+    tb.check(sent(before) == 1, "write to a silent unit sent once");
+    tb.check(after_request() == limit + 1, "timed-out write answered one cycle after the limit");
+    tb.check(tb.stops == stops && tb.ols == ols && tb.starts_taken == starts && tb.cm_word[5] == cm,
+             "timed-out write sends nothing else");
+    tb.expect_read(MSL_FE_STALL_LIMIT, 0x1357, "timed-out write changes no global register");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 2 | owed(kUnitLoop) | owed(kUnitPower), "two units owe at once");
+    tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_UNIT_TIMEOUT_MASK, "write timeout sets the interrupt");
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_UNIT_TIMEOUT_MASK);
+
+    // Other units and the global registers carry on
+    before = tb.unit_requests.size();
+    tb.check(tb.write(MSL_ACQ_CENTER_FREQ, 0x0BEEF) == MSL_RESP_OKAY, "other unit written while owed");
+    tb.expect_read(MSL_ACQ_CENTER_FREQ, 0x0BEEF, "other unit read while owed");
+    tb.check(sent(before) == 2, "other unit requested while owed");
+    tb.check(tb.write(MSL_FE_STALL_LIMIT, 0x2468) == MSL_RESP_OKAY, "global write while owed");
+    tb.expect_read(MSL_FE_STALL_LIMIT, 0x2468, "global read while owed");
+
+    // An owing unit is refused at once and is not asked
+    before = tb.unit_requests.size();
+    a = tb.read(MSL_LOOP_PLL_K1(1));
+    tb.check(a.resp == MSL_RESP_SLVERR && a.data == 0, "read of an owing unit answered SLVERR with 0");
+    tb.check(tb.response_cycle - tb.address_cycle == 5, "owing unit refused as fast as a register");
+    tb.check(tb.write(MSL_LOOP_PLL_K1(1), 5) == MSL_RESP_SLVERR, "write of an owing unit refused");
+    tb.check(sent(before) == 0, "owing unit not requested");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 2 | owed(kUnitLoop) | owed(kUnitPower),
+                   "refusals not counted as timeouts");
+    tb.expect_read(MSL_IRQ_STATUS, 0, "refusals raise no interrupt");
+
+    // The loop engine's late answer comes in the cycle of an acquisition answer and is dropped
+    tb.unit_silent[kUnitLoop] = false;
+    tb.release_with_next_answer = kUnitLoop;
+    tb.unit_latency = 7;
+    tb.expect_read(MSL_ACQ_THRESHOLD, tb.unit_regs[MSL_ACQ_THRESHOLD],
+                   "other unit's read takes its own answer beside the late one");
+    tb.check(tb.late_answers == 1 && tb.late_beside_answer, "late answer came with the other answer");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 2 | owed(kUnitPower), "late answer clears its OWED bit only");
+    before = tb.unit_requests.size();
+    tb.expect_read(MSL_LOOP_PLL_K1(1), tb.unit_regs[MSL_LOOP_PLL_K1(1)],
+                   "unit served again after its late answer");
+    tb.check(sent(before) == 1 && after_request() == 8, "unit answered by its own answer");
+
+    // The power controller's late answer comes with the port idle
+    tb.unit_silent[kUnitPower] = false;
+    tb.release(kUnitPower, 3);
+    for (int i = 0; i < 8; i++) tb.cycle();
+    tb.check(tb.late_answers == 2 && !tb.late_beside_answer, "late answer with the port idle");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 2, "idle late answer clears its OWED bit");
+    tb.check(tb.write(MSL_PWR_ON_BLOCKS, 77) == MSL_RESP_OKAY, "unit written again after its answer");
+    tb.expect_read(MSL_PWR_ON_BLOCKS, 77, "unit read again after its answer");
+
+    // An answer in the last cycle of the wait is taken, one a cycle later is not
+    tb.unit_latency = int(limit);
+    tb.expect_read(MSL_DE_BIT_SYNC, tb.unit_regs[MSL_DE_BIT_SYNC], "answer in the last cycle taken");
+    tb.check(after_request() == limit + 1, "last-cycle answer passed on in the next cycle");
+    tb.unit_silent[kUnitData] = true;
+    tb.silent_answer_after = int(limit) + 1;
+    a = tb.read(MSL_DE_CTRL);
+    tb.check(a.resp == MSL_RESP_SLVERR && a.data == 0, "answer one cycle late not taken");
+    tb.check(tb.late_answers == 3 && tb.last_late_cycle == tb.response_cycle,
+             "late answer came with RVALID");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 3, "late answer beside the timeout's response dropped");
+    tb.silent_answer_after = 0;
+    tb.unit_silent[kUnitData] = false;
+    tb.unit_latency = 0;
+    tb.expect_read(MSL_DE_CTRL, tb.unit_regs[MSL_DE_CTRL], "unit served after that late answer");
+
+    // A write of UNIT_TIMEOUT clears the count and leaves OWED
+    tb.unit_silent[kUnitRateSwitch] = true;
+    tb.check(tb.write(MSL_RS_RATIO, 9) == MSL_RESP_SLVERR, "silent rate switch times out");
+    tb.expect_read(MSL_UNIT_TIMEOUT, 4 | owed(kUnitRateSwitch), "fourth timeout counted");
+    tb.check(tb.write(MSL_UNIT_TIMEOUT, 0xFFFFFFFF) == MSL_RESP_OKAY, "UNIT_TIMEOUT write answered OKAY");
+    tb.expect_read(MSL_UNIT_TIMEOUT, owed(kUnitRateSwitch), "write clears the count, not OWED");
+    tb.unit_silent[kUnitRateSwitch] = false;
+    tb.release(kUnitRateSwitch, 1);
+    tb.cycle();
+    tb.cycle();
+    tb.expect_read(MSL_UNIT_TIMEOUT, 0, "rate switch's late answer clears OWED");
+    tb.check(tb.late_answers == 4, "every late answer given");
+
+    tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    tb.write(MSL_IRQ_ENABLE, 0);
+    tb.unit_error_percent = 20;
   }
 
   // Acquisition hand-off
