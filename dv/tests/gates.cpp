@@ -105,6 +105,7 @@ std::vector<Block> register_blocks() {
   global.registers.push_back(ro(MSL_CH_ACTIVE_HI, "CH_ACTIVE_HI", 0));
   global.registers.push_back(w1c(MSL_CH_STOPPED_LO, "CH_STOPPED_LO"));
   global.registers.push_back(w1c(MSL_CH_STOPPED_HI, "CH_STOPPED_HI"));
+  global.registers.push_back(w1c(MSL_UNIT_TIMEOUT, "UNIT_TIMEOUT"));
   blocks.push_back(global);
 
   // Power control; FORCE_CLOCKS stays clear

@@ -65,6 +65,7 @@ MSL_TEST(smoke, 31250, 2222) {
   expect_read(env, MSL_CH_ACTIVE_HI, 0, "CH_ACTIVE_HI");
   expect_read(env, MSL_CH_STOPPED_LO, 0, "CH_STOPPED_LO");
   expect_read(env, MSL_CH_STOPPED_HI, 0, "CH_STOPPED_HI");
+  expect_read(env, MSL_UNIT_TIMEOUT, MSL_UNIT_TIMEOUT_RESET, "UNIT_TIMEOUT");
   for (unsigned ring = 0; ring < MSL_NUM_RINGS; ring++) {
     expect_read(env, MSL_RING_CFG(ring), 0, "RING_CFG");
     expect_read(env, MSL_RING_WRITE_INDEX(ring), 0, "RING_WRITE_INDEX");
@@ -76,7 +77,7 @@ MSL_TEST(smoke, 31250, 2222) {
   tb.check(tb.top()->fe_enable_o == 0, "fe_enable_o high after reset");
 
   // Unmapped addresses and reserved unit blocks
-  for (uint32_t address : {0x0008u, 0x000Cu, 0x004Cu, 0x0068u, 0x00A0u, 0x0160u, 0x0188u, 0x01D0u, 0x021Cu, 0x02FCu,
+  for (uint32_t address : {0x0008u, 0x000Cu, 0x004Cu, 0x0068u, 0x00A0u, 0x0160u, 0x0188u, 0x01D4u, 0x021Cu, 0x02FCu,
                            0x04FCu, 0x0580u, 0x0610u, 0x06FCu, 0x0800u, 0x2800u, 0x3000u, 0xFFFCu}) {
     uint32_t response = 0;
     uint32_t data = axil.read32(address, &response);
