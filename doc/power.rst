@@ -139,8 +139,9 @@ have no ``PWR_COUNT`` counter of their own.
      - the writer's block changes, or a statistics clear
    * - host AXI4-Lite front, decode and channel-window read stages
      - ``AWVALID``, ``WVALID``, ``ARVALID`` or an acquisition hand-off is
-       high, until the response has been taken, and for the edge that ends
-       each one-cycle strobe the front drives
+       high, until the response has been taken, for the edge that ends
+       each one-cycle strobe the front drives, and while a unit owes a late
+       answer after a timeout
    * - host global and ring registers
      - a register write or read strobe, a rate-switch commit, and the edge
        that ends each one-cycle strobe they drive

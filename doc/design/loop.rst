@@ -431,7 +431,7 @@ Registers
 ---------
 
 ``msl_loop_regs`` answers the unit register port one cycle after each request,
-so it never comes near the host's limit of 15 cycles. It holds the four
+so it never comes near the 15 cycles a unit may take. It holds the four
 profiles, ``LOOP_IF``, ``LOOP_CODE_FREQ`` and the loss-of-lock bits. A loss of
 lock sets the channel's bit and raises ``loss_of_lock_o`` for one cycle.
 

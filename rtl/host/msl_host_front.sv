@@ -589,8 +589,8 @@ module msl_host_front
   assign unit_asked = ((state_q == StUnitWait) && (unit_req_valid_q == '0)) ? unit_select : '0;
 
   `MSL_ASSERT_KNOWN(UnitResponseKnown, unit_rsp_valid_i, clk_i, rst_ni)
-  `MSL_ASSERT(UnitNoneUnused, !unit_req_valid_q[UnitNone] && !unit_owed_q[UnitNone], clk_i,
-              rst_ni)
+  `MSL_ASSERT(UnitNoneUnused, !unit_req_valid_q[UnitNone], clk_i, rst_ni)
+  `MSL_ASSERT(UnitNoneNeverOwed, !unit_owed_q[UnitNone], clk_i, rst_ni)
   `MSL_ASSERT_ONEHOT0(UnitOneRequest, unit_req_valid_q, clk_i, rst_ni)
   `MSL_ASSERT(UnitResponseAsked, (unit_rsp_valid_i & ~(unit_asked | unit_owed_q)) == '0, clk_i,
               rst_ni)
