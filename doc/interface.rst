@@ -344,11 +344,14 @@ The host sends a forwarded access to its unit as one request and waits for
 the unit's one answer. Every unit answers one cycle after the request, and a
 unit must answer within 15 cycles. The host gives up after 64 cycles. If the
 unit has not answered by the 64th cycle after the request, the access is
-answered with SLVERR in the next cycle (RVALID or BVALID 65 cycles after the
-request), a read returns 0, ``UNIT_TIMEOUT.COUNT`` counts the access and
-``IRQ_STATUS.UNIT_TIMEOUT`` is set. Nothing that the host holds is changed
-by such a write. The unit itself may still apply the write if it answers
-late.
+answered with SLVERR in the next cycle, a read returns 0,
+``UNIT_TIMEOUT.COUNT`` counts the access and ``IRQ_STATUS.UNIT_TIMEOUT`` is
+set. Nothing that the host holds is changed by such a write. The unit itself
+may still apply the write if it answers late.
+
+The request leaves the host three cycles after the address handshake, or
+later when the access waits for a memory wake, so without a wake the RVALID or
+BVALID of a timed-out access comes 68 cycles after the handshake.
 
 The limit of 64 is far above anything a working unit can take. The request
 opens the unit's clock gate in its own cycle, so the gate adds nothing. An
@@ -361,8 +364,8 @@ a unit that would, and 64 is more than four times that rule.
 After a timeout the unit still owes its answer, and ``UNIT_TIMEOUT.OWED``
 bit 16 + u shows it for unit u. The host drops that answer when it arrives
 and clears the bit, so a late answer is never taken for a later access.
-While the bit is set, every access to that unit is answered at once with
-SLVERR (reads return 0) and is not sent to the unit. It is not counted and
+While the bit is set, every access to that unit is answered with SLVERR
+(reads return 0) as fast as a global register, and is not sent to the unit. It is not counted and
 does not set the interrupt. Accesses to the other units and to the rest of
 the map go on as usual. Only the late answer or a core reset clears the bit,
 so a unit that never answers again stays refused until the next core reset.

@@ -942,6 +942,7 @@ int main(int argc, char** argv) {
     tb.check(sent(before) == 1, "read of a silent unit sent once");
     tb.check(a.resp == MSL_RESP_SLVERR && a.data == 0, "timed-out read answered SLVERR with 0");
     tb.check(after_request() == limit + 1, "timed-out read answered one cycle after the limit");
+    tb.check(tb.response_cycle - tb.address_cycle == limit + 4, "timed-out read answered 68 cycles after ARREADY");
     tb.cycle();
     tb.check(tb.dut_->irq_o == 1, "unit timeout raises irq_o when enabled");
     tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_UNIT_TIMEOUT_MASK, "timeout sets IRQ_STATUS.UNIT_TIMEOUT");
@@ -959,6 +960,7 @@ int main(int argc, char** argv) {
              "timed-out write answered SLVERR");
     tb.check(sent(before) == 1, "write to a silent unit sent once");
     tb.check(after_request() == limit + 1, "timed-out write answered one cycle after the limit");
+    tb.check(tb.response_cycle - tb.address_cycle == limit + 4, "timed-out write answered 68 cycles after AWREADY");
     tb.check(tb.stops == stops && tb.ols == ols && tb.starts_taken == starts && tb.cm_word[5] == cm,
              "timed-out write sends nothing else");
     tb.expect_read(MSL_FE_STALL_LIMIT, 0x1357, "timed-out write changes no global register");
