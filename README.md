@@ -78,7 +78,8 @@ software is `include/msl_regs.h`.
   half-chip delay line, up to 64 bins with coherent and non-coherent sums,
   per-phase maximum table and a one-pass scan for the peak and second peak,
   threshold test and hand-off to a channel through the host.
-- AXI4-Lite registers with unit register ports, interrupts, counters, and the
+- AXI4-Lite registers with unit register ports and a timeout for a unit that
+  does not answer, interrupts, counters, and the
   AXI4 write master with three record rings, whose records wait in one shared
   RAM behind staging registers that reach it within three cycles (records of
   one source at least 8 cycles apart, checked by assertions). The per-channel window settings live in two RAM macros, and the
