@@ -277,6 +277,47 @@ latch is complete when it has advanced and every measurement record that it
 started has been written or dropped. Completion sets ``MEAS_STATUS`` and
 ``IRQ_STATUS.MEAS_DONE``.
 
+Latches are numbered from 0 at the load, as in ``MEAS_STATUS``, and the latch
+waiting to advance is the one ``MEAS_NEXT`` shows. The unit works from its own
+copy of ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC``, taken whole in the cycle
+in which the latch is loaded or advances. The running sum of latch n + 1 is
+that of latch n plus the period copied when latch n was loaded or advanced
+to, so a period write first moves the latch after the next one. For
+example, while ``MEAS_NEXT`` shows latch 3, a write leaves latch 4 at latch 3
+plus the old period and is copied when the latch advances to 4, so latch 5 is
+latch 4 plus the new period. A
+write applied in the same cycle as a load or advance is not in that copy. The
+latch then gets the old period whole, and the new one is copied at the next
+advance.
+
+While ``MEAS_CTRL.ENABLE`` is set, software changes the period by writing
+``MEAS_PERIOD_INT`` and then ``MEAS_PERIOD_FRAC``, also when one half keeps its
+value. A write of ``MEAS_PERIOD_INT`` holds the copy back until the next write
+of ``MEAS_PERIOD_FRAC``. An advance in that time keeps the period it already
+had, and the pair is copied at the first advance after the ``MEAS_PERIOD_FRAC``
+write. So every step between two latches is one whole period, the old or the
+new. A load copies both registers as they stand whatever the order of earlier
+writes, so writes made while ENABLE is 0 need no order. Reads of either
+register return the value written at once.
+
+To tell which latch a change reaches, software reads ``MEAS_NEXT`` before the
+``MEAS_PERIOD_INT`` write and again after the response to the
+``MEAS_PERIOD_FRAC`` write. When both reads show the same latch n, the step
+from latch n + 1 to latch n + 2 is the first with the new period. When the
+second read shows latch n + 1, the first new step is either that one or the
+step from latch n + 2 to n + 3.
+
+A rate switch replaces the copy. The latch it converts (:doc:`power`) is
+followed by ``RS_PERIOD_INT`` and ``RS_PERIOD_FRAC`` as held at the ARM, and
+every advance from the conversion until the commit takes that period in place
+of ``MEAS_PERIOD``. The commit writes the same period to ``MEAS_PERIOD_INT``
+and ``MEAS_PERIOD_FRAC`` in one cycle and ends a hold left by a lone
+``MEAS_PERIOD_INT`` write, so the advances after it copy the new period from
+the registers. When the conversion waits for the next advance, because the
+current latch lies before the switch block, it replaces the period that this
+advance copied. A host write made after the commit and before such a
+conversion is copied at the advance that follows the converted latch.
+
 Registers
 ---------
 
@@ -454,7 +495,8 @@ Global registers
      - MEAS_PERIOD_INT
      - RW
      - 32,000,000
-     - integer samples per period
+     - integer samples per period. While ENABLE is set, a write takes effect
+       with the next MEAS_PERIOD_FRAC write (see Measurements).
    * - 0x0088
      - MEAS_PERIOD_FRAC
      - RW
@@ -1267,8 +1309,8 @@ Rate switch, measurement and power
   usual.
 - The commit writes ``FE_RATE_K``, ``MEAS_PERIOD_INT`` and
   ``MEAS_PERIOD_FRAC`` even over a host write in the same cycle, so the
-  committed values are kept. Software must not write these registers while
-  ``ARMED`` is set.
+  committed values are kept, and it ends a hold left by a ``MEAS_PERIOD_INT``
+  write. Software must not write these registers while ``ARMED`` is set.
 - A write that sets ``MEAS_CTRL.ENABLE`` loads the latch from ``MEAS_FIRST``
   also while the latch runs and in the cycle in which it advances. A latch that
   has advanced and not yet completed is then abandoned. It never sets
@@ -1280,9 +1322,10 @@ Rate switch, measurement and power
   took the current latch before the clear still write their measurement
   records to ring 1, but that latch never completes.
 - ``MEAS_FIRST`` is read only when ENABLE is set. ``MEAS_PERIOD_INT`` and
-  ``MEAS_PERIOD_FRAC`` are read over several cycles after every load or
-  advance, so software changes them only while ENABLE is 0 and leaves changes
-  during a run to the rate switch.
+  ``MEAS_PERIOD_FRAC`` are copied together in the cycle of every load and
+  advance (see Measurements). A write applied in that cycle is not copied, so
+  that latch gets the old period whole and the new one is copied at the next
+  advance. This holds for a ``MEAS_PERIOD_FRAC`` write that ends a hold too.
 - ``PWR_ON_BLOCKS`` is read when an on interval begins, and
   ``PWR_OFF_BLOCKS``, ``PWR_WAKE_BLOCKS`` and ``PWR_LATCH_GUARD`` when an off
   interval is decided. A write takes effect from the next such point, and a

@@ -485,7 +485,8 @@ latch against the guarded window::
 
 When ``MEAS_CTRL.ENABLE`` is set, the latch checked is S, the current latch
 sample (``MEAS_NEXT``), when ``S >= Boff x 1,024 - G``, and otherwise S', the
-latch after it (the integer part of the running sum plus ``MEAS_PERIOD``). When
+latch after it (the integer part of the running sum plus the period that the
+measurement unit copied for S, see :doc:`interface`). When
 that latch lies inside the window, the interval is cut so that it ends before
 the latch::
 
@@ -655,7 +656,9 @@ bits) is converted to the new time line::
 
 and when S lies before, the same conversion is applied to the next latch when
 the latch advances. A converted latch below ``1,024 x B`` is taken as
-``1,024 x B``. Later latches add the new period.
+``1,024 x B``. Later latches add the new period, which the measurement unit
+takes from ``RS_PERIOD`` until the commit writes it to ``MEAS_PERIOD``
+(:doc:`interface`, Measurements).
 
 The acquisition engine has no part in the switch. Software must not start a
 search while ``ARMED`` is set, because a snapshot with samples on both sides of
