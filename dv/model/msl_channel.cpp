@@ -581,9 +581,27 @@ MeasConfig convert_latches(const MeasConfig& meas, const std::vector<RateSwitch>
     restart.sum_frac = static_cast<uint32_t>(sum & 0xFFFF);
     restart.period_int = change.period_int;
     restart.period_frac = change.period_frac;
+    restart.converted = true;
     while (!result.restarts.empty() && result.restarts.back().k >= k) result.restarts.pop_back();
     result.restarts.push_back(restart);
   }
+  return result;
+}
+
+MeasConfig change_period(const MeasConfig& meas, uint64_t k, uint32_t period_int, uint32_t period_frac) {
+  MeasConfig result = meas;
+  for (const MeasConfig::Restart& restart : meas.restarts)
+    if (restart.k == k && restart.converted) ++k;
+
+  MeasConfig::Restart restart;
+  const unsigned __int128 sum = latch_sum(result, k);
+  restart.k = k;
+  restart.sum_int = static_cast<uint64_t>(sum >> 16);
+  restart.sum_frac = static_cast<uint32_t>(sum & 0xFFFF);
+  restart.period_int = period_int;
+  restart.period_frac = period_frac & 0xFFFF;
+  while (!result.restarts.empty() && result.restarts.back().k >= k) result.restarts.pop_back();
+  result.restarts.push_back(restart);
   return result;
 }
 

@@ -128,13 +128,15 @@ struct MeasConfig {
   uint32_t period_int = kMeasPeriodIntReset;
   uint32_t period_frac = 0;
 
-  // Latch k and later ones restart from a running sum with another period, as a rate switch leaves them
+  // Latch k and later ones restart from a running sum with another period, as a rate switch or a period write
+  // leaves them
   struct Restart {
     uint64_t k = 0;
     uint64_t sum_int = 0;
     uint32_t sum_frac = 0;
     uint32_t period_int = 0;
     uint32_t period_frac = 0;
+    bool converted = false;  // moved by a rate switch
   };
   std::vector<Restart> restarts;  // in k order
 };
@@ -370,6 +372,11 @@ uint64_t latch_sample(const MeasConfig& meas, uint64_t k);
 // Latch restarts of a list of switches: the first latch at or after each switch block is moved to the new
 // time line and later ones add the new period
 MeasConfig convert_latches(const MeasConfig& meas, const std::vector<RateSwitch>& switches);
+
+// A MEAS_PERIOD pair written while the latch runs and copied when the latch was loaded or advanced to latch k,
+// so the step from latch k to k + 1 is the first with the new period. Calls and switches go in time order. A
+// conversion of latch k replaces that copy, and the registers then give the new period from the next step.
+MeasConfig change_period(const MeasConfig& meas, uint64_t k, uint32_t period_int, uint32_t period_frac);
 
 struct ChannelResult {
   int run = 0;

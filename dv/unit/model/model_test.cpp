@@ -1051,6 +1051,25 @@ void test_rate_switch() {
             model::latch_sample(moved, 1) == 1000 * 1024 + 2 * 50000 - 1,
         "latch before B kept, the next one converted");
 
+  // Period writes: copied at latch 2, so latch 3 is the first moved; a conversion of the latch a write
+  // reaches wins for that step
+  meas.first = 1000;
+  meas.period_int = 200000;
+  meas.period_frac = 0x8000;
+  model::MeasConfig written = model::change_period(meas, 2, 300000, 0x4000);
+  check(model::latch_sample(written, 2) == 401001 && model::latch_sample(written, 3) == 701001 &&
+            model::latch_sample(written, 4) == 1001001 && written.restarts.back().sum_int == 401001,
+        "period write first used from latch 2 to 3");
+  change.block = 3;
+  meas.first = 3 * 1024 + 1000;
+  meas.period_frac = 0;
+  change.dead = 0;
+  moved = model::convert_latches(meas, {change});
+  written = model::change_period(moved, 0, 250000, 0);
+  check(model::latch_sample(written, 0) == 5072 && model::latch_sample(written, 1) == 405072 &&
+            model::latch_sample(written, 2) == 655072,
+        "conversion's period kept for its own step, the write from the next");
+
   // 8 to 16 MHz with 5 us of dead time; the channel must stay on the signal with D from the truth. Without
   // noise the samples are signs only, so the prompt amplitude doubles with the samples per epoch.
   const double old_rate = 8e6;
