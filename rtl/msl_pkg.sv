@@ -418,6 +418,7 @@ package msl_pkg;
     logic enable;
     logic [31:0] period_int;
     logic [15:0] period_frac;
+    logic period_held;
     sample_index_t first;
   } meas_cfg_t;
 

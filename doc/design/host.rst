@@ -255,7 +255,10 @@ hand-off writes nothing and is refused, so both end exactly like a start of a
 busy channel. When the switch completes, ``rs_commit_i`` loads FE_RATE_K,
 MEAS_PERIOD_INT and MEAS_PERIOD_FRAC from ``rs_rate_k_i``,
 ``rs_period_int_i`` and ``rs_period_frac_i``. It wins over a host write of the
-same register in that cycle. ``rs_irq_i`` and ``wake_irq_i`` are the events of
+same register in that cycle. A MEAS_PERIOD_INT write sets
+``meas_cfg_o.period_held``, and the next MEAS_PERIOD_FRAC write or the commit
+clears it, so the measurement latch never copies half of a period change.
+``rs_irq_i`` and ``wake_irq_i`` are the events of
 IRQ bits 11 (RATE_SWITCH) and 12 (WAKE).
 
 ``fe_enable_o`` of the host is FE_CFG.FE_ENABLE. The top-level ``fe_enable_o``

@@ -509,14 +509,20 @@ assembly and the completion count. Each reports its own work, and
 
 ``enable_set_i`` loads the latch with ``MEAS_FIRST`` and sequence 0, and
 ``latch_valid_o`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
-kept as 64 integer and 16 fraction bits. After every load or advance we build
-the next latch and the advance threshold (latch plus 67,584) one 32-bit slice
-per cycle, and the compare of the sample index against the threshold is split
-into registered 32-bit halves. The latch therefore advances two cycles after
-the sample index reaches the threshold.
+kept as 64 integer and 16 fraction bits. Every load or advance copies
+``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` into the unit in that cycle, and
+we then build the next latch from the copy and the advance threshold (latch
+plus 67,584) one 32-bit slice per cycle. The compare of the sample index
+against the threshold is split into registered 32-bit halves, so the latch
+advances two cycles after the sample index reaches the threshold.
 
-A rate switch (``rs_i``) moves the latch to the new time line and prepares the
-next latch with the new period, as described in :doc:`rate_switch`.
+An advance leaves the copy alone while ``cfg_i.period_held`` is set. The host
+sets that flag with a ``MEAS_PERIOD_INT`` write and clears it with the next
+``MEAS_PERIOD_FRAC`` write or the rate-switch commit, so an advance between the
+two halves of a change keeps the old pair. A load ignores the flag.
+
+A rate switch (``rs_i``) moves the latch to the new time line and loads the
+copy with the new period, as described in :doc:`rate_switch`.
 
 Slots and records
 -----------------
@@ -653,7 +659,9 @@ Verification
        channels filtered and started with ``RS_RATE_K``, commit
      - ``dv/unit/loop`` (``tb_msl_loop_engine``)
    * - latch conversion at go and at the next advance, new period before and
-       after the commit, borrows through every word
+       after the commit, borrows through every word, period writes while the
+       latch runs (between advances, in the advance cycle, a held
+       ``MEAS_PERIOD_INT``, a load with the hold set)
      - ``dv/unit/loop`` (``tb_msl_meas_switch``)
    * - closed loops record by record against a C++ implementation of
        :doc:`../numerics` (window sums, grid after gaps and bit sync, every

@@ -270,7 +270,8 @@ samples, and an assertion checks it.
 The conversion takes 15 cycles, with one 32-bit add or subtract per cycle and
 the two partial products of the difference and ``RS_RATIO`` through one
 ``msl_mul32``. While it runs the latch is not offered to the lane and does
-not advance. Afterwards the next latch is prepared again, and from then on
-until go falls it uses ``RS_PERIOD_INT`` and ``RS_PERIOD_FRAC``. After the
-commit ``MEAS_PERIOD`` holds the same values. A cancel drops a pending
+not advance. Afterwards the latch unit's period copy is loaded with
+``RS_PERIOD_INT`` and ``RS_PERIOD_FRAC`` as they were at go, the next latch is
+prepared again, and every advance until go falls copies that period in place
+of ``MEAS_PERIOD``. After the commit ``MEAS_PERIOD`` holds the same values. A cancel drops a pending
 conversion, and a write that enables the latch does too.

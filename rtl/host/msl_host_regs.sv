@@ -121,6 +121,7 @@ module msl_host_regs
   logic                                                          meas_enable_q;
   logic          [               31:0]                           meas_period_int_q;
   logic          [               15:0]                           meas_period_frac_q;
+  logic                                                          meas_period_held_q;
   sample_index_t                                                 meas_first_q;
   logic          [    NumDmaRings-1:0][AxiAddrW-1:RecordOffsetW] ring_base_q;
   logic          [    NumDmaRings-1:0]                           ring_enable_q;
@@ -150,6 +151,7 @@ module msl_host_regs
       meas_enable_q      <= 1'b0;
       meas_period_int_q  <= MeasPeriodReset;
       meas_period_frac_q <= '0;
+      meas_period_held_q <= 1'b0;
       meas_first_q       <= '0;
       ring_base_q        <= '0;
       ring_enable_q      <= '0;
@@ -185,14 +187,14 @@ module msl_host_regs
         endcase
       end else if (we_i) begin
         unique case (addr_i)
-          AddrFeCfg:          fe_cfg_q <= wdata_i[6:0];
+          AddrFeCfg:        fe_cfg_q <= wdata_i[6:0];
           AddrFeBlank: begin
             blank_window_q    <= wdata_i[0+:BlankWindowW];
             blank_threshold_q <= wdata_i[8+:BlankThresholdW];
           end
-          AddrFeRateK:        rate_k_q <= wdata_i;
-          AddrFeStallLimit:   stall_limit_q <= wdata_i;
-          AddrFeStatus:       stream_clear_q <= wdata_i[0];
+          AddrFeRateK:      rate_k_q <= wdata_i;
+          AddrFeStallLimit: stall_limit_q <= wdata_i;
+          AddrFeStatus:     stream_clear_q <= wdata_i[0];
           AddrAgcWindow: begin
             agc_window_q  <= wdata_i[15:0];
             agc_restart_q <= 1'b1;
@@ -203,25 +205,32 @@ module msl_host_regs
             code_gen_q.stages1 <= wdata_i[2*LfsrW+:LfsrStagesW];
             code_gen_q.stages2 <= wdata_i[2*LfsrW+LfsrStagesW+:LfsrStagesW];
           end
-          AddrCodeLength:     code_gen_q.length <= wdata_i[ChipW-1:0];
+          AddrCodeLength:   code_gen_q.length <= wdata_i[ChipW-1:0];
           AddrMeasCtrl: begin
             meas_enable_q     <= wdata_i[0];
             meas_enable_set_q <= wdata_i[0];
           end
-          AddrMeasPeriodInt:  meas_period_int_q <= wdata_i;
-          AddrMeasPeriodFrac: meas_period_frac_q <= wdata_i[15:0];
-          AddrMeasFirstLo:    meas_first_q[31:0] <= wdata_i;
-          AddrMeasFirstHi:    meas_first_q[63:32] <= wdata_i;
-          AddrIrqEnable:      irq_enable_q <= wdata_i[NumIrq-1:0];
-          default:            ;
+          AddrMeasPeriodInt: begin
+            meas_period_int_q  <= wdata_i;
+            meas_period_held_q <= 1'b1;
+          end
+          AddrMeasPeriodFrac: begin
+            meas_period_frac_q <= wdata_i[15:0];
+            meas_period_held_q <= 1'b0;
+          end
+          AddrMeasFirstLo:  meas_first_q[31:0] <= wdata_i;
+          AddrMeasFirstHi:  meas_first_q[63:32] <= wdata_i;
+          AddrIrqEnable:    irq_enable_q <= wdata_i[NumIrq-1:0];
+          default:          ;
         endcase
       end
 
-      // A completed rate switch loads the new rate constant and latch period
+      // A completed rate switch loads the new rate constant and the whole latch period
       if (rs_commit_i) begin
         rate_k_q           <= rs_rate_k_i;
         meas_period_int_q  <= rs_period_int_i;
         meas_period_frac_q <= rs_period_frac_i;
+        meas_period_held_q <= 1'b0;
       end
     end
   end
@@ -244,6 +253,7 @@ module msl_host_regs
   assign meas_cfg_o.enable        = meas_enable_q;
   assign meas_cfg_o.period_int    = meas_period_int_q;
   assign meas_cfg_o.period_frac   = meas_period_frac_q;
+  assign meas_cfg_o.period_held   = meas_period_held_q;
   assign meas_cfg_o.first         = meas_first_q;
   assign meas_enable_set_o        = meas_enable_set_q;
   assign ring_enable_o            = ring_enable_q;

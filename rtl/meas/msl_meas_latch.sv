@@ -1,9 +1,10 @@
 // Measurement latch sequence and its conversion across a sample-rate switch
 //
 // The latch sample starts at MEAS_FIRST and steps by the fractional period once the writer is
-// LatchDistance samples past it. After every load or advance the next latch and its threshold are
-// prepared in 32-bit slices, and a rate switch converts the running sum to the new time line. We
-// also tell the lane whether the latch block is near enough to be offered.
+// LatchDistance samples past it. Every load or advance copies the period whole, and the next latch
+// and its threshold are then prepared from the copy in 32-bit slices. A rate switch converts the
+// running sum to the new time line. We also tell the lane whether the latch block is near enough to
+// be offered.
 `include "msl_assert.svh"
 
 module msl_meas_latch
@@ -72,6 +73,8 @@ module msl_meas_latch
   block_t                              conv_block_q;
   logic        [            WordW-1:0] conv_ratio_q;
   logic        [            WordW-1:0] conv_dead_q;
+  logic        [            WordW-1:0] conv_period_int_q;
+  logic        [            FracW-1:0] conv_period_frac_q;
   logic                                conv_done;
   logic        [      BlockUpperW-1:0] base_upper_q;
   logic        [     SampleIndexW-1:0] base;
@@ -91,14 +94,10 @@ module msl_meas_latch
   logic                                floor_q;
   logic        [            WordW-1:0] index_block_low;
   logic        [            WordW-1:0] block_ahead;
-  logic        [            WordW-1:0] period_int;
-  logic        [            FracW-1:0] period_frac;
 
   assign converting      = conv_q != ConvIdle;
   assign conv_done       = conv_q == ConvAddHigh;
   assign base            = {base_upper_q, conv_block_q, BlockShift'(0)};
-  assign period_int      = new_period_q ? rs_i.period_int : cfg_i.period_int;
-  assign period_frac     = new_period_q ? rs_i.period_frac : cfg_i.period_frac;
 
   // The writer is within a few blocks of B at go, so B's upper bits are those of the writer's
   // block, corrected when the low 32 bits wrap between the two.
@@ -177,9 +176,11 @@ module msl_meas_latch
 
   always_ff @(posedge clk_i) begin
     if (rs_i.go && !go_q) begin
-      conv_block_q <= rs_i.block;
-      conv_ratio_q <= rs_i.ratio;
-      conv_dead_q  <= rs_i.dead;
+      conv_block_q       <= rs_i.block;
+      conv_ratio_q       <= rs_i.ratio;
+      conv_dead_q        <= rs_i.dead;
+      conv_period_int_q  <= rs_i.period_int;
+      conv_period_frac_q <= rs_i.period_frac;
     end
   end
 
@@ -246,6 +247,29 @@ module msl_meas_latch
     endcase
   end
 
+  // Period copy
+  // A host write in the cycle of a load or advance is not taken, and a lone MEAS_PERIOD_INT write
+  // holds the copy until its MEAS_PERIOD_FRAC write arrives. From a conversion to the commit the
+  // new period is taken in place of MEAS_PERIOD, which still holds the old one.
+  logic [WordW-1:0] period_int_q;
+  logic [FracW-1:0] period_frac_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_int_q  <= '0;
+      period_frac_q <= '0;
+    end else if (enable_set_i) begin
+      period_int_q  <= cfg_i.period_int;
+      period_frac_q <= cfg_i.period_frac;
+    end else if (conv_done || (advance && new_period_q)) begin
+      period_int_q  <= conv_period_int_q;
+      period_frac_q <= conv_period_frac_q;
+    end else if (advance && !cfg_i.period_held) begin
+      period_int_q  <= cfg_i.period_int;
+      period_frac_q <= cfg_i.period_frac;
+    end
+  end
+
   // The next latch and its threshold are prepared one 32-bit slice per cycle after every load or
   // advance, and the compare is held off until both are complete.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,12 +333,12 @@ module msl_meas_latch
         {threshold_carry_q, threshold_q[WordW-1:0]} <= {1'b0, latch_q[WordW-1:0]}
             + {1'b0, LatchDistance};
         next_low_q <= {1'b0, latch_q[FracW-1:0], latch_frac_q}
-            + {1'b0, period_int[FracW-1:0], period_frac};
+            + {1'b0, period_int_q[FracW-1:0], period_frac_q};
       end
       PrepMiddle: begin
         threshold_q[2*WordW-1:WordW] <= latch_q[2*WordW-1:WordW] + WordW'(threshold_carry_q);
         next_middle_q <= {1'b0, latch_q[WordW+FracW-1:FracW]}
-            + (WordW + 1)'(period_int[WordW-1:FracW]) + (WordW + 1)'(next_low_q[WordW]);
+            + (WordW + 1)'(period_int_q[WordW-1:FracW]) + (WordW + 1)'(next_low_q[WordW]);
       end
       PrepHigh: begin
         next_high_q <= latch_q[2*WordW-1:WordW+FracW] + FracW'(next_middle_q[WordW]);
@@ -426,7 +450,7 @@ module msl_meas_latch
   `MSL_ASSERT(ConvDifferenceFits,
               conv_q == ConvDiffHigh && !diff_top[FracW] |-> diff_top[FracW-1:0] == '0, clk_i,
               rst_ni)
-  `MSL_ASSERT(PeriodLegal, enabled_q |-> cfg_i.period_int >= MinLatchPeriod, clk_i, rst_ni)
+  `MSL_ASSERT(PeriodLegal, enabled_q |-> period_int_q >= MinLatchPeriod, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(ControlKnown, {enable_set_i, rs_i.go}, clk_i, rst_ni)
 
 endmodule

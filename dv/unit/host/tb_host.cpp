@@ -1092,13 +1092,21 @@ int main(int argc, char** argv) {
     tb.expect_read(MSL_FE_RATE_K, 0x0431BDE8, "commit loads FE_RATE_K");
     tb.expect_read(MSL_MEAS_PERIOD_INT, 16000000, "commit loads MEAS_PERIOD_INT");
     tb.expect_read(MSL_MEAS_PERIOD_FRAC, 0x8000, "commit loads MEAS_PERIOD_FRAC");
-    // meas_cfg_t packs enable, period_int, period_frac and the 64-bit first sample, MSB first
+    // meas_cfg_t packs enable, period_int, period_frac, period_held and the 64-bit first sample, MSB first
     tb.check(tb.dut_->rate_k_o == 0x0431BDE8u, "committed FE_RATE_K reaches the front end");
-    tb.check(getf(tb.dut_->meas_cfg_o, 80, 32) == 16000000u, "committed period reaches the latch");
-    tb.check(getf(tb.dut_->meas_cfg_o, 64, 16) == 0x8000u, "committed fraction reaches the latch");
+    tb.check(getf(tb.dut_->meas_cfg_o, 81, 32) == 16000000u, "committed period reaches the latch");
+    tb.check(getf(tb.dut_->meas_cfg_o, 65, 16) == 0x8000u, "committed fraction reaches the latch");
+    tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "no hold after the commit");
     tb.write(MSL_MEAS_PERIOD_INT, 0x2468ACE1u);
-    tb.check(getf(tb.dut_->meas_cfg_o, 80, 32) == 0x2468ACE1u, "written MEAS_PERIOD_INT reaches the latch");
+    tb.check(getf(tb.dut_->meas_cfg_o, 81, 32) == 0x2468ACE1u, "written MEAS_PERIOD_INT reaches the latch");
+    tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 1, "MEAS_PERIOD_INT write holds the pair");
+    tb.write(MSL_MEAS_PERIOD_FRAC, 0x8000u);
+    tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "MEAS_PERIOD_FRAC write ends the hold");
     tb.write(MSL_MEAS_PERIOD_INT, 16000000u);
+    tb.dut_->rs_commit_i = 1;
+    tb.cycle();
+    tb.dut_->rs_commit_i = 0;
+    tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "commit ends the hold");
     tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK, "rate switch sets IRQ bit 11");
     tb.dut_->wake_irq_i = 1;
     tb.cycle();

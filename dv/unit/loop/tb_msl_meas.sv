@@ -184,6 +184,7 @@ module tb_msl_meas;
     cfg.enable = 1'b0;
     cfg.period_int = 32'd131_072 + pick(150_000);
     cfg.period_frac = 16'(pick(1 << 16));
+    cfg.period_held = 1'b0;
     // First latches near a 2^32 boundary in half of the runs, to carry across the halves
     cfg.first = chance(50) ? 64'h1_0000_0000 - 64'(pick(600_000)) : 64'(100_000 + pick(1 << 30));
     if (seed == 1) begin

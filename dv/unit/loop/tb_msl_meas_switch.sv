@@ -1,5 +1,5 @@
 // Unit testbench for the latch conversion of a rate switch in msl_meas, against the formula of
-// the rate-switch rules on 80-bit running sums
+// the rate-switch rules on 80-bit running sums, and for period writes while the latch runs
 `timescale 1ns / 1ps
 
 module tb_msl_meas_switch;
@@ -96,8 +96,14 @@ module tb_msl_meas_switch;
     // Enabling the latch clears the fraction of the running sum
     first[15:0] = '0;
     @(negedge clk);
-    cfg          = '{enable: 1'b1, period_int: old_int, period_frac: old_frac, first: first[79:16]};
-    enable_set   = 1'b1;
+    cfg = '{
+        enable: 1'b1,
+        period_int: old_int,
+        period_frac: old_frac,
+        period_held: 1'b0,
+        first: first[79:16]
+    };
+    enable_set = 1'b1;
     sample_index = (block - 64'($urandom_range(3, 0))) << 10;
     @(negedge clk);
     enable_set = 1'b0;
@@ -143,6 +149,97 @@ module tb_msl_meas_switch;
     expected = add_period(expected, new_int, new_frac);
     check(latch_sample == expected[79:16], $sformatf(
           "latch after the commit %h, expected %h", latch_sample, expected[79:16]));
+  endtask
+
+  // Waits for the next advance and applies a period write at the edge that takes it
+  task automatic write_at_advance(logic [31:0] period_int, logic [15:0] period_frac, logic held);
+    sample_index = latch_sample + LatchDistance + 64'($urandom_range(2000, 0));
+    do @(negedge clk); while (!u_dut.u_latch.advance);
+    @(posedge clk);
+    cfg.period_int  <= period_int;
+    cfg.period_frac <= period_frac;
+    cfg.period_held <= held;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // Period writes while the latch runs: each step is the period copied at the load or advance that
+  // reached the latch before it, and a held MEAS_PERIOD_INT is not copied
+  task automatic run_period_case(sum_t first, logic [31:0] int0, logic [15:0] frac0,
+                                 logic [31:0] int1, logic [15:0] frac1);
+    sum_t expected;
+    sum_t after;
+
+    first[15:0] = '0;
+    @(negedge clk);
+    cfg = '{
+        enable: 1'b1,
+        period_int: int0,
+        period_frac: frac0,
+        period_held: 1'b0,
+        first: first[79:16]
+    };
+    enable_set = 1'b1;
+    sample_index = first[79:16] - 64'd100_000;
+    @(negedge clk);
+    enable_set = 1'b0;
+    repeat (6) @(negedge clk);
+    expected        = first;
+
+    // Written while latch 0 waits: latch 1 keeps the old step, latch 2 takes the new one
+    cfg.period_int  = int1;
+    cfg.period_frac = frac1;
+    advance_to(expected);
+    expected = add_period(expected, int0, frac0);
+    check(latch_sample == expected[79:16], "latch 1 after a write at latch 0 keeps the old period");
+    advance_to(expected);
+    expected = add_period(expected, int1, frac1);
+    check(latch_sample == expected[79:16], "latch 2 takes the new period");
+
+    // Written in the cycle of an advance: the old period for that step, the new one after it
+    write_at_advance(int0, frac0, 1'b0);
+    expected = add_period(expected, int1, frac1);
+    check(latch_sample == expected[79:16], "write in the advance cycle not in its copy");
+    advance_to(expected);
+    expected = add_period(expected, int1, frac1);
+    check(latch_sample == expected[79:16], "step after the advance-cycle write still old");
+    advance_to(expected);
+    expected = add_period(expected, int0, frac0);
+    check(latch_sample == expected[79:16], "advance-cycle write copied at the next advance");
+
+    // MEAS_PERIOD_INT alone holds the copy, even across two advances
+    cfg.period_int  = int1;
+    cfg.period_held = 1'b1;
+    advance_to(expected);
+    expected = add_period(expected, int0, frac0);
+    advance_to(expected);
+    expected = add_period(expected, int0, frac0);
+    check(latch_sample == expected[79:16], "held MEAS_PERIOD_INT not copied");
+    advance_to(expected);
+    expected = add_period(expected, int0, frac0);
+    check(latch_sample == expected[79:16], "held MEAS_PERIOD_INT still not copied");
+    cfg.period_frac = frac1;
+    cfg.period_held = 1'b0;
+    advance_to(expected);
+    expected = add_period(expected, int0, frac0);
+    after    = add_period(expected, int1, frac1);
+    check(latch_sample == expected[79:16], "pair copied at the advance after MEAS_PERIOD_FRAC");
+    check(u_dut.u_latch.after_q == after[79:16], "next latch prepared from the new pair");
+    advance_to(expected);
+    check(latch_sample == after[79:16], "new pair in use");
+
+    // A load copies the registers as they stand, held or not
+    cfg.period_int  = int0;
+    cfg.period_held = 1'b1;
+    @(negedge clk);
+    enable_set   = 1'b1;
+    sample_index = first[79:16] - 64'd100_000;
+    @(negedge clk);
+    enable_set = 1'b0;
+    repeat (6) @(negedge clk);
+    advance_to(first);
+    expected = add_period(first, int0, frac1);
+    check(latch_sample == expected[79:16], "load copies a held MEAS_PERIOD_INT");
+    cfg.period_held = 1'b0;
   endtask
 
   initial begin
@@ -196,6 +293,12 @@ module tb_msl_meas_switch;
       new_int = $urandom_range(40_000_000, 131_072);
       dead    = $urandom_range(1, 0) ? $urandom_range(5000, 0) : $urandom_range(32'h00FF_FFFF, 0);
       run_case(block, first, old_int, 16'($urandom()), new_int, 16'($urandom()), ratio, dead);
+    end
+
+    run_period_case(sum_t'(64'd1_000_000) << 16, 32'd131_072, 16'hFFFF, 32'd200_001, 16'h0001);
+    for (int i = 0; i < 8; i++) begin
+      run_period_case({16'd0, 32'($urandom()), 32'($urandom())}, $urandom_range(40_000_000, 131_072
+                      ), 16'($urandom()), $urandom_range(40_000_000, 131_072), 16'($urandom()));
     end
 
     check(converted_now > 5 && converted_later > 5, "conversion mix");
