@@ -305,6 +305,18 @@ void sort_actions(tests::TrackPlan& plan) {
                    [](const tests::TrackPlan::Action& a, const tests::TrackPlan::Action& b) { return a.sample < b.sample; });
 }
 
+// With the measurement gate open on every cycle, its count equals the core count at its read. Two reads in a row
+// are answered the same number of cycles apart, so that is the core count read just before it plus the cycles
+// between the two answers. Low halves only, the runs are far shorter than 2^32 cycles.
+void check_meas_always_open(tb::Env& env) {
+  const uint32_t core = env.axil.read_ok(tests::pwr_count_lo(0));
+  const uint64_t core_answer = env.tb.core_cycles();
+  const uint32_t meas = env.axil.read_ok(tests::pwr_count_lo(5));
+  const uint32_t expected = core + static_cast<uint32_t>(env.tb.core_cycles() - core_answer);
+  env.tb.check(meas == expected, "measurement clock enabled on " + std::to_string(meas) +
+                                     " cycles since the statistics clear, the core ran " + std::to_string(expected));
+}
+
 }  // namespace
 
 // Twelve closed-loop channels through three off intervals, one of them cut by a latch and one candidate skipped,
@@ -338,6 +350,12 @@ MSL_TEST(duty_12ch, 125000, 2222) {
   tb.check(cut && skipped, "the latch neither cuts an interval nor skips a candidate in the model");
   tb.check(duty.timing_dependent.empty(), "a decision depends on timing in the model");
 
+  // The latch watch holds the measurement gate open from the statistics clear to the end
+  constexpr uint64_t kWatchLead = 68 * kSamplesPerBlock;
+  tb.check(meas.first < enable_block * kSamplesPerBlock + kWatchLead &&
+               meas.first + msl::model::kLatchAdvanceSamples > blocks * kSamplesPerBlock,
+           "the writer leaves the latch watch window during the run");
+
   tests::TrackPlan plan = twelve_channels(env, blocks);
   plan.min_records_per_channel = 8;
   auto rings = std::make_shared<SideRings>();
@@ -362,6 +380,8 @@ MSL_TEST(duty_12ch, 125000, 2222) {
   plan.actions.push_back({mid_block(final_block), [&duty, enable_block, final_block, &plan](tb::Env& env) {
                             tests::PwrCounters counters = tests::read_pwr_counters(env);
                             tests::print_shares("duty_12ch", counters);
+                            tests::check_shares(env.tb, "duty_12ch", counters);
+                            check_meas_always_open(env);
                             uint64_t started = final_block - enable_block;
                             uint64_t off = duty.off_blocks_between(enable_block, final_block);
                             env.tb.check(counters.on_blocks + counters.off_blocks == started && counters.off_blocks == off,
@@ -581,6 +601,8 @@ MSL_TEST(uc4_power, 125000, 2222) {
                             tests::PwrCounters cycled = tests::read_pwr_counters(env);
                             tests::print_shares("uc4 continuous", *continuous);
                             tests::print_shares("uc4 duty", cycled);
+                            tests::check_shares(env.tb, "uc4 continuous", *continuous);
+                            tests::check_shares(env.tb, "uc4 duty", cycled);
                             double lane_continuous = 100.0 * continuous->share(1);
                             double lane_duty = 100.0 * cycled.share(1);
                             std::printf("uc4 continuous lane %.2f %%\n", lane_continuous);
@@ -797,6 +819,7 @@ MSL_TEST(pwr_regs, 125000, 15625) {
   tb.run_core_cycles(4000);
   tests::PwrCounters idle = tests::read_pwr_counters(env);
   tests::print_shares("idle", idle);
+  tests::check_shares(tb, "idle", idle);
   for (int unit = 1; unit < tests::kPwrUnits; unit++)
     check(idle.cycles[unit] * 100 < idle.cycles[0], std::string(tests::unit_name(unit)) + " clocked on " +
                                                         std::to_string(idle.cycles[unit]) + " of " +
@@ -808,8 +831,9 @@ MSL_TEST(pwr_regs, 125000, 15625) {
   tests::PwrCounters forced = tests::read_pwr_counters(env);
   uint64_t spread = tb.core_cycles() - before;
   tests::print_shares("forced", forced);
+  tests::check_shares(tb, "forced", forced);
   for (int unit = 1; unit < tests::kPwrUnits; unit++)
-    check(forced.cycles[unit] >= forced.cycles[0] && forced.cycles[unit] <= forced.cycles[0] + spread,
+    check(forced.cycles[unit] <= forced.cycles[0] && forced.cycles[unit] + spread >= forced.cycles[0],
           std::string(tests::unit_name(unit)) + " with FORCE_CLOCKS: " + std::to_string(forced.cycles[unit]) +
               " against " + std::to_string(forced.cycles[0]) + " core cycles");
   env.axil.write_ok(tests::kPwrCtrl, 0);

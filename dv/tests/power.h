@@ -55,12 +55,23 @@ struct PwrCounters {
   }
 };
 
+// The core-cycle count is read after the unit counts, so a unit whose gate was open on every edge shows at
+// most 100 % even though its counter kept running between the reads.
 inline PwrCounters read_pwr_counters(tb::Env& env) {
   PwrCounters counters;
-  for (int unit = 0; unit < kPwrUnits; unit++) counters.cycles[unit] = env.axil.read64_ok(pwr_count_lo(unit));
+  for (int unit = 1; unit < kPwrUnits; unit++) counters.cycles[unit] = env.axil.read64_ok(pwr_count_lo(unit));
+  counters.cycles[0] = env.axil.read64_ok(pwr_count_lo(0));
   counters.on_blocks = env.axil.read_ok(kPwrOnCount);
   counters.off_blocks = env.axil.read_ok(kPwrOffCount);
   return counters;
+}
+
+// No unit can be enabled on more edges than the core clock had
+inline void check_shares(tb::Tb& tb, const char* label, const PwrCounters& counters) {
+  for (int unit = 1; unit < kPwrUnits; unit++)
+    tb.check(counters.cycles[unit] <= counters.cycles[0],
+             std::string(label) + ": " + unit_name(unit) + " clock enabled on " + std::to_string(counters.cycles[unit]) +
+                 " of " + std::to_string(counters.cycles[0]) + " core cycles, a duty above 100 %");
 }
 
 inline void write_duty_config(tb::Env& env, const msl::model::DutyConfig& config) {
