@@ -455,47 +455,144 @@ package msl_pkg;
 
   localparam int unsigned NumDmaRings = 3;
 
-  // Epoch record image in memory, beat 0 in bits 63:0
+  // Record images
+  // Fields are declared from beat 7 down to beat 0, so the packed layout is the memory image with
+  // beat 0 in bits 63:0. Reserved fields are named by beat and bits and are always 0.
+  typedef struct packed {
+    // beat 7
+    logic [31:0]            code_freq;
+    logic [31:0]            doppler;
+    // beat 6
+    logic [15:0]            cn0_ratio;
+    logic [15:0]            nu;
+    logic [15:0]            phi;
+    logic [15:0]            tau;
+    // beat 5
+    logic [NcoW-1:0]        carr_inc;
+    logic [NcoW-1:0]        code_inc;
+    // beat 4
+    logic [31:0]            carr_freq;
+    logic                   wake;
+    logic [4:0]             fll_count;
+    logic [4:0]             pll_count;
+    logic [4:0]             grid;
+    logic                   bit_sync;
+    logic                   loss;
+    logic                   pll_lock;
+    logic                   fll_lock;
+    logic                   nu_valid;
+    logic                   update;
+    logic [ProfileW-1:0]    profile;
+    logic [IntLenW-1:0]     int_len_m1;
+    logic [SpacingW-1:0]    spacing_m1;
+    // beats 3 to 1
+    logic [31:0]            late_q;
+    logic [31:0]            late_i;
+    logic [31:0]            prompt_q;
+    logic [31:0]            prompt_i;
+    logic [31:0]            early_q;
+    logic [31:0]            early_i;
+    // beat 0
+    logic [15:0]            cn0;
+    logic [EpochCountW-1:0] epoch;
+    logic [8:0]             reserved_0_31_23;
+    logic                   lock;
+    loop_mode_e             mode;
+    logic                   latch_marker;
+    logic                   cfg_changed;
+    gen_t                   gen;
+    logic [1:0]             reserved_0_15_14;
+    chan_t                  chan;
+    record_type_e           rec_type;
+  } epoch_record_t;
+
+  // Beats 6 and 7 of the measurement record, from data extraction
+  typedef struct packed {
+    // beat 7
+    logic [46:0] reserved_7_63_17;
+    logic [16:0] tow;
+    // beat 6
+    logic [36:0] reserved_6_63_27;
+    logic        inverted;
+    logic        frame_sync;
+    logic        bit_sync;
+    logic [2:0]  reserved_6_23_21;
+    logic [4:0]  bit_epoch;
+    logic [15:0] bit_count;
+  } meas_data_beats_t;
+
+  typedef struct packed {
+    meas_data_beats_t       data;
+    // beat 5
+    logic [NcoW-1:0]        carr_inc;
+    logic [NcoW-1:0]        code_inc;
+    // beat 4
+    logic [NcoW-1:0]        carr_cycles;
+    logic [NcoW-1:0]        carr_phase;
+    // beat 3
+    logic [15:0]            reserved_3_63_48;
+    logic [EpochCountW-1:0] marked_epoch;
+    logic [15:0]            reserved_3_31_16;
+    logic [EpochCountW-1:0] prompt_epoch;
+    // beat 2
+    logic [PhaseFracW-1:0]  code_frac;
+    logic [31-ChipW:0]      reserved_2_31_10;
+    chip_t                  code_chip;
+    // beat 1
+    sample_index_t          latch_sample;
+    // beat 0
+    logic [15:0]            cn0;
+    logic [15:0]            latch_seq;
+    logic [8:0]             reserved_0_31_23;
+    logic                   lock;
+    loop_mode_e             mode;
+    logic [1:0]             reserved_0_19_18;
+    gen_t                   gen;
+    logic [1:0]             reserved_0_15_14;
+    chan_t                  chan;
+    record_type_e           rec_type;
+  } meas_record_t;
+
   function automatic record_t encode_epoch_record(epoch_out_t out);
-    record_t image;
-    image          = '0;
-    image[7:0]     = RecEpoch;
-    image[13:8]    = out.rec.chan;
-    image[17:16]   = out.rec.gen;
-    image[18]      = out.rec.cfg_changed;
-    image[19]      = out.rec.latch_marker;
-    image[21:20]   = out.loop.mode;
-    image[22]      = out.loop.lock;
-    image[47:32]   = out.rec.epoch;
-    image[63:48]   = out.loop.cn0;
-    image[64+:32]  = 32'(signed'(out.rec.acc.early.i));
-    image[96+:32]  = 32'(signed'(out.rec.acc.early.q));
-    image[128+:32] = 32'(signed'(out.rec.acc.prompt.i));
-    image[160+:32] = 32'(signed'(out.rec.acc.prompt.q));
-    image[192+:32] = 32'(signed'(out.rec.acc.late.i));
-    image[224+:32] = 32'(signed'(out.rec.acc.late.q));
-    image[256+:3]  = out.rec.cfg.spacing_m1;
-    image[259+:5]  = out.rec.cfg.int_len_m1;
-    image[264+:2]  = out.rec.cfg.profile;
-    image[266]     = out.loop.trace.update;
-    image[267]     = out.loop.trace.nu_valid;
-    image[268]     = out.loop.trace.fll_lock;
-    image[269]     = out.loop.trace.pll_lock;
-    image[270]     = out.loop.trace.loss;
-    image[271]     = out.loop.trace.bit_sync;
-    image[272+:5]  = out.loop.trace.grid;
-    image[277+:5]  = out.loop.trace.pll_count;
-    image[282+:5]  = out.loop.trace.fll_count;
-    image[287]     = out.loop.trace.wake;
-    image[288+:32] = out.loop.trace.carr_freq;
-    image[320+:32] = out.loop.rates.code_inc;
-    image[352+:32] = out.loop.rates.carr_inc;
-    image[384+:16] = out.loop.trace.tau;
-    image[400+:16] = out.loop.trace.phi;
-    image[416+:16] = out.loop.trace.nu;
-    image[432+:16] = out.loop.trace.cn0_ratio;
-    image[448+:32] = out.loop.trace.doppler;
-    image[480+:32] = out.loop.trace.code_freq;
+    epoch_record_t image;
+    image              = '0;
+    image.rec_type     = RecEpoch;
+    image.chan         = out.rec.chan;
+    image.gen          = out.rec.gen;
+    image.cfg_changed  = out.rec.cfg_changed;
+    image.latch_marker = out.rec.latch_marker;
+    image.mode         = out.loop.mode;
+    image.lock         = out.loop.lock;
+    image.epoch        = out.rec.epoch;
+    image.cn0          = out.loop.cn0;
+    image.early_i      = 32'(signed'(out.rec.acc.early.i));
+    image.early_q      = 32'(signed'(out.rec.acc.early.q));
+    image.prompt_i     = 32'(signed'(out.rec.acc.prompt.i));
+    image.prompt_q     = 32'(signed'(out.rec.acc.prompt.q));
+    image.late_i       = 32'(signed'(out.rec.acc.late.i));
+    image.late_q       = 32'(signed'(out.rec.acc.late.q));
+    image.spacing_m1   = out.rec.cfg.spacing_m1;
+    image.int_len_m1   = out.rec.cfg.int_len_m1;
+    image.profile      = out.rec.cfg.profile;
+    image.update       = out.loop.trace.update;
+    image.nu_valid     = out.loop.trace.nu_valid;
+    image.fll_lock     = out.loop.trace.fll_lock;
+    image.pll_lock     = out.loop.trace.pll_lock;
+    image.loss         = out.loop.trace.loss;
+    image.bit_sync     = out.loop.trace.bit_sync;
+    image.grid         = out.loop.trace.grid;
+    image.pll_count    = out.loop.trace.pll_count;
+    image.fll_count    = out.loop.trace.fll_count;
+    image.wake         = out.loop.trace.wake;
+    image.carr_freq    = out.loop.trace.carr_freq;
+    image.code_inc     = out.loop.rates.code_inc;
+    image.carr_inc     = out.loop.rates.carr_inc;
+    image.tau          = out.loop.trace.tau;
+    image.phi          = out.loop.trace.phi;
+    image.nu           = out.loop.trace.nu;
+    image.cn0_ratio    = out.loop.trace.cn0_ratio;
+    image.doppler      = out.loop.trace.doppler;
+    image.code_freq    = out.loop.trace.code_freq;
     return image;
   endfunction
 

@@ -173,16 +173,39 @@ package msl_data_pkg;
     return ok;
   endfunction
 
+  // Navigation-bit record image, beat 7 first so that beat 0 lands in bits 63:0
+  typedef struct packed {
+    logic [5*RecordBeatW-1:0] reserved_7_3;
+    // beat 2
+    logic [46:0]              reserved_2_63_17;
+    logic [TowW-1:0]          tow;
+    // beat 1
+    logic [BufferBits-1:0]    bits;
+    // beat 0
+    logic [15:0]              reserved_0_63_48;
+    logic [EpochCountW-1:0]   epoch;
+    logic                     reserved_0_31;
+    logic [BufferCountW-1:0]  count;
+    logic [2:0]               reserved_0_23_21;
+    logic                     inverted;
+    logic                     frame_sync;
+    logic                     bit_sync;
+    gen_t                     gen;
+    logic [1:0]               reserved_0_15_14;
+    chan_t                    chan;
+    record_type_e             rec_type;
+  } nav_record_t;
+
   // Beats 6 and 7 of the measurement record
-  function automatic logic [2*RecordBeatW-1:0] status_beats(data_status_t status);
-    logic [2*RecordBeatW-1:0] beats;
-    beats        = '0;
-    beats[15:0]  = status.bit_count;
-    beats[20:16] = status.bit_epoch;
-    beats[24]    = status.bit_sync;
-    beats[25]    = status.frame_sync;
-    beats[26]    = status.inverted;
-    beats[80:64] = status.tow;
+  function automatic meas_data_beats_t status_beats(data_status_t status);
+    meas_data_beats_t beats;
+    beats            = '0;
+    beats.bit_count  = status.bit_count;
+    beats.bit_epoch  = status.bit_epoch;
+    beats.bit_sync   = status.bit_sync;
+    beats.frame_sync = status.frame_sync;
+    beats.inverted   = status.inverted;
+    beats.tow        = status.tow;
     return beats;
   endfunction
 

@@ -377,7 +377,7 @@ module msl_data_step
   logic         [        SumW-1:0] first_sum;
   state_t                          state_new;
   data_status_t                    status;
-  record_t                         nav_image;
+  nav_record_t                     nav_image;
 
   assign bits_old        = bits_t'(s6_state_q.body);
   assign bit_synced      = !s6_fresh_q && (s6_state_q.bit_sync || s6_declare_q);
@@ -456,17 +456,17 @@ module msl_data_step
   end
 
   always_comb begin
-    nav_image                          = '0;
-    nav_image[7:0]                     = RecNav;
-    nav_image[13:8]                    = s6_rec_q.rec.chan;
-    nav_image[17:16]                   = s6_rec_q.rec.gen;
-    nav_image[18]                      = 1'b1;
-    nav_image[19]                      = synced_after;
-    nav_image[20]                      = inverted_after;
-    nav_image[30:24]                   = emit_count;
-    nav_image[47:32]                   = emit_epoch;
-    nav_image[RecordBeatW+:BufferBits] = emit_bits ^ (inverted_after ? emit_mask : '0);
-    nav_image[2*RecordBeatW+:TowW]     = synced_after ? s6_bits_q.tow : '0;
+    nav_image            = '0;
+    nav_image.rec_type   = RecNav;
+    nav_image.chan       = s6_rec_q.rec.chan;
+    nav_image.gen        = s6_rec_q.rec.gen;
+    nav_image.bit_sync   = 1'b1;
+    nav_image.frame_sync = synced_after;
+    nav_image.inverted   = inverted_after;
+    nav_image.count      = emit_count;
+    nav_image.epoch      = emit_epoch;
+    nav_image.bits       = emit_bits ^ (inverted_after ? emit_mask : '0);
+    nav_image.tow        = synced_after ? s6_bits_q.tow : '0;
   end
 
   // Write stage

@@ -135,10 +135,10 @@ module msl_meas_slots
   );
 
   // Record assembly
-  logic       emit_q;
-  meas_join_t emit_join_q;
-  meas_slot_t emit_slot;
-  record_t    image;
+  logic         emit_q;
+  meas_join_t   emit_join_q;
+  meas_slot_t   emit_slot;
+  meas_record_t image;
 
   assign emit_slot = meas_slot_t'(slot_rdata[SlotDataW-1:0]);
 
@@ -157,24 +157,24 @@ module msl_meas_slots
   end
 
   always_comb begin
-    image                   = '0;
-    image[7:0]              = RecMeas;
-    image[13:8]             = chan_t'(emit_join_q.index);
-    image[17:16]            = emit_join_q.gen;
-    image[21:20]            = emit_join_q.mode;
-    image[22]               = emit_join_q.lock;
-    image[47:32]            = emit_slot.latch_seq;
-    image[63:48]            = emit_join_q.cn0;
-    image[64+:64]           = (emit_slot.latch_seq == seq_i) ? latch_sample_i : prev_latch_i;
-    image[128+:ChipW]       = emit_slot.code_phase.chip;
-    image[160+:PhaseFracW]  = emit_slot.code_phase.frac;
-    image[192+:EpochCountW] = emit_slot.epoch_count;
-    image[224+:EpochCountW] = emit_join_q.epoch;
-    image[256+:NcoW]        = emit_slot.carr_phase;
-    image[288+:NcoW]        = emit_slot.carr_cycles;
-    image[320+:NcoW]        = emit_slot.code_inc;
-    image[352+:NcoW]        = emit_slot.carr_inc;
-    image[384+:128]         = status_beats(emit_join_q.data);
+    image              = '0;
+    image.rec_type     = RecMeas;
+    image.chan         = chan_t'(emit_join_q.index);
+    image.gen          = emit_join_q.gen;
+    image.mode         = emit_join_q.mode;
+    image.lock         = emit_join_q.lock;
+    image.latch_seq    = emit_slot.latch_seq;
+    image.cn0          = emit_join_q.cn0;
+    image.latch_sample = (emit_slot.latch_seq == seq_i) ? latch_sample_i : prev_latch_i;
+    image.code_chip    = emit_slot.code_phase.chip;
+    image.code_frac    = emit_slot.code_phase.frac;
+    image.prompt_epoch = emit_slot.epoch_count;
+    image.marked_epoch = emit_join_q.epoch;
+    image.carr_phase   = emit_slot.carr_phase;
+    image.carr_cycles  = emit_slot.carr_cycles;
+    image.code_inc     = emit_slot.code_inc;
+    image.carr_inc     = emit_slot.carr_inc;
+    image.data         = status_beats(emit_join_q.data);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
