@@ -417,8 +417,10 @@ interval.
        every write response before ``PWR_STATUS`` reads OFF and no write
        from then until ``Bon``, epoch and measurement records
        with data extraction on (no channel reaches bit sync in 12 ms, so the
-       navigation-bit ring must stay empty), on and off block counts, and the
-       lane share (at most 3 %)
+       navigation-bit ring must stay empty), on and off block counts, the
+       lane share (at most 3 %), and the measurement unit's enable count,
+       which must equal the core cycles since the statistics clear because
+       the latch watch keeps that gate open for the whole run
    * - ``duty_latch``
      - latches at the start, in the middle and at the end of the guarded
        window of a candidate (postponed by one block, skipped, cut by one
@@ -444,6 +446,12 @@ Use case 4
 reads ``PWR_COUNT`` over each part and prints the share of cycles in which each
 unit's clock was enabled. The lane share must be at most 3 % in both parts, as
 the requirements ask.
+
+Every test that prints these shares reads the core-cycle count after the unit
+counts and fails when a unit shows more enabled cycles than the core count.
+Read the other way round, a unit that is open on every cycle shows slightly
+more than 100 %, because its counter keeps running during the reads before
+its own (about 0.001 % in ``duty_12ch``).
 
 It also prints the estimate ``F + (1 - F) x D`` of :doc:`power`. D is
 ``PWR_ON_COUNT`` over the blocks of the duty-cycled part. For F we weigh every

@@ -109,6 +109,10 @@ software is `include/msl_regs.h`.
 - Tracking settings that take effect at a named prompt boundary (`CH_TRACK`
   with `AT_EPOCH`), so spacing, integration length and profile change while
   every other channel keeps tracking.
+- Measurement period changes while the latch runs: both halves of
+  `MEAS_PERIOD` are copied together at each latch load or advance, and a
+  `MEAS_PERIOD_INT` write waits for its `MEAS_PERIOD_FRAC` write, so no latch
+  mixes two periods.
 
 ## Building and testing
 
@@ -354,16 +358,16 @@ weakness found by a test, a proof or by reading the design.
   comes early in the window. That rests on every such start state being
   reachable. No upper bound on the handshake length was found, and skew
   between the bits of a crossing vector is not modelled.
+- Period writes while the latch runs are checked against the rule of
+  `doc/interface.rst` in the unit testbench `tb_msl_meas_switch` only (between
+  advances, in the advance cycle, with a lone `MEAS_PERIOD_INT`, and a load
+  with the hold set). No top-level test writes the period while
+  `MEAS_CTRL.ENABLE` is set.
 - The proof properties run as bound checkers in every top-level test
   (`dv/tb/checkers`). Some were shown failing only on hand-edited copies of a
   few of them (`doc/test_plan.rst`), and the scheduler's wait for a block still
   in the lane and the loop rule for a stopping channel with records in flight
   are not stressed by any test: removing either went undetected.
-- `MEAS_PERIOD` is read in slices over the cycles after each latch load or
-  advance, so a write while `MEAS_CTRL.ENABLE` is set could give a latch that
-  mixes old and new halves. `doc/interface.rst` makes it a software rule.
-- `duty_12ch` prints a measurement-unit clock duty of 100.001%, which points
-  to an off-by-one in the enable-cycle count of that unit.
 - The scheduler's earliest-deadline pick is proved at 4 channels only. At 64
   channels it rests on simulation. A channel that becomes eligible within the
   four-cycle tree latency is outside the proved ordering, and a cover in
