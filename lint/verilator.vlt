@@ -33,3 +33,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sched/msl_sched_prop_pkg.sv"
 
 // Rate-switch package constants; the front-end port and the measurement unit use only a few
 lint_off -rule UNUSEDPARAM -file "*rtl/rs/msl_rs_pkg.sv"
+
+// The front-end port, stream monitor and rate switch report their own gate enables, which only
+// the bound checkers of the testbench read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_top.sv" -match "*'fe_core_clk_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_top.sv" -match "*'monitor_clk_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/msl_top.sv" -match "*'rs_clk_en'*"

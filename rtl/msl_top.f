@@ -87,5 +87,6 @@ rtl/pwr/msl_pwr_pkg.sv
 rtl/pwr/msl_pwr_regs.sv
 rtl/pwr/msl_pwr_seq.sv
 rtl/pwr/msl_pwr.sv
+rtl/pwr/msl_clock_ctrl.sv
 rtl/rs/msl_rate_switch.sv
 rtl/msl_top.sv

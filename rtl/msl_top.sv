@@ -65,14 +65,7 @@ module msl_top
 );
 
   // Core reset
-  logic core_rst_n;
-
-  msl_sync_reset u_core_reset_sync (
-      .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_ni),
-      .test_mode_i(test_mode_i),
-      .rst_no     (core_rst_n)
-  );
+  logic                                                                       core_rst_n;
 
   // Power control
   logic                   [NumPwrCounts-1:1]                                  clk_req;
@@ -85,7 +78,13 @@ module msl_top
   logic                                                                       ring_write_hold;
   logic                                                                       wake_irq;
   logic                                                                       fe_enable_cfg;
+  logic                                                                       ring_clk_req;
+  logic                                                                       fe_stats_clk_req;
+  logic                                                                       sched_clk_req;
   logic                                                                       acq_clk_req;
+  logic                                                                       host_chan_clk_req;
+  logic                                                                       ring_write_enable;
+  logic                                                                       units_idle;
   logic                                                                       acq_busy;
   logic                                                                       clk_force;
 
@@ -201,20 +200,13 @@ module msl_top
   // Ring clock
   logic       ring_clk;
 
-  msl_clock_gate u_ring_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrRing]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (ring_clk)
-  );
-
   msl_sample_ring u_sample_ring (
       .clk_i               (ring_clk),
       .rst_ni              (core_rst_n),
       .sleep_i             (mem_sleep.ring),
       .awake_i             (mem_settled.ring),
-      .clk_req_o           (clk_req[PwrRing]),
-      .write_enable_i      (!ring_write_hold),
+      .clk_req_o           (ring_clk_req),
+      .write_enable_i      (ring_write_enable),
       .word_valid_i        (fe_word_valid),
       .word_i              (fe_word),
       .clearing_i          (fifo_clearing),
@@ -238,13 +230,6 @@ module msl_top
   // AGC statistics clock
   logic fe_stats_clk;
 
-  msl_clock_gate u_fe_stats_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrFeCore]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (fe_stats_clk)
-  );
-
   msl_fe_stats u_fe_stats (
       .clk_i        (fe_stats_clk),
       .rst_ni       (core_rst_n),
@@ -255,7 +240,7 @@ module msl_top
       .stats_o      (agc_stats),
       .seq_o        (agc_seq),
       .done_o       (agc_done),
-      .clk_req_o    (clk_req[PwrFeCore])
+      .clk_req_o    (fe_stats_clk_req)
   );
 
   logic monitor_clk_en;
@@ -339,7 +324,6 @@ module msl_top
   pwr_sched_t                        pwr_sched;
   rs_sched_t                         rs_sched;
   logic                              pwr_on;
-  logic                              units_busy;
   logic                              sched_asleep;
   logic                              sched_prop_done;
   logic                              sched_rs_done;
@@ -349,13 +333,6 @@ module msl_top
 
   // Scheduler clock
   logic                              sched_clk;
-
-  msl_clock_gate u_sched_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrSched]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (sched_clk)
-  );
 
   msl_sched u_sched (
       .clk_i                 (sched_clk),
@@ -395,7 +372,7 @@ module msl_top
       .prop_done_o           (sched_prop_done),
       .mem_sleep_i           (mem_sleep.track),
       .awake_i               (mem_settled.track),
-      .clk_req_o             (clk_req[PwrSched]),
+      .clk_req_o             (sched_clk_req),
       .rs_i                  (rs_sched),
       .rs_done_o             (sched_rs_done),
       .rescale_valid_o       (rescale_valid),
@@ -403,31 +380,8 @@ module msl_top
       .rescale_o             (rescale)
   );
 
-  // Memory wake windows
-  // A unit whose memories wake is clocked until the power controller reports its group
-  // settled, so that the wake counters in the RAM wrappers run down in step with the core.
-  logic track_waking;
-  logic acq_waking;
-
-  assign track_waking = !mem_sleep.track && !mem_settled.track;
-  assign acq_waking   = !mem_sleep.acq && !mem_settled.acq;
-
-  // The lane clock runs only while a job is offered or in flight, or the host reaches the
-  // code memory through it. The power controller also opens every gate during reset so that
-  // the checkers see the reset at a clock edge. Verilator does not abort a pending |=> attempt
-  // at a disable that comes and goes between two edges of a stopped clock.
-  logic lane_clk_en;
+  // Lane clock
   logic lane_clk;
-
-  assign clk_req[PwrLane] = job_valid | lane_busy | lane_cm_req | track_waking;
-  assign lane_clk_en      = clk_en[PwrLane];
-
-  msl_clock_gate u_lane_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (lane_clk_en),
-      .test_mode_i(test_mode_i),
-      .clk_o      (lane_clk)
-  );
 
   msl_corr_lane u_corr_lane (
       .clk_i                 (lane_clk),
@@ -513,60 +467,50 @@ module msl_top
   bit_sync_t                   bit_sync;
   logic      [NumChannels-1:0] data_in_flight;
 
-  // Loop engine clock
+  // Loop engine clock and busy level
   logic                        loop_busy;
   logic                        loop_clk;
 
-  assign clk_req[PwrLoop] = loop_busy | rec_valid | start_valid | ol_valid | open_loop_valid
-      | bit_sync_valid | unit_req_valid[UnitLoop] | rescale_valid | rs_commit | track_waking;
-
-  msl_clock_gate u_loop_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrLoop]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (loop_clk)
-  );
-
   msl_loop_engine u_loop_engine (
-      .clk_i           (loop_clk),
-      .rst_ni          (core_rst_n),
-      .mem_sleep_i     (mem_sleep.track),
-      .rate_k_i        (rate_k),
-      .rs_rate_k_i     (rs_rate_k),
-      .rs_scale_i      (rs_sched.scale),
-      .rs_commit_i     (rs_commit),
-      .rescale_valid_i (rescale_valid),
-      .rescale_ready_o (rescale_ready),
-      .rescale_i       (rescale),
-      .code_gen_cfg_i  (code_gen_cfg),
-      .start_valid_i   (start_valid),
-      .start_ready_o   (start_ready),
-      .start_i         (start),
-      .ol_valid_i      (ol_valid),
-      .ol_i            (ol_update),
+      .clk_i            (loop_clk),
+      .rst_ni           (core_rst_n),
+      .mem_sleep_i      (mem_sleep.track),
+      .rate_k_i         (rate_k),
+      .rs_rate_k_i      (rs_rate_k),
+      .rs_scale_i       (rs_sched.scale),
+      .rs_commit_i      (rs_commit),
+      .rescale_valid_i  (rescale_valid),
+      .rescale_ready_o  (rescale_ready),
+      .rescale_i        (rescale),
+      .code_gen_cfg_i   (code_gen_cfg),
+      .start_valid_i    (start_valid),
+      .start_ready_o    (start_ready),
+      .start_i          (start),
+      .ol_valid_i       (ol_valid),
+      .ol_i             (ol_update),
       .open_loop_valid_i(open_loop_valid),
       .open_loop_chan_i (open_loop_chan),
       .open_loop_i      (open_loop),
-      .rec_valid_i     (rec_valid),
-      .rec_i           (rec),
-      .status_i        (chan_status),
-      .cmd_valid_o     (sched_cmd_valid),
-      .cmd_ready_i     (sched_cmd_ready),
-      .cmd_o           (sched_cmd),
-      .ack_valid_o     (ack_valid),
-      .ack_o           (ack),
-      .rate_rd_chan_i  (rate_rd_chan),
-      .rate_rd_data_o  (rate_rd_data),
-      .out_valid_o     (out_valid),
-      .out_o           (out),
-      .reg_req_valid_i (unit_req_valid[UnitLoop]),
-      .reg_req_i       (unit_req),
-      .reg_rsp_valid_o (unit_rsp_valid[UnitLoop]),
-      .reg_rsp_o       (unit_rsp[UnitLoop]),
-      .bit_sync_valid_i(bit_sync_valid),
-      .bit_sync_i      (bit_sync),
-      .loss_of_lock_o  (loss_of_lock),
-      .busy_o          (loop_busy)
+      .rec_valid_i      (rec_valid),
+      .rec_i            (rec),
+      .status_i         (chan_status),
+      .cmd_valid_o      (sched_cmd_valid),
+      .cmd_ready_i      (sched_cmd_ready),
+      .cmd_o            (sched_cmd),
+      .ack_valid_o      (ack_valid),
+      .ack_o            (ack),
+      .rate_rd_chan_i   (rate_rd_chan),
+      .rate_rd_data_o   (rate_rd_data),
+      .out_valid_o      (out_valid),
+      .out_o            (out),
+      .reg_req_valid_i  (unit_req_valid[UnitLoop]),
+      .reg_req_i        (unit_req),
+      .reg_rsp_valid_o  (unit_rsp_valid[UnitLoop]),
+      .reg_rsp_o        (unit_rsp[UnitLoop]),
+      .bit_sync_valid_i (bit_sync_valid),
+      .bit_sync_i       (bit_sync),
+      .loss_of_lock_o   (loss_of_lock),
+      .busy_o           (loop_busy)
   );
 
   // Data extraction
@@ -585,16 +529,12 @@ module msl_top
   logic          [LatchDoneCountW-1:0]                              meas_done_count;
   logic                                                             meas_done;
 
-  // Measurement clock, also open while the writer nears or passes the latch, and at the first word
-  // of every block so that the latch watch behind the same gate sees the writer move
+  // Measurement clock and latch watch
   sample_index_t                                                    latch_after;
   logic                                                             meas_near;
   logic                                                             meas_wake_busy;
   logic                                                             meas_busy;
   logic                                                             meas_clk;
-  logic                                                             block_first_word;
-
-  assign block_first_word = word_strobe && (sample_index[SampleInWordW+:WordInBlockW] == '0);
 
   msl_meas_wake u_meas_wake (
       .clk_i         (meas_clk),
@@ -604,16 +544,6 @@ module msl_top
       .sample_index_i(sample_index),
       .near_o        (meas_near),
       .busy_o        (meas_wake_busy)
-  );
-
-  assign clk_req[PwrMeas] = meas_busy | meas_near | meas_wake_busy | block_first_word | slot_valid
-      | data_valid | meas_enable_set | rs_meas.go | track_waking;
-
-  msl_clock_gate u_meas_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrMeas]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (meas_clk)
   );
 
   msl_meas u_meas (
@@ -642,10 +572,8 @@ module msl_top
       .busy_o        (meas_busy)
   );
 
-  // A start is done when the scheduler takes or refuses its Init command
-  logic start_done;
-
-  assign start_done = sched_cmd_valid && sched_cmd_ready && (sched_cmd.op == SchedCmdInit);
+  // Channel start taken by the scheduler
+  logic         start_done;
 
   // Acquisition hand-off and ACQ_DONE event
   logic         acq_handoff_valid;
@@ -675,7 +603,7 @@ module msl_top
       .rs_armed_i       (rs_armed),
       .sched_o          (pwr_sched),
       .sched_asleep_i   (sched_asleep),
-      .units_idle_i     (!units_busy),
+      .units_idle_i     (units_idle),
       .sched_prop_done_i(sched_prop_done),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
@@ -691,8 +619,6 @@ module msl_top
   );
 
   // Acquisition engine, gated inside
-  assign clk_req[PwrAcq] = acq_clk_req | acq_waking;
-
   msl_acq u_acq (
       .clk_i               (core_clk_i),
       .rst_ni              (core_rst_n),
@@ -734,15 +660,6 @@ module msl_top
   logic data_busy;
   logic data_clk;
 
-  assign clk_req[PwrData] = data_busy | out_valid | unit_req_valid[UnitData] | track_waking;
-
-  msl_clock_gate u_data_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrData]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (data_clk)
-  );
-
   msl_data u_data (
       .clk_i           (data_clk),
       .rst_ni          (core_rst_n),
@@ -773,7 +690,7 @@ module msl_top
       .rst_ni               (core_rst_n),
       .test_mode_i          (test_mode_i),
       .force_clocks_i       (force_clocks),
-      .chan_clk_req_o       (clk_req[PwrHostChan]),
+      .chan_clk_req_o       (host_chan_clk_req),
       .chan_clk_en_i        (clk_en[PwrHostChan]),
       .s_axil_awaddr_i      (s_axil_awaddr_i),
       .s_axil_awprot_i      (s_axil_awprot_i),
@@ -831,7 +748,7 @@ module msl_top
       .refused_i            (start_refused),
       .ack_valid_i          (ack_valid),
       .ack_i                (ack),
-      .lane_enable_i        (lane_clk_en),
+      .lane_enable_i        (clk_en[PwrLane]),
       .chan_data_i          (chan_data),
       .acq_done_i           (acq_done),
       .loss_of_lock_i       (loss_of_lock),
@@ -887,21 +804,9 @@ module msl_top
 
   assign epoch_image = encode_epoch_record(data_out.epoch);
 
-  // Record writer clock
+  // Record writer clock and busy level
   logic dma_busy;
   logic dma_clk;
-
-  assign clk_req[PwrDma] = dma_busy | data_valid | meas_rec_valid | nav_valid;
-
-  // Work still inside the tracking path, for the power controller's entry to OFF
-  assign units_busy      = job_valid | lane_busy | loop_busy | data_busy | meas_busy | dma_busy;
-
-  msl_clock_gate u_dma_clock_gate (
-      .clk_i      (core_clk_i),
-      .en_i       (clk_en[PwrDma]),
-      .test_mode_i(test_mode_i),
-      .clk_o      (dma_clk)
-  );
 
   msl_dma_writer u_dma_writer (
       .clk_i             (dma_clk),
@@ -954,230 +859,64 @@ module msl_top
 
   `MSL_ASSERT(NoRequestToEmptySlot, !unit_req_valid[UnitNone], core_clk_i, core_rst_n)
 
-`ifndef SYNTHESIS
-  // Every loop update lands within one code period of its record: the acknowledgement comes
-  // before the sample index has moved CODE_LENGTH * 2^32 / code_inc samples past the posting.
-  logic          [NumChannels-1:0] posted_q;
-  sample_index_t [NumChannels-1:0] posted_index_q;
-  logic          [           63:0] ack_elapsed;
-  logic          [           63:0] ack_span;
-  logic          [           63:0] code_period;
-
-  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      posted_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChannels; c++) begin
-        if (rec_valid && (rec.chan == chan_t'(c)) && (rec.gen == chan_status[c].gen)) begin
-          posted_q[c]       <= 1'b1;
-          posted_index_q[c] <= sample_index;
-        end else if (ack_valid && (ack.chan == chan_t'(c))) begin
-          posted_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign ack_elapsed = sample_index - posted_index_q[ack.chan];
-  assign ack_span    = ack_elapsed * 64'(out.loop.rates.code_inc);
-  assign code_period = 64'(code_gen_cfg.length) << 32;
-
-  `MSL_ASSERT(LoopUpdateWithinCodePeriod,
-              ack_valid && posted_q[ack.chan] |-> ack_span < code_period, core_clk_i, core_rst_n)
-`endif
-
-  `MSL_ASSERT(LaneIdleWithoutJob, !lane_clk_en |-> !wb_valid && !rec_valid && !slot_valid,
-              core_clk_i, core_rst_n)
-
-  // A unit whose clock stops holds no strobe high
-  `MSL_ASSERT(GateOpenOnRequest, (clk_req & ~clk_en) == '0, core_clk_i, core_rst_n)
-  `MSL_ASSERT(MeasQuietWhenGated, !clk_en[PwrMeas] |-> !meas_rec_valid && !meas_done, core_clk_i,
-              core_rst_n)
-  `MSL_ASSERT(DmaQuietWhenGated,
-              !clk_en[PwrDma] |-> !ring_full && !ring_error && !m_axi_awvalid_o && !m_axi_wvalid_o,
-              core_clk_i, core_rst_n)
-
-`ifndef SYNTHESIS
-  // Record writer and measurement unit behind their gates
-  // While a gate is closed nothing may arrive that the unit would have to see on an edge, and
-  // nothing the unit drives may move. Levels that the units only sample when they run (ring
-  // configuration, read indices, sample index, channel status) are left out, and so is test mode,
-  // which forces every gate open.
-  logic dma_arrivals;
-  logic meas_arrivals;
-
-  assign dma_arrivals = data_valid || meas_rec_valid || nav_valid || m_axi_bvalid_i
-      || (ring_sync != '0) || (ring_restart != '0) || (ring_drops_clear != '0);
-  assign meas_arrivals = slot_valid || data_valid || meas_enable_set || rs_meas.go
-      || block_first_word;
-
-  `MSL_ASSERT(DmaQuietWhenClosed,
-              !clk_en[PwrDma] && !test_mode_i |-> !dma_arrivals ##1 $stable
-              ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awvalid_o, m_axi_wdata_o, m_axi_wlast_o,
-                m_axi_wvalid_o, m_axi_bready_o, ring_write_index, ring_drops, ring_halted,
-                ring_resp, ring_full, ring_error}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(DmaReadyOnlyWhenOpen, m_axi_bready_o |-> clk_en[PwrDma], core_clk_i, core_rst_n)
-  `MSL_ASSERT(MeasQuietWhenClosed, !clk_en[PwrMeas] && !test_mode_i |-> !meas_arrivals ##1 $stable
-                                   ({latch_valid, latch_sample, latch_after, latch_seq,
-                                     meas_rec_valid, meas_rec, meas_done_seq, meas_done_count,
-                                     meas_done}), core_clk_i, core_rst_n)
-`endif
-
-  // Front-end core side, stream monitor and rate switch
-  // These units form their own enables. While a gate is shut, nothing arrives that would move
-  // its unit, and the unit's outputs hold unless the gate was open in the cycle before.
-`ifndef SYNTHESIS
-  // Rate switch outputs, for the checks only
-  typedef struct packed {
-    logic                     fe_arm;
-    msl_rs_pkg::rs_target_t   fe_target;
-    rs_sched_t                sched;
-    msl_rs_pkg::rs_meas_t     meas;
-    logic [31:0]              rate_k;
-    logic [31:0]              period_int;
-    msl_rs_pkg::period_frac_t period_frac;
-  } rs_outputs_t;
-
-  logic               fe_core_arrivals;
-  logic               monitor_arrivals;
-  logic               rs_arrivals;
-  rs_outputs_t        rs_outputs;
-  logic               fe_core_clk_en_q;
-  logic               monitor_clk_en_q;
-  logic               rs_clk_en_q;
-  logic        [31:0] lost_count_q;
-  logic               stream_break_q;
-  rs_outputs_t        rs_outputs_q;
-  logic               fe_core_held;
-  logic               monitor_held;
-  logic               rs_held;
-  logic               fe_core_quiet;
-  logic               rs_quiet;
-
-  assign fe_core_arrivals = !u_fe_port.u_fifo.rd_empty || !u_fe_port.u_fifo.rd_served
-      || (u_fe_port.snap_request_core != u_fe_port.snap_ack_q) || fifo_clearing;
-  assign monitor_arrivals = fifo_clear_start || stream_clear || u_stream_monitor.stall_event
-      || u_stream_monitor.tick || u_stream_monitor.restart;
-  assign rs_arrivals = unit_req_valid[UnitRateSwitch] || (rs_armed && stream_break_pulse)
-      || (rs_sched.go && sched_rs_done) || (fifo_clearing != u_rate_switch.clearing_q)
-      || (rs_armed && !rs_sched.go);
-  assign rs_outputs = '{
-          fe_arm: rs_fe_arm,
-          fe_target: rs_fe_target,
-          sched: rs_sched,
-          meas: rs_meas,
-          rate_k: rs_rate_k,
-          period_int: rs_period_int,
-          period_frac: rs_period_frac
-      };
-
-  // Copies from the last edge
-  always_ff @(posedge core_clk_i) begin
-    fe_core_clk_en_q <= fe_core_clk_en;
-    monitor_clk_en_q <= monitor_clk_en;
-    rs_clk_en_q      <= rs_clk_en;
-    lost_count_q     <= lost_count;
-    stream_break_q   <= stream_break;
-    rs_outputs_q     <= rs_outputs;
-  end
-
-  assign fe_core_held = fe_core_clk_en_q || (lost_count == lost_count_q);
-  assign monitor_held = monitor_clk_en_q || (stream_break == stream_break_q);
-  assign rs_held = rs_clk_en_q || (rs_outputs == rs_outputs_q);
-  assign fe_core_quiet = !fe_core_arrivals && !fe_word_valid && !fifo_clear_start && fe_core_held;
-  assign rs_quiet = !rs_arrivals && !unit_rsp_valid[UnitRateSwitch] && !rs_commit && !rs_irq
-      && rs_held;
-
-  `MSL_ASSERT(FeCoreQuietWhenGated, !fe_core_clk_en |-> fe_core_quiet, core_clk_i, core_rst_n)
-  `MSL_ASSERT(MonitorQuietWhenGated,
-              !monitor_clk_en |-> !monitor_arrivals && !stream_break_pulse && monitor_held,
-              core_clk_i, core_rst_n)
-  `MSL_ASSERT(RateSwitchQuietWhenGated, !rs_clk_en |-> rs_quiet, core_clk_i, core_rst_n)
-
-`endif
-
-`ifndef SYNTHESIS
-  // Gated units
-  // While a gate is shut, no event or request reaches the unit unless it is held for a later
-  // edge, no strobe of the unit is high, and the unit's registered outputs keep their value into
-  // the next cycle. Outputs that a unit forms from its inputs (the scheduler's asleep and done
-  // levels, the busy levels) are left out, because they may move with those inputs.
-  logic acq_arrivals;
-  logic loop_quiet;
-  logic data_quiet;
-  logic sched_quiet;
-  logic ring_quiet;
-  logic host_front_arrivals;
-  logic host_events;
-
-  assign acq_arrivals = unit_req_valid[UnitAcq] || acq_cm_ack || cap_valid || acq_handoff_done
-      || (acq_handoff_valid && acq_handoff_ready);
-  assign loop_quiet = !ack_valid && !out_valid && !sched_cmd_valid && !loss_of_lock
-      && !unit_rsp_valid[UnitLoop] && !rec_valid && !start_valid && !ol_valid && !bit_sync_valid
-      && !unit_req_valid[UnitLoop] && !rescale_valid && !rs_commit;
-  assign data_quiet = !data_valid && !nav_valid && !bit_sync_valid && !frame_sync && !frame_loss
-      && !unit_rsp_valid[UnitData] && !out_valid && !unit_req_valid[UnitData];
-  assign sched_quiet = !sched_cmd_valid && !stop_valid && !wb_valid && !rec_valid && !ack_valid
-      && !spacing_refused && !stream_break_pulse && !job_valid && !rescale_valid;
-  assign ring_quiet = !fe_word_valid && !word_strobe && !cap_req && !lane_ring_req && !cap_valid
-      && !lane_ring_valid;
-  assign host_front_arrivals = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i
-      || acq_handoff_valid || (unit_rsp_valid != '0);
-  assign host_events = (chan_stopped != '0) || stream_break_pulse || meas_done || ring_full
-      || ring_error || agc_done || acq_done || loss_of_lock || start_refused || frame_sync
-      || frame_loss || rs_irq || wake_irq;
-
-  `MSL_ASSERT(LaneGated,
-              !clk_en[PwrLane] |-> !job_valid && !lane_cm_req && !lane_ring_valid ##1 $stable
-              ({wb_valid, rec_valid, slot_valid, spacing_refused}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(AcqGated, !clk_en[PwrAcq] |-> !acq_arrivals ##1 $stable
-                        ({unit_rsp_valid[UnitAcq], acq_done, acq_handoff_valid}), core_clk_i,
-              core_rst_n)
-  `MSL_ASSERT(LoopGated, !clk_en[PwrLoop] |-> loop_quiet ##1 $stable
-                         ({ack_valid, out_valid, sched_cmd_valid, loss_of_lock,
-                           unit_rsp_valid[UnitLoop]}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(DataGated, !clk_en[PwrData] |-> data_quiet ##1 $stable
-                         ({data_valid, nav_valid, bit_sync_valid, frame_sync, frame_loss,
-                           unit_rsp_valid[UnitData], chan_data}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(SchedGated, !clk_en[PwrSched] |-> sched_quiet ##1 $stable
-                          ({job_valid, chan_status, chan_active, chan_stopped, start_refused,
-                            rescale_valid}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(RingGated, !clk_en[PwrRing] |-> ring_quiet ##1 $stable
-                         ({sample_index, write_block, stream_start_block, word_strobe, cap_valid,
-                           lane_ring_valid}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(FeStatsGated,
-              !clk_en[PwrFeCore] |-> !word_strobe && !agc_restart && !agc_done ##1 $stable
-              ({agc_stats, agc_seq, agc_done}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(
-      HostChanGated, !clk_en[PwrHostChan] |-> !u_host.u_chan.store_we && !ack_valid ##1 $stable
-                     ({u_host.u_chan.sel_q, u_host.u_chan.pending_q, u_host.u_chan.pend_epoch_q}),
-                     core_clk_i, core_rst_n)
-  // The window RAM's port is gated, so the spacing of the scheduler's reads is checked here
-  `MSL_ASSERT(SettingsReadApart, settings_rd_valid |=> !settings_rd_valid, core_clk_i, core_rst_n)
-  `MSL_ASSERT(WindowPortGated,
-              !u_host.win_en |-> !settings_rd_valid && !u_host.u_chan.req_valid_i ##1 $stable
-              ({u_host.u_chan.rsp_valid_o, u_host.u_chan.rd_data_o, u_host.u_chan.start_o}),
-              core_clk_i, core_rst_n)
-
-  // Power controller registers, sequencer and host front, registers and events
-  `MSL_ASSERT(PwrRegsGated, !u_pwr.u_regs.reg_en |-> !unit_req_valid[UnitPower] ##1 $stable
-                            ({unit_rsp_valid[UnitPower], unit_rsp[UnitPower], force_clocks}),
-              core_clk_i, core_rst_n)
-  `MSL_ASSERT(PwrSeqGated, !u_pwr.u_seq.seq_en |-> !mem_wake_req ##1 $stable
-                           ({fe_enable_o, pwr_sched, mem_sleep, mem_settled, mem_awake, wake_irq,
-                             pwr_on}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(HostFrontGated, !u_host.front_en |-> !host_front_arrivals ##1 $stable
-                              ({s_axil_awready_o, s_axil_wready_o, s_axil_arready_o,
-                                s_axil_bvalid_o, s_axil_rvalid_o, s_axil_rdata_o, unit_req_valid,
-                                start_valid, stop_valid, ol_valid, cm_req, mem_wake_req,
-                                acq_handoff_done}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(HostRegsGated, !u_host.u_regs.regs_en |-> !rs_commit ##1 $stable
-                             ({fe_cfg, fe_enable_cfg, rate_k, stall_limit, agc_window, agc_restart,
-                               stream_clear, code_gen_cfg, meas_cfg, meas_enable_set, ring_enable,
-                               ring_base, ring_size_log2, ring_read_index, ring_sync, ring_restart,
-                               ring_drops_clear}), core_clk_i, core_rst_n)
-  `MSL_ASSERT(HostEventsGated, !u_host.u_regs.event_en |-> !host_events ##1 $stable(irq_o),
-              core_clk_i, core_rst_n)
-`endif
+  // Core reset, clock gates and clock requests
+  msl_clock_ctrl u_clock_ctrl (
+      .clk_i              (core_clk_i),
+      .rst_ni             (core_rst_ni),
+      .test_mode_i        (test_mode_i),
+      .rst_no             (core_rst_n),
+      .ring_req_i         (ring_clk_req),
+      .fe_stats_req_i     (fe_stats_clk_req),
+      .sched_req_i        (sched_clk_req),
+      .acq_req_i          (acq_clk_req),
+      .host_chan_req_i    (host_chan_clk_req),
+      .job_valid_i        (job_valid),
+      .lane_busy_i        (lane_busy),
+      .lane_cm_req_i      (lane_cm_req),
+      .rec_valid_i        (rec_valid),
+      .start_valid_i      (start_valid),
+      .ol_valid_i         (ol_valid),
+      .open_loop_valid_i  (open_loop_valid),
+      .rescale_valid_i    (rescale_valid),
+      .rs_commit_i        (rs_commit),
+      .loop_busy_i        (loop_busy),
+      .loop_out_valid_i   (out_valid),
+      .bit_sync_valid_i   (bit_sync_valid),
+      .data_busy_i        (data_busy),
+      .data_valid_i       (data_valid),
+      .nav_valid_i        (nav_valid),
+      .word_strobe_i      (word_strobe),
+      .sample_index_i     (sample_index),
+      .slot_valid_i       (slot_valid),
+      .meas_enable_set_i  (meas_enable_set),
+      .rs_meas_go_i       (rs_meas.go),
+      .meas_near_i        (meas_near),
+      .meas_wake_busy_i   (meas_wake_busy),
+      .meas_busy_i        (meas_busy),
+      .meas_rec_valid_i   (meas_rec_valid),
+      .dma_busy_i         (dma_busy),
+      .loop_reg_req_i     (unit_req_valid[UnitLoop]),
+      .data_reg_req_i     (unit_req_valid[UnitData]),
+      .clk_req_o          (clk_req),
+      .clk_en_i           (clk_en),
+      .clk_force_i        (clk_force),
+      .mem_sleep_i        (mem_sleep),
+      .mem_settled_i      (mem_settled),
+      .ring_write_hold_i  (ring_write_hold),
+      .ring_write_enable_o(ring_write_enable),
+      .units_idle_o       (units_idle),
+      .ring_clk_o         (ring_clk),
+      .fe_stats_clk_o     (fe_stats_clk),
+      .sched_clk_o        (sched_clk),
+      .lane_clk_o         (lane_clk),
+      .loop_clk_o         (loop_clk),
+      .data_clk_o         (data_clk),
+      .meas_clk_o         (meas_clk),
+      .dma_clk_o          (dma_clk),
+      .sched_cmd_valid_i  (sched_cmd_valid),
+      .sched_cmd_ready_i  (sched_cmd_ready),
+      .sched_cmd_op_i     (sched_cmd.op),
+      .start_done_o       (start_done)
+  );
 
 endmodule
