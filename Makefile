@@ -98,7 +98,10 @@ SYN_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(SYN_DIR)/orfs FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES)
 
 # Units of msl_top synthesized on their own, largest first so that the parallel runs end together.
-# Every other module of msl_top goes into the glue.
+# Every other module of msl_top goes into the glue. msl_clock_ctrl stays there too, because its
+# reset synchronizer drives the core_rst_n net that syn/constraint_top.sdc cuts in the glue
+# netlist, and its clock gates are the roots of the gated clock trees that only the linked top
+# can time.
 SYN_UNITS := msl_acq msl_loop_engine msl_host msl_sched msl_corr_lane msl_dma_writer msl_data \
   msl_pwr msl_fe_port msl_meas msl_rate_switch msl_sample_ring
 

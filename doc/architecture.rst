@@ -62,7 +62,8 @@ Clocks and resets
 The sample clock only clocks capture, blanking, packing and the write side of
 the sample FIFO. Configuration reaches it as quasi-static levels through bit
 synchronizers, and the lost-sample count comes back the same way. Each clock
-domain has its own reset synchronizer. The FIFO is the only crossing that
+domain has its own reset synchronizer (the core's is in ``msl_clock_ctrl``).
+The FIFO is the only crossing that
 carries data, and its clear handshake is what lets either domain be reset
 alone (see :doc:`interface`).
 
@@ -102,8 +103,21 @@ Units
      - latch sequence, per-channel slots, join with the marked record
    * - ``msl_host``, ``msl_dma_writer``
      - registers, interrupts, counters, record rings over AXI4
+   * - ``msl_pwr``
+     - duty-cycle sequencer, memory sleep groups, per-unit clock enables,
+       power registers and statistics (:doc:`power`)
+   * - ``msl_clock_ctrl``
+     - core reset synchronizer, clock requests and clock gates of the units
+       that ``msl_top`` clocks from outside, and the other small logic
+       between units
+   * - ``msl_rate_switch``
+     - timing of a sample-rate change (:doc:`power`)
 
-Each unit has a design note in ``doc/design``.
+Each unit has a design note in ``doc/design``. ``msl_top`` itself holds only
+the unit instances and the nets between them. The checks that watch the units
+from outside, such as the quiet rule of every gated unit, are in
+``msl_top_checker``, which the top-level testbench binds into ``msl_top``
+(:doc:`test_plan`).
 
 Memories
 --------
@@ -184,7 +198,9 @@ Power control, duty cycle and rate switch
 -----------------------------------------
 
 The power controller (``msl_pwr``) owns the per-unit clock enables, the sleep
-inputs of the memories and the duty-cycle sequencer, and the rate-switch unit
+inputs of the memories and the duty-cycle sequencer. ``msl_clock_ctrl`` forms
+the clock requests that reach it and holds the gates its enables open. The
+rate-switch unit
 (``msl_rate_switch``) times a change of sample rate. Both move every channel at
 once through one arithmetic unit in the scheduler (``msl_sched_prop``), which
 propagates a context across a gap or rescales it across a rate change and

@@ -19,8 +19,9 @@ the writer skips at a FIFO clear is still reached.
 Clock gates
 -----------
 
-Each of these units sits behind its own ``msl_clock_gate``. Its enable is the
-OR of the unit's own clock request and ``PWR_CTRL.FORCE_CLOCKS``, and it is also
+Each of these units sits behind its own ``msl_clock_gate``, inside the unit or
+in ``msl_clock_ctrl`` next to the power controller. Its enable is the OR of the
+unit's own clock request and ``PWR_CTRL.FORCE_CLOCKS``, and it is also
 open while the core is in reset, so that the unit's checkers see the reset at a
 clock edge. A request is formed from the unit's inputs in the cycle they
 arrive, so a unit is never handed a request, a handshake or a RAM access on a
@@ -171,13 +172,14 @@ Three rules hold for every gated unit:
   enable, or by a registered term that implies it, so no handshake completes
   on an edge the unit does not see.
 * While its gate is shut, a unit's registered outputs keep their value.
-  ``msl_top`` checks this and the quiet inputs of every gated unit with one
+  The checker ``msl_top_checker``, which the top-level testbench binds into
+  ``msl_top``, checks this and the quiet inputs of every gated unit with one
   assertion per unit, in every top-level test.
 
 The design allows at most 100 flops on the free-running core clock. These
 are all that stay there:
 
-* the reset synchronizer,
+* the core reset synchronizer in ``msl_clock_ctrl``,
 * the front-end port's synchronizers into the core and the compares on them:
   the FIFO's write pointer (15 flops) with its not-empty compare, the write
   side's acknowledgement and serve count (10), the lost-count request (2) and

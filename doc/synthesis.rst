@@ -26,9 +26,14 @@ and when all runs are done it links and times the top. The unit list is
 ``msl_meas``           ``msl_rate_switch``    ``msl_sample_ring``
 =====================  =====================  =====================
 
-Everything else in ``msl_top`` stays in the glue: the reset synchronizer, the
-clock gates, ``msl_fe_stats``, ``msl_stream_monitor``, ``msl_acq_cm_arb`` and
-``msl_meas_wake``. No unit in ``msl_top`` is instantiated with parameters
+Everything else in ``msl_top`` stays in the glue: ``msl_clock_ctrl`` (the core
+reset synchronizer, the clock gates of the units and their clock requests),
+``msl_fe_stats``, ``msl_stream_monitor``, ``msl_acq_cm_arb`` and
+``msl_meas_wake``. ``msl_clock_ctrl`` is kept in the glue on purpose. Its reset
+output is the ``core_rst_n`` net that ``syn/constraint_top.sdc`` finds by name
+in the glue netlist, and its clock gates are the roots of the gated clock
+trees, which only the linked top times. Flattened into the glue, its cells
+keep names such as ``u_clock_ctrl.u_ring_clock_gate.u_icg``. No unit in ``msl_top`` is instantiated with parameters
 other than its defaults, so each unit run elaborates the unit as its own top.
 The target fails if ``msl_top`` overrides a parameter of a unit, because the
 unit run would not apply it. Such a unit needs the values in
@@ -52,7 +57,7 @@ net through the hierarchy to its leaf loads (``free_running_flops`` in
 input of an ``ICGx1_ASAP7_75t_R`` or the clock of a fakeram macro. Any other
 load, such as a buffer, stops the run with an error instead of hiding the
 flops behind it, and so does a port without loads. In a unit run the clock
-port is the unit's ``clk_i``, so a unit that ``msl_top`` clocks through a gate
+port is the unit's ``clk_i``, so a unit whose gate sits in ``msl_clock_ctrl``
 (the lane, loop engine, data extraction, measurement, DMA writer, scheduler
 and sample ring) counts all of its flops there. The figure that matters for
 those units is their column in the top's ``units.tsv``, which follows the real
@@ -398,9 +403,10 @@ Instance               Flops  What they are
 =====================  =====  ==============================================
 ``u_fe_port``          31     the synchronizers of the write pointer and
                               clear handshake, and the rate-switch event
-glue of ``msl_top``    13     the reset synchronizer (2), the stream
-                              monitor's stall prescaler (8) and the owner
-                              of the code-memory arbiter (3)
+glue of ``msl_top``    13     the reset synchronizer of ``u_clock_ctrl``
+                              (2), the stream monitor's stall prescaler
+                              (8) and the owner of the code-memory arbiter
+                              (3)
 ``u_host``             4      the ``CYCLES`` prescaler
 ``u_pwr``              4      the core-cycle prescaler
 every other unit       0      behind their clock gates
@@ -762,10 +768,11 @@ By default ``make gate-test`` writes every cell of a netlist out in place
 instances, and merges flops with one event control into one process.
 ``GATE_FLATTEN=0`` keeps the cell instances. ``make power`` builds that way
 with ``MSL_TB_SAIF=1``, because OpenSTA reads activity by cell pin, so the two
-targets no longer share a build. Gate-level builds have no coverage. When the
-glue stays RTL and a unit netlist replaces ``msl_host`` or ``msl_pwr``, the
-build defines ``SYNTHESIS``, because the assertions of ``msl_top`` name
-signals inside those units that a netlist does not keep.
+targets no longer share a build. Gate-level builds have no coverage and leave out the checkers of
+``dv/tb/checkers``, with one exception. While the glue stays RTL, the build
+keeps ``msl_top_checker`` and its bind, unless a netlist replaces a unit whose
+inner signals the bind reads (``msl_host``, ``msl_pwr``, ``msl_fe_port`` or
+``msl_rate_switch``), because a netlist does not keep them.
 
 ``make power`` runs the use-case-4 power analysis of :doc:`power` on the same
 netlists. ``POWER_GROUPS`` splits ``GATE_UNITS`` into groups separated by

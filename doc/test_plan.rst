@@ -951,7 +951,7 @@ Every property of the four proofs also runs as a concurrent assertion in every
 top-level test, with the exceptions listed below. The properties that the RTL carries
 under ``FORMAL`` run as its own assertions. Those written in the harnesses run
 in checkers under ``dv/tb/checkers``, which ``dv/tb/build.sh`` binds into the
-RTL of the top-level testbench. Netlist builds leave the checkers out, and
+RTL of the top-level testbench. Netlist builds leave these checkers out, and
 they carry no coverage points.
 
 .. list-table::
@@ -1022,6 +1022,20 @@ rest. The scheduler proof's rule on the write block runs as
   ``CapGrantNeedsRequest`` and ``CapOutranksLane``.
 * The harnesses' cover points show that the proofs reach their cases and are
   not run in simulation.
+
+A fifth checker, ``msl_top_checker``, is bound into ``msl_top`` the same way
+but has no proof behind it. It watches the units from outside on the
+free-running core clock. For every gated unit it checks that nothing the unit
+would have to take on an edge arrives while its gate is shut and that the
+unit's registered outputs hold (``LaneGated``, ``AcqGated``, ``LoopGated``,
+``DataGated``, ``SchedGated``, ``RingGated``, ``FeStatsGated``,
+``HostChanGated``, ``WindowPortGated``, ``PwrRegsGated``, ``PwrSeqGated``,
+``HostFrontGated``, ``HostRegsGated``, ``HostEventsGated``,
+``FeCoreQuietWhenGated``, ``MonitorQuietWhenGated``,
+``RateSwitchQuietWhenGated``, ``MeasQuietWhenClosed``, ``DmaQuietWhenClosed``
+and the shorter strobe checks). It also carries ``LoopUpdateWithinCodePeriod``
+of :doc:`design/loop`. A gate-level build keeps it while the glue is RTL
+(:doc:`synthesis`).
 
 Cover points
 ------------

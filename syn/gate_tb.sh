@@ -50,25 +50,36 @@ printf '%s\n' "${netlists[@]}" >> "$list.new"
 [[ $flatten != 0 ]] || echo "$cells" >> "$list.new"
 echo "$root/dv/gate/asap7_extra.v" >> "$list.new"
 
+# The checkers of dv/tb/checkers stay out of a netlist build, but while the glue is RTL we keep
+# msl_top_checker with its bind, unless a netlist replaces a unit whose inner signals it reads
+if [[ " ${units[*]} " != *" msl_top "* ]]; then
+  bind=$out/top_checker_bind.sv
+  awk '/^bind msl_top msl_top_checker /,/^\);/' "$root/dv/tb/checkers/msl_checker_binds.sv" > "$bind.new"
+  grep -q '^bind msl_top msl_top_checker ' "$bind.new" || { echo "gate_tb.sh: no bind of msl_top_checker" >&2; exit 1; }
+  if cmp -s "$bind.new" "$bind"; then
+    rm "$bind.new"
+  else
+    mv "$bind.new" "$bind"
+  fi
+  inside=
+  for unit in "${units[@]}"; do
+    instance=$(sed -nE "s/^\s*$unit\s+(u_\w+)\s*\(.*/\1/p" "$root/rtl/msl_top.sv" | head -1)
+    if [[ -n $instance ]] && grep -qE "\($instance\.\w" "$bind"; then
+      inside=$instance
+    fi
+  done
+  if [[ -n $inside ]]; then
+    echo "gate $test: msl_top_checker reads signals inside $inside and is left out"
+  else
+    printf '%s\n' "$root/dv/tb/checkers/msl_top_checker.sv" "$bind" >> "$list.new"
+  fi
+fi
+
 # The list is rewritten only when it changes, so that Verilator can skip an identical run
 if cmp -s "$list.new" "$list"; then
   rm "$list.new"
 else
   mv "$list.new" "$list"
-fi
-
-# The assertions of the RTL msl_top look into some units by hierarchical name, which a netlist does
-# not keep, so a build with such a unit as gates and the glue as RTL leaves them out with SYNTHESIS
-extra=${MSL_TB_ARGS:-}
-if [[ " ${units[*]} " != *" msl_top "* ]]; then
-  for unit in "${units[@]}"; do
-    instance=$(sed -nE "s/^\s*$unit\s+(u_\w+)\s*\(.*/\1/p" "$root/rtl/msl_top.sv" | head -1)
-    if [[ -n $instance ]] && grep -qE "\b$instance\.\w" "$root/rtl/msl_top.sv"; then
-      echo "gate $test: msl_top names signals inside $instance, its assertions are left out (SYNTHESIS)"
-      extra="$extra -DSYNTHESIS"
-      break
-    fi
-  done
 fi
 
 # Only a build that keeps the cell instances writes SAIF, because the power run needs nothing else and
@@ -78,7 +89,7 @@ saif=
 [[ $flatten != 0 ]] || saif=1
 echo "gate $test: building the testbench with ${units[*]} as netlists in $out"
 status=0
-MSL_TB_SAIF=$saif MSL_TB_COVERAGE=0 MSL_TB_ARGS="$extra" /usr/bin/time -f '%e %M' -o "$out/build.time" \
+MSL_TB_SAIF=$saif MSL_TB_COVERAGE=0 MSL_TB_ARGS="${MSL_TB_ARGS:-}" /usr/bin/time -f '%e %M' -o "$out/build.time" \
   "$root/dv/tb/build.sh" "$out" "$list" || status=$?
 [[ $status == 0 ]] || { echo "gate $test: FAIL (testbench build)"; exit 1; }
 read -r seconds kilobytes < <(tail -1 "$out/build.time")

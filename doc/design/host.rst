@@ -378,7 +378,8 @@ until its response) and low otherwise. An outstanding burst keeps the gate
 open, so a response can only be taken on an edge that the writer sees. A
 BREADY held high between bursts would take a stray response on a stopped
 clock without counting it. The writer gives no ready to its record sources,
-which are never stalled. Assertions in ``msl_top`` check, on the free-running
+which are never stalled. Assertions in ``msl_top_checker``, which the
+top-level testbench binds into ``msl_top``, check, on the free-running
 clock, that no record valid, BVALID or ring register strobe arrives while the
 gate is closed, that no output of the writer moves, and that BREADY is never
 high with the gate closed.

@@ -702,7 +702,8 @@ Verification
      - assertions in ``msl_loop_chan``, ``msl_loop_chan_queue``,
        ``msl_ram_1p`` and ``msl_loop_update``
 
-``msl_top`` carries one more assertion, run in every top-level test: each
+The top-level checker ``msl_top_checker`` carries one more assertion
+(``LoopUpdateWithinCodePeriod``), run in every top-level test: each
 acknowledgement of a record comes before the sample index has advanced one
 code period (``CODE_LENGTH * 2^32 / code_inc`` samples, with the channel's
 table entry) past the sample index at which the lane posted the record.

@@ -223,7 +223,7 @@ whose count has reached ``MemWakeCycles``. With the sleep bit falling at the
 edge that starts cycle t, the level rises at the edge that starts cycle
 t + 4, the first cycle in which a RAM wrapper accepts an access. The ring
 grants its port, and the scheduler reads and writes contexts, only while the
-level of their group is high. ``msl_top`` keeps the lane, loop engine, data
+level of their group is high. ``msl_clock_ctrl`` keeps the lane, loop engine, data
 extraction and measurement gates open while the tracking group is awake but
 not settled, and the acquisition gate likewise for its group, so that the
 wrappers' own counters run down in step.
@@ -305,6 +305,74 @@ Counters 0 to 6 sit at offsets 0x20 to 0x57 and counters 7 and up at 0x60
 onward, so that ``PWR_ON_COUNT`` and ``PWR_OFF_COUNT`` keep their addresses. For
 example the scheduler's counter (7) is read at 0x0560 and 0x0564.
 
+Clock control
+-------------
+
+``msl_clock_ctrl`` (``rtl/pwr/msl_clock_ctrl.sv``) sits beside ``msl_pwr`` in
+``msl_top``. It holds the core reset synchronizer and the clock gates of the
+eight units that ``msl_top`` clocks from outside, forms every unit's clock
+request and hands the whole vector to ``msl_pwr`` as ``clk_req_i``. The enables
+that come back as ``clk_en_o`` open the gates. The acquisition engine and the
+host's channel windows keep their gates inside, so only their requests pass
+through here. The front-end port, the stream monitor, the rate switch and the
+code-memory arbiter form their own enables and do not appear at all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request (``PWR_COUNT`` index)
+     - terms
+     - gate
+   * - lane (1)
+     - a job offered, the lane busy, a code-memory access from the host or the
+       acquisition fill, tracking waking
+     - ``u_lane_clock_gate``
+   * - acquisition (2)
+     - the engine's own request, acquisition waking
+     - inside ``msl_acq``
+   * - loop engine (3)
+     - the engine busy, an epoch record, a start, an open-loop update or flag
+       write, a bit-sync report, a register request, a rescale, a rate-switch
+       commit, tracking waking
+     - ``u_loop_clock_gate``
+   * - data extraction (4)
+     - the unit busy, a loop-engine output, a register request, tracking
+       waking
+     - ``u_data_clock_gate``
+   * - measurement (5)
+     - the unit busy, the latch watch near the latch or still settling, the
+       first word of a block, a slot, a data-extraction output, a
+       ``MEAS_CTRL.ENABLE`` set, a rate-switch go, tracking waking
+     - ``u_meas_clock_gate``
+   * - DMA writer (6)
+     - the writer busy, an epoch, measurement or navigation record offered
+     - ``u_dma_clock_gate``
+   * - scheduler (7), ring (8), AGC statistics (9)
+     - the unit's own ``clk_req_o``
+     - ``u_sched_clock_gate``, ``u_ring_clock_gate``,
+       ``u_fe_stats_clock_gate``
+   * - host channel windows (10)
+     - the host's ``chan_clk_req_o``
+     - inside ``msl_host``
+
+Tracking waking is the window in which the tracking group's sleep bit is low
+but ``mem_settled_o.track`` is not yet high, and acquisition waking the same
+for its group. The gates stay open through it so that the wake counters in the
+RAM wrappers run down in step with the core.
+
+Three other small pieces of logic between units sit here as well, so that
+``msl_top`` holds only instances and nets. ``units_idle_o`` tells the
+sequencer that no job is offered and the lane, loop engine, data extraction,
+measurement unit and DMA writer are idle. ``ring_write_enable_o`` is the
+inverse of the ring write hold. ``start_done_o`` tells the host that the
+scheduler has taken or refused the Init command of a start.
+
+The reset synchronizer is ``msl_sync_reset`` with two stages, so the core
+leaves reset on the second core clock edge after ``core_rst_ni`` rises. In test
+mode the pin drives the core reset directly. Because ``msl_pwr`` holds every
+enable high while the core is in reset, every gated unit sees the end of its
+reset on a clock edge.
+
 Assertions
 ----------
 
@@ -317,6 +385,30 @@ every state change is one of the four legal ones, and that ``sched_o`` and
 request and that every request, enable and block change finds its gate open,
 and ``msl_pwr_seq`` the internal invariants of the pipeline and the groups
 and that its shut gate loses no update.
+
+``msl_clock_ctrl`` checks its gates and its reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``GateOpenOnRequest``
+     - every requested gate is open
+   * - ``GateShutWithoutRequest``
+     - a gate without a request is shut unless the clocks are forced (by
+       ``FORCE_CLOCKS`` or the core reset)
+   * - ``GatesOpenInReset``
+     - between the release of ``core_rst_ni`` and the release of the core,
+       every gate is open and the clocks are forced
+   * - ``CoreResetWithPin``
+     - the core is in reset at every edge at which the pin is low
+   * - ``CoreResetTwoEdgesLate``
+     - after the pin rises, the core stays in reset for two more edges
+   * - ``CoreReleaseHeld``
+     - the core leaves reset only after the pin has been high for two edges
+
+The reset assertions do not apply in test mode.
 
 Unit test
 ---------

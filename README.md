@@ -191,7 +191,7 @@ repository. Targets are the requirements' figures.
 | placed and routed units | no negative slack at WC and BC, no DRC violation, every net routed | routed clean (0 DRC, 0 unrouted, setup and hold met at WC and BC): `msl_rate_switch` (11,901 cells, hold 50.1 and 22.7 ps), `msl_fe_port` (9,826 cells, setup 1312.3 and 1440.7 ps, hold 37.0 and 17.7 ps, 148 min, 3.9 GB, revision 615c822), and three parts of the large units, `msl_acq_rotator`, `msl_acq_code_fill` and `msl_sched_power` (1,088 to 2,127 cells). The other units and parts were not routed (`doc/synthesis.rst` lists each with its size) | `make pnr UNIT=...` |
 | line and branch coverage of the RTL | 90% each | 97.9% of lines (2,875 of 2,936) and 96.2% of branches (2,481 of 2,579) from the top-level tests of CI on revision 19ee4d9, with the exclusions of `lint/coverage_exclusions`; the cover point `HostWaitsForPort` is hit and `WorstWait` is excluded with its reason (`doc/coverage.rst`) | `make test coverage` |
 | mutants | 30 in total, at most two waived | 30 live rows: 29 killed, M01 waived as proven equivalent; M09 and M15 left with the scheduler split and the window RAM, and M38 (host) and M39 (scheduler), drawn in their place, are killed by `dv/unit/host` and `dv/unit/sched` | `make mutants` |
-| gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass; 21 tests where two requests meet in one cycle or window (`meet_*`), each against the outcome that `doc/interface.rst` states, and `stall_limit_lowered` (a stall limit written below a running gap), pass, with the per-unit gate assertions of `msl_top` on in every top-level test | `make test` |
+| gated units under events, resets and races | every event taken exactly once, registers right with every gate closed, no lost setting | `gates_regs`, `gates_events`, `gates_stall` (stopped `fe_clk` with every gate closed gives the stream break and its interrupt), `gates_rs` (rate switches with 0.3 and 5 µs dead intervals armed with every gate closed, records bit-exact and PLL lock held), `win_race`, `win_lone` and `loop_worst` (64 channels whose records share a block, a rescale of all 64 at one block and a wake with 64 propagations) pass; 21 tests where two requests meet in one cycle or window (`meet_*`), each against the outcome that `doc/interface.rst` states, and `stall_limit_lowered` (a stall limit written below a running gap), pass, with the per-unit gate assertions of `msl_top_checker` (bound into `msl_top`) on in every top-level test | `make test` |
 | seeded stress of host load, searches, DMA backpressure, duty cycle and rate switches | records and registers against the model, no hang | `stress_host` (ten channels started, stopped and restarted at random, searches with hand-off and aborts, interrupts acknowledged at random, AW/W/B stalls of 2,000 to 12,000 cycles) and `stress_power` (duty-cycle phases and rate switches to 5, 8, 10 and 16 MHz) pass at their CI seed; seeds 1 to 15 of `stress_host` and 1 to 13 of `stress_power` passed on earlier revisions of the tests, and one seed found the `AcqGated` fault in the known issues | `make test` |
 | proof properties in simulation | every property of `formal/` also as concurrent SVA in the top-level tests | checkers bound to the sample FIFO, the ring reads, the lane jobs and the loop records (`dv/tb/checkers`), on in every top-level test; the loop grant bound and the one-record rule were RTL assertions already; each checker kind shown failing on a hand-edited copy | `make test` |
 | DMA writer with every source at its closest spacing (epoch and navigation records 8 cycles apart, measurement records 7), all three lined up, AXI backpressure, full and disabled rings, error responses and ring syncs | no record lost or duplicated outside the drop rules | every burst and drop matched the ring model, about 135,000 checks per seed on three seeds (`dv/unit/host`, bench `tb_dma_flood`) | `make test` |
@@ -226,10 +226,10 @@ weakness found by a test, a proof or by reading the design.
   not. The testbench keeps driving noise on `fe_data_i` during off
   intervals, which a switched-off front end would not (3.5 µW).
 - The clock requests of the gated units were read against every flop they
-  guard. `msl_top` now checks on the free-running clock, in every top-level
-  test, that each gated unit sees no event while its gate is shut and that its
-  registered outputs hold, and the power sequencer checks that no next-state
-  value is lost. Outputs that a unit forms from its inputs are not covered, the
+  guard. `msl_top_checker`, bound into `msl_top`, checks on the free-running
+  clock, in every top-level test, that each gated unit sees no event while its
+  gate is shut and that its registered outputs hold, and the power sequencer
+  checks that no next-state value is lost. Outputs that a unit forms from its inputs are not covered, the
   formal harnesses leave `clk_req_o` open, and the ring unit testbench holds
   the ring awake.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
@@ -371,7 +371,7 @@ weakness found by a test, a proof or by reading the design.
   channel is still served before its block is overrun depends on the lane load
   and is checked only in simulation (`doc/test_plan.rst`).
 - `stress_host` on seed 8, on one revision of the test, had the acquisition
-  engine's gate shut while an event reached it (`AcqGated` in `msl_top`):
+  engine's gate shut while an event reached it (`AcqGated`, now in `msl_top_checker`):
   a search with hand-off to a running channel, aborted about 13,000 cycles
   after START while its snapshot was being captured, with DMA backpressure.
   The cause has not been found. The test's timing has moved since, so the
@@ -386,8 +386,8 @@ weakness found by a test, a proof or by reading the design.
   multiplier copied by hand between modules, the spacing rule coded twice,
   `code_gen_cfg_i` of the loop engine never read, the scheduler command's
   `op` field unused, `msl_sync_pulse` and `msl_reg_unit_absent` in the file
-  lists but instantiated nowhere, `msl_top` past 600 lines of logic and not
-  in Verible format, and record images packed by bit positions. Re-enabling
+  lists but instantiated nowhere, `msl_top` still past 600 lines of logic,
+  and record images packed by bit positions. Re-enabling
   a ring while bursts are in flight inflates its write index, and a unit that
   never answers a register request hangs the host port (its 15-cycle bound
   is a simulation assertion only).
