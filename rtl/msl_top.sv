@@ -6,6 +6,8 @@
 // single gated correlator lane works through the ring one block at a time for the channel
 // the scheduler picks. The loop engine acknowledges epoch records and owns the rate
 // table, data extraction adds the navigation fields, and records leave through the DMA writer.
+// This module only connects the units. Clock gates, clock requests and the core reset
+// synchronizer are in msl_clock_ctrl, and the testbench binds in the checks that watch the units.
 module msl_top
   import msl_pkg::*;
 (
@@ -78,15 +80,17 @@ module msl_top
   logic                                                                       ring_write_hold;
   logic                                                                       wake_irq;
   logic                                                                       fe_enable_cfg;
+  logic                                                                       acq_busy;
+  logic                                                                       clk_force;
+  logic                                                                       ring_write_enable;
+  logic                                                                       units_idle;
+
+  // Clock requests formed in the units
   logic                                                                       ring_clk_req;
   logic                                                                       fe_stats_clk_req;
   logic                                                                       sched_clk_req;
   logic                                                                       acq_clk_req;
   logic                                                                       host_chan_clk_req;
-  logic                                                                       ring_write_enable;
-  logic                                                                       units_idle;
-  logic                                                                       acq_busy;
-  logic                                                                       clk_force;
 
   // Rate switch hooks
   logic                                                                       rs_armed;

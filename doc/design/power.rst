@@ -401,8 +401,6 @@ and that its shut gate loses no update.
    * - ``GatesOpenInReset``
      - between the release of ``core_rst_ni`` and the release of the core,
        every gate is open and the clocks are forced
-   * - ``CoreResetWithPin``
-     - the core is in reset at every edge at which the pin is low
    * - ``CoreResetTwoEdgesLate``
      - after the pin rises, the core stays in reset for two more edges
    * - ``CoreReleaseHeld``

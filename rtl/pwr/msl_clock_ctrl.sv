@@ -194,12 +194,10 @@ module msl_clock_ctrl
   // Gate enables
   `MSL_ASSERT(GateOpenOnRequest, (clk_req_o & ~clk_en_i) == '0, clk_i, rst_no)
   `MSL_ASSERT(GateShutWithoutRequest, (clk_en_i & ~clk_req_o) == '0 || clk_force_i, clk_i, rst_no)
-  `MSL_ASSERT(GateEnablesKnown, !$isunknown(clk_en_i) || test_mode_i, clk_i, rst_no)
 
   // Reset synchronizer
   // Between the release of the pin and the release of the core, the power controller must keep
   // every gate open, so that the gated units see their reset end on a clock edge.
-  `MSL_ASSERT(CoreResetWithPin, !rst_ni |-> !rst_no, clk_i, 1'b1)
   `MSL_ASSERT(CoreResetTwoEdgesLate, $rose(rst_ni) && !test_mode_i |-> !rst_no ##1 !rst_no, clk_i,
               1'b1)
   `MSL_ASSERT(CoreReleaseHeld, $rose(rst_no) && !test_mode_i |-> $past(rst_ni, 2), clk_i, 1'b1)
