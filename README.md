@@ -386,8 +386,10 @@ weakness found by a test, a proof or by reading the design.
   multiplier copied by hand between modules, the spacing rule coded twice,
   `code_gen_cfg_i` of the loop engine never read, the scheduler command's
   `op` field unused, `msl_sync_pulse` and `msl_reg_unit_absent` in the file
-  lists but instantiated nowhere, `msl_top` still past 600 lines of logic,
-  and record images packed by bit positions. Re-enabling
+  lists but instantiated nowhere, `msl_top` still past 600 lines of logic
+  (829, of which 547 are port connections of its 17 instances, so only
+  bundling the units' ports can bring it under), and record images packed by
+  bit positions. Re-enabling
   a ring while bursts are in flight inflates its write index, and a unit that
   never answers a register request hangs the host port (its 15-cycle bound
   is a simulation assertion only).
