@@ -35,7 +35,8 @@ stopped clock.
      - a job is offered, a block is in flight, the host reaches the code
        memory, or the tracking memories are settling after a wake
    * - acquisition engine (2)
-     - a search is running, or a register access is in progress
+     - a search is running, a register access is in progress, a code-memory
+       read is outstanding, or a capture word returns from the ring
    * - loop engine (3)
      - an epoch record, start, open-loop update, rescale or register access
        arrives, or a record is in the pipeline

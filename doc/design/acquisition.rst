@@ -160,12 +160,20 @@ Clock and power
 ---------------
 
 The unit asks for its clock (``clk_req_o``) while a search is busy, a
-register request or response is in flight, or a code-memory read is
-outstanding. The power controller opens the gate on that request, when
+register request or response is in flight, a code-memory read is
+outstanding, or a capture word returns from the ring (``cap_valid_i``). The
+power controller opens the gate on that request, when
 ``PWR_CTRL.FORCE_CLOCKS`` is set, and during reset, so that the checkers see
 the reset at a clock edge. The snapshot, hypothesis and maximum RAMs sleep
 with the acquisition group of the power controller, which keeps them awake
 while a search runs and for 16 cycles after an acquisition register access.
+
+The returning word is part of the request because a ring read can outlive
+the search. When an abort or a stream break stops capture in the cycle in
+which the ring grants it a word, ``ACQ_DONE`` pulses in the next cycle and
+busy falls after it, but the word comes back two cycles after the grant, when
+nothing else holds the gate open. Capture is no longer active, so the word is
+dropped, but it must still arrive on a running clock.
 
 Capture
 -------

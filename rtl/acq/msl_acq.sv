@@ -3,8 +3,8 @@
 // Capture copies a snapshot out of the ring into SRAM, the search streams it through a rotator
 // into 512 correlators for every code-phase group and bin, and the drain, the maximum table
 // and a final scan turn the sums into a peak, a second peak and an optional hand-off. The unit
-// gates its own clock and runs it only while a search, a register access or a code-memory read
-// is under way.
+// gates its own clock and runs it only while a search, a register access, a code-memory read or
+// a capture read is under way.
 `include "msl_assert.svh"
 
 module msl_acq
@@ -60,8 +60,10 @@ module msl_acq
   logic clk;
 
   // The power controller opens the gate on this request, and also during reset so that the
-  // checkers see the reset at a clock edge.
-  assign clk_req_o = busy || done || reg_req_valid_i || reg_rsp_valid_o || cm_req_o;
+  // checkers see the reset at a clock edge. A ring word granted in the cycle an abort or a
+  // stream break stops capture returns after busy has fallen, so its return asks for the clock
+  // too.
+  assign clk_req_o = busy || done || reg_req_valid_i || reg_rsp_valid_o || cm_req_o || cap_valid_i;
 
   msl_clock_gate u_clock_gate (
       .clk_i      (clk_i),
