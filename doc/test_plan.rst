@@ -500,6 +500,13 @@ from 80 ms after the handoff.
    * - ``acq_resets``
      - each reset alone during a search with an access in the first cycle
        after it, reset values, and a search after the core reset
+   * - ``acq_abort_capture``
+     - a search with a hand-off aimed at a running channel, aborted 400
+       words into its capture 32 times with the abort one cycle later each
+       time, so that one abort meets the grant of a ring word, while the
+       epoch ring's B channel is held. Status and kept results after every
+       abort, a refused search before and after against the model, and the
+       running channel's records
 
 Run-time change
 ---------------
@@ -1040,6 +1047,9 @@ neither hit by the top-level tests nor excluded with its reason in
        taken by a scheduler read or by the row clear after reset, hit by
        ``gates_regs`` (accesses in the first cycles after a reset) and the
        window tests
+   * - ``CaptureWordAfterSearch``
+     - a capture word that returns from the ring after an abort has ended the
+       search, hit by ``acq_abort_capture``
    * - ``WorstWait``
      - the loop arbiter's grant wait at its bound of 8N - 1 cycles. Not hit in
        simulation, because in the engine a channel stays busy through the

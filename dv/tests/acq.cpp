@@ -647,3 +647,126 @@ MSL_TEST(acq_resets, 125000, 15625) {
            "ACQ_STATUS " + tb::hex(status) + " after the capture error");
   host.check_kept(again, "after the capture error");
 }
+
+// Aborts that meet a capture read, with the hand-off aimed at a running channel and the epoch ring's B channel held.
+// Capture follows the writer and is granted each word once, a fixed number of cycles after the pins take its last
+// sample, so one abort at each cycle of a 32-cycle word period puts one of them on the grant.
+MSL_TEST(acq_abort_capture, 125000, 62500) {
+  tb::Tb& tb = env.tb;
+  const double rate = 8e6;
+  const int channel = 36;
+  const uint64_t abort_words = 400;
+  const uint64_t word_cycles = 32;
+  msl::synth::Config synth;
+  synth.format = msl::synth::Format::kComplex2;
+  synth.sample_rate_hz = rate;
+  synth.seed = tb.options().seed + 36;
+  synth.satellites = {satellite(24, 871.6, -760, 48), satellite(29, 247.4, 2650, 48)};
+  const size_t samples = 8000 * 60;
+  const AcqStimulus stimulus = tests::acq_stimulus(synth, samples);
+  const msl::model::SampleStore store(stimulus.words);
+
+  // Running channel on PRN 24 and its records
+  AcqHost host(env);
+  bring_up(env, host, stimulus);
+  env.axil.set_ready_probability(1.0);
+  tb::RecordChecker checker(tb, "epoch", tb::kEpochFields, 8);
+  tb::RingReader ring(tb, env.axil, env.memory, MSL_RING_EPOCH);
+  ring.configure(0x06'0000'0000ull, 6);
+  ring.on_record = [&](const msl::model::RecordImage& image) { checker.seen(image); };
+  const tb::ChannelSetup setup = tests::channel_on(channel, synth, synth.satellites[0], 2, 0);
+  msl::model::Scenario scenario;
+  scenario.global = stimulus.global;
+  scenario.runs = {env.channel_run(setup)};
+  const msl::model::Result result = msl::model::run(scenario, stimulus.pins);
+  const uint64_t complete = (samples - 64) / 1024 * 1024;
+  for (const msl::model::EpochRecord& record : result.channels[0].records)
+    checker.expect(channel, msl::model::encode_epoch_record(record), record.post_sample + 1024 <= complete);
+  tb.check((env.start_channel(setup) & MSL_CH_STATUS_REFUSED_MASK) == 0, "channel " + std::to_string(channel) + " refused");
+
+  // PRN 29 over five bins at 2 ms x 1 from the next block, handed off to the running channel
+  AcqSettings settings;
+  settings.code = AcqSettings::code_word(msl::model::ca_seeds(29), 0, 0);
+  settings.center_freq = msl::synth::carr_freq_word(0, 2600);
+  settings.bin_step = 128000;
+  settings.bins = 5;
+  settings.coherent_ms = 2;
+  settings.dwells = 1;
+  settings.requant = 8;
+  settings.handoff = true;
+  settings.handoff_chan = channel;
+  settings.code_freq = msl::synth::code_freq_word(2650);
+  settings.snapshot = 0;
+  // Samples without gaps keep the word period at exactly 32 core cycles
+  env.fe.set_gap_probability(0.0);
+  tests::stream_to(env, 3000, {&ring});
+  host.program(settings);
+  env.fe.run();
+
+  // START, with ACQ_START checked against SAMPLE_INDEX on either side of it
+  auto start_search = [&](const std::string& where) {
+    const uint64_t before = env.sample_index();
+    tb.check(host.start(settings) == 0, where + ": START answered with an error");
+    const uint64_t after = env.sample_index();
+    const uint64_t start = env.axil.read64_ok(msl::model::kAcqStartLo);
+    const uint64_t earliest = msl::model::acq_start_sample(settings, before);
+    const uint64_t latest = msl::model::acq_start_sample(settings, after);
+    tb.check(start >= earliest && start <= latest, where + ": ACQ_START " + std::to_string(start) + " outside " +
+                                                       std::to_string(earliest) + " to " + std::to_string(latest));
+    return start;
+  };
+
+  // Whole search, refused by the running channel
+  auto whole_search = [&](const std::string& where) {
+    const uint64_t start = start_search(where);
+    const uint32_t status = host.wait_done(2000000, {&ring}, 2000);
+    const AcqOutcome outcome = msl::model::run_acquisition(stimulus.global, settings, store, start);
+    tb.check(outcome.error == 0 && outcome.found, where + ": model " + msl::model::describe(outcome));
+    host.check_results(outcome, where, msl::model::kAcqStatusHandoffRefused);
+    tb.check((status & msl::model::kAcqStatusHandedOff) == 0, where + ": ACQ_STATUS " + tb::hex(status));
+    const uint32_t channel_status = env.channel_status(channel);
+    tb.check((channel_status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_ACTIVE &&
+                 (channel_status & MSL_CH_STATUS_REFUSED_MASK) != 0,
+             where + ": CH_STATUS " + tb::hex(channel_status) + " after the refused hand-off");
+    tb.check((env.axil.read_ok(MSL_IRQ_STATUS) & MSL_IRQ_REFUSED_MASK) != 0, where + ": IRQ_STATUS.REFUSED not set");
+    env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    return outcome;
+  };
+
+  const AcqOutcome first = whole_search("first search");
+
+  // One search per abort cycle, each aborted 400 words into its capture
+  const uint32_t aborted = msl::model::kAcqStatusDone | msl::model::kAcqErrorAborted << msl::model::kAcqStatusErrorShift;
+  for (uint64_t offset = 0; offset < word_cycles; offset++) {
+    const std::string where = "abort " + std::to_string(offset) + " cycles after word " + std::to_string(abort_words);
+    env.memory.set_backpressure(1.0, 1.0, 0.0);
+    const uint64_t start = start_search(where);
+    const uint64_t sample = start + abort_words * msl::model::kSamplesPerWord;
+    tb.note(where + ", ACQ_START " + std::to_string(start));
+    while (env.fe.taken() + 64 < sample) tb.run_core_cycles(16);
+    while (env.fe.taken() < sample) tb.run_core_cycles(1);
+    tb.run_core_cycles(offset);
+    env.axil.write_ok(msl::model::kAcqCtrl, msl::model::kAcqCtrlAbort);
+    host.wait_irq(200);
+    const uint32_t status = host.status();
+    tb.check(status == aborted, where + ": ACQ_STATUS " + tb::hex(status) + ", expected " + tb::hex(aborted));
+    tb.check(!host.busy(), where + ": still busy");
+    host.check_kept(first, where);
+    const uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
+    tb.check((irq & MSL_IRQ_REFUSED_MASK) == 0, where + ": IRQ_STATUS " + tb::hex(irq) + " with REFUSED");
+    env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_MASK);
+    env.memory.set_backpressure(1.0, 1.0, 1.0);
+    env.run_polling(2000, {&ring});
+  }
+
+  // The engine searches as before, and tracking went on undisturbed
+  whole_search("search after the aborts");
+  env.stream_all({&ring});
+  const uint64_t timeout = tb.core_cycles() + 200000;
+  while (!checker.all_required_seen() && tb.core_cycles() < timeout) env.run_polling(2000, {&ring});
+  checker.finish();
+  const uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+  tb.check(drops == 0, "RING_DROPS(0) = " + std::to_string(drops));
+  std::printf("%llu aborted searches, %llu epoch records of channel %d matched\n",
+              static_cast<unsigned long long>(word_cycles), static_cast<unsigned long long>(checker.matched()), channel);
+}

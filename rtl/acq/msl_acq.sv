@@ -437,5 +437,6 @@ module msl_acq
   `MSL_ASSERT(NoCaptureIdle, cap_req_o |-> busy, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `MSL_ASSERT(GateOpenOnRequest, clk_req_o |-> clk_en_i, clk_i, rst_ni)
+  `MSL_COVER(CaptureWordAfterSearch, cap_valid_i && !busy && !done, clk_i, rst_ni)
 
 endmodule
