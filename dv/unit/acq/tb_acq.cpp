@@ -510,6 +510,42 @@ void control_cases() {
     check(!bench.top().cap_req_o && !bench.top().cm_req_o, "abort: no port request left");
   }
 
+  // Abort while capture follows the writer, once at each cycle of a word period. Exactly one
+  // abort stops capture in the cycle of a ring grant, and that word returns after the search has
+  // ended, which the bench's ArrivalsOnOpenGate check sees.
+  {
+    const int period = 28;
+    const uint64_t first_word = 3004;
+    int on_grant = 0;
+    for (int offset = 0; offset < period; offset++) {
+      const std::string where = "abort on a grant, offset " + std::to_string(offset);
+      Bench bench;
+      bench.set_stream(&stream, 3000, period);
+      program(bench, s, first_word * 16, false);
+      check(bench.write(kCtrl, kStart), where + ": start");
+      while (bench.written() < first_word + 10) bench.tick();
+      for (int i = 0; i < offset; i++) bench.tick();
+      check((bench.read(kCtrl) & kBusy) != 0, where + ": busy in capture");
+      Vtb_acq_top& top = bench.top();
+      top.reg_req_valid_i = 1;
+      top.reg_write_i = 1;
+      top.reg_addr_i = kCtrl;
+      top.reg_wdata_i = kAbort;
+      bench.tick();
+      top.reg_req_valid_i = 0;
+      bench.tick();
+      on_grant += top.cap_gnt_i;
+      check(bench.wait_done(kAbortBound), where + ": DONE");
+      for (int i = 0; i < 20; i++) bench.tick();
+      const uint32_t status = bench.read(kStatus);
+      check(status_error(status) == 1 && (status & kDone),
+            where + ": error ABORTED (status 0x" + std::to_string(status) + ")");
+      check(!top.cap_req_o && !top.cm_req_o, where + ": no port request left");
+    }
+    check(on_grant == 1, "abort on a grant: " + std::to_string(on_grant) + " of " +
+                             std::to_string(period) + " aborts met a grant");
+  }
+
   // Restart at once after an abort in the multiply phase; the results of the aborted search's
   // increments must not reach the new one
   {

@@ -1,4 +1,6 @@
 // Acquisition unit testbench top: flat fields for the C++ driver
+`include "msl_assert.svh"
+
 module tb_acq_top
   import msl_pkg::*;
 (
@@ -123,5 +125,13 @@ module tb_acq_top
   assign handoff_frac_o      = handoff.code_phase.frac;
   assign handoff_carr_freq_o = handoff.carr_freq;
   assign handoff_code_freq_o = handoff.code_freq;
+
+  // Events from the ring, the code memory, the host and the hand-off reach an open gate
+  logic arrivals;
+
+  assign arrivals = cap_valid_i || cm_ack_i || reg_req_valid_i || handoff_done_i
+      || (handoff_valid_o && handoff_ready_i);
+
+  `MSL_ASSERT(ArrivalsOnOpenGate, arrivals |-> acq_clk_req, clk_i, rst_ni)
 
 endmodule
