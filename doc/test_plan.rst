@@ -1042,14 +1042,14 @@ neither hit by the top-level tests nor excluded with its reason in
 
    * - cover point
      - hit by, or the reason it is not hit
+   * - ``CaptureWordAfterSearch``
+     - a capture word that returns from the ring after an abort has ended the
+       search, hit by ``acq_abort_capture``
    * - ``HostWaitsForPort``
      - a channel-window access that arrives while the window RAM's port is
        taken by a scheduler read or by the row clear after reset, hit by
        ``gates_regs`` (accesses in the first cycles after a reset) and the
        window tests
-   * - ``CaptureWordAfterSearch``
-     - a capture word that returns from the ring after an abort has ended the
-       search, hit by ``acq_abort_capture``
    * - ``WorstWait``
      - the loop arbiter's grant wait at its bound of 8N - 1 cycles. Not hit in
        simulation, because in the engine a channel stays busy through the
