@@ -515,6 +515,13 @@ from 80 ms after the handoff.
    * - ``acq_resets``
      - each reset alone during a search with an access in the first cycle
        after it, reset values, and a search after the core reset
+   * - ``acq_abort_capture``
+     - a search with a hand-off aimed at a running channel, aborted 400
+       words into its capture 32 times with the abort one cycle later each
+       time, so that one abort meets the grant of a ring word, while the
+       epoch ring's B channel is held. Status and kept results after every
+       abort, a refused search before and after against the model, and the
+       running channel's records
 
 Run-time change
 ---------------
@@ -1064,6 +1071,9 @@ neither hit by the top-level tests nor excluded with its reason in
 
    * - cover point
      - hit by, or the reason it is not hit
+   * - ``CaptureWordAfterSearch``
+     - a capture word that returns from the ring after an abort has ended the
+       search, hit by ``acq_abort_capture``
    * - ``HostWaitsForPort``
      - a channel-window access that arrives while the window RAM's port is
        taken by a scheduler read or by the row clear after reset, hit by
