@@ -542,20 +542,32 @@ class Engine {
 
 namespace {
 
-// Running sum of latch k in 2^-16 samples
+// Running sum of latch k in 2^-16 samples. A copy and a restart at the same latch give the restart, because the
+// rate switch replaces the copy.
 unsigned __int128 latch_sum(const MeasConfig& meas, uint64_t k) {
   unsigned __int128 base = static_cast<unsigned __int128>(meas.first) << 16;
   uint64_t base_k = 0;
-  uint32_t period_int = meas.period_int;
-  uint32_t period_frac = meas.period_frac;
-  for (const MeasConfig::Restart& restart : meas.restarts) {
-    if (restart.k > k) break;
-    base = static_cast<unsigned __int128>(restart.sum_int) << 16 | (restart.sum_frac & 0xFFFF);
-    base_k = restart.k;
-    period_int = restart.period_int;
-    period_frac = restart.period_frac;
+  unsigned __int128 period = static_cast<unsigned __int128>(meas.period_int) << 16 | (meas.period_frac & 0xFFFF);
+  size_t restart = 0;
+  size_t copy = 0;
+  for (;;) {
+    const bool copy_next = copy < meas.copies.size() && meas.copies[copy].k <= k &&
+                           (restart == meas.restarts.size() || meas.copies[copy].k <= meas.restarts[restart].k);
+    const bool restart_next = !copy_next && restart < meas.restarts.size() && meas.restarts[restart].k <= k;
+    if (copy_next) {
+      const MeasConfig::PeriodCopy& entry = meas.copies[copy++];
+      base += period * (entry.k - base_k);
+      base_k = entry.k;
+      period = static_cast<unsigned __int128>(entry.period_int) << 16 | (entry.period_frac & 0xFFFF);
+    } else if (restart_next) {
+      const MeasConfig::Restart& entry = meas.restarts[restart++];
+      base = static_cast<unsigned __int128>(entry.sum_int) << 16 | (entry.sum_frac & 0xFFFF);
+      base_k = entry.k;
+      period = static_cast<unsigned __int128>(entry.period_int) << 16 | (entry.period_frac & 0xFFFF);
+    } else {
+      break;
+    }
   }
-  const unsigned __int128 period = (static_cast<unsigned __int128>(period_int) << 16) | (period_frac & 0xFFFF);
   return base + period * (k - base_k);
 }
 

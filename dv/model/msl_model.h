@@ -137,6 +137,15 @@ struct MeasConfig {
     uint32_t period_frac = 0;
   };
   std::vector<Restart> restarts;  // in k order
+
+  // Host period writes while enabled, as the unit copies them: the step from latch k to k + 1 and later ones add
+  // this period. A write seen while MEAS_NEXT shows latch n is copied at the advance to n + 1, so its k is n + 1.
+  struct PeriodCopy {
+    uint64_t k = 0;
+    uint32_t period_int = 0;
+    uint32_t period_frac = 0;
+  };
+  std::vector<PeriodCopy> copies;  // in k order, a later entry with the same k replaces an earlier one
 };
 
 // One sample-rate switch as the design carried it out, with D as RS_DEAD reports it. Every run of a

@@ -174,6 +174,14 @@ void test_arithmetic() {
   check(model::latch_sample(meas, 0) == 1000 && model::latch_sample(meas, 1) == 132072 &&
             model::latch_sample(meas, 2) == 263145 && model::latch_sample(meas, 3) == 394217,
         "latch samples with half-sample fraction");
+
+  // Period written while latch 1 is current: latch 2 keeps the old step, latch 3 takes the new one
+  meas.copies.push_back({2, 140000, 0xC000});
+  check(model::latch_sample(meas, 2) == 263145 && model::latch_sample(meas, 3) == 403145 &&
+            model::latch_sample(meas, 4) == 543146,
+        "latches after a period copy at latch 2");
+  meas.copies.push_back({2, 131073, 0});
+  check(model::latch_sample(meas, 3) == 394218, "a later copy at the same latch replaces the earlier one");
 }
 
 // Records
