@@ -1,0 +1,423 @@
+// Epoch ring disabled with bursts in flight and enabled again, records and indices against the model
+#include <algorithm>
+#include <map>
+
+#include "track.h"
+
+#ifndef MSL_RING_STATUS_BUSY_MASK
+#define MSL_RING_STATUS_BUSY_MASK 0x00000008u
+#endif
+
+namespace {
+
+using msl::model::kSamplesPerBlock;
+using tb::hex;
+
+constexpr unsigned kSizeLog2 = 4;
+constexpr uint32_t kSize = 1u << kSizeLog2;
+constexpr uint64_t kBase = 0x31'0000'0000ull;
+
+class ReenableBench {
+ public:
+  explicit ReenableBench(tb::Env& env)
+      : env_(env), tb_(env.tb), axil_(env.axil), memory_(env.memory), ring_(env.tb, env.axil, env.memory, MSL_RING_EPOCH) {}
+
+  void run();
+
+ private:
+  void setup();
+  void run_polling(uint64_t cycles);
+  uint64_t issued() const { return memory_.log().size() + memory_.outstanding(); }
+  uint32_t expected_write_index() const;
+  void check_write_index(const std::string& where);
+  void check_slots(const std::string& where);
+  uint32_t read_status(const std::string& where, bool settled = false);
+  void start_generation(uint64_t first_burst);
+  void hold_until(unsigned bursts, const std::string& where);
+  void release(uint64_t responses, const std::string& where);
+  void wait_idle(const std::string& where);
+  void disable(const std::string& where);
+  void enable(const std::string& where);
+  void drain_after_wait();
+  void enable_while_busy();
+  void old_burst_error();
+  void enable_meets_response(int offset);
+  void finish();
+
+  tb::Env& env_;
+  tb::Tb& tb_;
+  tb::AxilDriver& axil_;
+  tb::AxiMemory& memory_;
+  tb::RingReader ring_;
+  tests::TrackPlan plan_;
+  msl::model::Result result_;
+  std::unique_ptr<tb::RecordChecker> host_;
+
+  // The ring as the specification describes it: the read index copied at the last enable, and the first burst
+  // number of the generation that enable started
+  uint32_t copied_ = 0;
+  uint64_t generation_start_ = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> generations_ = {{0, 0}};  // first burst and copied index of each
+  uint64_t checked_slots_ = 0;  // bursts whose address has been checked
+  uint64_t allowed_responses_ = UINT64_MAX;
+  double b_ready_ = 0.5;
+};
+
+void ReenableBench::setup() {
+  plan_.synth.format = msl::synth::Format::kComplex2;
+  plan_.synth.sample_rate_hz = 8e6;
+  plan_.synth.seed = tb_.options().seed + 17;
+  const int prns[] = {2, 9, 15, 24, 28, 31};
+  const int channels[] = {1, 12, 25, 36, 49, 63};
+  for (int index = 0; index < 6; index++) {
+    msl::synth::Satellite satellite;
+    satellite.prn = prns[index];
+    satellite.code_phase_chips = 150.5 * index + 7.25;
+    satellite.doppler_hz = 900.0 * index - 2300.0;
+    satellite.cn0_dbhz = 48.0;
+    satellite.data_seed = static_cast<uint64_t>(prns[index]);
+    plan_.synth.satellites.push_back(satellite);
+    plan_.channels.push_back(tests::channel_for(channels[index], plan_.synth, satellite, 1 + index % 3,
+                                                static_cast<uint32_t>(index)));
+  }
+  plan_.samples = 48 * 8000;
+  plan_.pins = tb::pins_from(msl::synth::synthesize(plan_.synth, plan_.samples));
+
+  msl::model::Scenario scenario;
+  scenario.global.fe_cfg = plan_.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK;
+  scenario.global.fe_rate_k = msl::model::fe_rate_k_from_rate(plan_.synth.sample_rate_hz);
+  for (const tb::ChannelSetup& setup : plan_.channels) scenario.runs.push_back(env_.channel_run(setup));
+  result_ = msl::model::run(scenario, plan_.pins);
+
+  // What the host reads must be the model's records in order, with the drops left out
+  host_ = std::make_unique<tb::RecordChecker>(tb_, "host", tb::kEpochFields, 8);
+  host_->allow_missing = true;
+  for (const msl::model::ChannelResult& channel : result_.channels)
+    for (const msl::model::EpochRecord& record : channel.records)
+      host_->expect(channel.channel, msl::model::encode_epoch_record(record), false);
+  ring_.on_record = [this](const msl::model::RecordImage& image) { host_->seen(image); };
+
+  // A limit on the write responses: the memory presents no new one once it is reached
+  memory_.on_complete = [this](const tb::AxiBurst&) {
+    if (memory_.log().size() >= allowed_responses_) memory_.set_backpressure(1.0, 1.0, 0.0);
+  };
+}
+
+void ReenableBench::run_polling(uint64_t cycles) {
+  env_.run_polling(cycles, {&ring_}, 1500);
+  check_slots("polling");
+}
+
+// Copied read index plus the OKAY responses of bursts issued since the last enable
+uint32_t ReenableBench::expected_write_index() const {
+  uint32_t okay = 0;
+  for (const tb::AxiBurst& burst : memory_.log())
+    if (burst.ring_number >= generation_start_ && burst.response == MSL_RESP_OKAY) okay++;
+  return copied_ + okay;
+}
+
+void ReenableBench::check_write_index(const std::string& where) {
+  uint32_t before = expected_write_index();
+  uint32_t seen = axil_.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
+  uint32_t after = expected_write_index();
+  tb_.check(seen == before || seen == after,
+            where + ": RING_WRITE_INDEX " + std::to_string(seen) + ", expected " + std::to_string(after) +
+                " (read index " + std::to_string(copied_) + " copied at the enable, " +
+                std::to_string(after - copied_) + " OKAY responses of the bursts issued since)");
+}
+
+void ReenableBench::start_generation(uint64_t first_burst) {
+  check_slots("before an enable");
+  copied_ = ring_.read_index();
+  generation_start_ = first_burst;
+  generations_.push_back({first_burst, copied_});
+}
+
+// Each burst goes to the slot after the one before it in its generation, from the read index copied at its enable.
+// Only error responses of old bursts occur here, so no slot is given back.
+void ReenableBench::check_slots(const std::string& where) {
+  const std::vector<tb::AxiBurst>& log = memory_.log();
+  for (; checked_slots_ < log.size(); checked_slots_++) {
+    const tb::AxiBurst& burst = log[checked_slots_];
+    auto generation = generations_.begin();
+    for (auto next = generations_.begin(); next != generations_.end() && next->first <= burst.ring_number; ++next)
+      generation = next;
+    uint64_t wanted = kBase + 64 * ((generation->second + burst.ring_number - generation->first) % kSize);
+    tb_.check(burst.address == wanted, where + ": burst " + std::to_string(burst.ring_number) + " went to " +
+                                           hex(burst.address, 10) + ", expected " + hex(wanted, 10));
+  }
+}
+
+// RING_STATUS, with BUSY checked against the bursts the memory holds over the whole read. When no record can be
+// issued (settled), BUSY must also read 0 two cycles after the last response.
+uint32_t ReenableBench::read_status(const std::string& where, bool settled) {
+  uint64_t before = memory_.outstanding();
+  uint64_t answered = memory_.log().empty() ? 0 : memory_.log().back().b_cycle;
+  uint64_t issued_cycle = tb_.core_cycles();
+  uint32_t status = axil_.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));
+  uint64_t after = memory_.outstanding();
+  bool busy = (status & MSL_RING_STATUS_BUSY_MASK) != 0;
+  if (before > 0 && after > 0) tb_.check(busy, where + ": BUSY reads 0 with " + std::to_string(after) + " bursts unanswered");
+  if (settled && before == 0 && after == 0 && issued_cycle > answered + 2)
+    tb_.check(!busy, where + ": BUSY reads 1 with every burst answered, the last in cycle " + std::to_string(answered));
+  return status;
+}
+
+// Write responses held until `bursts` bursts wait for theirs
+void ReenableBench::hold_until(unsigned bursts, const std::string& where) {
+  allowed_responses_ = UINT64_MAX;
+  memory_.set_backpressure(1.0, 1.0, 0.0);
+  uint64_t end = tb_.core_cycles() + 200000;
+  while (memory_.outstanding() < bursts) {
+    if (tb_.core_cycles() > end) tb_.fail(where + ": only " + std::to_string(memory_.outstanding()) + " bursts in flight");
+    run_polling(200);
+  }
+  tb_.run_core_cycles(300);
+  uint32_t status = read_status(where);
+  tb_.check(status & MSL_RING_STATUS_BUSY_MASK, where + ": RING_STATUS " + hex(status) + " without BUSY, " +
+                                                    std::to_string(memory_.outstanding()) + " bursts in flight");
+}
+
+// Lets exactly `responses` more write responses through, then holds them again
+void ReenableBench::release(uint64_t responses, const std::string& where) {
+  allowed_responses_ = memory_.log().size() + responses;
+  if (responses == 0) return;
+  memory_.set_backpressure(1.0, 1.0, 1.0);
+  uint64_t end = tb_.core_cycles() + 20000;
+  while (memory_.log().size() < allowed_responses_) {
+    if (tb_.core_cycles() > end) tb_.fail(where + ": " + std::to_string(responses) + " write responses never came");
+    tb_.run_core_cycles(1);
+  }
+}
+
+void ReenableBench::wait_idle(const std::string& where) {
+  uint64_t end = tb_.core_cycles() + 20000;
+  while (read_status(where, true) & MSL_RING_STATUS_BUSY_MASK) {
+    if (tb_.core_cycles() > end) tb_.fail(where + ": BUSY never cleared");
+    tb_.run_core_cycles(8);
+  }
+  tb_.check(memory_.outstanding() == 0, where + ": BUSY reads 0 with " + std::to_string(memory_.outstanding()) +
+                                            " bursts unanswered");
+}
+
+void ReenableBench::disable(const std::string& where) {
+  ring_.enable(false);
+  check_write_index(where + ", disabled");
+}
+
+// The host takes every counted record, then enables; the write index takes the read index
+void ReenableBench::enable(const std::string& where) {
+  ring_.poll();
+  uint64_t before = issued();
+  ring_.enable(true);
+  start_generation(before);
+  uint32_t seen = axil_.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
+  tb_.check(seen == copied_, where + ": RING_WRITE_INDEX " + std::to_string(seen) + " right after the enable, read index " +
+                                 std::to_string(copied_));
+}
+
+// Disabled with four bursts in flight, enabled once BUSY reads 0
+void ReenableBench::drain_after_wait() {
+  const std::string where = "enable after BUSY cleared";
+  hold_until(4, where);
+  uint32_t written = axil_.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
+  disable(where);
+  tb_.run_core_cycles(12000);
+  check_write_index(where + ", responses held");
+  uint32_t status = read_status(where);
+  tb_.check(status & MSL_RING_STATUS_BUSY_MASK, where + ": RING_STATUS " + hex(status) + " without BUSY, responses held");
+
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  allowed_responses_ = UINT64_MAX;
+  wait_idle(where);
+  check_write_index(where + ", drained");
+  uint32_t drained = axil_.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
+  tb_.check(drained == written + 4, where + ": RING_WRITE_INDEX went from " + std::to_string(written) + " to " +
+                                        std::to_string(drained) + " over four OKAY responses of a disabled ring");
+  enable(where);
+  run_polling(40000);
+  check_write_index(where + ", running again");
+}
+
+// Enabled again while four bursts still wait for their responses
+void ReenableBench::enable_while_busy() {
+  const std::string where = "enable while BUSY";
+  hold_until(4, where);
+  disable(where);
+  tb_.run_core_cycles(12000);
+  uint32_t status = read_status(where);
+  tb_.check(status & MSL_RING_STATUS_BUSY_MASK, where + ": RING_STATUS " + hex(status) + " without BUSY before the enable");
+  enable(where);
+
+  // The four old responses first, which must leave the copied index alone
+  release(4, where);
+  tb_.run_core_cycles(20);
+  check_write_index(where + ", after the four old responses");
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  allowed_responses_ = UINT64_MAX;
+  run_polling(40000);
+  check_write_index(where + ", running again");
+}
+
+// The third of four old bursts answered with SLVERR after the enable halts the ring
+void ReenableBench::old_burst_error() {
+  const std::string where = "old burst answered with SLVERR";
+  memory_.set_backpressure(1.0, 1.0, 1.0);
+  allowed_responses_ = UINT64_MAX;
+  uint64_t end = tb_.core_cycles() + 20000;
+  while (memory_.outstanding() > 0) {
+    if (tb_.core_cycles() > end) tb_.fail(where + ": bursts never drained");
+    tb_.run_core_cycles(1);
+  }
+  memory_.inject(MSL_RING_EPOCH, issued() + 2, MSL_RESP_SLVERR);
+  hold_until(4, where);
+  disable(where);
+  tb_.run_core_cycles(6000);
+  enable(where);
+  axil_.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RING_ERROR_MASK);
+
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  end = tb_.core_cycles() + 20000;
+  uint32_t status = 0;
+  while (!((status = read_status(where)) & MSL_RING_STATUS_HALTED_MASK)) {
+    if (tb_.core_cycles() > end) tb_.fail(where + ": the ring never halted");
+    tb_.run_core_cycles(8);
+  }
+  uint32_t wanted = MSL_RING_STATUS_HALTED_MASK | MSL_RESP_SLVERR << MSL_RING_STATUS_RESP_SHIFT;
+  tb_.check((status & ~MSL_RING_STATUS_BUSY_MASK) == wanted, where + ": RING_STATUS " + hex(status));
+  uint32_t irq = axil_.read_ok(MSL_IRQ_STATUS);
+  tb_.check(irq & MSL_IRQ_RING_ERROR_MASK, where + ": IRQ_STATUS " + hex(irq) + " without RING_ERROR");
+
+  // Halted: records are dropped and the index stays
+  uint32_t drops = axil_.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+  run_polling(12000);
+  check_write_index(where + ", halted");
+  uint32_t later = axil_.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+  tb_.check(later > drops, where + ": no record dropped while halted (" + std::to_string(drops) + " then " +
+                               std::to_string(later) + ")");
+  axil_.write_ok(MSL_RING_STATUS(MSL_RING_EPOCH), MSL_RING_STATUS_HALTED_MASK);
+  axil_.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RING_ERROR_MASK);
+  status = read_status(where);
+  tb_.check(!(status & MSL_RING_STATUS_HALTED_MASK), where + ": RING_STATUS " + hex(status) + " after the restart");
+  run_polling(30000);
+  check_write_index(where + ", restarted");
+}
+
+// The enable issued `offset` cycles after the cycle in which the memory offers the last old response
+void ReenableBench::enable_meets_response(int offset) {
+  const std::string where = "enable " + std::to_string(offset) + " cycles after the last old response is offered";
+  hold_until(2, where);
+  disable(where);
+  tb_.run_core_cycles(200);
+  ring_.poll();
+  release(memory_.outstanding() - 1, where);
+  tb_.run_core_cycles(20);
+  ring_.poll();
+  uint64_t before = issued();
+
+  // The response is offered after the edge at which bvalid becomes allowed, so the enable is placed around it
+  auto allow = [&] {
+    allowed_responses_ = memory_.log().size() + 1;
+    memory_.set_backpressure(1.0, 1.0, 1.0);
+  };
+  auto write = [&] { axil_.issue_write(MSL_RING_CFG(MSL_RING_EPOCH), MSL_RING_CFG_ENABLE_MASK | kSizeLog2 << MSL_RING_CFG_SIZE_LOG2_SHIFT); };
+  if (offset >= 0) {
+    allow();
+    tb_.run_core_cycles(static_cast<uint64_t>(offset));
+    write();
+  } else {
+    write();
+    tb_.run_core_cycles(static_cast<uint64_t>(-offset));
+    allow();
+  }
+  tb_.check(axil_.wait().response == MSL_RESP_OKAY, where + ": RING_CFG write refused");
+  tb_.run_core_cycles(20);
+  tb_.check(memory_.outstanding() == 0, where + ": the old burst still waits for its response");
+  start_generation(before);
+  check_write_index(where);
+  uint64_t response_cycle = memory_.log().back().b_cycle;
+  std::printf("%s: response taken in cycle %llu\n", where.c_str(), static_cast<unsigned long long>(response_cycle));
+
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  allowed_responses_ = UINT64_MAX;
+  run_polling(15000);
+  check_write_index(where + ", running again");
+}
+
+// Every record on the bus against the model, and every record not on the bus counted as a drop
+void ReenableBench::finish() {
+  env_.stream_all({&ring_}, 1500);
+  for (const tb::ChannelSetup& setup : plan_.channels) env_.stop_channel(setup.channel);
+  run_polling(20000);
+  wait_idle("end");
+  check_write_index("end");
+  ring_.poll();
+
+  tb::RecordChecker bus(tb_, "bus", tb::kEpochFields, 8);
+  bus.allow_missing = true;
+  std::map<int, std::map<uint16_t, size_t>> position;
+  for (const msl::model::ChannelResult& channel : result_.channels)
+    for (size_t index = 0; index < channel.records.size(); index++) {
+      bus.expect(channel.channel, msl::model::encode_epoch_record(channel.records[index]), false);
+      position[channel.channel][channel.records[index].epoch] = index;
+    }
+  std::map<int, size_t> produced;
+  size_t bursts = 0;
+  for (const tb::AxiBurst& burst : memory_.log()) {
+    if (burst.id != MSL_RING_EPOCH) continue;
+    msl::model::RecordImage image = tb::image_from_beats(burst.data);
+    uint64_t matched = bus.matched();
+    bus.seen(image);
+    bursts++;
+    if (bus.matched() == matched) continue;
+    int channel = static_cast<int>(tb::record_bits(image, 0, 8, 6));
+    uint16_t epoch = static_cast<uint16_t>(tb::record_bits(image, 0, 32, 16));
+    produced[channel] = std::max(produced[channel], position[channel][epoch] + 1);
+  }
+  size_t records = 0;
+  for (const auto& [channel, count] : produced) records += count;
+  tb_.check(produced.size() == plan_.channels.size(), "records of only " + std::to_string(produced.size()) + " channels on the bus");
+  uint32_t drops = axil_.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
+  tb_.check(drops == records - bursts, "RING_DROPS " + std::to_string(drops) + ", but " + std::to_string(records) +
+                                           " records were posted and " + std::to_string(bursts) + " bursts issued");
+  uint32_t irq = axil_.read_ok(MSL_IRQ_STATUS);
+  tb_.check(!(irq & MSL_IRQ_RING_FULL_MASK), "RING_FULL set by drops of a disabled or halted ring: IRQ_STATUS " + hex(irq));
+  std::printf("%llu bursts matched on the bus, %llu records read by the host, %u dropped\n",
+              static_cast<unsigned long long>(bus.matched()), static_cast<unsigned long long>(host_->matched()), drops);
+  tb_.check(host_->matched() > 100, "the host read only " + std::to_string(host_->matched()) + " records");
+}
+
+void ReenableBench::run() {
+  setup();
+  env_.bring_up();
+  env_.clear_status();
+  axil_.set_ready_probability(1.0);
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  axil_.write_ok(MSL_FE_RATE_K, msl::model::fe_rate_k_from_rate(plan_.synth.sample_rate_hz));
+  axil_.write_ok(MSL_FE_CFG, plan_.fe_cfg | MSL_FE_CFG_FE_ENABLE_MASK);
+  ring_.configure(kBase, kSizeLog2);
+  for (const tb::ChannelSetup& setup : plan_.channels) {
+    uint32_t status = env_.start_channel(setup);
+    if ((status & MSL_CH_STATUS_STATE_MASK) != MSL_CH_STATE_ACTIVE)
+      tb_.fail("channel " + std::to_string(setup.channel) + " start gave CH_STATUS " + hex(status));
+  }
+  env_.fe.load(plan_.pins);
+  env_.fe.set_gap_probability(0.1);
+  env_.fe.run();
+  run_polling(30000);
+  check_write_index("first records");
+
+  drain_after_wait();
+  enable_while_busy();
+  old_burst_error();
+  for (int offset = -6; offset <= 6; offset += 2) enable_meets_response(offset);
+  finish();
+}
+
+}  // namespace
+
+// Core at 1.5 times the sample clock; 2-bit complex samples on the 8 MHz time line
+MSL_TEST(ring_reenable, 23436, 15624) {
+  ReenableBench bench(env);
+  bench.run();
+}
