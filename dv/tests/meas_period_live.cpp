@@ -1,6 +1,5 @@
 // Measurement period written while the latch runs, against the model's period copies
 #include <memory>
-#include <optional>
 
 #include "track.h"
 
@@ -22,6 +21,7 @@ enum class When {
   kBeforeAdvance,  // a few dozen samples before the advance
   kAcrossAdvance,  // INT before the advance, FRAC after it
   kTwice,          // two changes in mid-period, the second replaces the first
+  kOnAdvance,      // INT issued `delay` core cycles before irq_o is due to show the advance
 };
 
 struct Change {
@@ -29,7 +29,7 @@ struct Change {
   When when;
   Period period;
   Period replaced;  // kTwice only
-  unsigned delay;   // kAfterAdvance: core cycles from irq_o to the INT write
+  unsigned delay;   // kAfterAdvance: core cycles from irq_o to the INT write, kOnAdvance: before it
   const char* name;
 };
 
@@ -44,6 +44,8 @@ class LiveBench {
   void stream_to(uint64_t sample);
   void write_period(const Period& period, const std::string& where);
   uint64_t latch(uint64_t k) const { return msl::model::latch_sample(meas_, k); }
+  // Samples from latch k plus 67,584 to the next word boundary
+  uint64_t align(uint64_t k) const { return (16 - (latch(k) + kAdvanceSamples) % 16) % 16; }
   uint64_t read_next() { return axil_.read64_ok(MSL_MEAS_NEXT_LO); }
   void add_copy(uint64_t k, const Period& period, uint64_t order);
   const Change* change_at(uint64_t latch_number, When when) const;
@@ -69,6 +71,7 @@ class LiveBench {
   std::vector<msl::model::RecordImage> meas_images_;
   std::vector<uint32_t> status_seen_;  // MEAS_STATUS after each completion
   int64_t earliest_lead_ = INT64_MAX;  // least fe.taken() at irq_o minus latch plus 67,584
+  int64_t word_lead_ = INT64_MAX;      // the same from the word boundary, which is the same for every latch
 
   // A change whose MEAS_NEXT reads straddle an advance may be copied at either of two latches
   struct Unsettled {
@@ -77,7 +80,7 @@ class LiveBench {
     uint64_t order;
     std::string name;
   };
-  std::optional<Unsettled> unsettled_;
+  std::vector<Unsettled> unsettled_;
 };
 
 void LiveBench::setup() {
@@ -110,15 +113,20 @@ void LiveBench::setup() {
       {4, When::kAcrossAdvance, {137293, 0xFFFF}, {}, 0, "INT before an advance and FRAC after it"},
       {6, When::kTwice, {145678, 0x8000}, {200000, 0x1234}, 0, "two changes in one period"},
       {7, When::kAfterAdvance, {133337, 0x5A5A}, {}, 4, "both halves changed four cycles after an advance"},
+      {9, When::kOnAdvance, {131072, 0x0000}, {}, 0, "both halves changed as irq_o is due"},
+      {10, When::kOnAdvance, {142857, 0x7FFF}, {}, 3, "both halves changed 3 cycles before irq_o is due"},
+      {11, When::kOnAdvance, {135791, 0xA5A5}, {}, 6, "both halves changed 6 cycles before irq_o is due"},
+      {12, When::kOnAdvance, {150001, 0x0F0F}, {}, 9, "both halves changed 9 cycles before irq_o is due"},
+      {13, When::kOnAdvance, {139999, 0xF0F0}, {}, 12, "both halves changed 12 cycles before irq_o is due"},
   };
-  latches_ = 9;
+  latches_ = 15;
 
   // Enough stream for the last advance, with the planned copies giving its place
   msl::model::MeasConfig planned = meas_;
   for (const Change& change : changes_)
     planned.copies.push_back({change.latch + (change.when == When::kAcrossAdvance ? 2 : 1), change.period.whole,
                               change.period.fraction});
-  uint64_t needed = msl::model::latch_sample(planned, latches_) + kAdvanceSamples + 16 * kSamplesPerBlock;
+  uint64_t needed = msl::model::latch_sample(planned, latches_) + kAdvanceSamples + 64 * kSamplesPerBlock;
   plan_.samples = (needed / kSamplesPerBlock + 1) * kSamplesPerBlock;
   plan_.pins = tb::pins_from(msl::synth::synthesize(plan_.synth, plan_.samples));
 }
@@ -161,6 +169,9 @@ void LiveBench::change_before_advance(const Change& change) {
 
   if (change.when == When::kMidPeriod || change.when == When::kTwice) {
     stream_to(advance - (uint64_t{change.period.whole} + uint64_t{meas_.period_int}) / 4);
+  } else if (change.when == When::kOnAdvance) {
+    if (word_lead_ == INT64_MAX) tb_.fail(where + ": no advance seen yet to aim at");
+    stream_to(advance - 400);
   } else {
     // Aimed from the earliest advance seen so far, less a word of alignment and about 40 core cycles
     if (earliest_lead_ == INT64_MAX) tb_.fail(where + ": no advance seen yet to aim at");
@@ -170,6 +181,16 @@ void LiveBench::change_before_advance(const Change& change) {
   tb_.check(before == latch(n), where + ": MEAS_NEXT " + std::to_string(before) + " before the write, expected latch " +
                                      std::to_string(n) + " at " + std::to_string(latch(n)));
   uint64_t issued = tb_.core_cycles();
+
+  // The sample clock is exactly 1.5 core clocks, so the cycle at which irq_o is due follows from the sample count
+  if (change.when == When::kOnAdvance) {
+    uint64_t due_sample = advance + align(n) + static_cast<uint64_t>(word_lead_);
+    stream_to(due_sample - 16);
+    uint64_t due = tb_.core_cycles() + (due_sample - env_.fe.taken()) * tb_.fe_clock().period_ps /
+                                           tb_.core_clock().period_ps;
+    if (tb_.core_cycles() + change.delay < due) tb_.run_core_cycles(due - change.delay - tb_.core_cycles());
+    issued = tb_.core_cycles();
+  }
 
   if (change.when == When::kAcrossAdvance) {
     axil_.write_ok(MSL_MEAS_PERIOD_INT, change.period.whole);
@@ -197,7 +218,7 @@ void LiveBench::change_before_advance(const Change& change) {
   if (after == latch(n)) {
     add_copy(n + 1, change.period, order);
   } else if (after == latch(n + 1)) {
-    unsettled_ = Unsettled{n + 1, change.period, order, where};
+    unsettled_.push_back(Unsettled{n + 1, change.period, order, where});
   } else {
     tb_.error(where + ": MEAS_NEXT " + std::to_string(after) + " after the write, expected latch " +
               std::to_string(n) + " or " + std::to_string(n + 1));
@@ -211,6 +232,7 @@ void LiveBench::wait_advance(uint64_t n) {
   const uint64_t advance = latch(n) + kAdvanceSamples;
   std::string where = "advance of latch " + std::to_string(n);
   stream_to(std::max(env_.fe.taken(), advance - 3000));
+  bool early = tb_.top()->irq_o;
   const uint64_t end = tb_.core_cycles() + 40000;
   while (!tb_.top()->irq_o) {
     if (tb_.core_cycles() > end) tb_.fail(where + ": irq_o never showed MEAS_DONE");
@@ -219,8 +241,9 @@ void LiveBench::wait_advance(uint64_t n) {
   int64_t lead = static_cast<int64_t>(env_.fe.taken()) - static_cast<int64_t>(advance);
   if (lead < 0 || lead > 200) {
     tb_.error(where + ": irq_o showed MEAS_DONE " + std::to_string(lead) + " samples past latch + 67,584");
-  } else {
+  } else if (!early) {
     earliest_lead_ = std::min(earliest_lead_, lead);
+    word_lead_ = std::min(word_lead_, lead - static_cast<int64_t>(align(n)));
   }
 
   // Writes aimed at the cycles right after the advance go first
@@ -248,16 +271,20 @@ void LiveBench::wait_advance(uint64_t n) {
 // MEAS_NEXT once latch n has advanced, which also settles a change whose reads straddled an advance
 void LiveBench::check_next_after(uint64_t n) {
   uint64_t next = read_next();
-  if (unsettled_ && unsettled_->k == n) {
+  for (auto pending = unsettled_.begin(); pending != unsettled_.end();) {
+    if (pending->k != n) {
+      ++pending;
+      continue;
+    }
     // Copies with k above n do not reach latch n + 1, so the early copy alone decides it
     msl::model::MeasConfig early = meas_;
     while (!early.copies.empty() && early.copies.back().k > n) early.copies.pop_back();
-    early.copies.push_back({unsettled_->k, unsettled_->period.whole, unsettled_->period.fraction});
+    early.copies.push_back({pending->k, pending->period.whole, pending->period.fraction});
     bool copied_early = msl::model::latch_sample(early, n + 1) == next;
-    std::printf("%s: copied at the advance to latch %llu\n", unsettled_->name.c_str(),
+    std::printf("%s: copied at the advance to latch %llu\n", pending->name.c_str(),
                 static_cast<unsigned long long>(copied_early ? n : n + 1));
-    add_copy(copied_early ? unsettled_->k : unsettled_->k + 1, unsettled_->period, unsettled_->order);
-    unsettled_.reset();
+    add_copy(copied_early ? pending->k : pending->k + 1, pending->period, pending->order);
+    pending = unsettled_.erase(pending);
   }
   tb_.check(next == latch(n + 1), "after latch " + std::to_string(n) + " advanced: MEAS_NEXT " + std::to_string(next) +
                                       ", expected " + std::to_string(latch(n + 1)) + " (latch " +
@@ -345,11 +372,11 @@ void LiveBench::run() {
   env_.fe.set_gap_probability(0.0);
   env_.fe.run();
   for (uint64_t n = 0; n < latches_; n++) {
-    for (When when : {When::kMidPeriod, When::kTwice, When::kBeforeAdvance, When::kAcrossAdvance})
+    for (When when : {When::kMidPeriod, When::kTwice, When::kBeforeAdvance, When::kAcrossAdvance, When::kOnAdvance})
       if (const Change* change = change_at(n, when)) change_before_advance(*change);
     wait_advance(n);
   }
-  if (unsettled_) tb_.error(unsettled_->name + ": never settled");
+  for (const Unsettled& pending : unsettled_) tb_.error(pending.name + ": never settled");
 
   env_.stream_all({epoch_ring_.get(), meas_ring_.get()});
   for (const tb::ChannelSetup& setup : plan_.channels) env_.stop_channel(setup.channel);

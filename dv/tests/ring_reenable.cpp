@@ -321,22 +321,28 @@ void ReenableBench::enable_meets_response(int offset) {
     memory_.set_backpressure(1.0, 1.0, 1.0);
   };
   auto write = [&] { axil_.issue_write(MSL_RING_CFG(MSL_RING_EPOCH), MSL_RING_CFG_ENABLE_MASK | kSizeLog2 << MSL_RING_CFG_SIZE_LOG2_SHIFT); };
+  uint64_t written = 0;
   if (offset >= 0) {
     allow();
     tb_.run_core_cycles(static_cast<uint64_t>(offset));
+    written = tb_.core_cycles();
     write();
   } else {
+    written = tb_.core_cycles();
     write();
     tb_.run_core_cycles(static_cast<uint64_t>(-offset));
     allow();
   }
   tb_.check(axil_.wait().response == MSL_RESP_OKAY, where + ": RING_CFG write refused");
+  uint64_t answered = tb_.core_cycles();
   tb_.run_core_cycles(20);
   tb_.check(memory_.outstanding() == 0, where + ": the old burst still waits for its response");
   start_generation(before);
   check_write_index(where);
-  uint64_t response_cycle = memory_.log().back().b_cycle;
-  std::printf("%s: response taken in cycle %llu\n", where.c_str(), static_cast<unsigned long long>(response_cycle));
+  int64_t response = static_cast<int64_t>(memory_.log().back().b_cycle);
+  std::printf("%s: RING_CFG write issued %lld and answered %lld cycles from the old response\n", where.c_str(),
+              static_cast<long long>(static_cast<int64_t>(written) - response),
+              static_cast<long long>(static_cast<int64_t>(answered) - response));
 
   memory_.set_backpressure(1.0, 1.0, b_ready_);
   allowed_responses_ = UINT64_MAX;
