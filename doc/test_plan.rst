@@ -51,6 +51,13 @@ arithmetic against worked values and carries an open-loop channel across a
 switch of the synthesizer from 8 to 16 MHz with 5 µs of dead time, where it
 must stay on the code and carrier, and must lose the code when D is left out.
 
+A period written while the latch runs enters the model as a copy at latch
+k, the first latch whose step to the next one adds the new period. The test
+finds k from ``MEAS_NEXT`` read before the ``MEAS_PERIOD_INT`` write and after
+the ``MEAS_PERIOD_FRAC`` write, as :doc:`interface` describes. When the two
+reads straddle an advance, either of two latches is allowed, and the test takes
+the one that the next ``MEAS_NEXT`` shows.
+
 Data extraction has its own model in ``dv/model/msl_data.*``, written from
 :doc:`navigation` alone. It takes a channel's epoch records in the order they
 leave the loop engine and gives the data-extraction fields of every record,
@@ -126,6 +133,12 @@ a settled design.
      - latch samples 0 to 40 samples after a prompt boundary and after a late
        crossing, between the two, and on a block boundary during a context
        swap, with measurement records and markers
+   * - ``meas_period_live``
+     - ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` written while the latch
+       runs: just after an advance, in mid-period, a few dozen samples before
+       an advance, INT before an advance and FRAC after it, and two changes in
+       one period. ``MEAS_NEXT`` at every advance, ``MEAS_STATUS`` at every
+       completion, and epoch and measurement records against the model
    * - ``stop_restart``
      - stop and restart in the same block slot with a record pending
    * - ``overrun``
@@ -196,6 +209,14 @@ a settled design.
      - an interrupt event in the same cycle as its clear, enable masking
    * - ``dma``
      - full rings with drops, SLVERR and DECERR halting a ring, restart
+   * - ``ring_reenable``
+     - the epoch ring disabled with four bursts waiting for their write
+       responses, then enabled again once ``RING_STATUS.BUSY`` reads 0 and
+       while it reads 1, with an old burst answered with SLVERR after the
+       enable, and with the enable swept over 12 cycles around the last old
+       response. ``RING_WRITE_INDEX``, BUSY, the slot of every burst and
+       ``RING_DROPS`` follow the rules of :doc:`interface`, and every record
+       on the bus and every record the host reads is compared with the model
    * - ``code_memory``
      - channels on code-memory codes next to LFSR channels, window refusal
    * - ``prn_sweep``
