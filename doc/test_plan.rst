@@ -136,9 +136,11 @@ a settled design.
    * - ``meas_period_live``
      - ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` written while the latch
        runs: just after an advance, in mid-period, a few dozen samples before
-       an advance, INT before an advance and FRAC after it, and two changes in
-       one period. ``MEAS_NEXT`` at every advance, ``MEAS_STATUS`` at every
-       completion, and epoch and measurement records against the model
+       an advance, INT before an advance and FRAC after it, two changes in one
+       period, and five changes swept over 12 cycles up to the one in which
+       ``irq_o`` is due to show the advance. ``MEAS_NEXT`` at every advance,
+       ``MEAS_STATUS`` at every completion, and epoch and measurement records
+       against the model
    * - ``stop_restart``
      - stop and restart in the same block slot with a record pending
    * - ``overrun``
@@ -213,10 +215,12 @@ a settled design.
      - the epoch ring disabled with four bursts waiting for their write
        responses, then enabled again once ``RING_STATUS.BUSY`` reads 0 and
        while it reads 1, with an old burst answered with SLVERR after the
-       enable, and with the enable swept over 12 cycles around the last old
-       response. ``RING_WRITE_INDEX``, BUSY, the slot of every burst and
-       ``RING_DROPS`` follow the rules of :doc:`interface`, and every record
-       on the bus and every record the host reads is compared with the model
+       enable, with the enable swept over 16 cycles around the last old
+       response, and a ring of two records that must take two new bursts
+       while two old ones are in flight. ``RING_WRITE_INDEX``, BUSY, the slot
+       of every burst and ``RING_DROPS`` follow the rules of :doc:`interface`,
+       and every record on the bus and every record the host reads is
+       compared with the model
    * - ``code_memory``
      - channels on code-memory codes next to LFSR channels, window refusal
    * - ``prn_sweep``

@@ -211,10 +211,12 @@ void LiveBench::change_before_advance(const Change& change) {
   }
   write_period(change.period, where);
   uint64_t order = writes_++;
+  uint64_t answered = tb_.core_cycles();
+  bool shown = tb_.top()->irq_o;
   uint64_t after = read_next();
-  std::printf("%s: written %llu cycles after MEAS_NEXT showed latch %llu, which then shows %llu\n", where.c_str(),
-              static_cast<unsigned long long>(tb_.core_cycles() - issued), static_cast<unsigned long long>(n),
-              static_cast<unsigned long long>(after));
+  std::printf("%s: FRAC answered %llu cycles after the INT write was issued, irq_o %s, MEAS_NEXT then shows latch %s\n",
+              where.c_str(), static_cast<unsigned long long>(answered - issued), shown ? "high" : "low",
+              after == latch(n) ? "n" : after == latch(n + 1) ? "n + 1" : "of neither");
   if (after == latch(n)) {
     add_copy(n + 1, change.period, order);
   } else if (after == latch(n + 1)) {

@@ -14,7 +14,6 @@ using msl::model::kSamplesPerBlock;
 using tb::hex;
 
 constexpr unsigned kSizeLog2 = 4;
-constexpr uint32_t kSize = 1u << kSizeLog2;
 constexpr uint64_t kBase = 0x31'0000'0000ull;
 
 class ReenableBench {
@@ -42,6 +41,8 @@ class ReenableBench {
   void enable_while_busy();
   void old_burst_error();
   void enable_meets_response(int offset);
+  void resize(unsigned size_log2, const std::string& where);
+  void full_with_old_bursts();
   void finish();
 
   tb::Env& env_;
@@ -57,7 +58,13 @@ class ReenableBench {
   // number of the generation that enable started
   uint32_t copied_ = 0;
   uint64_t generation_start_ = 0;
-  std::vector<std::pair<uint64_t, uint32_t>> generations_ = {{0, 0}};  // first burst and copied index of each
+  unsigned size_log2_ = kSizeLog2;
+  struct Generation {
+    uint64_t first_burst;
+    uint32_t copied;
+    unsigned size_log2;
+  };
+  std::vector<Generation> generations_ = {{0, 0, kSizeLog2}};
   uint64_t checked_slots_ = 0;  // bursts whose address has been checked
   uint64_t allowed_responses_ = UINT64_MAX;
   double b_ready_ = 0.5;
@@ -130,7 +137,7 @@ void ReenableBench::start_generation(uint64_t first_burst) {
   check_slots("before an enable");
   copied_ = ring_.read_index();
   generation_start_ = first_burst;
-  generations_.push_back({first_burst, copied_});
+  generations_.push_back({first_burst, copied_, size_log2_});
 }
 
 // Each burst goes to the slot after the one before it in its generation, from the read index copied at its enable.
@@ -140,9 +147,10 @@ void ReenableBench::check_slots(const std::string& where) {
   for (; checked_slots_ < log.size(); checked_slots_++) {
     const tb::AxiBurst& burst = log[checked_slots_];
     auto generation = generations_.begin();
-    for (auto next = generations_.begin(); next != generations_.end() && next->first <= burst.ring_number; ++next)
+    for (auto next = generations_.begin(); next != generations_.end() && next->first_burst <= burst.ring_number; ++next)
       generation = next;
-    uint64_t wanted = kBase + 64 * ((generation->second + burst.ring_number - generation->first) % kSize);
+    uint64_t slot = (generation->copied + burst.ring_number - generation->first_burst) % (1u << generation->size_log2);
+    uint64_t wanted = kBase + 64 * slot;
     tb_.check(burst.address == wanted, where + ": burst " + std::to_string(burst.ring_number) + " went to " +
                                            hex(burst.address, 10) + ", expected " + hex(wanted, 10));
   }
@@ -320,7 +328,9 @@ void ReenableBench::enable_meets_response(int offset) {
     allowed_responses_ = memory_.log().size() + 1;
     memory_.set_backpressure(1.0, 1.0, 1.0);
   };
-  auto write = [&] { axil_.issue_write(MSL_RING_CFG(MSL_RING_EPOCH), MSL_RING_CFG_ENABLE_MASK | kSizeLog2 << MSL_RING_CFG_SIZE_LOG2_SHIFT); };
+  auto write = [&] {
+    axil_.issue_write(MSL_RING_CFG(MSL_RING_EPOCH), MSL_RING_CFG_ENABLE_MASK | size_log2_ << MSL_RING_CFG_SIZE_LOG2_SHIFT);
+  };
   uint64_t written = 0;
   if (offset >= 0) {
     allow();
@@ -348,6 +358,51 @@ void ReenableBench::enable_meets_response(int offset) {
   allowed_responses_ = UINT64_MAX;
   run_polling(15000);
   check_write_index(where + ", running again");
+}
+
+// A new size is written only with ENABLE 0 and BUSY 0, and the enable carries it
+void ReenableBench::resize(unsigned size_log2, const std::string& where) {
+  disable(where);
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  allowed_responses_ = UINT64_MAX;
+  wait_idle(where);
+  ring_.poll();
+  uint64_t before = issued();
+  size_log2_ = size_log2;
+  ring_.configure(kBase, size_log2);
+  start_generation(before);
+  check_write_index(where);
+}
+
+// Old bursts do not count toward the full test of the new generation. In a ring of two records, two old bursts
+// still in flight must leave room for two new ones.
+void ReenableBench::full_with_old_bursts() {
+  const std::string where = "ring of two with two old bursts in flight";
+  uint32_t irq = axil_.read_ok(MSL_IRQ_STATUS);
+  tb_.check(!(irq & MSL_IRQ_RING_FULL_MASK), "RING_FULL set by drops of a disabled or halted ring: IRQ_STATUS " + hex(irq));
+  resize(1, where);
+  hold_until(2, where);
+  disable(where);
+  tb_.run_core_cycles(200);
+  ring_.poll();
+  axil_.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK);
+  enable(where);
+
+  uint64_t old = issued();
+  uint64_t end = tb_.core_cycles() + 30000;
+  while (issued() < old + 2) {
+    if (tb_.core_cycles() > end)
+      tb_.fail(where + ": " + std::to_string(issued() - old) + " new bursts issued, the ring counts old bursts as full");
+    run_polling(100);
+  }
+  tb_.check(memory_.outstanding() == 4, where + ": " + std::to_string(memory_.outstanding()) + " bursts outstanding");
+  memory_.set_backpressure(1.0, 1.0, b_ready_);
+  allowed_responses_ = UINT64_MAX;
+  run_polling(20000);
+  check_write_index(where + ", running again");
+  axil_.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK);
+  resize(kSizeLog2, where + ", back to 16 records");
+  run_polling(10000);
 }
 
 // Every record on the bus against the model, and every record not on the bus counted as a drop
@@ -386,8 +441,6 @@ void ReenableBench::finish() {
   uint32_t drops = axil_.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
   tb_.check(drops == records - bursts, "RING_DROPS " + std::to_string(drops) + ", but " + std::to_string(records) +
                                            " records were posted and " + std::to_string(bursts) + " bursts issued");
-  uint32_t irq = axil_.read_ok(MSL_IRQ_STATUS);
-  tb_.check(!(irq & MSL_IRQ_RING_FULL_MASK), "RING_FULL set by drops of a disabled or halted ring: IRQ_STATUS " + hex(irq));
   std::printf("%llu bursts matched on the bus, %llu records read by the host, %u dropped\n",
               static_cast<unsigned long long>(bus.matched()), static_cast<unsigned long long>(host_->matched()), drops);
   tb_.check(host_->matched() > 100, "the host read only " + std::to_string(host_->matched()) + " records");
@@ -416,7 +469,8 @@ void ReenableBench::run() {
   drain_after_wait();
   enable_while_busy();
   old_burst_error();
-  for (int offset = -6; offset <= 6; offset += 2) enable_meets_response(offset);
+  for (int offset = -10; offset <= 6; offset += 2) enable_meets_response(offset);
+  full_with_old_bursts();
   finish();
 }
 
