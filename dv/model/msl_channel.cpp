@@ -542,22 +542,27 @@ class Engine {
 
 namespace {
 
-// Running sum of latch k in 2^-16 samples. A copy and a restart at the same latch give the restart, because the
-// rate switch replaces the copy.
+// Running sum of latch k in 2^-16 samples. A conversion replaces the copy taken at its own latch, so a copy at
+// the latch of a restart is taken at the next advance.
 unsigned __int128 latch_sum(const MeasConfig& meas, uint64_t k) {
   unsigned __int128 base = static_cast<unsigned __int128>(meas.first) << 16;
   uint64_t base_k = 0;
   unsigned __int128 period = static_cast<unsigned __int128>(meas.period_int) << 16 | (meas.period_frac & 0xFFFF);
+  auto copy_k = [&meas](const MeasConfig::PeriodCopy& entry) {
+    for (const MeasConfig::Restart& restart : meas.restarts)
+      if (restart.k == entry.k) return entry.k + 1;
+    return entry.k;
+  };
   size_t restart = 0;
   size_t copy = 0;
   for (;;) {
-    const bool copy_next = copy < meas.copies.size() && meas.copies[copy].k <= k &&
-                           (restart == meas.restarts.size() || meas.copies[copy].k <= meas.restarts[restart].k);
+    const uint64_t at = copy < meas.copies.size() ? copy_k(meas.copies[copy]) : UINT64_MAX;
+    const bool copy_next = at <= k && (restart == meas.restarts.size() || at <= meas.restarts[restart].k);
     const bool restart_next = !copy_next && restart < meas.restarts.size() && meas.restarts[restart].k <= k;
     if (copy_next) {
       const MeasConfig::PeriodCopy& entry = meas.copies[copy++];
-      base += period * (entry.k - base_k);
-      base_k = entry.k;
+      base += period * (at - base_k);
+      base_k = at;
       period = static_cast<unsigned __int128>(entry.period_int) << 16 | (entry.period_frac & 0xFFFF);
     } else if (restart_next) {
       const MeasConfig::Restart& entry = meas.restarts[restart++];

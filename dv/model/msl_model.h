@@ -140,6 +140,7 @@ struct MeasConfig {
 
   // Host period writes while enabled, as the unit copies them: the step from latch k to k + 1 and later ones add
   // this period. A write seen while MEAS_NEXT shows latch n is copied at the advance to n + 1, so its k is n + 1.
+  // When a rate switch converts latch k, its period wins that step and the copy is taken at the next advance.
   struct PeriodCopy {
     uint64_t k = 0;
     uint32_t period_int = 0;

@@ -1059,6 +1059,17 @@ void test_rate_switch() {
             model::latch_sample(moved, 1) == 1000 * 1024 + 2 * 50000 - 1,
         "latch before B kept, the next one converted");
 
+  // A period copy at the converted latch gives way to the conversion and is taken at the next advance
+  meas.first = 3 * 1024 + 1000;
+  meas.period_frac = 0;
+  change.block = 3;
+  change.dead = 0;
+  moved = model::convert_latches(meas, {change});
+  moved.copies.push_back({0, 250000, 0});
+  check(model::latch_sample(moved, 0) == 5072 && model::latch_sample(moved, 1) == 405072 &&
+            model::latch_sample(moved, 2) == 655072,
+        "copy at a converted latch taken one advance later");
+
   // 8 to 16 MHz with 5 us of dead time; the channel must stay on the signal with D from the truth. Without
   // noise the samples are signs only, so the prompt amplitude doubles with the samples per epoch.
   const double old_rate = 8e6;
