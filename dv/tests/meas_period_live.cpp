@@ -1,4 +1,5 @@
 // Measurement period written while the latch runs, against the model's period copies
+#include <algorithm>
 #include <memory>
 
 #include "track.h"
@@ -47,7 +48,13 @@ class LiveBench {
   // Samples from latch k plus 67,584 to the next word boundary
   uint64_t align(uint64_t k) const { return (16 - (latch(k) + kAdvanceSamples) % 16) % 16; }
   uint64_t read_next() { return axil_.read64_ok(MSL_MEAS_NEXT_LO); }
-  void add_copy(uint64_t k, const Period& period, uint64_t order);
+  struct Copy {
+    uint64_t k;
+    uint64_t order;  // write order, so that the later write wins at equal k
+    Period period;
+  };
+  static msl::model::MeasConfig with_copies(msl::model::MeasConfig meas, std::vector<Copy> copies);
+  void add_copy(uint64_t k, const Period& period, uint64_t order, bool hold_across = false);
   const Change* change_at(uint64_t latch_number, When when) const;
   void change_before_advance(const Change& change);
   void wait_advance(uint64_t latch_number);
@@ -60,7 +67,7 @@ class LiveBench {
   tests::TrackPlan plan_;
   msl::model::MeasConfig meas_;
   std::vector<Change> changes_;
-  std::vector<std::pair<uint64_t, uint64_t>> copy_keys_;  // k and write order of each entry of meas_.copies
+  std::vector<Copy> copies_;
   uint64_t writes_ = 0;
   uint32_t fraction_written_ = 0;  // MEAS_PERIOD_FRAC as last written
   uint64_t latches_ = 0;  // latches that must advance in the run
@@ -73,11 +80,12 @@ class LiveBench {
   int64_t earliest_lead_ = INT64_MAX;  // least fe.taken() at irq_o minus latch plus 67,584
   int64_t word_lead_ = INT64_MAX;      // the same from the word boundary, which is the same for every latch
 
-  // A change whose MEAS_NEXT reads straddle an advance may be copied at either of two latches
+  // A change whose MEAS_NEXT reads straddle the advance from latch n to n + 1
   struct Unsettled {
-    uint64_t k;
+    uint64_t n;
     Period period;
     uint64_t order;
+    uint64_t next;  // MEAS_NEXT read after the FRAC write
     std::string name;
   };
   std::vector<Unsettled> unsettled_;
@@ -131,12 +139,24 @@ void LiveBench::setup() {
   plan_.pins = tb::pins_from(msl::synth::synthesize(plan_.synth, plan_.samples));
 }
 
-// Copies stay in k order, and among equal k in the order of the writes, so that the later write wins
-void LiveBench::add_copy(uint64_t k, const Period& period, uint64_t order) {
-  size_t at = 0;
-  while (at < copy_keys_.size() && copy_keys_[at] < std::make_pair(k, order)) at++;
-  copy_keys_.insert(copy_keys_.begin() + static_cast<std::ptrdiff_t>(at), {k, order});
-  meas_.copies.insert(meas_.copies.begin() + static_cast<std::ptrdiff_t>(at), {k, period.whole, period.fraction});
+// Copies in k order, and among equal k in the order of the writes
+msl::model::MeasConfig LiveBench::with_copies(msl::model::MeasConfig meas, std::vector<Copy> copies) {
+  std::stable_sort(copies.begin(), copies.end(), [](const Copy& left, const Copy& right) {
+    return left.k != right.k ? left.k < right.k : left.order < right.order;
+  });
+  meas.copies.clear();
+  for (const Copy& copy : copies) meas.copies.push_back({copy.k, copy.period.whole, copy.period.fraction});
+  return meas;
+}
+
+// An INT write before the advance to latch k - 1 and its FRAC write after it hold that advance to the period it
+// already had, so an earlier write waiting for that copy is never copied
+void LiveBench::add_copy(uint64_t k, const Period& period, uint64_t order, bool hold_across) {
+  if (hold_across)
+    copies_.erase(std::remove_if(copies_.begin(), copies_.end(), [&](const Copy& copy) { return copy.k == k - 1; }),
+                  copies_.end());
+  copies_.push_back({k, order, period});
+  meas_ = with_copies(meas_, copies_);
 }
 
 void LiveBench::stream_to(uint64_t sample) {
@@ -214,17 +234,13 @@ void LiveBench::change_before_advance(const Change& change) {
   uint64_t answered = tb_.core_cycles();
   bool shown = tb_.top()->irq_o;
   uint64_t after = read_next();
-  std::printf("%s: FRAC answered %llu cycles after the INT write was issued, irq_o %s, MEAS_NEXT then shows latch %s\n",
+  std::printf("%s: FRAC answered %llu cycles after the INT write was issued, irq_o %s, MEAS_NEXT then %s\n",
               where.c_str(), static_cast<unsigned long long>(answered - issued), shown ? "high" : "low",
-              after == latch(n) ? "n" : after == latch(n + 1) ? "n + 1" : "of neither");
+              after == latch(n) ? "shows latch n" : "has moved on");
   if (after == latch(n)) {
     add_copy(n + 1, change.period, order);
-  } else if (after == latch(n + 1)) {
-    unsettled_.push_back(Unsettled{n + 1, change.period, order, where});
   } else {
-    tb_.error(where + ": MEAS_NEXT " + std::to_string(after) + " after the write, expected latch " +
-              std::to_string(n) + " or " + std::to_string(n + 1));
-    add_copy(n + 1, change.period, order);
+    unsettled_.push_back(Unsettled{n, change.period, order, after, where});
   }
 }
 
@@ -257,7 +273,7 @@ void LiveBench::wait_advance(uint64_t n) {
   if (const Change* change = change_at(n, When::kAcrossAdvance)) {
     axil_.write_ok(MSL_MEAS_PERIOD_FRAC, change->period.fraction);
     fraction_written_ = change->period.fraction;
-    add_copy(n + 2, change->period, writes_++);
+    add_copy(n + 2, change->period, writes_++, true);
   }
 
   check_next_after(n);
@@ -270,22 +286,44 @@ void LiveBench::wait_advance(uint64_t n) {
   std::printf("%s seen %lld samples past latch + 67,584\n", where.c_str(), static_cast<long long>(lead));
 }
 
-// MEAS_NEXT once latch n has advanced, which also settles a change whose reads straddled an advance
+// MEAS_NEXT once latch n has advanced. It also settles a change whose reads straddled the advance from latch
+// n - 1, which the next step shows: both writes came before that advance (the step to latch n + 1 is new), INT
+// before it and FRAC after (the advance kept its period, so the step is the one before), or both after (the
+// step is what the registers held before the change).
 void LiveBench::check_next_after(uint64_t n) {
   uint64_t next = read_next();
   for (auto pending = unsettled_.begin(); pending != unsettled_.end();) {
-    if (pending->k != n) {
+    if (pending->n + 1 != n) {
       ++pending;
       continue;
     }
-    // Copies with k above n do not reach latch n + 1, so the early copy alone decides it
-    msl::model::MeasConfig early = meas_;
-    while (!early.copies.empty() && early.copies.back().k > n) early.copies.pop_back();
-    early.copies.push_back({pending->k, pending->period.whole, pending->period.fraction});
-    bool copied_early = msl::model::latch_sample(early, n + 1) == next;
-    std::printf("%s: copied at the advance to latch %llu\n", pending->name.c_str(),
-                static_cast<unsigned long long>(copied_early ? n : n + 1));
-    add_copy(copied_early ? pending->k : pending->k + 1, pending->period, pending->order);
+    tb_.check(pending->next == latch(n), pending->name + ": MEAS_NEXT " + std::to_string(pending->next) +
+                                             " after the write, but latch " + std::to_string(n) + " is at " +
+                                             std::to_string(latch(n)));
+    std::vector<Copy> before = copies_;
+    before.push_back({n, pending->order, pending->period});
+    std::vector<Copy> held = copies_;
+    held.erase(std::remove_if(held.begin(), held.end(), [&](const Copy& copy) { return copy.k == n; }), held.end());
+    held.push_back({n + 1, pending->order, pending->period});
+    std::vector<Copy> after = copies_;
+    after.push_back({n + 1, pending->order, pending->period});
+    const char* outcome = "of none of the three outcomes";
+    if (msl::model::latch_sample(with_copies(meas_, before), n + 1) == next) {
+      outcome = "both writes before the advance";
+      copies_ = before;
+    } else if (msl::model::latch_sample(with_copies(meas_, after), n + 1) == next) {
+      outcome = "both writes after the advance, or INT before it";
+      copies_ = after;
+    } else if (msl::model::latch_sample(with_copies(meas_, held), n + 1) == next) {
+      outcome = "INT before the advance and FRAC after it";
+      copies_ = held;
+    } else {
+      tb_.error(pending->name + ": the step from latch " + std::to_string(n) + " to " + std::to_string(n + 1) +
+                " is " + std::to_string(next - latch(n)) + ", a whole period of no allowed outcome");
+      copies_ = after;
+    }
+    meas_ = with_copies(meas_, copies_);
+    std::printf("%s: %s\n", pending->name.c_str(), outcome);
     pending = unsettled_.erase(pending);
   }
   tb_.check(next == latch(n + 1), "after latch " + std::to_string(n) + " advanced: MEAS_NEXT " + std::to_string(next) +

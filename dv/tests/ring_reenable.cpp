@@ -332,6 +332,7 @@ void ReenableBench::enable_meets_response(int offset) {
     axil_.issue_write(MSL_RING_CFG(MSL_RING_EPOCH), MSL_RING_CFG_ENABLE_MASK | size_log2_ << MSL_RING_CFG_SIZE_LOG2_SHIFT);
   };
   uint64_t written = 0;
+  uint64_t answered = 0;
   if (offset >= 0) {
     allow();
     tb_.run_core_cycles(static_cast<uint64_t>(offset));
@@ -340,11 +341,14 @@ void ReenableBench::enable_meets_response(int offset) {
   } else {
     written = tb_.core_cycles();
     write();
-    tb_.run_core_cycles(static_cast<uint64_t>(-offset));
+    for (int cycle = 0; cycle < -offset; cycle++) {
+      tb_.run_core_cycles(1);
+      if (!axil_.busy() && !answered) answered = tb_.core_cycles();
+    }
     allow();
   }
   tb_.check(axil_.wait().response == MSL_RESP_OKAY, where + ": RING_CFG write refused");
-  uint64_t answered = tb_.core_cycles();
+  if (!answered) answered = tb_.core_cycles();
   tb_.run_core_cycles(20);
   tb_.check(memory_.outstanding() == 0, where + ": the old burst still waits for its response");
   start_generation(before);
