@@ -55,8 +55,13 @@ A period written while the latch runs enters the model as a copy at latch
 k, the first latch whose step to the next one adds the new period. The test
 finds k from ``MEAS_NEXT`` read before the ``MEAS_PERIOD_INT`` write and after
 the ``MEAS_PERIOD_FRAC`` write, as :doc:`interface` describes. When the two
-reads straddle an advance, either of two latches is allowed, and the test takes
-the one that the next ``MEAS_NEXT`` shows.
+reads straddle an advance, three outcomes are allowed, and the test takes the
+one that the next ``MEAS_NEXT`` shows. With both writes before the advance,
+the advance copies the new period. With the INT write before it and the FRAC
+write after it, the advance keeps the period it had, so an earlier write that
+was waiting for that copy is never copied. With both writes after it, the
+advance copies what the registers held before the change. In the last two
+cases the new period is copied at the following advance.
 
 Data extraction has its own model in ``dv/model/msl_data.*``, written from
 :doc:`navigation` alone. It takes a channel's epoch records in the order they
