@@ -142,7 +142,7 @@ a settled design.
      - ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` written while the latch
        runs: just after an advance, in mid-period, a few dozen samples before
        an advance, INT before an advance and FRAC after it, two changes in one
-       period, and five changes swept over 12 cycles up to the one in which
+       period, and five changes swept over 20 cycles up to the one in which
        ``irq_o`` is due to show the advance. ``MEAS_NEXT`` at every advance,
        ``MEAS_STATUS`` at every completion, and epoch and measurement records
        against the model

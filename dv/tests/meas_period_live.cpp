@@ -109,7 +109,7 @@ void LiveBench::setup() {
     plan_.channels.push_back(tests::channel_for(channels[index], plan_.synth, plan_.synth.satellites[index], 1 + index,
                                                 static_cast<uint32_t>(2 * index + 1)));
 
-  // Period changes, each a whole period apart in what it moves
+  // Period changes, at most one for each latch
   meas_.enable = true;
   meas_.first = 30 * kSamplesPerBlock + 517;
   meas_.period_int = 143357;
@@ -122,10 +122,10 @@ void LiveBench::setup() {
       {6, When::kTwice, {145678, 0x8000}, {200000, 0x1234}, 0, "two changes in one period"},
       {7, When::kAfterAdvance, {133337, 0x5A5A}, {}, 4, "both halves changed four cycles after an advance"},
       {9, When::kOnAdvance, {131072, 0x0000}, {}, 0, "both halves changed as irq_o is due"},
-      {10, When::kOnAdvance, {142857, 0x7FFF}, {}, 3, "both halves changed 3 cycles before irq_o is due"},
-      {11, When::kOnAdvance, {135791, 0xA5A5}, {}, 6, "both halves changed 6 cycles before irq_o is due"},
-      {12, When::kOnAdvance, {150001, 0x0F0F}, {}, 9, "both halves changed 9 cycles before irq_o is due"},
-      {13, When::kOnAdvance, {139999, 0xF0F0}, {}, 12, "both halves changed 12 cycles before irq_o is due"},
+      {10, When::kOnAdvance, {142857, 0x7FFF}, {}, 5, "both halves changed 5 cycles before irq_o is due"},
+      {11, When::kOnAdvance, {135791, 0xA5A5}, {}, 10, "both halves changed 10 cycles before irq_o is due"},
+      {12, When::kOnAdvance, {150001, 0x0F0F}, {}, 15, "both halves changed 15 cycles before irq_o is due"},
+      {13, When::kOnAdvance, {139999, 0xF0F0}, {}, 20, "both halves changed 20 cycles before irq_o is due"},
   };
   latches_ = 15;
 
@@ -308,11 +308,13 @@ void LiveBench::check_next_after(uint64_t n) {
     std::vector<Copy> after = copies_;
     after.push_back({n + 1, pending->order, pending->period});
     const char* outcome = "of none of the three outcomes";
+    bool alike = msl::model::latch_sample(with_copies(meas_, after), n + 1) ==
+                 msl::model::latch_sample(with_copies(meas_, held), n + 1);
     if (msl::model::latch_sample(with_copies(meas_, before), n + 1) == next) {
       outcome = "both writes before the advance";
       copies_ = before;
     } else if (msl::model::latch_sample(with_copies(meas_, after), n + 1) == next) {
-      outcome = "both writes after the advance, or INT before it";
+      outcome = alike ? "both writes after the advance, or INT before it and FRAC after" : "both writes after the advance";
       copies_ = after;
     } else if (msl::model::latch_sample(with_copies(meas_, held), n + 1) == next) {
       outcome = "INT before the advance and FRAC after it";
