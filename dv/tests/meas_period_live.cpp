@@ -215,7 +215,9 @@ void LiveBench::change_before_advance(const Change& change) {
   if (change.when == When::kAcrossAdvance) {
     axil_.write_ok(MSL_MEAS_PERIOD_INT, change.period.whole);
     uint64_t held = read_next();
-    if (held != latch(n)) tb_.error(where + ": the latch advanced before the MEAS_PERIOD_INT write, so no hold was tested");
+    if (held != latch(n))
+      tb_.error(where + ": MEAS_NEXT moved on before the read that follows the MEAS_PERIOD_INT write, so the hold "
+                        "across the advance is not certain");
     uint32_t whole = axil_.read_ok(MSL_MEAS_PERIOD_INT);
     tb_.check(whole == change.period.whole, where + ": MEAS_PERIOD_INT reads " + std::to_string(whole) +
                                                 " after its write");
