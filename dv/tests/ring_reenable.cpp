@@ -38,7 +38,7 @@ class ReenableBench {
   void disable(const std::string& where);
   void enable(const std::string& where);
   void drain_after_wait();
-  void enable_while_busy();
+  void enable_while_busy(bool disable_first);
   void old_burst_error();
   void enable_meets_response(int offset);
   void resize(unsigned size_log2, const std::string& where);
@@ -247,11 +247,11 @@ void ReenableBench::drain_after_wait() {
   check_write_index(where + ", running again");
 }
 
-// Enabled again while four bursts still wait for their responses
-void ReenableBench::enable_while_busy() {
-  const std::string where = "enable while BUSY";
+// Enabled again while four bursts still wait for their responses, after a disable or with the ring still enabled
+void ReenableBench::enable_while_busy(bool disable_first) {
+  const std::string where = disable_first ? "enable while BUSY" : "enable written again while BUSY";
   hold_until(4, where);
-  disable(where);
+  if (disable_first) disable(where);
   tb_.run_core_cycles(12000);
   uint32_t status = read_status(where);
   tb_.check(status & MSL_RING_STATUS_BUSY_MASK, where + ": RING_STATUS " + hex(status) + " without BUSY before the enable");
@@ -471,7 +471,8 @@ void ReenableBench::run() {
   check_write_index("first records");
 
   drain_after_wait();
-  enable_while_busy();
+  enable_while_busy(true);
+  enable_while_busy(false);
   old_burst_error();
   for (int offset = -10; offset <= 6; offset += 2) enable_meets_response(offset);
   full_with_old_bursts();
