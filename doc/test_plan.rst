@@ -219,7 +219,8 @@ a settled design.
    * - ``ring_reenable``
      - the epoch ring disabled with four bursts waiting for their write
        responses, then enabled again once ``RING_STATUS.BUSY`` reads 0 and
-       while it reads 1, with an old burst answered with SLVERR after the
+       while it reads 1, ENABLE written again while the ring is still enabled
+       and busy, with an old burst answered with SLVERR after the
        enable, with the enable swept over 16 cycles around the last old
        response, and a ring of two records that must take two new bursts
        while two old ones are in flight. ``RING_WRITE_INDEX``, BUSY, the slot
