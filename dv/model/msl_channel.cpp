@@ -542,20 +542,37 @@ class Engine {
 
 namespace {
 
-// Running sum of latch k in 2^-16 samples
+// Running sum of latch k in 2^-16 samples. A conversion replaces the copy taken at its own latch, so a copy at
+// the latch of a restart is taken at the next advance.
 unsigned __int128 latch_sum(const MeasConfig& meas, uint64_t k) {
   unsigned __int128 base = static_cast<unsigned __int128>(meas.first) << 16;
   uint64_t base_k = 0;
-  uint32_t period_int = meas.period_int;
-  uint32_t period_frac = meas.period_frac;
-  for (const MeasConfig::Restart& restart : meas.restarts) {
-    if (restart.k > k) break;
-    base = static_cast<unsigned __int128>(restart.sum_int) << 16 | (restart.sum_frac & 0xFFFF);
-    base_k = restart.k;
-    period_int = restart.period_int;
-    period_frac = restart.period_frac;
+  unsigned __int128 period = static_cast<unsigned __int128>(meas.period_int) << 16 | (meas.period_frac & 0xFFFF);
+  auto copy_k = [&meas](const MeasConfig::PeriodCopy& entry) {
+    for (const MeasConfig::Restart& restart : meas.restarts)
+      if (restart.k == entry.k) return entry.k + 1;
+    return entry.k;
+  };
+  size_t restart = 0;
+  size_t copy = 0;
+  for (;;) {
+    const uint64_t at = copy < meas.copies.size() ? copy_k(meas.copies[copy]) : UINT64_MAX;
+    const bool copy_next = at <= k && (restart == meas.restarts.size() || at <= meas.restarts[restart].k);
+    const bool restart_next = !copy_next && restart < meas.restarts.size() && meas.restarts[restart].k <= k;
+    if (copy_next) {
+      const MeasConfig::PeriodCopy& entry = meas.copies[copy++];
+      base += period * (at - base_k);
+      base_k = at;
+      period = static_cast<unsigned __int128>(entry.period_int) << 16 | (entry.period_frac & 0xFFFF);
+    } else if (restart_next) {
+      const MeasConfig::Restart& entry = meas.restarts[restart++];
+      base = static_cast<unsigned __int128>(entry.sum_int) << 16 | (entry.sum_frac & 0xFFFF);
+      base_k = entry.k;
+      period = static_cast<unsigned __int128>(entry.period_int) << 16 | (entry.period_frac & 0xFFFF);
+    } else {
+      break;
+    }
   }
-  const unsigned __int128 period = (static_cast<unsigned __int128>(period_int) << 16) | (period_frac & 0xFFFF);
   return base + period * (k - base_k);
 }
 
@@ -581,27 +598,9 @@ MeasConfig convert_latches(const MeasConfig& meas, const std::vector<RateSwitch>
     restart.sum_frac = static_cast<uint32_t>(sum & 0xFFFF);
     restart.period_int = change.period_int;
     restart.period_frac = change.period_frac;
-    restart.converted = true;
     while (!result.restarts.empty() && result.restarts.back().k >= k) result.restarts.pop_back();
     result.restarts.push_back(restart);
   }
-  return result;
-}
-
-MeasConfig change_period(const MeasConfig& meas, uint64_t k, uint32_t period_int, uint32_t period_frac) {
-  MeasConfig result = meas;
-  for (const MeasConfig::Restart& restart : meas.restarts)
-    if (restart.k == k && restart.converted) ++k;
-
-  MeasConfig::Restart restart;
-  const unsigned __int128 sum = latch_sum(result, k);
-  restart.k = k;
-  restart.sum_int = static_cast<uint64_t>(sum >> 16);
-  restart.sum_frac = static_cast<uint32_t>(sum & 0xFFFF);
-  restart.period_int = period_int;
-  restart.period_frac = period_frac & 0xFFFF;
-  while (!result.restarts.empty() && result.restarts.back().k >= k) result.restarts.pop_back();
-  result.restarts.push_back(restart);
   return result;
 }
 

@@ -142,9 +142,18 @@ struct MeasConfig {
     uint32_t sum_frac = 0;
     uint32_t period_int = 0;
     uint32_t period_frac = 0;
-    bool converted = false;  // moved by a rate switch
   };
   std::vector<Restart> restarts;  // in k order
+
+  // Host period writes while enabled, as the unit copies them: the step from latch k to k + 1 and later ones add
+  // this period. A write seen while MEAS_NEXT shows latch n is copied at the advance to n + 1, so its k is n + 1.
+  // When a rate switch converts latch k, its period wins that step and the copy is taken at the next advance.
+  struct PeriodCopy {
+    uint64_t k = 0;
+    uint32_t period_int = 0;
+    uint32_t period_frac = 0;
+  };
+  std::vector<PeriodCopy> copies;  // in k order, a later entry with the same k replaces an earlier one
 };
 
 // One sample-rate switch as the design carried it out, with D as RS_DEAD reports it. Every run of a
@@ -378,11 +387,6 @@ uint64_t latch_sample(const MeasConfig& meas, uint64_t k);
 // Latch restarts of a list of switches: the first latch at or after each switch block is moved to the new
 // time line and later ones add the new period
 MeasConfig convert_latches(const MeasConfig& meas, const std::vector<RateSwitch>& switches);
-
-// A MEAS_PERIOD pair written while the latch runs and copied when the latch was loaded or advanced to latch k,
-// so the step from latch k to k + 1 is the first with the new period. Calls and switches go in time order. A
-// conversion of latch k replaces that copy, and the registers then give the new period from the next step.
-MeasConfig change_period(const MeasConfig& meas, uint64_t k, uint32_t period_int, uint32_t period_frac);
 
 struct ChannelResult {
   int run = 0;

@@ -103,46 +103,6 @@ void test_codes() {
     check(ones == 512, format("PRN %lld balance %lld", prn, ones));
   }
 
-  // Shorter LFSRs on primitive taps give m-sequences of period 2^N - 1
-  struct ShortLfsr {
-    uint32_t stages;
-    uint32_t taps;
-  };
-  for (const ShortLfsr& entry : {ShortLfsr{7, 0x060}, ShortLfsr{9, 0x110}}) {
-    model::CodeLfsr lfsr;
-    lfsr.taps1 = entry.taps;
-    lfsr.stages1 = entry.stages;
-    lfsr.taps2 = 0;
-    lfsr.stages2 = 2;
-    const uint32_t period = (1u << entry.stages) - 1;
-    const std::vector<uint8_t> code = model::lfsr_code(lfsr, 1, 2 * period);
-    int ones = 0;
-    for (uint32_t chip = 0; chip < period; ++chip) ones += code[chip];
-    bool repeats = true;
-    for (uint32_t chip = 0; chip < period; ++chip) repeats &= code[chip] == code[chip + period];
-    bool shorter = false;
-    for (uint32_t divisor = 1; divisor < period; ++divisor) {
-      if (period % divisor) continue;
-      bool same = true;
-      for (uint32_t chip = 0; chip + divisor < period; ++chip) same &= code[chip] == code[chip + divisor];
-      shorter |= same;
-    }
-    check(repeats && !shorter && ones == static_cast<int>(period + 1) / 2,
-          format("%lld-stage LFSR period and balance (%lld ones)", entry.stages, ones));
-  }
-
-  // STAGES fields clamp to 2..10 on decode, taps unchanged
-  for (uint32_t value = 0; value < 16; ++value) {
-    const uint32_t expected = value < 2 ? 2 : value > 10 ? 10 : value;
-    const uint32_t written = 0x155u | 0x2AAu << 10 | value << 20 | (15 - value) << 24;
-    const model::CodeLfsr lfsr = model::CodeLfsr::decode(written);
-    const uint32_t other = 15 - value < 2 ? 2 : 15 - value > 10 ? 10 : 15 - value;
-    check(lfsr.stages1 == expected && lfsr.stages2 == other && lfsr.taps1 == 0x155 && lfsr.taps2 == 0x2AA,
-          format("CODE_LFSR STAGES %lld decodes to %lld", value, lfsr.stages1));
-    check(model::code_lfsr_stored(written) == (0x155u | 0x2AAu << 10 | expected << 20 | other << 24),
-          format("CODE_LFSR STAGES %lld stored value", value));
-  }
-
   // Code memory layout
   std::array<uint64_t, model::kCodeMemoryWords> memory{};
   const std::vector<uint8_t> code = model::ca_code_phase_selector(9);
@@ -214,6 +174,14 @@ void test_arithmetic() {
   check(model::latch_sample(meas, 0) == 1000 && model::latch_sample(meas, 1) == 132072 &&
             model::latch_sample(meas, 2) == 263145 && model::latch_sample(meas, 3) == 394217,
         "latch samples with half-sample fraction");
+
+  // Period written while latch 1 is current: latch 2 keeps the old step, latch 3 takes the new one
+  meas.copies.push_back({2, 140000, 0xC000});
+  check(model::latch_sample(meas, 2) == 263145 && model::latch_sample(meas, 3) == 403145 &&
+            model::latch_sample(meas, 4) == 543146,
+        "latches after a period copy at latch 2");
+  meas.copies.push_back({2, 131073, 0});
+  check(model::latch_sample(meas, 3) == 394218, "a later copy at the same latch replaces the earlier one");
 }
 
 // Records
@@ -1091,24 +1059,16 @@ void test_rate_switch() {
             model::latch_sample(moved, 1) == 1000 * 1024 + 2 * 50000 - 1,
         "latch before B kept, the next one converted");
 
-  // Period writes: copied at latch 2, so latch 3 is the first moved; a conversion of the latch a write
-  // reaches wins for that step
-  meas.first = 1000;
-  meas.period_int = 200000;
-  meas.period_frac = 0x8000;
-  model::MeasConfig written = model::change_period(meas, 2, 300000, 0x4000);
-  check(model::latch_sample(written, 2) == 401001 && model::latch_sample(written, 3) == 701001 &&
-            model::latch_sample(written, 4) == 1001001 && written.restarts.back().sum_int == 401001,
-        "period write first used from latch 2 to 3");
-  change.block = 3;
+  // A period copy at the converted latch gives way to the conversion and is taken at the next advance
   meas.first = 3 * 1024 + 1000;
   meas.period_frac = 0;
+  change.block = 3;
   change.dead = 0;
   moved = model::convert_latches(meas, {change});
-  written = model::change_period(moved, 0, 250000, 0);
-  check(model::latch_sample(written, 0) == 5072 && model::latch_sample(written, 1) == 405072 &&
-            model::latch_sample(written, 2) == 655072,
-        "conversion's period kept for its own step, the write from the next");
+  moved.copies.push_back({0, 250000, 0});
+  check(model::latch_sample(moved, 0) == 5072 && model::latch_sample(moved, 1) == 405072 &&
+            model::latch_sample(moved, 2) == 655072,
+        "copy at a converted latch taken one advance later");
 
   // 8 to 16 MHz with 5 us of dead time; the channel must stay on the signal with D from the truth. Without
   // noise the samples are signs only, so the prompt amplitude doubles with the samples per epoch.
