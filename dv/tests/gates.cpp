@@ -43,6 +43,16 @@ Register rw(uint32_t address, const std::string& name, uint32_t reset, uint32_t 
   return entry;
 }
 
+// CODE_LFSR stores its STAGES fields clamped, as the model reads them back
+Register code_lfsr_register() {
+  Register entry{MSL_CODE_LFSR, "CODE_LFSR", Access::kRw, MSL_CODE_LFSR_RESET, {}};
+  for (uint32_t pattern : {0xFFFFFFFFu, 0xA5A5A5A5u, 0x5A5A5A5Au, 0x00000000u})
+    entry.writes.push_back({pattern, msl::model::code_lfsr_stored(pattern)});
+  entry.writes.push_back({MSL_CODE_LFSR_RESET, MSL_CODE_LFSR_RESET});
+  return entry;
+}
+
+
 Register ro(uint32_t address, const std::string& name, uint32_t reset, bool moving = false) {
   Register entry{address, name, Access::kRo, reset, {}};
   entry.moving = moving;
@@ -74,7 +84,7 @@ std::vector<Block> register_blocks() {
       ro(MSL_AGC_I_NEG, "AGC_I_NEG", 0),
       ro(MSL_AGC_Q_NEG, "AGC_Q_NEG", 0),
       ro(MSL_AGC_BLANKED, "AGC_BLANKED", 0),
-      rw(MSL_CODE_LFSR, "CODE_LFSR", MSL_CODE_LFSR_RESET, MSL_CODE_LFSR_MASK),
+      code_lfsr_register(),
       rw(MSL_CODE_LENGTH, "CODE_LENGTH", MSL_CODE_LENGTH_RESET, MSL_CODE_LENGTH_MASK, {0xFFFFFFFFu, 0x155u, 0x2AAu}),
       rw(MSL_MEAS_PERIOD_INT, "MEAS_PERIOD_INT", MSL_MEAS_PERIOD_INT_RESET, 0xFFFFFFFFu),
       rw(MSL_MEAS_PERIOD_FRAC, "MEAS_PERIOD_FRAC", 0, MSL_MEAS_PERIOD_FRAC_MASK),
