@@ -205,7 +205,9 @@ Every channel is idle, active, stopping or sleeping (``CH_STATUS.STATE``).
   and makes it active. The channel's first block is ``CH_START_BLOCK``, at whose
   first sample the code and carrier phases are the programmed ones. The start
   block must not yet be overrun when the start reaches the scheduler, or the
-  channel stops at once with cause ``OVERRUN``.
+  channel stops at once with cause ``OVERRUN``. A start block inside an off
+  interval of the duty cycle is never read, and block W is checked in its
+  place (:doc:`power`).
 - A start of a channel that is not idle, a start while
   ``FE_STATUS.STREAM_BREAK`` is set, or a start whose initial code increment and
   spacing break the legality rule of :doc:`numerics`, is refused. The channel
@@ -1212,6 +1214,8 @@ Channel commands and windows
   refused, in no fixed order.
 - A start that meets the cycle in which ``RS_CTRL.ARMED`` clears is taken or
   refused, in no fixed order.
+- A start with its first block before W that meets the end of WAKE, or the
+  entry to OFF, gives the same records on either side of it (:doc:`power`).
 - A static window write that meets the cycle in which its channel becomes
   idle is applied (OKAY) or refused (SLVERR, nothing changed), in no fixed
   order.

@@ -405,7 +405,9 @@ There are three sleep groups.
      - asleep while
    * - ring
      - the four sample-ring macros
-     - the sequencer is off and the writer has not reached the on block
+     - the sequencer is off, the writer has not reached the on block, and no
+       start with its first block before ``Boff`` has been taken in this off
+       interval
    * - tracking
      - contexts, mailboxes, both loop-state copies, the loop engine's channel
        RAM, data-extraction state, measurement slots, code memory
@@ -426,7 +428,9 @@ A host access that needs a sleeping memory wakes it. An access to ``CH_CMD``,
 the code memory window, or the loop, acquisition or data-extraction register
 range, and every acquisition hand-off, wakes the tracking group and the
 acquisition group for the rest of the off interval, and the host forwards the
-access ``WakeCycles`` cycles later. Other accesses are answered as usual.
+access ``WakeCycles`` cycles later. A start with its first block before
+``Boff`` also wakes the ring group (see Starts near an off interval below).
+Other accesses are answered as usual.
 
 Duty-cycle sequencer
 --------------------
@@ -517,7 +521,8 @@ While the sequencer is in SLEEP, OFF or WAKE, an active channel is eligible
 only for blocks before ``Boff``. A channel whose next block is ``Boff`` or later
 and which has no block in flight or in the job register and no record
 outstanding becomes sleeping (``CH_STATUS.STATE`` = 3). A channel started in this
-time joins the others in the same way.
+time joins the others in the same way. Starts with their first block
+before W are described under Starts near an off interval below.
 
 A stop of a sleeping channel makes it idle, after its propagation if one is
 running. A stream break stops sleeping channels like active ones. Sleeping
@@ -559,6 +564,66 @@ covers the samples from W to the next prompt boundary. Records in between are
 never posted. The loop engine and data extraction see the jump in the epoch
 number and take it as a gap (:doc:`numerics`, :doc:`navigation`). ``W - n`` must
 be below 2^24.
+
+Starts near an off interval
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No channel processes a block from ``Boff`` to ``W - 1``, and a channel gives
+the same records whichever state the sequencer is in when its start is taken.
+This holds for a ``CH_CMD`` start and for an acquisition hand-off, which starts
+the channel in the same way. With n the start block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start block
+     - outcome
+   * - before ``Boff``
+     - The channel processes blocks n to ``Boff - 1`` and then sleeps until
+       it is propagated from ``Boff`` to W.
+   * - ``Boff`` to ``W - 1``
+     - The channel sleeps at once and is propagated from n to W. Its start
+       block is never overrun, because none of its samples is read.
+   * - W or later
+     - The channel waits for block n with its context unchanged.
+
+The overrun rule of :doc:`interface` applies to the first block that the
+channel reads, which is n, or W for a start block inside the interval. A
+start block before ``Boff`` that the writer is already 63 or more blocks past
+stops the channel at once with cause ``OVERRUN``, as at any other time. A
+start inside the interval taken when the writer is 63 or more blocks past W
+stops the same way.
+
+Two starts need a rule of their own, because the ring sleeps in OFF and the
+propagation of WAKE is over in ON.
+
+A start taken in OFF with its first block before ``Boff`` wakes the ring group,
+with the tracking and acquisition groups, for the rest of the off interval.
+The writer still writes nothing until ``Bon + 1``, so blocks n to ``Boff - 1``
+still hold the samples written in ON, and the channel processes them as it
+would have in SLEEP. The sequencer stays in OFF and ``fe_enable_o`` stays
+low.
+
+A start with its first block before W that meets the end of WAKE is
+propagated on either side of it. After the sequencer has returned to ON, a
+channel whose next block lies from ``Boff`` to ``W - 1`` is held as in
+SLEEP. It becomes sleeping (``CH_STATUS.STATE`` = 3) and is propagated to W
+before it is eligible again. This catches a start taken after the last
+propagation, and a channel started in WAKE that reaches ``Boff`` only after
+the end of WAKE. ``Boff`` and W are those of the interval decided last
+(``PWR_OFF_BLOCK`` and ``PWR_WAKE_BLOCK``). Software keeps start blocks out of
+earlier intervals. With on intervals of 63 blocks or more such a start block
+is always overrun.
+
+For example, with ``Boff`` = 200, 80 off blocks and 4 wake blocks (``Bon`` =
+280, W = 284), a start taken in OFF with the writer in block 202 and n = 197
+processes blocks 197 to 199 out of the woken ring, sleeps with next block 200,
+and is propagated across ``N = 1,024 x 84`` samples. With the writer in block
+265 the same start block is overrun. A start with n = 205 is propagated
+across ``1,024 x 79`` samples, whether it is taken in OFF, in WAKE or in ON
+with the writer in block 281, and its first record is epoch
+``epoch_count'``, which covers the samples from block 284 to the next prompt
+boundary.
 
 Rate switch
 -----------
