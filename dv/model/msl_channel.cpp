@@ -695,11 +695,12 @@ Result run(const Scenario& input, const FrontEnd& front_end) {
       continue;
     }
 
-    // Overrun at the start
+    // Overrun at the start, judged on the first block read, which is W for a start block inside an off interval
     const size_t before = std::min(channel_run.clears_before_start, clears.size());
     const uint64_t stream_block = before ? clears[before - 1] / kWordsPerBlock : 0;
     const uint64_t writer_block = channel_run.start_index / kSamplesPerBlock;
-    if (channel_run.start_block < stream_block || channel_run.start_block + kOverrunAge <= writer_block) {
+    const uint64_t first_read = first_read_block(scenario.sleeps, channel_run.start_block);
+    if (channel_run.start_block < stream_block || first_read + kOverrunAge <= writer_block) {
       channel_run.stop_block = channel_run.start_block;
       cause = kCauseOverrun;
       continue;

@@ -132,6 +132,12 @@ PwrState DutyPlan::state_in(uint64_t block) const {
   return kPwrOff;
 }
 
+uint64_t first_read_block(const std::vector<SleepInterval>& intervals, uint64_t start_block) {
+  for (const SleepInterval& interval : intervals)
+    if (start_block >= interval.off_block && start_block < interval.wake_block) return interval.wake_block;
+  return start_block;
+}
+
 PropagatedPhase propagate(uint32_t code_chip, uint32_t code_frac, uint64_t epoch, uint64_t carr, uint32_t code_inc,
                           uint32_t carr_inc, uint32_t length, uint64_t blocks) {
   const uint64_t skipped = blocks * kSamplesPerBlock;

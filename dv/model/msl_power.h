@@ -64,6 +64,10 @@ struct DutyPlan {
 DutyPlan plan_duty(const DutyConfig& config, const std::vector<DutyWrite>& writes, const MeasConfig& meas,
                    uint64_t end_block, const std::function<bool(uint64_t block)>& hold = nullptr);
 
+// First block a channel started at start_block reads from the ring. Blocks from Boff to W - 1 are never read, so
+// a start inside an interval reads W first, and the overrun rule at the start applies to that block.
+uint64_t first_read_block(const std::vector<SleepInterval>& intervals, uint64_t start_block);
+
 // Propagation of one sleeping context from its next block to the wake block
 struct PropagatedPhase {
   uint32_t code_chip = 0;

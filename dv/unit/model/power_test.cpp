@@ -106,8 +106,8 @@ void test_sequencer() {
   check(plan.decisions.size() > 1 && plan.decisions[1].candidate == 41, "next candidate is floor((S + G) / 1024) + 1");
 }
 
-// Open loop with constant rates: records after the first one past the wake equal the continuous run's
-void test_wake_records() {
+// One open-loop channel on PRN 7 at 8 MHz from block 2, over 40 ms of its signal
+model::Scenario open_loop_scenario(std::vector<model::PinSample>* pins) {
   synth::Config config;
   config.format = synth::Format::kComplex2;
   config.sample_rate_hz = 8e6;
@@ -118,9 +118,8 @@ void test_wake_records() {
   satellite.doppler_hz = 1700.0;
   satellite.cn0_dbhz = 45.0;
   config.satellites = {satellite};
-  std::vector<model::PinSample> pins;
   synth::Output output = synth::synthesize(config, 8000 * 40);
-  for (size_t index = 0; index < output.data.size(); ++index) pins.push_back({output.data[index], output.blank[index] != 0});
+  for (size_t index = 0; index < output.data.size(); ++index) pins->push_back({output.data[index], output.blank[index] != 0});
 
   model::Scenario scenario;
   scenario.global.fe_cfg = model::kFormatComplex2 | 0x10;
@@ -135,6 +134,13 @@ void test_wake_records() {
   run.carr_freq = synth::carr_freq_word(0.0, 1700.0);
   run.code_freq = synth::code_freq_word(1700.0);
   scenario.runs = {run};
+  return scenario;
+}
+
+// Open loop with constant rates: records after the first one past the wake equal the continuous run's
+void test_wake_records() {
+  std::vector<model::PinSample> pins;
+  model::Scenario scenario = open_loop_scenario(&pins);
   const model::Result continuous = model::run(scenario, pins);
   scenario.sleeps = {{50, 70, 73}, {120, 160, 161}};
   const model::Result duty = model::run(scenario, pins);
@@ -168,12 +174,53 @@ void test_wake_records() {
   }
 }
 
+// Starts before Boff and inside an interval, with the writer placed for and against an overrun
+void test_starts_near_interval() {
+  std::vector<model::PinSample> pins;
+  model::Scenario scenario = open_loop_scenario(&pins);
+  scenario.sleeps = {{50, 130, 133}};
+  check(model::first_read_block(scenario.sleeps, 49) == 49 && model::first_read_block(scenario.sleeps, 50) == 133 &&
+            model::first_read_block(scenario.sleeps, 132) == 133 && model::first_read_block(scenario.sleeps, 133) == 133,
+        "first block read is W only inside the interval");
+  auto started = [&](uint64_t start_block, uint64_t writer_block) {
+    scenario.runs[0].start_block = start_block;
+    scenario.runs[0].start_index = writer_block * model::kSamplesPerBlock + 512;
+    return model::run(scenario, pins).channels[0];
+  };
+
+  // Inside: propagated from the start block, overrun only once the writer is 63 blocks past W
+  const model::ChannelResult inside = started(60, 131);
+  const model::ChannelRun& run = scenario.runs[0];
+  const model::PropagatedPhase phase =
+      model::propagate(run.code_chip, run.code_frac, 0, run.carr_phase,
+                       model::code_inc_from_freq(run.code_freq, scenario.global.fe_rate_k),
+                       model::carr_inc_from_freq(run.carr_freq, scenario.global.fe_rate_k), 1023, 133 - 60);
+  check(inside.cause == model::kCauseNone && inside.sleep_blocks == std::vector<uint64_t>({60}),
+        "start inside the interval 71 blocks behind the writer sleeps at once and is not overrun");
+  check(!inside.records.empty() && inside.records[0].epoch == static_cast<uint16_t>(phase.epoch) &&
+            inside.records[0].post_sample > 133 * model::kSamplesPerBlock,
+        "first record after a start inside the interval is epoch_count' from block W");
+  const model::ChannelResult late = started(60, 196);
+  check(late.cause == model::kCauseOverrun && late.records.empty(), "start inside the interval with W overrun");
+
+  // Before Boff: blocks up to Boff - 1, then the sleep, as for an earlier start
+  const model::ChannelResult before = started(30, 52);
+  check(before.cause == model::kCauseNone && before.sleep_blocks == std::vector<uint64_t>({50}),
+        "start before Boff taken in OFF sleeps at Boff");
+  size_t early = 0;
+  for (const model::EpochRecord& record : before.records) early += record.post_sample <= 50 * model::kSamplesPerBlock;
+  check(early >= 2, "start before Boff gives the records of its blocks before Boff, got " + std::to_string(early));
+  const model::ChannelResult overrun = started(30, 93);
+  check(overrun.cause == model::kCauseOverrun && overrun.records.empty(), "start before Boff 63 blocks behind");
+}
+
 }  // namespace
 
 int main() {
   test_propagate();
   test_sequencer();
   test_wake_records();
+  test_starts_near_interval();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
