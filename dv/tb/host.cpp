@@ -197,6 +197,12 @@ msl::model::ChannelRun Env::channel_run(const ChannelSetup& setup) const {
 }
 
 uint32_t Env::start_channel(const ChannelSetup& setup) {
+  load_channel(setup);
+  axil.write_ok(MSL_CH_CMD(setup.channel), MSL_CH_CMD_START);
+  return channel_status(setup.channel);
+}
+
+void Env::load_channel(const ChannelSetup& setup) {
   msl::model::ChannelRun run = channel_run(setup);
   int channel = setup.channel;
   axil.write_ok(MSL_CH_CFG(channel), run.cfg);
@@ -208,8 +214,6 @@ uint32_t Env::start_channel(const ChannelSetup& setup) {
   axil.write_ok(MSL_CH_CARR_PHASE(channel), run.carr_phase);
   axil.write_ok(MSL_CH_CARR_FREQ(channel), static_cast<uint32_t>(run.carr_freq));
   axil.write_ok(MSL_CH_CODE_FREQ(channel), run.code_freq);
-  axil.write_ok(MSL_CH_CMD(channel), MSL_CH_CMD_START);
-  return channel_status(channel);
 }
 
 void Env::stop_channel(int channel) { axil.write_ok(MSL_CH_CMD(channel), MSL_CH_CMD_STOP); }

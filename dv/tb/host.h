@@ -127,6 +127,8 @@ class Env {
 
   // Writes the channel window and a start; returns CH_STATUS after the command
   uint32_t start_channel(const ChannelSetup& setup);
+  // Writes the channel window only, for a start placed later
+  void load_channel(const ChannelSetup& setup);
   void stop_channel(int channel);
   uint32_t channel_status(int channel) { return axil.read_ok(MSL_CH_STATUS(channel)); }
   msl::model::ChannelRun channel_run(const ChannelSetup& setup) const;

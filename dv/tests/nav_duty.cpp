@@ -7,11 +7,8 @@
 #include "power.h"
 #include "track.h"
 
-using tests::mid_block;
-
 namespace {
 
-using msl::model::DutyConfig;
 using msl::model::kSamplesPerBlock;
 using tests::DataPlan;
 using tests::kBitEpochs;
@@ -43,83 +40,6 @@ DataPlan duty_plan(tb::Env& env, double seconds, uint64_t first_bit_a, uint64_t 
   plan.meas.period_int = 1023000;
   plan.irq_enable = MSL_IRQ_FRAME_SYNC_MASK | MSL_IRQ_FRAME_LOSS_MASK;
   return plan;
-}
-
-// One stretch of DUTY_ENABLE with its own on, off and wake times. A clear lets a running off interval finish.
-struct Burst {
-  uint64_t enable = 0;
-  uint64_t clear = UINT64_MAX;
-  DutyConfig config;
-};
-
-// Off intervals of every burst from the sequencer model, and the host writes that start and end each burst
-msl::model::DutyPlan add_bursts(tb::Tb& tb, DataPlan& plan, const std::vector<Burst>& bursts) {
-  msl::model::DutyPlan duty;
-  const uint64_t end_block = plan.samples / kSamplesPerBlock;
-  for (size_t index = 0; index < bursts.size(); index++) {
-    const Burst& burst = bursts[index];
-    std::vector<msl::model::DutyWrite> writes = {{burst.enable, true}};
-    if (burst.clear != UINT64_MAX) writes.push_back({burst.clear, false});
-    uint64_t until = index + 1 < bursts.size() ? bursts[index + 1].enable : end_block;
-    msl::model::DutyPlan part = msl::model::plan_duty(burst.config, writes, plan.meas, until);
-    tests::print_plan(part);
-    for (const std::string& reason : part.timing_dependent) tb.fail("duty-cycle decision depends on timing: " + reason);
-    if (!part.intervals.empty() && part.intervals.back().wake_block + 2 > until)
-      tb.fail("an off interval of burst " + std::to_string(index) + " runs into the next burst or the end");
-    duty.decisions.insert(duty.decisions.end(), part.decisions.begin(), part.decisions.end());
-    duty.intervals.insert(duty.intervals.end(), part.intervals.begin(), part.intervals.end());
-
-    bool first = index == 0;
-    DutyConfig config = burst.config;
-    plan.actions.push_back({mid_block(burst.enable), [config, first](tb::Env& env) {
-                              tests::write_duty_config(env, config);
-                              uint32_t force = env.tb.options().force_clocks ? MSL_PWR_CTRL_FORCE_CLOCKS_MASK : 0;
-                              env.axil.write_ok(MSL_PWR_CTRL, force | MSL_PWR_CTRL_DUTY_ENABLE_MASK |
-                                                                  (first ? MSL_PWR_CTRL_STATS_CLEAR_MASK : 0));
-                            }});
-    if (burst.clear != UINT64_MAX)
-      plan.actions.push_back({mid_block(burst.clear), [](tb::Env& env) {
-                                uint32_t force = env.tb.options().force_clocks ? MSL_PWR_CTRL_FORCE_CLOCKS_MASK : 0;
-                                env.axil.write_ok(MSL_PWR_CTRL, force);
-                              }});
-  }
-  plan.sleeps = duty.intervals;
-  return duty;
-}
-
-// Sequencer state and sleeping channels in the middle of an off interval
-void add_off_check(DataPlan& plan, const msl::model::SleepInterval& interval) {
-  std::vector<int> channels;
-  for (const tb::ChannelSetup& setup : plan.channels) channels.push_back(setup.channel);
-  plan.actions.push_back({mid_block((interval.off_block + interval.on_block) / 2), [interval, channels](tb::Env& env) {
-                            std::string where = "in the off interval from block " + std::to_string(interval.off_block);
-                            uint32_t state = env.axil.read_ok(MSL_PWR_STATUS) & 3;
-                            env.tb.check(state == msl::model::kPwrOff, where + ": PWR_STATUS " + tb::hex(state));
-                            uint32_t wake_block = env.axil.read_ok(MSL_PWR_WAKE_BLOCK);
-                            env.tb.check(wake_block == interval.wake_block,
-                                         where + ": PWR_WAKE_BLOCK " + std::to_string(wake_block) + ", model " +
-                                             std::to_string(interval.wake_block));
-                            for (int channel : channels) {
-                              uint32_t status = env.channel_status(channel);
-                              env.tb.check((status & MSL_CH_STATUS_STATE_MASK) == MSL_CH_STATE_SLEEPING,
-                                           where + ": channel " + std::to_string(channel) + " CH_STATUS " +
-                                               tb::hex(status));
-                            }
-                          }});
-}
-
-// PWR_ON_COUNT and PWR_OFF_COUNT since the first enable
-void add_count_check(DataPlan& plan, const msl::model::DutyPlan& duty, uint64_t enable_block, uint64_t final_block) {
-  uint64_t off = duty.off_blocks_between(enable_block, final_block);
-  uint64_t started = final_block - enable_block;
-  plan.actions.push_back({mid_block(final_block), [off, started](tb::Env& env) {
-                            uint32_t on_count = env.axil.read_ok(MSL_PWR_ON_COUNT);
-                            uint32_t off_count = env.axil.read_ok(MSL_PWR_OFF_COUNT);
-                            env.tb.check(on_count + off_count == started && off_count == off,
-                                         "PWR_ON_COUNT " + std::to_string(on_count) + " PWR_OFF_COUNT " +
-                                             std::to_string(off_count) + ", model " + std::to_string(started - off) +
-                                             " and " + std::to_string(off));
-                          }});
 }
 
 // What the model run shows about one channel's gaps, against the synthesized signal
@@ -186,8 +106,8 @@ void require(tb::Tb& tb, bool condition, const std::string& what) {
 }
 
 // The periodic part: 320 on blocks and 413 blocks off and settling, about 80 ms and 103 ms, cut by the latches
-Burst periodic_burst(uint64_t enable, uint64_t clear) {
-  Burst burst;
+tests::Burst periodic_burst(uint64_t enable, uint64_t clear) {
+  tests::Burst burst;
   burst.enable = enable;
   burst.clear = clear;
   burst.config.on_blocks = 320;
@@ -206,11 +126,13 @@ MSL_TEST(nav_duty, kDataFePs, kDataCorePs) {
   DataPlan plan = duty_plan(env, 1.2, 40, 90);
   const uint64_t enable_block = 4;
   const uint64_t final_block = plan.samples / kSamplesPerBlock - 4;
-  msl::model::DutyPlan duty = add_bursts(tb, plan, {periodic_burst(enable_block, UINT64_MAX)});
+  msl::model::DutyPlan duty =
+      tests::add_bursts(tb, plan, {periodic_burst(enable_block, UINT64_MAX)}, plan.meas, plan.samples / kSamplesPerBlock);
+  plan.sleeps = duty.intervals;
   require(tb, duty.intervals.size() >= 7, "seven off intervals");
-  add_off_check(plan, duty.intervals[0]);
-  add_off_check(plan, duty.intervals[4]);
-  add_count_check(plan, duty, enable_block, final_block);
+  tests::add_off_check(plan, duty.intervals[0]);
+  tests::add_off_check(plan, duty.intervals[4]);
+  tests::add_count_check(plan, duty, enable_block, final_block);
   for (double at : {0.3, 0.6, 0.9}) plan.pauses.push_back(static_cast<uint64_t>(at * tests::kDataRate));
 
   plan.check_model = [&plan](tb::Tb& tb, const tests::DataOutcome& outcome) {
@@ -236,17 +158,19 @@ MSL_TEST(nav_duty_frame, kDataFePs, kDataCorePs) {
   DataPlan plan = duty_plan(env, 9.2, 265, 263);
   const uint64_t enable_block = 4;
   const uint64_t final_block = plan.samples / kSamplesPerBlock - 4;
-  Burst held;
+  tests::Burst held;
   held.enable = 30800;
   held.config.on_blocks = 1200;
   held.config.off_blocks = 733;
   held.config.wake_blocks = 10;
   held.config.guard = 12288;
-  msl::model::DutyPlan duty = add_bursts(tb, plan, {periodic_burst(enable_block, 2700), held});
+  msl::model::DutyPlan duty =
+      tests::add_bursts(tb, plan, {periodic_burst(enable_block, 2700), held}, plan.meas, plan.samples / kSamplesPerBlock);
+  plan.sleeps = duty.intervals;
   require(tb, duty.intervals.size() >= 7, "seven off intervals");
-  add_off_check(plan, duty.intervals[1]);
-  add_off_check(plan, duty.intervals.back());
-  add_count_check(plan, duty, enable_block, final_block);
+  tests::add_off_check(plan, duty.intervals[1]);
+  tests::add_off_check(plan, duty.intervals.back());
+  tests::add_count_check(plan, duty, enable_block, final_block);
   for (double at = 1.0; at < 9.0; at += 1.0) plan.pauses.push_back(static_cast<uint64_t>(at * tests::kDataRate));
 
   plan.check_model = [&plan](tb::Tb& tb, const tests::DataOutcome& outcome) {

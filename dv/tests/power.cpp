@@ -300,11 +300,6 @@ void add_state_watch(tests::TrackPlan& plan, const msl::model::SleepInterval& in
                           false});
 }
 
-void sort_actions(tests::TrackPlan& plan) {
-  std::stable_sort(plan.actions.begin(), plan.actions.end(),
-                   [](const tests::TrackPlan::Action& a, const tests::TrackPlan::Action& b) { return a.sample < b.sample; });
-}
-
 }  // namespace
 
 // Twelve closed-loop channels through three off intervals, one of them cut by a latch and one candidate skipped,
@@ -375,7 +370,7 @@ MSL_TEST(duty_12ch, 125000, 2222) {
                             uint64_t stopped = env.axil.read64_ok(MSL_CH_STOPPED_LO);
                             env.tb.check(stopped == 0, "CH_STOPPED " + tb::hex(stopped, 16));
                           }});
-  sort_actions(plan);
+  tests::sort_actions(plan);
 
   tests::run_loops(env, plan, fll_profiles(),
                    [&duty, meas](msl::model::Scenario& scenario) {
@@ -499,7 +494,7 @@ MSL_TEST(duty_latch, 125000, 41666) {
                             }});
   }
   for (const msl::model::SleepInterval& interval : duty.intervals) add_interval_checks(plan, interval, false);
-  sort_actions(plan);
+  tests::sort_actions(plan);
 
   tests::run_loops(env, plan, fll_profiles(), [&duty, meas](msl::model::Scenario& scenario) {
     scenario.sleeps = duty.intervals;
@@ -690,7 +685,7 @@ MSL_TEST(uc4_power, 125000, 2222) {
     };
   }
 
-  sort_actions(plan);
+  tests::sort_actions(plan);
   tests::run_loops(env, plan, fll_profiles(), [&duty](msl::model::Scenario& scenario) { scenario.sleeps = duty.intervals; });
 }
 

@@ -110,6 +110,12 @@ inline tb::ChannelSetup channel_on(int channel, const msl::synth::Config& synth,
   return setup;
 }
 
+// Actions in sample order, as run_track takes them
+inline void sort_actions(TrackPlan& plan) {
+  std::stable_sort(plan.actions.begin(), plan.actions.end(),
+                   [](const TrackPlan::Action& a, const TrackPlan::Action& b) { return a.sample < b.sample; });
+}
+
 inline TrackOutcome& finish_track(tb::Env& env, TrackPlan& plan, TrackOutcome& outcome, tb::RingReader& ring);
 
 inline TrackOutcome run_track(tb::Env& env, TrackPlan& plan,
