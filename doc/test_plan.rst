@@ -431,6 +431,19 @@ interval.
        sleeping channels with ``STREAM_BREAK``; restarted channels (one set
        started while the sequencer is in OFF) track bit-exact through the
        next off interval
+   * - ``duty_start_wake_end``
+     - open-loop starts with their first block before W around the end of
+       WAKE: taken while ``PWR_STATUS`` reads WAKE and as soon as it reads ON
+       again, inside the interval and before ``Boff``, one in the settling
+       blocks just before W, and one at ``Boff`` taken 64 blocks behind the
+       writer; every record, ``CH_STATUS`` after each start, after the wake
+       and at the end
+   * - ``duty_start_off_early``
+     - open-loop starts taken in OFF with their first block before ``Boff``,
+       one 3 blocks before ``Boff`` and one 62 blocks behind the writer, which
+       run from the woken ring and then sleep, one 63 blocks behind, which is overrun at once with
+       ``CH_STOPPED`` and ``CHAN_STOP``, and one inside the interval; the
+       sequencer stays in OFF, every record and ``CH_STATUS``
    * - ``uc4_power``
      - use case 4, below
 
