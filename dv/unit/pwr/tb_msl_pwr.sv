@@ -173,6 +173,7 @@ module tb_msl_pwr;
   seq_view_t        view_hist          [History];
   logic             acq_hist           [History];
   logic             on_hist            [History];
+  logic             fe_on_hist         [History];
 
   // Expected register response
   bit               rsp_due;
@@ -447,7 +448,9 @@ module tb_msl_pwr;
     end else if (r_block_seen && (writer_block != r_last_block)) begin
       bit settled;
       settled = 1'b1;
-      for (int k = 1; k < History; k++) if (view_hist[k].fe != fe_now) settled = 1'b0;
+      for (int k = 0; k < History; k++) begin
+        if ((k > 0 && view_hist[k].fe != fe_now) || fe_on_hist[k] != fe_now) settled = 1'b0;
+      end
       if (!settled) r_unsure_count++;
       else if (fe_now) r_on_count++;
       else r_off_count++;
@@ -548,9 +551,10 @@ module tb_msl_pwr;
 
     // Expected view of the next cycle
     for (int k = History - 1; k > 0; k--) begin
-      view_hist[k] = view_hist[k-1];
-      acq_hist[k]  = acq_hist[k-1];
-      on_hist[k]   = on_hist[k-1];
+      view_hist[k]  = view_hist[k-1];
+      acq_hist[k]   = acq_hist[k-1];
+      on_hist[k]    = on_hist[k-1];
+      fe_on_hist[k] = fe_on_hist[k-1];
     end
     view.state      = r_state;
     view.fe         = r_fe;
@@ -565,6 +569,9 @@ module tb_msl_pwr;
     view_hist[0]    = view;
     acq_hist[0]     = r_sleep.acq;
     on_hist[0]      = r_state == PwrOn;
+    // While a decision is in the pipeline the sequencer is still in ON, where the enable follows
+    // FE_CFG, so a change of FE_CFG in those cycles shows even when the interval is taken
+    fe_on_hist[0]   = (cycle - r_decided_at <= DecisionLag) ? fe_enable_cfg : r_fe;
   endtask
 
   int track_awake_seen;
@@ -622,7 +629,9 @@ module tb_msl_pwr;
     // FE_CFG changes reach fe_enable_o without the decision latency, so the enable has its own
     // window; the assertions in msl_pwr tie it to the state
     match = 1'b0;
-    for (int k = 0; k < History; k++) if (view_hist[k].fe == fe_enable) match = 1'b1;
+    for (int k = 0; k < History; k++) begin
+      if (view_hist[k].fe == fe_enable || fe_on_hist[k] == fe_enable) match = 1'b1;
+    end
     check(match, $sformatf("fe_enable_o %0b, reference %0b", fe_enable, view_hist[0].fe));
 
     match = 1'b0;
@@ -954,9 +963,10 @@ module tb_msl_pwr;
     if (!rst_n) begin
       ref_reset();
       for (int k = 0; k < History; k++) begin
-        view_hist[k] = '{state: PwrOn, default: '0};
-        acq_hist[k]  = 1'b0;
-        on_hist[k]   = 1'b1;
+        view_hist[k]  = '{state: PwrOn, default: '0};
+        acq_hist[k]   = 1'b0;
+        on_hist[k]    = 1'b1;
+        fe_on_hist[k] = 1'b0;
       end
     end else begin
       ref_step();
