@@ -65,6 +65,10 @@ Ports
    * - ``sched_asleep_i``, ``sched_prop_done_i``
      - in
      - every channel that is not idle sleeps, no channel waits for propagation
+   * - ``sched_ring_wake_i``
+     - in
+     - one-cycle pulse, a start with its first block before Boff was taken
+       while the sequencer was outside ON
    * - ``clk_req_i``, ``clk_en_o``
      - in/out
      - per unit, indexed by ``pwr_count_e`` from 1
@@ -89,7 +93,8 @@ Ports
      - one-cycle pulse when WAKE returns to ON (IRQ bit 12)
    * - ``on_o``
      - out
-     - the sequencer is in ON and no decision is under way
+     - the sequencer is in ON, no decision is under way and
+       ``sched_prop_done_i`` is high, for the rate switch
 
 Sequencer
 ---------
@@ -128,6 +133,13 @@ settling time even when the channels were slow to fall asleep.
 A write of ``PWR_CTRL`` with ``DUTY_ENABLE`` set while the bit is clear loads
 ``Bc = w + PWR_ON_BLOCKS``. A WAKE that ends in the same cycle overrides it.
 Clearing the bit only stops new decisions.
+
+In ON, ``sched_prop_done_i`` stays low while a channel held inside the last
+off interval waits to be propagated (:doc:`scheduler`), and ``on_o`` follows
+it one cycle later. The rate switch takes its switch block only while
+``on_o`` is high, so no channel is asleep when it does. ``sched_prop_done_i``
+also falls for a cycle or two at every command in ON, which only delays the
+rate switch.
 
 Deciding an off interval
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,7 +217,8 @@ The three ``mem_sleep_o`` bits are flops computed from the next state:
    * - group
      - asleep while
    * - ring
-     - OFF, the writer has not reached Bon and the wake count has not started
+     - OFF, the writer has not reached Bon, the wake count has not started
+       and no ring wake has been seen in this OFF
    * - tracking
      - the ring condition, ``sched_asleep_i`` and no host wake in this off
        interval
@@ -227,6 +240,15 @@ level of their group is high. ``msl_top`` keeps the lane, loop engine, data
 extraction and measurement gates open while the tracking group is awake but
 not settled, and the acquisition gate likewise for its group, so that the
 wrappers' own counters run down in step.
+
+A ``sched_ring_wake_i`` pulse that arrives in OFF sets a flag that keeps the
+ring group awake until the sequencer leaves OFF. It counts as a host wake as
+well, so the tracking and acquisition groups stay awake with it. The ring
+wakes in the cycle after the pulse and is settled four cycles later. The lane
+waits for the ring's settled level like any other reader, so a channel started
+in OFF with blocks before Boff reads them as it would have in SLEEP. The
+writer stays held, so those blocks still hold the samples written in ON. A
+pulse in SLEEP or WAKE is ignored, because the ring is awake there anyway.
 
 A host access that needs the memories raises ``mem_wake_req_i`` and holds it
 until ``mem_awake_o``. Outside ON a request sets a flag that keeps the
@@ -290,12 +312,13 @@ The register block's gate opens for a request and for the edge after it,
 which ends the response. The sequencer's gate opens in every cycle in which
 one of its flops would take a new value. The terms are the ``DUTY_ENABLE`` set,
 the writer reaching the candidate in ON, a decision in the pipeline, the
-delayed load of the ring-hold end, SLEEP with ``sched_asleep_i`` and
+delayed load of the ring-hold end, a ring wake pulse, SLEEP with
+``sched_asleep_i`` and
 ``units_idle_i``, OFF with the writer at Bon or the wake count running, WAKE
 with ``sched_prop_done_i``, a host wake request, a pending ``wake_irq_o``, a
 move of the acquisition idle count, a change of any sleep bit or of
-``fe_enable_o``, a settle or settled-awake count still running, and the ring
-hold ending. In a long ON or OFF the gate stays shut between the block ticks
+``fe_enable_o`` or ``on_o``, a settle or settled-awake count still running,
+and the ring hold ending. In a long ON or OFF the gate stays shut between the block ticks
 that matter to it. The assertion ``SeqQuietWhenGated`` checks on the
 free-running clock that no next-state value differs from its flop while the
 gate is shut. The sequencer counts settled-awake cycles behind this gate as
@@ -330,8 +353,8 @@ positions placed at the start, middle and end of the next guarded window and
 just outside it, for S and for S', acquisition searches and armed rate
 switches, a scheduler stand-in that answers on ``sched_o`` after random
 delays or at once, host wake requests, random register traffic including
-holes and writes of read-only registers, ``STATS_CLEAR`` and core resets
-aimed at each state.
+holes and writes of read-only registers, ``STATS_CLEAR``, ring wake pulses
+from the scheduler stand-in outside ON, and core resets aimed at each state.
 
 The state, ``fe_enable_o``, the ring and tracking sleep bits, ``sched_o``,
 ``wake_irq_o`` and the ring hold must match the reference within the three
@@ -347,5 +370,5 @@ forcing a low half close to its wrap and then reading the pair. A run fails
 unless it saw cut and uncut intervals, decisions without an interval, a
 candidate reached by a skip, postponements for a search and for a rate switch,
 latches at the start, middle and end of the window, a latch found through S', a
-``DUTY_ENABLE`` cleared in an interval, host wakes in OFF, SLVERR,
+``DUTY_ENABLE`` cleared in an interval, host wakes and ring wakes in OFF, SLVERR,
 ``STATS_CLEAR``, the carry and resets.

@@ -33,7 +33,8 @@ The RTL follows the stages of a pick:
        propagation candidates, with ``msl_sched_prop_issue`` and
        ``msl_sched_prop`` below it
    * - ``msl_sched_power``
-     - ``asleep_o``, ``prop_done_o``, ``rs_done_o`` and the clock request
+     - ``asleep_o``, ``prop_done_o``, ``rs_done_o``, ``ring_wake_o`` and the
+       clock request
 
 Per-channel state
 -----------------
@@ -177,9 +178,10 @@ they arrive. Level inputs that a flop here samples (``write_block_i``,
 armed and go of ``rs_i``, ``mem_sleep_i`` and ``awake_i``) raise it while they
 differ from the copy taken at the last clocked edge. The blocks of ``pwr_i``
 and ``rs_i`` are not compared, because every channel reads them and their
-fanout leaves no time for a compare in front of the request. They change only
-while sleep or go is low, when nothing reads them, and hold still while it is
-high, so the rise of the level brings the clock. The hold edge in
+fanout leaves no time for a compare in front of the request. The sequencer
+moves its blocks only in the cycle in which sleep rises, and the rate switch
+moves its block only while go is low, when nothing reads it, so the rise of
+the level brings the clock. The hold edge in
 ``msl_sched_elig`` already blocks a commit in that cycle, which covers the
 copies of the blocks that were left stale while the clock was stopped. The
 writer's block has the same fanout, and since it only ever steps by one, only
@@ -257,6 +259,29 @@ For example, with ``off_block`` 1000 and ``wake_block`` 1900, a channel that
 finished block 999 sleeps with next block 1000 and is sent with 900 blocks. A
 channel whose next block was 997 when sleep rose first runs blocks 997 to 999.
 
+The hold does not end with sleep. While ``pwr_i.sleep`` is low, an active
+channel whose next block lies from ``off_block`` to ``wake_block - 1`` is held
+in the same way, becomes sleeping and is propagated with the RAM port and
+``msl_sched_prop`` as in WAKE, and it becomes active again in the cycle after
+its answer is written. The sequencer keeps both blocks of the interval decided
+last until the next one is taken, and moves them only as sleep rises. This
+catches a start taken after WAKE has ended and a channel started in WAKE with
+blocks before ``off_block`` that reaches ``off_block`` only after the end of
+WAKE. In the example, a channel started in ON with start block 1005 sleeps at
+once and is sent with 895 blocks. Before the first interval both blocks are 0,
+so no channel is held.
+
+Such a channel reads ``wake_block`` first, so its overrun is judged on the age
+of ``wake_block`` instead of its own. It is overrun when the writer is 63 or
+more blocks past ``wake_block``, and it then does not go to sleep first.
+While sleep is high a held channel is never overrun.
+
+A start with its first block before ``off_block`` that is taken while sleep is
+high pulses ``ring_wake_o`` in the next cycle. In OFF the sequencer then wakes
+the ring group for the rest of the interval, and the channel runs its blocks
+before ``off_block`` out of the ring as it would have in SLEEP. The pulse is a
+flop, and it keeps the clock request up for the cycle that clears it.
+
 Rate switch
 -----------
 
@@ -311,12 +336,13 @@ Status outputs
 
 ``asleep_o`` and ``prop_done_o`` are registered, so they show the state of the
 cycle before. The sequencer in ``msl_pwr`` uses them to leave SLEEP and WAKE
-and to put the tracking memories to sleep, and a late rise only delays it by a
-cycle. A late fall needs care. The only events that end either state are a
-start and, for ``asleep_o``, a sleeping channel that becomes active. So no
-command is taken while ``asleep_o`` is high, ``prop_done_o`` is held low while
-a command is offered or pending, and ``asleep_o`` also requires that no
-channel becomes active at the next edge. With that, the memories can only go
+and to put the tracking memories to sleep, and in ON ``prop_done_o`` holds
+back the rate switch while a channel waits to be propagated. A late rise only
+delays it by a cycle. A late fall needs care. The only events that end either
+state are a start and, for ``asleep_o``, a sleeping channel that becomes
+active. So no command is taken while ``asleep_o`` is high, ``prop_done_o`` is
+held low while a command is offered or pending, and ``asleep_o`` also
+requires that no channel becomes active at the next edge. With that, the memories can only go
 to sleep in a cycle in which the scheduler itself is asleep, as before. A
 command offered while ``asleep_o`` is high waits one cycle.
 
@@ -344,6 +370,10 @@ build picks with the same latency as the full one.
    * - ``asleep_o``, ``prop_done_o``
      - out
      - to the sequencer (status outputs above)
+   * - ``ring_wake_o``
+     - out
+     - to the sequencer, a start before ``off_block`` was taken while sleep
+       was high (under Sleep and propagation)
    * - ``mem_sleep_i``
      - in
      - the tracking memories sleep. It also drives ``sleep_i`` of both context
@@ -415,7 +445,12 @@ check the following.
        carries the context that the testbench computes from the power
        specification. ``prop_done_o`` never rises early. Stops during the off
        interval and during propagation, and starts during sleep, the off
-       interval and the propagation are included.
+       interval and the propagation are included. After every wake a channel
+       is started inside the interval just ended, and it must be held, sleep
+       and be propagated in ON, with no job inside the interval.
+   * - ring wake
+     - one ``ring_wake_o`` pulse for every start taken while sleep is high
+       with its first block before ``off_block``, and no other
    * - rescale
      - a request comes only for a quiet, held, unswitched channel, with
        ``dead_advance`` exactly when its next block is the switch block. No
@@ -481,7 +516,7 @@ block's generation.
        a rescale, nor one whose loop-engine rescale is less than two cycles old
    * - ``PropReadOnlyParked``
      - a propagation read is only for a sleeping channel while propagate is
-       high, or for a quiet active channel held for a rescale
+       high or sleep is low, or for a quiet active channel held for a rescale
    * - ``JobOwner``, ``JobCurrent``, ``JobWaitsForLane``, ``SettleBound``,
        ``SleepingNotInLane``, ``InFlightNotIdle``
      - the job register belongs to one channel of the current generation,
