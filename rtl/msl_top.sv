@@ -342,6 +342,7 @@ module msl_top
   logic                              units_busy;
   logic                              sched_asleep;
   logic                              sched_prop_done;
+  logic                              sched_ring_wake;
   logic                              sched_rs_done;
   logic                              rescale_valid;
   logic                              rescale_ready;
@@ -393,6 +394,7 @@ module msl_top
       .pwr_i                 (pwr_sched),
       .asleep_o              (sched_asleep),
       .prop_done_o           (sched_prop_done),
+      .ring_wake_o           (sched_ring_wake),
       .mem_sleep_i           (mem_sleep.track),
       .awake_i               (mem_settled.track),
       .clk_req_o             (clk_req[PwrSched]),
@@ -677,6 +679,7 @@ module msl_top
       .sched_asleep_i   (sched_asleep),
       .units_idle_i     (!units_busy),
       .sched_prop_done_i(sched_prop_done),
+      .sched_ring_wake_i(sched_ring_wake),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
       .clk_force_o      (clk_force),

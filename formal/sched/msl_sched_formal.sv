@@ -104,6 +104,7 @@ module msl_sched_formal
       .pwr_i                 (pwr_i),
       .asleep_o              (asleep),
       .prop_done_o           (prop_done),
+      .ring_wake_o           (),
       .mem_sleep_i           (mem_sleep_i),
       .awake_i               (awake),
       .clk_req_o             (),

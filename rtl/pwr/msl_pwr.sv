@@ -35,6 +35,7 @@ module msl_pwr
     input  logic                             sched_asleep_i,
     input  logic                             units_idle_i,
     input  logic                             sched_prop_done_i,
+    input  logic                             sched_ring_wake_i,
     // Clock enables
     input  logic          [NumPwrCounts-1:1] clk_req_i,
     output logic          [NumPwrCounts-1:1] clk_en_o,
@@ -92,6 +93,7 @@ module msl_pwr
       .sched_asleep_i   (sched_asleep_i),
       .units_idle_i     (units_idle_i),
       .sched_prop_done_i(sched_prop_done_i),
+      .sched_ring_wake_i(sched_ring_wake_i),
       .mem_wake_req_i   (mem_wake_req_i),
       .state_o          (state),
       .off_block_o      (off_block),

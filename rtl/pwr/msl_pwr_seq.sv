@@ -28,6 +28,7 @@ module msl_pwr_seq
     input  logic          sched_asleep_i,
     input  logic          units_idle_i,
     input  logic          sched_prop_done_i,
+    input  logic          sched_ring_wake_i,
     input  logic          mem_wake_req_i,
     output pwr_state_e    state_o,
     output block_t        off_block_o,
@@ -295,6 +296,14 @@ module msl_pwr_seq
     end
   end
 
+  // Ring wake, held for the rest of OFF. A start before Boff taken in OFF reads its blocks out
+  // of the ring, which still holds what was written in ON because the writer is held.
+  logic ring_woken_q;
+  logic ring_woken_d;
+
+  assign ring_woken_d = (state_q == PwrOff) && (state_d == PwrOff)
+      && (ring_woken_q || sched_ring_wake_i);
+
   // Host wake, held for the rest of the off interval. A request seen in the capture cycle or while
   // the decision is in the pipeline counts once the decision takes an interval, as it would have
   // in SLEEP.
@@ -304,7 +313,7 @@ module msl_pwr_seq
   logic wake_pending;
 
   assign host_woken_d = (state_d != PwrOn) &&
-      (host_woken_q || mem_wake_req_i || (outcome_take && wake_seen_q));
+      (host_woken_q || mem_wake_req_i || (outcome_take && wake_seen_q) || ring_woken_d);
 
   // Until the outcome such a request stops the acquisition group from falling asleep, because a
   // taken interval would wake it again at once. It does not wake a sleeping group, because the
@@ -342,7 +351,7 @@ module msl_pwr_seq
   mem_sleep_t sleep_d;
   mem_sleep_t sleep_q;
 
-  assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached;
+  assign sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reached && !ring_woken_d;
   assign sleep_d.track = sleep_d.ring && sched_asleep_i && !host_woken_d;
   assign sleep_d.acq   = acq_idle && !host_woken_d && (sleep_q.acq || !wake_pending);
 
@@ -350,9 +359,11 @@ module msl_pwr_seq
     if (!rst_ni) begin
       sleep_q      <= '0;
       host_woken_q <= 1'b0;
+      ring_woken_q <= 1'b0;
     end else begin
       sleep_q      <= sleep_d;
       host_woken_q <= host_woken_d;
+      ring_woken_q <= ring_woken_d;
     end
   end
 
@@ -380,8 +391,11 @@ module msl_pwr_seq
   assign ring_write_hold_o = hold_q && !hold_over;
 
   // Registered outputs
+  // A channel can still sleep in ON while it waits to be propagated to W, so ON is reported to
+  // the rate switch only once the scheduler has none left.
   logic fe_enable_d;
   logic fe_enable_q;
+  logic on_d;
   logic sleep_sched_q;
   logic propagate_q;
   logic wake_irq_q;
@@ -389,6 +403,8 @@ module msl_pwr_seq
 
   assign fe_enable_d = fe_enable_cfg_i && ((state_d == PwrOn) || (state_d == PwrWake)
       || (((state_q == PwrSleep) || (state_q == PwrOff)) && on_reached));
+  assign on_d = (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1]
+      && sched_prop_done_i;
 
   always_ff @(posedge seq_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -402,7 +418,7 @@ module msl_pwr_seq
       sleep_sched_q <= state_d != PwrOn;
       propagate_q   <= state_d == PwrWake;
       wake_irq_q    <= (state_q == PwrWake) && (state_d == PwrOn);
-      on_q          <= (state_d == PwrOn) && !capture && !stage_valid_q[0] && !stage_valid_q[1];
+      on_q          <= on_d;
     end
   end
 
@@ -463,9 +479,9 @@ module msl_pwr_seq
       (acq_awake_q <= AwakeW'(MemWakeCycles))) || (sleep_q.ring ? (ring_awake_q != '0) :
       (ring_awake_q <= AwakeW'(MemWakeCycles)));
 
-  assign seq_req = duty_set_i || decide || deciding || hold_load_q || mem_wake_req_i ||
+  assign seq_req = duty_set_i || decide || deciding || hold_load_q || mem_wake_req_i || sched_ring_wake_i ||
       wake_irq_q || acq_idle_moves || awake_moves || (sleep_d != sleep_q) ||
-      (fe_enable_d != fe_enable_q) ||
+      (fe_enable_d != fe_enable_q) || (on_d != on_q) ||
       (hold_q && hold_over) ||
       ((state_q == PwrSleep) && sched_asleep_i && units_idle_i) ||
       ((state_q == PwrOff) && (waking_q || on_reached)) ||
@@ -499,7 +515,7 @@ module msl_pwr_seq
 
   assign seq_held = (state_d == state_q) && (candidate_d == candidate_q) && !capture
       && !outcome_take && (waking_d == waking_q) && (wake_count_d == wake_count_q)
-      && (host_woken_d == host_woken_q) && (sleep_d == sleep_q) && (fe_enable_d == fe_enable_q)
+      && (host_woken_d == host_woken_q) && (ring_woken_d == ring_woken_q) && (sleep_d == sleep_q) && (fe_enable_d == fe_enable_q)
       && !duty_set_i && !(deciding && mem_wake_req_i);
 `endif
 

@@ -54,6 +54,7 @@ module msl_sched
     input  pwr_sched_t                        pwr_i,
     output logic                              asleep_o,
     output logic                              prop_done_o,
+    output logic                              ring_wake_o,
     input  logic                              mem_sleep_i,
     input  logic                              awake_i,
     output logic                              clk_req_o,
@@ -170,6 +171,7 @@ module msl_sched
       .stream_start_block_i(stream_start_block_i),
       .sleep_i             (pwr_i.sleep),
       .off_block_i         (pwr_i.off_block),
+      .wake_block_i        (pwr_i.wake_block),
       .go_i                (rs_i.go),
       .switch_block_i      (rs_i.block),
       .state_i             (state_q),
@@ -275,7 +277,12 @@ module msl_sched
   );
 
   // Context store, commands and propagation
-  assign ram_read = commit_read && !forward_hit;
+  // Sleeping channels are propagated in WAKE, and in ON those that were held inside the last
+  // off interval after the end of WAKE.
+  logic prop_open;
+
+  assign ram_read  = commit_read && !forward_hit;
+  assign prop_open = pwr_i.propagate || !pwr_i.sleep;
 
   msl_sched_store #(
       .NumChannels(NumChannels)
@@ -289,7 +296,7 @@ module msl_sched
       .cmd_hold_i          (asleep_o),
       .stream_break_i      (stream_break_i),
       .break_i             (break_i),
-      .propagate_i         (pwr_i.propagate),
+      .propagate_i         (prop_open),
       .wake_block_i        (pwr_i.wake_block),
       .armed_i             (rs_i.armed),
       .switch_block_i      (rs_i.block),
@@ -441,6 +448,7 @@ module msl_sched
       .ack_valid_i         (ack_valid_i),
       .sleep_i             (pwr_i.sleep),
       .propagate_i         (pwr_i.propagate),
+      .off_block_i         (pwr_i.off_block),
       .go_i                (rs_i.go),
       .armed_i             (rs_i.armed),
       .mem_sleep_i         (mem_sleep_i),
@@ -459,6 +467,8 @@ module msl_sched
       .wake_skip_i         (wake_skip),
       .go_sleep_i          (go_sleep),
       .refused_i           (refused_o),
+      .init_accept_i       (init_accept),
+      .init_block_i        (init_block),
       .cmd_pending_i       (cmd_pending),
       .wb_pending_i        (wb_pending),
       .job_busy_i          (job_busy),
@@ -471,6 +481,7 @@ module msl_sched
       .asleep_o            (asleep_o),
       .prop_done_o         (prop_done_o),
       .rs_done_o           (rs_done_o),
+      .ring_wake_o         (ring_wake_o),
       .clk_req_o           (clk_req_o)
   );
 
@@ -505,7 +516,7 @@ module msl_sched
   `MSL_ASSERT(RescaleAged, can_pick |-> !pick_rescaled_late, clk_i, rst_ni)
   `MSL_ASSERT(
       PropReadOnlyParked,
-      prop_read |-> ((state_q[prop_sel_chan] == ChSleeping) && pwr_i.propagate) || ((state_q[prop_sel_chan] == ChActive) && rescale_hold[prop_sel_chan] && quiet[prop_sel_chan]),
+      prop_read |-> ((state_q[prop_sel_chan] == ChSleeping) && prop_open) || ((state_q[prop_sel_chan] == ChActive) && rescale_hold[prop_sel_chan] && quiet[prop_sel_chan]),
       clk_i, rst_ni)
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : gen_chan_checks
@@ -614,7 +625,7 @@ module msl_sched
         assert (!pick_rescaled_late);
       end
       if (prop_read) begin
-        assert (((state_q[prop_sel_chan] == ChSleeping) && pwr_i.propagate)
+        assert (((state_q[prop_sel_chan] == ChSleeping) && prop_open)
             || ((state_q[prop_sel_chan] == ChActive) && rescale_hold[prop_sel_chan]
             && quiet[prop_sel_chan]));
       end

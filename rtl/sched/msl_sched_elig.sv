@@ -21,6 +21,7 @@ module msl_sched_elig
     input  block_t                                  stream_start_block_i,
     input  logic                                    sleep_i,
     input  block_t                                  off_block_i,
+    input  block_t                                  wake_block_i,
     input  logic                                    go_i,
     input  block_t                                  switch_block_i,
     input  chan_state_e                             state_i             [NumChannels],
@@ -56,47 +57,66 @@ module msl_sched_elig
   assign stream_age       = write_block_i - stream_start_block_i;
   assign stream_age_limit = (stream_age[BlockW-1:AgeW] == '0) ? stream_age[AgeW-1:0] : '1;
 
+  // Age of the wake block
+  // A channel held inside the last off interval after the sequencer is back in ON reads W
+  // first, so its overrun is judged on W. It is never overrun while the sequencer sleeps.
+  block_t wake_age;
+  logic   wake_late;
+
+  assign wake_age = write_block_i - wake_block_i;
+  assign wake_late = !sleep_i && !wake_age[BlockW-1] && ((wake_age >= BlockW'(OverrunAge))
+      || ((wake_age[BlockW-1:AgeW] == '0) && (wake_age[AgeW-1:0] > stream_age_limit)));
+
   // Sleep and rescale holds
   // A channel is parked at or after Boff while the sequencer sleeps, and at or after B until it
-  // has been switched while the rate switch goes.
+  // has been switched while the rate switch goes. Back in ON, a channel whose next block lies
+  // from Boff to W - 1 is still parked, so that a start taken after the last propagation, or a
+  // channel that reaches Boff only then, sleeps and is propagated before it runs again.
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
       block_t to_off;
+      block_t to_wake;
       block_t to_switch;
       to_off = next_block_i[chan] - off_block_i;
+      to_wake = next_block_i[chan] - wake_block_i;
       to_switch = next_block_i[chan] - switch_block_i;
       quiet_o[chan] = !in_flight_i[chan] && !prefetched_i[chan] && !outstanding_i[chan];
       switched_o[chan] = rescaled_i[chan] && loop_told_i[chan];
-      sleep_hold_o[chan] = sleep_i && !to_off[BlockW-1];
+      sleep_hold_o[chan] = !to_off[BlockW-1] && (sleep_i || to_wake[BlockW-1]);
       rescale_hold_o[chan] = go_i && !switched_o[chan] && !to_switch[BlockW-1];
       go_sleep_o[chan] = (state_i[chan] == ChActive) && sleep_hold_o[chan] && quiet_o[chan]
-          && !prop_busy_i[chan];
+          && !prop_busy_i[chan] && !wake_late;
     end
   end
 
   // The live check of the winner reads the holds one cycle late, so no winner is taken in the
-  // cycle a hold starts or moves to another block.
+  // cycle a hold starts or moves to another block. The sequencer moves Boff and W only as sleep
+  // rises, but in ON they still bound a hold, so any move of them counts.
   logic   [NumChannels-1:0] held_q;
   logic                     pwr_sleep_q;
   block_t                   pwr_off_block_q;
+  block_t                   pwr_wake_block_q;
   logic                     rs_go_q;
   block_t                   rs_block_q;
-  assign hold_edge_o = (sleep_i && !(pwr_sleep_q && (pwr_off_block_q == off_block_i)))
+  assign hold_edge_o = (sleep_i && !pwr_sleep_q) || (pwr_off_block_q != off_block_i)
+      || (!sleep_i && (pwr_wake_block_q != wake_block_i))
       || (go_i && !(rs_go_q && (rs_block_q == switch_block_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q          <= '0;
-      pwr_sleep_q     <= 1'b0;
-      pwr_off_block_q <= '0;
-      rs_go_q         <= 1'b0;
-      rs_block_q      <= '0;
+      held_q           <= '0;
+      pwr_sleep_q      <= 1'b0;
+      pwr_off_block_q  <= '0;
+      pwr_wake_block_q <= '0;
+      rs_go_q          <= 1'b0;
+      rs_block_q       <= '0;
     end else begin
-      held_q          <= sleep_hold_o | rescale_hold_o;
-      pwr_sleep_q     <= sleep_i;
-      pwr_off_block_q <= off_block_i;
-      rs_go_q         <= go_i;
-      rs_block_q      <= switch_block_i;
+      held_q           <= sleep_hold_o | rescale_hold_o;
+      pwr_sleep_q      <= sleep_i;
+      pwr_off_block_q  <= off_block_i;
+      pwr_wake_block_q <= wake_block_i;
+      rs_go_q          <= go_i;
+      rs_block_q       <= switch_block_i;
     end
   end
 
@@ -122,7 +142,7 @@ module msl_sched_elig
       eligible_next_o[chan] = active && ready && !prefetched_i[chan]
           && !sleep_hold_o[chan] && !rescale_hold_o[chan]
           && (in_flight_i[chan] || !(has_epoch_i[chan] && outstanding_i[chan]));
-      overrun_d[chan] = active && late && !sleep_hold_o[chan];
+      overrun_d[chan] = active && (sleep_hold_o[chan] ? wake_late : late);
       age_d[chan] = age[AgeW-1:0];
     end
   end

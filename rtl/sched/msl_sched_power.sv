@@ -26,6 +26,7 @@ module msl_sched_power
     input  logic                          ack_valid_i,
     input  logic                          sleep_i,
     input  logic                          propagate_i,
+    input  block_t                        off_block_i,
     input  logic                          go_i,
     input  logic                          armed_i,
     input  logic                          mem_sleep_i,
@@ -44,6 +45,8 @@ module msl_sched_power
     input  logic        [NumChannels-1:0] wake_skip_i,
     input  logic        [NumChannels-1:0] go_sleep_i,
     input  logic                          refused_i,
+    input  logic                          init_accept_i,
+    input  block_t                        init_block_i,
     input  logic                          cmd_pending_i,
     input  logic                          wb_pending_i,
     input  logic                          job_busy_i,
@@ -56,6 +59,7 @@ module msl_sched_power
     output logic                          asleep_o,
     output logic                          prop_done_o,
     output logic                          rs_done_o,
+    output logic                          ring_wake_o,
     output logic                          clk_req_o
 );
 
@@ -114,6 +118,25 @@ module msl_sched_power
 
   assign asleep_o    = asleep_q;
   assign prop_done_o = prop_done_q;
+
+  // Ring wake
+  // A start before Boff while the sequencer sleeps must read its blocks out of the ring, which
+  // is asleep in OFF. The sequencer takes the pulse in OFF only, because the ring is awake in
+  // the other states anyway.
+  block_t init_to_off;
+  logic   ring_wake_q;
+
+  assign init_to_off = init_block_i - off_block_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_wake_q <= 1'b0;
+    end else begin
+      ring_wake_q <= init_accept_i && sleep_i && init_to_off[BlockW-1];
+    end
+  end
+
+  assign ring_wake_o = ring_wake_q;
 
   // Clock request
   // We run on a gated clock. The request covers every event input, every level input that a
@@ -174,7 +197,7 @@ module msl_sched_power
 
   assign work_pending = job_work_i || cmd_pending_i || wb_pending_i || (prop_busy_i != '0)
       || parked_work_q || prop_req_valid_i || prop_rsp_valid_i || rescale_valid_i
-      || (eligible_i != '0) || (overrun_i != '0) || (stopped_i != '0) || refused_i
+      || (eligible_i != '0) || (overrun_i != '0) || (stopped_i != '0) || refused_i || ring_wake_q
       || (!mem_sleep_i && !awake_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

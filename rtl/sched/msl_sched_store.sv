@@ -214,12 +214,25 @@ module msl_sched_store
       .rsp_o        (prop_rsp)
   );
 
-  // Answers are written as they arrive. One of a channel stopped in the meantime is dropped.
-  logic prop_write_wake;
-  logic prop_write_rescale;
+  // Answers are written as they arrive. One of a channel stopped in the meantime is dropped,
+  // and so is a wake whose wake block has moved since its read. That happens only to a channel
+  // propagated in ON when the next interval is decided under it, and the channel then stays
+  // asleep and is propagated again in the next WAKE.
+  logic   prop_write_wake;
+  logic   prop_write_rescale;
+  block_t prop_wake_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_wake_block_q <= '0;
+    end else if (prop_read) begin
+      prop_wake_block_q <= wake_block_i;
+    end
+  end
 
   assign prop_write_wake = prop_rsp_valid && prop_busy_i[prop_rsp.chan]
-      && (prop_rsp.gen == gen_i[prop_rsp.chan]) && (state_i[prop_rsp.chan] == ChSleeping);
+      && (prop_rsp.gen == gen_i[prop_rsp.chan]) && (state_i[prop_rsp.chan] == ChSleeping)
+      && (prop_wake_block_q == wake_block_i);
   assign prop_write_rescale = prop_rsp_valid && prop_busy_i[prop_rsp.chan]
       && (prop_rsp.gen == gen_i[prop_rsp.chan]) && (state_i[prop_rsp.chan] == ChActive);
   assign prop_write = prop_write_wake || prop_write_rescale;

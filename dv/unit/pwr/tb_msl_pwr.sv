@@ -35,6 +35,7 @@ module tb_msl_pwr;
   pwr_sched_t                       sched;
   logic                             sched_asleep;
   logic                             sched_prop_done;
+  logic                             sched_ring_wake;
   logic          [NumPwrCounts-1:1] clk_req;
   logic          [NumPwrCounts-1:1] clk_en;
   mem_sleep_t                       mem_sleep;
@@ -68,6 +69,7 @@ module tb_msl_pwr;
       .sched_asleep_i   (sched_asleep),
       .units_idle_i     (1'b1),
       .sched_prop_done_i(sched_prop_done),
+      .sched_ring_wake_i(sched_ring_wake),
       .clk_req_i        (clk_req),
       .clk_en_o         (clk_en),
       .force_clocks_o   (),
@@ -139,6 +141,7 @@ module tb_msl_pwr;
   int              r_wake_count;
   bit              r_hold;
   bit              r_host_woken;
+  bit              r_ring_woken;
   int              r_acq_idle;
   mem_sleep_t      r_sleep;
   bit              r_fe;
@@ -195,6 +198,9 @@ module tb_msl_pwr;
   int               cov_skip_reach;
   int               cov_clear_mid;
   int               cov_host_wake_off;
+  int               cov_ring_wake_off;
+  int               cov_late_hold;
+  int               late_hold;
   int               cov_slverr;
   int               cov_stats_clear;
   int               cov_carry;
@@ -220,6 +226,7 @@ module tb_msl_pwr;
     r_wake_count = 0;
     r_hold       = 1'b0;
     r_host_woken = 1'b0;
+    r_ring_woken = 1'b0;
     r_acq_idle   = AcqIdleCycles - 1;
     r_sleep      = '0;
     r_fe         = 1'b0;
@@ -468,6 +475,7 @@ module tb_msl_pwr;
     bit         waking_d;
     int         wake_count_d;
     bit         host_woken_d;
+    bit         ring_woken_d;
     mem_sleep_t sleep_d;
     bit         on_reach;
     bit         acq_idle;
@@ -527,10 +535,12 @@ module tb_msl_pwr;
 
     // Memory groups
     on_reach     = reached(writer_block, r_bon);
-    host_woken_d = (state_d != PwrOn) && (r_host_woken || mem_wake_req);
+    ring_woken_d = (r_state == PwrOff) && (state_d == PwrOff) && (r_ring_woken || sched_ring_wake);
+    if (sched_ring_wake && r_state == PwrOff && state_d == PwrOff) cov_ring_wake_off++;
+    host_woken_d = (state_d != PwrOn) && (r_host_woken || mem_wake_req || ring_woken_d);
     if (mem_wake_req && state_d == PwrOff) cov_host_wake_off++;
     acq_idle      = !acq_busy && !acq_access && (r_acq_idle == 0);
-    sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reach;
+    sleep_d.ring  = (state_d == PwrOff) && !waking_d && !on_reach && !ring_woken_d;
     sleep_d.track = sleep_d.ring && sched_asleep && !host_woken_d;
     sleep_d.acq   = acq_idle && !host_woken_d;
     if (acq_busy || acq_access) r_acq_idle = AcqIdleCycles - 1;
@@ -547,6 +557,7 @@ module tb_msl_pwr;
     r_waking = waking_d;
     r_wake_count = wake_count_d;
     r_host_woken = host_woken_d;
+    r_ring_woken = ring_woken_d;
     r_sleep = sleep_d;
 
     // Expected view of the next cycle
@@ -568,7 +579,7 @@ module tb_msl_pwr;
     view.hold       = r_hold;
     view_hist[0]    = view;
     acq_hist[0]     = r_sleep.acq;
-    on_hist[0]      = r_state == PwrOn;
+    on_hist[0]      = (r_state == PwrOn) && sched_prop_done;
     // While a decision is in the pipeline the sequencer is still in ON, where the enable follows
     // FE_CFG, so a change of FE_CFG in those cycles shows even when the interval is taken
     fe_on_hist[0]   = (cycle - r_decided_at <= DecisionLag) ? fe_enable_cfg : r_fe;
@@ -856,6 +867,11 @@ module tb_msl_pwr;
       channels_sleeping = 1'b0;
       asleep_delay      = int'(rnd(60));
       prop_delay        = int'(rnd(80));
+      // Now and then a channel held inside the last interval waits for propagation in ON
+      if (late_hold == 0 && rnd(4000) == 0) begin
+        late_hold = 1 + int'(rnd(40));
+        cov_late_hold++;
+      end
     end else begin
       if (!sched_asleep) begin
         if (asleep_delay == 0) begin
@@ -874,7 +890,11 @@ module tb_msl_pwr;
         else prop_delay--;
       end
     end
-    sched_prop_done = !channels_sleeping;
+    sched_prop_done = !channels_sleeping && (late_hold == 0);
+    if (late_hold > 0) late_hold--;
+
+    // A start before Boff taken while the sequencer sleeps
+    sched_ring_wake = sched.sleep && (rnd(3000) == 0);
   endtask
 
   // Host wake requests, held until granted
@@ -1044,6 +1064,8 @@ module tb_msl_pwr;
     channels_sleeping = 1'b0;
     sched_asleep      = 1'b0;
     sched_prop_done   = 1'b1;
+    sched_ring_wake   = 1'b0;
+    late_hold         = 0;
     mem_wake_req      = 1'b0;
     fe_enable_cfg     = 1'b1;
     req_valid         = 1'b0;
@@ -1105,9 +1127,9 @@ module tb_msl_pwr;
     $display("seed %0d: uncut %0d cut %0d none %0d postponed %0d skipped-reach %0d", seed,
              cov_uncut, cov_cut, cov_none, cov_postpone, cov_skip_reach);
     $display(
-        "seed %0d: latch-after %0d clear-mid %0d host-wake-off %0d slverr %0d stats-clear %0d carry %0d",
-        seed, cov_latch_after, cov_clear_mid, cov_host_wake_off, cov_slverr, cov_stats_clear,
-        cov_carry);
+        "seed %0d: latch-after %0d clear-mid %0d host-wake-off %0d ring-wake-off %0d held-in-on %0d slverr %0d stats-clear %0d carry %0d",
+        seed, cov_latch_after, cov_clear_mid, cov_host_wake_off, cov_ring_wake_off, cov_late_hold,
+        cov_slverr, cov_stats_clear, cov_carry);
     $display("seed %0d: latch at window start %0d middle %0d end %0d, rate-switch postponed %0d",
              seed, cov_window[0], cov_window[1], cov_window[2], cov_postpone_rs);
     check(cov_window[0] > 0 && cov_window[1] > 0 && cov_window[2] > 0 && cov_postpone_rs > 0,
@@ -1117,8 +1139,9 @@ module tb_msl_pwr;
     check(cov_uncut > 0 && cov_cut > 0 && cov_none > 0 && cov_postpone > 0, "decision coverage");
     check(cov_skip_reach > 0 && cov_latch_after > 0 && cov_clear_mid > 0,
           "decision corner coverage");
-    check(cov_host_wake_off > 0 && cov_slverr > 0 && cov_stats_clear > 0 && cov_carry > 0,
-          "host and register coverage");
+    check(cov_host_wake_off > 0 && cov_ring_wake_off > 0 && cov_late_hold > 0,
+          "host wake and held channel coverage");
+    check(cov_slverr > 0 && cov_stats_clear > 0 && cov_carry > 0, "host and register coverage");
     check((cov_reset[0] + cov_reset[1] + cov_reset[2] + cov_reset[3] + cov_reset_deciding) >= 3,
           "reset coverage");
 

@@ -69,6 +69,7 @@ module tb_msl_sched;
   pwr_sched_t                        pwr;
   logic                              asleep;
   logic                              prop_done;
+  logic                              ring_wake;
   logic                              mem_sleep;
   rs_sched_t                         rs;
   logic                              rs_done;
@@ -156,6 +157,7 @@ module tb_msl_sched;
       .pwr_i                 (pwr),
       .asleep_o              (asleep),
       .prop_done_o           (prop_done),
+      .ring_wake_o           (ring_wake),
       .mem_sleep_i           (mem_sleep),
       .awake_i               (awake),
       .clk_req_o             (clk_req),
@@ -273,6 +275,10 @@ module tb_msl_sched;
   int                               sleeps;
   int                               wakes;
   int                               wake_skips;
+  int                               late_sleeps;
+  int                               late_wakes;
+  int                               ring_wakes_expected;
+  int                               ring_wakes_seen;
   int                               rescales;
   int                               dead_advances;
   int                               held_rescales;
@@ -302,6 +308,17 @@ module tb_msl_sched;
 
   function automatic int age_of(block_t block);
     return int'(signed'(write_block - block));
+  endfunction
+
+  // Next block from Boff to W - 1 while the sequencer is back in ON
+  function automatic bit late_held(int chan);
+    return !pwr.sleep && signed'(m_next[chan] - pwr.off_block) >= 0
+        && signed'(m_next[chan] - pwr.wake_block) < 0;
+  endfunction
+
+  // Age of the first block the channel reads, W for one held inside the last off interval
+  function automatic int read_age(int chan);
+    return late_held(chan) ? age_of(pwr.wake_block) : age_of(m_next[chan]);
   endfunction
 
   function automatic bit boundary_of(sched_cmd_t command);
@@ -354,7 +371,7 @@ module tb_msl_sched;
           break_stops++;
           check(1'b1, "break stop");
         end else begin
-          check(m_state[chan] == TbActive && age_of(m_next[chan]) >= OverrunAge, $sformatf(
+          check(m_state[chan] == TbActive && read_age(chan) >= OverrunAge, $sformatf(
                 "unexpected stop strobe on channel %0d", chan));
           check(overrun_allowed, $sformatf("overrun of channel %0d under a feasible load", chan));
           set_state(chan, TbStopping);
@@ -371,6 +388,7 @@ module tb_msl_sched;
       end
     end
     if (refused) refusals_seen++;
+    if (ring_wake) ring_wakes_seen++;
     if (asleep) begin
       for (int chan = 0; chan < NumChannels; chan++) begin
         check(!m_in_flight[chan] && m_state[chan] != TbActive, $sformatf(
@@ -471,6 +489,11 @@ module tb_msl_sched;
             pwr.off_block
             ));
     end
+    if (!pwr.sleep) begin
+      check(signed'(job.block - pwr.off_block) < 0 || signed'(job.block - pwr.wake_block) >= 0,
+            $sformatf(
+            "job for block %0h of channel %0d inside the last off interval", job.block, chan));
+    end
     if (rs.go && cyc - go_since > 3 && !m_switched[chan]) begin
       check(signed'(job.block - rs.block) < 0, $sformatf(
             "job for block %0h of channel %0d not yet rescaled", job.block, chan));
@@ -531,8 +554,8 @@ module tb_msl_sched;
       check(request.gen == m_gen[chan], $sformatf("request generation of channel %0d", chan));
       check(request.ctx == model_ctx, $sformatf("request context of channel %0d", chan));
       if (request.mode == PropWake) begin
-        check(m_state[chan] == TbSleeping && pwr.propagate && !m_woken[chan], $sformatf(
-              "wake request for channel %0d in state %0d", chan, m_state[chan]));
+        check(m_state[chan] == TbSleeping && (pwr.propagate || !pwr.sleep) && !m_woken[chan],
+              $sformatf("wake request for channel %0d in state %0d", chan, m_state[chan]));
         check(request.blocks == PropBlocksW'(pwr.wake_block - m_next[chan]), $sformatf(
               "wake request of channel %0d for %0d blocks", chan, request.blocks));
         check(!request.dead_advance, "wake request with a dead-interval advance");
@@ -571,6 +594,7 @@ module tb_msl_sched;
           m_has_epoch[chan] = m_prop_epoch[chan];
           m_woken[chan]     = 1'b1;
           wakes++;
+          if (!pwr.sleep) late_wakes++;
         end else if (m_state[chan] == TbActive && m_prop_mode[chan] == PropRescale) begin
           m_ctx[chan]       = m_prop_ctx[chan];
           m_first[chan]     = 1'b0;
@@ -624,6 +648,7 @@ module tb_msl_sched;
         refusals_expected++;
       end else begin
         m_gen[chan] = m_gen[chan] + gen_t'(1);
+        if (pwr.sleep && signed'(command.start_block - pwr.off_block) < 0) ring_wakes_expected++;
         set_state(chan, TbActive);
         m_next[chan]        = command.start_block;
         m_has_epoch[chan]   = boundary_of(command);
@@ -836,20 +861,24 @@ module tb_msl_sched;
       bit eligible;
       bit sleep_held;
       bit switch_held;
+      bit read_late;
       age         = age_of(m_next[chan]);
-      sleep_held  = pwr.sleep && signed'(m_next[chan] - pwr.off_block) >= 0;
+      sleep_held  = (pwr.sleep && signed'(m_next[chan] - pwr.off_block) >= 0) || late_held(chan);
       switch_held = rs.go && !m_switched[chan] && signed'(m_next[chan] - rs.block) >= 0;
+      read_late   = read_age(chan) >= OverrunAge;
       if (m_state[chan] == TbStopping && !m_in_flight[chan] && !m_pending[chan]
           && !m_outstanding[chan] && !m_prop_busy[chan]) begin
         set_state(chan, TbIdle);
       end
       if (m_state[chan] == TbActive && sleep_held && !m_in_flight[chan] && !m_pending[chan]
-          && !m_outstanding[chan] && !m_prop_busy[chan]) begin
+          && !m_outstanding[chan] && !m_prop_busy[chan] && !read_late) begin
         set_state(chan, TbSleeping);
         m_late_since[chan] = -1;
         sleeps++;
+        if (!pwr.sleep) late_sleeps++;
       end
-      if (m_state[chan] == TbSleeping && pwr.propagate && !m_woken[chan] && !m_prop_busy[chan]
+      if (m_state[chan] == TbSleeping && (pwr.propagate || !pwr.sleep) && !m_woken[chan]
+          && !m_prop_busy[chan]
           && signed'(pwr.wake_block - m_next[chan]) <= 0) begin
         m_woken[chan] = 1'b1;
         wake_skips++;
@@ -859,8 +888,8 @@ module tb_msl_sched;
         m_woken[chan] = 1'b0;
       end
       if (m_state[chan] == TbActive) m_last_active[chan] = cyc;
-      if (m_state[chan] == TbActive && !sleep_held) begin
-        if (age >= OverrunAge) begin
+      if (m_state[chan] == TbActive && (!sleep_held || !pwr.sleep)) begin
+        if (read_late) begin
           if (m_late_since[chan] < 0) m_late_since[chan] = cyc;
           else if (cyc - m_late_since[chan] > OverrunGrace) begin
             check(1'b0, $sformatf("overrun of channel %0d not reported", chan));
@@ -1214,6 +1243,7 @@ module tb_msl_sched;
   task automatic off_interval(bit start_in_sleep, bit start_in_off, int start_in_wake,
                               bit stop_in_off, bit stop_in_wake);
     int chan;
+    int other;
     int waited;
     pwr.off_block = write_block + block_t'(2 + tb_rng_below(4));
     pwr.sleep     = 1'b1;
@@ -1236,6 +1266,13 @@ module tb_msl_sched;
     if (start_in_off) begin
       chan = idle_channel();
       if (chan >= 0) cmd_queue.push_back(make_start(chan, -2, 1'b0, 1'b0));
+
+      // A start before Boff runs out of the woken ring and then sleeps like the others
+      other = idle_channel();
+      if (other >= 0 && other != chan) begin
+        cmd_queue.push_back(
+            make_start(other, age_of(pwr.off_block - block_t'(1 + tb_rng_below(3))), 1'b0, 1'b0));
+      end
       run(200);
       check(!cmd_ready, "command taken while the contexts sleep");
     end
@@ -1265,6 +1302,14 @@ module tb_msl_sched;
     stop_on_wake  = 1'b0;
     pwr.sleep     = 1'b0;
     pwr.propagate = 1'b0;
+
+    // A start inside the interval after the wake is held, sleeps and is propagated in ON
+    chan          = idle_channel();
+    if (chan >= 0) begin
+      block_t first;
+      first = pwr.off_block + block_t'(tb_rng_below(32'(pwr.wake_block - pwr.off_block)));
+      start(chan, age_of(first));
+    end
     run(StateSettle + 64);
     for (int other = 0; other < NumChannels; other++) begin
       check(m_state[other] != TbSleeping && status[other].state != ChSleeping, $sformatf(
@@ -1488,6 +1533,16 @@ module tb_msl_sched;
           wake_skips,
           sleep_stops
           ));
+    check(late_sleeps > 0 && late_wakes > 0, $sformatf(
+          "%0d channels held and %0d propagated inside the last off interval after the wake",
+          late_sleeps,
+          late_wakes
+          ));
+    check(ring_wakes_seen == ring_wakes_expected && ring_wakes_expected > 0, $sformatf(
+          "%0d ring wakes for %0d starts before the off block in sleep",
+          ring_wakes_seen,
+          ring_wakes_expected
+          ));
     check(rescales > 10 && dead_advances > 0, $sformatf(
           "%0d rescales, %0d at block B", rescales, dead_advances));
     check(held_rescales > 0, "no rescale held back by an outstanding record");
@@ -1508,6 +1563,8 @@ module tb_msl_sched;
     $display("seed %0d: %0d write-back races", seed, record_races);
     $display("seed %0d: %0d sleeps, %0d wakes, %0d skipped, %0d sleeping stops", seed, sleeps,
              wakes, wake_skips, sleep_stops);
+    $display("seed %0d: %0d held after the wake, %0d propagated in ON, %0d ring wakes", seed,
+             late_sleeps, late_wakes, ring_wakes_seen);
     $display("seed %0d: %0d rescales, %0d at block B, %0d held by an outstanding record", seed,
              rescales, dead_advances, held_rescales);
     $display("seed %0d: pending setting %0d taken %0d kept", seed, pending_taken, pending_kept);
