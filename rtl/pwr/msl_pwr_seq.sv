@@ -479,8 +479,8 @@ module msl_pwr_seq
       (acq_awake_q <= AwakeW'(MemWakeCycles))) || (sleep_q.ring ? (ring_awake_q != '0) :
       (ring_awake_q <= AwakeW'(MemWakeCycles)));
 
-  assign seq_req = duty_set_i || decide || deciding || hold_load_q || mem_wake_req_i || sched_ring_wake_i ||
-      wake_irq_q || acq_idle_moves || awake_moves || (sleep_d != sleep_q) ||
+  assign seq_req = duty_set_i || decide || deciding || hold_load_q || mem_wake_req_i ||
+      sched_ring_wake_i || wake_irq_q || acq_idle_moves || awake_moves || (sleep_d != sleep_q) ||
       (fe_enable_d != fe_enable_q) || (on_d != on_q) ||
       (hold_q && hold_over) ||
       ((state_q == PwrSleep) && sched_asleep_i && units_idle_i) ||
@@ -515,7 +515,8 @@ module msl_pwr_seq
 
   assign seq_held = (state_d == state_q) && (candidate_d == candidate_q) && !capture
       && !outcome_take && (waking_d == waking_q) && (wake_count_d == wake_count_q)
-      && (host_woken_d == host_woken_q) && (ring_woken_d == ring_woken_q) && (sleep_d == sleep_q) && (fe_enable_d == fe_enable_q)
+      && (host_woken_d == host_woken_q) && (ring_woken_d == ring_woken_q) && (sleep_d == sleep_q)
+      && (fe_enable_d == fe_enable_q)
       && !duty_set_i && !(deciding && mem_wake_req_i);
 `endif
 
