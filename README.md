@@ -376,9 +376,12 @@ weakness found by a test, a proof or by reading the design.
   after START while its snapshot was being captured, with DMA backpressure.
   The cause has not been found. The test's timing has moved since, so the
   seed no longer reaches the case.
-- The specification does not say what happens to a start that meets the end
-  of WAKE with its first block before W, or to a start during OFF whose
-  first block lies before Boff. The stress tests keep clear of both.
+- Starts near an off interval (`doc/power.rst`) are checked at the top level
+  only by `duty_start_wake_end` and `duty_start_off_early` at their CI seed,
+  and the stress tests keep clear of them. A propagation in ON whose wake
+  block moves before its answer (a start inside the last interval taken just
+  as the next one is decided) is dropped and redone in the next WAKE, which
+  no test reaches.
 - A read of the whole RTL for release found faults not yet fixed in this
   revision: a `CODE_LFSR.STAGES` value outside 2 to 10 indexes outside the
   LFSR state in the lane (X in simulation, and the lane and the acquisition
