@@ -460,8 +460,8 @@ std::vector<msl::model::RateSwitch> Stress::switch_constants(bool done_only) con
   return constants;
 }
 
-// A start that meets the end of WAKE, with its first block before W, is propagated or tracks the settling
-// samples depending on the cycle, so such a start is moved to W
+// A start with its first block before W taken around the end of WAKE is left to duty_start_wake_end, so such a
+// start is moved to W
 uint64_t Stress::clear_of_wake(uint64_t writer_block, uint64_t start_block) const {
   msl::model::DutyPlan plan = duty_plan(switch_constants(true), writer_block + 16);
   for (const msl::model::SleepInterval& interval : plan.intervals)
