@@ -348,6 +348,17 @@ package msl_pkg;
     logic [EpochCountW-1:0] epoch;
   } ol_update_t;
 
+  // Channel starts and open-loop updates from the host to the loop engine
+  typedef struct packed {
+    logic        start_valid;
+    loop_start_t start;
+    logic        ol_valid;
+    ol_update_t  ol;
+    logic        open_loop_valid;
+    chan_t       open_loop_chan;
+    logic        open_loop;
+  } host_loop_t;
+
   // Measurement latch slot, written by the lane at the latch sample
   typedef struct packed {
     chan_t chan;

@@ -67,103 +67,85 @@ module msl_top
 );
 
   // Core reset
-  logic                                                                       core_rst_n;
+  logic                                              core_rst_n;
 
   // Power control
-  logic                   [NumPwrCounts-1:1]                                  clk_req;
-  logic                   [NumPwrCounts-1:1]                                  clk_en;
-  logic                                                                       force_clocks;
-  mem_sleep_t                                                                 mem_sleep;
-  mem_awake_t                                                                 mem_settled;
-  logic                                                                       mem_wake_req;
-  logic                                                                       mem_awake;
-  logic                                                                       ring_write_hold;
-  logic                                                                       wake_irq;
-  logic                                                                       fe_enable_cfg;
-  logic                                                                       acq_busy;
-  logic                                                                       clk_force;
-  logic                                                                       ring_write_enable;
-  logic                                                                       units_idle;
+  logic                           [NumPwrCounts-1:1] clk_req;
+  logic                           [NumPwrCounts-1:1] clk_en;
+  logic                                              force_clocks;
+  mem_sleep_t                                        mem_sleep;
+  mem_awake_t                                        mem_settled;
+  logic                                              mem_wake_req;
+  logic                                              mem_awake;
+  logic                                              ring_write_hold;
+  logic                                              wake_irq;
+  logic                                              fe_enable_cfg;
+  logic                                              acq_busy;
+  logic                                              clk_force;
+  logic                                              ring_write_enable;
+  logic                                              units_idle;
 
   // Clock requests formed in the units
-  logic                                                                       ring_clk_req;
-  logic                                                                       fe_stats_clk_req;
-  logic                                                                       sched_clk_req;
-  logic                                                                       acq_clk_req;
-  logic                                                                       host_chan_clk_req;
+  logic                                              ring_clk_req;
+  logic                                              fe_stats_clk_req;
+  logic                                              sched_clk_req;
+  logic                                              acq_clk_req;
+  logic                                              host_chan_clk_req;
 
   // Rate switch hooks
-  logic                                                                       rs_armed;
-  logic                                                                       rs_commit;
-  logic                   [            31:0]                                  rs_rate_k;
-  logic                   [            31:0]                                  rs_period_int;
-  logic                   [            15:0]                                  rs_period_frac;
-  logic                                                                       rs_irq;
+  logic                                              rs_armed;
+  logic                                              rs_commit;
+  logic                           [            31:0] rs_rate_k;
+  logic                           [            31:0] rs_period_int;
+  logic                           [            15:0] rs_period_frac;
+  logic                                              rs_irq;
 
   // Register outputs
-  fe_cfg_t                                                                    fe_cfg;
-  logic                   [            31:0]                                  rate_k;
-  logic                   [            31:0]                                  stall_limit;
-  logic                   [  AgcWindowW-1:0]                                  agc_window;
-  logic                                                                       agc_restart;
-  logic                                                                       stream_clear;
-  code_gen_cfg_t                                                              code_gen_cfg;
-  logic                                                                       settings_rd_valid;
-  chan_t                                                                      settings_rd_chan;
-  chan_settings_t                                                             settings_rd_data;
-  logic                                                                       open_loop_valid;
-  chan_t                                                                      open_loop_chan;
-  logic                                                                       open_loop;
-  logic                                                                       start_valid;
-  logic                                                                       start_ready;
-  loop_start_t                                                                start;
-  logic                                                                       stop_valid;
-  chan_t                                                                      stop_chan;
-  logic                                                                       ol_valid;
-  ol_update_t                                                                 ol_update;
-  meas_cfg_t                                                                  meas_cfg;
-  logic                                                                       meas_enable_set;
-  logic                                                                       cm_req;
-  logic                                                                       cm_we;
-  logic                   [CodeMemAddrW-1:0]                                  cm_addr;
-  logic                   [CodeMemWordW-1:0]                                  cm_wdata;
-  logic                                                                       cm_ack;
-  logic                   [CodeMemWordW-1:0]                                  cm_rdata;
-  logic                   [ NumDmaRings-1:0]                                  ring_enable;
-  logic                   [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
-  logic                   [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
-  logic                   [ NumDmaRings-1:0][                           31:0] ring_read_index;
-  logic                   [ NumDmaRings-1:0]                                  ring_sync;
-  logic                   [ NumDmaRings-1:0]                                  ring_restart;
-  logic                   [ NumDmaRings-1:0]                                  ring_drops_clear;
-  logic                   [ NumDmaRings-1:0][                           31:0] ring_write_index;
-  logic                   [ NumDmaRings-1:0][                           31:0] ring_drops;
-  logic                   [ NumDmaRings-1:0]                                  ring_halted;
-  logic                   [ NumDmaRings-1:0][                            1:0] ring_resp;
-  logic                   [ NumDmaRings-1:0]                                  ring_busy;
-  logic                                                                       ring_full;
-  logic                                                                       ring_error;
+  fe_cfg_t                                           fe_cfg;
+  logic                           [            31:0] rate_k;
+  logic                           [            31:0] stall_limit;
+  logic                           [  AgcWindowW-1:0] agc_window;
+  logic                                              agc_restart;
+  logic                                              stream_clear;
+  code_gen_cfg_t                                     code_gen_cfg;
+  logic                                              settings_rd_valid;
+  chan_t                                             settings_rd_chan;
+  chan_settings_t                                    settings_rd_data;
+  host_loop_t                                        host_loop;
+  logic                                              start_ready;
+  logic                                              stop_valid;
+  chan_t                                             stop_chan;
+  meas_cfg_t                                         meas_cfg;
+  logic                                              meas_enable_set;
+  logic                                              cm_req;
+  logic                                              cm_we;
+  logic                           [CodeMemAddrW-1:0] cm_addr;
+  logic                           [CodeMemWordW-1:0] cm_wdata;
+  logic                                              cm_ack;
+  logic                           [CodeMemWordW-1:0] cm_rdata;
+  msl_host_pkg::dma_ring_ctrl_t                      dma_ring_ctrl;
+  msl_host_pkg::dma_ring_status_t                    dma_ring_status;
 
   // Front end and ring
-  logic                                                                       fe_word_valid;
-  ring_word_t                                                                 fe_word;
-  logic                                                                       fifo_clearing;
-  logic                                                                       fifo_clear_start;
-  logic                   [            31:0]                                  lost_count;
-  sample_index_t                                                              sample_index;
-  block_t                                                                     write_block;
-  block_t                                                                     stream_start_block;
-  logic                                                                       word_strobe;
-  ring_word_t                                                                 word_written;
-  logic                                                                       stream_break;
-  logic                                                                       stream_break_pulse;
-  agc_stats_t                                                                 agc_stats;
-  logic                   [            31:0]                                  agc_seq;
-  logic                                                                       agc_done;
-  logic                                                                       rs_fe_arm;
-  logic                                                                       fe_core_clk_en;
-  msl_rs_pkg::rs_target_t                                                     rs_fe_target;
-  msl_rs_pkg::rs_event_e                                                      rs_fe_event;
+  logic                                              fe_word_valid;
+  ring_word_t                                        fe_word;
+  logic                                              fifo_clearing;
+  logic                                              fifo_clear_start;
+  logic                           [            31:0] lost_count;
+  sample_index_t                                     sample_index;
+  block_t                                            write_block;
+  block_t                                            stream_start_block;
+  logic                                              word_strobe;
+  ring_word_t                                        word_written;
+  logic                                              stream_break;
+  logic                                              stream_break_pulse;
+  agc_stats_t                                        agc_stats;
+  logic                           [            31:0] agc_seq;
+  logic                                              agc_done;
+  logic                                              rs_fe_arm;
+  logic                                              fe_core_clk_en;
+  msl_rs_pkg::rs_target_t                            rs_fe_target;
+  msl_rs_pkg::rs_event_e                             rs_fe_event;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -477,44 +459,38 @@ module msl_top
   logic                        loop_clk;
 
   msl_loop_engine u_loop_engine (
-      .clk_i            (loop_clk),
-      .rst_ni           (core_rst_n),
-      .mem_sleep_i      (mem_sleep.track),
-      .rate_k_i         (rate_k),
-      .rs_rate_k_i      (rs_rate_k),
-      .rs_scale_i       (rs_sched.scale),
-      .rs_commit_i      (rs_commit),
-      .rescale_valid_i  (rescale_valid),
-      .rescale_ready_o  (rescale_ready),
-      .rescale_i        (rescale),
-      .start_valid_i    (start_valid),
-      .start_ready_o    (start_ready),
-      .start_i          (start),
-      .ol_valid_i       (ol_valid),
-      .ol_i             (ol_update),
-      .open_loop_valid_i(open_loop_valid),
-      .open_loop_chan_i (open_loop_chan),
-      .open_loop_i      (open_loop),
-      .rec_valid_i      (rec_valid),
-      .rec_i            (rec),
-      .status_i         (chan_status),
-      .cmd_valid_o      (sched_cmd_valid),
-      .cmd_ready_i      (sched_cmd_ready),
-      .cmd_o            (sched_cmd),
-      .ack_valid_o      (ack_valid),
-      .ack_o            (ack),
-      .rate_rd_chan_i   (rate_rd_chan),
-      .rate_rd_data_o   (rate_rd_data),
-      .out_valid_o      (out_valid),
-      .out_o            (out),
-      .reg_req_valid_i  (unit_req_valid[UnitLoop]),
-      .reg_req_i        (unit_req),
-      .reg_rsp_valid_o  (unit_rsp_valid[UnitLoop]),
-      .reg_rsp_o        (unit_rsp[UnitLoop]),
-      .bit_sync_valid_i (bit_sync_valid),
-      .bit_sync_i       (bit_sync),
-      .loss_of_lock_o   (loss_of_lock),
-      .busy_o           (loop_busy)
+      .clk_i           (loop_clk),
+      .rst_ni          (core_rst_n),
+      .mem_sleep_i     (mem_sleep.track),
+      .rate_k_i        (rate_k),
+      .rs_rate_k_i     (rs_rate_k),
+      .rs_scale_i      (rs_sched.scale),
+      .rs_commit_i     (rs_commit),
+      .rescale_valid_i (rescale_valid),
+      .rescale_ready_o (rescale_ready),
+      .rescale_i       (rescale),
+      .host_i          (host_loop),
+      .start_ready_o   (start_ready),
+      .rec_valid_i     (rec_valid),
+      .rec_i           (rec),
+      .status_i        (chan_status),
+      .cmd_valid_o     (sched_cmd_valid),
+      .cmd_ready_i     (sched_cmd_ready),
+      .cmd_o           (sched_cmd),
+      .ack_valid_o     (ack_valid),
+      .ack_o           (ack),
+      .rate_rd_chan_i  (rate_rd_chan),
+      .rate_rd_data_o  (rate_rd_data),
+      .out_valid_o     (out_valid),
+      .out_o           (out),
+      .reg_req_valid_i (unit_req_valid[UnitLoop]),
+      .reg_req_i       (unit_req),
+      .reg_rsp_valid_o (unit_rsp_valid[UnitLoop]),
+      .reg_rsp_o       (unit_rsp[UnitLoop]),
+      .bit_sync_valid_i(bit_sync_valid),
+      .bit_sync_i      (bit_sync),
+      .loss_of_lock_o  (loss_of_lock),
+      .busy_o          (loop_busy)
   );
 
   // Data extraction
@@ -732,20 +708,14 @@ module msl_top
       .agc_seq_i            (agc_seq),
       .agc_done_i           (agc_done),
       .code_gen_cfg_o       (code_gen_cfg),
-      .open_loop_valid_o    (open_loop_valid),
-      .open_loop_chan_o     (open_loop_chan),
-      .open_loop_o          (open_loop),
       .set_rd_valid_i       (settings_rd_valid),
       .set_rd_chan_i        (settings_rd_chan),
       .set_rd_data_o        (settings_rd_data),
-      .start_valid_o        (start_valid),
+      .loop_o               (host_loop),
       .start_ready_i        (start_ready),
       .start_done_i         (start_done),
-      .start_o              (start),
       .stop_valid_o         (stop_valid),
       .stop_chan_o          (stop_chan),
-      .ol_valid_o           (ol_valid),
-      .ol_o                 (ol_update),
       .chan_status_i        (chan_status),
       .chan_active_i        (chan_active),
       .chan_stopped_i       (chan_stopped),
@@ -788,20 +758,8 @@ module msl_top
       .cm_wdata_o           (cm_wdata),
       .cm_ack_i             (cm_ack),
       .cm_rdata_i           (cm_rdata),
-      .ring_enable_o        (ring_enable),
-      .ring_base_o          (ring_base),
-      .ring_size_log2_o     (ring_size_log2),
-      .ring_read_index_o    (ring_read_index),
-      .ring_sync_o          (ring_sync),
-      .ring_restart_o       (ring_restart),
-      .ring_drops_clear_o   (ring_drops_clear),
-      .ring_write_index_i   (ring_write_index),
-      .ring_drops_i         (ring_drops),
-      .ring_halted_i        (ring_halted),
-      .ring_resp_i          (ring_resp),
-      .ring_busy_i          (ring_busy),
-      .ring_full_i          (ring_full),
-      .ring_error_i         (ring_error)
+      .ring_ctrl_o          (dma_ring_ctrl),
+      .ring_status_i        (dma_ring_status)
   );
 
   // Record rings
@@ -814,48 +772,36 @@ module msl_top
   logic dma_clk;
 
   msl_dma_writer u_dma_writer (
-      .clk_i             (dma_clk),
-      .rst_ni            (core_rst_n),
-      .epoch_valid_i     (data_valid),
-      .epoch_rec_i       (epoch_image),
-      .meas_valid_i      (meas_rec_valid),
-      .meas_rec_i        (meas_rec),
-      .nav_valid_i       (nav_valid),
-      .nav_rec_i         (nav_rec),
-      .ring_enable_i     (ring_enable),
-      .ring_base_i       (ring_base),
-      .ring_size_log2_i  (ring_size_log2),
-      .ring_read_index_i (ring_read_index),
-      .ring_sync_i       (ring_sync),
-      .ring_restart_i    (ring_restart),
-      .ring_drops_clear_i(ring_drops_clear),
-      .ring_write_index_o(ring_write_index),
-      .ring_drops_o      (ring_drops),
-      .ring_halted_o     (ring_halted),
-      .ring_resp_o       (ring_resp),
-      .ring_busy_o       (ring_busy),
-      .ring_full_o       (ring_full),
-      .ring_error_o      (ring_error),
-      .m_axi_awid_o      (m_axi_awid_o),
-      .m_axi_awaddr_o    (m_axi_awaddr_o),
-      .m_axi_awlen_o     (m_axi_awlen_o),
-      .m_axi_awsize_o    (m_axi_awsize_o),
-      .m_axi_awburst_o   (m_axi_awburst_o),
-      .m_axi_awlock_o    (m_axi_awlock_o),
-      .m_axi_awcache_o   (m_axi_awcache_o),
-      .m_axi_awprot_o    (m_axi_awprot_o),
-      .m_axi_awvalid_o   (m_axi_awvalid_o),
-      .m_axi_awready_i   (m_axi_awready_i),
-      .m_axi_wdata_o     (m_axi_wdata_o),
-      .m_axi_wstrb_o     (m_axi_wstrb_o),
-      .m_axi_wlast_o     (m_axi_wlast_o),
-      .m_axi_wvalid_o    (m_axi_wvalid_o),
-      .m_axi_wready_i    (m_axi_wready_i),
-      .m_axi_bid_i       (m_axi_bid_i),
-      .m_axi_bresp_i     (m_axi_bresp_i),
-      .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o),
-      .busy_o            (dma_busy)
+      .clk_i          (dma_clk),
+      .rst_ni         (core_rst_n),
+      .epoch_valid_i  (data_valid),
+      .epoch_rec_i    (epoch_image),
+      .meas_valid_i   (meas_rec_valid),
+      .meas_rec_i     (meas_rec),
+      .nav_valid_i    (nav_valid),
+      .nav_rec_i      (nav_rec),
+      .ring_ctrl_i    (dma_ring_ctrl),
+      .ring_status_o  (dma_ring_status),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awlock_o (m_axi_awlock_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .busy_o         (dma_busy)
   );
 
   // The empty unit slot
@@ -880,9 +826,9 @@ module msl_top
       .lane_busy_i        (lane_busy),
       .lane_cm_req_i      (lane_cm_req),
       .rec_valid_i        (rec_valid),
-      .start_valid_i      (start_valid),
-      .ol_valid_i         (ol_valid),
-      .open_loop_valid_i  (open_loop_valid),
+      .start_valid_i      (host_loop.start_valid),
+      .ol_valid_i         (host_loop.ol_valid),
+      .open_loop_valid_i  (host_loop.open_loop_valid),
       .rescale_valid_i    (rescale_valid),
       .rs_commit_i        (rs_commit),
       .loop_busy_i        (loop_busy),

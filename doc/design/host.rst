@@ -91,11 +91,11 @@ scheduler read from the cycle of the answer on sees the new row, and no read
 before the request does. The RAM write is one row, so a read sees either the
 whole old or the whole new register.
 
-A start (CH_CMD = 1) is a read request, and ``start_o`` of the answer carries
+A start (CH_CMD = 1) is a read request, and ``loop_o.start`` of the answer carries
 the start fields and the latest CH_TRACK setting. The host then holds
-``start_valid_o`` until ``start_ready_i``, and the write response waits for
+``loop_o.start_valid`` until ``start_ready_i``, and the write response waits for
 that handshake. A write of CH_OL_EPOCH is a write request, and its answer
-brings the two open-loop increments of the new row for the ``ol_valid_o``
+brings the two open-loop increments of the new row for the ``loop_o.ol_valid``
 strobe.
 
 A code memory access holds ``cm_req_o`` until ``cm_ack_o`` of the lane. A low
@@ -108,7 +108,8 @@ refused for one cycle, which is harmless because the host retries. The busy
 flag needs CH_CFG.CODE_SOURCE of every channel at once, so ``msl_host_chan``
 keeps a copy of those 64 bits in flops, written with the row. OPEN_LOOP has no
 copy here. Every CH_CFG row write sends it with its channel to the loop engine
-(``open_loop_valid_o``, ``open_loop_chan_o``, ``open_loop_o``), which keeps it.
+(``open_loop_valid``, ``open_loop_chan`` and ``open_loop`` of ``loop_o``), which
+keeps it.
 
 CH_TRACK keeps two settings per channel in the two slots of the row, the one
 in force and a pending one written with AT_EPOCH. Per channel, flops hold which
@@ -247,7 +248,7 @@ next cycle the host sends a hand-off request if the channel is idle, and
 code source and slot, CH_SEEDS, CH_START_BLOCK, CH_CODE_CHIP, CH_CODE_FRAC,
 CH_CARR_PHASE = 0, CH_CARR_FREQ and CH_CODE_FREQ). CH_TRACK and OPEN_LOOP are
 left alone. A busy channel gets a read request instead. The answer carries the
-start fields, and the sequencer then runs the same ``start_valid_o``
+start fields, and the sequencer then runs the same ``loop_o.start_valid``
 handshake as a CH_CMD start.
 
 We send the start even when the channel is busy and nothing was written. The
@@ -489,40 +490,54 @@ These ``msl_host`` ports connect the units around it:
      - ``unit_reg_rsp_t [NumRegUnits-1:0]``
      - error flag and read data of each unit
 
-The ring registers pass between the host and the DMA writer as arrays indexed
-by ring:
+The ring registers pass from the host to the DMA writer in one
+``dma_ring_ctrl_t`` (``ring_ctrl_o`` to ``ring_ctrl_i``), and the writer
+returns its ring status in one ``dma_ring_status_t`` (``ring_status_o`` to
+``ring_status_i``). Both are defined in ``msl_host_pkg``, and every field
+except the two strobes of the status is an array indexed by ring:
 
 .. list-table::
    :header-rows: 1
 
-   * - host output
-     - writer input
+   * - struct
+     - field
      - meaning
-   * - ``ring_enable_o``
-     - ``ring_enable_i``
+   * - ``dma_ring_ctrl_t``
+     - ``enable``
      - RING_CFG.ENABLE
-   * - ``ring_base_o``
-     - ``ring_base_i``
+   * - ``dma_ring_ctrl_t``
+     - ``base``
      - 40-bit base, bits 5:0 zero
-   * - ``ring_size_log2_o``
-     - ``ring_size_log2_i``
+   * - ``dma_ring_ctrl_t``
+     - ``size_log2``
      - RING_CFG.SIZE_LOG2, values above 16 are used as 16
-   * - ``ring_read_index_o``
-     - ``ring_read_index_i``
+   * - ``dma_ring_ctrl_t``
+     - ``read_index``
      - RING_READ_INDEX
-   * - ``ring_sync_o``
-     - ``ring_sync_i``
+   * - ``dma_ring_ctrl_t``
+     - ``sync``
      - strobe, RING_CFG written with ENABLE set
-   * - ``ring_restart_o``
-     - ``ring_restart_i``
+   * - ``dma_ring_ctrl_t``
+     - ``restart``
      - strobe, one written to RING_STATUS.HALTED
-   * - ``ring_drops_clear_o``
-     - ``ring_drops_clear_i``
+   * - ``dma_ring_ctrl_t``
+     - ``drops_clear``
      - strobe, any write of RING_DROPS
-
-In the other direction the writer returns, per ring, the write index, the drop
-count, HALTED with the response code, and BUSY (``ring_busy_o`` to
-``ring_busy_i``), which the host reads in RING_STATUS bit 3.
+   * - ``dma_ring_status_t``
+     - ``write_index``
+     - RING_WRITE_INDEX
+   * - ``dma_ring_status_t``
+     - ``drops``
+     - RING_DROPS
+   * - ``dma_ring_status_t``
+     - ``halted``, ``resp``
+     - RING_STATUS.HALTED and the response code that halted the ring
+   * - ``dma_ring_status_t``
+     - ``busy``
+     - RING_STATUS bit 3
+   * - ``dma_ring_status_t``
+     - ``full``, ``error``
+     - one-cycle strobes behind the RING_FULL and RING_ERROR events
 
 Tests
 -----

@@ -40,19 +40,17 @@ Ports
      - in
      - 1
      - the rate switch committed, every switched bit clears
-   * - ``start_valid_i``, ``start_ready_o``, ``start_i``
-     - in/out/in
-     - ``loop_start_t``
-     - host start, valid-ready
-   * - ``ol_valid_i``, ``ol_i``
+   * - ``host_i``
      - in
-     - ``ol_update_t``
-     - open-loop rate update
-   * - ``open_loop_valid_i``, ``open_loop_chan_i``, ``open_loop_i``
-     - in
-     - 1, ``chan_t``, 1
-     - ``CH_CFG.OPEN_LOOP`` of one channel, sent by the host with every
-       ``CH_CFG`` write
+     - ``host_loop_t``
+     - host start (``start_valid``, ``start``), open-loop rate update
+       (``ol_valid``, ``ol``) and ``CH_CFG.OPEN_LOOP`` of one channel
+       (``open_loop_valid``, ``open_loop_chan``, ``open_loop``), sent by the
+       host with every ``CH_CFG`` write
+   * - ``start_ready_o``
+     - out
+     - 1
+     - ready of the host start, which is valid-ready
    * - ``rec_valid_i``, ``rec_i``
      - in
      - ``epoch_rec_t``
@@ -257,7 +255,7 @@ The rest of a channel's loop data is one 125-bit word in the channel RAM
      - written by
    * - 64, 16
      - armed open-loop update, both increments and the first epoch ``E - 2``
-     - ``ol_valid_i``
+     - ``host_i.ol_valid``
    * - 24
      - mode, PLL and FLL lock, ``wake``, started, bit sync in force, C/N0
        estimate ``mu`` and its valid flag
@@ -468,7 +466,7 @@ stage's read share one read multiplexer. The loop stage reads two cycles before
 its record leaves the datapath, or one when the rescale reads in that cycle,
 and the entry then follows every write to the channel.
 
-An open-loop update (``ol_valid_i``) is armed, with a flag per channel in flops
+An open-loop update (``host_i.ol_valid``) is armed, with a flag per channel in flops
 and the increments and epoch in the channel RAM, and a newer update replaces an
 armed one. When a record of epoch n of an open-loop channel
 reaches the loop stage with an update armed for epoch E, the update is applied

@@ -12,51 +12,39 @@ module msl_dma_writer
 #(
     parameter int unsigned FIFO_DEPTH = 8
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // record sources
-    input  logic                                         epoch_valid_i,
-    input  record_t                                      epoch_rec_i,
-    input  logic                                         meas_valid_i,
-    input  record_t                                      meas_rec_i,
-    input  logic                                         nav_valid_i,
-    input  record_t                                      nav_rec_i,
+    input  logic                              epoch_valid_i,
+    input  record_t                           epoch_rec_i,
+    input  logic                              meas_valid_i,
+    input  record_t                           meas_rec_i,
+    input  logic                              nav_valid_i,
+    input  record_t                           nav_rec_i,
     // ring registers
-    input  logic    [NumDmaRings-1:0]                    ring_enable_i,
-    input  logic    [NumDmaRings-1:0][     AxiAddrW-1:0] ring_base_i,
-    input  logic    [NumDmaRings-1:0][RingSizeLog2W-1:0] ring_size_log2_i,
-    input  logic    [NumDmaRings-1:0][             31:0] ring_read_index_i,
-    input  logic    [NumDmaRings-1:0]                    ring_sync_i,
-    input  logic    [NumDmaRings-1:0]                    ring_restart_i,
-    input  logic    [NumDmaRings-1:0]                    ring_drops_clear_i,
-    output logic    [NumDmaRings-1:0][             31:0] ring_write_index_o,
-    output logic    [NumDmaRings-1:0][             31:0] ring_drops_o,
-    output logic    [NumDmaRings-1:0]                    ring_halted_o,
-    output logic    [NumDmaRings-1:0][              1:0] ring_resp_o,
-    output logic    [NumDmaRings-1:0]                    ring_busy_o,
-    output logic                                         ring_full_o,
-    output logic                                         ring_error_o,
+    input  dma_ring_ctrl_t                    ring_ctrl_i,
+    output dma_ring_status_t                  ring_status_o,
     // AXI4 write master
-    output logic    [     AxiIdW-1:0]                    m_axi_awid_o,
-    output logic    [   AxiAddrW-1:0]                    m_axi_awaddr_o,
-    output logic    [            7:0]                    m_axi_awlen_o,
-    output logic    [            2:0]                    m_axi_awsize_o,
-    output logic    [            1:0]                    m_axi_awburst_o,
-    output logic                                         m_axi_awlock_o,
-    output logic    [            3:0]                    m_axi_awcache_o,
-    output logic    [            2:0]                    m_axi_awprot_o,
-    output logic                                         m_axi_awvalid_o,
-    input  logic                                         m_axi_awready_i,
-    output logic    [   AxiDataW-1:0]                    m_axi_wdata_o,
-    output logic    [ AxiDataW/8-1:0]                    m_axi_wstrb_o,
-    output logic                                         m_axi_wlast_o,
-    output logic                                         m_axi_wvalid_o,
-    input  logic                                         m_axi_wready_i,
-    input  logic    [     AxiIdW-1:0]                    m_axi_bid_i,
-    input  logic    [            1:0]                    m_axi_bresp_i,
-    input  logic                                         m_axi_bvalid_i,
-    output logic                                         m_axi_bready_o,
-    output logic                                         busy_o
+    output logic             [    AxiIdW-1:0] m_axi_awid_o,
+    output logic             [  AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic             [           7:0] m_axi_awlen_o,
+    output logic             [           2:0] m_axi_awsize_o,
+    output logic             [           1:0] m_axi_awburst_o,
+    output logic                              m_axi_awlock_o,
+    output logic             [           3:0] m_axi_awcache_o,
+    output logic             [           2:0] m_axi_awprot_o,
+    output logic                              m_axi_awvalid_o,
+    input  logic                              m_axi_awready_i,
+    output logic             [  AxiDataW-1:0] m_axi_wdata_o,
+    output logic             [AxiDataW/8-1:0] m_axi_wstrb_o,
+    output logic                              m_axi_wlast_o,
+    output logic                              m_axi_wvalid_o,
+    input  logic                              m_axi_wready_i,
+    input  logic             [    AxiIdW-1:0] m_axi_bid_i,
+    input  logic             [           1:0] m_axi_bresp_i,
+    input  logic                              m_axi_bvalid_i,
+    output logic                              m_axi_bready_o,
+    output logic                              busy_o
 );
 
   localparam int unsigned NumSources = 3;
@@ -201,10 +189,10 @@ module msl_dma_writer
 
   always_comb begin
     for (int r = 0; r < NumDmaRings; r++) begin
-      if (32'(ring_size_log2_i[r]) > RingSizeLog2Max) begin
+      if (32'(ring_ctrl_i.size_log2[r]) > RingSizeLog2Max) begin
         ring_size[r] = 32'(1) << RingSizeLog2Max;
       end else begin
-        ring_size[r] = 32'(1) << ring_size_log2_i[r];
+        ring_size[r] = 32'(1) << ring_ctrl_i.size_log2[r];
       end
       slot_mask[r] = RingSlotW'(ring_size[r] - 1);
     end
@@ -217,7 +205,7 @@ module msl_dma_writer
     end else begin
       for (int r = 0; r < NumDmaRings; r++) begin
         pending_q[r] <= write_index_q[r] + 32'(live_q[r]);
-        used_q[r]    <= pending_q[r] - ring_read_index_i[r];
+        used_q[r]    <= pending_q[r] - ring_ctrl_i.read_index[r];
       end
     end
   end
@@ -234,14 +222,14 @@ module msl_dma_writer
       sync_q <= '0;
     end else begin
       for (int r = 0; r < NumDmaRings; r++) begin
-        sync_q[r] <= {sync_q[r][0], ring_sync_i[r]};
+        sync_q[r] <= {sync_q[r][0], ring_ctrl_i.sync[r]};
       end
     end
   end
 
   always_comb begin
     for (int r = 0; r < NumDmaRings; r++) begin
-      settling[r] = ring_sync_i[r] || (sync_q[r] != '0);
+      settling[r] = ring_ctrl_i.sync[r] || (sync_q[r] != '0);
     end
   end
 
@@ -263,7 +251,7 @@ module msl_dma_writer
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
       has_record[s] = (aw_ptr_q[s] != wr_ptr_q[s]);
-      must_drop[s] = !ring_enable_i[s] || halted_q[s] || (used_q[s] == ring_size[s]);
+      must_drop[s] = !ring_ctrl_i.enable[s] || halted_q[s] || (used_q[s] == ring_size[s]);
       eligible[s]   = has_record[s] && !settling[s]
           && (must_drop[s] ? (aw_ptr_q[s] == rd_ptr_q[s]) : (32'(outstanding_q) < MaxOutstanding));
     end
@@ -286,7 +274,7 @@ module msl_dma_writer
   assign issue     = armed_q && !aw_busy_q && pick_valid && !must_drop[pick];
   assign drop      = armed_q && !aw_busy_q && pick_valid && must_drop[pick];
   assign pick_ring = AxiIdW'(pick);
-  assign drop_full = drop && ring_enable_i[pick_ring] && !halted_q[pick_ring];
+  assign drop_full = drop && ring_ctrl_i.enable[pick_ring] && !halted_q[pick_ring];
 
   // AW pipeline
   localparam int unsigned AwStageW = 2;
@@ -330,12 +318,12 @@ module msl_dma_writer
       end
       unique case (aw_stage_q)
         AwSlot: begin
-          aw_low_q   <= {1'b0, ring_base_i[aw_ring][31:0]} + {1'b0, slot_offset};
+          aw_low_q   <= {1'b0, ring_ctrl_i.base[aw_ring][31:0]} + {1'b0, slot_offset};
           aw_stage_q <= AwLow;
         end
         AwLow: begin
-          awaddr_q   <= {ring_base_i[aw_ring][AxiAddrW-1:32] + 8'(aw_low_q[32]), aw_low_q[31:0]};
-          awvalid_q  <= 1'b1;
+          awaddr_q <= {ring_ctrl_i.base[aw_ring][AxiAddrW-1:32] + 8'(aw_low_q[32]), aw_low_q[31:0]};
+          awvalid_q <= 1'b1;
           aw_stage_q <= AwOut;
         end
         AwOut: begin
@@ -510,7 +498,7 @@ module msl_dma_writer
         // Responses of one ring return in order, so after a sync the next stale_q responses of
         // the ring are those of the bursts it found in flight. A response in the sync cycle is
         // one of them.
-        if (ring_sync_i[r]) begin
+        if (ring_ctrl_i.sync[r]) begin
           live_q[r]  <= '0;
           stale_q[r] <= live_q[r] + stale_q[r] - OutstandingW'(b_here);
         end else begin
@@ -518,8 +506,8 @@ module msl_dma_writer
           stale_q[r] <= stale_q[r] - OutstandingW'(b_stale);
         end
 
-        if (ring_sync_i[r]) begin
-          write_index_q[r] <= ring_read_index_i[r];
+        if (ring_ctrl_i.sync[r]) begin
+          write_index_q[r] <= ring_ctrl_i.read_index[r];
         end else if (b_live && !m_axi_bresp_i[1]) begin
           write_index_q[r] <= write_index_q[r] + 1'b1;
         end
@@ -527,13 +515,13 @@ module msl_dma_writer
         if (b_here && m_axi_bresp_i[1]) begin
           halted_q[r] <= 1'b1;
           resp_q[r]   <= m_axi_bresp_i;
-        end else if (ring_restart_i[r]) begin
+        end else if (ring_ctrl_i.restart[r]) begin
           halted_q[r] <= 1'b0;
           resp_q[r]   <= '0;
         end
 
         // Saturating drop count
-        if (ring_drops_clear_i[r]) begin
+        if (ring_ctrl_i.drops_clear[r]) begin
           drops_q[r] <= 32'(drop_count);
         end else if (drops_q[r] > ~32'(drop_count)) begin
           drops_q[r] <= '1;
@@ -560,7 +548,7 @@ module msl_dma_writer
   assign held = !armed_q || (wr_ptr_q != rd_ptr_q) || (stage_valid_q != '0) || aw_busy_q
       || (outstanding_q != '0) || (w_state_q != WIdle) || !order_empty || ring_full_q
       || ring_error_q;
-  assign work = held || (ring_sync_i != '0) || (ring_restart_i != '0) || (ring_drops_clear_i != '0);
+  assign work = held || (ring_ctrl_i.sync != '0) || (ring_ctrl_i.restart != '0) || (ring_ctrl_i.drops_clear != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -570,30 +558,30 @@ module msl_dma_writer
     end
   end
 
-  assign busy_o             = work || (tail_q != '0);
+  assign busy_o                    = work || (tail_q != '0);
 
   // Outputs
-  assign ring_write_index_o = write_index_q;
-  assign ring_drops_o       = drops_q;
-  assign ring_halted_o      = halted_q;
-  assign ring_resp_o        = resp_q;
-  assign ring_busy_o        = busy_ring;
-  assign ring_full_o        = ring_full_q;
-  assign ring_error_o       = ring_error_q;
-  assign m_axi_awid_o       = aw_ring;
-  assign m_axi_awaddr_o     = awaddr_q;
-  assign m_axi_awlen_o      = BurstLen;
-  assign m_axi_awsize_o     = BurstSize;
-  assign m_axi_awburst_o    = BurstIncr;
-  assign m_axi_awlock_o     = 1'b0;
-  assign m_axi_awcache_o    = CacheModifiableBufferable;
-  assign m_axi_awprot_o     = 3'b000;
-  assign m_axi_awvalid_o    = awvalid_q;
-  assign m_axi_wdata_o      = wdata_q;
-  assign m_axi_wstrb_o      = '1;
-  assign m_axi_wlast_o      = wlast_q;
-  assign m_axi_wvalid_o     = wvalid_q;
-  assign m_axi_bready_o     = bready_q;
+  assign ring_status_o.write_index = write_index_q;
+  assign ring_status_o.drops       = drops_q;
+  assign ring_status_o.halted      = halted_q;
+  assign ring_status_o.resp        = resp_q;
+  assign ring_status_o.busy        = busy_ring;
+  assign ring_status_o.full        = ring_full_q;
+  assign ring_status_o.error       = ring_error_q;
+  assign m_axi_awid_o              = aw_ring;
+  assign m_axi_awaddr_o            = awaddr_q;
+  assign m_axi_awlen_o             = BurstLen;
+  assign m_axi_awsize_o            = BurstSize;
+  assign m_axi_awburst_o           = BurstIncr;
+  assign m_axi_awlock_o            = 1'b0;
+  assign m_axi_awcache_o           = CacheModifiableBufferable;
+  assign m_axi_awprot_o            = 3'b000;
+  assign m_axi_awvalid_o           = awvalid_q;
+  assign m_axi_wdata_o             = wdata_q;
+  assign m_axi_wstrb_o             = '1;
+  assign m_axi_wlast_o             = wlast_q;
+  assign m_axi_wvalid_o            = wvalid_q;
+  assign m_axi_bready_o            = bready_q;
 
   // AXI protocol
   `MSL_ASSERT_HANDSHAKE(AwChannel, awvalid_q, m_axi_awready_i, {m_axi_awid_o, awaddr_q}, clk_i,
@@ -608,7 +596,7 @@ module msl_dma_writer
   `MSL_ASSERT(ResponseExpected,
               m_axi_bvalid_i |-> (32'(m_axi_bid_i) < NumDmaRings) && busy_ring[m_axi_bid_i], clk_i,
               rst_ni)
-  `MSL_ASSERT(NoIssueOnSync, !(issue && ring_sync_i[pick_ring]), clk_i, rst_ni)
+  `MSL_ASSERT(NoIssueOnSync, !(issue && ring_ctrl_i.sync[pick_ring]), clk_i, rst_ni)
   `MSL_ASSERT(OrderQueueBound, (order_wr_q - order_rd_q) <= (OrderAddrW + 1)'(MaxOutstanding),
               clk_i, rst_ni)
   `MSL_ASSERT(NoTransferAfterReset, !armed_q |-> !awvalid_q && !wvalid_q && !bready_q, clk_i,

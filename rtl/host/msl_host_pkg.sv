@@ -185,6 +185,28 @@ package msl_host_pkg;
   localparam int unsigned RingSizeLog2Max = 16;
   localparam int unsigned RecordOffsetW = 6;
 
+  // Ring registers toward the record writer
+  typedef struct packed {
+    logic [NumDmaRings-1:0]                    enable;
+    logic [NumDmaRings-1:0][AxiAddrW-1:0]      base;
+    logic [NumDmaRings-1:0][RingSizeLog2W-1:0] size_log2;
+    logic [NumDmaRings-1:0][31:0]              read_index;
+    logic [NumDmaRings-1:0]                    sync;
+    logic [NumDmaRings-1:0]                    restart;
+    logic [NumDmaRings-1:0]                    drops_clear;
+  } dma_ring_ctrl_t;
+
+  // Ring status from the record writer
+  typedef struct packed {
+    logic [NumDmaRings-1:0][31:0] write_index;
+    logic [NumDmaRings-1:0][31:0] drops;
+    logic [NumDmaRings-1:0]       halted;
+    logic [NumDmaRings-1:0][1:0]  resp;
+    logic [NumDmaRings-1:0]       busy;
+    logic                         full;
+    logic                         error;
+  } dma_ring_status_t;
+
   // Unit register ports
   // A unit access ends with SLVERR when no answer has come by this many cycles after the
   // request, well above the one to RegUnitTimeout cycles a unit may take.

@@ -10,75 +10,63 @@ module msl_host_regs
   import msl_pkg::*;
   import msl_host_pkg::*;
 (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               test_mode_i,
-    input  logic                                               force_clocks_i,
-    input  logic                                               we_i,
-    input  logic                                               re_i,
-    input  logic          [  AxilAddrW-1:0]                    addr_i,
-    input  logic          [  AxilDataW-1:0]                    wdata_i,
-    output logic          [  AxilDataW-1:0]                    rdata_o,
-    output logic                                               irq_o,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               test_mode_i,
+    input  logic                               force_clocks_i,
+    input  logic                               we_i,
+    input  logic                               re_i,
+    input  logic             [  AxilAddrW-1:0] addr_i,
+    input  logic             [  AxilDataW-1:0] wdata_i,
+    output logic             [  AxilDataW-1:0] rdata_o,
+    output logic                               irq_o,
     // front end, stream monitor and AGC
-    output fe_cfg_t                                            fe_cfg_o,
-    output logic                                               fe_enable_o,
-    output logic          [           31:0]                    rate_k_o,
-    output logic          [           31:0]                    stall_limit_o,
-    output logic          [           15:0]                    agc_window_o,
-    output logic                                               agc_restart_o,
-    output logic                                               stream_clear_o,
-    input  logic                                               stream_break_i,
-    input  logic                                               break_i,
-    input  logic                                               clearing_i,
-    input  logic          [           31:0]                    lost_count_i,
-    input  sample_index_t                                      sample_index_i,
-    input  agc_stats_t                                         agc_stats_i,
-    input  logic          [           31:0]                    agc_seq_i,
-    input  logic                                               agc_done_i,
+    output fe_cfg_t                            fe_cfg_o,
+    output logic                               fe_enable_o,
+    output logic             [           31:0] rate_k_o,
+    output logic             [           31:0] stall_limit_o,
+    output logic             [           15:0] agc_window_o,
+    output logic                               agc_restart_o,
+    output logic                               stream_clear_o,
+    input  logic                               stream_break_i,
+    input  logic                               break_i,
+    input  logic                               clearing_i,
+    input  logic             [           31:0] lost_count_i,
+    input  sample_index_t                      sample_index_i,
+    input  agc_stats_t                         agc_stats_i,
+    input  logic             [           31:0] agc_seq_i,
+    input  logic                               agc_done_i,
     // code generator and channels
-    output code_gen_cfg_t                                      code_gen_cfg_o,
-    input  logic          [NumChannels-1:0]                    chan_active_i,
-    input  logic          [NumChannels-1:0]                    chan_stopped_i,
-    input  logic                                               refused_i,
-    input  logic                                               lane_enable_i,
+    output code_gen_cfg_t                      code_gen_cfg_o,
+    input  logic             [NumChannels-1:0] chan_active_i,
+    input  logic             [NumChannels-1:0] chan_stopped_i,
+    input  logic                               refused_i,
+    input  logic                               lane_enable_i,
     // unit events
-    input  logic                                               acq_done_i,
-    input  logic                                               loss_of_lock_i,
-    input  logic                                               frame_sync_i,
-    input  logic                                               frame_loss_i,
+    input  logic                               acq_done_i,
+    input  logic                               loss_of_lock_i,
+    input  logic                               frame_sync_i,
+    input  logic                               frame_loss_i,
     // rate switch and power control
-    input  logic                                               rs_commit_i,
-    input  logic          [           31:0]                    rs_rate_k_i,
-    input  logic          [           31:0]                    rs_period_int_i,
-    input  logic          [           15:0]                    rs_period_frac_i,
-    input  logic                                               rs_irq_i,
-    input  logic                                               wake_irq_i,
+    input  logic                               rs_commit_i,
+    input  logic             [           31:0] rs_rate_k_i,
+    input  logic             [           31:0] rs_period_int_i,
+    input  logic             [           15:0] rs_period_frac_i,
+    input  logic                               rs_irq_i,
+    input  logic                               wake_irq_i,
     // unit register ports
-    input  logic                                               unit_timeout_i,
-    input  logic          [NumRegUnits-1:0]                    unit_owed_i,
+    input  logic                               unit_timeout_i,
+    input  logic             [NumRegUnits-1:0] unit_owed_i,
     // measurements
-    output meas_cfg_t                                          meas_cfg_o,
-    output logic                                               meas_enable_set_o,
-    input  sample_index_t                                      meas_next_i,
-    input  logic          [           15:0]                    meas_done_seq_i,
-    input  logic          [            6:0]                    meas_done_count_i,
-    input  logic                                               meas_done_i,
+    output meas_cfg_t                          meas_cfg_o,
+    output logic                               meas_enable_set_o,
+    input  sample_index_t                      meas_next_i,
+    input  logic             [           15:0] meas_done_seq_i,
+    input  logic             [            6:0] meas_done_count_i,
+    input  logic                               meas_done_i,
     // record rings
-    output logic          [NumDmaRings-1:0]                    ring_enable_o,
-    output logic          [NumDmaRings-1:0][     AxiAddrW-1:0] ring_base_o,
-    output logic          [NumDmaRings-1:0][RingSizeLog2W-1:0] ring_size_log2_o,
-    output logic          [NumDmaRings-1:0][             31:0] ring_read_index_o,
-    output logic          [NumDmaRings-1:0]                    ring_sync_o,
-    output logic          [NumDmaRings-1:0]                    ring_restart_o,
-    output logic          [NumDmaRings-1:0]                    ring_drops_clear_o,
-    input  logic          [NumDmaRings-1:0][             31:0] ring_write_index_i,
-    input  logic          [NumDmaRings-1:0][             31:0] ring_drops_i,
-    input  logic          [NumDmaRings-1:0]                    ring_halted_i,
-    input  logic          [NumDmaRings-1:0][              1:0] ring_resp_i,
-    input  logic          [NumDmaRings-1:0]                    ring_busy_i,
-    input  logic                                               ring_full_i,
-    input  logic                                               ring_error_i
+    output dma_ring_ctrl_t                     ring_ctrl_o,
+    input  dma_ring_status_t                   ring_status_i
 );
 
   localparam int unsigned RingIndexW = $clog2(NumDmaRings + 1);
@@ -260,17 +248,15 @@ module msl_host_regs
   assign meas_cfg_o.period_held   = meas_period_held_q;
   assign meas_cfg_o.first         = meas_first_q;
   assign meas_enable_set_o        = meas_enable_set_q;
-  assign ring_enable_o            = ring_enable_q;
-  assign ring_size_log2_o         = ring_size_log2_q;
-  assign ring_read_index_o        = ring_read_index_q;
-  assign ring_sync_o              = ring_sync_q;
-  assign ring_restart_o           = ring_restart_q;
-  assign ring_drops_clear_o       = ring_drops_clear_q;
+  assign ring_ctrl_o.enable       = ring_enable_q;
+  assign ring_ctrl_o.size_log2    = ring_size_log2_q;
+  assign ring_ctrl_o.read_index   = ring_read_index_q;
+  assign ring_ctrl_o.sync         = ring_sync_q;
+  assign ring_ctrl_o.restart      = ring_restart_q;
+  assign ring_ctrl_o.drops_clear  = ring_drops_clear_q;
 
-  always_comb begin
-    for (int r = 0; r < NumDmaRings; r++) begin
-      ring_base_o[r] = {ring_base_q[r], RecordOffsetW'(0)};
-    end
+  for (genvar r = 0; r < NumDmaRings; r++) begin : g_ring_base
+    assign ring_ctrl_o.base[r] = {ring_base_q[r], RecordOffsetW'(0)};
   end
 
   // One-cycle outputs end on the next edge
@@ -290,8 +276,8 @@ module msl_host_regs
     irq_event[IrqChanStop]    = |chan_stopped_i;
     irq_event[IrqStreamBreak] = break_i;
     irq_event[IrqMeasDone]    = meas_done_i;
-    irq_event[IrqRingFull]    = ring_full_i;
-    irq_event[IrqRingError]   = ring_error_i;
+    irq_event[IrqRingFull]    = ring_status_i.full;
+    irq_event[IrqRingError]   = ring_status_i.error;
     irq_event[IrqAgc]         = agc_done_i;
     irq_event[IrqAcqDone]     = acq_done_i;
     irq_event[IrqLossOfLock]  = loss_of_lock_i;
@@ -459,13 +445,13 @@ module msl_host_regs
           global_rdata[0]                = ring_enable_q[addr_ring];
           global_rdata[8+:RingSizeLog2W] = ring_size_log2_q[addr_ring];
         end
-        RingWriteIndex: global_rdata = ring_write_index_i[addr_ring];
+        RingWriteIndex: global_rdata = ring_status_i.write_index[addr_ring];
         RingReadIndex:  global_rdata = ring_read_index_q[addr_ring];
-        RingDrops:      global_rdata = ring_drops_i[addr_ring];
+        RingDrops:      global_rdata = ring_status_i.drops[addr_ring];
         RingStatus: begin
-          global_rdata[0]   = ring_halted_i[addr_ring];
-          global_rdata[2:1] = ring_resp_i[addr_ring];
-          global_rdata[3]   = ring_busy_i[addr_ring];
+          global_rdata[0]   = ring_status_i.halted[addr_ring];
+          global_rdata[2:1] = ring_status_i.resp[addr_ring];
+          global_rdata[3]   = ring_status_i.busy[addr_ring];
         end
         default:        ;
       endcase

@@ -26,14 +26,8 @@ module msl_loop_engine
     input  logic                            rescale_valid_i,
     output logic                            rescale_ready_o,
     input  rescale_req_t                    rescale_i,
-    input  logic                            start_valid_i,
+    input  host_loop_t                      host_i,
     output logic                            start_ready_o,
-    input  loop_start_t                     start_i,
-    input  logic                            ol_valid_i,
-    input  ol_update_t                      ol_i,
-    input  logic                            open_loop_valid_i,
-    input  chan_t                           open_loop_chan_i,
-    input  logic                            open_loop_i,
     input  logic                            rec_valid_i,
     input  epoch_rec_t                      rec_i,
     input  chan_status_t  [NumChannels-1:0] status_i,
@@ -296,11 +290,11 @@ module msl_loop_engine
       .datapath_index_i (datapath_index),
       .datapath_work_i  (datapath_work),
       .datapath_late_i  (datapath_late),
-      .ol_valid_i       (ol_valid_i),
-      .ol_i             (ol_i),
-      .open_loop_valid_i(open_loop_valid_i),
-      .open_loop_chan_i (open_loop_chan_i),
-      .open_loop_i      (open_loop_i),
+      .ol_valid_i       (host_i.ol_valid),
+      .ol_i             (host_i.ol),
+      .open_loop_valid_i(host_i.open_loop_valid),
+      .open_loop_chan_i (host_i.open_loop_chan),
+      .open_loop_i      (host_i.open_loop),
       .bit_sync_valid_i (bit_sync_valid_i),
       .bit_sync_i       (bit_sync_i),
       .status_i         (status_i),
@@ -350,9 +344,9 @@ module msl_loop_engine
       .rescale_valid_i(rescale_valid_i),
       .rescale_ready_o(rescale_ready_o),
       .rescale_i      (rescale_i),
-      .start_valid_i  (start_valid_i),
+      .start_valid_i  (host_i.start_valid),
       .start_ready_o  (start_ready_o),
-      .start_i        (start_i),
+      .start_i        (host_i.start),
       .status_i       (status_i),
       .pending_i      (pending),
       .busy_i         (busy),
@@ -516,11 +510,11 @@ module msl_loop_engine
         assume (!pending[c] && !busy[c] && !(intake_valid && intake_index == index_t'(c)));
       end
     end
-    if (ol_valid_i) begin
-      assume (32'(ol_i.chan) < NumChannels);
+    if (host_i.ol_valid) begin
+      assume (32'(host_i.ol.chan) < NumChannels);
     end
-    if (start_valid_i) begin
-      assume (32'(start_i.chan) < NumChannels);
+    if (host_i.start_valid) begin
+      assume (32'(host_i.start.chan) < NumChannels);
     end
     if (rst_ni && f_past_valid_q) begin
       for (int c = 0; c < NumChannels; c++) begin

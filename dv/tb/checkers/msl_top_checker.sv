@@ -152,20 +152,8 @@ module msl_top_checker
     input logic acq_handoff_done_i,
     input logic acq_done_i,
     // Record writer
-    input logic [NumDmaRings-1:0] ring_sync_i,
-    input logic [NumDmaRings-1:0] ring_restart_i,
-    input logic [NumDmaRings-1:0] ring_drops_clear_i,
-    input logic [NumDmaRings-1:0] ring_enable_i,
-    input logic [NumDmaRings-1:0][AxiAddrW-1:0] ring_base_i,
-    input logic [NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2_i,
-    input logic [NumDmaRings-1:0][31:0] ring_read_index_i,
-    input logic [NumDmaRings-1:0][31:0] ring_write_index_i,
-    input logic [NumDmaRings-1:0][31:0] ring_drops_i,
-    input logic [NumDmaRings-1:0] ring_halted_i,
-    input logic [NumDmaRings-1:0][1:0] ring_resp_i,
-    input logic [NumDmaRings-1:0] ring_busy_i,
-    input logic ring_full_i,
-    input logic ring_error_i,
+    input msl_host_pkg::dma_ring_ctrl_t ring_ctrl_i,
+    input msl_host_pkg::dma_ring_status_t ring_status_i,
     input logic [AxiIdW-1:0] axi_awid_i,
     input logic [AxiAddrW-1:0] axi_awaddr_i,
     input logic axi_awvalid_i,
@@ -214,7 +202,7 @@ module msl_top_checker
               rst_ni)
   `MSL_ASSERT(
       DmaQuietWhenGated,
-      !clk_en_i[PwrDma] |-> !ring_full_i && !ring_error_i && !axi_awvalid_i && !axi_wvalid_i,
+      !clk_en_i[PwrDma] |-> !ring_status_i.full && !ring_status_i.error && !axi_awvalid_i && !axi_wvalid_i,
       clk_i, rst_ni)
 
   // Record writer and measurement unit behind their gates
@@ -226,15 +214,14 @@ module msl_top_checker
 
   assign block_first_word = word_strobe_i && (sample_index_i[SampleInWordW+:WordInBlockW] == '0);
   assign dma_arrivals = data_valid_i || meas_rec_valid_i || nav_valid_i || axi_bvalid_i
-      || (ring_sync_i != '0) || (ring_restart_i != '0) || (ring_drops_clear_i != '0);
+      || (ring_ctrl_i.sync != '0) || (ring_ctrl_i.restart != '0) || (ring_ctrl_i.drops_clear != '0);
   assign meas_arrivals = slot_valid_i || data_valid_i || meas_enable_set_i || rs_meas_i.go
       || block_first_word;
 
   `MSL_ASSERT(DmaQuietWhenClosed, !clk_en_i[PwrDma] && !test_mode_i |-> !dma_arrivals ##1 $stable
                                   ({axi_awid_i, axi_awaddr_i, axi_awvalid_i, axi_wdata_i,
-                                    axi_wlast_i, axi_wvalid_i, axi_bready_i, ring_write_index_i,
-                                    ring_drops_i, ring_halted_i, ring_resp_i, ring_busy_i,
-                                    ring_full_i, ring_error_i}), clk_i, rst_ni)
+                                    axi_wlast_i, axi_wvalid_i, axi_bready_i, ring_status_i}),
+              clk_i, rst_ni)
   `MSL_ASSERT(DmaReadyOnlyWhenOpen, axi_bready_i |-> clk_en_i[PwrDma], clk_i, rst_ni)
   `MSL_ASSERT(MeasQuietWhenClosed,
               !clk_en_i[PwrMeas] && !test_mode_i |-> !meas_arrivals ##1 $stable
@@ -340,7 +327,7 @@ module msl_top_checker
   assign host_front_arrivals = axil_awvalid_i || axil_wvalid_i || axil_arvalid_i
       || acq_handoff_valid_i || (unit_rsp_valid_i != '0);
   assign host_events = (chan_stopped_i != '0) || stream_break_pulse_i || meas_done_i
-      || ring_full_i || ring_error_i || agc_done_i || acq_done_i || loss_of_lock_i
+      || ring_status_i.full || ring_status_i.error || agc_done_i || acq_done_i || loss_of_lock_i
       || start_refused_i || frame_sync_i || frame_loss_i || rs_irq_i || wake_irq_i;
 
   `MSL_ASSERT(
@@ -386,12 +373,10 @@ module msl_top_checker
                                 axil_rvalid_i, axil_rdata_i, unit_req_valid_i, start_valid_i,
                                 stop_valid_i, ol_valid_i, cm_req_i, mem_wake_req_i,
                                 acq_handoff_done_i}), clk_i, rst_ni)
-  `MSL_ASSERT(HostRegsGated,
-              !host_regs_en_i |-> !rs_commit_i ##1 $stable
-              ({fe_cfg_i, fe_enable_cfg_i, rate_k_i, stall_limit_i, agc_window_i, agc_restart_i,
-                stream_clear_i, code_gen_cfg_i, meas_cfg_i, meas_enable_set_i, ring_enable_i,
-                ring_base_i, ring_size_log2_i, ring_read_index_i, ring_sync_i, ring_restart_i,
-                ring_drops_clear_i}), clk_i, rst_ni)
+  `MSL_ASSERT(HostRegsGated, !host_regs_en_i |-> !rs_commit_i ##1 $stable
+                             ({fe_cfg_i, fe_enable_cfg_i, rate_k_i, stall_limit_i, agc_window_i,
+                               agc_restart_i, stream_clear_i, code_gen_cfg_i, meas_cfg_i,
+                               meas_enable_set_i, ring_ctrl_i}), clk_i, rst_ni)
   `MSL_ASSERT(HostEventsGated, !host_event_en_i |-> !host_events ##1 $stable(irq_i), clk_i, rst_ni)
 
 endmodule

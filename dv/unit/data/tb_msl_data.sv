@@ -24,29 +24,35 @@ module tb_msl_data;
     int rdata
   );
   import "DPI-C" function void tb_out(
-    int      chan,
-    int      gen,
-    int      epoch,
-    int      bit_sync,
-    int      frame_sync,
-    int      inverted,
-    int      bit_count,
-    int      bit_epoch,
-    int      tow,
-    int      nav,
-    longint  nav0,
-    longint  nav1,
-    longint  nav2,
-    int      report,
-    int      report_chan,
-    int      report_gen,
-    int      report_epoch,
-    int      report_edge,
-    int      sync_event,
-    int      loss_event
+    int     chan,
+    int     gen,
+    int     epoch,
+    int     bit_sync,
+    int     frame_sync,
+    int     inverted,
+    int     bit_count,
+    int     bit_epoch,
+    int     tow,
+    int     nav,
+    longint nav0,
+    longint nav1,
+    longint nav2,
+    int     report,
+    int     report_chan,
+    int     report_gen,
+    int     report_epoch,
+    int     report_edge,
+    int     sync_event,
+    int     loss_event
   );
-  import "DPI-C" function void tb_chan_data_after(int chan, int value);
-  import "DPI-C" function void tb_chan_data_idle(int chan, int value);
+  import "DPI-C" function void tb_chan_data_after(
+    int chan,
+    int value
+  );
+  import "DPI-C" function void tb_chan_data_idle(
+    int chan,
+    int value
+  );
   import "DPI-C" function int tb_final(int drops);
   import "DPI-C" function void tb_reset();
   import "DPI-C" function void tb_fail(string what);
@@ -61,26 +67,26 @@ module tb_msl_data;
 
   always #1 clk = !clk;
 
-  logic                                         in_valid;
-  epoch_out_t                                   in_rec;
-  chan_status_t  [NumChannels-1:0]              status;
-  logic                                         req_valid;
-  unit_reg_req_t                                req;
-  logic                                         rsp_valid;
-  unit_reg_rsp_t                                rsp;
-  logic                                         out_valid;
-  data_out_t                                    out;
-  logic                                         nav_valid;
-  record_t                                      nav_rec;
-  logic                                         bit_sync_valid;
-  bit_sync_t                                    bit_sync;
-  logic          [NumChannels-1:0][        7:0] chan_data;
-  logic                                         frame_sync;
-  logic                                         frame_loss;
-  logic          [NumChannels-1:0]              in_flight;
+  logic                                 in_valid;
+  epoch_out_t                           in_rec;
+  chan_status_t  [NumChannels-1:0]      status;
+  logic                                 req_valid;
+  unit_reg_req_t                        req;
+  logic                                 rsp_valid;
+  unit_reg_rsp_t                        rsp;
+  logic                                 out_valid;
+  data_out_t                            out;
+  logic                                 nav_valid;
+  record_t                              nav_rec;
+  logic                                 bit_sync_valid;
+  bit_sync_t                            bit_sync;
+  logic          [NumChannels-1:0][7:0] chan_data;
+  logic                                 frame_sync;
+  logic                                 frame_loss;
+  logic          [NumChannels-1:0]      in_flight;
 
-  logic data_busy;
-  logic dma_busy;
+  logic                                 data_busy;
+  logic                                 dma_busy;
 
   msl_data u_dut (
       .clk_i           (clk),
@@ -107,34 +113,35 @@ module tb_msl_data;
   );
 
   // Ring 2 behind a master port that never takes an address, so its buffer fills and stays full
-  logic [NumDmaRings-1:0][31:0] ring_write_index;
-  logic [NumDmaRings-1:0][31:0] ring_drops;
-  logic [NumDmaRings-1:0]       ring_halted;
-  logic [NumDmaRings-1:0][ 1:0] ring_resp;
-  logic [NumDmaRings-1:0]       ring_busy;
-  logic                         ring_full;
-  logic                         ring_error;
-  logic [AxiIdW-1:0]            awid;
-  logic [AxiAddrW-1:0]          awaddr;
-  logic [7:0]                   awlen;
-  logic [2:0]                   awsize;
-  logic [1:0]                   awburst;
-  logic                         awlock;
-  logic [3:0]                   awcache;
-  logic [2:0]                   awprot;
-  logic                         awvalid;
-  logic [AxiDataW-1:0]          wdata;
-  logic [AxiDataW/8-1:0]        wstrb;
-  logic                         wlast;
-  logic                         wvalid;
-  logic                         bready;
+  msl_host_pkg::dma_ring_ctrl_t   ring_ctrl;
+  msl_host_pkg::dma_ring_status_t ring_status;
+
+  always_comb begin
+    ring_ctrl           = '0;
+    ring_ctrl.enable    = 3'b100;
+    ring_ctrl.size_log2 = {5'd4, 5'd4, 5'd4};
+  end
+  logic [    AxiIdW-1:0] awid;
+  logic [  AxiAddrW-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic                  awlock;
+  logic [           3:0] awcache;
+  logic [           2:0] awprot;
+  logic                  awvalid;
+  logic [  AxiDataW-1:0] wdata;
+  logic [AxiDataW/8-1:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  bready;
 
   // Navigation records reach the writer at most once per 8 cycles in the chip, because the loop
   // engine grants one channel per 8-cycle slot. This bench drives data extraction at its own
   // two-cycle limit, so a queue spaces the records out to keep the writer's input rule.
   localparam int unsigned NavSpacing = 8;
 
-  record_t     nav_queue[$];
+  record_t     nav_queue    [$];
   logic        spaced_valid;
   record_t     spaced_rec;
   int unsigned since_spaced;
@@ -159,53 +166,41 @@ module tb_msl_data;
   end
 
   msl_dma_writer u_dma (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .epoch_valid_i     (1'b0),
-      .epoch_rec_i       ('0),
-      .meas_valid_i      (1'b0),
-      .meas_rec_i        ('0),
-      .nav_valid_i       (spaced_valid),
-      .nav_rec_i         (spaced_rec),
-      .ring_enable_i     (3'b100),
-      .ring_base_i       ('0),
-      .ring_size_log2_i  ({5'd4, 5'd4, 5'd4}),
-      .ring_read_index_i ('0),
-      .ring_sync_i       ('0),
-      .ring_restart_i    ('0),
-      .ring_drops_clear_i('0),
-      .ring_write_index_o(ring_write_index),
-      .ring_drops_o      (ring_drops),
-      .ring_halted_o     (ring_halted),
-      .ring_resp_o       (ring_resp),
-      .ring_busy_o       (ring_busy),
-      .ring_full_o       (ring_full),
-      .ring_error_o      (ring_error),
-      .m_axi_awid_o      (awid),
-      .m_axi_awaddr_o    (awaddr),
-      .m_axi_awlen_o     (awlen),
-      .m_axi_awsize_o    (awsize),
-      .m_axi_awburst_o   (awburst),
-      .m_axi_awlock_o    (awlock),
-      .m_axi_awcache_o   (awcache),
-      .m_axi_awprot_o    (awprot),
-      .m_axi_awvalid_o   (awvalid),
-      .m_axi_awready_i   (1'b0),
-      .m_axi_wdata_o     (wdata),
-      .m_axi_wstrb_o     (wstrb),
-      .m_axi_wlast_o     (wlast),
-      .m_axi_wvalid_o    (wvalid),
-      .m_axi_wready_i    (1'b0),
-      .m_axi_bid_i       ('0),
-      .m_axi_bresp_i     ('0),
-      .m_axi_bvalid_i    (1'b0),
-      .m_axi_bready_o    (bready),
-      .busy_o            (dma_busy)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .epoch_valid_i  (1'b0),
+      .epoch_rec_i    ('0),
+      .meas_valid_i   (1'b0),
+      .meas_rec_i     ('0),
+      .nav_valid_i    (spaced_valid),
+      .nav_rec_i      (spaced_rec),
+      .ring_ctrl_i    (ring_ctrl),
+      .ring_status_o  (ring_status),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awlock_o (awlock),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(1'b0),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (1'b0),
+      .m_axi_bid_i    ('0),
+      .m_axi_bresp_i  ('0),
+      .m_axi_bvalid_i (1'b0),
+      .m_axi_bready_o (bready),
+      .busy_o         (dma_busy)
   );
 
   // Records in flight, for the pass-through and latency checks
-  epoch_out_t      sent_rec  [$];
-  longint unsigned sent_cycle[$];
+  epoch_out_t      sent_rec               [$];
+  longint unsigned sent_cycle             [$];
   longint unsigned cycle = 0;
   logic            check_chan_data = 1'b0;
   chan_t           check_chan;
@@ -250,8 +245,9 @@ module tb_msl_data;
 
   task automatic drive_record(int c, int g, int epoch, int prompt, int lock, int mode);
     epoch_out_t value;
-    value = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-             $urandom()};
+    value = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
     value.rec.chan = chan_t'(c);
     value.rec.gen = gen_t'(g);
     value.rec.epoch = 16'(epoch);
@@ -284,7 +280,7 @@ module tb_msl_data;
   initial begin
     int unsigned seed;
     int unsigned records;
-    int kind;
+    int          kind;
     int a0, a1, a2, a3, a4, a5, a6;
     int result;
 
@@ -297,7 +293,13 @@ module tb_msl_data;
     req_valid = 1'b0;
     req       = '0;
     for (int c = 0; c < NumChannels; c++) begin
-      status[c] = '{state: ChIdle, gen: '0, cause: StopNone, refused: 1'b0, spacing_refused: 1'b0};
+      status[c] = '{
+          state: ChIdle,
+          gen: '0,
+          cause: StopNone,
+          refused: 1'b0,
+          spacing_refused: 1'b0
+      };
     end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -342,7 +344,7 @@ module tb_msl_data;
 
     wait (nav_queue.size() == 0);
     repeat (20) @(posedge clk);
-    result = tb_final(int'(ring_drops[RingNav]));
+    result = tb_final(int'(ring_status.drops[RingNav]));
     if (result == 0) $display("PASS seed %0d", seed);
     $finish;
   end
@@ -351,7 +353,7 @@ module tb_msl_data;
   logic unused_master;
 
   assign unused_master = ^{
-      ring_write_index, ring_halted, ring_resp, ring_busy, ring_full, ring_error, awid, awaddr,
+      ring_status.write_index, ring_status.halted, ring_status.resp, ring_status.busy, ring_status.full, ring_status.error, awid, awaddr,
       awlen, awsize, awburst, awlock, awcache, awprot, awvalid, wdata, wstrb, wlast, wvalid, bready
   };
 

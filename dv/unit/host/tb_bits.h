@@ -42,3 +42,33 @@ inline uint64_t getf(const VlWide<N>& sig, int lsb, int width) {
   }
   return value;
 }
+
+// Field positions in msl_host_pkg::dma_ring_ctrl_t and dma_ring_status_t, last field at bit 0
+namespace ring_fields {
+constexpr int kRings = 3;
+constexpr int kDropsClear = 0;
+constexpr int kRestart = kDropsClear + kRings;
+constexpr int kSync = kRestart + kRings;
+constexpr int kReadIndex = kSync + kRings;
+constexpr int kSizeLog2 = kReadIndex + 32 * kRings;
+constexpr int kBase = kSizeLog2 + 5 * kRings;
+constexpr int kEnable = kBase + 40 * kRings;
+constexpr int kError = 0;
+constexpr int kFull = kError + 1;
+constexpr int kBusy = kFull + 1;
+constexpr int kResp = kBusy + kRings;
+constexpr int kHalted = kResp + 2 * kRings;
+constexpr int kDrops = kHalted + kRings;
+constexpr int kWriteIndex = kDrops + 32 * kRings;
+}  // namespace ring_fields
+
+// Field positions in msl_pkg::host_loop_t
+namespace loop_fields {
+constexpr int kOpenLoop = 0;
+constexpr int kOpenLoopChan = kOpenLoop + 1;
+constexpr int kOpenLoopValid = kOpenLoopChan + 6;
+constexpr int kOl = kOpenLoopValid + 1;
+constexpr int kOlValid = kOl + 86;
+constexpr int kStart = kOlValid + 1;
+constexpr int kStartValid = kStart + 187;
+}  // namespace loop_fields

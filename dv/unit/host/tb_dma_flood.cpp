@@ -200,7 +200,7 @@ class Bench {
     if (answer_at_sync) answer_ring_ = ring;
   }
 
-  bool busy(int ring) const { return getf(dut_->ring_busy_o, ring, 1); }
+  bool busy(int ring) const { return getf(dut_->ring_status_o, ring_fields::kBusy + ring, 1); }
 
   // Run until BUSY of the ring reads 0
   bool wait_idle(int ring, int limit) {
@@ -271,7 +271,7 @@ class Bench {
       ring_[r].write_index_after[cycle_ % kHistory] = ring_[r].write_index;
     tick();
     for (int r = 0; r < kRings; r++) {
-      uint32_t seen = uint32_t(getf(dut_->ring_write_index_o, 32 * r, 32));
+      uint32_t seen = uint32_t(getf(dut_->ring_status_o, ring_fields::kWriteIndex + 32 * r, 32));
       if (seen != ring_[r].write_index) {
         check(false, "write index follows the model in every cycle");
         if (failed <= 20)
@@ -300,7 +300,7 @@ class Bench {
   void restart_halted() {
     for (int r = 0; r < kRings; r++) {
       bool aw_waiting = dut_->m_axi_awvalid_o && int(dut_->m_axi_awid_o) == r;
-      if (getf(dut_->ring_halted_o, r, 1) && !aw_waiting && cycle_ >= ring_[r].halted_at + 3)
+      if (getf(dut_->ring_status_o, ring_fields::kHalted + r, 1) && !aw_waiting && cycle_ >= ring_[r].halted_at + 3)
         restart_[r] = true;
     }
   }
@@ -325,7 +325,7 @@ class Bench {
       check(m.accepted == m.written + m.old_written + m.errors + m.ring_drops,
             "every accepted record is written, answered with an error or dropped for its ring");
       check(m.offered == m.accepted + m.overflows, "every offered record accepted or counted");
-      check(uint32_t(getf(dut_->ring_write_index_o, 32 * r, 32)) == m.write_index,
+      check(uint32_t(getf(dut_->ring_status_o, ring_fields::kWriteIndex + 32 * r, 32)) == m.write_index,
             "write index counts the OKAY responses");
       // Records the host has not read yet are still in memory
       uint32_t mask = m.size() - 1;
@@ -428,13 +428,13 @@ class Bench {
       m.enable_at[cycle_ % kHistory] = m.enable;
       m.base_at[cycle_ % kHistory] = m.base;
       m.size_log2_at[cycle_ % kHistory] = m.size_log2;
-      setf(dut_->ring_enable_i, r, 1, m.enable);
-      setf(dut_->ring_base_i, 40 * r, 40, m.base);
-      setf(dut_->ring_size_log2_i, 5 * r, 5, uint64_t(m.size_log2));
-      setf(dut_->ring_read_index_i, 32 * r, 32, m.read_index);
-      setf(dut_->ring_sync_i, r, 1, sync_[r]);
-      setf(dut_->ring_restart_i, r, 1, restart_[r]);
-      setf(dut_->ring_drops_clear_i, r, 1, 0);
+      setf(dut_->ring_ctrl_i, ring_fields::kEnable + r, 1, m.enable);
+      setf(dut_->ring_ctrl_i, ring_fields::kBase + 40 * r, 40, m.base);
+      setf(dut_->ring_ctrl_i, ring_fields::kSizeLog2 + 5 * r, 5, uint64_t(m.size_log2));
+      setf(dut_->ring_ctrl_i, ring_fields::kReadIndex + 32 * r, 32, m.read_index);
+      setf(dut_->ring_ctrl_i, ring_fields::kSync + r, 1, sync_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kRestart + r, 1, restart_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kDropsClear + r, 1, 0);
     }
 
     dut_->m_axi_awready_i = chance(aw_ready_pct);
@@ -624,7 +624,7 @@ class Bench {
     int ring_drops_this_cycle = 0;
     for (int r = 0; r < kRings; r++) {
       RingModel& m = ring_[r];
-      uint32_t now = uint32_t(getf(dut_->ring_drops_o, 32 * r, 32));
+      uint32_t now = uint32_t(getf(dut_->ring_status_o, ring_fields::kDrops + 32 * r, 32));
       uint32_t delta = now - m.drops_seen;
       m.drops_seen = now;
       uint32_t expected_overflow = overflow_now_[r] ? 1 : 0;

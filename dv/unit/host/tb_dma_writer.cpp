@@ -135,10 +135,10 @@ class Bench {
     return false;
   }
 
-  uint32_t write_index(int ring) { return uint32_t(getf(dut_->ring_write_index_o, 32 * ring, 32)); }
-  uint32_t drops(int ring) { return uint32_t(getf(dut_->ring_drops_o, 32 * ring, 32)); }
-  bool halted(int ring) { return getf(dut_->ring_halted_o, ring, 1); }
-  int resp(int ring) { return int(getf(dut_->ring_resp_o, 2 * ring, 2)); }
+  uint32_t write_index(int ring) { return uint32_t(getf(dut_->ring_status_o, ring_fields::kWriteIndex + 32 * ring, 32)); }
+  uint32_t drops(int ring) { return uint32_t(getf(dut_->ring_status_o, ring_fields::kDrops + 32 * ring, 32)); }
+  bool halted(int ring) { return getf(dut_->ring_status_o, ring_fields::kHalted + ring, 1); }
+  int resp(int ring) { return int(getf(dut_->ring_status_o, ring_fields::kResp + 2 * ring, 2)); }
   uint32_t read_index(int ring) { return read_index_[ring]; }
   uint32_t wi_model(int ring) { return wi_model_[ring]; }
   size_t sent_count(int ring) { return sent_[ring].size(); }
@@ -269,13 +269,13 @@ class Bench {
       pending_send_[r].pop_front();
     }
     for (int r = 0; r < kRings; r++) {
-      setf(dut_->ring_enable_i, r, 1, enable_[r]);
-      setf(dut_->ring_base_i, 40 * r, 40, base_[r]);
-      setf(dut_->ring_size_log2_i, 5 * r, 5, size_log2_[r]);
-      setf(dut_->ring_read_index_i, 32 * r, 32, read_index_[r]);
-      setf(dut_->ring_sync_i, r, 1, sync_[r]);
-      setf(dut_->ring_restart_i, r, 1, restart_[r]);
-      setf(dut_->ring_drops_clear_i, r, 1, drops_clear_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kEnable + r, 1, enable_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kBase + 40 * r, 40, base_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kSizeLog2 + 5 * r, 5, size_log2_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kReadIndex + 32 * r, 32, read_index_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kSync + r, 1, sync_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kRestart + r, 1, restart_[r]);
+      setf(dut_->ring_ctrl_i, ring_fields::kDropsClear + r, 1, drops_clear_[r]);
       sync_[r] = restart_[r] = drops_clear_[r] = false;
     }
     dut_->m_axi_awready_i = chance(aw_ready_pct);
@@ -386,8 +386,8 @@ class Bench {
       b_presenting_ = false;
     }
 
-    if (dut_->ring_full_o) ring_full_strobes++;
-    if (dut_->ring_error_o) ring_error_strobes++;
+    if (getf(dut_->ring_status_o, ring_fields::kFull, 1)) ring_full_strobes++;
+    if (getf(dut_->ring_status_o, ring_fields::kError, 1)) ring_error_strobes++;
   }
 
   void finish_burst(const Burst& burst) {

@@ -397,18 +397,17 @@ class Bench {
       dut_->start_done_i = 1;
       decide_delay_ = 1 + int(rng_() % 4);
     }
-    if (dut_->start_valid_o) {
+    if (getf(dut_->loop_o, loop_fields::kStartValid, 1)) {
       starts_seen_cycles++;
       if (++start_wait_ > start_ready_delay) {
         dut_->start_ready_i = 1;
-        start_word_lo = getf(dut_->start_o, 0, 64);
-        start_word_mid = getf(dut_->start_o, 64, 64);
-        start_word_hi = getf(dut_->start_o, 128, 59);
-        last_start = StartSeen{int(getf(dut_->start_o, 181, 6)),  uint32_t(getf(dut_->start_o, 0, 10)),
-                               uint32_t(getf(dut_->start_o, 10, 32)), uint32_t(getf(dut_->start_o, 42, 32)),
-                               uint32_t(getf(dut_->start_o, 74, 32)), uint32_t(getf(dut_->start_o, 106, 32)),
-                               uint32_t(getf(dut_->start_o, 138, 10)), uint32_t(getf(dut_->start_o, 148, 32)),
-                               getf(dut_->start_o, 180, 1) != 0};
+        auto start = [&](int lsb, int width) { return getf(dut_->loop_o, loop_fields::kStart + lsb, width); };
+        start_word_lo = start(0, 64);
+        start_word_mid = start(64, 64);
+        start_word_hi = start(128, 59);
+        last_start = StartSeen{int(start(181, 6)),       uint32_t(start(0, 10)),   uint32_t(start(10, 32)),
+                               uint32_t(start(42, 32)),  uint32_t(start(74, 32)),  uint32_t(start(106, 32)),
+                               uint32_t(start(138, 10)), uint32_t(start(148, 32)), start(180, 1) != 0};
         decide_chan_ = last_start.chan;
         decide_refuse_ = last_start.refuse;
         starts_taken++;
@@ -420,14 +419,15 @@ class Bench {
       stops++;
       stop_chan = dut_->stop_chan_o;
     }
-    if (dut_->ol_valid_o) {
+    if (getf(dut_->loop_o, loop_fields::kOlValid, 1)) {
       ols++;
-      ol_epoch = getf(dut_->ol_o, 0, 16);
-      ol_carr = getf(dut_->ol_o, 16, 32);
-      ol_code = getf(dut_->ol_o, 48, 32);
-      ol_chan = getf(dut_->ol_o, 80, 6);
+      ol_epoch = getf(dut_->loop_o, loop_fields::kOl + 0, 16);
+      ol_carr = getf(dut_->loop_o, loop_fields::kOl + 16, 32);
+      ol_code = getf(dut_->loop_o, loop_fields::kOl + 48, 32);
+      ol_chan = getf(dut_->loop_o, loop_fields::kOl + 80, 6);
     }
-    if (dut_->s_axil_bvalid_o && (dut_->start_valid_o || start_done_delay_ > 0))
+    bool start_valid = getf(dut_->loop_o, loop_fields::kStartValid, 1);
+    if (dut_->s_axil_bvalid_o && (start_valid || start_done_delay_ > 0))
       check(false, "write response waits for the start decision");
     dut_->acq_handoff_valid_i = handoff_pending;
     drive_handoff();
@@ -503,7 +503,9 @@ class Bench {
     dut_->chan_clk_en_i = dut_->chan_clk_req_o || !dut_->rst_ni;
     if (!dut_->chan_clk_en_i) chan_gated_cycles++;
     dut_->eval();
-    if (dut_->open_loop_valid_o) open_loop_seen.at(dut_->open_loop_chan_o) = dut_->open_loop_o;
+    if (getf(dut_->loop_o, loop_fields::kOpenLoopValid, 1)) {
+      open_loop_seen.at(getf(dut_->loop_o, loop_fields::kOpenLoopChan, 6)) = getf(dut_->loop_o, loop_fields::kOpenLoop, 1);
+    }
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
@@ -746,18 +748,18 @@ int main(int argc, char** argv) {
 
   // Interrupt status and same-cycle events
   tb.write(MSL_IRQ_ENABLE, MSL_IRQ_RING_FULL_MASK);
-  tb.dut_->ring_full_i = 1;
+  setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, 1);
   tb.cycle();
-  tb.dut_->ring_full_i = 0;
+  setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, 0);
   tb.cycle();
   tb.cycle();
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK, "event sets IRQ_STATUS");
   tb.check(tb.dut_->irq_o == 1, "irq_o follows status and enable");
   // the event stays up to the apply cycle, which is the last one before bvalid
-  tb.each_cycle = [&]() { tb.dut_->ring_full_i = !tb.dut_->s_axil_bvalid_o; };
+  tb.each_cycle = [&]() { setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, !tb.dut_->s_axil_bvalid_o); };
   tb.write(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK);
   tb.each_cycle = nullptr;
-  tb.dut_->ring_full_i = 0;
+  setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, 0);
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK, "event with its clear keeps the bit");
   tb.write(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK);
   tb.expect_read(MSL_IRQ_STATUS, 0, "W1C clears the bit");
@@ -795,18 +797,18 @@ int main(int argc, char** argv) {
   tb.write(MSL_RING_CFG(1), MSL_RING_CFG_ENABLE_MASK | (5u << MSL_RING_CFG_SIZE_LOG2_SHIFT));
   tb.expect_read(MSL_RING_CFG(1), MSL_RING_CFG_ENABLE_MASK | (5u << MSL_RING_CFG_SIZE_LOG2_SHIFT),
                  "RING_CFG read back");
-  setf(tb.dut_->ring_write_index_i, 32, 32, 77);
-  setf(tb.dut_->ring_halted_i, 1, 1, 1);
-  setf(tb.dut_->ring_resp_i, 2, 2, 2);
+  setf(tb.dut_->ring_status_i, ring_fields::kWriteIndex + 32, 32, 77);
+  setf(tb.dut_->ring_status_i, ring_fields::kHalted + 1, 1, 1);
+  setf(tb.dut_->ring_status_i, ring_fields::kResp + 2, 2, 2);
   tb.expect_read(MSL_RING_WRITE_INDEX(1), 77, "RING_WRITE_INDEX from the writer");
   tb.expect_read(MSL_RING_STATUS(1), 0x5, "RING_STATUS from the writer");
-  setf(tb.dut_->ring_busy_i, 1, 1, 1);
+  setf(tb.dut_->ring_status_i, ring_fields::kBusy + 1, 1, 1);
   tb.expect_read(MSL_RING_STATUS(1), 0x5 | MSL_RING_STATUS_BUSY_MASK, "RING_STATUS.BUSY from the writer");
   tb.expect_read(MSL_RING_STATUS(0), 0, "RING_STATUS.BUSY of the ring read");
-  setf(tb.dut_->ring_busy_i, 1, 1, 0);
+  setf(tb.dut_->ring_status_i, ring_fields::kBusy + 1, 1, 0);
   {
     int restarts = 0;
-    tb.each_cycle = [&]() { restarts += getf(tb.dut_->ring_restart_o, 1, 1); };
+    tb.each_cycle = [&]() { restarts += getf(tb.dut_->ring_ctrl_o, ring_fields::kRestart + 1, 1); };
     tb.write(MSL_RING_STATUS(1), 1);
     tb.each_cycle = nullptr;
     tb.check(restarts == 1, "HALTED W1C restarts the ring once");
@@ -1169,7 +1171,7 @@ int main(int argc, char** argv) {
     tb.handoff = random_handoff(c);
     tb.handoff_pending = true;
     tb.each_cycle = [&]() {
-      if (tb.dut_->start_valid_o) tb.set_state(c, MSL_CH_STATE_IDLE);
+      if (getf(tb.dut_->loop_o, loop_fields::kStartValid, 1)) tb.set_state(c, MSL_CH_STATE_IDLE);
     };
     wait_handoff_done(3);
     tb.each_cycle = nullptr;
@@ -1201,7 +1203,7 @@ int main(int argc, char** argv) {
     const int later_chan = 25;
     tb.handoff = random_handoff(later_chan);
     tb.each_cycle = [&]() {
-      if (tb.dut_->start_valid_o && tb.handoffs_taken == 4) tb.handoff_pending = true;
+      if (getf(tb.dut_->loop_o, loop_fields::kStartValid, 1) && tb.handoffs_taken == 4) tb.handoff_pending = true;
     };
     tb.write(MSL_CH_START_BLOCK(host_chan), 0xABC);
     int starts = tb.starts_taken;
@@ -1230,8 +1232,9 @@ int main(int argc, char** argv) {
     bool early = false;
     tb.each_cycle = [&]() {
       if (tb.dut_->mem_wake_req_o && ++wake_cycles == 20) tb.dut_->mem_awake_i = 1;
-      if (!tb.dut_->mem_awake_i && (tb.dut_->unit_req_valid_o || tb.dut_->cm_req_o || tb.dut_->start_valid_o ||
-                                    tb.dut_->stop_valid_o))
+      bool start_valid = getf(tb.dut_->loop_o, loop_fields::kStartValid, 1);
+      if (!tb.dut_->mem_awake_i &&
+          (tb.dut_->unit_req_valid_o || tb.dut_->cm_req_o || start_valid || tb.dut_->stop_valid_o))
         early = true;
     };
     tb.dut_->mem_awake_i = 0;

@@ -114,13 +114,13 @@ module tb_msl_loop_engine;
   logic                            rescale_ready;
   rescale_req_t                    rescale;
 
-  logic loop_busy;
+  logic                            loop_busy;
 
   // CH_CFG.OPEN_LOOP as the host forwards it, one changed channel per cycle
-  logic                   open_loop_valid;
-  chan_t                  open_loop_chan;
-  logic                   open_loop_bit;
-  logic [NumChannels-1:0] open_sent;
+  logic                            open_loop_valid;
+  chan_t                           open_loop_chan;
+  logic                            open_loop_bit;
+  logic          [NumChannels-1:0] open_sent;
 
   tb_open_loop_forward u_open_loop (
       .clk_i      (clk),
@@ -131,6 +131,18 @@ module tb_msl_loop_engine;
       .bit_o      (open_loop_bit),
       .sent_o     (open_sent)
   );
+
+  host_loop_t host_loop;
+
+  assign host_loop = '{
+          start_valid: start_valid,
+          start: start,
+          ol_valid: ol_valid,
+          ol: ol,
+          open_loop_valid: open_loop_valid,
+          open_loop_chan: open_loop_chan,
+          open_loop: open_loop_bit
+      };
 
   msl_loop_engine u_dut (
       .clk_i           (clk),
@@ -143,14 +155,8 @@ module tb_msl_loop_engine;
       .rescale_valid_i (rescale_valid),
       .rescale_ready_o (rescale_ready),
       .rescale_i       (rescale),
-      .start_valid_i   (start_valid),
+      .host_i          (host_loop),
       .start_ready_o   (start_ready),
-      .start_i         (start),
-      .ol_valid_i      (ol_valid),
-      .ol_i            (ol),
-      .open_loop_valid_i(open_loop_valid),
-      .open_loop_chan_i (open_loop_chan),
-      .open_loop_i      (open_loop_bit),
       .rec_valid_i     (rec_valid),
       .rec_i           (rec),
       .status_i        (status),
@@ -284,7 +290,7 @@ module tb_msl_loop_engine;
     value.carr_phase      = tb_random();
     // Half of the carrier frequencies near LOOP_IF, so that the initial Doppler is not always
     // clamped
-    value.carr_freq = chance(50) ? loop_if + int'(pick(1 << 25)) - (1 << 24) : tb_random();
+    value.carr_freq       = chance(50) ? loop_if + int'(pick(1 << 25)) - (1 << 24) : tb_random();
     // Code rates around the spacing limit and across the whole range
     choice                = pick(3);
     unique case (choice)

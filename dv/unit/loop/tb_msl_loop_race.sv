@@ -31,36 +31,36 @@ module tb_msl_loop_race;
   always #1 clk = !clk;
 
   // DUT connections
-  logic         [           31:0] rate_k;
-  logic                           start_valid;
-  logic                           start_ready;
-  loop_start_t                    start;
-  logic                           ol_valid;
-  ol_update_t                     ol;
-  logic         [NumChannels-1:0] open_loop;
-  logic                           rec_valid;
-  epoch_rec_t                     rec;
-  chan_status_t [NumChannels-1:0] status;
-  logic                           cmd_valid;
-  logic                           cmd_ready;
-  sched_cmd_t                     cmd;
-  logic                           ack_valid;
-  epoch_ack_t                     ack;
-  chan_t                          rate_rd_chan;
-  rates_t                         rate_rd_data;
-  logic                           out_valid;
-  epoch_out_t                     out;
-  logic                           reg_rsp_valid;
-  unit_reg_rsp_t                  reg_rsp;
-  logic                           loss_of_lock;
+  logic          [           31:0] rate_k;
+  logic                            start_valid;
+  logic                            start_ready;
+  loop_start_t                     start;
+  logic                            ol_valid;
+  ol_update_t                      ol;
+  logic          [NumChannels-1:0] open_loop;
+  logic                            rec_valid;
+  epoch_rec_t                      rec;
+  chan_status_t  [NumChannels-1:0] status;
+  logic                            cmd_valid;
+  logic                            cmd_ready;
+  sched_cmd_t                      cmd;
+  logic                            ack_valid;
+  epoch_ack_t                      ack;
+  chan_t                           rate_rd_chan;
+  rates_t                          rate_rd_data;
+  logic                            out_valid;
+  epoch_out_t                      out;
+  logic                            reg_rsp_valid;
+  unit_reg_rsp_t                   reg_rsp;
+  logic                            loss_of_lock;
 
-  logic loop_busy;
+  logic                            loop_busy;
 
   // CH_CFG.OPEN_LOOP as the host forwards it, one changed channel per cycle
-  logic                   open_loop_valid;
-  chan_t                  open_loop_chan;
-  logic                   open_loop_bit;
-  logic [NumChannels-1:0] open_sent;
+  logic                            open_loop_valid;
+  chan_t                           open_loop_chan;
+  logic                            open_loop_bit;
+  logic          [NumChannels-1:0] open_sent;
 
   tb_open_loop_forward u_open_loop (
       .clk_i      (clk),
@@ -72,35 +72,41 @@ module tb_msl_loop_race;
       .sent_o     (open_sent)
   );
 
+  host_loop_t host_loop;
+
+  assign host_loop = '{
+          start_valid: start_valid,
+          start: start,
+          ol_valid: ol_valid,
+          ol: ol,
+          open_loop_valid: open_loop_valid,
+          open_loop_chan: open_loop_chan,
+          open_loop: open_loop_bit
+      };
+
   msl_loop_engine u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
       .mem_sleep_i     (mem_sleep),
-      .rate_k_i      (rate_k),
+      .rate_k_i        (rate_k),
       .rs_rate_k_i     ('0),
       .rs_scale_i      ('0),
       .rs_commit_i     (1'b0),
       .rescale_valid_i (1'b0),
       .rescale_ready_o (),
       .rescale_i       ('0),
-      .start_valid_i (start_valid),
-      .start_ready_o (start_ready),
-      .start_i       (start),
-      .ol_valid_i    (ol_valid),
-      .ol_i          (ol),
-      .open_loop_valid_i(open_loop_valid),
-      .open_loop_chan_i (open_loop_chan),
-      .open_loop_i      (open_loop_bit),
-      .rec_valid_i   (rec_valid),
-      .rec_i         (rec),
-      .status_i      (status),
-      .cmd_valid_o   (cmd_valid),
-      .cmd_ready_i   (cmd_ready),
-      .cmd_o         (cmd),
-      .ack_valid_o   (ack_valid),
-      .ack_o         (ack),
-      .rate_rd_chan_i(rate_rd_chan),
-      .rate_rd_data_o(rate_rd_data),
+      .host_i          (host_loop),
+      .start_ready_o   (start_ready),
+      .rec_valid_i     (rec_valid),
+      .rec_i           (rec),
+      .status_i        (status),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_ready_i     (cmd_ready),
+      .cmd_o           (cmd),
+      .ack_valid_o     (ack_valid),
+      .ack_o           (ack),
+      .rate_rd_chan_i  (rate_rd_chan),
+      .rate_rd_data_o  (rate_rd_data),
       .out_valid_o     (out_valid),
       .out_o           (out),
       .reg_req_valid_i (1'b0),
@@ -114,39 +120,39 @@ module tb_msl_loop_race;
   );
 
   // Scheduler view of each channel
-  chan_state_e                       state          [NumChannels];
-  gen_t                              gen            [NumChannels];
-  rates_t                            table_ref      [NumChannels];
+  chan_state_e            state             [NumChannels];
+  gen_t                   gen               [NumChannels];
+  rates_t                 table_ref         [NumChannels];
 
   // Records posted and not yet acknowledged, and what came back
-  bit                                outstanding    [NumChannels];
-  epoch_rec_t                        posted         [NumChannels];
-  int unsigned                       acks_seen      [NumChannels];
-  epoch_out_t                        last_out       [NumChannels];
-  longint unsigned                   last_ack_cycle [NumChannels];
+  bit                     outstanding       [NumChannels];
+  epoch_rec_t             posted            [NumChannels];
+  int unsigned            acks_seen         [NumChannels];
+  epoch_out_t             last_out          [NumChannels];
+  longint unsigned        last_ack_cycle    [NumChannels];
 
   // Start in progress
-  bit                                command_expected;
-  sched_cmd_t                        expected_cmd;
-  bit                                init_seen;
-  bit                                init_accepted;
-  longint unsigned                   init_cycle;
-  longint unsigned                   start_taken_cycle;
+  bit                     command_expected;
+  sched_cmd_t             expected_cmd;
+  bit                     init_seen;
+  bit                     init_accepted;
+  longint unsigned        init_cycle;
+  longint unsigned        start_taken_cycle;
 
   // Record of the old generation sent in the cycle after a restart
-  bit                                stale_armed;
-  bit                                stale_driving;
-  bit                                stale_sent;
-  int                                stale_chan;
-  gen_t                              stale_gen;
-  logic            [           15:0] stale_epoch;
+  bit                     stale_armed;
+  bit                     stale_driving;
+  bit                     stale_sent;
+  int                     stale_chan;
+  gen_t                   stale_gen;
+  logic            [15:0] stale_epoch;
 
-  int unsigned                       passed;
-  int unsigned                       failed;
-  longint unsigned                   cycle;
-  int unsigned                       seed;
-  int unsigned                       late_updates;
-  int unsigned                       ready_percent;
+  int unsigned            passed;
+  int unsigned            failed;
+  longint unsigned        cycle;
+  int unsigned            seed;
+  int unsigned            late_updates;
+  int unsigned            ready_percent;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -222,8 +228,10 @@ module tb_msl_loop_race;
       check(ack_valid == out_valid, "ack and record out differ");
       if (ack_valid) begin
         c = int'(ack.chan);
-        check(outstanding[c], $sformatf(
-              "ack of channel %0d gen %0d epoch %0d with no record outstanding", c, ack.gen, ack.epoch));
+        check(
+            outstanding[c], $sformatf(
+            "ack of channel %0d gen %0d epoch %0d with no record outstanding", c, ack.gen, ack.epoch
+            ));
         if (outstanding[c]) begin
           check(ack.gen == posted[c].gen && ack.epoch == posted[c].epoch, $sformatf(
                 "ack ch %0d gen %0d epoch %0d, expected gen %0d epoch %0d",
@@ -235,7 +243,7 @@ module tb_msl_loop_race;
                 ));
           check(out.rec == posted[c], $sformatf("record of channel %0d altered", c));
         end
-        outstanding[c]    = 1'b0;
+        outstanding[c] = 1'b0;
         acks_seen[c]++;
         last_out[c]       = out;
         last_ack_cycle[c] = cycle;
@@ -257,8 +265,8 @@ module tb_msl_loop_race;
           gen[c]       = gen[c] + 1'b1;
           table_ref[c] = '{code_inc: expected_cmd.code_inc, carr_inc: expected_cmd.carr_inc};
           if (stale_armed && c == stale_chan) begin
-            rec           <= make_record(c, stale_gen, stale_epoch);
-            rec_valid     <= 1'b1;
+            rec       <= make_record(c, stale_gen, stale_epoch);
+            rec_valid <= 1'b1;
             stale_armed   = 1'b0;
             stale_driving = 1'b1;
             stale_sent    = 1'b1;
@@ -312,7 +320,8 @@ module tb_msl_loop_race;
       tick();
       waited++;
     end
-    check(!outstanding[c], $sformatf("%s: record of channel %0d not acknowledged in %0d cycles", what, c, AckTimeout));
+    check(!outstanding[c], $sformatf(
+          "%s: record of channel %0d not acknowledged in %0d cycles", what, c, AckTimeout));
   endtask
 
   task automatic wait_init(string what);
@@ -330,8 +339,8 @@ module tb_msl_loop_race;
     start_taken_cycle = 0;
     command_expected  = 1'b1;
     expected_cmd      = init_for(value);
-    start             <= value;
-    start_valid       <= 1'b1;
+    start       <= value;
+    start_valid <= 1'b1;
     fork
       begin
         do @(posedge clk); while (!(start_valid && start_ready));
@@ -365,7 +374,8 @@ module tb_msl_loop_race;
     post(c, gen[c], epoch, 1'b1);
     wait_ack(c, what);
     tick(4);
-    check(acks_seen[c] == acks_before + 1, $sformatf("%s: %0d acks for one record", what, acks_seen[c] - acks_before));
+    check(acks_seen[c] == acks_before + 1, $sformatf(
+          "%s: %0d acks for one record", what, acks_seen[c] - acks_before));
     check(last_out[c].loop.rates == table_ref[c], $sformatf(
           "%s: record of ch %0d epoch %0d carries %h, expected %h",
           what,
@@ -400,7 +410,8 @@ module tb_msl_loop_race;
     if (last_out[c].loop.rates == new_rates) begin
       table_ref[c] = new_rates;
     end else begin
-      check(delay != 1, $sformatf("%s: update arriving the cycle after the post missed its record", what));
+      check(delay != 1, $sformatf(
+            "%s: update arriving the cycle after the post missed its record", what));
       check(last_out[c].loop.rates == old_rates, $sformatf(
             "%s: record carries %h, neither old %h nor new %h",
             what,
@@ -473,12 +484,12 @@ module tb_msl_loop_race;
   // writes the Init rates, a record of the old generation in the cycle after the restart is dropped,
   // and the update is not applied again in the new run even though its epoch rule would hold there.
   task automatic stop_restart(int c, logic [15:0] epoch, bit idle_at_once);
-    loop_start_t     value;
-    string           what;
-    rates_t          update_rates;
-    gen_t            old_gen;
-    int unsigned     acks_before;
-    what         = $sformatf("stop and restart of ch %0d at record %0d", c, epoch);
+    loop_start_t value;
+    string       what;
+    rates_t      update_rates;
+    gen_t        old_gen;
+    int unsigned acks_before;
+    what = $sformatf("stop and restart of ch %0d at record %0d", c, epoch);
     if (idle_at_once) what = {what, " with status idle at once"};
     update_rates = random_rates();
     value        = make_start(c);
@@ -499,7 +510,11 @@ module tb_msl_loop_race;
     join
     wait_ack(c, what);
     check(last_out[c].loop.rates == update_rates, $sformatf(
-          "%s: old record carries %h, expected the update %h", what, last_out[c].loop.rates, update_rates));
+          "%s: old record carries %h, expected the update %h",
+          what,
+          last_out[c].loop.rates,
+          update_rates
+          ));
     wait_init(what);
     check(start_taken_cycle >= last_ack_cycle[c], $sformatf(
           "%s: start taken in cycle %0d before the old record's ack in cycle %0d",
@@ -537,13 +552,19 @@ module tb_msl_loop_race;
     rate_rd_chan  = '0;
     open_loop     = '1;
     for (int c = 0; c < NumChannels; c++) begin
-      state[c]       = ChIdle;
-      gen[c]         = gen_t'(tb_random());
+      state[c] = ChIdle;
+      gen[c] = gen_t'(tb_random());
       outstanding[c] = 1'b0;
-      acks_seen[c]   = 0;
+      acks_seen[c] = 0;
       last_ack_cycle[c] = 0;
-      table_ref[c]   = '0;
-      status[c]      = '{state: ChIdle, gen: gen[c], cause: StopNone, refused: 1'b0, spacing_refused: 1'b0};
+      table_ref[c] = '0;
+      status[c] = '{
+          state: ChIdle,
+          gen: gen[c],
+          cause: StopNone,
+          refused: 1'b0,
+          spacing_refused: 1'b0
+      };
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -602,8 +623,10 @@ module tb_msl_loop_race;
     end
 
     tick(AckTimeout);
-    for (int c = 0; c < NumChannels; c++) check(!outstanding[c], $sformatf("ch %0d left a record unacknowledged", c));
-    $display("seed %0d: %0d updates landed one record late, cmd_ready %0d %%", seed, late_updates, ready_percent);
+    for (int c = 0; c < NumChannels; c++)
+    check(!outstanding[c], $sformatf("ch %0d left a record unacknowledged", c));
+    $display("seed %0d: %0d updates landed one record late, cmd_ready %0d %%", seed, late_updates,
+             ready_percent);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
