@@ -117,7 +117,7 @@ Exclusions
 ``lint/coverage_exclusions`` holds every exclusion, one per line with its
 reason. An entry is a function name, excluded in every file that defines it, a
 cover point (``cover:<name>``), or a text anchor
-(``rtl/ring/msl_sample_ring.sv:/cap_gnt_o  = /+2``) that excludes the one line
+(``rtl/ring/msl_sample_ring.sv:/cap_rsp_o.gnt  = /+2``) that excludes the one line
 holding the text and the given number of lines after it. Anchors follow the
 code when lines move, and an anchor that matches no line or several lines fails
 the run.

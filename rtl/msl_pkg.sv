@@ -45,6 +45,19 @@ package msl_pkg;
     sample_slot_t [SamplesPerWord-1:0] slot;
   } ring_word_t;
 
+  // Read request to the sample ring
+  typedef struct packed {
+    logic       req;
+    ring_addr_t addr;
+  } ring_read_req_t;
+
+  // Grant and read data from the sample ring
+  typedef struct packed {
+    logic       gnt;
+    logic       valid;
+    ring_word_t data;
+  } ring_read_rsp_t;
+
   typedef enum logic [1:0] {
     FmtReal1 = 2'd0,
     FmtReal2 = 2'd1,
@@ -67,6 +80,14 @@ package msl_pkg;
   localparam int unsigned CodeMemWords = 256;
   localparam int unsigned CodeMemWordW = 64;
   localparam int unsigned CodeMemAddrW = $clog2(CodeMemWords);
+
+  // Code memory request, held until the acknowledge
+  typedef struct packed {
+    logic                    req;
+    logic                    we;
+    logic [CodeMemAddrW-1:0] addr;
+    logic [CodeMemWordW-1:0] wdata;
+  } cm_req_t;
 
   localparam logic [LfsrStagesW-1:0] LfsrStagesMin = LfsrStagesW'(2);
   localparam logic [LfsrStagesW-1:0] LfsrStagesMax = LfsrStagesW'(LfsrW);
@@ -455,6 +476,18 @@ package msl_pkg;
     logic [AgcWordCountW-1:0] blanked;
   } agc_word_counts_t;
 
+  // Front-end, stream and code generator settings from the host registers
+  typedef struct packed {
+    fe_cfg_t               fe;
+    code_gen_cfg_t         code_gen;
+    logic [31:0]           stall_limit;
+    logic [AgcWindowW-1:0] agc_window;
+    logic                  agc_restart;
+    logic                  stream_clear;
+    logic                  fe_enable;
+    logic [31:0]           rate_k;
+  } host_cfg_t;
+
   // Measurement latch configuration
   typedef struct packed {
     logic enable;
@@ -472,6 +505,13 @@ package msl_pkg;
   localparam int unsigned MinLatchPeriod = 131_072;
 
   typedef logic [LatchSeqW-1:0] latch_seq_t;
+
+  // Latch completion report from the measurement unit to the host
+  typedef struct packed {
+    latch_seq_t                 seq;
+    logic [LatchDoneCountW-1:0] count;
+    logic                       done;
+  } meas_done_t;
 
   // Fixed read latency of the ring ports, request cycle to data
   localparam int unsigned RingReadLatency = 2;
@@ -733,6 +773,18 @@ package msl_pkg;
     logic [31:0] code_freq;
   } acq_handoff_t;
 
+  // Hand-off offer from the acquisition engine, and the host's answer
+  typedef struct packed {
+    logic         valid;
+    acq_handoff_t handoff;
+  } acq_handoff_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic done;
+    logic refused;
+  } acq_handoff_rsp_t;
+
   // Propagation across a duty-cycle gap and rescale across a rate switch, done on a channel's
   // context by the scheduler's arithmetic unit
   localparam int unsigned PropBlocksW = 24;
@@ -783,6 +835,16 @@ package msl_pkg;
     block_t block;
     rs_scale_t scale;
   } rs_sched_t;
+
+  // Rate switch state, commit and switched rates toward the host registers
+  typedef struct packed {
+    logic        armed;
+    logic        commit;
+    logic [31:0] rate_k;
+    logic [31:0] period_int;
+    logic [15:0] period_frac;
+    logic        irq;
+  } rs_host_t;
 
   // Scheduler to loop engine: scale the channel's rate-table entry and convert with the new
   // rate constant from now on

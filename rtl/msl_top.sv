@@ -79,7 +79,6 @@ module msl_top
   logic                                              mem_awake;
   logic                                              ring_write_hold;
   logic                                              wake_irq;
-  logic                                              fe_enable_cfg;
   logic                                              acq_busy;
   logic                                              clk_force;
   logic                                              ring_write_enable;
@@ -93,21 +92,10 @@ module msl_top
   logic                                              host_chan_clk_req;
 
   // Rate switch hooks
-  logic                                              rs_armed;
-  logic                                              rs_commit;
-  logic                           [            31:0] rs_rate_k;
-  logic                           [            31:0] rs_period_int;
-  logic                           [            15:0] rs_period_frac;
-  logic                                              rs_irq;
+  rs_host_t                                          rs_host;
 
   // Register outputs
-  fe_cfg_t                                           fe_cfg;
-  logic                           [            31:0] rate_k;
-  logic                           [            31:0] stall_limit;
-  logic                           [  AgcWindowW-1:0] agc_window;
-  logic                                              agc_restart;
-  logic                                              stream_clear;
-  code_gen_cfg_t                                     code_gen_cfg;
+  host_cfg_t                                         host_cfg;
   logic                                              settings_rd_valid;
   chan_t                                             settings_rd_chan;
   chan_settings_t                                    settings_rd_data;
@@ -117,10 +105,7 @@ module msl_top
   chan_t                                             stop_chan;
   meas_cfg_t                                         meas_cfg;
   logic                                              meas_enable_set;
-  logic                                              cm_req;
-  logic                                              cm_we;
-  logic                           [CodeMemAddrW-1:0] cm_addr;
-  logic                           [CodeMemWordW-1:0] cm_wdata;
+  cm_req_t                                           host_cm_req;
   logic                                              cm_ack;
   logic                           [CodeMemWordW-1:0] cm_rdata;
   msl_host_pkg::dma_ring_ctrl_t                      dma_ring_ctrl;
@@ -159,7 +144,7 @@ module msl_top
       .test_mode_i     (test_mode_i),
       .clk_force_i     (clk_force),
       .clk_en_o        (fe_core_clk_en),
-      .cfg_i           (fe_cfg),
+      .cfg_i           (host_cfg.fe),
       .word_valid_o    (fe_word_valid),
       .word_o          (fe_word),
       .clearing_o      (fifo_clearing),
@@ -171,21 +156,15 @@ module msl_top
   );
 
   // Acquisition capture port
-  logic       cap_req;
-  ring_addr_t cap_addr;
-  logic       cap_gnt;
-  logic       cap_valid;
-  ring_word_t cap_data;
+  ring_read_req_t cap_req;
+  ring_read_rsp_t cap_rsp;
 
   // Lane ring port
-  logic       lane_ring_req;
-  ring_addr_t lane_ring_addr;
-  logic       lane_ring_gnt;
-  logic       lane_ring_valid;
-  ring_word_t lane_ring_data;
+  ring_read_req_t lane_ring_req;
+  ring_read_rsp_t lane_ring_rsp;
 
   // Ring clock
-  logic       ring_clk;
+  logic           ring_clk;
 
   msl_sample_ring u_sample_ring (
       .clk_i               (ring_clk),
@@ -203,15 +182,9 @@ module msl_top
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
       .cap_req_i           (cap_req),
-      .cap_addr_i          (cap_addr),
-      .cap_gnt_o           (cap_gnt),
-      .cap_valid_o         (cap_valid),
-      .cap_data_o          (cap_data),
+      .cap_rsp_o           (cap_rsp),
       .lane_req_i          (lane_ring_req),
-      .lane_addr_i         (lane_ring_addr),
-      .lane_gnt_o          (lane_ring_gnt),
-      .lane_valid_o        (lane_ring_valid),
-      .lane_data_o         (lane_ring_data)
+      .lane_rsp_o          (lane_ring_rsp)
   );
 
   // AGC statistics clock
@@ -222,8 +195,8 @@ module msl_top
       .rst_ni       (core_rst_n),
       .word_strobe_i(word_strobe),
       .word_i       (word_written),
-      .window_i     (agc_window),
-      .restart_i    (agc_restart),
+      .window_i     (host_cfg.agc_window),
+      .restart_i    (host_cfg.agc_restart),
       .stats_o      (agc_stats),
       .seq_o        (agc_seq),
       .done_o       (agc_done),
@@ -241,40 +214,31 @@ module msl_top
       .clear_start_i (fifo_clear_start),
       .word_strobe_i (word_strobe),
       .fe_enable_i   (fe_enable_o),
-      .stall_limit_i (stall_limit),
-      .host_clear_i  (stream_clear),
+      .stall_limit_i (host_cfg.stall_limit),
+      .host_clear_i  (host_cfg.stream_clear),
       .stream_break_o(stream_break),
       .break_o       (stream_break_pulse)
   );
 
   // Code memory, shared by the host window and the acquisition code fill
-  logic                    lane_cm_req;
-  logic                    lane_cm_we;
-  logic [CodeMemAddrW-1:0] lane_cm_addr;
-  logic [CodeMemWordW-1:0] lane_cm_wdata;
-  logic                    lane_cm_ack;
-  logic                    acq_cm_req;
-  logic [CodeMemAddrW-1:0] acq_cm_addr;
-  logic                    acq_cm_ack;
+  cm_req_t                    lane_cm_req;
+  logic                       lane_cm_ack;
+  logic                       acq_cm_req;
+  logic    [CodeMemAddrW-1:0] acq_cm_addr;
+  logic                       acq_cm_ack;
 
   msl_acq_cm_arb u_cm_arb (
-      .clk_i       (core_clk_i),
-      .rst_ni      (core_rst_n),
-      .test_mode_i (test_mode_i),
-      .clk_force_i (clk_force),
-      .host_req_i  (cm_req),
-      .host_we_i   (cm_we),
-      .host_addr_i (cm_addr),
-      .host_wdata_i(cm_wdata),
-      .host_ack_o  (cm_ack),
-      .acq_req_i   (acq_cm_req),
-      .acq_addr_i  (acq_cm_addr),
-      .acq_ack_o   (acq_cm_ack),
-      .cm_req_o    (lane_cm_req),
-      .cm_we_o     (lane_cm_we),
-      .cm_addr_o   (lane_cm_addr),
-      .cm_wdata_o  (lane_cm_wdata),
-      .cm_ack_i    (lane_cm_ack)
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .test_mode_i(test_mode_i),
+      .clk_force_i(clk_force),
+      .host_req_i (host_cm_req),
+      .host_ack_o (cm_ack),
+      .acq_req_i  (acq_cm_req),
+      .acq_addr_i (acq_cm_addr),
+      .acq_ack_o  (acq_cm_ack),
+      .cm_req_o   (lane_cm_req),
+      .cm_ack_i   (lane_cm_ack)
   );
 
   // Scheduler, lane and loop engine
@@ -328,7 +292,7 @@ module msl_top
       .stream_start_block_i  (stream_start_block),
       .stream_break_i        (stream_break),
       .break_i               (stream_break_pulse),
-      .code_length_i         (code_gen_cfg.length),
+      .code_length_i         (host_cfg.code_gen.length),
       .cmd_valid_i           (sched_cmd_valid),
       .cmd_ready_o           (sched_cmd_ready),
       .cmd_i                 (sched_cmd),
@@ -374,16 +338,13 @@ module msl_top
       .clk_i                 (lane_clk),
       .rst_ni                (core_rst_n),
       .mem_sleep_i           (mem_sleep.track),
-      .format_i              (fe_cfg.format),
-      .code_gen_cfg_i        (code_gen_cfg),
+      .format_i              (host_cfg.fe.format),
+      .code_gen_cfg_i        (host_cfg.code_gen),
       .job_valid_i           (job_valid),
       .job_ready_o           (job_ready),
       .job_i                 (job),
       .ring_req_o            (lane_ring_req),
-      .ring_addr_o           (lane_ring_addr),
-      .ring_gnt_i            (lane_ring_gnt),
-      .ring_valid_i          (lane_ring_valid),
-      .ring_data_i           (lane_ring_data),
+      .ring_rsp_i            (lane_ring_rsp),
       .wb_valid_o            (wb_valid),
       .wb_o                  (wb),
       .rec_valid_o           (rec_valid),
@@ -397,9 +358,6 @@ module msl_top
       .spacing_refused_chan_o(spacing_refused_chan),
       .busy_o                (lane_busy),
       .cm_req_i              (lane_cm_req),
-      .cm_we_i               (lane_cm_we),
-      .cm_addr_i             (lane_cm_addr),
-      .cm_wdata_i            (lane_cm_wdata),
       .cm_ack_o              (lane_cm_ack),
       .cm_rdata_o            (cm_rdata)
   );
@@ -439,12 +397,7 @@ module msl_top
       .fe_event_i          (rs_fe_event),
       .sched_o             (rs_sched),
       .sched_done_i        (sched_rs_done),
-      .commit_o            (rs_commit),
-      .rate_k_o            (rs_rate_k),
-      .period_int_o        (rs_period_int),
-      .period_frac_o       (rs_period_frac),
-      .armed_o             (rs_armed),
-      .irq_o               (rs_irq),
+      .host_o              (rs_host),
       .meas_o              (rs_meas)
   );
 
@@ -462,10 +415,10 @@ module msl_top
       .clk_i           (loop_clk),
       .rst_ni          (core_rst_n),
       .mem_sleep_i     (mem_sleep.track),
-      .rate_k_i        (rate_k),
-      .rs_rate_k_i     (rs_rate_k),
+      .rate_k_i        (host_cfg.rate_k),
+      .rs_rate_k_i     (rs_host.rate_k),
       .rs_scale_i      (rs_sched.scale),
-      .rs_commit_i     (rs_commit),
+      .rs_commit_i     (rs_host.commit),
       .rescale_valid_i (rescale_valid),
       .rescale_ready_o (rescale_ready),
       .rescale_i       (rescale),
@@ -494,27 +447,25 @@ module msl_top
   );
 
   // Data extraction
-  logic                                                             data_valid;
-  data_out_t                                                        data_out;
-  logic                                                             nav_valid;
-  record_t                                                          nav_rec;
-  logic                                                             frame_sync;
-  logic                                                             frame_loss;
-  logic          [    NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+  logic                                                         data_valid;
+  data_out_t                                                    data_out;
+  logic                                                         nav_valid;
+  record_t                                                      nav_rec;
+  logic                                                         frame_sync;
+  logic                                                         frame_loss;
+  logic          [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic                                                             meas_rec_valid;
-  record_t                                                          meas_rec;
-  latch_seq_t                                                       meas_done_seq;
-  logic          [LatchDoneCountW-1:0]                              meas_done_count;
-  logic                                                             meas_done;
+  logic                                                         meas_rec_valid;
+  record_t                                                      meas_rec;
+  meas_done_t                                                   meas_done;
 
   // Measurement clock and latch watch
-  sample_index_t                                                    latch_after;
-  logic                                                             meas_near;
-  logic                                                             meas_wake_busy;
-  logic                                                             meas_busy;
-  logic                                                             meas_clk;
+  sample_index_t                                                latch_after;
+  logic                                                         meas_near;
+  logic                                                         meas_wake_busy;
+  logic                                                         meas_busy;
+  logic                                                         meas_clk;
 
   msl_meas_wake u_meas_wake (
       .clk_i         (meas_clk),
@@ -546,22 +497,17 @@ module msl_top
       .in_flight_i   (data_in_flight),
       .rec_valid_o   (meas_rec_valid),
       .rec_o         (meas_rec),
-      .done_seq_o    (meas_done_seq),
-      .done_count_o  (meas_done_count),
       .done_o        (meas_done),
       .busy_o        (meas_busy)
   );
 
   // Channel start taken by the scheduler
-  logic         start_done;
+  logic             start_done;
 
   // Acquisition hand-off and ACQ_DONE event
-  logic         acq_handoff_valid;
-  logic         acq_handoff_ready;
-  acq_handoff_t acq_handoff;
-  logic         acq_handoff_done;
-  logic         acq_handoff_refused;
-  logic         acq_done;
+  acq_handoff_req_t acq_handoff_req;
+  acq_handoff_rsp_t acq_handoff_rsp;
+  logic             acq_done;
 
   // Power controller
   msl_pwr u_pwr (
@@ -573,14 +519,14 @@ module msl_top
       .reg_rsp_valid_o  (unit_rsp_valid[UnitPower]),
       .reg_rsp_o        (unit_rsp[UnitPower]),
       .write_block_i    (write_block),
-      .fe_enable_cfg_i  (fe_enable_cfg),
+      .fe_enable_cfg_i  (host_cfg.fe_enable),
       .fe_enable_o      (fe_enable_o),
       .meas_enable_i    (meas_cfg.enable),
       .latch_sample_i   (latch_sample),
       .latch_after_i    (latch_after),
       .acq_busy_i       (acq_busy),
       .acq_access_i     (unit_req_valid[UnitAcq]),
-      .rs_armed_i       (rs_armed),
+      .rs_armed_i       (rs_host.armed),
       .sched_o          (pwr_sched),
       .sched_asleep_i   (sched_asleep),
       .units_idle_i     (units_idle),
@@ -607,19 +553,16 @@ module msl_top
       .clk_req_o           (acq_clk_req),
       .clk_en_i            (clk_en[PwrAcq]),
       .busy_o              (acq_busy),
-      .format_i            (fe_cfg.format),
-      .rate_k_i            (rate_k),
-      .code_gen_cfg_i      (code_gen_cfg),
+      .format_i            (host_cfg.fe.format),
+      .rate_k_i            (host_cfg.rate_k),
+      .code_gen_cfg_i      (host_cfg.code_gen),
       .sample_index_i      (sample_index),
       .write_block_i       (write_block),
       .stream_start_block_i(stream_start_block),
       .stream_break_i      (stream_break),
       .clearing_i          (fifo_clearing),
       .cap_req_o           (cap_req),
-      .cap_addr_o          (cap_addr),
-      .cap_gnt_i           (cap_gnt),
-      .cap_valid_i         (cap_valid),
-      .cap_data_i          (cap_data),
+      .cap_rsp_i           (cap_rsp),
       .cm_req_o            (acq_cm_req),
       .cm_addr_o           (acq_cm_addr),
       .cm_ack_i            (acq_cm_ack),
@@ -628,11 +571,8 @@ module msl_top
       .reg_req_i           (unit_req),
       .reg_rsp_valid_o     (unit_rsp_valid[UnitAcq]),
       .reg_rsp_o           (unit_rsp[UnitAcq]),
-      .handoff_valid_o     (acq_handoff_valid),
-      .handoff_ready_i     (acq_handoff_ready),
-      .handoff_o           (acq_handoff),
-      .handoff_done_i      (acq_handoff_done),
-      .handoff_refused_i   (acq_handoff_refused),
+      .handoff_req_o       (acq_handoff_req),
+      .handoff_rsp_i       (acq_handoff_rsp),
       .done_o              (acq_done)
   );
 
@@ -666,100 +606,80 @@ module msl_top
 
   // Host port
   msl_host u_host (
-      .clk_i                (core_clk_i),
-      .rst_ni               (core_rst_n),
-      .test_mode_i          (test_mode_i),
-      .force_clocks_i       (force_clocks),
-      .chan_clk_req_o       (host_chan_clk_req),
-      .chan_clk_en_i        (clk_en[PwrHostChan]),
-      .s_axil_awaddr_i      (s_axil_awaddr_i),
-      .s_axil_awprot_i      (s_axil_awprot_i),
-      .s_axil_awvalid_i     (s_axil_awvalid_i),
-      .s_axil_awready_o     (s_axil_awready_o),
-      .s_axil_wdata_i       (s_axil_wdata_i),
-      .s_axil_wstrb_i       (s_axil_wstrb_i),
-      .s_axil_wvalid_i      (s_axil_wvalid_i),
-      .s_axil_wready_o      (s_axil_wready_o),
-      .s_axil_bresp_o       (s_axil_bresp_o),
-      .s_axil_bvalid_o      (s_axil_bvalid_o),
-      .s_axil_bready_i      (s_axil_bready_i),
-      .s_axil_araddr_i      (s_axil_araddr_i),
-      .s_axil_arprot_i      (s_axil_arprot_i),
-      .s_axil_arvalid_i     (s_axil_arvalid_i),
-      .s_axil_arready_o     (s_axil_arready_o),
-      .s_axil_rdata_o       (s_axil_rdata_o),
-      .s_axil_rresp_o       (s_axil_rresp_o),
-      .s_axil_rvalid_o      (s_axil_rvalid_o),
-      .s_axil_rready_i      (s_axil_rready_i),
-      .irq_o                (irq_o),
-      .fe_cfg_o             (fe_cfg),
-      .fe_enable_o          (fe_enable_cfg),
-      .rate_k_o             (rate_k),
-      .stall_limit_o        (stall_limit),
-      .agc_window_o         (agc_window),
-      .agc_restart_o        (agc_restart),
-      .stream_clear_o       (stream_clear),
-      .stream_break_i       (stream_break),
-      .break_i              (stream_break_pulse),
-      .clearing_i           (fifo_clearing),
-      .lost_count_i         (lost_count),
-      .sample_index_i       (sample_index),
-      .agc_stats_i          (agc_stats),
-      .agc_seq_i            (agc_seq),
-      .agc_done_i           (agc_done),
-      .code_gen_cfg_o       (code_gen_cfg),
-      .set_rd_valid_i       (settings_rd_valid),
-      .set_rd_chan_i        (settings_rd_chan),
-      .set_rd_data_o        (settings_rd_data),
-      .loop_o               (host_loop),
-      .start_ready_i        (start_ready),
-      .start_done_i         (start_done),
-      .stop_valid_o         (stop_valid),
-      .stop_chan_o          (stop_chan),
-      .chan_status_i        (chan_status),
-      .chan_active_i        (chan_active),
-      .chan_stopped_i       (chan_stopped),
-      .refused_i            (start_refused),
-      .ack_valid_i          (ack_valid),
-      .ack_i                (ack),
-      .lane_enable_i        (clk_en[PwrLane]),
-      .chan_data_i          (chan_data),
-      .acq_done_i           (acq_done),
-      .loss_of_lock_i       (loss_of_lock),
-      .frame_sync_i         (frame_sync),
-      .frame_loss_i         (frame_loss),
-      .rs_armed_i           (rs_armed),
-      .rs_commit_i          (rs_commit),
-      .rs_rate_k_i          (rs_rate_k),
-      .rs_period_int_i      (rs_period_int),
-      .rs_period_frac_i     (rs_period_frac),
-      .rs_irq_i             (rs_irq),
-      .wake_irq_i           (wake_irq),
-      .mem_wake_req_o       (mem_wake_req),
-      .mem_awake_i          (mem_awake),
-      .acq_handoff_valid_i  (acq_handoff_valid),
-      .acq_handoff_ready_o  (acq_handoff_ready),
-      .acq_handoff_i        (acq_handoff),
-      .acq_handoff_done_o   (acq_handoff_done),
-      .acq_handoff_refused_o(acq_handoff_refused),
-      .unit_req_valid_o     (unit_req_valid),
-      .unit_req_o           (unit_req),
-      .unit_rsp_valid_i     (unit_rsp_valid),
-      .unit_rsp_i           (unit_rsp),
-      .meas_cfg_o           (meas_cfg),
-      .meas_enable_set_o    (meas_enable_set),
-      .meas_next_i          (latch_sample),
-      .meas_done_seq_i      (meas_done_seq),
-      .meas_done_count_i    (meas_done_count),
-      .meas_done_i          (meas_done),
-      .cm_req_o             (cm_req),
-      .cm_we_o              (cm_we),
-      .cm_addr_o            (cm_addr),
-      .cm_wdata_o           (cm_wdata),
-      .cm_ack_i             (cm_ack),
-      .cm_rdata_i           (cm_rdata),
-      .ring_ctrl_o          (dma_ring_ctrl),
-      .ring_status_i        (dma_ring_status)
+      .clk_i            (core_clk_i),
+      .rst_ni           (core_rst_n),
+      .test_mode_i      (test_mode_i),
+      .force_clocks_i   (force_clocks),
+      .chan_clk_req_o   (host_chan_clk_req),
+      .chan_clk_en_i    (clk_en[PwrHostChan]),
+      .s_axil_awaddr_i  (s_axil_awaddr_i),
+      .s_axil_awprot_i  (s_axil_awprot_i),
+      .s_axil_awvalid_i (s_axil_awvalid_i),
+      .s_axil_awready_o (s_axil_awready_o),
+      .s_axil_wdata_i   (s_axil_wdata_i),
+      .s_axil_wstrb_i   (s_axil_wstrb_i),
+      .s_axil_wvalid_i  (s_axil_wvalid_i),
+      .s_axil_wready_o  (s_axil_wready_o),
+      .s_axil_bresp_o   (s_axil_bresp_o),
+      .s_axil_bvalid_o  (s_axil_bvalid_o),
+      .s_axil_bready_i  (s_axil_bready_i),
+      .s_axil_araddr_i  (s_axil_araddr_i),
+      .s_axil_arprot_i  (s_axil_arprot_i),
+      .s_axil_arvalid_i (s_axil_arvalid_i),
+      .s_axil_arready_o (s_axil_arready_o),
+      .s_axil_rdata_o   (s_axil_rdata_o),
+      .s_axil_rresp_o   (s_axil_rresp_o),
+      .s_axil_rvalid_o  (s_axil_rvalid_o),
+      .s_axil_rready_i  (s_axil_rready_i),
+      .irq_o            (irq_o),
+      .cfg_o            (host_cfg),
+      .stream_break_i   (stream_break),
+      .break_i          (stream_break_pulse),
+      .clearing_i       (fifo_clearing),
+      .lost_count_i     (lost_count),
+      .sample_index_i   (sample_index),
+      .agc_stats_i      (agc_stats),
+      .agc_seq_i        (agc_seq),
+      .agc_done_i       (agc_done),
+      .set_rd_valid_i   (settings_rd_valid),
+      .set_rd_chan_i    (settings_rd_chan),
+      .set_rd_data_o    (settings_rd_data),
+      .loop_o           (host_loop),
+      .start_ready_i    (start_ready),
+      .start_done_i     (start_done),
+      .stop_valid_o     (stop_valid),
+      .stop_chan_o      (stop_chan),
+      .chan_status_i    (chan_status),
+      .chan_active_i    (chan_active),
+      .chan_stopped_i   (chan_stopped),
+      .refused_i        (start_refused),
+      .ack_valid_i      (ack_valid),
+      .ack_i            (ack),
+      .lane_enable_i    (clk_en[PwrLane]),
+      .chan_data_i      (chan_data),
+      .acq_done_i       (acq_done),
+      .loss_of_lock_i   (loss_of_lock),
+      .frame_sync_i     (frame_sync),
+      .frame_loss_i     (frame_loss),
+      .rs_i             (rs_host),
+      .wake_irq_i       (wake_irq),
+      .mem_wake_req_o   (mem_wake_req),
+      .mem_awake_i      (mem_awake),
+      .acq_handoff_req_i(acq_handoff_req),
+      .acq_handoff_rsp_o(acq_handoff_rsp),
+      .unit_req_valid_o (unit_req_valid),
+      .unit_req_o       (unit_req),
+      .unit_rsp_valid_i (unit_rsp_valid),
+      .unit_rsp_i       (unit_rsp),
+      .meas_cfg_o       (meas_cfg),
+      .meas_enable_set_o(meas_enable_set),
+      .meas_next_i      (latch_sample),
+      .meas_done_i      (meas_done),
+      .cm_req_o         (host_cm_req),
+      .cm_ack_i         (cm_ack),
+      .cm_rdata_i       (cm_rdata),
+      .ring_ctrl_o      (dma_ring_ctrl),
+      .ring_status_i    (dma_ring_status)
   );
 
   // Record rings
@@ -824,13 +744,13 @@ module msl_top
       .host_chan_req_i    (host_chan_clk_req),
       .job_valid_i        (job_valid),
       .lane_busy_i        (lane_busy),
-      .lane_cm_req_i      (lane_cm_req),
+      .lane_cm_req_i      (lane_cm_req.req),
       .rec_valid_i        (rec_valid),
       .start_valid_i      (host_loop.start_valid),
       .ol_valid_i         (host_loop.ol_valid),
       .open_loop_valid_i  (host_loop.open_loop_valid),
       .rescale_valid_i    (rescale_valid),
-      .rs_commit_i        (rs_commit),
+      .rs_commit_i        (rs_host.commit),
       .loop_busy_i        (loop_busy),
       .loop_out_valid_i   (out_valid),
       .bit_sync_valid_i   (bit_sync_valid),

@@ -105,18 +105,17 @@ Ports
      - in
      - 1
      - the sample FIFO is clearing
-   * - ``cap_req_o``, ``cap_addr_o``
+   * - ``cap_req_o``
      - out
-     - 1, ``ring_addr_t``
-     - ring read request; the address may change after any cycle with a grant
-   * - ``cap_gnt_i``
+     - ``ring_read_req_t``
+     - ring read request (``req``, ``addr``); the address may change after any
+       cycle with a grant
+   * - ``cap_rsp_i``
      - in
-     - 1
-     - the request is taken in this cycle
-   * - ``cap_valid_i``, ``cap_data_i``
-     - in
-     - 1, ``ring_word_t``
-     - read data, ``RingReadLatency`` cycles after each grant, in order
+     - ``ring_read_rsp_t``
+     - ``gnt`` takes the request in this cycle, and ``valid`` with ``data``
+       brings the read data ``RingReadLatency`` cycles after each grant, in
+       order
    * - ``cm_req_o``, ``cm_addr_o``
      - out
      - 1, 8
@@ -133,18 +132,16 @@ Ports
      - out
      - 1, ``unit_reg_rsp_t``
      - response strobe, always in the cycle after the request
-   * - ``handoff_valid_o``, ``handoff_o``
+   * - ``handoff_req_o``
      - out
-     - 1, ``acq_handoff_t``
-     - hand-off offered; both hold until ``handoff_ready_i``
-   * - ``handoff_ready_i``
+     - ``acq_handoff_req_t``
+     - hand-off offered (``valid``, ``handoff``); both hold until
+       ``handoff_rsp_i.ready``
+   * - ``handoff_rsp_i``
      - in
-     - 1
-     - the host takes the hand-off
-   * - ``handoff_done_i``, ``handoff_refused_i``
-     - in
-     - 1, 1
-     - the host has taken or refused the channel start (strobe, flag with it)
+     - ``acq_handoff_rsp_t``
+     - ``ready`` takes the hand-off, and ``done`` with ``refused`` says that the
+       host has taken or refused the channel start (strobe, flag with it)
    * - ``done_o``
      - out
      - 1

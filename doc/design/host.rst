@@ -98,7 +98,7 @@ that handshake. A write of CH_OL_EPOCH is a write request, and its answer
 brings the two open-loop increments of the new row for the ``loop_o.ol_valid``
 strobe.
 
-A code memory access holds ``cm_req_o`` until ``cm_ack_o`` of the lane. A low
+A code memory access holds ``cm_req_o.req`` until ``cm_ack_o`` of the lane. A low
 half write only fills the staging register. A high half write sends the full
 word (``{high, staging}``) and a read returns the half that was addressed.
 
@@ -236,7 +236,8 @@ Acquisition hand-off
 --------------------
 
 Acquisition hands a found satellite to a channel through a valid/ready port
-(``acq_handoff_valid_i``, ``acq_handoff_ready_o``, ``acq_handoff_i``). Ready is
+(``valid`` and ``handoff`` of ``acq_handoff_req_i``, ``acq_handoff_rsp_o.ready``).
+Ready is
 high only while the sequencer is idle, so a hand-off never splits an AXI
 request. When both wait in the same cycle, the hand-off goes first. This is
 safe because acquisition cannot issue a second hand-off without host writes.
@@ -258,8 +259,8 @@ exactly as for a host start, with no extra path in the host.
 ``start_done_i`` only says that the scheduler has taken the command, not what
 it decided, so the hand-off waits one step further. It ends when either
 ``refused_i`` pulses or the channel's generation differs from the one captured
-at decode, whichever comes first. Then ``acq_handoff_done_o`` pulses for one
-cycle with ``acq_handoff_refused_o`` valid beside it. Refused is reported when
+at decode, whichever comes first. Then ``acq_handoff_rsp_o.done`` pulses for one
+cycle with ``acq_handoff_rsp_o.refused`` valid beside it. Refused is reported when
 the host found the channel busy or the scheduler refused the start (for
 example on a stream break or the legality rule).
 
@@ -279,18 +280,18 @@ acquisition hand-off. Such an access waits in the decode stage with
 in every waiting cycle, so the idle check of a static field sees the channel
 as it is when the access is applied. Every other access passes at once.
 
-While ``rs_armed_i`` is high a CH_CMD start goes out with ``refuse`` set and a
+While ``rs_i.armed`` is high a CH_CMD start goes out with ``refuse`` set and a
 hand-off writes nothing and is refused, so both end exactly like a start of a
-busy channel. When the switch completes, ``rs_commit_i`` loads FE_RATE_K,
-MEAS_PERIOD_INT and MEAS_PERIOD_FRAC from ``rs_rate_k_i``,
-``rs_period_int_i`` and ``rs_period_frac_i``. It wins over a host write of the
+busy channel. When the switch completes, ``rs_i.commit`` loads FE_RATE_K,
+MEAS_PERIOD_INT and MEAS_PERIOD_FRAC from ``rs_i.rate_k``,
+``rs_i.period_int`` and ``rs_i.period_frac``. It wins over a host write of the
 same register in that cycle. A MEAS_PERIOD_INT write sets
 ``meas_cfg_o.period_held``, and the next MEAS_PERIOD_FRAC write or the commit
 clears it, so the measurement latch never copies half of a period change.
-``rs_irq_i`` and ``wake_irq_i`` are the events of
+``rs_i.irq`` and ``wake_irq_i`` are the events of
 IRQ bits 11 (RATE_SWITCH) and 12 (WAKE).
 
-``fe_enable_o`` of the host is FE_CFG.FE_ENABLE. The top-level ``fe_enable_o``
+``cfg_o.fe_enable`` of the host is FE_CFG.FE_ENABLE. The top-level ``fe_enable_o``
 is the power controller's version of it, which is low while the front end is
 switched off, and the stall detector counts only while that one is high.
 
@@ -462,21 +463,16 @@ These ``msl_host`` ports connect the units around it:
    * - ``frame_loss_i``
      - ``logic``
      - event of IRQ bit 10 (FRAME_LOSS)
-   * - ``acq_handoff_valid_i``
-     - ``logic``
-     - a hand-off is offered
-   * - ``acq_handoff_ready_o``
-     - ``logic``
-     - the hand-off is taken in a cycle with valid and ready high
-   * - ``acq_handoff_i``
-     - ``acq_handoff_t``
-     - channel, code selection, start block, code phase and both frequencies
-   * - ``acq_handoff_done_o``
-     - ``logic``
-     - one-cycle strobe when the scheduler has taken or refused the start
-   * - ``acq_handoff_refused_o``
-     - ``logic``
-     - valid with ``acq_handoff_done_o``, high when the hand-off was refused
+   * - ``acq_handoff_req_i``
+     - ``acq_handoff_req_t``
+     - a hand-off is offered (``valid``) with its channel, code selection,
+       start block, code phase and both frequencies (``handoff``)
+   * - ``acq_handoff_rsp_o``
+     - ``acq_handoff_rsp_t``
+     - ``ready`` takes the hand-off in a cycle with valid and ready high,
+       ``done`` is a one-cycle strobe when the scheduler has taken or refused
+       the start, and ``refused`` is valid with it, high when the hand-off was
+       refused
    * - ``unit_req_valid_o``
      - ``logic [NumRegUnits-1:0]``
      - one-cycle request strobe, indexed by ``reg_unit_e``

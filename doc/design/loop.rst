@@ -546,8 +546,8 @@ measurement record of the interface document. The marked record arrives as
 
 A latch completes once it has advanced and every slot that was live at the
 advance has been joined or discarded. The record count counts every record
-of that sequence, including the ones joined before the advance. ``done_o``
-is a strobe, and ``done_seq_o`` and ``done_count_o`` hold until the next
+of that sequence, including the ones joined before the advance. ``done_o.done``
+is a strobe, and ``done_o.seq`` and ``done_o.count`` hold until the next
 completion.
 
 The latch after the current one (S', the integer part of the running sum

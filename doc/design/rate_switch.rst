@@ -105,15 +105,12 @@ Ports
      - out/in
      - ``rs_sched_t``, 1
      - switch block and scale to the scheduler, every channel rescaled
-   * - ``commit_o``, ``rate_k_o``, ``period_int_o``, ``period_frac_o``
+   * - ``host_o``
      - out
-     - 1, 32, 32, 16
-     - the host loads ``FE_RATE_K`` and ``MEAS_PERIOD`` while ``commit_o`` is
-       high
-   * - ``armed_o``, ``irq_o``
-     - out
-     - 1
-     - ``RS_CTRL.ARMED``, ``RATE_SWITCH`` interrupt pulse
+     - ``rs_host_t``
+     - ``armed`` is ``RS_CTRL.ARMED``, and ``irq`` the ``RATE_SWITCH``
+       interrupt pulse. The host loads ``FE_RATE_K`` and ``MEAS_PERIOD`` from
+       ``rate_k``, ``period_int`` and ``period_frac`` while ``commit`` is high
    * - ``meas_o``
      - out
      - ``rs_meas_t``
@@ -124,7 +121,7 @@ cycle after it is taken until the next ARM, so it is stable while go is high.
 No channel can reach block B before go rises, because block B is complete only
 about 1,024 new-rate samples after the first new sample, while D is known a few
 dozen core cycles after it. ``sched_o.go`` rises once
-D is known. ``commit_o`` and ``irq_o`` are high in the cycle in which
+D is known. ``host_o.commit`` and ``host_o.irq`` are high in the cycle in which
 ``sched_done_i`` is seen during go, and go falls at the end of it. The host,
 the loop engine and the measurement unit therefore all change to the new
 constants at the same edge.
@@ -147,8 +144,8 @@ two events. Outside that span the gate opens only for:
 
 So in ``StIdle`` and in ``StGo`` the unit is stopped. A request opens the gate
 in the cycle it rises, so every register access is still answered in the next
-cycle and ``commit_o`` comes in the cycle in which the scheduler reports done.
-``commit_o`` is qualified by our enable. ``sched_done_i`` is the scheduler's
+cycle and ``host_o.commit`` comes in the cycle in which the scheduler reports done.
+``host_o.commit`` is qualified by our enable. ``sched_done_i`` is the scheduler's
 level and stays high until go falls. An assertion on the free-running clock
 checks that the state, the arm level, the status bits and the response do not
 change in a cycle without a request.

@@ -28,19 +28,33 @@ module msl_sample_ring_formal
   typedef logic [WordIndexW-1:0] word_index_t;
   typedef logic [BlockIndexW-1:0] block_index_t;
 
-  ring_word_t    word;
-  sample_index_t sample_index;
-  block_t        write_block;
-  logic          word_strobe;
-  ring_word_t    word_written;
-  logic          cap_gnt;
-  logic          cap_valid;
-  ring_word_t    cap_data;
-  logic          lane_req;
-  ring_addr_t    lane_addr;
-  logic          lane_gnt;
-  logic          lane_valid;
-  ring_word_t    lane_data;
+  ring_word_t     word;
+  sample_index_t  sample_index;
+  block_t         write_block;
+  logic           word_strobe;
+  ring_word_t     word_written;
+  logic           cap_gnt;
+  logic           cap_valid;
+  ring_word_t     cap_data;
+  logic           lane_req;
+  ring_addr_t     lane_addr;
+  logic           lane_gnt;
+  logic           lane_valid;
+  ring_word_t     lane_data;
+
+  ring_read_req_t cap_port_req;
+  ring_read_rsp_t cap_port_rsp;
+  ring_read_req_t lane_port_req;
+  ring_read_rsp_t lane_port_rsp;
+
+  assign cap_port_req  = '0;
+  assign lane_port_req = '{req: lane_req, addr: lane_addr};
+  assign cap_gnt       = cap_port_rsp.gnt;
+  assign cap_valid     = cap_port_rsp.valid;
+  assign cap_data      = cap_port_rsp.data;
+  assign lane_gnt      = lane_port_rsp.gnt;
+  assign lane_valid    = lane_port_rsp.valid;
+  assign lane_data     = lane_port_rsp.data;
 
   // Each word carries its own word index, the rest of it is free
   always_comb begin
@@ -68,16 +82,10 @@ module msl_sample_ring_formal
       .stream_start_block_o(),
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
-      .cap_req_i           (1'b0),
-      .cap_addr_i          ('0),
-      .cap_gnt_o           (cap_gnt),
-      .cap_valid_o         (cap_valid),
-      .cap_data_o          (cap_data),
-      .lane_req_i          (lane_req),
-      .lane_addr_i         (lane_addr),
-      .lane_gnt_o          (lane_gnt),
-      .lane_valid_o        (lane_valid),
-      .lane_data_o         (lane_data)
+      .cap_req_i           (cap_port_req),
+      .cap_rsp_o           (cap_port_rsp),
+      .lane_req_i          (lane_port_req),
+      .lane_rsp_o          (lane_port_rsp)
   );
 
   // Words written since the last round-up, saturating

@@ -11,47 +11,41 @@ module msl_acq
   import msl_pkg::*;
   import msl_acq_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             test_mode_i,
-    input  logic                             mem_sleep_i,
-    output logic                             clk_req_o,
-    input  logic                             clk_en_i,
-    output logic                             busy_o,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                test_mode_i,
+    input  logic                                mem_sleep_i,
+    output logic                                clk_req_o,
+    input  logic                                clk_en_i,
+    output logic                                busy_o,
     // front end and code settings
-    input  sample_fmt_e                      format_i,
-    input  logic          [            31:0] rate_k_i,
-    input  code_gen_cfg_t                    code_gen_cfg_i,
+    input  sample_fmt_e                         format_i,
+    input  logic             [            31:0] rate_k_i,
+    input  code_gen_cfg_t                       code_gen_cfg_i,
     // time base
-    input  sample_index_t                    sample_index_i,
-    input  block_t                           write_block_i,
-    input  block_t                           stream_start_block_i,
-    input  logic                             stream_break_i,
-    input  logic                             clearing_i,
+    input  sample_index_t                       sample_index_i,
+    input  block_t                              write_block_i,
+    input  block_t                              stream_start_block_i,
+    input  logic                                stream_break_i,
+    input  logic                                clearing_i,
     // ring capture port
-    output logic                             cap_req_o,
-    output ring_addr_t                       cap_addr_o,
-    input  logic                             cap_gnt_i,
-    input  logic                             cap_valid_i,
-    input  ring_word_t                       cap_data_i,
+    output ring_read_req_t                      cap_req_o,
+    input  ring_read_rsp_t                      cap_rsp_i,
     // code memory
-    output logic                             cm_req_o,
-    output logic          [CodeMemAddrW-1:0] cm_addr_o,
-    input  logic                             cm_ack_i,
-    input  logic          [CodeMemWordW-1:0] cm_rdata_i,
+    output logic                                cm_req_o,
+    output logic             [CodeMemAddrW-1:0] cm_addr_o,
+    input  logic                                cm_ack_i,
+    input  logic             [CodeMemWordW-1:0] cm_rdata_i,
     // unit register port
-    input  logic                             reg_req_valid_i,
-    input  unit_reg_req_t                    reg_req_i,
-    output logic                             reg_rsp_valid_o,
-    output unit_reg_rsp_t                    reg_rsp_o,
+    input  logic                                reg_req_valid_i,
+    input  unit_reg_req_t                       reg_req_i,
+    output logic                                reg_rsp_valid_o,
+    output unit_reg_rsp_t                       reg_rsp_o,
     // hand-off to the host
-    output logic                             handoff_valid_o,
-    input  logic                             handoff_ready_i,
-    output acq_handoff_t                     handoff_o,
-    input  logic                             handoff_done_i,
-    input  logic                             handoff_refused_i,
+    output acq_handoff_req_t                    handoff_req_o,
+    input  acq_handoff_rsp_t                    handoff_rsp_i,
     // ACQ_DONE event
-    output logic                             done_o
+    output logic                                done_o
 );
 
   // Clock gate
@@ -193,11 +187,11 @@ module msl_acq
       .stream_start_block_i(stream_start_block_i),
       .stream_break_i      (stream_break_i),
       .clearing_i          (clearing_i),
-      .cap_req_o           (cap_req_o),
-      .cap_addr_o          (cap_addr_o),
-      .cap_gnt_i           (cap_gnt_i),
-      .cap_valid_i         (cap_valid_i),
-      .cap_data_i          (cap_data_i),
+      .cap_req_o           (cap_req_o.req),
+      .cap_addr_o          (cap_req_o.addr),
+      .cap_gnt_i           (cap_rsp_i.gnt),
+      .cap_valid_i         (cap_rsp_i.valid),
+      .cap_data_i          (cap_rsp_i.data),
       .valid_o             (wipe_valid),
       .wipe_i_o            (wipe_i),
       .wipe_q_o            (wipe_q),
@@ -414,11 +408,11 @@ module msl_acq
       .done_o           (result_done),
       .found_o          (result.found),
       .status_o         (handoff_status),
-      .handoff_valid_o  (handoff_valid_o),
-      .handoff_ready_i  (handoff_ready_i),
-      .handoff_o        (handoff_o),
-      .handoff_done_i   (handoff_done_i),
-      .handoff_refused_i(handoff_refused_i)
+      .handoff_valid_o  (handoff_req_o.valid),
+      .handoff_ready_i  (handoff_rsp_i.ready),
+      .handoff_o        (handoff_req_o.handoff),
+      .handoff_done_i   (handoff_rsp_i.done),
+      .handoff_refused_i(handoff_rsp_i.refused)
   );
 
   assign done_o = done;
@@ -432,7 +426,7 @@ module msl_acq
   `MSL_ASSERT(ScanOnlyBusy, scan_busy |-> busy, clk_i, rst_ni)
   `MSL_ASSERT(ResultOnlyBusy, result_busy |-> busy, clk_i, rst_ni)
   `MSL_ASSERT(OfferNotStopped, result_offered |-> !stop, clk_i, rst_ni)
-  `MSL_ASSERT(NoCaptureIdle, cap_req_o |-> busy, clk_i, rst_ni)
+  `MSL_ASSERT(NoCaptureIdle, cap_req_o.req |-> busy, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `MSL_ASSERT(GateOpenOnRequest, clk_req_o |-> clk_en_i, clk_i, rst_ni)
 

@@ -10,26 +10,20 @@ module msl_acq_cm_arb
   import msl_pkg::*;
   import msl_acq_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    test_mode_i,
-    input  logic                    clk_force_i,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       test_mode_i,
+    input  logic                       clk_force_i,
     // host window
-    input  logic                    host_req_i,
-    input  logic                    host_we_i,
-    input  logic [CodeMemAddrW-1:0] host_addr_i,
-    input  logic [CodeMemWordW-1:0] host_wdata_i,
-    output logic                    host_ack_o,
+    input  cm_req_t                    host_req_i,
+    output logic                       host_ack_o,
     // acquisition reads
-    input  logic                    acq_req_i,
-    input  logic [CodeMemAddrW-1:0] acq_addr_i,
-    output logic                    acq_ack_o,
+    input  logic                       acq_req_i,
+    input  logic    [CodeMemAddrW-1:0] acq_addr_i,
+    output logic                       acq_ack_o,
     // code memory
-    output logic                    cm_req_o,
-    output logic                    cm_we_o,
-    output logic [CodeMemAddrW-1:0] cm_addr_o,
-    output logic [CodeMemWordW-1:0] cm_wdata_o,
-    input  logic                    cm_ack_i
+    output cm_req_t                    cm_req_o,
+    input  logic                       cm_ack_i
 );
 
   // Clock gate
@@ -37,7 +31,7 @@ module msl_acq_cm_arb
   logic gated_clk;
   logic clk_en;
 
-  assign clk_en = host_req_i || acq_req_i || cm_ack_i || clk_force_i || !rst_ni;
+  assign clk_en = host_req_i.req || acq_req_i || cm_ack_i || clk_force_i || !rst_ni;
 
   msl_clock_gate u_clock_gate (
       .clk_i      (clk_i),
@@ -56,31 +50,31 @@ module msl_acq_cm_arb
     end else if (owner_q == OwnerNone) begin
       if (acq_req_i) begin
         owner_q <= OwnerAcq;
-      end else if (host_req_i) begin
+      end else if (host_req_i.req) begin
         owner_q <= OwnerHost;
       end
     end
   end
 
-  assign cm_req_o = ((owner_q == OwnerAcq) && acq_req_i) || ((owner_q == OwnerHost) && host_req_i);
-  assign cm_we_o = (owner_q == OwnerHost) && host_we_i;
-  assign cm_addr_o = (owner_q == OwnerHost) ? host_addr_i : acq_addr_i;
-  assign cm_wdata_o = host_wdata_i;
+  assign cm_req_o.req = ((owner_q == OwnerAcq) && acq_req_i) || ((owner_q == OwnerHost) && host_req_i.req);
+  assign cm_req_o.we = (owner_q == OwnerHost) && host_req_i.we;
+  assign cm_req_o.addr = (owner_q == OwnerHost) ? host_req_i.addr : acq_addr_i;
+  assign cm_req_o.wdata = host_req_i.wdata;
   assign acq_ack_o = cm_ack_i && (owner_q == OwnerAcq);
   assign host_ack_o = cm_ack_i && (owner_q == OwnerHost);
 
   `MSL_ASSERT(OwnerStillWhenGated, !clk_en |=> $stable(owner_q), clk_i, rst_ni)
   `MSL_ASSERT(AckHasOwner, cm_ack_i |-> owner_q != OwnerNone, clk_i, rst_ni)
   `MSL_ASSERT(OwnerKeepsRequest, (owner_q == OwnerAcq) |-> acq_req_i, clk_i, rst_ni)
-  `MSL_ASSERT(HostKeepsRequest, (owner_q == OwnerHost) |-> host_req_i, clk_i, rst_ni)
+  `MSL_ASSERT(HostKeepsRequest, (owner_q == OwnerHost) |-> host_req_i.req, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Write data is the host's bus even when acquisition owns the port, so it counts only on writes
   logic [CodeMemAddrW+CodeMemWordW:0] cm_payload;
 
-  assign cm_payload = {cm_we_o, cm_addr_o, cm_we_o ? cm_wdata_o : '0};
+  assign cm_payload = {cm_req_o.we, cm_req_o.addr, cm_req_o.we ? cm_req_o.wdata : '0};
 `endif
 
-  `MSL_ASSERT_HANDSHAKE(CodeMemRequest, cm_req_o, cm_ack_i, cm_payload, clk_i, rst_ni)
+  `MSL_ASSERT_HANDSHAKE(CodeMemRequest, cm_req_o.req, cm_ack_i, cm_payload, clk_i, rst_ni)
 
 endmodule

@@ -9,29 +9,27 @@ module msl_meas
   import msl_pkg::*;
   import msl_rs_pkg::rs_meas_t;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                mem_sleep_i,
-    input  meas_cfg_t                           cfg_i,
-    input  logic                                enable_set_i,
-    input  rs_meas_t                            rs_i,
-    input  sample_index_t                       sample_index_i,
-    output logic                                latch_valid_o,
-    output sample_index_t                       latch_sample_o,
-    output sample_index_t                       latch_after_o,
-    output latch_seq_t                          latch_seq_o,
-    input  logic                                slot_valid_i,
-    input  meas_slot_t                          slot_i,
-    input  logic                                out_valid_i,
-    input  data_out_t                           out_i,
-    input  chan_status_t  [    NumChannels-1:0] status_i,
-    input  logic          [    NumChannels-1:0] in_flight_i,
-    output logic                                rec_valid_o,
-    output record_t                             rec_o,
-    output latch_seq_t                          done_seq_o,
-    output logic          [LatchDoneCountW-1:0] done_count_o,
-    output logic                                done_o,
-    output logic                                busy_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            mem_sleep_i,
+    input  meas_cfg_t                       cfg_i,
+    input  logic                            enable_set_i,
+    input  rs_meas_t                        rs_i,
+    input  sample_index_t                   sample_index_i,
+    output logic                            latch_valid_o,
+    output sample_index_t                   latch_sample_o,
+    output sample_index_t                   latch_after_o,
+    output latch_seq_t                      latch_seq_o,
+    input  logic                            slot_valid_i,
+    input  meas_slot_t                      slot_i,
+    input  logic                            out_valid_i,
+    input  data_out_t                       out_i,
+    input  chan_status_t  [NumChannels-1:0] status_i,
+    input  logic          [NumChannels-1:0] in_flight_i,
+    output logic                            rec_valid_o,
+    output record_t                         rec_o,
+    output meas_done_t                      done_o,
+    output logic                            busy_o
 );
 
   // Latch sequence
@@ -75,9 +73,9 @@ module msl_meas
       .in_flight_i   (in_flight_i),
       .rec_valid_o   (rec_valid_o),
       .rec_o         (rec_o),
-      .done_seq_o    (done_seq_o),
-      .done_count_o  (done_count_o),
-      .done_o        (done_o),
+      .done_seq_o    (done_o.seq),
+      .done_count_o  (done_o.count),
+      .done_o        (done_o.done),
       .busy_o        (slots_busy)
   );
 

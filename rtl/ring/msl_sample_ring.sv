@@ -16,30 +16,24 @@ module msl_sample_ring
     // Narrower than the sample index only for the formal proof, where it wraps early
     parameter int unsigned INDEX_W         = SampleIndexW
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          sleep_i,
-    input  logic          awake_i,
-    output logic          clk_req_o,
-    input  logic          write_enable_i,
-    input  logic          word_valid_i,
-    input  ring_word_t    word_i,
-    input  logic          clearing_i,
-    output sample_index_t sample_index_o,
-    output block_t        write_block_o,
-    output block_t        stream_start_block_o,
-    output logic          word_strobe_o,
-    output ring_word_t    word_written_o,
-    input  logic          cap_req_i,
-    input  ring_addr_t    cap_addr_i,
-    output logic          cap_gnt_o,
-    output logic          cap_valid_o,
-    output ring_word_t    cap_data_o,
-    input  logic          lane_req_i,
-    input  ring_addr_t    lane_addr_i,
-    output logic          lane_gnt_o,
-    output logic          lane_valid_o,
-    output ring_word_t    lane_data_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           sleep_i,
+    input  logic           awake_i,
+    output logic           clk_req_o,
+    input  logic           write_enable_i,
+    input  logic           word_valid_i,
+    input  ring_word_t     word_i,
+    input  logic           clearing_i,
+    output sample_index_t  sample_index_o,
+    output block_t         write_block_o,
+    output block_t         stream_start_block_o,
+    output logic           word_strobe_o,
+    output ring_word_t     word_written_o,
+    input  ring_read_req_t cap_req_i,
+    output ring_read_rsp_t cap_rsp_o,
+    input  ring_read_req_t lane_req_i,
+    output ring_read_rsp_t lane_rsp_o
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
@@ -153,18 +147,18 @@ module msl_sample_ring
 
   // The port stays closed until the power controller reports the RAM settled after a wake. A word
   // with write_enable_i low still advances the pointer but leaves the port free.
-  assign ram_write  = word_valid_q && write_enable_i && awake_i;
-  assign cap_gnt_o  = cap_req_i && !ram_write && awake_i;
-  assign lane_gnt_o = lane_req_i && !ram_write && !cap_req_i && awake_i;
-  assign ram_access = ram_write || cap_gnt_o || lane_gnt_o;
+  assign ram_write      = word_valid_q && write_enable_i && awake_i;
+  assign cap_rsp_o.gnt  = cap_req_i.req && !ram_write && awake_i;
+  assign lane_rsp_o.gnt = lane_req_i.req && !ram_write && !cap_req_i.req && awake_i;
+  assign ram_access     = ram_write || cap_rsp_o.gnt || lane_rsp_o.gnt;
 
   always_comb begin
     if (ram_write) begin
       ram_addr = pointer_base;
-    end else if (cap_req_i) begin
-      ram_addr = cap_addr_i[AddrW-1:0];
+    end else if (cap_req_i.req) begin
+      ram_addr = cap_req_i.addr[AddrW-1:0];
     end else begin
-      ram_addr = lane_addr_i[AddrW-1:0];
+      ram_addr = lane_req_i.addr[AddrW-1:0];
     end
   end
 
@@ -198,8 +192,8 @@ module msl_sample_ring
       lane_valid_q <= 1'b0;
       read_data_q  <= '0;
     end else begin
-      cap_read_q   <= cap_gnt_o;
-      lane_read_q  <= lane_gnt_o;
+      cap_read_q   <= cap_rsp_o.gnt;
+      lane_read_q  <= lane_rsp_o.gnt;
       cap_valid_q  <= cap_read_q;
       lane_valid_q <= lane_read_q;
       if (cap_read_q || lane_read_q) begin
@@ -208,10 +202,10 @@ module msl_sample_ring
     end
   end
 
-  assign cap_valid_o  = cap_valid_q;
-  assign cap_data_o   = read_data_q;
-  assign lane_valid_o = lane_valid_q;
-  assign lane_data_o  = read_data_q;
+  assign cap_rsp_o.valid  = cap_valid_q;
+  assign cap_rsp_o.data   = read_data_q;
+  assign lane_rsp_o.valid = lane_valid_q;
+  assign lane_rsp_o.data  = read_data_q;
 
   // Clock request
   // We run on a gated clock. It must be open whenever a word, a read request or a read return
@@ -227,7 +221,7 @@ module msl_sample_ring
     end
   end
 
-  assign clk_req_o = word_valid_i || word_valid_q || cap_req_i || lane_req_i || cap_read_q
+  assign clk_req_o = word_valid_i || word_valid_q || cap_req_i.req || lane_req_i.req || cap_read_q
       || lane_read_q || cap_valid_q || lane_valid_q || (clearing_i != round_pending_q)
       || (sleep_i != sleep_seen_q) || (!sleep_i && !awake_i);
 
@@ -241,32 +235,35 @@ module msl_sample_ring
 
   // Arbitration checks
   `MSL_ASSERT(WordOnlyWhenAwake, word_valid_q && write_enable_i |-> awake_i, clk_i, rst_ni)
-  `MSL_ASSERT(NoReadGrantOnWrite, ram_write |-> !cap_gnt_o && !lane_gnt_o, clk_i, rst_ni)
-  `MSL_ASSERT(CapGrantNeedsRequest, cap_gnt_o |-> cap_req_i, clk_i, rst_ni)
-  `MSL_ASSERT(LaneGrantNeedsRequest, lane_gnt_o |-> lane_req_i, clk_i, rst_ni)
-  `MSL_ASSERT(CapOutranksLane, cap_req_i |-> !lane_gnt_o, clk_i, rst_ni)
-  `MSL_ASSERT(CapValidAfterGrant, cap_gnt_o |-> ##RingReadLatency cap_valid_o, clk_i, rst_ni)
-  `MSL_ASSERT(LaneValidAfterGrant, lane_gnt_o |-> ##RingReadLatency lane_valid_o, clk_i, rst_ni)
-  `MSL_ASSERT(CapValidFromGrant, cap_valid_o |-> $past(cap_gnt_o, RingReadLatency), clk_i, rst_ni)
-  `MSL_ASSERT(LaneValidFromGrant, lane_valid_o |-> $past(lane_gnt_o, RingReadLatency), clk_i,
+  `MSL_ASSERT(NoReadGrantOnWrite, ram_write |-> !cap_rsp_o.gnt && !lane_rsp_o.gnt, clk_i, rst_ni)
+  `MSL_ASSERT(CapGrantNeedsRequest, cap_rsp_o.gnt |-> cap_req_i.req, clk_i, rst_ni)
+  `MSL_ASSERT(LaneGrantNeedsRequest, lane_rsp_o.gnt |-> lane_req_i.req, clk_i, rst_ni)
+  `MSL_ASSERT(CapOutranksLane, cap_req_i.req |-> !lane_rsp_o.gnt, clk_i, rst_ni)
+  `MSL_ASSERT(CapValidAfterGrant, cap_rsp_o.gnt |-> ##RingReadLatency cap_rsp_o.valid, clk_i,
               rst_ni)
-  `MSL_ASSERT_KNOWN(GrantsKnown, {cap_gnt_o, lane_gnt_o, word_strobe_o}, clk_i, rst_ni)
+  `MSL_ASSERT(LaneValidAfterGrant, lane_rsp_o.gnt |-> ##RingReadLatency lane_rsp_o.valid, clk_i,
+              rst_ni)
+  `MSL_ASSERT(CapValidFromGrant, cap_rsp_o.valid |-> $past(cap_rsp_o.gnt, RingReadLatency), clk_i,
+              rst_ni)
+  `MSL_ASSERT(LaneValidFromGrant, lane_rsp_o.valid |-> $past(lane_rsp_o.gnt, RingReadLatency),
+              clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(GrantsKnown, {cap_rsp_o.gnt, lane_rsp_o.gnt, word_strobe_o}, clk_i, rst_ni)
 
   // Requester side. Capture withdraws a request that is waiting when its search is stopped, so
   // only the address is held there.
-  `MSL_ASSERT_HANDSHAKE(LaneRequest, lane_req_i, lane_gnt_o, lane_addr_i, clk_i, rst_ni)
-  `MSL_ASSERT(CapAddressHeld, cap_req_i && !cap_gnt_o |=> !cap_req_i || $stable(cap_addr_i), clk_i,
-              rst_ni)
+  `MSL_ASSERT_HANDSHAKE(LaneRequest, lane_req_i.req, lane_rsp_o.gnt, lane_req_i.addr, clk_i, rst_ni)
+  `MSL_ASSERT(CapAddressHeld, cap_req_i.req && !cap_rsp_o.gnt |=> !cap_req_i.req || $stable
+                              (cap_req_i.addr), clk_i, rst_ni)
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (pointer_q == index_q[WordShift+:AddrW]);
       assert (index_q[WordShift-1:0] == '0);
-      assert (!(ram_write && (cap_gnt_o || lane_gnt_o)));
-      assert (!cap_gnt_o || cap_req_i);
-      assert (!lane_gnt_o || lane_req_i);
-      assert (!(cap_gnt_o && lane_gnt_o));
+      assert (!(ram_write && (cap_rsp_o.gnt || lane_rsp_o.gnt)));
+      assert (!cap_rsp_o.gnt || cap_req_i.req);
+      assert (!lane_rsp_o.gnt || lane_req_i.req);
+      assert (!(cap_rsp_o.gnt && lane_rsp_o.gnt));
     end
   end
 `endif

@@ -13,39 +13,34 @@ module msl_rate_switch
   import msl_pkg::*;
   import msl_rs_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            test_mode_i,
-    input  logic                            clk_force_i,
-    output logic                            clk_en_o,
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          test_mode_i,
+    input  logic          clk_force_i,
+    output logic          clk_en_o,
     // unit register port
-    input  logic                            reg_req_valid_i,
-    input  unit_reg_req_t                   reg_req_i,
-    output logic                            reg_rsp_valid_o,
-    output unit_reg_rsp_t                   reg_rsp_o,
+    input  logic          reg_req_valid_i,
+    input  unit_reg_req_t reg_req_i,
+    output logic          reg_rsp_valid_o,
+    output unit_reg_rsp_t reg_rsp_o,
     // time base and stream
-    input  block_t                          write_block_i,
-    input  block_t                          stream_start_block_i,
-    input  logic                            clearing_i,
-    input  logic                            stream_break_i,
-    input  logic                            pwr_on_i,
-    input  logic                            acq_busy_i,
+    input  block_t        write_block_i,
+    input  block_t        stream_start_block_i,
+    input  logic          clearing_i,
+    input  logic          stream_break_i,
+    input  logic          pwr_on_i,
+    input  logic          acq_busy_i,
     // front-end port
-    output logic                            fe_arm_o,
-    output rs_target_t                      fe_target_o,
-    input  rs_event_e                       fe_event_i,
+    output logic          fe_arm_o,
+    output rs_target_t    fe_target_o,
+    input  rs_event_e     fe_event_i,
     // scheduler
-    output rs_sched_t                       sched_o,
-    input  logic                            sched_done_i,
+    output rs_sched_t     sched_o,
+    input  logic          sched_done_i,
     // host
-    output logic                            commit_o,
-    output logic          [           31:0] rate_k_o,
-    output logic          [           31:0] period_int_o,
-    output logic          [PeriodFracW-1:0] period_frac_o,
-    output logic                            armed_o,
-    output logic                            irq_o,
+    output rs_host_t      host_o,
     // measurement latch
-    output rs_meas_t                        meas_o
+    output rs_meas_t      meas_o
 );
 
   localparam int unsigned WordW = 32;
@@ -428,12 +423,12 @@ module msl_rate_switch
 
   // Commit is taken straight from the scheduler's done, so the host loads FE_RATE_K and
   // MEAS_PERIOD at the same edge at which go falls.
-  assign commit_o = commit;
-  assign irq_o = commit;
-  assign rate_k_o = run_rate_k_q;
-  assign period_int_o = run_period_int_q;
-  assign period_frac_o = run_period_frac_q;
-  assign armed_o = state_q != StIdle;
+  assign host_o.commit = commit;
+  assign host_o.irq = commit;
+  assign host_o.rate_k = run_rate_k_q;
+  assign host_o.period_int = run_period_int_q;
+  assign host_o.period_frac = run_period_frac_q;
+  assign host_o.armed = state_q != StIdle;
 
   assign meas_o = '{
           go: state_q == StGo,
@@ -463,17 +458,17 @@ module msl_rate_switch
               rst_ni)
   `MSL_ASSERT(GoHoldsBlock, sched_o.go && $past(sched_o.armed) |-> $stable(sched_o.block), clk_i,
               rst_ni)
-  `MSL_ASSERT(CommitPulse, commit_o |=> !commit_o, clk_i, rst_ni)
-  `MSL_ASSERT(CommitDuringGo, commit_o |-> sched_o.go, clk_i, rst_ni)
+  `MSL_ASSERT(CommitPulse, host_o.commit |=> !host_o.commit, clk_i, rst_ni)
+  `MSL_ASSERT(CommitDuringGo, host_o.commit |-> sched_o.go, clk_i, rst_ni)
   `MSL_ASSERT(ArmHoldsTarget, fe_arm_o |-> $stable(fe_target_o), clk_i, rst_ni)
   `MSL_ASSERT(StrobedPastLast, state_q inside {StTiming, StCompute, StGo} |-> strobed_q, clk_i,
               rst_ni)
-  `MSL_ASSERT(DeadAfterTiming, low_valid_q |-> $past(state_q) == StCompute || !armed_o, clk_i,
+  `MSL_ASSERT(DeadAfterTiming, low_valid_q |-> $past(state_q) == StCompute || !host_o.armed, clk_i,
               rst_ni)
   `MSL_ASSERT(StillWithoutRequest, !clk_req |=> $stable({state_q, fe_arm_q, done_q, cancelled_q,
                                                          strobed_q, rsp_valid_q, rsp_q}), clk_i,
               rst_ni)
-  `MSL_ASSERT(CommitThroughOpenGate, commit_o |-> clk_en && clk_req, clk_i, rst_ni)
+  `MSL_ASSERT(CommitThroughOpenGate, host_o.commit |-> clk_en && clk_req, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(RequestKnown, reg_req_valid_i, clk_i, rst_ni)
   `MSL_ASSERT_KNOWN(EventKnown, {fe_event_i, stream_break_i, sched_done_i}, clk_i, rst_ni)
 

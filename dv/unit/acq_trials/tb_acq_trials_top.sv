@@ -54,11 +54,21 @@ module tb_acq_trials_top
     output logic                    done_o
 );
 
-  code_gen_cfg_t code_gen_cfg;
-  ring_word_t cap_data;
-  unit_reg_req_t reg_req;
-  unit_reg_rsp_t reg_rsp;
-  acq_handoff_t handoff;
+  code_gen_cfg_t    code_gen_cfg;
+  ring_word_t       cap_data;
+  unit_reg_req_t    reg_req;
+  unit_reg_rsp_t    reg_rsp;
+  acq_handoff_t     handoff;
+  acq_handoff_req_t handoff_req;
+  acq_handoff_rsp_t handoff_rsp;
+
+  assign handoff_valid_o = handoff_req.valid;
+  assign handoff = handoff_req.handoff;
+  assign handoff_rsp = '{
+          ready: handoff_ready_i,
+          done: handoff_done_i,
+          refused: handoff_refused_i
+      };
 
   assign code_gen_cfg = '{
           taps1: taps1_i,
@@ -83,8 +93,15 @@ module tb_acq_trials_top
   assign handoff_code_freq_o = handoff.code_freq;
 
   // The engine's own gate opens on its request, as the power controller would
-  logic acq_clk_req;
-  logic acq_busy;
+  logic           acq_clk_req;
+  logic           acq_busy;
+
+  ring_read_req_t cap_port_req;
+  ring_read_rsp_t cap_port_rsp;
+
+  assign cap_req_o    = cap_port_req.req;
+  assign cap_addr_o   = cap_port_req.addr;
+  assign cap_port_rsp = '{gnt: cap_gnt_i, valid: cap_valid_i, data: cap_data};
 
   msl_acq u_acq (
       .clk_i               (clk_i),
@@ -102,11 +119,8 @@ module tb_acq_trials_top
       .stream_start_block_i(stream_start_block_i),
       .stream_break_i      (stream_break_i),
       .clearing_i          (clearing_i),
-      .cap_req_o           (cap_req_o),
-      .cap_addr_o          (cap_addr_o),
-      .cap_gnt_i           (cap_gnt_i),
-      .cap_valid_i         (cap_valid_i),
-      .cap_data_i          (cap_data),
+      .cap_req_o           (cap_port_req),
+      .cap_rsp_i           (cap_port_rsp),
       .cm_req_o            (cm_req_o),
       .cm_addr_o           (cm_addr_o),
       .cm_ack_i            (cm_ack_i),
@@ -115,11 +129,8 @@ module tb_acq_trials_top
       .reg_req_i           (reg_req),
       .reg_rsp_valid_o     (reg_rsp_valid_o),
       .reg_rsp_o           (reg_rsp),
-      .handoff_valid_o     (handoff_valid_o),
-      .handoff_o           (handoff),
-      .handoff_ready_i     (handoff_ready_i),
-      .handoff_done_i      (handoff_done_i),
-      .handoff_refused_i   (handoff_refused_i),
+      .handoff_req_o       (handoff_req),
+      .handoff_rsp_i       (handoff_rsp),
       .done_o              (done_o)
   );
 

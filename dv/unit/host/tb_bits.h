@@ -72,3 +72,37 @@ constexpr int kOlValid = kOl + 86;
 constexpr int kStart = kOlValid + 1;
 constexpr int kStartValid = kStart + 187;
 }  // namespace loop_fields
+
+// Field positions in msl_pkg::cm_req_t
+namespace cm_fields {
+constexpr int kAddrW = 8;
+constexpr int kWdata = 0;
+constexpr int kAddr = kWdata + 64;
+constexpr int kWe = kAddr + kAddrW;
+constexpr int kReq = kWe + 1;
+}  // namespace cm_fields
+
+// Field positions in msl_pkg::host_cfg_t
+namespace cfg_fields {
+constexpr int kRateK = 0;
+constexpr int kFeEnable = kRateK + 32;
+}  // namespace cfg_fields
+
+// Field positions in msl_pkg::rs_host_t
+namespace rs_fields {
+constexpr int kIrq = 0;
+constexpr int kPeriodFrac = kIrq + 1;
+constexpr int kPeriodInt = kPeriodFrac + 16;
+constexpr int kRateK = kPeriodInt + 32;
+constexpr int kCommit = kRateK + 32;
+constexpr int kArmed = kCommit + 1;
+}  // namespace rs_fields
+
+// Field positions in msl_pkg::acq_handoff_req_t, after the 169-bit acq_handoff_t, and
+// acq_handoff_rsp_t
+namespace handoff_fields {
+constexpr int kValid = 169;
+constexpr int kRefused = 0;
+constexpr int kDone = kRefused + 1;
+constexpr int kReady = kDone + 1;
+}  // namespace handoff_fields

@@ -213,7 +213,7 @@ class Bench {
   int gen_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 5, 2)); }
 
   void drive_handoff() {
-    auto& h = dut_->acq_handoff_i;
+    auto& h = dut_->acq_handoff_req_i;
     setf(h, 0, 32, handoff.code_freq);
     setf(h, 32, 32, handoff.carr_freq);
     setf(h, 64, 32, handoff.frac);
@@ -368,12 +368,12 @@ class Bench {
 
     // code memory responder
     dut_->cm_ack_i = 0;
-    if (dut_->cm_req_o) {
+    if (getf(dut_->cm_req_o, cm_fields::kReq, 1)) {
       if (++cm_wait_ > cm_ack_delay) {
         dut_->cm_ack_i = 1;
-        uint32_t w = dut_->cm_addr_o;
-        if (dut_->cm_we_o) {
-          cm_word[w] = dut_->cm_wdata_o;
+        uint32_t w = getf(dut_->cm_req_o, cm_fields::kAddr, cm_fields::kAddrW);
+        if (getf(dut_->cm_req_o, cm_fields::kWe, 1)) {
+          cm_word[w] = getf(dut_->cm_req_o, cm_fields::kWdata, 64);
         } else {
           dut_->cm_rdata_i = cm_word[w];
         }
@@ -429,21 +429,22 @@ class Bench {
     bool start_valid = getf(dut_->loop_o, loop_fields::kStartValid, 1);
     if (dut_->s_axil_bvalid_o && (start_valid || start_done_delay_ > 0))
       check(false, "write response waits for the start decision");
-    dut_->acq_handoff_valid_i = handoff_pending;
+    setf(dut_->acq_handoff_req_i, handoff_fields::kValid, 1, handoff_pending);
     drive_handoff();
     if (each_cycle) each_cycle();
     dut_->eval();
 
     // hand-off handshake against the request in progress before this edge
-    if (dut_->acq_handoff_valid_i && dut_->acq_handoff_ready_o) {
+    if (getf(dut_->acq_handoff_req_i, handoff_fields::kValid, 1) &&
+        getf(dut_->acq_handoff_rsp_o, handoff_fields::kReady, 1)) {
       handoffs_taken++;
       handoff_pending = false;
       handoff_taken_cycle = cycle_;
       if (axi_busy_) handoff_during_access = true;
     }
-    if (dut_->acq_handoff_done_o) {
+    if (getf(dut_->acq_handoff_rsp_o, handoff_fields::kDone, 1)) {
       handoff_dones++;
-      handoff_refused = dut_->acq_handoff_refused_o;
+      handoff_refused = getf(dut_->acq_handoff_rsp_o, handoff_fields::kRefused, 1);
       handoff_done_cycle = cycle_;
     }
     if ((dut_->s_axil_awvalid_i && dut_->s_axil_awready_o) ||
@@ -614,9 +615,9 @@ int main(int argc, char** argv) {
   }
   tb.write(MSL_CODE_LFSR, MSL_CODE_LFSR_RESET);
   tb.write(MSL_FE_CFG, MSL_FE_CFG_FE_ENABLE_MASK | 2);
-  tb.check(tb.dut_->fe_enable_o == 1, "FE_ENABLE drives fe_enable_o");
+  tb.check(getf(tb.dut_->cfg_o, cfg_fields::kFeEnable, 1) == 1, "FE_ENABLE drives cfg_o.fe_enable");
   tb.write(MSL_FE_RATE_K, 0x12345678);
-  tb.check(tb.dut_->rate_k_o == 0x12345678, "FE_RATE_K drives rate_k_o");
+  tb.check(getf(tb.dut_->cfg_o, cfg_fields::kRateK, 32) == 0x12345678, "FE_RATE_K drives cfg_o.rate_k");
   tb.write(MSL_CH_TRACK(17), (3u << MSL_CH_TRACK_SPACING_SHIFT) |
                                  (9u << MSL_CH_TRACK_INT_LEN_SHIFT) |
                                  (2u << MSL_CH_TRACK_PROFILE_SHIFT));
@@ -1233,8 +1234,9 @@ int main(int argc, char** argv) {
     tb.each_cycle = [&]() {
       if (tb.dut_->mem_wake_req_o && ++wake_cycles == 20) tb.dut_->mem_awake_i = 1;
       bool start_valid = getf(tb.dut_->loop_o, loop_fields::kStartValid, 1);
+      bool cm_req = getf(tb.dut_->cm_req_o, cm_fields::kReq, 1);
       if (!tb.dut_->mem_awake_i &&
-          (tb.dut_->unit_req_valid_o || tb.dut_->cm_req_o || start_valid || tb.dut_->stop_valid_o))
+          (tb.dut_->unit_req_valid_o || cm_req || start_valid || tb.dut_->stop_valid_o))
         early = true;
     };
     tb.dut_->mem_awake_i = 0;
@@ -1263,7 +1265,7 @@ int main(int argc, char** argv) {
     // Starts and hand-offs are refused while a rate switch is armed
     const int c = 30;
     tb.set_state(c, MSL_CH_STATE_IDLE);
-    tb.dut_->rs_armed_i = 1;
+    setf(tb.dut_->rs_i, rs_fields::kArmed, 1, 1);
     int refusals = tb.decisions_refused;
     tb.check(tb.write(MSL_CH_CMD(c), MSL_CH_CMD_START) == MSL_RESP_OKAY, "start while armed answered OKAY");
     for (int i = 0; i < 20; i++) tb.cycle();
@@ -1275,24 +1277,24 @@ int main(int argc, char** argv) {
     wait_handoff_done(tb.handoff_dones + 1);
     tb.check(tb.handoff_refused, "hand-off while armed refused");
     tb.expect_read(MSL_CH_START_BLOCK(c), block, "refused hand-off leaves the window");
-    tb.dut_->rs_armed_i = 0;
+    setf(tb.dut_->rs_i, rs_fields::kArmed, 1, 0);
     tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   }
   {
     // A completed switch loads FE_RATE_K and MEAS_PERIOD, and both new interrupt bits latch
-    tb.dut_->rs_rate_k_i = 0x0431BDE8;
-    tb.dut_->rs_period_int_i = 16000000;
-    tb.dut_->rs_period_frac_i = 0x8000;
-    tb.dut_->rs_commit_i = 1;
-    tb.dut_->rs_irq_i = 1;
+    setf(tb.dut_->rs_i, rs_fields::kRateK, 32, 0x0431BDE8);
+    setf(tb.dut_->rs_i, rs_fields::kPeriodInt, 32, 16000000);
+    setf(tb.dut_->rs_i, rs_fields::kPeriodFrac, 16, 0x8000);
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 1);
+    setf(tb.dut_->rs_i, rs_fields::kIrq, 1, 1);
     tb.cycle();
-    tb.dut_->rs_commit_i = 0;
-    tb.dut_->rs_irq_i = 0;
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 0);
+    setf(tb.dut_->rs_i, rs_fields::kIrq, 1, 0);
     tb.expect_read(MSL_FE_RATE_K, 0x0431BDE8, "commit loads FE_RATE_K");
     tb.expect_read(MSL_MEAS_PERIOD_INT, 16000000, "commit loads MEAS_PERIOD_INT");
     tb.expect_read(MSL_MEAS_PERIOD_FRAC, 0x8000, "commit loads MEAS_PERIOD_FRAC");
     // meas_cfg_t packs enable, period_int, period_frac, period_held and the 64-bit first sample, MSB first
-    tb.check(tb.dut_->rate_k_o == 0x0431BDE8u, "committed FE_RATE_K reaches the front end");
+    tb.check(getf(tb.dut_->cfg_o, cfg_fields::kRateK, 32) == 0x0431BDE8u, "committed FE_RATE_K reaches the front end");
     tb.check(getf(tb.dut_->meas_cfg_o, 81, 32) == 16000000u, "committed period reaches the latch");
     tb.check(getf(tb.dut_->meas_cfg_o, 65, 16) == 0x8000u, "committed fraction reaches the latch");
     tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "no hold after the commit");
@@ -1302,9 +1304,9 @@ int main(int argc, char** argv) {
     tb.write(MSL_MEAS_PERIOD_FRAC, 0x8000u);
     tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "MEAS_PERIOD_FRAC write ends the hold");
     tb.write(MSL_MEAS_PERIOD_INT, 16000000u);
-    tb.dut_->rs_commit_i = 1;
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 1);
     tb.cycle();
-    tb.dut_->rs_commit_i = 0;
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 0);
     tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "commit ends the hold");
     tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK, "rate switch sets IRQ bit 11");
     tb.dut_->wake_irq_i = 1;

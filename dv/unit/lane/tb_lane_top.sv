@@ -124,6 +124,17 @@ module tb_lane_top
     end
   end
 
+  ring_read_req_t ring_port_req;
+  ring_read_rsp_t ring_port_rsp;
+
+  assign ring_req_o    = ring_port_req.req;
+  assign ring_addr_o   = ring_port_req.addr;
+  assign ring_port_rsp = '{gnt: ring_gnt_i, valid: ring_valid_i, data: ring_word};
+
+  cm_req_t cm_port_req;
+
+  assign cm_port_req = '{req: cm_req_i, we: cm_we_i, addr: cm_addr_i, wdata: cm_wdata_i};
+
   msl_corr_lane u_lane (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -133,11 +144,8 @@ module tb_lane_top
       .job_valid_i           (job_valid_i),
       .job_ready_o           (job_ready_o),
       .job_i                 (job),
-      .ring_req_o            (ring_req_o),
-      .ring_addr_o           (ring_addr_o),
-      .ring_gnt_i            (ring_gnt_i),
-      .ring_valid_i          (ring_valid_i),
-      .ring_data_i           (ring_word),
+      .ring_req_o            (ring_port_req),
+      .ring_rsp_i            (ring_port_rsp),
       .wb_valid_o            (wb_valid_o),
       .wb_o                  (wb),
       .rec_valid_o           (rec_valid_o),
@@ -150,10 +158,7 @@ module tb_lane_top
       .spacing_refused_o     (refused_o),
       .spacing_refused_chan_o(refused_chan),
       .busy_o                (busy_o),
-      .cm_req_i              (cm_req_i),
-      .cm_we_i               (cm_we_i),
-      .cm_addr_i             (cm_addr_i),
-      .cm_wdata_i            (cm_wdata_i),
+      .cm_req_i              (cm_port_req),
       .cm_ack_o              (cm_ack_o),
       .cm_rdata_o            (cm_rdata_o)
   );

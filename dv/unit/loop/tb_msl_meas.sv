@@ -44,6 +44,11 @@ module tb_msl_meas;
   logic          [           15:0] done_seq;
   logic          [            6:0] done_count;
   logic                            done;
+  meas_done_t                      done_report;
+
+  assign done_seq   = done_report.seq;
+  assign done_count = done_report.count;
+  assign done       = done_report.done;
 
   logic          meas_busy;
   sample_index_t latch_after;
@@ -68,9 +73,7 @@ module tb_msl_meas;
       .in_flight_i   (in_flight),
       .rec_valid_o   (rec_valid),
       .rec_o         (rec),
-      .done_seq_o    (done_seq),
-      .done_count_o  (done_count),
-      .done_o        (done),
+      .done_o        (done_report),
       .busy_o        (meas_busy)
   );
 

@@ -43,8 +43,6 @@ module tb_msl_meas_switch;
       .in_flight_i   ('0),
       .rec_valid_o   (),
       .rec_o         (),
-      .done_seq_o    (),
-      .done_count_o  (),
       .done_o        ()
   );
 

@@ -12,63 +12,77 @@ module tb_msl_fe_ring;
   localparam int unsigned FlushSlackWords = 20;
 
   // Run settings
-  int unsigned               seed;
-  int unsigned               phases;
-  int unsigned               fe_period;
-  int unsigned               core_period;
-  int unsigned               stall_limit;
+  int unsigned                seed;
+  int unsigned                phases;
+  int unsigned                fe_period;
+  int unsigned                core_period;
+  int unsigned                stall_limit;
 
-  logic                      fe_clk;
-  logic                      core_clk;
-  logic                      fe_rst_pin_n;
-  logic                      core_rst_pin_n;
-  logic                      core_rst_n;
+  logic                       fe_clk;
+  logic                       core_clk;
+  logic                       fe_rst_pin_n;
+  logic                       core_rst_pin_n;
+  logic                       core_rst_n;
 
   // Stimulus levels
-  bit                        stream_on;
-  int unsigned               valid_pct;
-  int unsigned               mag_pct;
-  int unsigned               blank_pct;
-  int unsigned               blank_left;
-  fe_cfg_t                   cfg;
-  logic                      fe_enable;
-  logic          [     15:0] agc_window;
-  logic                      agc_restart;
-  logic                      host_clear;
+  bit                         stream_on;
+  int unsigned                valid_pct;
+  int unsigned                mag_pct;
+  int unsigned                blank_pct;
+  int unsigned                blank_left;
+  fe_cfg_t                    cfg;
+  logic                       fe_enable;
+  logic           [     15:0] agc_window;
+  logic                       agc_restart;
+  logic                       host_clear;
 
-  logic          [SlotW-1:0] fe_data;
-  logic                      fe_valid;
-  logic                      fe_blank;
+  logic           [SlotW-1:0] fe_data;
+  logic                       fe_valid;
+  logic                       fe_blank;
 
   // Unit wiring
-  logic                      fe_rate_switch;
-  logic                      word_valid;
-  ring_word_t                word;
-  logic                      clearing;
-  logic                      clear_start;
-  logic          [     31:0] lost_count;
-  sample_index_t             sample_index;
-  block_t                    write_block;
-  logic                      word_strobe;
-  ring_word_t                word_written;
-  logic                      cap_req;
-  ring_addr_t                cap_addr;
-  logic                      cap_gnt;
-  logic                      cap_valid;
-  ring_word_t                cap_data;
-  logic                      lane_req;
-  ring_addr_t                lane_addr;
-  logic                      lane_gnt;
-  logic                      lane_valid;
-  ring_word_t                lane_data;
-  agc_stats_t                stats;
-  logic          [     31:0] stats_seq;
-  logic                      stats_done;
-  logic                      stream_break;
-  logic                      break_strobe;
+  logic                       fe_rate_switch;
+  logic                       word_valid;
+  ring_word_t                 word;
+  logic                       clearing;
+  logic                       clear_start;
+  logic           [     31:0] lost_count;
+  sample_index_t              sample_index;
+  block_t                     write_block;
+  logic                       word_strobe;
+  ring_word_t                 word_written;
+  logic                       cap_req;
+  ring_addr_t                 cap_addr;
+  logic                       cap_gnt;
+  logic                       cap_valid;
+  ring_word_t                 cap_data;
+  logic                       lane_req;
+  ring_addr_t                 lane_addr;
+  logic                       lane_gnt;
+  logic                       lane_valid;
+  ring_word_t                 lane_data;
 
-  int unsigned               passes;
-  int unsigned               errors;
+  ring_read_req_t             cap_port_req;
+  ring_read_rsp_t             cap_port_rsp;
+  ring_read_req_t             lane_port_req;
+  ring_read_rsp_t             lane_port_rsp;
+
+  assign cap_port_req  = '{req: cap_req, addr: cap_addr};
+  assign lane_port_req = '{req: lane_req, addr: lane_addr};
+  assign cap_gnt       = cap_port_rsp.gnt;
+  assign cap_valid     = cap_port_rsp.valid;
+  assign cap_data      = cap_port_rsp.data;
+  assign lane_gnt      = lane_port_rsp.gnt;
+  assign lane_valid    = lane_port_rsp.valid;
+  assign lane_data     = lane_port_rsp.data;
+  agc_stats_t         stats;
+  logic        [31:0] stats_seq;
+  logic               stats_done;
+  logic               stream_break;
+  logic               break_strobe;
+
+  int unsigned        passes;
+  int unsigned        errors;
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -148,16 +162,10 @@ module tb_msl_fe_ring;
       .stream_start_block_o(),
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
-      .cap_req_i           (cap_req),
-      .cap_addr_i          (cap_addr),
-      .cap_gnt_o           (cap_gnt),
-      .cap_valid_o         (cap_valid),
-      .cap_data_o          (cap_data),
-      .lane_req_i          (lane_req),
-      .lane_addr_i         (lane_addr),
-      .lane_gnt_o          (lane_gnt),
-      .lane_valid_o        (lane_valid),
-      .lane_data_o         (lane_data)
+      .cap_req_i           (cap_port_req),
+      .cap_rsp_o           (cap_port_rsp),
+      .lane_req_i          (lane_port_req),
+      .lane_rsp_o          (lane_port_rsp)
   );
 
   msl_fe_stats u_stats (

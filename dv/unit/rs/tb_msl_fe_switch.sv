@@ -100,16 +100,10 @@ module tb_msl_fe_switch;
       .stream_start_block_o(stream_start),
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
-      .cap_req_i           (1'b0),
-      .cap_addr_i          ('0),
-      .cap_gnt_o           (),
-      .cap_valid_o         (),
-      .cap_data_o          (),
-      .lane_req_i          (1'b0),
-      .lane_addr_i         ('0),
-      .lane_gnt_o          (),
-      .lane_valid_o        (),
-      .lane_data_o         ()
+      .cap_req_i           ('0),
+      .cap_rsp_o           (),
+      .lane_req_i          ('0),
+      .lane_rsp_o          ()
   );
 
   int unsigned passed;

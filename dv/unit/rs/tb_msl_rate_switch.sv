@@ -36,7 +36,15 @@ module tb_msl_rate_switch;
   logic          [15:0] period_frac;
   logic                 armed;
   logic                 irq;
-  rs_meas_t             meas;
+  rs_host_t             host;
+
+  assign commit      = host.commit;
+  assign rate_k      = host.rate_k;
+  assign period_int  = host.period_int;
+  assign period_frac = host.period_frac;
+  assign armed       = host.armed;
+  assign irq         = host.irq;
+  rs_meas_t meas;
 
   msl_rate_switch u_dut (
       .clk_i               (clk),
@@ -58,12 +66,7 @@ module tb_msl_rate_switch;
       .fe_event_i          (fe_event),
       .sched_o             (sched),
       .sched_done_i        (sched_done),
-      .commit_o            (commit),
-      .rate_k_o            (rate_k),
-      .period_int_o        (period_int),
-      .period_frac_o       (period_frac),
-      .armed_o             (armed),
-      .irq_o               (irq),
+      .host_o              (host),
       .meas_o              (meas)
   );
 
