@@ -307,12 +307,33 @@ package msl_pkg;
     logic latch_marker;
   } epoch_rec_t;
 
+  // Strobed lane outputs: an epoch record, a context write-back and a spacing refusal
+  typedef struct packed {
+    logic       valid;
+    epoch_rec_t rec;
+  } lane_rec_write_t;
+
+  typedef struct packed {
+    logic            valid;
+    lane_writeback_t wb;
+  } lane_wb_write_t;
+
+  typedef struct packed {
+    logic  valid;
+    chan_t chan;
+  } spacing_refusal_t;
+
   // Epoch acknowledgement, loop engine to scheduler
   typedef struct packed {
     chan_t chan;
     gen_t gen;
     logic [EpochCountW-1:0] epoch;
   } epoch_ack_t;
+
+  typedef struct packed {
+    logic       valid;
+    epoch_ack_t ack;
+  } epoch_ack_write_t;
 
   // Init command into the scheduler: a channel's start, with refuse set on a start that the loop
   // engine found illegal
@@ -326,6 +347,11 @@ package msl_pkg;
     logic [NcoW-1:0] carr_inc;
     track_cfg_t cfg;
   } sched_cmd_t;
+
+  typedef struct packed {
+    logic       valid;
+    sched_cmd_t cmd;
+  } sched_cmd_write_t;
 
   // Context of a channel's first block: the programmed phases, fresh code state
   function automatic context_t context_init(sched_cmd_t cmd);
@@ -393,6 +419,12 @@ package msl_pkg;
     logic [NcoW-1:0] carr_inc;
   } meas_slot_t;
 
+  // Slot write strobe from the lane to the measurement unit
+  typedef struct packed {
+    logic       valid;
+    meas_slot_t slot;
+  } meas_slot_write_t;
+
   // Loop-engine outputs appended to an epoch record
   typedef enum logic [1:0] {
     LoopOpen = 2'd0,
@@ -435,6 +467,12 @@ package msl_pkg;
     loop_out_t  loop;
   } epoch_out_t;
 
+  // Record strobe from the loop engine to data extraction
+  typedef struct packed {
+    logic       valid;
+    epoch_out_t out;
+  } loop_out_write_t;
+
   // Front-end configuration, quasi-static levels crossed into the sample clock
   localparam int unsigned BlankWindowW = 4;
   localparam int unsigned BlankThresholdW = 7;
@@ -476,6 +514,13 @@ package msl_pkg;
     logic [AgcWordCountW-1:0] blanked;
   } agc_word_counts_t;
 
+  // Statistics of the last AGC window, its sequence number and the end-of-window strobe
+  typedef struct packed {
+    agc_stats_t         stats;
+    logic [AgcSeqW-1:0] seq;
+    logic               done;
+  } agc_report_t;
+
   // Front-end, stream and code generator settings from the host registers
   typedef struct packed {
     fe_cfg_t               fe;
@@ -512,6 +557,14 @@ package msl_pkg;
     logic [LatchDoneCountW-1:0] count;
     logic                       done;
   } meas_done_t;
+
+  // Measurement latch: strobe, latch sample, the writer position it waits for, and sequence
+  typedef struct packed {
+    logic                  valid;
+    sample_index_t sample;
+    sample_index_t         after;
+    latch_seq_t            seq;
+  } meas_latch_t;
 
   // Fixed read latency of the ring ports, request cycle to data
   localparam int unsigned RingReadLatency = 2;
@@ -852,6 +905,11 @@ package msl_pkg;
     chan_t chan;
     gen_t  gen;
   } rescale_req_t;
+
+  typedef struct packed {
+    logic         valid;
+    rescale_req_t req;
+  } rescale_write_t;
 
   // CH_TRACK setting written with AT_EPOCH, waiting for its boundary
   typedef struct packed {

@@ -124,9 +124,7 @@ module msl_top
   ring_word_t                                        word_written;
   logic                                              stream_break;
   logic                                              stream_break_pulse;
-  agc_stats_t                                        agc_stats;
-  logic                           [            31:0] agc_seq;
-  logic                                              agc_done;
+  agc_report_t                                       agc;
   logic                                              rs_fe_arm;
   logic                                              fe_core_clk_en;
   msl_rs_pkg::rs_target_t                            rs_fe_target;
@@ -197,9 +195,7 @@ module msl_top
       .word_i       (word_written),
       .window_i     (host_cfg.agc_window),
       .restart_i    (host_cfg.agc_restart),
-      .stats_o      (agc_stats),
-      .seq_o        (agc_seq),
-      .done_o       (agc_done),
+      .report_o     (agc),
       .clk_req_o    (fe_stats_clk_req)
   );
 
@@ -242,48 +238,38 @@ module msl_top
   );
 
   // Scheduler, lane and loop engine
-  logic                              sched_cmd_valid;
-  logic                              sched_cmd_ready;
-  sched_cmd_t                        sched_cmd;
-  chan_t                             rate_rd_chan;
-  rates_t                            rate_rd_data;
-  logic                              job_valid;
-  logic                              job_ready;
-  lane_job_t                         job;
-  logic                              wb_valid;
-  lane_writeback_t                   wb;
-  logic                              rec_valid;
-  epoch_rec_t                        rec;
-  logic                              spacing_refused;
-  chan_t                             spacing_refused_chan;
-  logic                              ack_valid;
-  epoch_ack_t                        ack;
-  chan_status_t    [NumChannels-1:0] chan_status;
-  logic            [NumChannels-1:0] chan_active;
-  logic            [NumChannels-1:0] chan_stopped;
-  logic                              start_refused;
-  logic                              latch_valid;
-  sample_index_t                     latch_sample;
-  latch_seq_t                        latch_seq;
-  logic                              slot_valid;
-  meas_slot_t                        slot;
-  logic                              lane_busy;
-  logic                              out_valid;
-  epoch_out_t                        out;
+  sched_cmd_write_t                   sched_cmd;
+  logic                               sched_cmd_ready;
+  chan_t                              rate_rd_chan;
+  rates_t                             rate_rd_data;
+  logic                               job_valid;
+  logic                               job_ready;
+  lane_job_t                          job;
+  lane_wb_write_t                     wb;
+  lane_rec_write_t                    rec;
+  spacing_refusal_t                   spacing_refused;
+  epoch_ack_write_t                   ack;
+  chan_status_t     [NumChannels-1:0] chan_status;
+  logic             [NumChannels-1:0] chan_active;
+  logic             [NumChannels-1:0] chan_stopped;
+  logic                               start_refused;
+  meas_latch_t                        latch;
+  meas_slot_write_t                   slot;
+  logic                               lane_busy;
+  loop_out_write_t                    out;
 
   // Scheduler side of the duty cycle and the rate switch
-  pwr_sched_t                        pwr_sched;
-  rs_sched_t                         rs_sched;
-  logic                              pwr_on;
-  logic                              sched_asleep;
-  logic                              sched_prop_done;
-  logic                              sched_rs_done;
-  logic                              rescale_valid;
-  logic                              rescale_ready;
-  rescale_req_t                      rescale;
+  pwr_sched_t                         pwr_sched;
+  rs_sched_t                          rs_sched;
+  logic                               pwr_on;
+  logic                               sched_asleep;
+  logic                               sched_prop_done;
+  logic                               sched_rs_done;
+  rescale_write_t                     rescale;
+  logic                               rescale_ready;
 
   // Scheduler clock
-  logic                              sched_clk;
+  logic                               sched_clk;
 
   msl_sched u_sched (
       .clk_i                 (sched_clk),
@@ -293,9 +279,9 @@ module msl_top
       .stream_break_i        (stream_break),
       .break_i               (stream_break_pulse),
       .code_length_i         (host_cfg.code_gen.length),
-      .cmd_valid_i           (sched_cmd_valid),
+      .cmd_valid_i           (sched_cmd.valid),
       .cmd_ready_o           (sched_cmd_ready),
-      .cmd_i                 (sched_cmd),
+      .cmd_i                 (sched_cmd.cmd),
       .stop_valid_i          (stop_valid),
       .stop_chan_i           (stop_chan),
       .set_rd_valid_o        (settings_rd_valid),
@@ -306,14 +292,14 @@ module msl_top
       .job_valid_o           (job_valid),
       .job_ready_i           (job_ready),
       .job_o                 (job),
-      .wb_valid_i            (wb_valid),
-      .wb_i                  (wb),
-      .rec_valid_i           (rec_valid),
-      .rec_i                 (rec),
-      .spacing_refused_i     (spacing_refused),
-      .spacing_refused_chan_i(spacing_refused_chan),
-      .ack_valid_i           (ack_valid),
-      .ack_i                 (ack),
+      .wb_valid_i            (wb.valid),
+      .wb_i                  (wb.wb),
+      .rec_valid_i           (rec.valid),
+      .rec_i                 (rec.rec),
+      .spacing_refused_i     (spacing_refused.valid),
+      .spacing_refused_chan_i(spacing_refused.chan),
+      .ack_valid_i           (ack.valid),
+      .ack_i                 (ack.ack),
       .status_o              (chan_status),
       .active_o              (chan_active),
       .stopped_o             (chan_stopped),
@@ -326,40 +312,34 @@ module msl_top
       .clk_req_o             (sched_clk_req),
       .rs_i                  (rs_sched),
       .rs_done_o             (sched_rs_done),
-      .rescale_valid_o       (rescale_valid),
+      .rescale_valid_o       (rescale.valid),
       .rescale_ready_i       (rescale_ready),
-      .rescale_o             (rescale)
+      .rescale_o             (rescale.req)
   );
 
   // Lane clock
   logic lane_clk;
 
   msl_corr_lane u_corr_lane (
-      .clk_i                 (lane_clk),
-      .rst_ni                (core_rst_n),
-      .mem_sleep_i           (mem_sleep.track),
-      .format_i              (host_cfg.fe.format),
-      .code_gen_cfg_i        (host_cfg.code_gen),
-      .job_valid_i           (job_valid),
-      .job_ready_o           (job_ready),
-      .job_i                 (job),
-      .ring_req_o            (lane_ring_req),
-      .ring_rsp_i            (lane_ring_rsp),
-      .wb_valid_o            (wb_valid),
-      .wb_o                  (wb),
-      .rec_valid_o           (rec_valid),
-      .rec_o                 (rec),
-      .latch_valid_i         (latch_valid),
-      .latch_sample_i        (latch_sample),
-      .latch_seq_i           (latch_seq),
-      .slot_valid_o          (slot_valid),
-      .slot_o                (slot),
-      .spacing_refused_o     (spacing_refused),
-      .spacing_refused_chan_o(spacing_refused_chan),
-      .busy_o                (lane_busy),
-      .cm_req_i              (lane_cm_req),
-      .cm_ack_o              (lane_cm_ack),
-      .cm_rdata_o            (cm_rdata)
+      .clk_i            (lane_clk),
+      .rst_ni           (core_rst_n),
+      .mem_sleep_i      (mem_sleep.track),
+      .format_i         (host_cfg.fe.format),
+      .code_gen_cfg_i   (host_cfg.code_gen),
+      .job_valid_i      (job_valid),
+      .job_ready_o      (job_ready),
+      .job_i            (job),
+      .ring_req_o       (lane_ring_req),
+      .ring_rsp_i       (lane_ring_rsp),
+      .wb_o             (wb),
+      .rec_o            (rec),
+      .latch_i          (latch),
+      .slot_o           (slot),
+      .spacing_refused_o(spacing_refused),
+      .busy_o           (lane_busy),
+      .cm_req_i         (lane_cm_req),
+      .cm_ack_o         (lane_cm_ack),
+      .cm_rdata_o       (cm_rdata)
   );
 
   // Unit register ports
@@ -419,22 +399,18 @@ module msl_top
       .rs_rate_k_i     (rs_host.rate_k),
       .rs_scale_i      (rs_sched.scale),
       .rs_commit_i     (rs_host.commit),
-      .rescale_valid_i (rescale_valid),
-      .rescale_ready_o (rescale_ready),
       .rescale_i       (rescale),
+      .rescale_ready_o (rescale_ready),
       .host_i          (host_loop),
       .start_ready_o   (start_ready),
-      .rec_valid_i     (rec_valid),
-      .rec_i           (rec),
+      .rec_valid_i     (rec.valid),
+      .rec_i           (rec.rec),
       .status_i        (chan_status),
-      .cmd_valid_o     (sched_cmd_valid),
-      .cmd_ready_i     (sched_cmd_ready),
       .cmd_o           (sched_cmd),
-      .ack_valid_o     (ack_valid),
+      .cmd_ready_i     (sched_cmd_ready),
       .ack_o           (ack),
       .rate_rd_chan_i  (rate_rd_chan),
       .rate_rd_data_o  (rate_rd_data),
-      .out_valid_o     (out_valid),
       .out_o           (out),
       .reg_req_valid_i (unit_req_valid[UnitLoop]),
       .reg_req_i       (unit_req),
@@ -447,31 +423,30 @@ module msl_top
   );
 
   // Data extraction
-  logic                                                         data_valid;
-  data_out_t                                                    data_out;
-  logic                                                         nav_valid;
-  record_t                                                      nav_rec;
-  logic                                                         frame_sync;
-  logic                                                         frame_loss;
-  logic          [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+  logic                                                      data_valid;
+  data_out_t                                                 data_out;
+  logic                                                      nav_valid;
+  record_t                                                   nav_rec;
+  logic                                                      frame_sync;
+  logic                                                      frame_loss;
+  logic       [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic                                                         meas_rec_valid;
-  record_t                                                      meas_rec;
-  meas_done_t                                                   meas_done;
+  logic                                                      meas_rec_valid;
+  record_t                                                   meas_rec;
+  meas_done_t                                                meas_done;
 
   // Measurement clock and latch watch
-  sample_index_t                                                latch_after;
-  logic                                                         meas_near;
-  logic                                                         meas_wake_busy;
-  logic                                                         meas_busy;
-  logic                                                         meas_clk;
+  logic                                                      meas_near;
+  logic                                                      meas_wake_busy;
+  logic                                                      meas_busy;
+  logic                                                      meas_clk;
 
   msl_meas_wake u_meas_wake (
       .clk_i         (meas_clk),
       .rst_ni        (core_rst_n),
       .enable_i      (meas_cfg.enable),
-      .latch_sample_i(latch_sample),
+      .latch_sample_i(latch.sample),
       .sample_index_i(sample_index),
       .near_o        (meas_near),
       .busy_o        (meas_wake_busy)
@@ -485,11 +460,7 @@ module msl_top
       .enable_set_i  (meas_enable_set),
       .rs_i          (rs_meas),
       .sample_index_i(sample_index),
-      .latch_valid_o (latch_valid),
-      .latch_sample_o(latch_sample),
-      .latch_after_o (latch_after),
-      .latch_seq_o   (latch_seq),
-      .slot_valid_i  (slot_valid),
+      .latch_o       (latch),
       .slot_i        (slot),
       .out_valid_i   (data_valid),
       .out_i         (data_out),
@@ -522,8 +493,8 @@ module msl_top
       .fe_enable_cfg_i  (host_cfg.fe_enable),
       .fe_enable_o      (fe_enable_o),
       .meas_enable_i    (meas_cfg.enable),
-      .latch_sample_i   (latch_sample),
-      .latch_after_i    (latch_after),
+      .latch_sample_i   (latch.sample),
+      .latch_after_i    (latch.after),
       .acq_busy_i       (acq_busy),
       .acq_access_i     (unit_req_valid[UnitAcq]),
       .rs_armed_i       (rs_host.armed),
@@ -584,7 +555,6 @@ module msl_top
       .clk_i           (data_clk),
       .rst_ni          (core_rst_n),
       .mem_sleep_i     (mem_sleep.track),
-      .in_valid_i      (out_valid),
       .in_i            (out),
       .status_i        (chan_status),
       .reg_req_valid_i (unit_req_valid[UnitData]),
@@ -638,9 +608,7 @@ module msl_top
       .clearing_i       (fifo_clearing),
       .lost_count_i     (lost_count),
       .sample_index_i   (sample_index),
-      .agc_stats_i      (agc_stats),
-      .agc_seq_i        (agc_seq),
-      .agc_done_i       (agc_done),
+      .agc_i            (agc),
       .set_rd_valid_i   (settings_rd_valid),
       .set_rd_chan_i    (settings_rd_chan),
       .set_rd_data_o    (settings_rd_data),
@@ -653,7 +621,6 @@ module msl_top
       .chan_active_i    (chan_active),
       .chan_stopped_i   (chan_stopped),
       .refused_i        (start_refused),
-      .ack_valid_i      (ack_valid),
       .ack_i            (ack),
       .lane_enable_i    (clk_en[PwrLane]),
       .chan_data_i      (chan_data),
@@ -673,7 +640,7 @@ module msl_top
       .unit_rsp_i       (unit_rsp),
       .meas_cfg_o       (meas_cfg),
       .meas_enable_set_o(meas_enable_set),
-      .meas_next_i      (latch_sample),
+      .meas_next_i      (latch.sample),
       .meas_done_i      (meas_done),
       .cm_req_o         (host_cm_req),
       .cm_ack_i         (cm_ack),
@@ -745,21 +712,21 @@ module msl_top
       .job_valid_i        (job_valid),
       .lane_busy_i        (lane_busy),
       .lane_cm_req_i      (lane_cm_req.req),
-      .rec_valid_i        (rec_valid),
+      .rec_valid_i        (rec.valid),
       .start_valid_i      (host_loop.start_valid),
       .ol_valid_i         (host_loop.ol_valid),
       .open_loop_valid_i  (host_loop.open_loop_valid),
-      .rescale_valid_i    (rescale_valid),
+      .rescale_valid_i    (rescale.valid),
       .rs_commit_i        (rs_host.commit),
       .loop_busy_i        (loop_busy),
-      .loop_out_valid_i   (out_valid),
+      .loop_out_valid_i   (out.valid),
       .bit_sync_valid_i   (bit_sync_valid),
       .data_busy_i        (data_busy),
       .data_valid_i       (data_valid),
       .nav_valid_i        (nav_valid),
       .word_strobe_i      (word_strobe),
       .sample_index_i     (sample_index),
-      .slot_valid_i       (slot_valid),
+      .slot_valid_i       (slot.valid),
       .meas_enable_set_i  (meas_enable_set),
       .rs_meas_go_i       (rs_meas.go),
       .meas_near_i        (meas_near),
@@ -785,7 +752,7 @@ module msl_top
       .data_clk_o         (data_clk),
       .meas_clk_o         (meas_clk),
       .dma_clk_o          (dma_clk),
-      .sched_cmd_valid_i  (sched_cmd_valid),
+      .sched_cmd_valid_i  (sched_cmd.valid),
       .sched_cmd_ready_i  (sched_cmd_ready),
       .start_done_o       (start_done)
   );

@@ -66,7 +66,7 @@ multiply is exact. We checked that it is exact for every x below 8,192.
 
 A record that was read without waiting (it arrived in an even cycle) is held
 one extra cycle at the output, so every record leaves exactly 9 cycles after
-``in_valid_i``. The bit-sync report, the navigation-bit record, the interrupt
+``in_i.valid``. The bit-sync report, the navigation-bit record, the interrupt
 strobes and the ``CH_DATA`` update leave in the same cycle as the record. Since
 records arrive at least two cycles apart, their outputs are at least two cycles
 apart as well.
@@ -81,7 +81,7 @@ Nothing in the unit can stall. The DMA writer takes navigation-bit records into
 its own 8-record buffer for ring 2 and drops and counts them when it is full.
 
 The unit runs on its own gated clock. ``busy_o`` is high while any channel has
-a record between ``in_valid_i`` and ``out_valid_o``, while an output strobe or a
+a record between ``in_i.valid`` and ``out_valid_o``, while an output strobe or a
 register response is up, and while a channel that is idle (or every channel,
 with ``DE_CTRL.ENABLE`` clear) still has its live flag or ``CH_DATA`` set,
 because those are cleared by the clock and no record may come to do it. The
@@ -174,9 +174,9 @@ Ports
      - in
      - 
      - core clock and reset
-   * - ``in_valid_i``, ``in_i``
+   * - ``in_i``
      - in
-     - ``epoch_out_t``
+     - ``loop_out_write_t``
      - records from the loop engine, at most one every other cycle
    * - ``status_i``
      - in
@@ -221,7 +221,7 @@ All outputs come from flops.
 Top level
 ---------
 
-In ``msl_top`` the loop engine's ``out_valid_o``/``out_o`` now feed
+In ``msl_top`` the loop engine's ``out_o`` now feeds
 ``msl_data`` only. Ring 0 gets ``encode_epoch_record`` of the record that
 leaves it, and ``msl_meas`` takes ``data_out_t`` and fills beats 6 and 7 of the
 measurement record from the marked record's fields.

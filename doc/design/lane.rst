@@ -137,7 +137,7 @@ Configuration, rates and the latch
 
 The configuration read with the job is applied at the boundary sample for all
 three taps. It is checked against the increment in force at block start, and a
-refused change strobes ``spacing_refused_o`` at the boundary. The configuration,
+refused change strobes ``spacing_refused_o.valid`` at the boundary. The configuration,
 its changed flag and the latch marker of each prompt epoch move into the dump at
 the next boundary and go out with the record.
 

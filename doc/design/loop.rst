@@ -31,9 +31,9 @@ Ports
      - in
      - 32, ``rs_scale_t``
      - ``RS_RATE_K`` for switched channels, increment scale of a rate switch
-   * - ``rescale_valid_i``, ``rescale_ready_o``, ``rescale_i``
-     - in/out/in
-     - ``rescale_req_t``
+   * - ``rescale_i``, ``rescale_ready_o``
+     - in/out
+     - ``rescale_write_t``, 1
      - scale a channel's rate-table entry and mark it switched, valid-ready
        (:doc:`rate_switch`)
    * - ``rs_commit_i``
@@ -59,21 +59,21 @@ Ports
      - in
      - ``chan_status_t`` x 64
      - channel state and generation
-   * - ``cmd_valid_o``, ``cmd_ready_i``, ``cmd_o``
-     - out/in/out
-     - ``sched_cmd_t``
+   * - ``cmd_o``, ``cmd_ready_i``
+     - out/in
+     - ``sched_cmd_write_t``, 1
      - Init command to the scheduler
-   * - ``ack_valid_o``, ``ack_o``
+   * - ``ack_o``
      - out
-     - ``epoch_ack_t``
+     - ``epoch_ack_write_t``
      - record acknowledgement
    * - ``rate_rd_chan_i``, ``rate_rd_data_o``
      - in/out
      - ``rates_t``
      - combinational rate-table read
-   * - ``out_valid_o``, ``out_o``
+   * - ``out_o``
      - out
-     - ``epoch_out_t``
+     - ``loop_out_write_t``
      - record with loop fields
    * - ``reg_req_valid_i``, ``reg_req_i``
      - in
@@ -149,7 +149,7 @@ through these stages:
      - open-loop decision, rate-table write, loop-state write, flags written
        to the channel RAM, busy cleared
    * - out
-     - ``ack_valid_o`` and ``out_valid_o`` from flops in the same cycle
+     - ``ack_o.valid`` and ``out_o.valid`` from flops in the same cycle
 
 Nothing downstream can stall the pipeline, and a channel has at most one record
 in it, so records leave in order per channel. The table is written at the edge
@@ -446,7 +446,7 @@ and edge go into the channel RAM. The data stage reads the
 armed report with the record, and the loop stage disarms it when it took
 effect. An assertion checks that a report for epoch n arrives before record
 n+2 of its channel reaches the intake, which is the latency bound of
-:doc:`../numerics`. Data extraction sees record n at ``out_valid_o`` and record
+:doc:`../numerics`. Data extraction sees record n at ``out_o.valid`` and record
 n+2 can only be posted after record n has been acknowledged and a further
 epoch of samples, so the bound leaves it about a millisecond.
 
@@ -510,7 +510,7 @@ assembly and the completion count. Each reports its own work, and
 ``msl_meas`` raises ``busy_o`` when either does.
 
 ``enable_set_i`` loads the latch with ``MEAS_FIRST`` and sequence 0, and
-``latch_valid_o`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
+``latch_o.valid`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
 kept as 64 integer and 16 fraction bits. Every load or advance copies
 ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` into the unit in that cycle, and
 we then build the next latch from the copy and the advance threshold (latch
@@ -551,7 +551,7 @@ is a strobe, and ``done_o.seq`` and ``done_o.count`` hold until the next
 completion.
 
 The latch after the current one (S', the integer part of the running sum
-plus the period) is shown on ``latch_after_o`` for the power controller. It is
+plus the period) is shown on ``latch_o.after`` for the power controller. It is
 taken whole in the last preparation cycle, so during the three cycles after a
 load or advance it still shows the previous value.
 

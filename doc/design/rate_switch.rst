@@ -222,7 +222,7 @@ Loop engine
 -----------
 
 The loop engine keeps a switched bit per channel. A rescale request
-(``rescale_valid_i``, ``rescale_i``) reads the channel's rate-table entry, and
+(``rescale_i``) reads the channel's rate-table entry, and
 both increments go through a second ``msl_loop_rate_mul`` with a rounding
 shift of 24, which computes ``(x x RS_INC_SCALE + 2^23) >> 24`` on 32 bits
 (code unsigned, carrier signed). ``rescale_ready_o`` rises only when both

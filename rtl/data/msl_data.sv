@@ -10,27 +10,26 @@ module msl_data
   import msl_pkg::*;
   import msl_data_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           mem_sleep_i,
-    input  logic                                           in_valid_i,
-    input  epoch_out_t                                     in_i,
-    input  chan_status_t  [NumChannels-1:0]                status_i,
-    input  logic                                           reg_req_valid_i,
-    input  unit_reg_req_t                                  reg_req_i,
-    output logic                                           reg_rsp_valid_o,
-    output unit_reg_rsp_t                                  reg_rsp_o,
-    output logic                                           out_valid_o,
-    output data_out_t                                      out_o,
-    output logic                                           nav_valid_o,
-    output record_t                                        nav_rec_o,
-    output logic                                           bit_sync_valid_o,
-    output bit_sync_t                                      bit_sync_o,
-    output logic          [NumChannels-1:0][ChanDataW-1:0] chan_data_o,
-    output logic                                           frame_sync_o,
-    output logic                                           frame_loss_o,
-    output logic          [NumChannels-1:0]                in_flight_o,
-    output logic                                           busy_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             mem_sleep_i,
+    input  loop_out_write_t                                  in_i,
+    input  chan_status_t    [NumChannels-1:0]                status_i,
+    input  logic                                             reg_req_valid_i,
+    input  unit_reg_req_t                                    reg_req_i,
+    output logic                                             reg_rsp_valid_o,
+    output unit_reg_rsp_t                                    reg_rsp_o,
+    output logic                                             out_valid_o,
+    output data_out_t                                        out_o,
+    output logic                                             nav_valid_o,
+    output record_t                                          nav_rec_o,
+    output logic                                             bit_sync_valid_o,
+    output bit_sync_t                                        bit_sync_o,
+    output logic            [NumChannels-1:0][ChanDataW-1:0] chan_data_o,
+    output logic                                             frame_sync_o,
+    output logic                                             frame_loss_o,
+    output logic            [NumChannels-1:0]                in_flight_o,
+    output logic                                             busy_o
 );
 
   localparam int unsigned OutLatency = 9;
@@ -81,21 +80,21 @@ module msl_data
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
     end else begin
-      hold_valid_q <= in_valid_i && write_phase_q;
+      hold_valid_q <= in_i.valid && write_phase_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i && write_phase_q) begin
+    if (in_i.valid && write_phase_q) begin
       hold_enable_q <= cfg.enable;
-      hold_rec_q    <= in_i;
+      hold_rec_q    <= in_i.out;
     end
   end
 
-  assign read_valid  = hold_valid_q || (in_valid_i && !write_phase_q);
+  assign read_valid  = hold_valid_q || (in_i.valid && !write_phase_q);
   assign read_early  = !hold_valid_q;
   assign read_enable = hold_valid_q ? hold_enable_q : cfg.enable;
-  assign read_rec    = hold_valid_q ? hold_rec_q : in_i;
+  assign read_rec    = hold_valid_q ? hold_rec_q : in_i.out;
 
   // Step pipeline
   logic      [  StateRamW-1:0] rdata;
@@ -285,7 +284,7 @@ module msl_data
     end
   end
 
-  // Channels with a record between in_i and out_o
+  // Channels with a record between in_i.out and out_o
   logic [NumChannels-1:0] in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,7 +292,7 @@ module msl_data
       in_flight_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        if (in_valid_i && (in_i.rec.chan == chan_t'(c))) begin
+        if (in_i.valid && (in_i.out.rec.chan == chan_t'(c))) begin
           in_flight_q[c] <= 1'b1;
         end else if (out_valid_o && (out_o.epoch.rec.chan == chan_t'(c))) begin
           in_flight_q[c] <= 1'b0;
@@ -353,12 +352,12 @@ module msl_data
     if (!rst_ni) begin
       recent_valid_q <= '0;
     end else begin
-      recent_valid_q <= {recent_valid_q[Recent-2:0], in_valid_i};
+      recent_valid_q <= {recent_valid_q[Recent-2:0], in_i.valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    recent_chan_q[0] <= in_i.rec.chan;
+    recent_chan_q[0] <= in_i.out.rec.chan;
     for (int i = 1; i < Recent; i++) begin
       recent_chan_q[i] <= recent_chan_q[i-1];
     end
@@ -368,7 +367,7 @@ module msl_data
 
   always_comb begin
     for (int i = 0; i < Recent; i++) begin
-      recent_same[i] = recent_valid_q[i] && (recent_chan_q[i] == in_i.rec.chan);
+      recent_same[i] = recent_valid_q[i] && (recent_chan_q[i] == in_i.out.rec.chan);
     end
   end
 
@@ -377,16 +376,16 @@ module msl_data
   assign report_of_record = (bit_sync_o.chan == out_o.epoch.rec.chan)
       && (bit_sync_o.epoch == out_o.epoch.rec.epoch);
 
-  `MSL_ASSERT(RecordsApart, in_valid_i |-> !hold_valid_q && !recent_valid_q[0], clk_i, rst_ni)
-  `MSL_ASSERT(OneRecordPerChannel, in_valid_i |-> recent_same == '0, clk_i, rst_ni)
+  `MSL_ASSERT(RecordsApart, in_i.valid |-> !hold_valid_q && !recent_valid_q[0], clk_i, rst_ni)
+  `MSL_ASSERT(OneRecordPerChannel, in_i.valid |-> recent_same == '0, clk_i, rst_ni)
   `MSL_ASSERT(ReadInReadCycle, read_valid |-> !write_phase_q, clk_i, rst_ni)
   `MSL_ASSERT(WriteInWriteCycle, done_valid |-> write_phase_q, clk_i, rst_ni)
-  `MSL_ASSERT(FixedLatency, in_valid_i |-> ##OutLatency out_valid_o, clk_i, rst_ni)
+  `MSL_ASSERT(FixedLatency, in_i.valid |-> ##OutLatency out_valid_o, clk_i, rst_ni)
   `MSL_ASSERT(OutputInOrder, take_late |-> !delay_valid_q, clk_i, rst_ni)
   `MSL_ASSERT(StrobesWithRecord,
               (nav_valid_o || bit_sync_valid_o || frame_sync_o || frame_loss_o) |-> out_valid_o,
               clk_i, rst_ni)
   `MSL_ASSERT(ReportOfRecord, bit_sync_valid_o |-> report_of_record, clk_i, rst_ni)
-  `MSL_ASSERT_KNOWN(StrobesKnown, {in_valid_i, reg_req_valid_i}, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(StrobesKnown, {in_i.valid, reg_req_valid_i}, clk_i, rst_ni)
 
 endmodule

@@ -9,16 +9,14 @@
 module msl_fe_stats
   import msl_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        word_strobe_i,
-    input  ring_word_t                  word_i,
-    input  logic       [AgcWindowW-1:0] window_i,
-    input  logic                        restart_i,
-    output agc_stats_t                  stats_o,
-    output logic       [   AgcSeqW-1:0] seq_o,
-    output logic                        done_o,
-    output logic                        clk_req_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         word_strobe_i,
+    input  ring_word_t                   word_i,
+    input  logic        [AgcWindowW-1:0] window_i,
+    input  logic                         restart_i,
+    output agc_report_t                  report_o,
+    output logic                         clk_req_o
 );
 
 
@@ -106,16 +104,17 @@ module msl_fe_stats
   end
 
   // We run on a gated clock, needed only while a word or a restart is under way
-  assign clk_req_o = word_strobe_i || counts_valid_q || done_q || restart_i;
+  assign clk_req_o      = word_strobe_i || counts_valid_q || done_q || restart_i;
 
-  assign stats_o   = stats_q;
-  assign seq_o     = seq_q;
-  assign done_o    = done_q;
+  assign report_o.stats = stats_q;
+  assign report_o.seq   = seq_q;
+  assign report_o.done  = done_q;
 
   `MSL_ASSERT(WindowNotPassed, counting && !restart_i && $stable(window_i) |-> words_q < window_i,
               clk_i, rst_ni)
-  `MSL_ASSERT(DonePulse, done_o |=> !done_o, clk_i, rst_ni)
-  `MSL_ASSERT(SeqStepsWithDone, seq_o != $past(seq_o) |-> done_o, clk_i, rst_ni)
+  `MSL_ASSERT(DonePulse, report_o.done |=> !report_o.done, clk_i, rst_ni)
+  `MSL_ASSERT(SeqStepsWithDone, report_o.seq != $past(report_o.seq) |-> report_o.done, clk_i,
+              rst_ni)
   `MSL_ASSERT(WordCountsBounded,
               counts_q.blanked + counts_q.i_mag <= AgcWordCountW'(SamplesPerWord), clk_i, rst_ni)
 

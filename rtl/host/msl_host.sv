@@ -45,9 +45,7 @@ module msl_host
     input  logic                                               clearing_i,
     input  logic             [            31:0]                lost_count_i,
     input  sample_index_t                                      sample_index_i,
-    input  agc_stats_t                                         agc_stats_i,
-    input  logic             [            31:0]                agc_seq_i,
-    input  logic                                               agc_done_i,
+    input  agc_report_t                                        agc_i,
     // code generator and channels
     input  logic                                               set_rd_valid_i,
     input  chan_t                                              set_rd_chan_i,
@@ -61,8 +59,7 @@ module msl_host
     input  logic             [ NumChannels-1:0]                chan_active_i,
     input  logic             [ NumChannels-1:0]                chan_stopped_i,
     input  logic                                               refused_i,
-    input  logic                                               ack_valid_i,
-    input  epoch_ack_t                                         ack_i,
+    input  epoch_ack_write_t                                   ack_i,
     input  logic                                               lane_enable_i,
     input  logic             [ NumChannels-1:0][ChanDataW-1:0] chan_data_i,
     // unit events
@@ -285,8 +282,8 @@ module msl_host
       .set_rd_chan_i    (set_rd_chan_i),
       .set_rd_data_o    (set_rd_data_o),
       .status_i         (chan_status_i),
-      .ack_valid_i      (ack_valid_i),
-      .ack_i            (ack_i),
+      .ack_valid_i      (ack_i.valid),
+      .ack_i            (ack_i.ack),
       .data_i           (chan_data_i),
       .code_source_o    (code_source),
       .open_loop_valid_o(loop_o.open_loop_valid),
@@ -318,9 +315,9 @@ module msl_host
       .clearing_i       (clearing_i),
       .lost_count_i     (lost_count_i),
       .sample_index_i   (sample_index_i),
-      .agc_stats_i      (agc_stats_i),
-      .agc_seq_i        (agc_seq_i),
-      .agc_done_i       (agc_done_i),
+      .agc_stats_i      (agc_i.stats),
+      .agc_seq_i        (agc_i.seq),
+      .agc_done_i       (agc_i.done),
       .code_gen_cfg_o   (cfg_o.code_gen),
       .chan_active_i    (chan_active_i),
       .chan_stopped_i   (chan_stopped_i),
@@ -353,6 +350,6 @@ module msl_host
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
   // No row write or acknowledgement reaches the window flops while their clock stops
-  `MSL_ASSERT(ChanQuietWhenGated, !chan_clk_en_i |-> !chan_store_we && !ack_valid_i, clk_i, rst_ni)
+  `MSL_ASSERT(ChanQuietWhenGated, !chan_clk_en_i |-> !chan_store_we && !ack_i.valid, clk_i, rst_ni)
 
 endmodule

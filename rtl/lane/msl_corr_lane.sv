@@ -8,31 +8,25 @@ module msl_corr_lane
   import msl_pkg::*;
   import msl_lane_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               mem_sleep_i,
-    input  sample_fmt_e                        format_i,
-    input  code_gen_cfg_t                      code_gen_cfg_i,
-    input  logic                               job_valid_i,
-    output logic                               job_ready_o,
-    input  lane_job_t                          job_i,
-    output ring_read_req_t                     ring_req_o,
-    input  ring_read_rsp_t                     ring_rsp_i,
-    output logic                               wb_valid_o,
-    output lane_writeback_t                    wb_o,
-    output logic                               rec_valid_o,
-    output epoch_rec_t                         rec_o,
-    input  logic                               latch_valid_i,
-    input  sample_index_t                      latch_sample_i,
-    input  latch_seq_t                         latch_seq_i,
-    output logic                               slot_valid_o,
-    output meas_slot_t                         slot_o,
-    output logic                               spacing_refused_o,
-    output chan_t                              spacing_refused_chan_o,
-    output logic                               busy_o,
-    input  cm_req_t                            cm_req_i,
-    output logic                               cm_ack_o,
-    output logic            [CodeMemWordW-1:0] cm_rdata_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                mem_sleep_i,
+    input  sample_fmt_e                         format_i,
+    input  code_gen_cfg_t                       code_gen_cfg_i,
+    input  logic                                job_valid_i,
+    output logic                                job_ready_o,
+    input  lane_job_t                           job_i,
+    output ring_read_req_t                      ring_req_o,
+    input  ring_read_rsp_t                      ring_rsp_i,
+    output lane_wb_write_t                      wb_o,
+    output lane_rec_write_t                     rec_o,
+    input  meas_latch_t                         latch_i,
+    output meas_slot_write_t                    slot_o,
+    output spacing_refusal_t                    spacing_refused_o,
+    output logic                                busy_o,
+    input  cm_req_t                             cm_req_i,
+    output logic                                cm_ack_o,
+    output logic             [CodeMemWordW-1:0] cm_rdata_o
 );
 
   // Between front and datapath
@@ -61,9 +55,9 @@ module msl_corr_lane
       .ring_gnt_i            (ring_rsp_i.gnt),
       .ring_valid_i          (ring_rsp_i.valid),
       .ring_data_i           (ring_rsp_i.data),
-      .latch_valid_i         (latch_valid_i),
-      .latch_sample_i        (latch_sample_i),
-      .latch_seq_i           (latch_seq_i),
+      .latch_valid_i         (latch_i.valid),
+      .latch_sample_i        (latch_i.sample),
+      .latch_seq_i           (latch_i.seq),
       .cm_req_i              (cm_req_i.req),
       .cm_we_i               (cm_req_i.we),
       .cm_addr_i             (cm_req_i.addr),
@@ -81,12 +75,12 @@ module msl_corr_lane
       .sum_valid_i           (sum_valid),
       .writeback_info_i      (writeback_info),
       .accum_state_i         (accum_state),
-      .rec_valid_i           (rec_valid_o),
-      .slot_valid_i          (slot_valid_o),
-      .wb_valid_o            (wb_valid_o),
-      .wb_o                  (wb_o),
-      .spacing_refused_o     (spacing_refused_o),
-      .spacing_refused_chan_o(spacing_refused_chan_o),
+      .rec_valid_i           (rec_o.valid),
+      .slot_valid_i          (slot_o.valid),
+      .wb_valid_o            (wb_o.valid),
+      .wb_o                  (wb_o.wb),
+      .spacing_refused_o     (spacing_refused_o.valid),
+      .spacing_refused_chan_o(spacing_refused_o.chan),
       .busy_o                (busy_o)
   );
 
@@ -103,16 +97,21 @@ module msl_corr_lane
       .carr_valid_i    (carr_valid),
       .carr_i          (carr),
       .job_ctx_i       (job_ctx),
-      .rec_valid_o     (rec_valid_o),
-      .rec_o           (rec_o),
-      .slot_valid_o    (slot_valid_o),
-      .slot_o          (slot_o),
+      .rec_valid_o     (rec_o.valid),
+      .rec_o           (rec_o.rec),
+      .slot_valid_o    (slot_o.valid),
+      .slot_o          (slot_o.slot),
       .sum_valid_o     (sum_valid),
       .writeback_info_o(writeback_info),
       .accum_state_o   (accum_state)
   );
 
-  `MSL_ASSERT(StrobesNeedBusy, (wb_valid_o || rec_valid_o || slot_valid_o) |-> busy_o, clk_i,
+  `MSL_ASSERT(StrobesNeedBusy, (wb_o.valid || rec_o.valid || slot_o.valid) |-> busy_o, clk_i,
               rst_ni)
+
+  // The writer position of a latch is for the power controller
+  logic unused_latch_after;
+
+  assign unused_latch_after = ^latch_i.after;
 
 endmodule

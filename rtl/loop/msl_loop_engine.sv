@@ -16,38 +16,34 @@ module msl_loop_engine
     parameter int unsigned NumChannels = msl_pkg::NumChannels
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            mem_sleep_i,
-    input  logic          [           31:0] rate_k_i,
-    input  logic          [           31:0] rs_rate_k_i,
-    input  rs_scale_t                       rs_scale_i,
-    input  logic                            rs_commit_i,
-    input  logic                            rescale_valid_i,
-    output logic                            rescale_ready_o,
-    input  rescale_req_t                    rescale_i,
-    input  host_loop_t                      host_i,
-    output logic                            start_ready_o,
-    input  logic                            rec_valid_i,
-    input  epoch_rec_t                      rec_i,
-    input  chan_status_t  [NumChannels-1:0] status_i,
-    output logic                            cmd_valid_o,
-    input  logic                            cmd_ready_i,
-    output sched_cmd_t                      cmd_o,
-    output logic                            ack_valid_o,
-    output epoch_ack_t                      ack_o,
-    input  chan_t                           rate_rd_chan_i,
-    output rates_t                          rate_rd_data_o,
-    output logic                            out_valid_o,
-    output epoch_out_t                      out_o,
-    input  logic                            reg_req_valid_i,
-    input  unit_reg_req_t                   reg_req_i,
-    output logic                            reg_rsp_valid_o,
-    output unit_reg_rsp_t                   reg_rsp_o,
-    input  logic                            bit_sync_valid_i,
-    input  bit_sync_t                       bit_sync_i,
-    output logic                            loss_of_lock_o,
-    output logic                            busy_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               mem_sleep_i,
+    input  logic             [           31:0] rate_k_i,
+    input  logic             [           31:0] rs_rate_k_i,
+    input  rs_scale_t                          rs_scale_i,
+    input  logic                               rs_commit_i,
+    input  rescale_write_t                     rescale_i,
+    output logic                               rescale_ready_o,
+    input  host_loop_t                         host_i,
+    output logic                               start_ready_o,
+    input  logic                               rec_valid_i,
+    input  epoch_rec_t                         rec_i,
+    input  chan_status_t     [NumChannels-1:0] status_i,
+    output sched_cmd_write_t                   cmd_o,
+    input  logic                               cmd_ready_i,
+    output epoch_ack_write_t                   ack_o,
+    input  chan_t                              rate_rd_chan_i,
+    output rates_t                             rate_rd_data_o,
+    output loop_out_write_t                    out_o,
+    input  logic                               reg_req_valid_i,
+    input  unit_reg_req_t                      reg_req_i,
+    output logic                               reg_rsp_valid_o,
+    output unit_reg_rsp_t                      reg_rsp_o,
+    input  logic                               bit_sync_valid_i,
+    input  bit_sync_t                          bit_sync_i,
+    output logic                               loss_of_lock_o,
+    output logic                               busy_o
 );
 
   localparam int unsigned IndexW = $clog2(NumChannels);
@@ -322,10 +318,10 @@ module msl_loop_engine
       .state_o          (write_state),
       .lol_set_o        (lol_set),
       .loss_of_lock_o   (loss_of_lock_o),
-      .out_valid_o      (out_valid_o),
-      .out_o            (out_o),
-      .ack_valid_o      (ack_valid_o),
-      .ack_o            (ack_o),
+      .out_valid_o      (out_o.valid),
+      .out_o            (out_o.out),
+      .ack_valid_o      (ack_o.valid),
+      .ack_o            (ack_o.ack),
       .busy_o           (chan_busy)
   );
 
@@ -341,9 +337,9 @@ module msl_loop_engine
       .rs_rate_k_i    (rs_rate_k_i),
       .rs_scale_i     (rs_scale_i),
       .rs_commit_i    (rs_commit_i),
-      .rescale_valid_i(rescale_valid_i),
+      .rescale_valid_i(rescale_i.valid),
       .rescale_ready_o(rescale_ready_o),
-      .rescale_i      (rescale_i),
+      .rescale_i      (rescale_i.req),
       .start_valid_i  (host_i.start_valid),
       .start_ready_o  (start_ready_o),
       .start_i        (host_i.start),
@@ -369,9 +365,9 @@ module msl_loop_engine
       .rescale_write_o(rescale_write),
       .rescale_index_o(rescale_index),
       .rescale_rates_o(rescale_rates),
-      .cmd_valid_o    (cmd_valid_o),
+      .cmd_valid_o    (cmd_o.valid),
       .cmd_ready_i    (cmd_ready_i),
-      .cmd_o          (cmd_o),
+      .cmd_o          (cmd_o.cmd),
       .rate_valid_o   (rate_valid),
       .rate_ready_i   (rate_ready),
       .rate_o         (rate_op),
@@ -383,7 +379,7 @@ module msl_loop_engine
   // Work inside the engine
   // Every strobe the engine sends is a register that clears on the next edge, so the clock must
   // run in a cycle in which one is high.
-  assign busy_o = intake_valid || (pending != '0) || (busy != '0) || out_valid_o
+  assign busy_o = intake_valid || (pending != '0) || (busy != '0) || out_o.valid
       || loss_of_lock_o || start_busy || init_pending || reg_rsp_valid_o || chan_busy;
 
   // Reserved

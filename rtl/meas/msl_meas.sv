@@ -9,27 +9,23 @@ module msl_meas
   import msl_pkg::*;
   import msl_rs_pkg::rs_meas_t;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            mem_sleep_i,
-    input  meas_cfg_t                       cfg_i,
-    input  logic                            enable_set_i,
-    input  rs_meas_t                        rs_i,
-    input  sample_index_t                   sample_index_i,
-    output logic                            latch_valid_o,
-    output sample_index_t                   latch_sample_o,
-    output sample_index_t                   latch_after_o,
-    output latch_seq_t                      latch_seq_o,
-    input  logic                            slot_valid_i,
-    input  meas_slot_t                      slot_i,
-    input  logic                            out_valid_i,
-    input  data_out_t                       out_i,
-    input  chan_status_t  [NumChannels-1:0] status_i,
-    input  logic          [NumChannels-1:0] in_flight_i,
-    output logic                            rec_valid_o,
-    output record_t                         rec_o,
-    output meas_done_t                      done_o,
-    output logic                            busy_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               mem_sleep_i,
+    input  meas_cfg_t                          cfg_i,
+    input  logic                               enable_set_i,
+    input  rs_meas_t                           rs_i,
+    input  sample_index_t                      sample_index_i,
+    output meas_latch_t                        latch_o,
+    input  meas_slot_write_t                   slot_i,
+    input  logic                               out_valid_i,
+    input  data_out_t                          out_i,
+    input  chan_status_t     [NumChannels-1:0] status_i,
+    input  logic             [NumChannels-1:0] in_flight_i,
+    output logic                               rec_valid_o,
+    output record_t                            rec_o,
+    output meas_done_t                         done_o,
+    output logic                               busy_o
 );
 
   // Latch sequence
@@ -44,10 +40,10 @@ module msl_meas
       .enable_set_i  (enable_set_i),
       .rs_i          (rs_i),
       .sample_index_i(sample_index_i),
-      .latch_valid_o (latch_valid_o),
-      .latch_sample_o(latch_sample_o),
-      .latch_after_o (latch_after_o),
-      .latch_seq_o   (latch_seq_o),
+      .latch_valid_o (latch_o.valid),
+      .latch_sample_o(latch_o.sample),
+      .latch_after_o (latch_o.after),
+      .latch_seq_o   (latch_o.seq),
       .prev_latch_o  (prev_latch),
       .advance_o     (advance),
       .busy_o        (latch_busy)
@@ -62,11 +58,11 @@ module msl_meas
       .mem_sleep_i   (mem_sleep_i),
       .enable_set_i  (enable_set_i),
       .advance_i     (advance),
-      .seq_i         (latch_seq_o),
-      .latch_sample_i(latch_sample_o),
+      .seq_i         (latch_o.seq),
+      .latch_sample_i(latch_o.sample),
       .prev_latch_i  (prev_latch),
-      .slot_valid_i  (slot_valid_i),
-      .slot_i        (slot_i),
+      .slot_valid_i  (slot_i.valid),
+      .slot_i        (slot_i.slot),
       .out_valid_i   (out_valid_i),
       .out_i         (out_i),
       .status_i      (status_i),
@@ -81,11 +77,11 @@ module msl_meas
 
   assign busy_o = latch_busy || slots_busy;
 
-  `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, slot_valid_i, out_valid_i}, clk_i, rst_ni)
-  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> latch_seq_o == '0, clk_i, rst_ni)
-  `MSL_ASSERT(SeqStepsOnAdvance, $changed(latch_seq_o) && !$past(enable_set_i) |-> $past(advance),
+  `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, slot_i.valid, out_valid_i}, clk_i, rst_ni)
+  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> latch_o.seq == '0, clk_i, rst_ni)
+  `MSL_ASSERT(SeqStepsOnAdvance, $changed(latch_o.seq) && !$past(enable_set_i) |-> $past(advance),
               clk_i, rst_ni)
-  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> latch_seq_o - $past(latch_seq_o)
+  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> latch_o.seq - $past(latch_o.seq)
                              <= latch_seq_t'(1), clk_i, rst_ni)
 
 endmodule

@@ -106,3 +106,6 @@ constexpr int kRefused = 0;
 constexpr int kDone = kRefused + 1;
 constexpr int kReady = kDone + 1;
 }  // namespace handoff_fields
+
+// Valid bit of msl_pkg::epoch_ack_write_t, above the 24-bit acknowledgement
+constexpr int kAckValid = 24;

@@ -785,12 +785,12 @@ int main(int argc, char** argv) {
 
   // Acknowledged epoch
   setf(tb.dut_->chan_status_i, kStatusBits * 9 + 5, 2, 2);
-  tb.dut_->ack_valid_i = 1;
-  tb.dut_->ack_i = (9u << 18) | (2u << 16) | 0x1234;
+  setf(tb.dut_->ack_i, kAckValid, 1, 1);
+  setf(tb.dut_->ack_i, 0, kAckValid, (9u << 18) | (2u << 16) | 0x1234);
   tb.cycle();
-  tb.dut_->ack_i = (9u << 18) | (1u << 16) | 0x5678;
+  setf(tb.dut_->ack_i, 0, kAckValid, (9u << 18) | (1u << 16) | 0x5678);
   tb.cycle();
-  tb.dut_->ack_valid_i = 0;
+  setf(tb.dut_->ack_i, kAckValid, 1, 0);
   tb.expect_read(MSL_CH_EPOCH(9), 0x1234, "CH_EPOCH keeps the current generation's ack");
 
   // Ring side effects
@@ -1330,10 +1330,10 @@ int main(int argc, char** argv) {
     auto pend_epoch = [&]() { return (tb.settings(c) >> (kSetPendLsb + 10)) & 0xFFFF; };
     auto pend_cfg = [&]() { return (tb.settings(c) >> kSetPendLsb) & ((1u << kTrackBits) - 1); };
     auto ack = [&](int chan, int gen, uint32_t epoch) {
-      tb.dut_->ack_valid_i = 1;
-      tb.dut_->ack_i = (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF);
+      setf(tb.dut_->ack_i, kAckValid, 1, 1);
+      setf(tb.dut_->ack_i, 0, kAckValid, (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF));
       tb.cycle();
-      tb.dut_->ack_valid_i = 0;
+      setf(tb.dut_->ack_i, kAckValid, 1, 0);
       tb.cycle();
     };
     const uint32_t a = word(1, 4, 2), b = word(3, 19, 1), d = word(6, 0, 3), e = word(2, 9, 0);

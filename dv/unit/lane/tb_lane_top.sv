@@ -135,32 +135,46 @@ module tb_lane_top
 
   assign cm_port_req = '{req: cm_req_i, we: cm_we_i, addr: cm_addr_i, wdata: cm_wdata_i};
 
+  meas_latch_t latch;
+
+  assign latch = '{valid: latch_valid_i, sample : latch_sample_i, after: '0, seq: latch_seq_i};
+
+  meas_slot_write_t slot_write;
+
+  assign slot_valid_o = slot_write.valid;
+  assign slot         = slot_write.slot;
+
+  lane_wb_write_t   wb_write;
+  lane_rec_write_t  rec_write;
+  spacing_refusal_t refusal;
+
+  assign wb_valid_o   = wb_write.valid;
+  assign wb           = wb_write.wb;
+  assign rec_valid_o  = rec_write.valid;
+  assign rec          = rec_write.rec;
+  assign refused_o    = refusal.valid;
+  assign refused_chan = refusal.chan;
+
   msl_corr_lane u_lane (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .mem_sleep_i           (1'b0),
-      .format_i              (sample_fmt_e'(format_i)),
-      .code_gen_cfg_i        (gen_cfg),
-      .job_valid_i           (job_valid_i),
-      .job_ready_o           (job_ready_o),
-      .job_i                 (job),
-      .ring_req_o            (ring_port_req),
-      .ring_rsp_i            (ring_port_rsp),
-      .wb_valid_o            (wb_valid_o),
-      .wb_o                  (wb),
-      .rec_valid_o           (rec_valid_o),
-      .rec_o                 (rec),
-      .latch_valid_i         (latch_valid_i),
-      .latch_sample_i        (latch_sample_i),
-      .latch_seq_i           (latch_seq_i),
-      .slot_valid_o          (slot_valid_o),
-      .slot_o                (slot),
-      .spacing_refused_o     (refused_o),
-      .spacing_refused_chan_o(refused_chan),
-      .busy_o                (busy_o),
-      .cm_req_i              (cm_port_req),
-      .cm_ack_o              (cm_ack_o),
-      .cm_rdata_o            (cm_rdata_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mem_sleep_i      (1'b0),
+      .format_i         (sample_fmt_e'(format_i)),
+      .code_gen_cfg_i   (gen_cfg),
+      .job_valid_i      (job_valid_i),
+      .job_ready_o      (job_ready_o),
+      .job_i            (job),
+      .ring_req_o       (ring_port_req),
+      .ring_rsp_i       (ring_port_rsp),
+      .wb_o             (wb_write),
+      .rec_o            (rec_write),
+      .latch_i          (latch),
+      .slot_o           (slot_write),
+      .spacing_refused_o(refusal),
+      .busy_o           (busy_o),
+      .cm_req_i         (cm_port_req),
+      .cm_ack_o         (cm_ack_o),
+      .cm_rdata_o       (cm_rdata_o)
   );
 
   assign rec_chan_o         = rec.chan;

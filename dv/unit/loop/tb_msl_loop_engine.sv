@@ -144,6 +144,17 @@ module tb_msl_loop_engine;
           open_loop: open_loop_bit
       };
 
+  sched_cmd_write_t cmd_write;
+  epoch_ack_write_t ack_write;
+  loop_out_write_t  out_write;
+
+  assign cmd_valid = cmd_write.valid;
+  assign cmd       = cmd_write.cmd;
+  assign ack_valid = ack_write.valid;
+  assign ack       = ack_write.ack;
+  assign out_valid = out_write.valid;
+  assign out       = out_write.out;
+
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -152,23 +163,19 @@ module tb_msl_loop_engine;
       .rs_rate_k_i     (rs_rate_k),
       .rs_scale_i      (rs_scale),
       .rs_commit_i     (rs_commit),
-      .rescale_valid_i (rescale_valid),
+      .rescale_i       ('{valid: rescale_valid, req: rescale}),
       .rescale_ready_o (rescale_ready),
-      .rescale_i       (rescale),
       .host_i          (host_loop),
       .start_ready_o   (start_ready),
       .rec_valid_i     (rec_valid),
       .rec_i           (rec),
       .status_i        (status),
-      .cmd_valid_o     (cmd_valid),
+      .cmd_o           (cmd_write),
       .cmd_ready_i     (cmd_ready),
-      .cmd_o           (cmd),
-      .ack_valid_o     (ack_valid),
-      .ack_o           (ack),
+      .ack_o           (ack_write),
       .rate_rd_chan_i  (rate_rd_chan),
       .rate_rd_data_o  (rate_rd_data),
-      .out_valid_o     (out_valid),
-      .out_o           (out),
+      .out_o           (out_write),
       .reg_req_valid_i (reg_req_valid),
       .reg_req_i       (reg_req),
       .reg_rsp_valid_o (reg_rsp_valid),

@@ -84,6 +84,17 @@ module tb_msl_loop_race;
           open_loop: open_loop_bit
       };
 
+  sched_cmd_write_t cmd_write;
+  epoch_ack_write_t ack_write;
+  loop_out_write_t  out_write;
+
+  assign cmd_valid = cmd_write.valid;
+  assign cmd       = cmd_write.cmd;
+  assign ack_valid = ack_write.valid;
+  assign ack       = ack_write.ack;
+  assign out_valid = out_write.valid;
+  assign out       = out_write.out;
+
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -92,23 +103,19 @@ module tb_msl_loop_race;
       .rs_rate_k_i     ('0),
       .rs_scale_i      ('0),
       .rs_commit_i     (1'b0),
-      .rescale_valid_i (1'b0),
-      .rescale_ready_o (),
       .rescale_i       ('0),
+      .rescale_ready_o (),
       .host_i          (host_loop),
       .start_ready_o   (start_ready),
       .rec_valid_i     (rec_valid),
       .rec_i           (rec),
       .status_i        (status),
-      .cmd_valid_o     (cmd_valid),
+      .cmd_o           (cmd_write),
       .cmd_ready_i     (cmd_ready),
-      .cmd_o           (cmd),
-      .ack_valid_o     (ack_valid),
-      .ack_o           (ack),
+      .ack_o           (ack_write),
       .rate_rd_chan_i  (rate_rd_chan),
       .rate_rd_data_o  (rate_rd_data),
-      .out_valid_o     (out_valid),
-      .out_o           (out),
+      .out_o           (out_write),
       .reg_req_valid_i (1'b0),
       .reg_req_i       ('0),
       .reg_rsp_valid_o (reg_rsp_valid),

@@ -52,6 +52,12 @@ module tb_msl_meas;
 
   logic          meas_busy;
   sample_index_t latch_after;
+  meas_latch_t   latch;
+
+  assign latch_valid  = latch.valid;
+  assign latch_sample = latch.sample;
+  assign latch_after  = latch.after;
+  assign latch_seq    = latch.seq;
 
   msl_meas u_dut (
       .clk_i         (clk),
@@ -61,12 +67,8 @@ module tb_msl_meas;
       .enable_set_i  (enable_set),
       .rs_i          ('0),
       .sample_index_i(sample_index),
-      .latch_valid_o (latch_valid),
-      .latch_sample_o(latch_sample),
-      .latch_after_o (latch_after),
-      .latch_seq_o   (latch_seq),
-      .slot_valid_i  (slot_valid),
-      .slot_i        (slot),
+      .latch_o       (latch),
+      .slot_i        ('{valid: slot_valid, slot: slot}),
       .out_valid_i   (out_valid),
       .out_i         (out),
       .status_i      (status),

@@ -16,14 +16,19 @@ module tb_msl_meas_switch;
 
   always #1 clk = !clk;
 
-  meas_cfg_t                       cfg;
-  logic                            enable_set;
-  rs_meas_t                        rs;
-  sample_index_t                   sample_index;
-  logic                            latch_valid;
-  sample_index_t                   latch_sample;
-  logic          [           15:0] latch_seq;
-  chan_status_t  [NumChannels-1:0] status;
+  meas_cfg_t            cfg;
+  logic                 enable_set;
+  rs_meas_t             rs;
+  sample_index_t        sample_index;
+  logic                 latch_valid;
+  sample_index_t        latch_sample;
+  logic          [15:0] latch_seq;
+  meas_latch_t          latch;
+
+  assign latch_valid  = latch.valid;
+  assign latch_sample = latch.sample;
+  assign latch_seq    = latch.seq;
+  chan_status_t [NumChannels-1:0] status;
 
   msl_meas u_dut (
       .clk_i         (clk),
@@ -32,10 +37,7 @@ module tb_msl_meas_switch;
       .enable_set_i  (enable_set),
       .rs_i          (rs),
       .sample_index_i(sample_index),
-      .latch_valid_o (latch_valid),
-      .latch_sample_o(latch_sample),
-      .latch_seq_o   (latch_seq),
-      .slot_valid_i  (1'b0),
+      .latch_o       (latch),
       .slot_i        ('0),
       .out_valid_i   (1'b0),
       .out_i         ('0),

@@ -168,6 +168,12 @@ module tb_msl_fe_ring;
       .lane_rsp_o          (lane_port_rsp)
   );
 
+  agc_report_t stats_report;
+
+  assign stats      = stats_report.stats;
+  assign stats_seq  = stats_report.seq;
+  assign stats_done = stats_report.done;
+
   msl_fe_stats u_stats (
       .clk_i        (stats_clk),
       .rst_ni       (core_rst_n),
@@ -175,9 +181,7 @@ module tb_msl_fe_ring;
       .word_i       (word_written),
       .window_i     (agc_window),
       .restart_i    (agc_restart),
-      .stats_o      (stats),
-      .seq_o        (stats_seq),
-      .done_o       (stats_done),
+      .report_o     (stats_report),
       .clk_req_o    (stats_clk_req)
   );
 

@@ -385,11 +385,12 @@ weakness found by a test, a proof or by reading the design.
   of WAKE with its first block before W, or to a start during OFF whose
   first block lies before Boff. The stress tests keep clear of both.
 - A read of the whole RTL for release found faults not yet fixed in this
-  revision: `msl_top` past 600 lines of logic and not in Verible format, and
-  record images packed by bit positions. Re-enabling a ring while bursts are
-  in flight inflates its write index, and a unit that never answers a register
-  request hangs the host port (its 15-cycle bound is a simulation assertion
-  only).
+  revision: `msl_top` still past 600 lines of logic (663 non-blank lines that
+  are not only a comment, with most unit interfaces already in packed
+  structs), and record images packed by bit positions. Re-enabling a ring
+  while bursts are in flight inflates its write index, and a unit that never
+  answers a register request hangs the host port (its 15-cycle bound is a
+  simulation assertion only).
 - Control and data labels of the mutants come from signal names, so some are
   rough. M01 is waived as equivalent on a Yosys `equiv_induct` proof whose
   script is not committed. One row is kept for power control.
