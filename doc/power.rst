@@ -361,7 +361,7 @@ The front-end port has no ``fe_enable`` input and keeps capturing, formatting
 and packing samples in the off interval, because the ring writer counts the
 words to find ``Bon``. Its core-side synchronizers run on the ungated core
 clock in every window. The ring's clock gate opens for every word the port
-delivers (``clk_req_o`` includes ``word_valid_i``), about 1.1 million edges per
+delivers (``clk_req_o`` includes ``word_i.valid``), about 1.1 million edges per
 second in the off window, and the macros sit on that clock. Their ``ce_in`` is
 high for only 15 accesses in the whole off window, but the ``fakeram`` Liberty
 model charges 1.345 pJ on every clock edge with no condition on ``ce_in``, so

@@ -800,9 +800,10 @@ Top                    Checked outputs
                        AXI4-Lite ``awready``, ``wready``, ``bvalid``,
                        ``arready`` and ``rvalid``, the AXI4 ``awvalid``,
                        ``wvalid``, ``wlast`` and ``bready``
-``msl_rate_switch``    ``reg_rsp_valid_o``, ``fe_arm_o``, ``commit_o``,
-                       ``armed_o``, ``irq_o``, ``clk_en_o``, the armed and go
-                       flags of ``sched_o`` and the go flag of ``meas_o``
+``msl_rate_switch``    ``reg_rsp_valid_o``, ``clk_en_o``, the arm level of
+                       ``fe_arm_o``, the commit, armed and irq flags of
+                       ``host_o``, the armed and go flags of ``sched_o`` and
+                       the go flag of ``meas_o``
 =====================  ======================================================
 
 The clock gate and the fakeram macros have no function in the Liberty files,

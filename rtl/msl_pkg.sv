@@ -58,6 +58,12 @@ package msl_pkg;
     ring_word_t data;
   } ring_read_rsp_t;
 
+  // Ring word from the front-end port
+  typedef struct packed {
+    logic       valid;
+    ring_word_t word;
+  } ring_word_write_t;
+
   typedef enum logic [1:0] {
     FmtReal1 = 2'd0,
     FmtReal2 = 2'd1,
@@ -285,6 +291,11 @@ package msl_pkg;
     chan_code_cfg_t code_cfg;
     rates_t rates;
   } lane_job_t;
+
+  typedef struct packed {
+    logic      valid;
+    lane_job_t job;
+  } lane_job_write_t;
 
   // Lane to scheduler: context write-back after a block
   typedef struct packed {

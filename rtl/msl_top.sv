@@ -112,8 +112,7 @@ module msl_top
   msl_host_pkg::dma_ring_status_t                    dma_ring_status;
 
   // Front end and ring
-  logic                                              fe_word_valid;
-  ring_word_t                                        fe_word;
+  ring_word_write_t                                  fe_word;
   logic                                              fifo_clearing;
   logic                                              fifo_clear_start;
   logic                           [            31:0] lost_count;
@@ -125,9 +124,8 @@ module msl_top
   logic                                              stream_break;
   logic                                              stream_break_pulse;
   agc_report_t                                       agc;
-  logic                                              rs_fe_arm;
   logic                                              fe_core_clk_en;
-  msl_rs_pkg::rs_target_t                            rs_fe_target;
+  msl_rs_pkg::rs_fe_arm_t                            rs_fe_arm;
   msl_rs_pkg::rs_event_e                             rs_fe_event;
 
   msl_fe_port u_fe_port (
@@ -143,13 +141,11 @@ module msl_top
       .clk_force_i     (clk_force),
       .clk_en_o        (fe_core_clk_en),
       .cfg_i           (host_cfg.fe),
-      .word_valid_o    (fe_word_valid),
       .word_o          (fe_word),
       .clearing_o      (fifo_clearing),
       .clear_start_o   (fifo_clear_start),
       .lost_count_o    (lost_count),
       .rs_arm_i        (rs_fe_arm),
-      .rs_target_i     (rs_fe_target),
       .rs_event_o      (rs_fe_event)
   );
 
@@ -171,7 +167,6 @@ module msl_top
       .awake_i             (mem_settled.ring),
       .clk_req_o           (ring_clk_req),
       .write_enable_i      (ring_write_enable),
-      .word_valid_i        (fe_word_valid),
       .word_i              (fe_word),
       .clearing_i          (fifo_clearing),
       .sample_index_o      (sample_index),
@@ -242,9 +237,8 @@ module msl_top
   logic                               sched_cmd_ready;
   chan_t                              rate_rd_chan;
   rates_t                             rate_rd_data;
-  logic                               job_valid;
+  lane_job_write_t                    job;
   logic                               job_ready;
-  lane_job_t                          job;
   lane_wb_write_t                     wb;
   lane_rec_write_t                    rec;
   spacing_refusal_t                   spacing_refused;
@@ -289,9 +283,9 @@ module msl_top
       .set_rd_data_i         (settings_rd_data),
       .rate_rd_chan_o        (rate_rd_chan),
       .rate_rd_data_i        (rate_rd_data),
-      .job_valid_o           (job_valid),
+      .job_valid_o           (job.valid),
       .job_ready_i           (job_ready),
-      .job_o                 (job),
+      .job_o                 (job.job),
       .wb_valid_i            (wb.valid),
       .wb_i                  (wb.wb),
       .rec_valid_i           (rec.valid),
@@ -326,9 +320,8 @@ module msl_top
       .mem_sleep_i      (mem_sleep.track),
       .format_i         (host_cfg.fe.format),
       .code_gen_cfg_i   (host_cfg.code_gen),
-      .job_valid_i      (job_valid),
-      .job_ready_o      (job_ready),
       .job_i            (job),
+      .job_ready_o      (job_ready),
       .ring_req_o       (lane_ring_req),
       .ring_rsp_i       (lane_ring_rsp),
       .wb_o             (wb),
@@ -373,7 +366,6 @@ module msl_top
       .pwr_on_i            (pwr_on),
       .acq_busy_i          (acq_busy),
       .fe_arm_o            (rs_fe_arm),
-      .fe_target_o         (rs_fe_target),
       .fe_event_i          (rs_fe_event),
       .sched_o             (rs_sched),
       .sched_done_i        (sched_rs_done),
@@ -709,7 +701,7 @@ module msl_top
       .sched_req_i        (sched_clk_req),
       .acq_req_i          (acq_clk_req),
       .host_chan_req_i    (host_chan_clk_req),
-      .job_valid_i        (job_valid),
+      .job_valid_i        (job.valid),
       .lane_busy_i        (lane_busy),
       .lane_cm_req_i      (lane_cm_req.req),
       .rec_valid_i        (rec.valid),

@@ -118,7 +118,7 @@ The port asks for its clock while:
 
 The request opens the gate in the cycle it rises, so a word is offered to the
 ring in the same cycle as without gating and the latency table below is
-unchanged. ``word_valid_o`` and the FIFO's pop are qualified by the enable.
+unchanged. ``word_o.valid`` and the FIFO's pop are qualified by the enable.
 In steady flow the gate opens once per word, that is for one core cycle in
 every 16 samples. Each gated flop group carries an assertion, on the
 free-running clock, that it would not change in a cycle without a request,
@@ -141,8 +141,8 @@ Sample k of the count is therefore sample k of block ``S0`` onwards, where
 FIFO full never reaches the ring, so its 16 samples are taken off the count
 again.
 
-The rate switch sends its target as ``rs_target_i``, which is ``(B - S0) mod
-256``, and raises ``rs_arm_i`` one core cycle later. The target passes a
+The rate switch sends its target as ``rs_arm_i.target``, which is ``(B - S0)
+mod 256``, and raises ``rs_arm_i.arm`` one core cycle later. The target passes a
 two-stage synchronizer and the arm level a three-stage one, so the target has
 settled when the port sees the level. The port then waits for the sample whose
 count is ``1,024 x target - 1`` (modulo 2^18). The compare is made against

@@ -93,10 +93,10 @@ Ports
      - in
      - 1
      - sequencer in ON with no channel sleeping, acquisition search running
-   * - ``fe_arm_o``, ``fe_target_o``
+   * - ``fe_arm_o``
      - out
-     - 1, ``rs_target_t``
-     - arm level and target block to the front-end port
+     - ``rs_fe_arm_t``
+     - arm level (``arm``) and target block (``target``) to the front-end port
    * - ``fe_event_i``
      - in
      - ``rs_event_e``

@@ -8,20 +8,20 @@ module reset_rate_switch;
   reg [31:0] write_block_i, stream_start_block_i;
   reg [1:0] fe_event_i;
 
-  wire clk_en_o, reg_rsp_valid_o, fe_arm_o, commit_o, armed_o, irq_o;
+  wire clk_en_o, reg_rsp_valid_o;
   wire [32:0] reg_rsp_o;
-  wire [7:0] fe_target_o;
+  wire [8:0] fe_arm_o;
   wire [97:0] sched_o;
-  wire [31:0] rate_k_o, period_int_o;
-  wire [15:0] period_frac_o;
+  wire [82:0] host_o;
   wire [144:0] meas_o;
 
   msl_rate_switch u_dut (.*);
 
-  // Checked outputs, sched_o and meas_o lead with their armed and go flags
-  wire [8:0] control = {clk_en_o, reg_rsp_valid_o, fe_arm_o, commit_o, armed_o, irq_o,
+  // Checked outputs, sched_o and meas_o lead with their armed and go flags. fe_arm_o leads with
+  // the arm level, host_o with armed and commit and ends with irq.
+  wire [8:0] control = {clk_en_o, reg_rsp_valid_o, fe_arm_o[8], host_o[81], host_o[82], host_o[0],
                         sched_o[97:96], meas_o[144]};
-  localparam NAMES = "clk_en_o reg_rsp_valid_o fe_arm_o commit_o armed_o irq_o sched_o.armed sched_o.go meas_o.go";
+  localparam NAMES = "clk_en_o reg_rsp_valid_o fe_arm_o.arm host_o.commit host_o.armed host_o.irq sched_o.armed sched_o.go meas_o.go";
 
   always #1.111 clk_i = (clk_i === 1'b0);
 

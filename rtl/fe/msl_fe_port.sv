@@ -11,26 +11,24 @@ module msl_fe_port
   import msl_pkg::*;
   import msl_rs_pkg::*;
 (
-    input  logic                   fe_clk_i,
-    input  logic                   fe_rst_ni,
-    input  logic       [SlotW-1:0] fe_data_i,
-    input  logic                   fe_valid_i,
-    input  logic                   fe_blank_i,
-    output logic                   fe_rate_switch_o,
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   test_mode_i,
-    input  logic                   clk_force_i,
-    output logic                   clk_en_o,
-    input  fe_cfg_t                cfg_i,
-    output logic                   word_valid_o,
-    output ring_word_t             word_o,
-    output logic                   clearing_o,
-    output logic                   clear_start_o,
-    output logic       [     31:0] lost_count_o,
-    input  logic                   rs_arm_i,
-    input  rs_target_t             rs_target_i,
-    output rs_event_e              rs_event_o
+    input  logic                         fe_clk_i,
+    input  logic                         fe_rst_ni,
+    input  logic             [SlotW-1:0] fe_data_i,
+    input  logic                         fe_valid_i,
+    input  logic                         fe_blank_i,
+    output logic                         fe_rate_switch_o,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         test_mode_i,
+    input  logic                         clk_force_i,
+    output logic                         clk_en_o,
+    input  fe_cfg_t                      cfg_i,
+    output ring_word_write_t             word_o,
+    output logic                         clearing_o,
+    output logic                         clear_start_o,
+    output logic             [     31:0] lost_count_o,
+    input  rs_fe_arm_t                   rs_arm_i,
+    output rs_event_e                    rs_event_o
 );
 
   localparam int unsigned FifoDepth = 16;
@@ -360,7 +358,7 @@ module msl_fe_port
   ) u_sync_rs_arm (
       .clk_i (fe_clk_i),
       .rst_ni(fe_rst_n),
-      .d_i   (rs_arm_i),
+      .d_i   (rs_arm_i.arm),
       .q_o   (arm_fe)
   );
 
@@ -371,7 +369,7 @@ module msl_fe_port
   ) u_sync_rs_target (
       .clk_i (fe_clk_i),
       .rst_ni(fe_rst_n),
-      .d_i   (rs_target_i),
+      .d_i   (rs_arm_i.target),
       .q_o   (target_fe)
   );
 
@@ -468,12 +466,12 @@ module msl_fe_port
       .rd_rst_ni     (rst_ni),
       .rd_clk_req_o  (fifo_clk_req),
       .rd_valid_o    (rd_valid),
-      .rd_data_o     (word_o),
+      .rd_data_o     (word_o.word),
       .rd_ready_i    (core_clk_en),
       .rd_clearing_o (rd_clearing)
   );
 
-  assign word_valid_o = rd_valid && core_clk_en;
+  assign word_o.valid = rd_valid && core_clk_en;
   assign clearing_o   = rd_clearing;
 
   // Clear start
@@ -592,15 +590,15 @@ module msl_fe_port
       fe_clk_i, fe_rst_n)
   `MSL_ASSERT(WordPulse, word_valid_q |=> !word_valid_q, fe_clk_i, fe_rst_n)
   `MSL_ASSERT(LostNeverFalls, lost_q >= $past(lost_q), fe_clk_i, fe_rst_n)
-  `MSL_ASSERT(NoWordWhileClearing, word_valid_o |-> !clearing_o, clk_i, rst_ni)
+  `MSL_ASSERT(NoWordWhileClearing, word_o.valid |-> !clearing_o, clk_i, rst_ni)
   `MSL_ASSERT(ClearStartPulse, clear_start_o |=> !clear_start_o, clk_i, rst_ni)
   `MSL_ASSERT(SwitchStrobePulse, fe_rate_switch_o |=> !fe_rate_switch_o, fe_clk_i, fe_rst_n)
   `MSL_ASSERT(SwitchEventGray, $onehot0(event_q ^ $past(event_q)) || (event_q == RsEventNone),
               fe_clk_i, fe_rst_n)
-  `MSL_ASSERT_KNOWN(WordValidKnown, word_valid_o, clk_i, rst_ni)
+  `MSL_ASSERT_KNOWN(WordValidKnown, word_o.valid, clk_i, rst_ni)
   `MSL_ASSERT(CoreStillWithoutRequest, !core_clk_req |=> $stable({clearing_seen_q, clear_start_q,
                                                                   snap_ack_q, lost_core_q}), clk_i,
               rst_ni)
-  `MSL_ASSERT(WordOnlyThroughOpenGate, word_valid_o |-> core_clk_en && core_clk_req, clk_i, rst_ni)
+  `MSL_ASSERT(WordOnlyThroughOpenGate, word_o.valid |-> core_clk_en && core_clk_req, clk_i, rst_ni)
 
 endmodule

@@ -16,24 +16,23 @@ module msl_sample_ring
     // Narrower than the sample index only for the formal proof, where it wraps early
     parameter int unsigned INDEX_W         = SampleIndexW
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           sleep_i,
-    input  logic           awake_i,
-    output logic           clk_req_o,
-    input  logic           write_enable_i,
-    input  logic           word_valid_i,
-    input  ring_word_t     word_i,
-    input  logic           clearing_i,
-    output sample_index_t  sample_index_o,
-    output block_t         write_block_o,
-    output block_t         stream_start_block_o,
-    output logic           word_strobe_o,
-    output ring_word_t     word_written_o,
-    input  ring_read_req_t cap_req_i,
-    output ring_read_rsp_t cap_rsp_o,
-    input  ring_read_req_t lane_req_i,
-    output ring_read_rsp_t lane_rsp_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             sleep_i,
+    input  logic             awake_i,
+    output logic             clk_req_o,
+    input  logic             write_enable_i,
+    input  ring_word_write_t word_i,
+    input  logic             clearing_i,
+    output sample_index_t    sample_index_o,
+    output block_t           write_block_o,
+    output block_t           stream_start_block_o,
+    output logic             word_strobe_o,
+    output ring_word_t       word_written_o,
+    input  ring_read_req_t   cap_req_i,
+    output ring_read_rsp_t   cap_rsp_o,
+    input  ring_read_req_t   lane_req_i,
+    output ring_read_rsp_t   lane_rsp_o
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
@@ -66,9 +65,9 @@ module msl_sample_ring
       word_valid_q <= 1'b0;
       word_q       <= '0;
     end else begin
-      word_valid_q <= word_valid_i;
-      if (word_valid_i) begin
-        word_q <= word_i;
+      word_valid_q <= word_i.valid;
+      if (word_i.valid) begin
+        word_q <= word_i.word;
       end
     end
   end
@@ -221,14 +220,14 @@ module msl_sample_ring
     end
   end
 
-  assign clk_req_o = word_valid_i || word_valid_q || cap_req_i.req || lane_req_i.req || cap_read_q
+  assign clk_req_o = word_i.valid || word_valid_q || cap_req_i.req || lane_req_i.req || cap_read_q
       || lane_read_q || cap_valid_q || lane_valid_q || (clearing_i != round_pending_q)
       || (sleep_i != sleep_seen_q) || (!sleep_i && !awake_i);
 
   // Time base checks
   `MSL_ASSERT(PointerFollowsIndex, pointer_q == index_q[WordShift+:AddrW], clk_i, rst_ni)
   `MSL_ASSERT(IndexWordAligned, index_q[WordShift-1:0] == '0, clk_i, rst_ni)
-  `MSL_ASSERT(NoWordWhileClearing, word_valid_i |-> !clearing_i, clk_i, rst_ni)
+  `MSL_ASSERT(NoWordWhileClearing, word_i.valid |-> !clearing_i, clk_i, rst_ni)
   `MSL_ASSERT(RoundedOnLeave, leave_clear |=> index_q[BlockShift-1:0] == '0, clk_i, rst_ni)
   `MSL_ASSERT(IndexSteps, index_q != $past(index_q) |-> $past(word_valid_q || leave_clear), clk_i,
               rst_ni)

@@ -31,8 +31,7 @@ module msl_rate_switch
     input  logic          pwr_on_i,
     input  logic          acq_busy_i,
     // front-end port
-    output logic          fe_arm_o,
-    output rs_target_t    fe_target_o,
+    output rs_fe_arm_t    fe_arm_o,
     input  rs_event_e     fe_event_i,
     // scheduler
     output rs_sched_t     sched_o,
@@ -230,8 +229,8 @@ module msl_rate_switch
     end
   end
 
-  assign fe_arm_o    = fe_arm_q;
-  assign fe_target_o = target_q;
+  assign fe_arm_o.arm    = fe_arm_q;
+  assign fe_arm_o.target = target_q;
 
   // Dead interval
   // X = M x RS_CORE_RATIO and Y = RS_RATIO x 2^8, both in 2^-32 sample. We subtract in two
@@ -460,7 +459,7 @@ module msl_rate_switch
               rst_ni)
   `MSL_ASSERT(CommitPulse, host_o.commit |=> !host_o.commit, clk_i, rst_ni)
   `MSL_ASSERT(CommitDuringGo, host_o.commit |-> sched_o.go, clk_i, rst_ni)
-  `MSL_ASSERT(ArmHoldsTarget, fe_arm_o |-> $stable(fe_target_o), clk_i, rst_ni)
+  `MSL_ASSERT(ArmHoldsTarget, fe_arm_o.arm |-> $stable(fe_arm_o.target), clk_i, rst_ni)
   `MSL_ASSERT(StrobedPastLast, state_q inside {StTiming, StCompute, StGo} |-> strobed_q, clk_i,
               rst_ni)
   `MSL_ASSERT(DeadAfterTiming, low_valid_q |-> $past(state_q) == StCompute || !host_o.armed, clk_i,

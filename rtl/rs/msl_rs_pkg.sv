@@ -31,6 +31,12 @@ package msl_rs_pkg;
   localparam int unsigned BlockSampleW = SampleInWordW + WordInBlockW;
   typedef logic [RsTargetW-1:0] rs_target_t;
 
+  // Arm level and target block from the rate switch to the front-end port
+  typedef struct packed {
+    logic       arm;
+    rs_target_t target;
+  } rs_fe_arm_t;
+
   // Front-end events, Gray coded so that both edges pass one synchronizer
   typedef enum logic [1:0] {
     RsEventNone  = 2'b00,

@@ -105,6 +105,11 @@ module tb_msl_fe_ring;
       .rst_no     (core_rst_n)
   );
 
+  ring_word_write_t word_write;
+
+  assign word_valid = word_write.valid;
+  assign word       = word_write.word;
+
   msl_fe_port u_fe (
       .fe_clk_i        (fe_clk),
       .fe_rst_ni       (fe_rst_pin_n),
@@ -117,13 +122,11 @@ module tb_msl_fe_ring;
       .test_mode_i     (1'b0),
       .clk_force_i     (1'b0),
       .cfg_i           (cfg),
-      .word_valid_o    (word_valid),
-      .word_o          (word),
+      .word_o          (word_write),
       .clearing_o      (clearing),
       .clear_start_o   (clear_start),
       .lost_count_o    (lost_count),
-      .rs_arm_i        (1'b0),
-      .rs_target_i     ('0),
+      .rs_arm_i        ('0),
       .rs_event_o      ()
   );
 
@@ -154,8 +157,7 @@ module tb_msl_fe_ring;
       .awake_i             (1'b1),
       .clk_req_o           (ring_clk_req),
       .write_enable_i      (1'b1),
-      .word_valid_i        (word_valid),
-      .word_i              (word),
+      .word_i              (word_write),
       .clearing_i          (clearing),
       .sample_index_o      (sample_index),
       .write_block_o       (write_block),

@@ -46,22 +46,27 @@ module tb_msl_fe_switch;
   );
 
   // DUT connections
-  logic          [SlotW-1:0] fe_data;
-  logic                      fe_valid;
-  logic                      fe_rate_switch;
-  logic                      word_valid;
-  ring_word_t                word;
-  logic                      clearing;
-  logic                      clear_start;
-  logic          [     31:0] lost_count;
-  logic                      rs_arm;
-  rs_target_t                rs_target;
-  rs_event_e                 rs_event;
-  sample_index_t             sample_index;
-  block_t                    write_block;
-  block_t                    stream_start;
-  logic                      word_strobe;
-  ring_word_t                word_written;
+  logic             [SlotW-1:0] fe_data;
+  logic                         fe_valid;
+  logic                         fe_rate_switch;
+  logic                         word_valid;
+  ring_word_t                   word;
+  logic                         clearing;
+  logic                         clear_start;
+  logic             [     31:0] lost_count;
+  logic                         rs_arm;
+  rs_target_t                   rs_target;
+  rs_event_e                    rs_event;
+  sample_index_t                sample_index;
+  block_t                       write_block;
+  block_t                       stream_start;
+  logic                         word_strobe;
+  ring_word_t                   word_written;
+
+  ring_word_write_t             word_write;
+
+  assign word_valid = word_write.valid;
+  assign word       = word_write.word;
 
   msl_fe_port u_fe (
       .fe_clk_i        (fe_clk),
@@ -75,13 +80,11 @@ module tb_msl_fe_switch;
       .test_mode_i     (1'b0),
       .clk_force_i     (1'b0),
       .cfg_i           ('{format: FmtComplex2, default: '0}),
-      .word_valid_o    (word_valid),
-      .word_o          (word),
+      .word_o          (word_write),
       .clearing_o      (clearing),
       .clear_start_o   (clear_start),
       .lost_count_o    (lost_count),
-      .rs_arm_i        (rs_arm),
-      .rs_target_i     (rs_target),
+      .rs_arm_i        ('{arm: rs_arm, target: rs_target}),
       .rs_event_o      (rs_event)
   );
 
@@ -92,8 +95,7 @@ module tb_msl_fe_switch;
       .awake_i             (1'b1),
       .clk_req_o           (),
       .write_enable_i      (1'b1),
-      .word_valid_i        (word_valid),
-      .word_i              (word),
+      .word_i              (word_write),
       .clearing_i          (clearing),
       .sample_index_o      (sample_index),
       .write_block_o       (write_block),

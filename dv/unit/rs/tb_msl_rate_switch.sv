@@ -44,7 +44,12 @@ module tb_msl_rate_switch;
   assign period_frac = host.period_frac;
   assign armed       = host.armed;
   assign irq         = host.irq;
-  rs_meas_t meas;
+  rs_meas_t   meas;
+
+  rs_fe_arm_t fe_arm_bus;
+
+  assign fe_arm    = fe_arm_bus.arm;
+  assign fe_target = fe_arm_bus.target;
 
   msl_rate_switch u_dut (
       .clk_i               (clk),
@@ -61,8 +66,7 @@ module tb_msl_rate_switch;
       .stream_break_i      (stream_break),
       .pwr_on_i            (pwr_on),
       .acq_busy_i          (acq_busy),
-      .fe_arm_o            (fe_arm),
-      .fe_target_o         (fe_target),
+      .fe_arm_o            (fe_arm_bus),
       .fe_event_i          (fe_event),
       .sched_o             (sched),
       .sched_done_i        (sched_done),
