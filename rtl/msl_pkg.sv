@@ -386,6 +386,14 @@ package msl_pkg;
     logic spacing_refused;
   } chan_status_t;
 
+  // Channel state, activity and stop flags and the start refusal, from the scheduler
+  typedef struct packed {
+    chan_status_t [NumChannels-1:0] status;
+    logic [NumChannels-1:0] active;
+    logic [NumChannels-1:0] stopped;
+    logic refused;
+  } sched_status_t;
+
   // Host start request, from the channel window. Refuse marks a hand-off the host found busy,
   // which goes through the start path only so that the scheduler refuses it.
   typedef struct packed {

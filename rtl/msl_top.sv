@@ -233,37 +233,34 @@ module msl_top
   );
 
   // Scheduler, lane and loop engine
-  sched_cmd_write_t                   sched_cmd;
-  logic                               sched_cmd_ready;
-  chan_t                              rate_rd_chan;
-  rates_t                             rate_rd_data;
-  lane_job_write_t                    job;
-  logic                               job_ready;
-  lane_wb_write_t                     wb;
-  lane_rec_write_t                    rec;
-  spacing_refusal_t                   spacing_refused;
-  epoch_ack_write_t                   ack;
-  chan_status_t     [NumChannels-1:0] chan_status;
-  logic             [NumChannels-1:0] chan_active;
-  logic             [NumChannels-1:0] chan_stopped;
-  logic                               start_refused;
-  meas_latch_t                        latch;
-  meas_slot_write_t                   slot;
-  logic                               lane_busy;
-  loop_out_write_t                    out;
+  sched_cmd_write_t sched_cmd;
+  logic             sched_cmd_ready;
+  chan_t            rate_rd_chan;
+  rates_t           rate_rd_data;
+  lane_job_write_t  job;
+  logic             job_ready;
+  lane_wb_write_t   wb;
+  lane_rec_write_t  rec;
+  spacing_refusal_t spacing_refused;
+  epoch_ack_write_t ack;
+  sched_status_t    sched_status;
+  meas_latch_t      latch;
+  meas_slot_write_t slot;
+  logic             lane_busy;
+  loop_out_write_t  out;
 
   // Scheduler side of the duty cycle and the rate switch
-  pwr_sched_t                         pwr_sched;
-  rs_sched_t                          rs_sched;
-  logic                               pwr_on;
-  logic                               sched_asleep;
-  logic                               sched_prop_done;
-  logic                               sched_rs_done;
-  rescale_write_t                     rescale;
-  logic                               rescale_ready;
+  pwr_sched_t       pwr_sched;
+  rs_sched_t        rs_sched;
+  logic             pwr_on;
+  logic             sched_asleep;
+  logic             sched_prop_done;
+  logic             sched_rs_done;
+  rescale_write_t   rescale;
+  logic             rescale_ready;
 
   // Scheduler clock
-  logic                               sched_clk;
+  logic             sched_clk;
 
   msl_sched u_sched (
       .clk_i                 (sched_clk),
@@ -294,10 +291,10 @@ module msl_top
       .spacing_refused_chan_i(spacing_refused.chan),
       .ack_valid_i           (ack.valid),
       .ack_i                 (ack.ack),
-      .status_o              (chan_status),
-      .active_o              (chan_active),
-      .stopped_o             (chan_stopped),
-      .refused_o             (start_refused),
+      .status_o              (sched_status.status),
+      .active_o              (sched_status.active),
+      .stopped_o             (sched_status.stopped),
+      .refused_o             (sched_status.refused),
       .pwr_i                 (pwr_sched),
       .asleep_o              (sched_asleep),
       .prop_done_o           (sched_prop_done),
@@ -397,7 +394,7 @@ module msl_top
       .start_ready_o   (start_ready),
       .rec_valid_i     (rec.valid),
       .rec_i           (rec.rec),
-      .status_i        (chan_status),
+      .status_i        (sched_status.status),
       .cmd_o           (sched_cmd),
       .cmd_ready_i     (sched_cmd_ready),
       .ack_o           (ack),
@@ -456,7 +453,7 @@ module msl_top
       .slot_i        (slot),
       .out_valid_i   (data_valid),
       .out_i         (data_out),
-      .status_i      (chan_status),
+      .status_i      (sched_status.status),
       .in_flight_i   (data_in_flight),
       .rec_valid_o   (meas_rec_valid),
       .rec_o         (meas_rec),
@@ -548,7 +545,7 @@ module msl_top
       .rst_ni          (core_rst_n),
       .mem_sleep_i     (mem_sleep.track),
       .in_i            (out),
-      .status_i        (chan_status),
+      .status_i        (sched_status.status),
       .reg_req_valid_i (unit_req_valid[UnitData]),
       .reg_req_i       (unit_req),
       .reg_rsp_valid_o (unit_rsp_valid[UnitData]),
@@ -609,10 +606,7 @@ module msl_top
       .start_done_i     (start_done),
       .stop_valid_o     (stop_valid),
       .stop_chan_o      (stop_chan),
-      .chan_status_i    (chan_status),
-      .chan_active_i    (chan_active),
-      .chan_stopped_i   (chan_stopped),
-      .refused_i        (start_refused),
+      .sched_i          (sched_status),
       .ack_i            (ack),
       .lane_enable_i    (clk_en[PwrLane]),
       .chan_data_i      (chan_data),

@@ -258,11 +258,11 @@ exactly as for a host start, with no extra path in the host.
 
 ``start_done_i`` only says that the scheduler has taken the command, not what
 it decided, so the hand-off waits one step further. It ends when either
-``refused_i`` pulses or the channel's generation differs from the one captured
-at decode, whichever comes first. Then ``acq_handoff_rsp_o.done`` pulses for one
-cycle with ``acq_handoff_rsp_o.refused`` valid beside it. Refused is reported when
-the host found the channel busy or the scheduler refused the start (for
-example on a stream break or the legality rule).
+``sched_i.refused`` pulses or the channel's generation differs from the one
+captured at decode, whichever comes first. Then ``acq_handoff_rsp_o.done``
+pulses for one cycle with ``acq_handoff_rsp_o.refused`` valid beside it.
+Refused is reported when the host found the channel busy or the scheduler
+refused the start (for example on a stream break or the legality rule).
 
 A channel found busy can go idle before the start reaches the scheduler. The
 start therefore carries ``refuse`` (``loop_start_t``), and the loop engine

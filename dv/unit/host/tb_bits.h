@@ -109,3 +109,11 @@ constexpr int kReady = kDone + 1;
 
 // Valid bit of msl_pkg::epoch_ack_write_t, above the 24-bit acknowledgement
 constexpr int kAckValid = 24;
+
+// Field positions in msl_pkg::sched_status_t for 64 channels
+namespace sched_fields {
+constexpr int kRefused = 0;
+constexpr int kStopped = kRefused + 1;
+constexpr int kActive = kStopped + 64;
+constexpr int kStatus = kActive + 64;
+}  // namespace sched_fields

@@ -207,10 +207,14 @@ class Bench {
   }
 
   void set_state(int chan, int state) {
-    setf(dut_->chan_status_i, kStatusBits * chan + 7, 2, state);
+    setf(dut_->sched_i, sched_fields::kStatus + kStatusBits * chan + 7, 2, state);
   }
-  int state_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 7, 2)); }
-  int gen_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 5, 2)); }
+  int state_of(int chan) {
+    return int(getf(dut_->sched_i, sched_fields::kStatus + kStatusBits * chan + 7, 2));
+  }
+  int gen_of(int chan) {
+    return int(getf(dut_->sched_i, sched_fields::kStatus + kStatusBits * chan + 5, 2));
+  }
 
   void drive_handoff() {
     auto& h = dut_->acq_handoff_req_i;
@@ -302,7 +306,10 @@ class Bench {
   }
 
   void cycle() {
-    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;
+    if (refused_pulse_) {
+      setf(dut_->sched_i, sched_fields::kRefused, 1, 0);
+      refused_pulse_ = false;
+    }
 
     // Scheduler reads in the background, never two in a row, contend for the window RAM port.
     // No channel can be active while the window RAM is cleared after reset, so none come then.
@@ -386,9 +393,10 @@ class Bench {
     if (decide_delay_ > 0 && --decide_delay_ == 0) {
       if (state_of(decide_chan_) == MSL_CH_STATE_IDLE && !decide_refuse_) {
         set_state(decide_chan_, MSL_CH_STATE_ACTIVE);
-        setf(dut_->chan_status_i, kStatusBits * decide_chan_ + 5, 2, (gen_of(decide_chan_) + 1) & 3);
+        setf(dut_->sched_i, sched_fields::kStatus + kStatusBits * decide_chan_ + 5, 2,
+             (gen_of(decide_chan_) + 1) & 3);
       } else {
-        dut_->refused_i = 1;
+        setf(dut_->sched_i, sched_fields::kRefused, 1, 1);
         refused_pulse_ = true;
         decisions_refused++;
       }
@@ -767,24 +775,24 @@ int main(int argc, char** argv) {
   tb.cycle();
   tb.cycle();
   tb.check(tb.dut_->irq_o == 0, "irq_o drops after the clear");
-  tb.dut_->refused_i = 1;
+  setf(tb.dut_->sched_i, sched_fields::kRefused, 1, 1);
   tb.cycle();
-  tb.dut_->refused_i = 0;
+  setf(tb.dut_->sched_i, sched_fields::kRefused, 1, 0);
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_REFUSED_MASK, "refused start sets REFUSED");
   tb.check(tb.dut_->irq_o == 0, "disabled source keeps irq_o low");
   tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
 
   // Stopped channels
-  setf(tb.dut_->chan_stopped_i, 40, 1, 1);
+  setf(tb.dut_->sched_i, sched_fields::kStopped + 40, 1, 1);
   tb.cycle();
-  setf(tb.dut_->chan_stopped_i, 40, 1, 0);
+  setf(tb.dut_->sched_i, sched_fields::kStopped + 40, 1, 0);
   tb.expect_read(MSL_CH_STOPPED_HI, 1u << 8, "CH_STOPPED set by a stop");
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_CHAN_STOP_MASK, "stop sets CHAN_STOP");
   tb.write(MSL_CH_STOPPED_HI, 1u << 8);
   tb.expect_read(MSL_CH_STOPPED_HI, 0, "CH_STOPPED W1C");
 
   // Acknowledged epoch
-  setf(tb.dut_->chan_status_i, kStatusBits * 9 + 5, 2, 2);
+  setf(tb.dut_->sched_i, sched_fields::kStatus + kStatusBits * 9 + 5, 2, 2);
   setf(tb.dut_->ack_i, kAckValid, 1, 1);
   setf(tb.dut_->ack_i, 0, kAckValid, (9u << 18) | (2u << 16) | 0x1234);
   tb.cycle();
@@ -1361,7 +1369,7 @@ int main(int argc, char** argv) {
     ack(c, gen, 0x0020);
     tb.check(pending() && pend_epoch() == 0x0030 && in_force() == packed(e),
              "AT_EPOCH write replaces a pending setting");
-    setf(tb.dut_->chan_status_i, kStatusBits * c + 5, 2, (gen + 1) & 3);
+    setf(tb.dut_->sched_i, sched_fields::kStatus + kStatusBits * c + 5, 2, (gen + 1) & 3);
     tb.cycle();
     tb.cycle();
     tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");

@@ -385,7 +385,7 @@ weakness found by a test, a proof or by reading the design.
   of WAKE with its first block before W, or to a start during OFF whose
   first block lies before Boff. The stress tests keep clear of both.
 - A read of the whole RTL for release found faults not yet fixed in this
-  revision: `msl_top` still past 600 lines of logic (655 non-blank lines that
+  revision: `msl_top` still past 600 lines of logic (649 non-blank lines that
   are not only a comment, with most unit interfaces already in packed
   structs), and record images packed by bit positions. Re-enabling a ring
   while bursts are in flight inflates its write index, and a unit that never
