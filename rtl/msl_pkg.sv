@@ -45,6 +45,25 @@ package msl_pkg;
     sample_slot_t [SamplesPerWord-1:0] slot;
   } ring_word_t;
 
+  // Read request to the sample ring
+  typedef struct packed {
+    logic       req;
+    ring_addr_t addr;
+  } ring_read_req_t;
+
+  // Grant and read data from the sample ring
+  typedef struct packed {
+    logic       gnt;
+    logic       valid;
+    ring_word_t data;
+  } ring_read_rsp_t;
+
+  // Ring word from the front-end port
+  typedef struct packed {
+    logic       valid;
+    ring_word_t word;
+  } ring_word_write_t;
+
   typedef enum logic [1:0] {
     FmtReal1 = 2'd0,
     FmtReal2 = 2'd1,
@@ -67,6 +86,14 @@ package msl_pkg;
   localparam int unsigned CodeMemWords = 256;
   localparam int unsigned CodeMemWordW = 64;
   localparam int unsigned CodeMemAddrW = $clog2(CodeMemWords);
+
+  // Code memory request, held until the acknowledge
+  typedef struct packed {
+    logic                    req;
+    logic                    we;
+    logic [CodeMemAddrW-1:0] addr;
+    logic [CodeMemWordW-1:0] wdata;
+  } cm_req_t;
 
   localparam logic [LfsrStagesW-1:0] LfsrStagesMin = LfsrStagesW'(2);
   localparam logic [LfsrStagesW-1:0] LfsrStagesMax = LfsrStagesW'(LfsrW);
@@ -265,6 +292,11 @@ package msl_pkg;
     rates_t rates;
   } lane_job_t;
 
+  typedef struct packed {
+    logic      valid;
+    lane_job_t job;
+  } lane_job_write_t;
+
   // Lane to scheduler: context write-back after a block
   typedef struct packed {
     chan_t chan;
@@ -286,12 +318,33 @@ package msl_pkg;
     logic latch_marker;
   } epoch_rec_t;
 
+  // Strobed lane outputs: an epoch record, a context write-back and a spacing refusal
+  typedef struct packed {
+    logic       valid;
+    epoch_rec_t rec;
+  } lane_rec_write_t;
+
+  typedef struct packed {
+    logic            valid;
+    lane_writeback_t wb;
+  } lane_wb_write_t;
+
+  typedef struct packed {
+    logic  valid;
+    chan_t chan;
+  } spacing_refusal_t;
+
   // Epoch acknowledgement, loop engine to scheduler
   typedef struct packed {
     chan_t chan;
     gen_t gen;
     logic [EpochCountW-1:0] epoch;
   } epoch_ack_t;
+
+  typedef struct packed {
+    logic       valid;
+    epoch_ack_t ack;
+  } epoch_ack_write_t;
 
   // Init command into the scheduler: a channel's start, with refuse set on a start that the loop
   // engine found illegal
@@ -305,6 +358,11 @@ package msl_pkg;
     logic [NcoW-1:0] carr_inc;
     track_cfg_t cfg;
   } sched_cmd_t;
+
+  typedef struct packed {
+    logic       valid;
+    sched_cmd_t cmd;
+  } sched_cmd_write_t;
 
   // Context of a channel's first block: the programmed phases, fresh code state
   function automatic context_t context_init(sched_cmd_t cmd);
@@ -328,6 +386,14 @@ package msl_pkg;
     logic spacing_refused;
   } chan_status_t;
 
+  // Channel state, activity and stop flags and the start refusal, from the scheduler
+  typedef struct packed {
+    chan_status_t [NumChannels-1:0] status;
+    logic [NumChannels-1:0] active;
+    logic [NumChannels-1:0] stopped;
+    logic refused;
+  } sched_status_t;
+
   // Host start request, from the channel window. Refuse marks a hand-off the host found busy,
   // which goes through the start path only so that the scheduler refuses it.
   typedef struct packed {
@@ -348,6 +414,17 @@ package msl_pkg;
     logic [EpochCountW-1:0] epoch;
   } ol_update_t;
 
+  // Channel starts and open-loop updates from the host to the loop engine
+  typedef struct packed {
+    logic        start_valid;
+    loop_start_t start;
+    logic        ol_valid;
+    ol_update_t  ol;
+    logic        open_loop_valid;
+    chan_t       open_loop_chan;
+    logic        open_loop;
+  } host_loop_t;
+
   // Measurement latch slot, written by the lane at the latch sample
   typedef struct packed {
     chan_t chan;
@@ -360,6 +437,12 @@ package msl_pkg;
     logic [NcoW-1:0] code_inc;
     logic [NcoW-1:0] carr_inc;
   } meas_slot_t;
+
+  // Slot write strobe from the lane to the measurement unit
+  typedef struct packed {
+    logic       valid;
+    meas_slot_t slot;
+  } meas_slot_write_t;
 
   // Loop-engine outputs appended to an epoch record
   typedef enum logic [1:0] {
@@ -403,6 +486,12 @@ package msl_pkg;
     loop_out_t  loop;
   } epoch_out_t;
 
+  // Record strobe from the loop engine to data extraction
+  typedef struct packed {
+    logic       valid;
+    epoch_out_t out;
+  } loop_out_write_t;
+
   // Front-end configuration, quasi-static levels crossed into the sample clock
   localparam int unsigned BlankWindowW = 4;
   localparam int unsigned BlankThresholdW = 7;
@@ -444,6 +533,25 @@ package msl_pkg;
     logic [AgcWordCountW-1:0] blanked;
   } agc_word_counts_t;
 
+  // Statistics of the last AGC window, its sequence number and the end-of-window strobe
+  typedef struct packed {
+    agc_stats_t         stats;
+    logic [AgcSeqW-1:0] seq;
+    logic               done;
+  } agc_report_t;
+
+  // Front-end, stream and code generator settings from the host registers
+  typedef struct packed {
+    fe_cfg_t               fe;
+    code_gen_cfg_t         code_gen;
+    logic [31:0]           stall_limit;
+    logic [AgcWindowW-1:0] agc_window;
+    logic                  agc_restart;
+    logic                  stream_clear;
+    logic                  fe_enable;
+    logic [31:0]           rate_k;
+  } host_cfg_t;
+
   // Measurement latch configuration
   typedef struct packed {
     logic enable;
@@ -461,6 +569,21 @@ package msl_pkg;
   localparam int unsigned MinLatchPeriod = 131_072;
 
   typedef logic [LatchSeqW-1:0] latch_seq_t;
+
+  // Latch completion report from the measurement unit to the host
+  typedef struct packed {
+    latch_seq_t                 seq;
+    logic [LatchDoneCountW-1:0] count;
+    logic                       done;
+  } meas_done_t;
+
+  // Measurement latch: strobe, latch sample, the writer position it waits for, and sequence
+  typedef struct packed {
+    logic                  valid;
+    sample_index_t sample;
+    sample_index_t         after;
+    latch_seq_t            seq;
+  } meas_latch_t;
 
   // Fixed read latency of the ring ports, request cycle to data
   localparam int unsigned RingReadLatency = 2;
@@ -722,6 +845,18 @@ package msl_pkg;
     logic [31:0] code_freq;
   } acq_handoff_t;
 
+  // Hand-off offer from the acquisition engine, and the host's answer
+  typedef struct packed {
+    logic         valid;
+    acq_handoff_t handoff;
+  } acq_handoff_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic done;
+    logic refused;
+  } acq_handoff_rsp_t;
+
   // Propagation across a duty-cycle gap and rescale across a rate switch, done on a channel's
   // context by the scheduler's arithmetic unit
   localparam int unsigned PropBlocksW = 24;
@@ -773,12 +908,27 @@ package msl_pkg;
     rs_scale_t scale;
   } rs_sched_t;
 
+  // Rate switch state, commit and switched rates toward the host registers
+  typedef struct packed {
+    logic        armed;
+    logic        commit;
+    logic [31:0] rate_k;
+    logic [31:0] period_int;
+    logic [15:0] period_frac;
+    logic        irq;
+  } rs_host_t;
+
   // Scheduler to loop engine: scale the channel's rate-table entry and convert with the new
   // rate constant from now on
   typedef struct packed {
     chan_t chan;
     gen_t  gen;
   } rescale_req_t;
+
+  typedef struct packed {
+    logic         valid;
+    rescale_req_t req;
+  } rescale_write_t;
 
   // CH_TRACK setting written with AT_EPOCH, waiting for its boundary
   typedef struct packed {

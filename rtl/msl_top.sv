@@ -67,103 +67,66 @@ module msl_top
 );
 
   // Core reset
-  logic                                                                       core_rst_n;
+  logic                                              core_rst_n;
 
   // Power control
-  logic                   [NumPwrCounts-1:1]                                  clk_req;
-  logic                   [NumPwrCounts-1:1]                                  clk_en;
-  logic                                                                       force_clocks;
-  mem_sleep_t                                                                 mem_sleep;
-  mem_awake_t                                                                 mem_settled;
-  logic                                                                       mem_wake_req;
-  logic                                                                       mem_awake;
-  logic                                                                       ring_write_hold;
-  logic                                                                       wake_irq;
-  logic                                                                       fe_enable_cfg;
-  logic                                                                       acq_busy;
-  logic                                                                       clk_force;
-  logic                                                                       ring_write_enable;
-  logic                                                                       units_idle;
+  logic                           [NumPwrCounts-1:1] clk_req;
+  logic                           [NumPwrCounts-1:1] clk_en;
+  logic                                              force_clocks;
+  mem_sleep_t                                        mem_sleep;
+  mem_awake_t                                        mem_settled;
+  logic                                              mem_wake_req;
+  logic                                              mem_awake;
+  logic                                              ring_write_hold;
+  logic                                              wake_irq;
+  logic                                              acq_busy;
+  logic                                              clk_force;
+  logic                                              ring_write_enable;
+  logic                                              units_idle;
 
   // Clock requests formed in the units
-  logic                                                                       ring_clk_req;
-  logic                                                                       fe_stats_clk_req;
-  logic                                                                       sched_clk_req;
-  logic                                                                       acq_clk_req;
-  logic                                                                       host_chan_clk_req;
+  logic                                              ring_clk_req;
+  logic                                              fe_stats_clk_req;
+  logic                                              sched_clk_req;
+  logic                                              acq_clk_req;
+  logic                                              host_chan_clk_req;
 
   // Rate switch hooks
-  logic                                                                       rs_armed;
-  logic                                                                       rs_commit;
-  logic                   [            31:0]                                  rs_rate_k;
-  logic                   [            31:0]                                  rs_period_int;
-  logic                   [            15:0]                                  rs_period_frac;
-  logic                                                                       rs_irq;
+  rs_host_t                                          rs_host;
 
   // Register outputs
-  fe_cfg_t                                                                    fe_cfg;
-  logic                   [            31:0]                                  rate_k;
-  logic                   [            31:0]                                  stall_limit;
-  logic                   [  AgcWindowW-1:0]                                  agc_window;
-  logic                                                                       agc_restart;
-  logic                                                                       stream_clear;
-  code_gen_cfg_t                                                              code_gen_cfg;
-  logic                                                                       settings_rd_valid;
-  chan_t                                                                      settings_rd_chan;
-  chan_settings_t                                                             settings_rd_data;
-  logic                                                                       open_loop_valid;
-  chan_t                                                                      open_loop_chan;
-  logic                                                                       open_loop;
-  logic                                                                       start_valid;
-  logic                                                                       start_ready;
-  loop_start_t                                                                start;
-  logic                                                                       stop_valid;
-  chan_t                                                                      stop_chan;
-  logic                                                                       ol_valid;
-  ol_update_t                                                                 ol_update;
-  meas_cfg_t                                                                  meas_cfg;
-  logic                                                                       meas_enable_set;
-  logic                                                                       cm_req;
-  logic                                                                       cm_we;
-  logic                   [CodeMemAddrW-1:0]                                  cm_addr;
-  logic                   [CodeMemWordW-1:0]                                  cm_wdata;
-  logic                                                                       cm_ack;
-  logic                   [CodeMemWordW-1:0]                                  cm_rdata;
-  logic                   [ NumDmaRings-1:0]                                  ring_enable;
-  logic                   [ NumDmaRings-1:0][                   AxiAddrW-1:0] ring_base;
-  logic                   [ NumDmaRings-1:0][msl_host_pkg::RingSizeLog2W-1:0] ring_size_log2;
-  logic                   [ NumDmaRings-1:0][                           31:0] ring_read_index;
-  logic                   [ NumDmaRings-1:0]                                  ring_sync;
-  logic                   [ NumDmaRings-1:0]                                  ring_restart;
-  logic                   [ NumDmaRings-1:0]                                  ring_drops_clear;
-  logic                   [ NumDmaRings-1:0][                           31:0] ring_write_index;
-  logic                   [ NumDmaRings-1:0][                           31:0] ring_drops;
-  logic                   [ NumDmaRings-1:0]                                  ring_halted;
-  logic                   [ NumDmaRings-1:0][                            1:0] ring_resp;
-  logic                   [ NumDmaRings-1:0]                                  ring_busy;
-  logic                                                                       ring_full;
-  logic                                                                       ring_error;
+  host_cfg_t                                         host_cfg;
+  logic                                              settings_rd_valid;
+  chan_t                                             settings_rd_chan;
+  chan_settings_t                                    settings_rd_data;
+  host_loop_t                                        host_loop;
+  logic                                              start_ready;
+  logic                                              stop_valid;
+  chan_t                                             stop_chan;
+  meas_cfg_t                                         meas_cfg;
+  logic                                              meas_enable_set;
+  cm_req_t                                           host_cm_req;
+  logic                                              cm_ack;
+  logic                           [CodeMemWordW-1:0] cm_rdata;
+  msl_host_pkg::dma_ring_ctrl_t                      dma_ring_ctrl;
+  msl_host_pkg::dma_ring_status_t                    dma_ring_status;
 
   // Front end and ring
-  logic                                                                       fe_word_valid;
-  ring_word_t                                                                 fe_word;
-  logic                                                                       fifo_clearing;
-  logic                                                                       fifo_clear_start;
-  logic                   [            31:0]                                  lost_count;
-  sample_index_t                                                              sample_index;
-  block_t                                                                     write_block;
-  block_t                                                                     stream_start_block;
-  logic                                                                       word_strobe;
-  ring_word_t                                                                 word_written;
-  logic                                                                       stream_break;
-  logic                                                                       stream_break_pulse;
-  agc_stats_t                                                                 agc_stats;
-  logic                   [            31:0]                                  agc_seq;
-  logic                                                                       agc_done;
-  logic                                                                       rs_fe_arm;
-  logic                                                                       fe_core_clk_en;
-  msl_rs_pkg::rs_target_t                                                     rs_fe_target;
-  msl_rs_pkg::rs_event_e                                                      rs_fe_event;
+  ring_word_write_t                                  fe_word;
+  logic                                              fifo_clearing;
+  logic                                              fifo_clear_start;
+  logic                           [            31:0] lost_count;
+  sample_index_t                                     sample_index;
+  block_t                                            write_block;
+  block_t                                            stream_start_block;
+  logic                                              word_strobe;
+  ring_word_t                                        word_written;
+  logic                                              stream_break;
+  logic                                              stream_break_pulse;
+  agc_report_t                                       agc;
+  logic                                              fe_core_clk_en;
+  msl_rs_pkg::rs_fe_arm_t                            rs_fe_arm;
+  msl_rs_pkg::rs_event_e                             rs_fe_event;
 
   msl_fe_port u_fe_port (
       .fe_clk_i        (fe_clk_i),
@@ -177,33 +140,25 @@ module msl_top
       .test_mode_i     (test_mode_i),
       .clk_force_i     (clk_force),
       .clk_en_o        (fe_core_clk_en),
-      .cfg_i           (fe_cfg),
-      .word_valid_o    (fe_word_valid),
+      .cfg_i           (host_cfg.fe),
       .word_o          (fe_word),
       .clearing_o      (fifo_clearing),
       .clear_start_o   (fifo_clear_start),
       .lost_count_o    (lost_count),
       .rs_arm_i        (rs_fe_arm),
-      .rs_target_i     (rs_fe_target),
       .rs_event_o      (rs_fe_event)
   );
 
   // Acquisition capture port
-  logic       cap_req;
-  ring_addr_t cap_addr;
-  logic       cap_gnt;
-  logic       cap_valid;
-  ring_word_t cap_data;
+  ring_read_req_t cap_req;
+  ring_read_rsp_t cap_rsp;
 
   // Lane ring port
-  logic       lane_ring_req;
-  ring_addr_t lane_ring_addr;
-  logic       lane_ring_gnt;
-  logic       lane_ring_valid;
-  ring_word_t lane_ring_data;
+  ring_read_req_t lane_ring_req;
+  ring_read_rsp_t lane_ring_rsp;
 
   // Ring clock
-  logic       ring_clk;
+  logic           ring_clk;
 
   msl_sample_ring u_sample_ring (
       .clk_i               (ring_clk),
@@ -212,7 +167,6 @@ module msl_top
       .awake_i             (mem_settled.ring),
       .clk_req_o           (ring_clk_req),
       .write_enable_i      (ring_write_enable),
-      .word_valid_i        (fe_word_valid),
       .word_i              (fe_word),
       .clearing_i          (fifo_clearing),
       .sample_index_o      (sample_index),
@@ -221,15 +175,9 @@ module msl_top
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
       .cap_req_i           (cap_req),
-      .cap_addr_i          (cap_addr),
-      .cap_gnt_o           (cap_gnt),
-      .cap_valid_o         (cap_valid),
-      .cap_data_o          (cap_data),
+      .cap_rsp_o           (cap_rsp),
       .lane_req_i          (lane_ring_req),
-      .lane_addr_i         (lane_ring_addr),
-      .lane_gnt_o          (lane_ring_gnt),
-      .lane_valid_o        (lane_ring_valid),
-      .lane_data_o         (lane_ring_data)
+      .lane_rsp_o          (lane_ring_rsp)
   );
 
   // AGC statistics clock
@@ -240,11 +188,9 @@ module msl_top
       .rst_ni       (core_rst_n),
       .word_strobe_i(word_strobe),
       .word_i       (word_written),
-      .window_i     (agc_window),
-      .restart_i    (agc_restart),
-      .stats_o      (agc_stats),
-      .seq_o        (agc_seq),
-      .done_o       (agc_done),
+      .window_i     (host_cfg.agc_window),
+      .restart_i    (host_cfg.agc_restart),
+      .report_o     (agc),
       .clk_req_o    (fe_stats_clk_req)
   );
 
@@ -259,86 +205,63 @@ module msl_top
       .clear_start_i (fifo_clear_start),
       .word_strobe_i (word_strobe),
       .fe_enable_i   (fe_enable_o),
-      .stall_limit_i (stall_limit),
-      .host_clear_i  (stream_clear),
+      .stall_limit_i (host_cfg.stall_limit),
+      .host_clear_i  (host_cfg.stream_clear),
       .stream_break_o(stream_break),
       .break_o       (stream_break_pulse)
   );
 
   // Code memory, shared by the host window and the acquisition code fill
-  logic                    lane_cm_req;
-  logic                    lane_cm_we;
-  logic [CodeMemAddrW-1:0] lane_cm_addr;
-  logic [CodeMemWordW-1:0] lane_cm_wdata;
-  logic                    lane_cm_ack;
-  logic                    acq_cm_req;
-  logic [CodeMemAddrW-1:0] acq_cm_addr;
-  logic                    acq_cm_ack;
+  cm_req_t                    lane_cm_req;
+  logic                       lane_cm_ack;
+  logic                       acq_cm_req;
+  logic    [CodeMemAddrW-1:0] acq_cm_addr;
+  logic                       acq_cm_ack;
 
   msl_acq_cm_arb u_cm_arb (
-      .clk_i       (core_clk_i),
-      .rst_ni      (core_rst_n),
-      .test_mode_i (test_mode_i),
-      .clk_force_i (clk_force),
-      .host_req_i  (cm_req),
-      .host_we_i   (cm_we),
-      .host_addr_i (cm_addr),
-      .host_wdata_i(cm_wdata),
-      .host_ack_o  (cm_ack),
-      .acq_req_i   (acq_cm_req),
-      .acq_addr_i  (acq_cm_addr),
-      .acq_ack_o   (acq_cm_ack),
-      .cm_req_o    (lane_cm_req),
-      .cm_we_o     (lane_cm_we),
-      .cm_addr_o   (lane_cm_addr),
-      .cm_wdata_o  (lane_cm_wdata),
-      .cm_ack_i    (lane_cm_ack)
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .test_mode_i(test_mode_i),
+      .clk_force_i(clk_force),
+      .host_req_i (host_cm_req),
+      .host_ack_o (cm_ack),
+      .acq_req_i  (acq_cm_req),
+      .acq_addr_i (acq_cm_addr),
+      .acq_ack_o  (acq_cm_ack),
+      .cm_req_o   (lane_cm_req),
+      .cm_ack_i   (lane_cm_ack)
   );
 
   // Scheduler, lane and loop engine
-  logic                              sched_cmd_valid;
-  logic                              sched_cmd_ready;
-  sched_cmd_t                        sched_cmd;
-  chan_t                             rate_rd_chan;
-  rates_t                            rate_rd_data;
-  logic                              job_valid;
-  logic                              job_ready;
-  lane_job_t                         job;
-  logic                              wb_valid;
-  lane_writeback_t                   wb;
-  logic                              rec_valid;
-  epoch_rec_t                        rec;
-  logic                              spacing_refused;
-  chan_t                             spacing_refused_chan;
-  logic                              ack_valid;
-  epoch_ack_t                        ack;
-  chan_status_t    [NumChannels-1:0] chan_status;
-  logic            [NumChannels-1:0] chan_active;
-  logic            [NumChannels-1:0] chan_stopped;
-  logic                              start_refused;
-  logic                              latch_valid;
-  sample_index_t                     latch_sample;
-  latch_seq_t                        latch_seq;
-  logic                              slot_valid;
-  meas_slot_t                        slot;
-  logic                              lane_busy;
-  logic                              out_valid;
-  epoch_out_t                        out;
+  sched_cmd_write_t sched_cmd;
+  logic             sched_cmd_ready;
+  chan_t            rate_rd_chan;
+  rates_t           rate_rd_data;
+  lane_job_write_t  job;
+  logic             job_ready;
+  lane_wb_write_t   wb;
+  lane_rec_write_t  rec;
+  spacing_refusal_t spacing_refused;
+  epoch_ack_write_t ack;
+  sched_status_t    sched_status;
+  meas_latch_t      latch;
+  meas_slot_write_t slot;
+  logic             lane_busy;
+  loop_out_write_t  out;
 
   // Scheduler side of the duty cycle and the rate switch
-  pwr_sched_t                        pwr_sched;
-  rs_sched_t                         rs_sched;
-  logic                              pwr_on;
-  logic                              sched_asleep;
-  logic                              sched_prop_done;
-  logic                              sched_ring_wake;
-  logic                              sched_rs_done;
-  logic                              rescale_valid;
-  logic                              rescale_ready;
-  rescale_req_t                      rescale;
+  pwr_sched_t       pwr_sched;
+  rs_sched_t        rs_sched;
+  logic             pwr_on;
+  logic             sched_asleep;
+  logic             sched_prop_done;
+  logic             sched_ring_wake;
+  logic             sched_rs_done;
+  rescale_write_t   rescale;
+  logic             rescale_ready;
 
   // Scheduler clock
-  logic                              sched_clk;
+  logic             sched_clk;
 
   msl_sched u_sched (
       .clk_i                 (sched_clk),
@@ -347,10 +270,10 @@ module msl_top
       .stream_start_block_i  (stream_start_block),
       .stream_break_i        (stream_break),
       .break_i               (stream_break_pulse),
-      .code_length_i         (code_gen_cfg.length),
-      .cmd_valid_i           (sched_cmd_valid),
+      .code_length_i         (host_cfg.code_gen.length),
+      .cmd_valid_i           (sched_cmd.valid),
       .cmd_ready_o           (sched_cmd_ready),
-      .cmd_i                 (sched_cmd),
+      .cmd_i                 (sched_cmd.cmd),
       .stop_valid_i          (stop_valid),
       .stop_chan_i           (stop_chan),
       .set_rd_valid_o        (settings_rd_valid),
@@ -358,21 +281,21 @@ module msl_top
       .set_rd_data_i         (settings_rd_data),
       .rate_rd_chan_o        (rate_rd_chan),
       .rate_rd_data_i        (rate_rd_data),
-      .job_valid_o           (job_valid),
+      .job_valid_o           (job.valid),
       .job_ready_i           (job_ready),
-      .job_o                 (job),
-      .wb_valid_i            (wb_valid),
-      .wb_i                  (wb),
-      .rec_valid_i           (rec_valid),
-      .rec_i                 (rec),
-      .spacing_refused_i     (spacing_refused),
-      .spacing_refused_chan_i(spacing_refused_chan),
-      .ack_valid_i           (ack_valid),
-      .ack_i                 (ack),
-      .status_o              (chan_status),
-      .active_o              (chan_active),
-      .stopped_o             (chan_stopped),
-      .refused_o             (start_refused),
+      .job_o                 (job.job),
+      .wb_valid_i            (wb.valid),
+      .wb_i                  (wb.wb),
+      .rec_valid_i           (rec.valid),
+      .rec_i                 (rec.rec),
+      .spacing_refused_i     (spacing_refused.valid),
+      .spacing_refused_chan_i(spacing_refused.chan),
+      .ack_valid_i           (ack.valid),
+      .ack_i                 (ack.ack),
+      .status_o              (sched_status.status),
+      .active_o              (sched_status.active),
+      .stopped_o             (sched_status.stopped),
+      .refused_o             (sched_status.refused),
       .pwr_i                 (pwr_sched),
       .asleep_o              (sched_asleep),
       .prop_done_o           (sched_prop_done),
@@ -382,46 +305,33 @@ module msl_top
       .clk_req_o             (sched_clk_req),
       .rs_i                  (rs_sched),
       .rs_done_o             (sched_rs_done),
-      .rescale_valid_o       (rescale_valid),
+      .rescale_valid_o       (rescale.valid),
       .rescale_ready_i       (rescale_ready),
-      .rescale_o             (rescale)
+      .rescale_o             (rescale.req)
   );
 
   // Lane clock
   logic lane_clk;
 
   msl_corr_lane u_corr_lane (
-      .clk_i                 (lane_clk),
-      .rst_ni                (core_rst_n),
-      .mem_sleep_i           (mem_sleep.track),
-      .format_i              (fe_cfg.format),
-      .code_gen_cfg_i        (code_gen_cfg),
-      .job_valid_i           (job_valid),
-      .job_ready_o           (job_ready),
-      .job_i                 (job),
-      .ring_req_o            (lane_ring_req),
-      .ring_addr_o           (lane_ring_addr),
-      .ring_gnt_i            (lane_ring_gnt),
-      .ring_valid_i          (lane_ring_valid),
-      .ring_data_i           (lane_ring_data),
-      .wb_valid_o            (wb_valid),
-      .wb_o                  (wb),
-      .rec_valid_o           (rec_valid),
-      .rec_o                 (rec),
-      .latch_valid_i         (latch_valid),
-      .latch_sample_i        (latch_sample),
-      .latch_seq_i           (latch_seq),
-      .slot_valid_o          (slot_valid),
-      .slot_o                (slot),
-      .spacing_refused_o     (spacing_refused),
-      .spacing_refused_chan_o(spacing_refused_chan),
-      .busy_o                (lane_busy),
-      .cm_req_i              (lane_cm_req),
-      .cm_we_i               (lane_cm_we),
-      .cm_addr_i             (lane_cm_addr),
-      .cm_wdata_i            (lane_cm_wdata),
-      .cm_ack_o              (lane_cm_ack),
-      .cm_rdata_o            (cm_rdata)
+      .clk_i            (lane_clk),
+      .rst_ni           (core_rst_n),
+      .mem_sleep_i      (mem_sleep.track),
+      .format_i         (host_cfg.fe.format),
+      .code_gen_cfg_i   (host_cfg.code_gen),
+      .job_i            (job),
+      .job_ready_o      (job_ready),
+      .ring_req_o       (lane_ring_req),
+      .ring_rsp_i       (lane_ring_rsp),
+      .wb_o             (wb),
+      .rec_o            (rec),
+      .latch_i          (latch),
+      .slot_o           (slot),
+      .spacing_refused_o(spacing_refused),
+      .busy_o           (lane_busy),
+      .cm_req_i         (lane_cm_req),
+      .cm_ack_o         (lane_cm_ack),
+      .cm_rdata_o       (cm_rdata)
   );
 
   // Unit register ports
@@ -455,16 +365,10 @@ module msl_top
       .pwr_on_i            (pwr_on),
       .acq_busy_i          (acq_busy),
       .fe_arm_o            (rs_fe_arm),
-      .fe_target_o         (rs_fe_target),
       .fe_event_i          (rs_fe_event),
       .sched_o             (rs_sched),
       .sched_done_i        (sched_rs_done),
-      .commit_o            (rs_commit),
-      .rate_k_o            (rs_rate_k),
-      .period_int_o        (rs_period_int),
-      .period_frac_o       (rs_period_frac),
-      .armed_o             (rs_armed),
-      .irq_o               (rs_irq),
+      .host_o              (rs_host),
       .meas_o              (rs_meas)
   );
 
@@ -479,74 +383,61 @@ module msl_top
   logic                        loop_clk;
 
   msl_loop_engine u_loop_engine (
-      .clk_i            (loop_clk),
-      .rst_ni           (core_rst_n),
-      .mem_sleep_i      (mem_sleep.track),
-      .rate_k_i         (rate_k),
-      .rs_rate_k_i      (rs_rate_k),
-      .rs_scale_i       (rs_sched.scale),
-      .rs_commit_i      (rs_commit),
-      .rescale_valid_i  (rescale_valid),
-      .rescale_ready_o  (rescale_ready),
-      .rescale_i        (rescale),
-      .start_valid_i    (start_valid),
-      .start_ready_o    (start_ready),
-      .start_i          (start),
-      .ol_valid_i       (ol_valid),
-      .ol_i             (ol_update),
-      .open_loop_valid_i(open_loop_valid),
-      .open_loop_chan_i (open_loop_chan),
-      .open_loop_i      (open_loop),
-      .rec_valid_i      (rec_valid),
-      .rec_i            (rec),
-      .status_i         (chan_status),
-      .cmd_valid_o      (sched_cmd_valid),
-      .cmd_ready_i      (sched_cmd_ready),
-      .cmd_o            (sched_cmd),
-      .ack_valid_o      (ack_valid),
-      .ack_o            (ack),
-      .rate_rd_chan_i   (rate_rd_chan),
-      .rate_rd_data_o   (rate_rd_data),
-      .out_valid_o      (out_valid),
-      .out_o            (out),
-      .reg_req_valid_i  (unit_req_valid[UnitLoop]),
-      .reg_req_i        (unit_req),
-      .reg_rsp_valid_o  (unit_rsp_valid[UnitLoop]),
-      .reg_rsp_o        (unit_rsp[UnitLoop]),
-      .bit_sync_valid_i (bit_sync_valid),
-      .bit_sync_i       (bit_sync),
-      .loss_of_lock_o   (loss_of_lock),
-      .busy_o           (loop_busy)
+      .clk_i           (loop_clk),
+      .rst_ni          (core_rst_n),
+      .mem_sleep_i     (mem_sleep.track),
+      .rate_k_i        (host_cfg.rate_k),
+      .rs_rate_k_i     (rs_host.rate_k),
+      .rs_scale_i      (rs_sched.scale),
+      .rs_commit_i     (rs_host.commit),
+      .rescale_i       (rescale),
+      .rescale_ready_o (rescale_ready),
+      .host_i          (host_loop),
+      .start_ready_o   (start_ready),
+      .rec_valid_i     (rec.valid),
+      .rec_i           (rec.rec),
+      .status_i        (sched_status.status),
+      .cmd_o           (sched_cmd),
+      .cmd_ready_i     (sched_cmd_ready),
+      .ack_o           (ack),
+      .rate_rd_chan_i  (rate_rd_chan),
+      .rate_rd_data_o  (rate_rd_data),
+      .out_o           (out),
+      .reg_req_valid_i (unit_req_valid[UnitLoop]),
+      .reg_req_i       (unit_req),
+      .reg_rsp_valid_o (unit_rsp_valid[UnitLoop]),
+      .reg_rsp_o       (unit_rsp[UnitLoop]),
+      .bit_sync_valid_i(bit_sync_valid),
+      .bit_sync_i      (bit_sync),
+      .loss_of_lock_o  (loss_of_lock),
+      .busy_o          (loop_busy)
   );
 
   // Data extraction
-  logic                                                             data_valid;
-  data_out_t                                                        data_out;
-  logic                                                             nav_valid;
-  record_t                                                          nav_rec;
-  logic                                                             frame_sync;
-  logic                                                             frame_loss;
-  logic          [    NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
+  logic                                                      data_valid;
+  data_out_t                                                 data_out;
+  logic                                                      nav_valid;
+  record_t                                                   nav_rec;
+  logic                                                      frame_sync;
+  logic                                                      frame_loss;
+  logic       [NumChannels-1:0][msl_host_pkg::ChanDataW-1:0] chan_data;
 
   // Measurements
-  logic                                                             meas_rec_valid;
-  record_t                                                          meas_rec;
-  latch_seq_t                                                       meas_done_seq;
-  logic          [LatchDoneCountW-1:0]                              meas_done_count;
-  logic                                                             meas_done;
+  logic                                                      meas_rec_valid;
+  record_t                                                   meas_rec;
+  meas_done_t                                                meas_done;
 
   // Measurement clock and latch watch
-  sample_index_t                                                    latch_after;
-  logic                                                             meas_near;
-  logic                                                             meas_wake_busy;
-  logic                                                             meas_busy;
-  logic                                                             meas_clk;
+  logic                                                      meas_near;
+  logic                                                      meas_wake_busy;
+  logic                                                      meas_busy;
+  logic                                                      meas_clk;
 
   msl_meas_wake u_meas_wake (
       .clk_i         (meas_clk),
       .rst_ni        (core_rst_n),
       .enable_i      (meas_cfg.enable),
-      .latch_sample_i(latch_sample),
+      .latch_sample_i(latch.sample),
       .sample_index_i(sample_index),
       .near_o        (meas_near),
       .busy_o        (meas_wake_busy)
@@ -560,34 +451,25 @@ module msl_top
       .enable_set_i  (meas_enable_set),
       .rs_i          (rs_meas),
       .sample_index_i(sample_index),
-      .latch_valid_o (latch_valid),
-      .latch_sample_o(latch_sample),
-      .latch_after_o (latch_after),
-      .latch_seq_o   (latch_seq),
-      .slot_valid_i  (slot_valid),
+      .latch_o       (latch),
       .slot_i        (slot),
       .out_valid_i   (data_valid),
       .out_i         (data_out),
-      .status_i      (chan_status),
+      .status_i      (sched_status.status),
       .in_flight_i   (data_in_flight),
       .rec_valid_o   (meas_rec_valid),
       .rec_o         (meas_rec),
-      .done_seq_o    (meas_done_seq),
-      .done_count_o  (meas_done_count),
       .done_o        (meas_done),
       .busy_o        (meas_busy)
   );
 
   // Channel start taken by the scheduler
-  logic         start_done;
+  logic             start_done;
 
   // Acquisition hand-off and ACQ_DONE event
-  logic         acq_handoff_valid;
-  logic         acq_handoff_ready;
-  acq_handoff_t acq_handoff;
-  logic         acq_handoff_done;
-  logic         acq_handoff_refused;
-  logic         acq_done;
+  acq_handoff_req_t acq_handoff_req;
+  acq_handoff_rsp_t acq_handoff_rsp;
+  logic             acq_done;
 
   // Power controller
   msl_pwr u_pwr (
@@ -599,14 +481,14 @@ module msl_top
       .reg_rsp_valid_o  (unit_rsp_valid[UnitPower]),
       .reg_rsp_o        (unit_rsp[UnitPower]),
       .write_block_i    (write_block),
-      .fe_enable_cfg_i  (fe_enable_cfg),
+      .fe_enable_cfg_i  (host_cfg.fe_enable),
       .fe_enable_o      (fe_enable_o),
       .meas_enable_i    (meas_cfg.enable),
-      .latch_sample_i   (latch_sample),
-      .latch_after_i    (latch_after),
+      .latch_sample_i   (latch.sample),
+      .latch_after_i    (latch.after),
       .acq_busy_i       (acq_busy),
       .acq_access_i     (unit_req_valid[UnitAcq]),
-      .rs_armed_i       (rs_armed),
+      .rs_armed_i       (rs_host.armed),
       .sched_o          (pwr_sched),
       .sched_asleep_i   (sched_asleep),
       .units_idle_i     (units_idle),
@@ -634,19 +516,16 @@ module msl_top
       .clk_req_o           (acq_clk_req),
       .clk_en_i            (clk_en[PwrAcq]),
       .busy_o              (acq_busy),
-      .format_i            (fe_cfg.format),
-      .rate_k_i            (rate_k),
-      .code_gen_cfg_i      (code_gen_cfg),
+      .format_i            (host_cfg.fe.format),
+      .rate_k_i            (host_cfg.rate_k),
+      .code_gen_cfg_i      (host_cfg.code_gen),
       .sample_index_i      (sample_index),
       .write_block_i       (write_block),
       .stream_start_block_i(stream_start_block),
       .stream_break_i      (stream_break),
       .clearing_i          (fifo_clearing),
       .cap_req_o           (cap_req),
-      .cap_addr_o          (cap_addr),
-      .cap_gnt_i           (cap_gnt),
-      .cap_valid_i         (cap_valid),
-      .cap_data_i          (cap_data),
+      .cap_rsp_i           (cap_rsp),
       .cm_req_o            (acq_cm_req),
       .cm_addr_o           (acq_cm_addr),
       .cm_ack_i            (acq_cm_ack),
@@ -655,11 +534,8 @@ module msl_top
       .reg_req_i           (unit_req),
       .reg_rsp_valid_o     (unit_rsp_valid[UnitAcq]),
       .reg_rsp_o           (unit_rsp[UnitAcq]),
-      .handoff_valid_o     (acq_handoff_valid),
-      .handoff_ready_i     (acq_handoff_ready),
-      .handoff_o           (acq_handoff),
-      .handoff_done_i      (acq_handoff_done),
-      .handoff_refused_i   (acq_handoff_refused),
+      .handoff_req_o       (acq_handoff_req),
+      .handoff_rsp_i       (acq_handoff_rsp),
       .done_o              (acq_done)
   );
 
@@ -671,9 +547,8 @@ module msl_top
       .clk_i           (data_clk),
       .rst_ni          (core_rst_n),
       .mem_sleep_i     (mem_sleep.track),
-      .in_valid_i      (out_valid),
       .in_i            (out),
-      .status_i        (chan_status),
+      .status_i        (sched_status.status),
       .reg_req_valid_i (unit_req_valid[UnitData]),
       .reg_req_i       (unit_req),
       .reg_rsp_valid_o (unit_rsp_valid[UnitData]),
@@ -693,118 +568,74 @@ module msl_top
 
   // Host port
   msl_host u_host (
-      .clk_i                (core_clk_i),
-      .rst_ni               (core_rst_n),
-      .test_mode_i          (test_mode_i),
-      .force_clocks_i       (force_clocks),
-      .chan_clk_req_o       (host_chan_clk_req),
-      .chan_clk_en_i        (clk_en[PwrHostChan]),
-      .s_axil_awaddr_i      (s_axil_awaddr_i),
-      .s_axil_awprot_i      (s_axil_awprot_i),
-      .s_axil_awvalid_i     (s_axil_awvalid_i),
-      .s_axil_awready_o     (s_axil_awready_o),
-      .s_axil_wdata_i       (s_axil_wdata_i),
-      .s_axil_wstrb_i       (s_axil_wstrb_i),
-      .s_axil_wvalid_i      (s_axil_wvalid_i),
-      .s_axil_wready_o      (s_axil_wready_o),
-      .s_axil_bresp_o       (s_axil_bresp_o),
-      .s_axil_bvalid_o      (s_axil_bvalid_o),
-      .s_axil_bready_i      (s_axil_bready_i),
-      .s_axil_araddr_i      (s_axil_araddr_i),
-      .s_axil_arprot_i      (s_axil_arprot_i),
-      .s_axil_arvalid_i     (s_axil_arvalid_i),
-      .s_axil_arready_o     (s_axil_arready_o),
-      .s_axil_rdata_o       (s_axil_rdata_o),
-      .s_axil_rresp_o       (s_axil_rresp_o),
-      .s_axil_rvalid_o      (s_axil_rvalid_o),
-      .s_axil_rready_i      (s_axil_rready_i),
-      .irq_o                (irq_o),
-      .fe_cfg_o             (fe_cfg),
-      .fe_enable_o          (fe_enable_cfg),
-      .rate_k_o             (rate_k),
-      .stall_limit_o        (stall_limit),
-      .agc_window_o         (agc_window),
-      .agc_restart_o        (agc_restart),
-      .stream_clear_o       (stream_clear),
-      .stream_break_i       (stream_break),
-      .break_i              (stream_break_pulse),
-      .clearing_i           (fifo_clearing),
-      .lost_count_i         (lost_count),
-      .sample_index_i       (sample_index),
-      .agc_stats_i          (agc_stats),
-      .agc_seq_i            (agc_seq),
-      .agc_done_i           (agc_done),
-      .code_gen_cfg_o       (code_gen_cfg),
-      .open_loop_valid_o    (open_loop_valid),
-      .open_loop_chan_o     (open_loop_chan),
-      .open_loop_o          (open_loop),
-      .set_rd_valid_i       (settings_rd_valid),
-      .set_rd_chan_i        (settings_rd_chan),
-      .set_rd_data_o        (settings_rd_data),
-      .start_valid_o        (start_valid),
-      .start_ready_i        (start_ready),
-      .start_done_i         (start_done),
-      .start_o              (start),
-      .stop_valid_o         (stop_valid),
-      .stop_chan_o          (stop_chan),
-      .ol_valid_o           (ol_valid),
-      .ol_o                 (ol_update),
-      .chan_status_i        (chan_status),
-      .chan_active_i        (chan_active),
-      .chan_stopped_i       (chan_stopped),
-      .refused_i            (start_refused),
-      .ack_valid_i          (ack_valid),
-      .ack_i                (ack),
-      .lane_enable_i        (clk_en[PwrLane]),
-      .chan_data_i          (chan_data),
-      .acq_done_i           (acq_done),
-      .loss_of_lock_i       (loss_of_lock),
-      .frame_sync_i         (frame_sync),
-      .frame_loss_i         (frame_loss),
-      .rs_armed_i           (rs_armed),
-      .rs_commit_i          (rs_commit),
-      .rs_rate_k_i          (rs_rate_k),
-      .rs_period_int_i      (rs_period_int),
-      .rs_period_frac_i     (rs_period_frac),
-      .rs_irq_i             (rs_irq),
-      .wake_irq_i           (wake_irq),
-      .mem_wake_req_o       (mem_wake_req),
-      .mem_awake_i          (mem_awake),
-      .acq_handoff_valid_i  (acq_handoff_valid),
-      .acq_handoff_ready_o  (acq_handoff_ready),
-      .acq_handoff_i        (acq_handoff),
-      .acq_handoff_done_o   (acq_handoff_done),
-      .acq_handoff_refused_o(acq_handoff_refused),
-      .unit_req_valid_o     (unit_req_valid),
-      .unit_req_o           (unit_req),
-      .unit_rsp_valid_i     (unit_rsp_valid),
-      .unit_rsp_i           (unit_rsp),
-      .meas_cfg_o           (meas_cfg),
-      .meas_enable_set_o    (meas_enable_set),
-      .meas_next_i          (latch_sample),
-      .meas_done_seq_i      (meas_done_seq),
-      .meas_done_count_i    (meas_done_count),
-      .meas_done_i          (meas_done),
-      .cm_req_o             (cm_req),
-      .cm_we_o              (cm_we),
-      .cm_addr_o            (cm_addr),
-      .cm_wdata_o           (cm_wdata),
-      .cm_ack_i             (cm_ack),
-      .cm_rdata_i           (cm_rdata),
-      .ring_enable_o        (ring_enable),
-      .ring_base_o          (ring_base),
-      .ring_size_log2_o     (ring_size_log2),
-      .ring_read_index_o    (ring_read_index),
-      .ring_sync_o          (ring_sync),
-      .ring_restart_o       (ring_restart),
-      .ring_drops_clear_o   (ring_drops_clear),
-      .ring_write_index_i   (ring_write_index),
-      .ring_drops_i         (ring_drops),
-      .ring_halted_i        (ring_halted),
-      .ring_resp_i          (ring_resp),
-      .ring_busy_i          (ring_busy),
-      .ring_full_i          (ring_full),
-      .ring_error_i         (ring_error)
+      .clk_i            (core_clk_i),
+      .rst_ni           (core_rst_n),
+      .test_mode_i      (test_mode_i),
+      .force_clocks_i   (force_clocks),
+      .chan_clk_req_o   (host_chan_clk_req),
+      .chan_clk_en_i    (clk_en[PwrHostChan]),
+      .s_axil_awaddr_i  (s_axil_awaddr_i),
+      .s_axil_awprot_i  (s_axil_awprot_i),
+      .s_axil_awvalid_i (s_axil_awvalid_i),
+      .s_axil_awready_o (s_axil_awready_o),
+      .s_axil_wdata_i   (s_axil_wdata_i),
+      .s_axil_wstrb_i   (s_axil_wstrb_i),
+      .s_axil_wvalid_i  (s_axil_wvalid_i),
+      .s_axil_wready_o  (s_axil_wready_o),
+      .s_axil_bresp_o   (s_axil_bresp_o),
+      .s_axil_bvalid_o  (s_axil_bvalid_o),
+      .s_axil_bready_i  (s_axil_bready_i),
+      .s_axil_araddr_i  (s_axil_araddr_i),
+      .s_axil_arprot_i  (s_axil_arprot_i),
+      .s_axil_arvalid_i (s_axil_arvalid_i),
+      .s_axil_arready_o (s_axil_arready_o),
+      .s_axil_rdata_o   (s_axil_rdata_o),
+      .s_axil_rresp_o   (s_axil_rresp_o),
+      .s_axil_rvalid_o  (s_axil_rvalid_o),
+      .s_axil_rready_i  (s_axil_rready_i),
+      .irq_o            (irq_o),
+      .cfg_o            (host_cfg),
+      .stream_break_i   (stream_break),
+      .break_i          (stream_break_pulse),
+      .clearing_i       (fifo_clearing),
+      .lost_count_i     (lost_count),
+      .sample_index_i   (sample_index),
+      .agc_i            (agc),
+      .set_rd_valid_i   (settings_rd_valid),
+      .set_rd_chan_i    (settings_rd_chan),
+      .set_rd_data_o    (settings_rd_data),
+      .loop_o           (host_loop),
+      .start_ready_i    (start_ready),
+      .start_done_i     (start_done),
+      .stop_valid_o     (stop_valid),
+      .stop_chan_o      (stop_chan),
+      .sched_i          (sched_status),
+      .ack_i            (ack),
+      .lane_enable_i    (clk_en[PwrLane]),
+      .chan_data_i      (chan_data),
+      .acq_done_i       (acq_done),
+      .loss_of_lock_i   (loss_of_lock),
+      .frame_sync_i     (frame_sync),
+      .frame_loss_i     (frame_loss),
+      .rs_i             (rs_host),
+      .wake_irq_i       (wake_irq),
+      .mem_wake_req_o   (mem_wake_req),
+      .mem_awake_i      (mem_awake),
+      .acq_handoff_req_i(acq_handoff_req),
+      .acq_handoff_rsp_o(acq_handoff_rsp),
+      .unit_req_valid_o (unit_req_valid),
+      .unit_req_o       (unit_req),
+      .unit_rsp_valid_i (unit_rsp_valid),
+      .unit_rsp_i       (unit_rsp),
+      .meas_cfg_o       (meas_cfg),
+      .meas_enable_set_o(meas_enable_set),
+      .meas_next_i      (latch.sample),
+      .meas_done_i      (meas_done),
+      .cm_req_o         (host_cm_req),
+      .cm_ack_i         (cm_ack),
+      .cm_rdata_i       (cm_rdata),
+      .ring_ctrl_o      (dma_ring_ctrl),
+      .ring_status_i    (dma_ring_status)
   );
 
   // Record rings
@@ -817,48 +648,36 @@ module msl_top
   logic dma_clk;
 
   msl_dma_writer u_dma_writer (
-      .clk_i             (dma_clk),
-      .rst_ni            (core_rst_n),
-      .epoch_valid_i     (data_valid),
-      .epoch_rec_i       (epoch_image),
-      .meas_valid_i      (meas_rec_valid),
-      .meas_rec_i        (meas_rec),
-      .nav_valid_i       (nav_valid),
-      .nav_rec_i         (nav_rec),
-      .ring_enable_i     (ring_enable),
-      .ring_base_i       (ring_base),
-      .ring_size_log2_i  (ring_size_log2),
-      .ring_read_index_i (ring_read_index),
-      .ring_sync_i       (ring_sync),
-      .ring_restart_i    (ring_restart),
-      .ring_drops_clear_i(ring_drops_clear),
-      .ring_write_index_o(ring_write_index),
-      .ring_drops_o      (ring_drops),
-      .ring_halted_o     (ring_halted),
-      .ring_resp_o       (ring_resp),
-      .ring_busy_o       (ring_busy),
-      .ring_full_o       (ring_full),
-      .ring_error_o      (ring_error),
-      .m_axi_awid_o      (m_axi_awid_o),
-      .m_axi_awaddr_o    (m_axi_awaddr_o),
-      .m_axi_awlen_o     (m_axi_awlen_o),
-      .m_axi_awsize_o    (m_axi_awsize_o),
-      .m_axi_awburst_o   (m_axi_awburst_o),
-      .m_axi_awlock_o    (m_axi_awlock_o),
-      .m_axi_awcache_o   (m_axi_awcache_o),
-      .m_axi_awprot_o    (m_axi_awprot_o),
-      .m_axi_awvalid_o   (m_axi_awvalid_o),
-      .m_axi_awready_i   (m_axi_awready_i),
-      .m_axi_wdata_o     (m_axi_wdata_o),
-      .m_axi_wstrb_o     (m_axi_wstrb_o),
-      .m_axi_wlast_o     (m_axi_wlast_o),
-      .m_axi_wvalid_o    (m_axi_wvalid_o),
-      .m_axi_wready_i    (m_axi_wready_i),
-      .m_axi_bid_i       (m_axi_bid_i),
-      .m_axi_bresp_i     (m_axi_bresp_i),
-      .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o),
-      .busy_o            (dma_busy)
+      .clk_i          (dma_clk),
+      .rst_ni         (core_rst_n),
+      .epoch_valid_i  (data_valid),
+      .epoch_rec_i    (epoch_image),
+      .meas_valid_i   (meas_rec_valid),
+      .meas_rec_i     (meas_rec),
+      .nav_valid_i    (nav_valid),
+      .nav_rec_i      (nav_rec),
+      .ring_ctrl_i    (dma_ring_ctrl),
+      .ring_status_o  (dma_ring_status),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awlock_o (m_axi_awlock_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .busy_o         (dma_busy)
   );
 
   // The empty unit slot
@@ -879,24 +698,24 @@ module msl_top
       .sched_req_i        (sched_clk_req),
       .acq_req_i          (acq_clk_req),
       .host_chan_req_i    (host_chan_clk_req),
-      .job_valid_i        (job_valid),
+      .job_valid_i        (job.valid),
       .lane_busy_i        (lane_busy),
-      .lane_cm_req_i      (lane_cm_req),
-      .rec_valid_i        (rec_valid),
-      .start_valid_i      (start_valid),
-      .ol_valid_i         (ol_valid),
-      .open_loop_valid_i  (open_loop_valid),
-      .rescale_valid_i    (rescale_valid),
-      .rs_commit_i        (rs_commit),
+      .lane_cm_req_i      (lane_cm_req.req),
+      .rec_valid_i        (rec.valid),
+      .start_valid_i      (host_loop.start_valid),
+      .ol_valid_i         (host_loop.ol_valid),
+      .open_loop_valid_i  (host_loop.open_loop_valid),
+      .rescale_valid_i    (rescale.valid),
+      .rs_commit_i        (rs_host.commit),
       .loop_busy_i        (loop_busy),
-      .loop_out_valid_i   (out_valid),
+      .loop_out_valid_i   (out.valid),
       .bit_sync_valid_i   (bit_sync_valid),
       .data_busy_i        (data_busy),
       .data_valid_i       (data_valid),
       .nav_valid_i        (nav_valid),
       .word_strobe_i      (word_strobe),
       .sample_index_i     (sample_index),
-      .slot_valid_i       (slot_valid),
+      .slot_valid_i       (slot.valid),
       .meas_enable_set_i  (meas_enable_set),
       .rs_meas_go_i       (rs_meas.go),
       .meas_near_i        (meas_near),
@@ -922,7 +741,7 @@ module msl_top
       .data_clk_o         (data_clk),
       .meas_clk_o         (meas_clk),
       .dma_clk_o          (dma_clk),
-      .sched_cmd_valid_i  (sched_cmd_valid),
+      .sched_cmd_valid_i  (sched_cmd.valid),
       .sched_cmd_ready_i  (sched_cmd_ready),
       .start_done_o       (start_done)
   );

@@ -91,14 +91,14 @@ scheduler read from the cycle of the answer on sees the new row, and no read
 before the request does. The RAM write is one row, so a read sees either the
 whole old or the whole new register.
 
-A start (CH_CMD = 1) is a read request, and ``start_o`` of the answer carries
+A start (CH_CMD = 1) is a read request, and ``loop_o.start`` of the answer carries
 the start fields and the latest CH_TRACK setting. The host then holds
-``start_valid_o`` until ``start_ready_i``, and the write response waits for
+``loop_o.start_valid`` until ``start_ready_i``, and the write response waits for
 that handshake. A write of CH_OL_EPOCH is a write request, and its answer
-brings the two open-loop increments of the new row for the ``ol_valid_o``
+brings the two open-loop increments of the new row for the ``loop_o.ol_valid``
 strobe.
 
-A code memory access holds ``cm_req_o`` until ``cm_ack_o`` of the lane. A low
+A code memory access holds ``cm_req_o.req`` until ``cm_ack_o`` of the lane. A low
 half write only fills the staging register. A high half write sends the full
 word (``{high, staging}``) and a read returns the half that was addressed.
 
@@ -108,7 +108,8 @@ refused for one cycle, which is harmless because the host retries. The busy
 flag needs CH_CFG.CODE_SOURCE of every channel at once, so ``msl_host_chan``
 keeps a copy of those 64 bits in flops, written with the row. OPEN_LOOP has no
 copy here. Every CH_CFG row write sends it with its channel to the loop engine
-(``open_loop_valid_o``, ``open_loop_chan_o``, ``open_loop_o``), which keeps it.
+(``open_loop_valid``, ``open_loop_chan`` and ``open_loop`` of ``loop_o``), which
+keeps it.
 
 CH_TRACK keeps two settings per channel in the two slots of the row, the one
 in force and a pending one written with AT_EPOCH. Per channel, flops hold which
@@ -235,7 +236,8 @@ Acquisition hand-off
 --------------------
 
 Acquisition hands a found satellite to a channel through a valid/ready port
-(``acq_handoff_valid_i``, ``acq_handoff_ready_o``, ``acq_handoff_i``). Ready is
+(``valid`` and ``handoff`` of ``acq_handoff_req_i``, ``acq_handoff_rsp_o.ready``).
+Ready is
 high only while the sequencer is idle, so a hand-off never splits an AXI
 request. When both wait in the same cycle, the hand-off goes first. This is
 safe because acquisition cannot issue a second hand-off without host writes.
@@ -247,7 +249,7 @@ next cycle the host sends a hand-off request if the channel is idle, and
 code source and slot, CH_SEEDS, CH_START_BLOCK, CH_CODE_CHIP, CH_CODE_FRAC,
 CH_CARR_PHASE = 0, CH_CARR_FREQ and CH_CODE_FREQ). CH_TRACK and OPEN_LOOP are
 left alone. A busy channel gets a read request instead. The answer carries the
-start fields, and the sequencer then runs the same ``start_valid_o``
+start fields, and the sequencer then runs the same ``loop_o.start_valid``
 handshake as a CH_CMD start.
 
 We send the start even when the channel is busy and nothing was written. The
@@ -256,11 +258,11 @@ exactly as for a host start, with no extra path in the host.
 
 ``start_done_i`` only says that the scheduler has taken the command, not what
 it decided, so the hand-off waits one step further. It ends when either
-``refused_i`` pulses or the channel's generation differs from the one captured
-at decode, whichever comes first. Then ``acq_handoff_done_o`` pulses for one
-cycle with ``acq_handoff_refused_o`` valid beside it. Refused is reported when
-the host found the channel busy or the scheduler refused the start (for
-example on a stream break or the legality rule).
+``sched_i.refused`` pulses or the channel's generation differs from the one
+captured at decode, whichever comes first. Then ``acq_handoff_rsp_o.done``
+pulses for one cycle with ``acq_handoff_rsp_o.refused`` valid beside it.
+Refused is reported when the host found the channel busy or the scheduler
+refused the start (for example on a stream break or the legality rule).
 
 A channel found busy can go idle before the start reaches the scheduler. The
 start therefore carries ``refuse`` (``loop_start_t``), and the loop engine
@@ -278,18 +280,18 @@ acquisition hand-off. Such an access waits in the decode stage with
 in every waiting cycle, so the idle check of a static field sees the channel
 as it is when the access is applied. Every other access passes at once.
 
-While ``rs_armed_i`` is high a CH_CMD start goes out with ``refuse`` set and a
+While ``rs_i.armed`` is high a CH_CMD start goes out with ``refuse`` set and a
 hand-off writes nothing and is refused, so both end exactly like a start of a
-busy channel. When the switch completes, ``rs_commit_i`` loads FE_RATE_K,
-MEAS_PERIOD_INT and MEAS_PERIOD_FRAC from ``rs_rate_k_i``,
-``rs_period_int_i`` and ``rs_period_frac_i``. It wins over a host write of the
+busy channel. When the switch completes, ``rs_i.commit`` loads FE_RATE_K,
+MEAS_PERIOD_INT and MEAS_PERIOD_FRAC from ``rs_i.rate_k``,
+``rs_i.period_int`` and ``rs_i.period_frac``. It wins over a host write of the
 same register in that cycle. A MEAS_PERIOD_INT write sets
 ``meas_cfg_o.period_held``, and the next MEAS_PERIOD_FRAC write or the commit
 clears it, so the measurement latch never copies half of a period change.
-``rs_irq_i`` and ``wake_irq_i`` are the events of
+``rs_i.irq`` and ``wake_irq_i`` are the events of
 IRQ bits 11 (RATE_SWITCH) and 12 (WAKE).
 
-``fe_enable_o`` of the host is FE_CFG.FE_ENABLE. The top-level ``fe_enable_o``
+``cfg_o.fe_enable`` of the host is FE_CFG.FE_ENABLE. The top-level ``fe_enable_o``
 is the power controller's version of it, which is low while the front end is
 switched off, and the stall detector counts only while that one is high.
 
@@ -461,21 +463,16 @@ These ``msl_host`` ports connect the units around it:
    * - ``frame_loss_i``
      - ``logic``
      - event of IRQ bit 10 (FRAME_LOSS)
-   * - ``acq_handoff_valid_i``
-     - ``logic``
-     - a hand-off is offered
-   * - ``acq_handoff_ready_o``
-     - ``logic``
-     - the hand-off is taken in a cycle with valid and ready high
-   * - ``acq_handoff_i``
-     - ``acq_handoff_t``
-     - channel, code selection, start block, code phase and both frequencies
-   * - ``acq_handoff_done_o``
-     - ``logic``
-     - one-cycle strobe when the scheduler has taken or refused the start
-   * - ``acq_handoff_refused_o``
-     - ``logic``
-     - valid with ``acq_handoff_done_o``, high when the hand-off was refused
+   * - ``acq_handoff_req_i``
+     - ``acq_handoff_req_t``
+     - a hand-off is offered (``valid``) with its channel, code selection,
+       start block, code phase and both frequencies (``handoff``)
+   * - ``acq_handoff_rsp_o``
+     - ``acq_handoff_rsp_t``
+     - ``ready`` takes the hand-off in a cycle with valid and ready high,
+       ``done`` is a one-cycle strobe when the scheduler has taken or refused
+       the start, and ``refused`` is valid with it, high when the hand-off was
+       refused
    * - ``unit_req_valid_o``
      - ``logic [NumRegUnits-1:0]``
      - one-cycle request strobe, indexed by ``reg_unit_e``
@@ -489,40 +486,54 @@ These ``msl_host`` ports connect the units around it:
      - ``unit_reg_rsp_t [NumRegUnits-1:0]``
      - error flag and read data of each unit
 
-The ring registers pass between the host and the DMA writer as arrays indexed
-by ring:
+The ring registers pass from the host to the DMA writer in one
+``dma_ring_ctrl_t`` (``ring_ctrl_o`` to ``ring_ctrl_i``), and the writer
+returns its ring status in one ``dma_ring_status_t`` (``ring_status_o`` to
+``ring_status_i``). Both are defined in ``msl_host_pkg``, and every field
+except the two strobes of the status is an array indexed by ring:
 
 .. list-table::
    :header-rows: 1
 
-   * - host output
-     - writer input
+   * - struct
+     - field
      - meaning
-   * - ``ring_enable_o``
-     - ``ring_enable_i``
+   * - ``dma_ring_ctrl_t``
+     - ``enable``
      - RING_CFG.ENABLE
-   * - ``ring_base_o``
-     - ``ring_base_i``
+   * - ``dma_ring_ctrl_t``
+     - ``base``
      - 40-bit base, bits 5:0 zero
-   * - ``ring_size_log2_o``
-     - ``ring_size_log2_i``
+   * - ``dma_ring_ctrl_t``
+     - ``size_log2``
      - RING_CFG.SIZE_LOG2, values above 16 are used as 16
-   * - ``ring_read_index_o``
-     - ``ring_read_index_i``
+   * - ``dma_ring_ctrl_t``
+     - ``read_index``
      - RING_READ_INDEX
-   * - ``ring_sync_o``
-     - ``ring_sync_i``
+   * - ``dma_ring_ctrl_t``
+     - ``sync``
      - strobe, RING_CFG written with ENABLE set
-   * - ``ring_restart_o``
-     - ``ring_restart_i``
+   * - ``dma_ring_ctrl_t``
+     - ``restart``
      - strobe, one written to RING_STATUS.HALTED
-   * - ``ring_drops_clear_o``
-     - ``ring_drops_clear_i``
+   * - ``dma_ring_ctrl_t``
+     - ``drops_clear``
      - strobe, any write of RING_DROPS
-
-In the other direction the writer returns, per ring, the write index, the drop
-count, HALTED with the response code, and BUSY (``ring_busy_o`` to
-``ring_busy_i``), which the host reads in RING_STATUS bit 3.
+   * - ``dma_ring_status_t``
+     - ``write_index``
+     - RING_WRITE_INDEX
+   * - ``dma_ring_status_t``
+     - ``drops``
+     - RING_DROPS
+   * - ``dma_ring_status_t``
+     - ``halted``, ``resp``
+     - RING_STATUS.HALTED and the response code that halted the ring
+   * - ``dma_ring_status_t``
+     - ``busy``
+     - RING_STATUS bit 3
+   * - ``dma_ring_status_t``
+     - ``full``, ``error``
+     - one-cycle strobes behind the RING_FULL and RING_ERROR events
 
 Tests
 -----

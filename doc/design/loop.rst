@@ -31,28 +31,26 @@ Ports
      - in
      - 32, ``rs_scale_t``
      - ``RS_RATE_K`` for switched channels, increment scale of a rate switch
-   * - ``rescale_valid_i``, ``rescale_ready_o``, ``rescale_i``
-     - in/out/in
-     - ``rescale_req_t``
+   * - ``rescale_i``, ``rescale_ready_o``
+     - in/out
+     - ``rescale_write_t``, 1
      - scale a channel's rate-table entry and mark it switched, valid-ready
        (:doc:`rate_switch`)
    * - ``rs_commit_i``
      - in
      - 1
      - the rate switch committed, every switched bit clears
-   * - ``start_valid_i``, ``start_ready_o``, ``start_i``
-     - in/out/in
-     - ``loop_start_t``
-     - host start, valid-ready
-   * - ``ol_valid_i``, ``ol_i``
+   * - ``host_i``
      - in
-     - ``ol_update_t``
-     - open-loop rate update
-   * - ``open_loop_valid_i``, ``open_loop_chan_i``, ``open_loop_i``
-     - in
-     - 1, ``chan_t``, 1
-     - ``CH_CFG.OPEN_LOOP`` of one channel, sent by the host with every
-       ``CH_CFG`` write
+     - ``host_loop_t``
+     - host start (``start_valid``, ``start``), open-loop rate update
+       (``ol_valid``, ``ol``) and ``CH_CFG.OPEN_LOOP`` of one channel
+       (``open_loop_valid``, ``open_loop_chan``, ``open_loop``), sent by the
+       host with every ``CH_CFG`` write
+   * - ``start_ready_o``
+     - out
+     - 1
+     - ready of the host start, which is valid-ready
    * - ``rec_valid_i``, ``rec_i``
      - in
      - ``epoch_rec_t``
@@ -61,21 +59,21 @@ Ports
      - in
      - ``chan_status_t`` x 64
      - channel state and generation
-   * - ``cmd_valid_o``, ``cmd_ready_i``, ``cmd_o``
-     - out/in/out
-     - ``sched_cmd_t``
+   * - ``cmd_o``, ``cmd_ready_i``
+     - out/in
+     - ``sched_cmd_write_t``, 1
      - Init command to the scheduler
-   * - ``ack_valid_o``, ``ack_o``
+   * - ``ack_o``
      - out
-     - ``epoch_ack_t``
+     - ``epoch_ack_write_t``
      - record acknowledgement
    * - ``rate_rd_chan_i``, ``rate_rd_data_o``
      - in/out
      - ``rates_t``
      - combinational rate-table read
-   * - ``out_valid_o``, ``out_o``
+   * - ``out_o``
      - out
-     - ``epoch_out_t``
+     - ``loop_out_write_t``
      - record with loop fields
    * - ``reg_req_valid_i``, ``reg_req_i``
      - in
@@ -151,7 +149,7 @@ through these stages:
      - open-loop decision, rate-table write, loop-state write, flags written
        to the channel RAM, busy cleared
    * - out
-     - ``ack_valid_o`` and ``out_valid_o`` from flops in the same cycle
+     - ``ack_o.valid`` and ``out_o.valid`` from flops in the same cycle
 
 Nothing downstream can stall the pipeline, and a channel has at most one record
 in it, so records leave in order per channel. The table is written at the edge
@@ -257,7 +255,7 @@ The rest of a channel's loop data is one 125-bit word in the channel RAM
      - written by
    * - 64, 16
      - armed open-loop update, both increments and the first epoch ``E - 2``
-     - ``ol_valid_i``
+     - ``host_i.ol_valid``
    * - 24
      - mode, PLL and FLL lock, ``wake``, started, bit sync in force, C/N0
        estimate ``mu`` and its valid flag
@@ -448,7 +446,7 @@ and edge go into the channel RAM. The data stage reads the
 armed report with the record, and the loop stage disarms it when it took
 effect. An assertion checks that a report for epoch n arrives before record
 n+2 of its channel reaches the intake, which is the latency bound of
-:doc:`../numerics`. Data extraction sees record n at ``out_valid_o`` and record
+:doc:`../numerics`. Data extraction sees record n at ``out_o.valid`` and record
 n+2 can only be posted after record n has been acknowledged and a further
 epoch of samples, so the bound leaves it about a millisecond.
 
@@ -468,7 +466,7 @@ stage's read share one read multiplexer. The loop stage reads two cycles before
 its record leaves the datapath, or one when the rescale reads in that cycle,
 and the entry then follows every write to the channel.
 
-An open-loop update (``ol_valid_i``) is armed, with a flag per channel in flops
+An open-loop update (``host_i.ol_valid``) is armed, with a flag per channel in flops
 and the increments and epoch in the channel RAM, and a newer update replaces an
 armed one. When a record of epoch n of an open-loop channel
 reaches the loop stage with an update armed for epoch E, the update is applied
@@ -512,7 +510,7 @@ assembly and the completion count. Each reports its own work, and
 ``msl_meas`` raises ``busy_o`` when either does.
 
 ``enable_set_i`` loads the latch with ``MEAS_FIRST`` and sequence 0, and
-``latch_valid_o`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
+``latch_o.valid`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
 kept as 64 integer and 16 fraction bits. Every load or advance copies
 ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` into the unit in that cycle, and
 we then build the next latch from the copy and the advance threshold (latch
@@ -548,12 +546,12 @@ measurement record of the interface document. The marked record arrives as
 
 A latch completes once it has advanced and every slot that was live at the
 advance has been joined or discarded. The record count counts every record
-of that sequence, including the ones joined before the advance. ``done_o``
-is a strobe, and ``done_seq_o`` and ``done_count_o`` hold until the next
+of that sequence, including the ones joined before the advance. ``done_o.done``
+is a strobe, and ``done_o.seq`` and ``done_o.count`` hold until the next
 completion.
 
 The latch after the current one (S', the integer part of the running sum
-plus the period) is shown on ``latch_after_o`` for the power controller. It is
+plus the period) is shown on ``latch_o.after`` for the power controller. It is
 taken whole in the last preparation cycle, so during the three cycles after a
 load or advance it still shows the previous value.
 

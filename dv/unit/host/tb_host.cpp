@@ -207,13 +207,17 @@ class Bench {
   }
 
   void set_state(int chan, int state) {
-    setf(dut_->chan_status_i, kStatusBits * chan + 7, 2, state);
+    setf(dut_->sched_i, sched_fields::kStatus + kStatusBits * chan + 7, 2, state);
   }
-  int state_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 7, 2)); }
-  int gen_of(int chan) { return int(getf(dut_->chan_status_i, kStatusBits * chan + 5, 2)); }
+  int state_of(int chan) {
+    return int(getf(dut_->sched_i, sched_fields::kStatus + kStatusBits * chan + 7, 2));
+  }
+  int gen_of(int chan) {
+    return int(getf(dut_->sched_i, sched_fields::kStatus + kStatusBits * chan + 5, 2));
+  }
 
   void drive_handoff() {
-    auto& h = dut_->acq_handoff_i;
+    auto& h = dut_->acq_handoff_req_i;
     setf(h, 0, 32, handoff.code_freq);
     setf(h, 32, 32, handoff.carr_freq);
     setf(h, 64, 32, handoff.frac);
@@ -302,7 +306,10 @@ class Bench {
   }
 
   void cycle() {
-    if (refused_pulse_) dut_->refused_i = 0, refused_pulse_ = false;
+    if (refused_pulse_) {
+      setf(dut_->sched_i, sched_fields::kRefused, 1, 0);
+      refused_pulse_ = false;
+    }
 
     // Scheduler reads in the background, never two in a row, contend for the window RAM port.
     // No channel can be active while the window RAM is cleared after reset, so none come then.
@@ -368,12 +375,12 @@ class Bench {
 
     // code memory responder
     dut_->cm_ack_i = 0;
-    if (dut_->cm_req_o) {
+    if (getf(dut_->cm_req_o, cm_fields::kReq, 1)) {
       if (++cm_wait_ > cm_ack_delay) {
         dut_->cm_ack_i = 1;
-        uint32_t w = dut_->cm_addr_o;
-        if (dut_->cm_we_o) {
-          cm_word[w] = dut_->cm_wdata_o;
+        uint32_t w = getf(dut_->cm_req_o, cm_fields::kAddr, cm_fields::kAddrW);
+        if (getf(dut_->cm_req_o, cm_fields::kWe, 1)) {
+          cm_word[w] = getf(dut_->cm_req_o, cm_fields::kWdata, 64);
         } else {
           dut_->cm_rdata_i = cm_word[w];
         }
@@ -386,9 +393,10 @@ class Bench {
     if (decide_delay_ > 0 && --decide_delay_ == 0) {
       if (state_of(decide_chan_) == MSL_CH_STATE_IDLE && !decide_refuse_) {
         set_state(decide_chan_, MSL_CH_STATE_ACTIVE);
-        setf(dut_->chan_status_i, kStatusBits * decide_chan_ + 5, 2, (gen_of(decide_chan_) + 1) & 3);
+        setf(dut_->sched_i, sched_fields::kStatus + kStatusBits * decide_chan_ + 5, 2,
+             (gen_of(decide_chan_) + 1) & 3);
       } else {
-        dut_->refused_i = 1;
+        setf(dut_->sched_i, sched_fields::kRefused, 1, 1);
         refused_pulse_ = true;
         decisions_refused++;
       }
@@ -397,18 +405,17 @@ class Bench {
       dut_->start_done_i = 1;
       decide_delay_ = 1 + int(rng_() % 4);
     }
-    if (dut_->start_valid_o) {
+    if (getf(dut_->loop_o, loop_fields::kStartValid, 1)) {
       starts_seen_cycles++;
       if (++start_wait_ > start_ready_delay) {
         dut_->start_ready_i = 1;
-        start_word_lo = getf(dut_->start_o, 0, 64);
-        start_word_mid = getf(dut_->start_o, 64, 64);
-        start_word_hi = getf(dut_->start_o, 128, 59);
-        last_start = StartSeen{int(getf(dut_->start_o, 181, 6)),  uint32_t(getf(dut_->start_o, 0, 10)),
-                               uint32_t(getf(dut_->start_o, 10, 32)), uint32_t(getf(dut_->start_o, 42, 32)),
-                               uint32_t(getf(dut_->start_o, 74, 32)), uint32_t(getf(dut_->start_o, 106, 32)),
-                               uint32_t(getf(dut_->start_o, 138, 10)), uint32_t(getf(dut_->start_o, 148, 32)),
-                               getf(dut_->start_o, 180, 1) != 0};
+        auto start = [&](int lsb, int width) { return getf(dut_->loop_o, loop_fields::kStart + lsb, width); };
+        start_word_lo = start(0, 64);
+        start_word_mid = start(64, 64);
+        start_word_hi = start(128, 59);
+        last_start = StartSeen{int(start(181, 6)),       uint32_t(start(0, 10)),   uint32_t(start(10, 32)),
+                               uint32_t(start(42, 32)),  uint32_t(start(74, 32)),  uint32_t(start(106, 32)),
+                               uint32_t(start(138, 10)), uint32_t(start(148, 32)), start(180, 1) != 0};
         decide_chan_ = last_start.chan;
         decide_refuse_ = last_start.refuse;
         starts_taken++;
@@ -420,30 +427,32 @@ class Bench {
       stops++;
       stop_chan = dut_->stop_chan_o;
     }
-    if (dut_->ol_valid_o) {
+    if (getf(dut_->loop_o, loop_fields::kOlValid, 1)) {
       ols++;
-      ol_epoch = getf(dut_->ol_o, 0, 16);
-      ol_carr = getf(dut_->ol_o, 16, 32);
-      ol_code = getf(dut_->ol_o, 48, 32);
-      ol_chan = getf(dut_->ol_o, 80, 6);
+      ol_epoch = getf(dut_->loop_o, loop_fields::kOl + 0, 16);
+      ol_carr = getf(dut_->loop_o, loop_fields::kOl + 16, 32);
+      ol_code = getf(dut_->loop_o, loop_fields::kOl + 48, 32);
+      ol_chan = getf(dut_->loop_o, loop_fields::kOl + 80, 6);
     }
-    if (dut_->s_axil_bvalid_o && (dut_->start_valid_o || start_done_delay_ > 0))
+    bool start_valid = getf(dut_->loop_o, loop_fields::kStartValid, 1);
+    if (dut_->s_axil_bvalid_o && (start_valid || start_done_delay_ > 0))
       check(false, "write response waits for the start decision");
-    dut_->acq_handoff_valid_i = handoff_pending;
+    setf(dut_->acq_handoff_req_i, handoff_fields::kValid, 1, handoff_pending);
     drive_handoff();
     if (each_cycle) each_cycle();
     dut_->eval();
 
     // hand-off handshake against the request in progress before this edge
-    if (dut_->acq_handoff_valid_i && dut_->acq_handoff_ready_o) {
+    if (getf(dut_->acq_handoff_req_i, handoff_fields::kValid, 1) &&
+        getf(dut_->acq_handoff_rsp_o, handoff_fields::kReady, 1)) {
       handoffs_taken++;
       handoff_pending = false;
       handoff_taken_cycle = cycle_;
       if (axi_busy_) handoff_during_access = true;
     }
-    if (dut_->acq_handoff_done_o) {
+    if (getf(dut_->acq_handoff_rsp_o, handoff_fields::kDone, 1)) {
       handoff_dones++;
-      handoff_refused = dut_->acq_handoff_refused_o;
+      handoff_refused = getf(dut_->acq_handoff_rsp_o, handoff_fields::kRefused, 1);
       handoff_done_cycle = cycle_;
     }
     if ((dut_->s_axil_awvalid_i && dut_->s_axil_awready_o) ||
@@ -503,7 +512,9 @@ class Bench {
     dut_->chan_clk_en_i = dut_->chan_clk_req_o || !dut_->rst_ni;
     if (!dut_->chan_clk_en_i) chan_gated_cycles++;
     dut_->eval();
-    if (dut_->open_loop_valid_o) open_loop_seen.at(dut_->open_loop_chan_o) = dut_->open_loop_o;
+    if (getf(dut_->loop_o, loop_fields::kOpenLoopValid, 1)) {
+      open_loop_seen.at(getf(dut_->loop_o, loop_fields::kOpenLoopChan, 6)) = getf(dut_->loop_o, loop_fields::kOpenLoop, 1);
+    }
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
@@ -612,9 +623,9 @@ int main(int argc, char** argv) {
   }
   tb.write(MSL_CODE_LFSR, MSL_CODE_LFSR_RESET);
   tb.write(MSL_FE_CFG, MSL_FE_CFG_FE_ENABLE_MASK | 2);
-  tb.check(tb.dut_->fe_enable_o == 1, "FE_ENABLE drives fe_enable_o");
+  tb.check(getf(tb.dut_->cfg_o, cfg_fields::kFeEnable, 1) == 1, "FE_ENABLE drives cfg_o.fe_enable");
   tb.write(MSL_FE_RATE_K, 0x12345678);
-  tb.check(tb.dut_->rate_k_o == 0x12345678, "FE_RATE_K drives rate_k_o");
+  tb.check(getf(tb.dut_->cfg_o, cfg_fields::kRateK, 32) == 0x12345678, "FE_RATE_K drives cfg_o.rate_k");
   tb.write(MSL_CH_TRACK(17), (3u << MSL_CH_TRACK_SPACING_SHIFT) |
                                  (9u << MSL_CH_TRACK_INT_LEN_SHIFT) |
                                  (2u << MSL_CH_TRACK_PROFILE_SHIFT));
@@ -746,48 +757,48 @@ int main(int argc, char** argv) {
 
   // Interrupt status and same-cycle events
   tb.write(MSL_IRQ_ENABLE, MSL_IRQ_RING_FULL_MASK);
-  tb.dut_->ring_full_i = 1;
+  setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, 1);
   tb.cycle();
-  tb.dut_->ring_full_i = 0;
+  setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, 0);
   tb.cycle();
   tb.cycle();
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK, "event sets IRQ_STATUS");
   tb.check(tb.dut_->irq_o == 1, "irq_o follows status and enable");
   // the event stays up to the apply cycle, which is the last one before bvalid
-  tb.each_cycle = [&]() { tb.dut_->ring_full_i = !tb.dut_->s_axil_bvalid_o; };
+  tb.each_cycle = [&]() { setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, !tb.dut_->s_axil_bvalid_o); };
   tb.write(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK);
   tb.each_cycle = nullptr;
-  tb.dut_->ring_full_i = 0;
+  setf(tb.dut_->ring_status_i, ring_fields::kFull, 1, 0);
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK, "event with its clear keeps the bit");
   tb.write(MSL_IRQ_STATUS, MSL_IRQ_RING_FULL_MASK);
   tb.expect_read(MSL_IRQ_STATUS, 0, "W1C clears the bit");
   tb.cycle();
   tb.cycle();
   tb.check(tb.dut_->irq_o == 0, "irq_o drops after the clear");
-  tb.dut_->refused_i = 1;
+  setf(tb.dut_->sched_i, sched_fields::kRefused, 1, 1);
   tb.cycle();
-  tb.dut_->refused_i = 0;
+  setf(tb.dut_->sched_i, sched_fields::kRefused, 1, 0);
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_REFUSED_MASK, "refused start sets REFUSED");
   tb.check(tb.dut_->irq_o == 0, "disabled source keeps irq_o low");
   tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
 
   // Stopped channels
-  setf(tb.dut_->chan_stopped_i, 40, 1, 1);
+  setf(tb.dut_->sched_i, sched_fields::kStopped + 40, 1, 1);
   tb.cycle();
-  setf(tb.dut_->chan_stopped_i, 40, 1, 0);
+  setf(tb.dut_->sched_i, sched_fields::kStopped + 40, 1, 0);
   tb.expect_read(MSL_CH_STOPPED_HI, 1u << 8, "CH_STOPPED set by a stop");
   tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_CHAN_STOP_MASK, "stop sets CHAN_STOP");
   tb.write(MSL_CH_STOPPED_HI, 1u << 8);
   tb.expect_read(MSL_CH_STOPPED_HI, 0, "CH_STOPPED W1C");
 
   // Acknowledged epoch
-  setf(tb.dut_->chan_status_i, kStatusBits * 9 + 5, 2, 2);
-  tb.dut_->ack_valid_i = 1;
-  tb.dut_->ack_i = (9u << 18) | (2u << 16) | 0x1234;
+  setf(tb.dut_->sched_i, sched_fields::kStatus + kStatusBits * 9 + 5, 2, 2);
+  setf(tb.dut_->ack_i, kAckValid, 1, 1);
+  setf(tb.dut_->ack_i, 0, kAckValid, (9u << 18) | (2u << 16) | 0x1234);
   tb.cycle();
-  tb.dut_->ack_i = (9u << 18) | (1u << 16) | 0x5678;
+  setf(tb.dut_->ack_i, 0, kAckValid, (9u << 18) | (1u << 16) | 0x5678);
   tb.cycle();
-  tb.dut_->ack_valid_i = 0;
+  setf(tb.dut_->ack_i, kAckValid, 1, 0);
   tb.expect_read(MSL_CH_EPOCH(9), 0x1234, "CH_EPOCH keeps the current generation's ack");
 
   // Ring side effects
@@ -795,18 +806,18 @@ int main(int argc, char** argv) {
   tb.write(MSL_RING_CFG(1), MSL_RING_CFG_ENABLE_MASK | (5u << MSL_RING_CFG_SIZE_LOG2_SHIFT));
   tb.expect_read(MSL_RING_CFG(1), MSL_RING_CFG_ENABLE_MASK | (5u << MSL_RING_CFG_SIZE_LOG2_SHIFT),
                  "RING_CFG read back");
-  setf(tb.dut_->ring_write_index_i, 32, 32, 77);
-  setf(tb.dut_->ring_halted_i, 1, 1, 1);
-  setf(tb.dut_->ring_resp_i, 2, 2, 2);
+  setf(tb.dut_->ring_status_i, ring_fields::kWriteIndex + 32, 32, 77);
+  setf(tb.dut_->ring_status_i, ring_fields::kHalted + 1, 1, 1);
+  setf(tb.dut_->ring_status_i, ring_fields::kResp + 2, 2, 2);
   tb.expect_read(MSL_RING_WRITE_INDEX(1), 77, "RING_WRITE_INDEX from the writer");
   tb.expect_read(MSL_RING_STATUS(1), 0x5, "RING_STATUS from the writer");
-  setf(tb.dut_->ring_busy_i, 1, 1, 1);
+  setf(tb.dut_->ring_status_i, ring_fields::kBusy + 1, 1, 1);
   tb.expect_read(MSL_RING_STATUS(1), 0x5 | MSL_RING_STATUS_BUSY_MASK, "RING_STATUS.BUSY from the writer");
   tb.expect_read(MSL_RING_STATUS(0), 0, "RING_STATUS.BUSY of the ring read");
-  setf(tb.dut_->ring_busy_i, 1, 1, 0);
+  setf(tb.dut_->ring_status_i, ring_fields::kBusy + 1, 1, 0);
   {
     int restarts = 0;
-    tb.each_cycle = [&]() { restarts += getf(tb.dut_->ring_restart_o, 1, 1); };
+    tb.each_cycle = [&]() { restarts += getf(tb.dut_->ring_ctrl_o, ring_fields::kRestart + 1, 1); };
     tb.write(MSL_RING_STATUS(1), 1);
     tb.each_cycle = nullptr;
     tb.check(restarts == 1, "HALTED W1C restarts the ring once");
@@ -1169,7 +1180,7 @@ int main(int argc, char** argv) {
     tb.handoff = random_handoff(c);
     tb.handoff_pending = true;
     tb.each_cycle = [&]() {
-      if (tb.dut_->start_valid_o) tb.set_state(c, MSL_CH_STATE_IDLE);
+      if (getf(tb.dut_->loop_o, loop_fields::kStartValid, 1)) tb.set_state(c, MSL_CH_STATE_IDLE);
     };
     wait_handoff_done(3);
     tb.each_cycle = nullptr;
@@ -1201,7 +1212,7 @@ int main(int argc, char** argv) {
     const int later_chan = 25;
     tb.handoff = random_handoff(later_chan);
     tb.each_cycle = [&]() {
-      if (tb.dut_->start_valid_o && tb.handoffs_taken == 4) tb.handoff_pending = true;
+      if (getf(tb.dut_->loop_o, loop_fields::kStartValid, 1) && tb.handoffs_taken == 4) tb.handoff_pending = true;
     };
     tb.write(MSL_CH_START_BLOCK(host_chan), 0xABC);
     int starts = tb.starts_taken;
@@ -1230,8 +1241,10 @@ int main(int argc, char** argv) {
     bool early = false;
     tb.each_cycle = [&]() {
       if (tb.dut_->mem_wake_req_o && ++wake_cycles == 20) tb.dut_->mem_awake_i = 1;
-      if (!tb.dut_->mem_awake_i && (tb.dut_->unit_req_valid_o || tb.dut_->cm_req_o || tb.dut_->start_valid_o ||
-                                    tb.dut_->stop_valid_o))
+      bool start_valid = getf(tb.dut_->loop_o, loop_fields::kStartValid, 1);
+      bool cm_req = getf(tb.dut_->cm_req_o, cm_fields::kReq, 1);
+      if (!tb.dut_->mem_awake_i &&
+          (tb.dut_->unit_req_valid_o || cm_req || start_valid || tb.dut_->stop_valid_o))
         early = true;
     };
     tb.dut_->mem_awake_i = 0;
@@ -1260,7 +1273,7 @@ int main(int argc, char** argv) {
     // Starts and hand-offs are refused while a rate switch is armed
     const int c = 30;
     tb.set_state(c, MSL_CH_STATE_IDLE);
-    tb.dut_->rs_armed_i = 1;
+    setf(tb.dut_->rs_i, rs_fields::kArmed, 1, 1);
     int refusals = tb.decisions_refused;
     tb.check(tb.write(MSL_CH_CMD(c), MSL_CH_CMD_START) == MSL_RESP_OKAY, "start while armed answered OKAY");
     for (int i = 0; i < 20; i++) tb.cycle();
@@ -1272,24 +1285,24 @@ int main(int argc, char** argv) {
     wait_handoff_done(tb.handoff_dones + 1);
     tb.check(tb.handoff_refused, "hand-off while armed refused");
     tb.expect_read(MSL_CH_START_BLOCK(c), block, "refused hand-off leaves the window");
-    tb.dut_->rs_armed_i = 0;
+    setf(tb.dut_->rs_i, rs_fields::kArmed, 1, 0);
     tb.write(MSL_IRQ_STATUS, MSL_IRQ_MASK);
   }
   {
     // A completed switch loads FE_RATE_K and MEAS_PERIOD, and both new interrupt bits latch
-    tb.dut_->rs_rate_k_i = 0x0431BDE8;
-    tb.dut_->rs_period_int_i = 16000000;
-    tb.dut_->rs_period_frac_i = 0x8000;
-    tb.dut_->rs_commit_i = 1;
-    tb.dut_->rs_irq_i = 1;
+    setf(tb.dut_->rs_i, rs_fields::kRateK, 32, 0x0431BDE8);
+    setf(tb.dut_->rs_i, rs_fields::kPeriodInt, 32, 16000000);
+    setf(tb.dut_->rs_i, rs_fields::kPeriodFrac, 16, 0x8000);
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 1);
+    setf(tb.dut_->rs_i, rs_fields::kIrq, 1, 1);
     tb.cycle();
-    tb.dut_->rs_commit_i = 0;
-    tb.dut_->rs_irq_i = 0;
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 0);
+    setf(tb.dut_->rs_i, rs_fields::kIrq, 1, 0);
     tb.expect_read(MSL_FE_RATE_K, 0x0431BDE8, "commit loads FE_RATE_K");
     tb.expect_read(MSL_MEAS_PERIOD_INT, 16000000, "commit loads MEAS_PERIOD_INT");
     tb.expect_read(MSL_MEAS_PERIOD_FRAC, 0x8000, "commit loads MEAS_PERIOD_FRAC");
     // meas_cfg_t packs enable, period_int, period_frac, period_held and the 64-bit first sample, MSB first
-    tb.check(tb.dut_->rate_k_o == 0x0431BDE8u, "committed FE_RATE_K reaches the front end");
+    tb.check(getf(tb.dut_->cfg_o, cfg_fields::kRateK, 32) == 0x0431BDE8u, "committed FE_RATE_K reaches the front end");
     tb.check(getf(tb.dut_->meas_cfg_o, 81, 32) == 16000000u, "committed period reaches the latch");
     tb.check(getf(tb.dut_->meas_cfg_o, 65, 16) == 0x8000u, "committed fraction reaches the latch");
     tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "no hold after the commit");
@@ -1299,9 +1312,9 @@ int main(int argc, char** argv) {
     tb.write(MSL_MEAS_PERIOD_FRAC, 0x8000u);
     tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "MEAS_PERIOD_FRAC write ends the hold");
     tb.write(MSL_MEAS_PERIOD_INT, 16000000u);
-    tb.dut_->rs_commit_i = 1;
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 1);
     tb.cycle();
-    tb.dut_->rs_commit_i = 0;
+    setf(tb.dut_->rs_i, rs_fields::kCommit, 1, 0);
     tb.check(getf(tb.dut_->meas_cfg_o, 64, 1) == 0, "commit ends the hold");
     tb.expect_read(MSL_IRQ_STATUS, MSL_IRQ_RATE_SWITCH_MASK, "rate switch sets IRQ bit 11");
     tb.dut_->wake_irq_i = 1;
@@ -1325,10 +1338,10 @@ int main(int argc, char** argv) {
     auto pend_epoch = [&]() { return (tb.settings(c) >> (kSetPendLsb + 10)) & 0xFFFF; };
     auto pend_cfg = [&]() { return (tb.settings(c) >> kSetPendLsb) & ((1u << kTrackBits) - 1); };
     auto ack = [&](int chan, int gen, uint32_t epoch) {
-      tb.dut_->ack_valid_i = 1;
-      tb.dut_->ack_i = (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF);
+      setf(tb.dut_->ack_i, kAckValid, 1, 1);
+      setf(tb.dut_->ack_i, 0, kAckValid, (uint32_t(chan) << 18) | (uint32_t(gen & 3) << 16) | (epoch & 0xFFFF));
       tb.cycle();
-      tb.dut_->ack_valid_i = 0;
+      setf(tb.dut_->ack_i, kAckValid, 1, 0);
       tb.cycle();
     };
     const uint32_t a = word(1, 4, 2), b = word(3, 19, 1), d = word(6, 0, 3), e = word(2, 9, 0);
@@ -1356,7 +1369,7 @@ int main(int argc, char** argv) {
     ack(c, gen, 0x0020);
     tb.check(pending() && pend_epoch() == 0x0030 && in_force() == packed(e),
              "AT_EPOCH write replaces a pending setting");
-    setf(tb.dut_->chan_status_i, kStatusBits * c + 5, 2, (gen + 1) & 3);
+    setf(tb.dut_->sched_i, sched_fields::kStatus + kStatusBits * c + 5, 2, (gen + 1) & 3);
     tb.cycle();
     tb.cycle();
     tb.check(!pending() && in_force() == packed(a), "start puts the latest setting in force");

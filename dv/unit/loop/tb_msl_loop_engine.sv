@@ -114,13 +114,13 @@ module tb_msl_loop_engine;
   logic                            rescale_ready;
   rescale_req_t                    rescale;
 
-  logic loop_busy;
+  logic                            loop_busy;
 
   // CH_CFG.OPEN_LOOP as the host forwards it, one changed channel per cycle
-  logic                   open_loop_valid;
-  chan_t                  open_loop_chan;
-  logic                   open_loop_bit;
-  logic [NumChannels-1:0] open_sent;
+  logic                            open_loop_valid;
+  chan_t                           open_loop_chan;
+  logic                            open_loop_bit;
+  logic          [NumChannels-1:0] open_sent;
 
   tb_open_loop_forward u_open_loop (
       .clk_i      (clk),
@@ -132,6 +132,29 @@ module tb_msl_loop_engine;
       .sent_o     (open_sent)
   );
 
+  host_loop_t host_loop;
+
+  assign host_loop = '{
+          start_valid: start_valid,
+          start: start,
+          ol_valid: ol_valid,
+          ol: ol,
+          open_loop_valid: open_loop_valid,
+          open_loop_chan: open_loop_chan,
+          open_loop: open_loop_bit
+      };
+
+  sched_cmd_write_t cmd_write;
+  epoch_ack_write_t ack_write;
+  loop_out_write_t  out_write;
+
+  assign cmd_valid = cmd_write.valid;
+  assign cmd       = cmd_write.cmd;
+  assign ack_valid = ack_write.valid;
+  assign ack       = ack_write.ack;
+  assign out_valid = out_write.valid;
+  assign out       = out_write.out;
+
   msl_loop_engine u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -140,29 +163,19 @@ module tb_msl_loop_engine;
       .rs_rate_k_i     (rs_rate_k),
       .rs_scale_i      (rs_scale),
       .rs_commit_i     (rs_commit),
-      .rescale_valid_i (rescale_valid),
+      .rescale_i       ('{valid: rescale_valid, req: rescale}),
       .rescale_ready_o (rescale_ready),
-      .rescale_i       (rescale),
-      .start_valid_i   (start_valid),
+      .host_i          (host_loop),
       .start_ready_o   (start_ready),
-      .start_i         (start),
-      .ol_valid_i      (ol_valid),
-      .ol_i            (ol),
-      .open_loop_valid_i(open_loop_valid),
-      .open_loop_chan_i (open_loop_chan),
-      .open_loop_i      (open_loop_bit),
       .rec_valid_i     (rec_valid),
       .rec_i           (rec),
       .status_i        (status),
-      .cmd_valid_o     (cmd_valid),
+      .cmd_o           (cmd_write),
       .cmd_ready_i     (cmd_ready),
-      .cmd_o           (cmd),
-      .ack_valid_o     (ack_valid),
-      .ack_o           (ack),
+      .ack_o           (ack_write),
       .rate_rd_chan_i  (rate_rd_chan),
       .rate_rd_data_o  (rate_rd_data),
-      .out_valid_o     (out_valid),
-      .out_o           (out),
+      .out_o           (out_write),
       .reg_req_valid_i (reg_req_valid),
       .reg_req_i       (reg_req),
       .reg_rsp_valid_o (reg_rsp_valid),
@@ -284,7 +297,7 @@ module tb_msl_loop_engine;
     value.carr_phase      = tb_random();
     // Half of the carrier frequencies near LOOP_IF, so that the initial Doppler is not always
     // clamped
-    value.carr_freq = chance(50) ? loop_if + int'(pick(1 << 25)) - (1 << 24) : tb_random();
+    value.carr_freq       = chance(50) ? loop_if + int'(pick(1 << 25)) - (1 << 24) : tb_random();
     // Code rates around the spacing limit and across the whole range
     choice                = pick(3);
     unique case (choice)

@@ -12,63 +12,77 @@ module tb_msl_fe_ring;
   localparam int unsigned FlushSlackWords = 20;
 
   // Run settings
-  int unsigned               seed;
-  int unsigned               phases;
-  int unsigned               fe_period;
-  int unsigned               core_period;
-  int unsigned               stall_limit;
+  int unsigned                seed;
+  int unsigned                phases;
+  int unsigned                fe_period;
+  int unsigned                core_period;
+  int unsigned                stall_limit;
 
-  logic                      fe_clk;
-  logic                      core_clk;
-  logic                      fe_rst_pin_n;
-  logic                      core_rst_pin_n;
-  logic                      core_rst_n;
+  logic                       fe_clk;
+  logic                       core_clk;
+  logic                       fe_rst_pin_n;
+  logic                       core_rst_pin_n;
+  logic                       core_rst_n;
 
   // Stimulus levels
-  bit                        stream_on;
-  int unsigned               valid_pct;
-  int unsigned               mag_pct;
-  int unsigned               blank_pct;
-  int unsigned               blank_left;
-  fe_cfg_t                   cfg;
-  logic                      fe_enable;
-  logic          [     15:0] agc_window;
-  logic                      agc_restart;
-  logic                      host_clear;
+  bit                         stream_on;
+  int unsigned                valid_pct;
+  int unsigned                mag_pct;
+  int unsigned                blank_pct;
+  int unsigned                blank_left;
+  fe_cfg_t                    cfg;
+  logic                       fe_enable;
+  logic           [     15:0] agc_window;
+  logic                       agc_restart;
+  logic                       host_clear;
 
-  logic          [SlotW-1:0] fe_data;
-  logic                      fe_valid;
-  logic                      fe_blank;
+  logic           [SlotW-1:0] fe_data;
+  logic                       fe_valid;
+  logic                       fe_blank;
 
   // Unit wiring
-  logic                      fe_rate_switch;
-  logic                      word_valid;
-  ring_word_t                word;
-  logic                      clearing;
-  logic                      clear_start;
-  logic          [     31:0] lost_count;
-  sample_index_t             sample_index;
-  block_t                    write_block;
-  logic                      word_strobe;
-  ring_word_t                word_written;
-  logic                      cap_req;
-  ring_addr_t                cap_addr;
-  logic                      cap_gnt;
-  logic                      cap_valid;
-  ring_word_t                cap_data;
-  logic                      lane_req;
-  ring_addr_t                lane_addr;
-  logic                      lane_gnt;
-  logic                      lane_valid;
-  ring_word_t                lane_data;
-  agc_stats_t                stats;
-  logic          [     31:0] stats_seq;
-  logic                      stats_done;
-  logic                      stream_break;
-  logic                      break_strobe;
+  logic                       fe_rate_switch;
+  logic                       word_valid;
+  ring_word_t                 word;
+  logic                       clearing;
+  logic                       clear_start;
+  logic           [     31:0] lost_count;
+  sample_index_t              sample_index;
+  block_t                     write_block;
+  logic                       word_strobe;
+  ring_word_t                 word_written;
+  logic                       cap_req;
+  ring_addr_t                 cap_addr;
+  logic                       cap_gnt;
+  logic                       cap_valid;
+  ring_word_t                 cap_data;
+  logic                       lane_req;
+  ring_addr_t                 lane_addr;
+  logic                       lane_gnt;
+  logic                       lane_valid;
+  ring_word_t                 lane_data;
 
-  int unsigned               passes;
-  int unsigned               errors;
+  ring_read_req_t             cap_port_req;
+  ring_read_rsp_t             cap_port_rsp;
+  ring_read_req_t             lane_port_req;
+  ring_read_rsp_t             lane_port_rsp;
+
+  assign cap_port_req  = '{req: cap_req, addr: cap_addr};
+  assign lane_port_req = '{req: lane_req, addr: lane_addr};
+  assign cap_gnt       = cap_port_rsp.gnt;
+  assign cap_valid     = cap_port_rsp.valid;
+  assign cap_data      = cap_port_rsp.data;
+  assign lane_gnt      = lane_port_rsp.gnt;
+  assign lane_valid    = lane_port_rsp.valid;
+  assign lane_data     = lane_port_rsp.data;
+  agc_stats_t         stats;
+  logic        [31:0] stats_seq;
+  logic               stats_done;
+  logic               stream_break;
+  logic               break_strobe;
+
+  int unsigned        passes;
+  int unsigned        errors;
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -91,6 +105,11 @@ module tb_msl_fe_ring;
       .rst_no     (core_rst_n)
   );
 
+  ring_word_write_t word_write;
+
+  assign word_valid = word_write.valid;
+  assign word       = word_write.word;
+
   msl_fe_port u_fe (
       .fe_clk_i        (fe_clk),
       .fe_rst_ni       (fe_rst_pin_n),
@@ -103,13 +122,11 @@ module tb_msl_fe_ring;
       .test_mode_i     (1'b0),
       .clk_force_i     (1'b0),
       .cfg_i           (cfg),
-      .word_valid_o    (word_valid),
-      .word_o          (word),
+      .word_o          (word_write),
       .clearing_o      (clearing),
       .clear_start_o   (clear_start),
       .lost_count_o    (lost_count),
-      .rs_arm_i        (1'b0),
-      .rs_target_i     ('0),
+      .rs_arm_i        ('0),
       .rs_event_o      ()
   );
 
@@ -140,25 +157,24 @@ module tb_msl_fe_ring;
       .awake_i             (1'b1),
       .clk_req_o           (ring_clk_req),
       .write_enable_i      (1'b1),
-      .word_valid_i        (word_valid),
-      .word_i              (word),
+      .word_i              (word_write),
       .clearing_i          (clearing),
       .sample_index_o      (sample_index),
       .write_block_o       (write_block),
       .stream_start_block_o(),
       .word_strobe_o       (word_strobe),
       .word_written_o      (word_written),
-      .cap_req_i           (cap_req),
-      .cap_addr_i          (cap_addr),
-      .cap_gnt_o           (cap_gnt),
-      .cap_valid_o         (cap_valid),
-      .cap_data_o          (cap_data),
-      .lane_req_i          (lane_req),
-      .lane_addr_i         (lane_addr),
-      .lane_gnt_o          (lane_gnt),
-      .lane_valid_o        (lane_valid),
-      .lane_data_o         (lane_data)
+      .cap_req_i           (cap_port_req),
+      .cap_rsp_o           (cap_port_rsp),
+      .lane_req_i          (lane_port_req),
+      .lane_rsp_o          (lane_port_rsp)
   );
+
+  agc_report_t stats_report;
+
+  assign stats      = stats_report.stats;
+  assign stats_seq  = stats_report.seq;
+  assign stats_done = stats_report.done;
 
   msl_fe_stats u_stats (
       .clk_i        (stats_clk),
@@ -167,9 +183,7 @@ module tb_msl_fe_ring;
       .word_i       (word_written),
       .window_i     (agc_window),
       .restart_i    (agc_restart),
-      .stats_o      (stats),
-      .seq_o        (stats_seq),
-      .done_o       (stats_done),
+      .report_o     (stats_report),
       .clk_req_o    (stats_clk_req)
   );
 
