@@ -422,7 +422,7 @@ module msl_host_chan
         source_q[req_chan_i] <= handoff_i.code_cfg.source;
       end
       if (store_we && (op_q == ChanOpWrite) && (req_field_i == ChCfg)) begin
-        source_q[req_chan_i]    <= req_data_i[0];
+        source_q[req_chan_i] <= req_data_i[0];
       end
       if (track_write) begin
         sel_q[req_chan_i]     <= sel_after;
@@ -434,11 +434,11 @@ module msl_host_chan
     end
   end
 
-  assign code_source_o = source_q;
+  assign code_source_o     = source_q;
   assign open_loop_valid_o = store_we && (op_q == ChanOpWrite) && (req_field_i == ChCfg);
   assign open_loop_chan_o  = req_chan_i;
   assign open_loop_o       = req_data_i[1+CodeSlotW];
-  assign store_we_o    = store_we;
+  assign store_we_o        = store_we;
 
   // Storage clock request
   // The flops change only on a row write, an acknowledgement or a new generation of a channel.
