@@ -374,8 +374,8 @@ Long runs
 
 Frame sync needs two preambles 300 bits apart, so the navigation tests need 7
 to 20 s of signal and 20 to 40 minutes of simulation each (``make test-long``
-on revision 615c822, all nine tests in parallel on a loaded eight-core
-machine, 41 minutes in all). It runs them from ``dv/tests_long.list``,
+on revision 1342df1, all nine tests in parallel at the lowest priority beside CI,
+``make uc1`` and ``make uc2``, 44 minutes in all). It runs them from ``dv/tests_long.list``,
 outside CI.
 
 ``nav_ring_full`` also runs there, although it needs only 1.5 s of signal,
@@ -536,6 +536,13 @@ The last figure is taken over all four channels together, because a 1 Hz DLL
 gives only a handful of independent errors per channel in 2 s. The short case
 uses 150 ms of FLL time, starts 5 Hz and 0.1 chip off, and holds for 200 ms
 from 80 ms after the handoff.
+
+On revision 1342df1 ``make uc1`` kept every channel in PLL lock from its
+handoff at 1,501 ms, with a largest carrier excursion of 0.083 cycle and a
+code-phase ratio of 1.098 over the four channels, and all 14,998 records
+matched the model. ``make uc2`` on the same revision found 39 of 40 trials in
+the right bin within half a chip and 40 within one bin, every trial bit-exact
+with the model. The miss (seed 22) lies 12 Hz from a bin edge.
 
    * - ``acq_real1``, ``acq_real2``, ``acq_complex2``
      - acquisition result registers against the model for each sample
