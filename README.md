@@ -62,7 +62,6 @@ and runs `make lint elab test coverage formal mutants`. Outside CI:
 `make pnr`, `make power`, `make gate-test` and `make gate-reset`.
 `doc/results.rst` describes each target, the tools and the CI times.
 
-
 ## Measured results
 
 Every figure comes from the make target beside it, run on this repository.
@@ -103,6 +102,8 @@ item.
 - In an off interval the front-end port keeps capturing on `fe_clk_i`, 32 synchronizers stay on the free-running clock, and the ring macros are clocked for every word.
 - The whole top was last synthesized on revision d479bd7; the RTL has changed since, and no synthesis, layout or gate-level run covers the current RTL.
 - `make gate-test` has not run on the whole top as gates, and `make gate-reset` ran on netlists from before the RAM wrapper's hold register.
+- The gate checks do not cover outputs that a gated unit forms from its inputs, and the formal harnesses leave `clk_req_o` open.
+- The clock crossings are bounded to one core period in the SDC, and no synthesis of the linked top has been timed with that bound.
 - The loop engine is 96,016 cells against the architecture's estimate of about 50,000.
 - Software rules that the hardware does not check remain from the power review (rows P1 to P13 of `doc/design_review.rst`).
 - An `AT_EPOCH` setting must be written before the block holding its boundary is picked, up to about 60 cycles before the lane starts it.
