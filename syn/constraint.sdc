@@ -29,9 +29,11 @@ if {[llength $fe_clk_port] > 0} {
   }
 }
 
-# Sample-side pins belong to the sample clock, everything else to the core clock
+# Sample-side pins belong to the sample clock, everything else to the core clock. The front-end
+# power enable is named for the front end but is driven from a core flop, so it is timed on the
+# core clock.
 proc msl_port_clock {name} {
-  if {[string match fe_* $name] && [llength [get_clocks -quiet fe_clk]] > 0} {
+  if {[string match fe_* $name] && $name ne "fe_enable_o" && [llength [get_clocks -quiet fe_clk]] > 0} {
     return fe_clk
   }
   return core_clk
