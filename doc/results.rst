@@ -186,11 +186,11 @@ repository. The targets are the requirements' figures.
      - ``make formal``
    * - core clock
      - 450 MHz (2,220 ps) at the slow corner
-     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision d479bd7: 147.2 ps of slack, 739,430 cells and 148,807 µm² (1,022,020 cells before the gating and area changes); the scheduler alone misses its own port budget by 4.9 ps on ``pwr_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
+     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision cec4cc3 (the RTL of 1342df1): 397.5 ps of slack, 754,487 cells; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
      - ``make synth``
    * - flops on the free-running core clock
      - at most 100 in the whole design
-     - 52 in the netlist of the linked top on revision d479bd7: front-end port 31, glue 13 (reset synchronizer 2, stall prescaler 8, code-memory arbiter owner 3), host 4, power controller 4; the arbiter's owner has since moved behind its own gate, so 49 counted from the RTL
+     - 49 in the netlist of the linked top on revision cec4cc3: front-end port 31, glue 10, host 4, power controller 4
      - ``make synth``
    * - placed and routed units
      - no negative slack at WC and BC, no DRC violation, every net routed
@@ -287,13 +287,11 @@ weakness found by a test, a proof or by reading the design.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
-- The whole top was synthesized and timed on revision d479bd7. The later
-  commits rename constants, add assertions, give the DMA writer's staging
-  priority over its fetch and let the acquisition engine's busy flag cover its
-  done pulse, add the RAM wrapper's hold register for the macros (one flop
-  per bit of the word of every macro-mapped RAM) and bound the clock
-  crossings, and were not synthesized again as a whole. The core reset is
-  unbuffered until placement, so the top's timing treats it as ideal.
+- The whole top was synthesized and timed on revision cec4cc3, whose RTL is
+  that of 1342df1, and no layout or gate-level run covers that RTL. The core
+  reset is unbuffered until placement, so the top's timing treats it as ideal.
+  The scheduler alone misses its own port budget by 48.9 ps on
+  ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top.
 - The loop engine is 96,016 cells against the architecture's estimate of
   about 50,000, after two rounds of reduction (200,375 and 160,072 before).
   The rate table (4,096 flops and two 64-way read multiplexers) stays in

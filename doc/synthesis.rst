@@ -239,6 +239,133 @@ timed with the present port delays (OpenSTA on the lane's CTS database).
 Results
 -------
 
+Run on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of the whole top ran on revision cec4cc3 (``SYN_JOBS=4``,
+``SYN_CORES=2``), whose RTL is that of revision 1342df1, and took 13 minutes
+of wall time. The linked top has 754,487 cells and meets the core clock with
+397.5 ps of slack at WC with ideal clocks. Its worst path between two
+instances runs from the loop engine's update stage into the scheduler's
+``asleep_o`` flop. The sample clock has 21,562.8 ps of slack. The linked top
+has 49 flops on the free-running core clock (front-end port 31, glue 10, host
+4, power controller 4). The per-unit counts of ``make synth UNIT=...`` count
+every flop of a unit that is clocked from outside as free-running, so only the
+linked count is meaningful.
+
+The scheduler alone misses its own port budget by 48.9 ps on a path from
+``write_block_i`` through the sleep hold to ``clk_req_o``. The path meets in
+the linked top, where the scheduler's worst ending path has 397.5 ps of slack.
+An earlier run on the same RTL reported -7,273.2 ps on ``fe_enable_o``,
+because the SDC timed that port on the sample clock by its name, although a
+core flop drives it (:doc:`interface`). The SDC now times it on the core
+clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Slack alone (ps)
+     - Slack in the top, ending in the unit (ps)
+     - Slack in the top, leaving the unit (ps)
+     - Free-running flops
+   * - ``msl_acq``
+     - 342,251
+     - 62,111
+     - 218.6
+     - 672.9
+     - 1496.5
+     - 0
+   * - ``msl_corr_lane``
+     - 51,907
+     - 7,672
+     - 462.5
+     - 867.4
+     - 756.6
+     - 0
+   * - ``msl_data``
+     - 33,444
+     - 6,496
+     - 591.0
+     - 1111.9
+     - 1238.2
+     - 0
+   * - ``msl_dma_writer``
+     - 14,152
+     - 5,081
+     - 442.2
+     - 599.8
+     - 1183.5
+     - 0
+   * - ``msl_fe_port``
+     - 9,388
+     - 1,342
+     - 744.7
+     - 1688.1
+     - 966.2
+     - 31
+   * - ``msl_host``
+     - 31,722
+     - 7,234
+     - 461.3
+     - 898.5
+     - 987.3
+     - 4
+   * - ``msl_loop_engine``
+     - 104,798
+     - 22,195
+     - 330.1
+     - 730.7
+     - 397.5
+     - 0
+   * - ``msl_meas``
+     - 20,530
+     - 4,438
+     - 439.5
+     - 968.3
+     - 1173.6
+     - 0
+   * - ``msl_pwr``
+     - 11,912
+     - 1,762
+     - 198.3
+     - 1012.9
+     - 550.7
+     - 4
+   * - ``msl_rate_switch``
+     - 11,022
+     - 1,511
+     - 633.9
+     - 942.1
+     - 672.8
+     - 0
+   * - ``msl_sample_ring``
+     - 1,956
+     - 13,681
+     - 724.1
+     - 788.6
+     - 496.0
+     - 0
+   * - ``msl_sched``
+     - 117,674
+     - 17,089
+     - -48.9
+     - 397.5
+     - 443.0
+     - 0
+   * - glue
+     - 3,743
+     - 528
+     - -
+     - -
+     - -
+     - 10
+
+Earlier run
+~~~~~~~~~~~
+
 The figures below come from one ``make synth`` of the whole top on the RTL of
 revision d479bd7 (``SYN_JOBS=3``, ``SYN_CORES=2``). Later revisions rename
 constants, add assertions, reorder the DMA writer's staging priority and let

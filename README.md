@@ -86,8 +86,8 @@ one in full.
 | ring re-enabled with bursts in flight, register access to a silent unit, period written while the latch runs, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `dv/unit/host`, `meas_period_live`, `acq_abort_capture` | `make test` |
 | loop-engine grant bound | 8N cycles plus latency | proved at 8 and 64 channels (arbiter) and 4 and 8 (engine) | `make formal` |
 | scheduler pick and ring reader | oldest eligible block; no word used twice or skipped | proved at 4 channels and a 16-word ring | `make formal` |
-| core clock | 450 MHz at the slow corner | 147.2 ps of slack on revision d479bd7, before later RTL changes | `make synth` |
-| flops on the free-running core clock | at most 100 | 52 on revision d479bd7 | `make synth` |
+| core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 754,487 cells (revision cec4cc3) | `make synth` |
+| flops on the free-running core clock | at most 100 | 49 (revision cec4cc3) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | five units or parts routed clean, the rest not routed | `make pnr` |
 | line and branch coverage | 90% each | 97.8% of lines, 96.0% of branches (revision 1342df1) | `make coverage` |
 | mutants | 30, at most two waived | 29 killed, M01 waived | `make mutants` |
@@ -100,7 +100,7 @@ item.
 - `make pnr` does not pass: five units or parts are routed clean, the others are not routed, and the large units' top levels are in no layout.
 - Use-case-4 power (39.7% against below 40%) counts only the units that `make power` simulates as gates; data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL.
 - In an off interval the front-end port keeps capturing on `fe_clk_i`, 32 synchronizers stay on the free-running clock, and the ring macros are clocked for every word.
-- The whole top was last synthesized on revision d479bd7; the RTL has changed since, and no synthesis, layout or gate-level run covers the current RTL.
+- No layout or gate-level run covers the current RTL, and the scheduler alone misses its own port budget by 48.9 ps on a path that meets in the linked top.
 - `make gate-test` has not run on the whole top as gates, and `make gate-reset` ran on netlists from before the RAM wrapper's hold register.
 - The gate checks do not cover outputs that a gated unit forms from its inputs, and the formal harnesses leave `clk_req_o` open.
 - The clock crossings are bounded to one core period in the SDC, and no synthesis of the linked top has been timed with that bound.
