@@ -67,13 +67,6 @@ void check_locked(tb::Env& env, const std::string& where) {
   }
 }
 
-double mean_prompt_power(const msl::model::ChannelResult& channel) {
-  double sum = 0;
-  for (const msl::model::EpochRecord& record : channel.records)
-    sum += static_cast<double>(record.prompt_i) * record.prompt_i + static_cast<double>(record.prompt_q) * record.prompt_q;
-  return channel.records.empty() ? 0 : sum / static_cast<double>(channel.records.size());
-}
-
 }  // namespace
 
 // 2-bit complex at 8 MHz, core at eight times the sample clock
@@ -150,9 +143,9 @@ MSL_TEST(code_memory, 125000, 15625) {
                                                       tb::hex(low) + ", staged low half was " + tb::hex(staged));
 
   // The synthesized codes must stand out on their own slots, or the bit-exact match proves little
-  double reference = mean_prompt_power(outcome.result.channels[4]);
+  double reference = tests::mean_prompt_power(outcome.result.channels[4]);
   for (size_t run : {0u, 1u, 2u, 3u}) {
-    double power = mean_prompt_power(outcome.result.channels[run]);
+    double power = tests::mean_prompt_power(outcome.result.channels[run]);
     std::printf("channel %d prompt power %.0f, wrong-code channel %.0f\n", plan.channels[run].channel, power, reference);
     tb.check(power > 8 * reference, "channel " + std::to_string(plan.channels[run].channel) +
                                         " prompt power is not far above the wrong-code channel");

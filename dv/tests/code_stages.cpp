@@ -69,13 +69,6 @@ void check_stored(tb::Env& env, uint32_t written, const std::string& where) {
                                      ", model stores " + tb::hex(expected));
 }
 
-double mean_prompt_power(const msl::model::ChannelResult& channel) {
-  double sum = 0;
-  for (const msl::model::EpochRecord& record : channel.records)
-    sum += static_cast<double>(record.prompt_i) * record.prompt_i + static_cast<double>(record.prompt_q) * record.prompt_q;
-  return channel.records.empty() ? 0 : sum / static_cast<double>(channel.records.size());
-}
-
 }  // namespace
 
 // 2-bit complex at 8 MHz, core at eight times the sample clock
@@ -124,9 +117,9 @@ MSL_TEST(code_stages, 125000, 15625) {
         env, plan, [written](msl::model::Scenario& scenario) { scenario.global.code_lfsr = written; });
 
     // The present codes must stand out against the unused seeds, or the bit-exact match proves little
-    double reference = mean_prompt_power(outcome.result.channels[2]);
+    double reference = tests::mean_prompt_power(outcome.result.channels[2]);
     for (size_t run : {0u, 1u}) {
-      double power = mean_prompt_power(outcome.result.channels[run]);
+      double power = tests::mean_prompt_power(outcome.result.channels[run]);
       std::printf("channel %d prompt power %.0f, unused seeds %.0f\n", plan.channels[run].channel, power, reference);
       tb.check(power > 8 * reference, std::string(setting.name) + ": channel " +
                                           std::to_string(plan.channels[run].channel) +

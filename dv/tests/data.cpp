@@ -3,6 +3,7 @@
 #include <cstdlib>
 
 #include "data.h"
+#include "track.h"
 
 namespace {
 
@@ -46,11 +47,6 @@ size_t record_of_bit(const tests::DataOutcome& outcome, size_t run, uint64_t bit
   return static_cast<size_t>(static_cast<int64_t>(bit + 1) * tests::kBitEpochs - 1 - outcome.truth[run].first_synth_epoch);
 }
 
-// The stimulus must give the case the test is about, or the test proves nothing
-void require(tb::Tb& tb, bool condition, const std::string& what) {
-  if (!condition) tb.fail("stimulus misses the planned case: " + what);
-}
-
 std::vector<uint64_t> pauses_every(double first, double step, double last) {
   std::vector<uint64_t> pauses;
   for (double at = first; at <= last + 1e-9; at += step) pauses.push_back(static_cast<uint64_t>(at * tests::kDataRate));
@@ -78,8 +74,8 @@ MSL_TEST(nav_bits, kDataFePs, kDataCorePs) {
     const int edges[] = {13, 8};
     for (size_t run = 0; run < plan.channels.size(); run++) {
       const msl::model::DataRun& data = outcome.data[run];
-      require(tb, outcome.truth[run].edge == edges[run], "bit edge " + std::to_string(outcome.truth[run].edge));
-      require(tb, data.reports.size() == 1 && !data.nav.empty(), "bit sync and a navigation-bit record");
+      tests::require(tb, outcome.truth[run].edge == edges[run], "bit edge " + std::to_string(outcome.truth[run].edge));
+      tests::require(tb, data.reports.size() == 1 && !data.nav.empty(), "bit sync and a navigation-bit record");
     }
   };
   tests::DataOutcome outcome = tests::run_data(env, plan);
@@ -103,7 +99,7 @@ MSL_TEST(nav_ring_full, kDataFePs, kDataCorePs) {
   size_t expected = 0;
   plan.check_model = [&expected](tb::Tb& tb, const tests::DataOutcome& outcome) {
     for (const msl::model::DataRun& data : outcome.data) expected += data.nav.size();
-    require(tb, expected >= 3, "three navigation-bit records for a ring of one");
+    tests::require(tb, expected >= 3, "three navigation-bit records for a ring of one");
   };
   tests::DataOutcome outcome = tests::run_data(env, plan);
 
@@ -146,13 +142,13 @@ MSL_TEST(nav_frame, kDataFePs, kDataCorePs) {
     for (size_t run = 0; run < plan.channels.size(); run++) {
       const msl::model::DataRun& data = outcome.data[run];
       size_t synced = record_of_bit(outcome, run, 646);
-      require(tb, data.frame_sync_events == 1 && data.frame_loss_events == 0 && synced < data.steps.size() &&
+      tests::require(tb, data.frame_sync_events == 1 && data.frame_loss_events == 0 && synced < data.steps.size() &&
                       data.steps[synced].frame_sync_event && data.steps[synced].status.inverted == (run == 1),
               tests::channel_name(plan.channels[run].channel) + " frame sync at bit 646");
       bool marked_after = false;
       for (size_t index = synced; index < data.steps.size(); index++)
         marked_after |= outcome.result.channels[run].records[index].latch_marker;
-      require(tb, marked_after, "a measurement after frame sync");
+      tests::require(tb, marked_after, "a measurement after frame sync");
     }
   };
   tests::DataOutcome outcome = tests::run_data(env, plan);
@@ -178,7 +174,7 @@ MSL_TEST(nav_slip, kDataFePs, kDataCorePs) {
     const msl::model::DataRun& early = outcome.data[0];
     size_t failed = record_of_bit(outcome, 0, 607);
     size_t synced = record_of_bit(outcome, 0, 946);
-    require(tb, synced < early.steps.size() && early.steps[failed - 20].frame == 1 && early.steps[failed].frame == 1 &&
+    tests::require(tb, synced < early.steps.size() && early.steps[failed - 20].frame == 1 && early.steps[failed].frame == 1 &&
                     early.steps[synced].frame_sync_event && early.steps[synced].status.inverted &&
                     early.frame_sync_events == 1 && early.frame_loss_events == 0,
             "channel 12 inverted frame sync at bit 946 after the candidate of bit 307 fails");
@@ -188,7 +184,7 @@ MSL_TEST(nav_slip, kDataFePs, kDataCorePs) {
     size_t first = record_of_bit(outcome, 1, 646);
     size_t lost = record_of_bit(outcome, 1, 907);
     size_t again = record_of_bit(outcome, 1, 1246);
-    require(tb, again < late.steps.size() && late.steps[first].frame_sync_event && !late.steps[first].status.inverted &&
+    tests::require(tb, again < late.steps.size() && late.steps[first].frame_sync_event && !late.steps[first].status.inverted &&
                     late.steps[lost].frame_loss_event && late.steps[lost].frame == 1 &&
                     late.steps[again].frame_sync_event && late.steps[again].status.inverted &&
                     late.frame_sync_events == 2 && late.frame_loss_events == 1,
@@ -217,16 +213,16 @@ MSL_TEST(nav_false_preamble, kDataFePs, kDataCorePs) {
     for (uint64_t n = bit; n < bit + 8; n++) value = value << 1 | static_cast<uint32_t>(nav.bit(n));
     return value;
   };
-  require(tb, pattern(270) == 0x74 && pattern(570) != 0x74 && pattern(570) != 0x8B, "false preamble at bit 270");
+  tests::require(tb, pattern(270) == 0x74 && pattern(570) != 0x74 && pattern(570) != 0x8B, "false preamble at bit 270");
   for (uint64_t bit = 225; bit < 270; bit++)
-    require(tb, pattern(bit) != 0x74 && pattern(bit) != 0x8B, "no other pattern before bit 270");
+    tests::require(tb, pattern(bit) != 0x74 && pattern(bit) != 0x8B, "no other pattern before bit 270");
 
   plan.check_model = [](tb::Tb& tb, const tests::DataOutcome& outcome) {
     const msl::model::DataRun& data = outcome.data[0];
     size_t opened = record_of_bit(outcome, 0, 277);
     size_t failed = record_of_bit(outcome, 0, 577);
     size_t synced = record_of_bit(outcome, 0, 946);
-    require(tb, synced < data.steps.size() && data.steps[opened - 20].frame == 0 && data.steps[opened].frame == 1 &&
+    tests::require(tb, synced < data.steps.size() && data.steps[opened - 20].frame == 0 && data.steps[opened].frame == 1 &&
                     data.steps[failed - 20].frame == 1 && data.steps[failed].frame == 0 &&
                     data.steps[synced].frame_sync_event && data.frame_sync_events == 1 && data.frame_loss_events == 0,
             "candidate of the false preamble from bit 277 to 577, frame sync at bit 946");

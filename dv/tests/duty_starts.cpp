@@ -86,10 +86,6 @@ void wait_state(tb::Env& env, uint32_t state, uint64_t limit_cycles, const std::
 
 uint64_t writer_block(tb::Env& env) { return env.sample_index() / kSamplesPerBlock; }
 
-void require(tb::Tb& tb, bool condition, const std::string& what) {
-  if (!condition) tb.fail("stimulus misses the planned case: " + what);
-}
-
 const msl::model::ChannelResult& model_of(const msl::model::Result& result, const LateStart& late) {
   return result.channels[late.run];
 }
@@ -136,7 +132,7 @@ MSL_TEST(duty_start_wake_end, 125000, 15625) {
   burst.config.wake_blocks = 6;
   burst.clear = burst.enable + burst.config.on_blocks + 2;
   msl::model::DutyPlan first = msl::model::plan_duty(burst.config, {{burst.enable, true}, {burst.clear, false}}, {}, 200);
-  require(tb, first.intervals.size() == 1, "one off interval");
+  tests::require(tb, first.intervals.size() == 1, "one off interval");
   const SleepInterval interval = first.intervals[0];
   const uint64_t final_block = interval.wake_block + 36;
   const uint64_t blocks = final_block + 6;
@@ -172,12 +168,12 @@ MSL_TEST(duty_start_wake_end, 125000, 15625) {
          start(env, in_wake);
          start(env, early_in_wake);
          uint32_t state = power_state(env);
-         require(tb, state == msl::model::kPwrWake, "two starts taken in WAKE, PWR_STATUS reads " + tb::hex(state));
+         tests::require(tb, state == msl::model::kPwrWake, "two starts taken in WAKE, PWR_STATUS reads " + tb::hex(state));
          wait_state(env, msl::model::kPwrOn, 20000, "ON after WAKE");
          start(env, after_wake);
          start(env, early_after_wake);
          uint64_t block = writer_block(env);
-         require(tb, block == on, "starts at the end of WAKE in block " + std::to_string(on) + ", writer in " +
+         tests::require(tb, block == on, "starts at the end of WAKE in block " + std::to_string(on) + ", writer in " +
                                       std::to_string(block));
          for (const LateStart& late : {in_wake, early_in_wake, after_wake, early_after_wake})
            expect_status(env, plan, late, {MSL_CH_STATE_ACTIVE, MSL_CH_STATE_SLEEPING}, "after its start");
@@ -187,7 +183,7 @@ MSL_TEST(duty_start_wake_end, 125000, 15625) {
     plan.actions.push_back({mid_block(late.writer_block), [&plan, late](tb::Env& env) {
                               start(env, late);
                               uint64_t block = writer_block(env);
-                              require(env.tb, block == late.writer_block,
+                              tests::require(env.tb, block == late.writer_block,
                                       "start of channel " + std::to_string(late.channel) + " in block " +
                                           std::to_string(late.writer_block) + ", writer in " + std::to_string(block));
                               expect_status(env, plan, late, {MSL_CH_STATE_ACTIVE, MSL_CH_STATE_SLEEPING},
@@ -207,18 +203,18 @@ MSL_TEST(duty_start_wake_end, 125000, 15625) {
   plan.check_model = [&](const msl::model::Scenario&, const msl::model::Result& result) {
     for (const LateStart& late : {in_wake, after_wake, settling, behind}) {
       const msl::model::ChannelResult& channel = model_of(result, late);
-      require(tb, channel.cause == msl::model::kCauseNone && channel.sleep_blocks == std::vector<uint64_t>{late.start_block} &&
+      tests::require(tb, channel.cause == msl::model::kCauseNone && channel.sleep_blocks == std::vector<uint64_t>{late.start_block} &&
                       records_before(channel, wake) == 0 && channel.records.size() >= 4,
               "channel " + std::to_string(late.channel) + " propagated from its start block and tracking from W");
     }
     for (const LateStart& late : {early_in_wake, early_after_wake}) {
       const msl::model::ChannelResult& channel = model_of(result, late);
-      require(tb, channel.cause == msl::model::kCauseNone && channel.sleep_blocks == std::vector<uint64_t>{off},
+      tests::require(tb, channel.cause == msl::model::kCauseNone && channel.sleep_blocks == std::vector<uint64_t>{off},
               "channel " + std::to_string(late.channel) + " asleep at Boff");
     }
-    require(tb, records_before(model_of(result, early_after_wake), off) >= 1,
+    tests::require(tb, records_before(model_of(result, early_after_wake), off) >= 1,
             "a record before Boff from the start taken after WAKE");
-    require(tb, behind.start_block + msl::model::kOverrunAge <= behind.writer_block,
+    tests::require(tb, behind.start_block + msl::model::kOverrunAge <= behind.writer_block,
             "a start block inside the interval that the writer is 63 blocks past");
   };
   tests::run_track(env, plan, [starts, &duty](msl::model::Scenario& scenario) {
@@ -239,7 +235,7 @@ MSL_TEST(duty_start_off_early, 125000, 15625) {
   burst.config.wake_blocks = 4;
   burst.clear = burst.enable + burst.config.on_blocks + 4;
   msl::model::DutyPlan first = msl::model::plan_duty(burst.config, {{burst.enable, true}, {burst.clear, false}}, {}, 300);
-  require(tb, first.intervals.size() == 1, "one off interval");
+  tests::require(tb, first.intervals.size() == 1, "one off interval");
   const SleepInterval interval = first.intervals[0];
   const uint64_t final_block = interval.wake_block + 36;
   const uint64_t blocks = final_block + 6;
@@ -262,17 +258,17 @@ MSL_TEST(duty_start_off_early, 125000, 15625) {
   // Windows written in OFF, then the four starts in one block
   plan.actions.push_back({mid_block(at - 1), [&plan, starts](tb::Env& env) {
                             uint32_t state = power_state(env);
-                            require(env.tb, state == msl::model::kPwrOff, "OFF a block after Boff, PWR_STATUS " + tb::hex(state));
+                            tests::require(env.tb, state == msl::model::kPwrOff, "OFF a block after Boff, PWR_STATUS " + tb::hex(state));
                             for (const LateStart& late : starts) env.load_channel(plan.channels[late.run]);
                           }});
   plan.actions.push_back({mid_block(at),
                           [&plan, at, starts, near, oldest, overrun, inside](tb::Env& env) {
                             tb::Tb& tb = env.tb;
                             uint32_t state = power_state(env);
-                            require(tb, state == msl::model::kPwrOff, "starts in OFF, PWR_STATUS " + tb::hex(state));
+                            tests::require(tb, state == msl::model::kPwrOff, "starts in OFF, PWR_STATUS " + tb::hex(state));
                             for (const LateStart& late : starts) start(env, late);
                             uint64_t block = writer_block(env);
-                            require(tb, block == at, "starts in block " + std::to_string(at) + ", writer in " +
+                            tests::require(tb, block == at, "starts in block " + std::to_string(at) + ", writer in " +
                                                          std::to_string(block));
                             for (const LateStart& late : {near, oldest, inside})
                               expect_status(env, plan, late, {MSL_CH_STATE_ACTIVE, MSL_CH_STATE_SLEEPING},
@@ -306,16 +302,16 @@ MSL_TEST(duty_start_off_early, 125000, 15625) {
   plan.check_model = [&](const msl::model::Scenario&, const msl::model::Result& result) {
     for (const LateStart& late : {near, oldest}) {
       const msl::model::ChannelResult& channel = model_of(result, late);
-      require(tb, channel.cause == msl::model::kCauseNone && channel.sleep_blocks == std::vector<uint64_t>{off},
+      tests::require(tb, channel.cause == msl::model::kCauseNone && channel.sleep_blocks == std::vector<uint64_t>{off},
               "channel " + std::to_string(late.channel) + " runs its blocks before Boff and sleeps there");
     }
     for (const msl::model::ChannelResult& channel : result.channels)
-      require(tb, channel.cause == msl::model::kCauseOverrun || channel.records.size() >= 4,
+      tests::require(tb, channel.cause == msl::model::kCauseOverrun || channel.records.size() >= 4,
               "four records or more from channel " + std::to_string(channel.channel));
-    require(tb, records_before(model_of(result, oldest), off) >= 6, "records before Boff from the oldest start");
-    require(tb, model_of(result, overrun).cause == msl::model::kCauseOverrun && model_of(result, overrun).records.empty(),
+    tests::require(tb, records_before(model_of(result, oldest), off) >= 6, "records before Boff from the oldest start");
+    tests::require(tb, model_of(result, overrun).cause == msl::model::kCauseOverrun && model_of(result, overrun).records.empty(),
             "the start 63 blocks behind overrun at once");
-    require(tb, model_of(result, inside).sleep_blocks == std::vector<uint64_t>{inside.start_block},
+    tests::require(tb, model_of(result, inside).sleep_blocks == std::vector<uint64_t>{inside.start_block},
             "the start inside the interval propagated from its start block");
   };
   tests::run_track(env, plan, [starts, &duty](msl::model::Scenario& scenario) {

@@ -101,10 +101,6 @@ GapView check_gaps(tb::Tb& tb, const DataPlan& plan, const tests::DataOutcome& o
   return view;
 }
 
-void require(tb::Tb& tb, bool condition, const std::string& what) {
-  if (!condition) tb.fail("stimulus misses the planned case: " + what);
-}
-
 // The periodic part: 320 on blocks and 413 blocks off and settling, about 80 ms and 103 ms, cut by the latches
 tests::Burst periodic_burst(uint64_t enable, uint64_t clear) {
   tests::Burst burst;
@@ -129,7 +125,7 @@ MSL_TEST(nav_duty, kDataFePs, kDataCorePs) {
   msl::model::DutyPlan duty =
       tests::add_bursts(tb, plan, {periodic_burst(enable_block, UINT64_MAX)}, plan.meas, plan.samples / kSamplesPerBlock);
   plan.sleeps = duty.intervals;
-  require(tb, duty.intervals.size() >= 7, "seven off intervals");
+  tests::require(tb, duty.intervals.size() >= 7, "seven off intervals");
   tests::add_off_check(plan, duty.intervals[0]);
   tests::add_off_check(plan, duty.intervals[4]);
   tests::add_count_check(plan, duty, enable_block, final_block);
@@ -139,9 +135,9 @@ MSL_TEST(nav_duty, kDataFePs, kDataCorePs) {
     for (size_t run = 0; run < plan.channels.size(); run++) {
       GapView view = check_gaps(tb, plan, outcome, run);
       const std::string name = tests::channel_name(plan.channels[run].channel);
-      require(tb, outcome.data[run].reports.size() == 1 && view.gaps_before_bit_sync >= 2,
+      tests::require(tb, outcome.data[run].reports.size() == 1 && view.gaps_before_bit_sync >= 2,
               name + " bit sync after at least two gaps");
-      require(tb, view.gaps_after_bit_sync >= 3 && view.nav_after_gap && view.meas_after_gap,
+      tests::require(tb, view.gaps_after_bit_sync >= 3 && view.nav_after_gap && view.meas_after_gap,
               name + " three gaps after bit sync, with navigation-bit and measurement records after them");
     }
   };
@@ -167,7 +163,7 @@ MSL_TEST(nav_duty_frame, kDataFePs, kDataCorePs) {
   msl::model::DutyPlan duty =
       tests::add_bursts(tb, plan, {periodic_burst(enable_block, 2700), held}, plan.meas, plan.samples / kSamplesPerBlock);
   plan.sleeps = duty.intervals;
-  require(tb, duty.intervals.size() >= 7, "seven off intervals");
+  tests::require(tb, duty.intervals.size() >= 7, "seven off intervals");
   tests::add_off_check(plan, duty.intervals[1]);
   tests::add_off_check(plan, duty.intervals.back());
   tests::add_count_check(plan, duty, enable_block, final_block);
@@ -179,14 +175,14 @@ MSL_TEST(nav_duty_frame, kDataFePs, kDataCorePs) {
       const std::string name = tests::channel_name(plan.channels[run].channel);
       const msl::model::DataRun& data = outcome.data[run];
       const std::vector<int64_t> epochs = tests::unwrapped_epochs(outcome.result.channels[run]);
-      require(tb, data.reports.size() == 1 && view.gaps_before_bit_sync >= 2, name + " bit sync after at least two gaps");
-      require(tb, view.frame_sync != SIZE_MAX && data.frame_sync_events == 1 && data.frame_loss_events == 0,
+      tests::require(tb, data.reports.size() == 1 && view.gaps_before_bit_sync >= 2, name + " bit sync after at least two gaps");
+      tests::require(tb, view.frame_sync != SIZE_MAX && data.frame_sync_events == 1 && data.frame_loss_events == 0,
               name + " one frame sync and no loss");
       const msl::model::DataStep& synced = data.steps[view.frame_sync];
-      require(tb, outcome.truth[run].bit_of(epochs[view.frame_sync]) == 646 &&
+      tests::require(tb, outcome.truth[run].bit_of(epochs[view.frame_sync]) == 646 &&
                       synced.status.inverted == outcome.truth[run].inverted,
               name + " frame sync at bit 646 of the synthesized data with the synthesized polarity");
-      require(tb, view.gaps_while_frame_synced >= 3 && view.frame_nav_after_gap && view.frame_meas_after_gap,
+      tests::require(tb, view.gaps_while_frame_synced >= 3 && view.frame_nav_after_gap && view.frame_meas_after_gap,
               name + " three gaps with frame sync held, with navigation-bit and measurement records after them");
     }
   };
@@ -224,15 +220,15 @@ MSL_TEST(nav_frame_short, kDataFePs, kDataCorePs) {
     size_t synced = SIZE_MAX;
     for (size_t index = 0; index < data.steps.size(); index++)
       if (data.steps[index].frame_sync_event) synced = index;
-    require(tb, data.reports.size() == 1 && truth.bit_of(static_cast<int64_t>(data.reports[0].epoch)) < 300,
+    tests::require(tb, data.reports.size() == 1 && truth.bit_of(static_cast<int64_t>(data.reports[0].epoch)) < 300,
             "bit sync before the first preamble");
-    require(tb, synced != SIZE_MAX, "frame sync");
-    require(tb, data.frame_sync_events == 1 && data.frame_loss_events == 0 &&
+    tests::require(tb, synced != SIZE_MAX, "frame sync");
+    tests::require(tb, data.frame_sync_events == 1 && data.frame_loss_events == 0 &&
                     truth.bit_of(tests::unwrapped_epochs(channel)[synced]) == 646 && !data.steps[synced].status.inverted,
             "frame sync at bit 646 in normal polarity");
     bool marked_after = false;
     for (size_t index = synced; index < channel.records.size(); index++) marked_after |= channel.records[index].latch_marker;
-    require(tb, marked_after, "a measurement record after frame sync");
+    tests::require(tb, marked_after, "a measurement record after frame sync");
   };
   tests::DataOutcome outcome = tests::run_data(env, plan);
   tb.check(outcome.nav_matched >= 6 && outcome.meas_matched >= 14, "too few records matched to mean anything");

@@ -18,13 +18,6 @@ msl::synth::Satellite satellite(int prn, double chips, double doppler_hz, double
   return result;
 }
 
-double mean_prompt_power(const msl::model::ChannelResult& channel) {
-  double sum = 0;
-  for (const msl::model::EpochRecord& record : channel.records)
-    sum += static_cast<double>(record.prompt_i) * record.prompt_i + static_cast<double>(record.prompt_q) * record.prompt_q;
-  return channel.records.empty() ? 0 : sum / static_cast<double>(channel.records.size());
-}
-
 }  // namespace
 
 // 2-bit complex at 8 MHz, core at eight times the sample clock
@@ -66,7 +59,7 @@ MSL_TEST(prn_sweep, 125000, 15625) {
   double weakest_present = 1e300;
   double strongest_absent = 0;
   for (int channel = 0; channel < kPrns; channel++) {
-    double power = mean_prompt_power(outcome.result.channels[channel]);
+    double power = tests::mean_prompt_power(outcome.result.channels[channel]);
     if (present.count(channel + 1)) {
       weakest_present = std::min(weakest_present, power);
     } else {

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <functional>
+#include <string>
 #include <vector>
 
 #include "host.h"
@@ -108,6 +109,19 @@ inline tb::ChannelSetup channel_on(int channel, const msl::synth::Config& synth,
   setup.carr_freq = msl::synth::carr_freq_word(synth.if_hz, satellite.doppler_hz + doppler_error);
   setup.code_freq = msl::synth::code_freq_word(satellite.doppler_hz + doppler_error);
   return setup;
+}
+
+// The stimulus must give the case the test is about, or the test proves nothing
+inline void require(tb::Tb& tb, bool condition, const std::string& what) {
+  if (!condition) tb.fail("stimulus misses the planned case: " + what);
+}
+
+// Mean prompt power of a channel's model records
+inline double mean_prompt_power(const msl::model::ChannelResult& channel) {
+  double sum = 0;
+  for (const msl::model::EpochRecord& record : channel.records)
+    sum += static_cast<double>(record.prompt_i) * record.prompt_i + static_cast<double>(record.prompt_q) * record.prompt_q;
+  return channel.records.empty() ? 0 : sum / static_cast<double>(channel.records.size());
 }
 
 // Actions in sample order, as run_track takes them
