@@ -122,7 +122,10 @@ A sample that cannot enter the FIFO, because it is full or because either
 domain is in reset or clearing, is counted in ``FE_LOST`` and dropped. Packing
 restarts at sample 0 of a fresh word when the FIFO leaves its clear, so every
 sample that has not yet entered the FIFO in a word at that time (the partial
-word and the blanking delay line) is dropped and counted too.
+word and the blanking delay line) is dropped and counted too. A clear also
+empties the FIFO, and the samples of the words it finds there are counted. The
+write side takes no word while the core is in reset, so the sample taken after
+all those counted is sample index 0.
 
 AGC statistics
 ~~~~~~~~~~~~~~
@@ -591,7 +594,8 @@ Global registers
      - RO
      - 0
      - free-running count of records whose write response was OKAY, counted
-       from the read index copied by the last enable
+       from the read index copied by the last enable and held from an error
+       response until the restart
    * - 0x0110 + 0x20r
      - RING_READ_INDEX
      - RW
@@ -608,7 +612,8 @@ Global registers
      - RING_STATUS
      - W1C
      - 0
-     - 0 HALTED (W1C restarts the ring and clears 2:1), 2:1 the error
+     - 0 HALTED (W1C restarts the ring and clears 2:1, ignored while BUSY
+       is 1), 2:1 the error
        response seen, 3 BUSY (RO, a burst of the ring has been issued and not
        yet answered)
    * - 0x0180
@@ -1283,8 +1288,8 @@ Record rings
   and size during the cycles after it is issued, so a change while BUSY is 1
   can send a burst to an address of neither layout.
 - Clearing ``RING_CFG.ENABLE`` does not recall bursts already issued. Their
-  OKAY responses still advance the write index, and an error response still
-  halts the ring.
+  OKAY responses still advance the write index until an error response halts
+  the ring.
 - Writing ``RING_CFG`` with ENABLE set while BUSY is 1 is allowed and keeps
   the write index exact. Every burst of the ring in flight at the write
   becomes an old burst, and a response in the cycle of the write is the
@@ -1292,10 +1297,9 @@ Record rings
   writer: their records reach memory, their OKAY responses do not move the
   write index, and an error response halts the ring. BUSY stays 1 until the
   last old and new burst has been answered.
-- An error response halts its ring also when its burst was issued before the
-  last restart, and also in the cycle of the ``RING_STATUS`` write that
-  restarts the ring. ``HALTED`` then stays set, bits 2:1 take the new response
-  and ``IRQ_STATUS.RING_ERROR`` is set again.
+- A response in the cycle of a ``RING_STATUS`` write that would restart the
+  ring finds BUSY at 1, so the write is ignored. An error response there sets
+  bits 2:1 to the new response and sets ``IRQ_STATUS.RING_ERROR`` again.
 
 Channel commands and windows
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1375,7 +1379,9 @@ Rate switch, measurement and power
   also while the latch runs and in the cycle in which it advances. A latch that
   has advanced and not yet completed is then abandoned. It never sets
   ``MEAS_STATUS`` or ``MEAS_DONE``, although its records can still reach
-  ring 1.
+  ring 1. Channels that took a latch before the load still write its
+  measurement records to ring 1, with that latch's sample and sequence
+  number, and no latch counts them.
 - Clearing ``MEAS_CTRL.ENABLE`` stops the latch where it is. It no longer
   advances and no further channel takes it. A latch that has already advanced
   still completes and sets ``MEAS_STATUS`` and ``MEAS_DONE``. Channels that
@@ -1668,15 +1674,32 @@ response. ``awid`` is the ring number.
 Records of one ring are written and completed in order; rings are served
 round-robin.
 
-- A ring's write index advances when the write response of its record is OKAY
-  and the record was issued after the last enable.
+- A ring's write index advances when the write response of its record is OKAY,
+  the record was issued after the last enable, and the ring is not halted.
 - A record for a ring that is disabled, halted, or full (write index plus
   bursts of the current generation in flight minus read index equal to the
   size) is dropped and counted, and a full ring sets ``IRQ_STATUS.RING_FULL``.
 - A SLVERR or DECERR response halts the ring: ``RING_STATUS.HALTED`` and the
-  response code are set, ``IRQ_STATUS.RING_ERROR`` is set, the write index
-  does not advance for that record, and later records for the ring are dropped
-  until the host restarts it. Bursts already issued complete normally.
+  response code are set, ``IRQ_STATUS.RING_ERROR`` is set, and later records
+  for the ring are dropped until the host restarts it. The write index stays
+  where it is until the restart, so it ends at the slot of the first record
+  that failed. Bursts already issued complete normally and write their
+  records, but no response moves the write index while the ring is halted.
+  Every record of the current generation in flight at the error, the failed
+  one included, is counted in ``RING_DROPS``, because the write index never
+  covers it.
+- Writing 1 to ``HALTED`` restarts the ring only while ``BUSY`` reads 0. A
+  write while a burst of the ring is in flight is ignored, so software drains
+  the ring before it restarts it. The first record after the restart goes to
+  the slot of the write index, which is the slot of the failed record.
+
+For example, with read index 32 and bursts for slots 32 to 35 in flight, a
+SLVERR for slot 32 followed by three OKAY responses leaves ``RING_WRITE_INDEX``
+at 32 and adds 4 to ``RING_DROPS``. Slots 33 to 35 hold records that the write
+index never covers. After BUSY reads 0 the host restarts the ring, and the
+next record goes to slot 32. So the slots from the read index up to the write
+index always hold records whose writes were OKAY, and no restart sends a
+record to a slot whose burst is still in flight.
 
 A burst is in flight from the cycle in which the writer decides to write its
 record, at least two cycles before the AW handshake, until its write response
@@ -1698,8 +1721,9 @@ are set, and the write index is unchanged), because the fault is likely to
 hit the new generation too.
 
 After an enable, ``RING_WRITE_INDEX`` therefore reads the read index that was
-copied plus the number of OKAY responses of records issued after the enable,
-whether or not bursts were in flight at the write. For example, with read
+copied plus the number of OKAY responses of records issued after the enable
+and before any error response, whether or not bursts were in flight at the
+write. For example, with read
 index 10 and two bursts in flight at the enable, the write index reads 10 until
 the first record issued after the enable is answered, and then 11, whatever
 the two old bursts return.
@@ -1713,7 +1737,8 @@ A ring whose ENABLE is cleared drops and counts every later record. The
 bursts in flight at the disable write their records to memory, and their OKAY
 responses advance the write index as long as no enable has been written since.
 To drain a ring, software clears ENABLE, waits until BUSY reads 0, and then
-reads ``RING_WRITE_INDEX``, which now covers every record that reached memory.
+reads ``RING_WRITE_INDEX``, which now covers every record that reached memory
+before the first error response, if any.
 If it enables the ring again before BUSY reads 0, the records still in flight
 reach memory but are never counted.
 
