@@ -149,9 +149,9 @@ reset, 16 per ring word. The ring holds 4,096 words, and word w of the stream
 goes to ring address ``w mod 4096``. Block b is samples 1,024b to 1,024b+1,023.
 
 When the sample FIFO leaves a clear (after a reset of either domain), the core
-rounds the sample index up to the next multiple of 1,024 before it writes the
-first new word, so the first sample after the clear starts a block. The
-skipped indices are never written, and any channel whose next block lies in
+rounds the sample index up to a multiple of 1,024 (an index on a block
+boundary is kept) before it writes the first new word, so the first sample
+after the clear starts a block. The skipped indices are never written, and any channel whose next block lies in
 that gap is stopped by the stream break that the clear raised.
 
 Block b is readable when the writer has written its last word and the writer's
@@ -177,7 +177,9 @@ A stream break is raised when:
 - ``FE_STALL_LIMIT`` is not 0, ``fe_enable_o`` is high, and no ring word has
   arrived for ``FE_STALL_LIMIT`` core cycles. The count restarts when
   ``fe_enable_o`` rises. When ``FE_STALL_LIMIT`` is written below the count
-  that a running gap has already reached, the break is raised at once.
+  that a running gap has already reached, the break is raised at once. The
+  count runs only while ``FE_STALL_LIMIT`` is not 0, so a limit written from
+  0 counts the gap from the write.
 
 A stream break sets ``FE_STATUS.STREAM_BREAK`` and ``IRQ_STATUS.STREAM_BREAK``
 and stops every channel that is active or sleeping with cause
@@ -338,8 +340,9 @@ Registers that read a 64-bit quantity hold it in two words; reading the low
 word captures the high word, which the next read of the high word returns.
 
 A read of a global, ring or channel window register is answered (RVALID) five
-core cycles after its address handshake. A channel window read that meets the
-scheduler's read of the window RAM is answered six cycles after it. Reads in a
+core cycles after its address handshake: with the address handshake at rising
+edge t, RVALID is first high at edge t + 5 (t + 6 when the read meets the
+scheduler's read of the window RAM). Reads in a
 unit's range take as long as the unit needs, up to the timeout below, and
 reads in the code memory window as long as the lane needs. The window rows are cleared during the first 64 core cycles after
 a core reset, and a channel window access in that time waits for the clear to
@@ -527,7 +530,8 @@ Global registers
      - CODE_LENGTH
      - RW
      - 1023
-     - 9:0 code length L (1 to 1,023). Change only while no channel is active.
+     - 9:0 code length L (1 to 1,023, within the epoch limits of numerics).
+       Change only while no channel is active.
    * - 0x0080
      - MEAS_CTRL
      - RW
@@ -558,8 +562,8 @@ Global registers
      - MEAS_STATUS
      - RO
      - 0
-     - 15:0 sequence number of the last completed latch, 22:16 records written
-       for it
+     - 15:0 sequence number of the last completed latch, 22:16 measurement
+       records made for it, including those that the DMA writer drops
    * - 0x0098
      - MEAS_NEXT_LO
      - RO
@@ -876,7 +880,7 @@ Results stay as they are until the next search that sets them.
      - ACQ_HANDOFF_BLOCK
      - RO
      - 0
-     - start block B of the last hand-off, low 32 bits
+     - start block B of the last hand-off, taken or refused, low 32 bits
    * - 0x0430
      - ACQ_PEAK_LO
      - RO
@@ -1213,8 +1217,10 @@ changes nothing.
    * - 0x34
      - CH_OL_EPOCH
      - RW
-     - 15:0 epoch from which the open-loop increments apply; a write arms
-       the update
+     - 15:0 epoch from which the open-loop increments apply. A write arms
+       the update with CH_OL_CODE_INC and CH_OL_CARR_INC as they stand at the
+       write, and later writes of those two wait for the next CH_OL_EPOCH
+       write.
    * - 0x38
      - CH_EPOCH
      - RO
@@ -1329,6 +1335,9 @@ Channel commands and windows
   applied, so only the later increments and epoch are used. An epoch that has
   already passed, by less than 2^15 epochs, applies at the next boundary whose
   block has not started (:doc:`numerics`).
+- A ``CH_OL_EPOCH`` write that meets the acknowledgement which applies the
+  armed update either replaces that update or is armed after it has applied,
+  in no fixed order.
 - A channel that is stopped while it waits for its rescale no longer holds the
   rate switch, which completes without it. Its context is not used again
   before its next start.

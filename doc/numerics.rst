@@ -181,8 +181,11 @@ epoch of that tap::
 
     sum_I = sum of I' * chip    sum_Q = sum of Q' * chip
 
-with blanked pairs contributing zero. The sums are 20-bit signed. The legality
-rule bounds an epoch to fewer than 58,000 samples, so a sum cannot overflow.
+with blanked pairs contributing zero. The sums are 20-bit signed. Every code
+increment in use must give epochs of at least 1,024 and fewer than 58,000
+samples (1,024 x code_inc <= L x 2^32 < 58,000 x code_inc), so that a block
+holds at most one prompt boundary and no sum overflows. Software keeps to
+this, and the hardware does not check it.
 
 Epoch record n holds the early, prompt and late sums of epoch n. It is complete
 when the late tap enters epoch n+1 and is posted then. Records start at n = 0,

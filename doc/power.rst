@@ -444,7 +444,7 @@ With ``PWR_CTRL.DUTY_ENABLE`` set the sequencer repeats an on interval of
 end is switched off for ``PWR_OFF_BLOCKS`` blocks and then given
 ``PWR_WAKE_BLOCKS`` blocks to settle. The samples of both parts are never used.
 For example with 100 on, 890 off and 10 wake blocks at 32 MHz, the front end is
-on for about 3.5 ms in every 31.7 ms and the channels track about 3.2 ms of it.
+on for about 3.5 ms in every 32.0 ms and the channels track about 3.2 ms of it.
 
 States
 ~~~~~~
@@ -526,7 +526,10 @@ While the sequencer is in SLEEP, OFF or WAKE, an active channel is eligible
 only for blocks before ``Boff``. A channel whose next block is ``Boff`` or later
 and which has no block in flight or in the job register and no record
 outstanding becomes sleeping (``CH_STATUS.STATE`` = 3). A channel started in this
-time joins the others in the same way. Starts with their first block
+time joins the others in the same way. A channel started in this time with its
+first block at ``Boff`` or later becomes sleeping within a few cycles, so
+``CH_STATUS`` reads 1 or 3 after the start's response, in no fixed order.
+Starts with their first block
 before W are described under Starts near an off interval below.
 
 A stop of a sleeping channel makes it idle, after its propagation if one is
@@ -654,6 +657,9 @@ sample. It asserts ``fe_rate_switch_o`` for one ``fe_clk_i`` cycle, in the
 cycle after it takes sample ``1,024 x B - 1``. The clock source may switch
 after that cycle. The front end must go on delivering samples across the
 switch, and the first sample it delivers afterwards is sample ``1,024 x B``.
+A sample taken at the edge that ends the strobe cycle is already sample
+``1,024 x B``, so a front end that switches on the strobe holds ``fe_valid_i``
+low in that cycle.
 
 Dead interval
 ~~~~~~~~~~~~~
