@@ -1695,8 +1695,8 @@ round-robin.
   that failed. Bursts already issued complete normally and write their
   records, but no response moves the write index while the ring is halted.
   Every record of the current generation in flight at the error, the failed
-  one included, is counted in ``RING_DROPS``, because the write index never
-  covers it.
+  one included, is counted in ``RING_DROPS`` when its response arrives, or at
+  an enable written before that, because the write index never covers it.
 - Writing 1 to ``HALTED`` restarts the ring only while ``BUSY`` reads 0. A
   write while a burst of the ring is in flight is ignored, so software drains
   the ring before it restarts it. The first record after the restart goes to
@@ -1704,7 +1704,7 @@ round-robin.
 
 For example, with read index 32 and bursts for slots 32 to 35 in flight, a
 SLVERR for slot 32 followed by three OKAY responses leaves ``RING_WRITE_INDEX``
-at 32 and adds 4 to ``RING_DROPS``. Slots 33 to 35 hold records that the write
+at 32 and has added 4 to ``RING_DROPS`` by the time BUSY reads 0. Slots 33 to 35 hold records that the write
 index never covers. After BUSY reads 0 the host restarts the ring, and the
 next record goes to slot 32. So the slots from the read index up to the write
 index always hold records whose writes were OKAY, and no restart sends a
