@@ -609,7 +609,8 @@ Global registers
      - RING_DROPS
      - W1C
      - 0
-     - records dropped because the ring was full, disabled or halted
+     - records dropped because the ring was full, disabled or halted, and
+       records in flight at an error response (see the DMA writer)
        (saturating; any write clears it, and a drop in the cycle of the write
        is counted after the clear)
    * - 0x0118 + 0x20r
@@ -1697,6 +1698,8 @@ round-robin.
   Every record of the current generation in flight at the error, the failed
   one included, is counted in ``RING_DROPS`` when its response arrives, or at
   an enable written before that, because the write index never covers it.
+  Every error response, also one while the ring is halted, sets bits 2:1 of
+  ``RING_STATUS`` to its response and sets ``IRQ_STATUS.RING_ERROR``.
 - Writing 1 to ``HALTED`` restarts the ring only while ``BUSY`` reads 0. A
   write while a burst of the ring is in flight is ignored, so software drains
   the ring before it restarts it. The first record after the restart goes to
