@@ -38,6 +38,10 @@ class AxiMemory : public Agent {
     b_probability_ = b;
   }
   void set_reorder_ids(bool reorder) { reorder_ids_ = reorder; }
+  // A write response is offered no earlier than this many cycles after the AW handshake of its burst
+  void set_response_delay(uint64_t cycles) { response_delay_ = cycles; }
+  // Responses of an ID wait from its n-th burst on (counted from 0) until the hold moves; UINT64_MAX holds none
+  void hold_responses(uint32_t id, uint64_t ring_number) { held_from_[id] = ring_number; }
 
   // Answers the n-th burst of an ID (counted from 0) with the given response
   void inject(uint32_t id, uint64_t ring_number, uint32_t response) { injections_.push_back({id, ring_number, response}); }
@@ -74,6 +78,8 @@ class AxiMemory : public Agent {
   double w_probability_ = 1.0;
   double b_probability_ = 1.0;
   bool reorder_ids_ = true;
+  uint64_t response_delay_ = 0;
+  std::array<uint64_t, 4> held_from_{UINT64_MAX, UINT64_MAX, UINT64_MAX, UINT64_MAX};
   std::vector<Injection> injections_;
 
   std::deque<Address> addresses_;             // accepted AW waiting for data
@@ -224,8 +230,11 @@ inline void AxiMemory::after_edge(Tb& tb) {
   // A presented response stays until taken
   if (b_presented_ < 0 && tb.rng().chance(b_probability_)) {
     std::vector<int> ready;
-    for (int id = 0; id < 4; id++)
-      if (!responses_[id].empty()) ready.push_back(id);
+    for (int id = 0; id < 4; id++) {
+      if (responses_[id].empty()) continue;
+      const AxiBurst& head = responses_[id].front();
+      if (head.ring_number < held_from_[id] && tb.core_cycles() >= head.aw_cycle + response_delay_) ready.push_back(id);
+    }
     if (!ready.empty()) b_presented_ = reorder_ids_ ? ready[tb.rng().below(ready.size())] : -1;
     if (!ready.empty() && b_presented_ < 0) {
       uint64_t oldest = UINT64_MAX;
