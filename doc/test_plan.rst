@@ -227,6 +227,16 @@ a settled design.
        of every burst and ``RING_DROPS`` follow the rules of :doc:`interface`,
        and every record on the bus and every record the host reads is
        compared with the model
+   * - ``ring_error_inflight``
+     - six channels on a 64-record epoch ring whose write responses come
+       5,000 cycles after their bursts. SLVERR for the burst at index 32 with
+       three later bursts in flight, then DECERR with two and with three. The
+       write index must stay at the failed slot once BUSY reads 0, a restart
+       written while BUSY reads 1 must be ignored, the first record after the
+       restart must go to the failed slot, and ``RING_DROPS`` must count the
+       records in flight at each error. The slots from the read index up to
+       the write index are compared with the bursts on the bus at every host
+       poll, and every record with the model
    * - ``code_memory``
      - channels on code-memory codes next to LFSR channels, window refusal
    * - ``code_stages``
