@@ -274,6 +274,11 @@ MSL_TEST(dma, 125000, 31250) {
       env.tb.run_core_cycles(20000);
       uint32_t after = env.axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
       env.tb.check(before == after, "write index moved while halted");
+      uint64_t end = env.tb.core_cycles() + 20000;
+      while (env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & MSL_RING_STATUS_BUSY_MASK) {
+        if (env.tb.core_cycles() > end) env.tb.fail("BUSY never cleared on the halted ring");
+        env.tb.run_core_cycles(8);
+      }
       env.axil.write_ok(MSL_RING_STATUS(MSL_RING_EPOCH), MSL_RING_STATUS_HALTED_MASK);
       env.axil.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RING_ERROR_MASK | MSL_IRQ_RING_FULL_MASK);
       status = env.axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH));

@@ -848,7 +848,8 @@ MSL_TEST(gates_events, 125000, 15625) {
       tb.check(!(irq & MSL_IRQ_RING_FULL_MASK), where + ": RING_FULL set again, IRQ_STATUS " + hex(irq));
     };
 
-  // The second latch: its first record halts the ring on SLVERR, and the second is dropped as the ring is halted
+  // The second latch: its first record halts the ring on SLVERR and the second is dropped, so both are counted,
+  // the failed one because it was in flight at the error
   events[16] = [&](const std::string& where) {
     uint32_t irq = env.axil.read_ok(MSL_IRQ_STATUS);
     tb.check((irq & (MSL_IRQ_RING_FULL_MASK | MSL_IRQ_RING_ERROR_MASK)) == MSL_IRQ_RING_ERROR_MASK,
@@ -858,7 +859,7 @@ MSL_TEST(gates_events, 125000, 15625) {
     tb.check(status == wanted, where + ": RING_STATUS(1) " + hex(status) + ", expected " + hex(wanted));
     uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));
     uint32_t written = env.axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_MEAS));
-    tb.check(drops == 1 && written == 1, where + ": RING_DROPS(1) " + std::to_string(drops) + ", RING_WRITE_INDEX(1) " +
+    tb.check(drops == 2 && written == 1, where + ": RING_DROPS(1) " + std::to_string(drops) + ", RING_WRITE_INDEX(1) " +
                                              std::to_string(written));
     bench.ring_bits = 0;
     bench.expect_once(MSL_IRQ_RING_ERROR_MASK, where + ", ring error");

@@ -841,13 +841,18 @@ MSL_TEST(meet_error_w1c, 23436, 15624) {
     }
     tb.fail("RING_ERROR never reached irq_o while waiting for " + what);
   };
-  // A halted ring with SLVERR in 2:1 and no record counted, then restarted
+  // A halted ring with SLVERR in 2:1 and no record counted, then restarted once BUSY reads 0
   auto restart = [&](const std::string& where) {
     uint32_t ring_status = axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & ~MSL_RING_STATUS_BUSY_MASK;
     tb.check(ring_status == (MSL_RING_STATUS_HALTED_MASK | 2u << MSL_RING_STATUS_RESP_SHIFT),
              where + ": RING_STATUS " + hex(ring_status) + ", expected HALTED with SLVERR");
     uint32_t written = axil.read_ok(MSL_RING_WRITE_INDEX(MSL_RING_EPOCH));
     tb.check(written == 0, where + ": RING_WRITE_INDEX " + std::to_string(written) + " after error responses only");
+    uint64_t end = tb.core_cycles() + 2000;
+    while (axil.read_ok(MSL_RING_STATUS(MSL_RING_EPOCH)) & MSL_RING_STATUS_BUSY_MASK) {
+      if (tb.core_cycles() > end) tb.fail(where + ": BUSY never cleared on the halted ring");
+      tb.run_core_cycles(4);
+    }
     axil.write_ok(MSL_RING_STATUS(MSL_RING_EPOCH), MSL_RING_STATUS_HALTED_MASK);
   };
 

@@ -40,6 +40,7 @@ class ReenableBench {
   void drain_after_wait();
   void enable_while_busy(bool disable_first);
   void old_burst_error();
+  void restart(const std::string& where);
   void enable_meets_response(int offset);
   void resize(unsigned size_log2, const std::string& where);
   void full_with_old_bursts();
@@ -54,10 +55,13 @@ class ReenableBench {
   msl::model::Result result_;
   std::unique_ptr<tb::RecordChecker> host_;
 
-  // The ring as the specification describes it: the read index copied at the last enable, and the first burst
-  // number of the generation that enable started
+  // The ring as the specification describes it: the index set by the last enable or restart, the first burst number
+  // whose OKAY counts from there, and the log position from which an error response halts the ring
   uint32_t copied_ = 0;
   uint64_t generation_start_ = 0;
+  uint64_t count_from_ = 0;
+  size_t log_start_ = 0;
+  uint64_t uncovered_ = 0;  // bursts of the current generation in flight at an error, counted as drops
   unsigned size_log2_ = kSizeLog2;
   struct Generation {
     uint64_t first_burst;
@@ -115,11 +119,15 @@ void ReenableBench::run_polling(uint64_t cycles) {
   check_slots("polling");
 }
 
-// Copied read index plus the OKAY responses of bursts issued since the last enable
+// Copied index plus the OKAY responses of bursts issued since the last enable or restart, up to an error response
 uint32_t ReenableBench::expected_write_index() const {
+  const std::vector<tb::AxiBurst>& log = memory_.log();
+  size_t halt = log.size();
+  for (size_t position = log_start_; position < log.size() && halt == log.size(); position++)
+    if (log[position].response != MSL_RESP_OKAY) halt = position;
   uint32_t okay = 0;
-  for (const tb::AxiBurst& burst : memory_.log())
-    if (burst.ring_number >= generation_start_ && burst.response == MSL_RESP_OKAY) okay++;
+  for (size_t position = 0; position < halt; position++)
+    if (log[position].ring_number >= count_from_ && log[position].response == MSL_RESP_OKAY) okay++;
   return copied_ + okay;
 }
 
@@ -129,7 +137,7 @@ void ReenableBench::check_write_index(const std::string& where) {
   uint32_t after = expected_write_index();
   tb_.check(seen == before || seen == after,
             where + ": RING_WRITE_INDEX " + std::to_string(seen) + ", expected " + std::to_string(after) +
-                " (read index " + std::to_string(copied_) + " copied at the enable, " +
+                " (index " + std::to_string(copied_) + " set by the enable or restart, " +
                 std::to_string(after - copied_) + " OKAY responses of the bursts issued since)");
 }
 
@@ -137,11 +145,32 @@ void ReenableBench::start_generation(uint64_t first_burst) {
   check_slots("before an enable");
   copied_ = ring_.read_index();
   generation_start_ = first_burst;
+  count_from_ = first_burst;
+  log_start_ = memory_.log().size();
   generations_.push_back({first_burst, copied_, size_log2_});
 }
 
-// Each burst goes to the slot after the one before it in its generation, from the read index copied at its enable.
-// Only error responses of old bursts occur here, so no slot is given back.
+// Written once BUSY reads 0. Every burst of the current generation answered from the error on was in flight at it,
+// and the next record goes to the slot of the write index.
+void ReenableBench::restart(const std::string& where) {
+  wait_idle(where + ", before the restart");
+  const std::vector<tb::AxiBurst>& log = memory_.log();
+  size_t error = log_start_;
+  while (error < log.size() && log[error].response == MSL_RESP_OKAY) error++;
+  for (size_t position = error; position < log.size(); position++)
+    if (log[position].ring_number >= generation_start_) uncovered_++;
+  check_slots(where + ", before the restart");
+  uint32_t index = expected_write_index();
+  axil_.write_ok(MSL_RING_STATUS(MSL_RING_EPOCH), MSL_RING_STATUS_HALTED_MASK);
+  uint64_t next = issued();
+  copied_ = index;
+  count_from_ = next;
+  log_start_ = memory_.log().size();
+  generations_.push_back({next, index, size_log2_});
+}
+
+// Each burst goes to the slot after the one before it, from the read index copied at its enable or from the write
+// index at a restart
 void ReenableBench::check_slots(const std::string& where) {
   const std::vector<tb::AxiBurst>& log = memory_.log();
   for (; checked_slots_ < log.size(); checked_slots_++) {
@@ -303,7 +332,7 @@ void ReenableBench::old_burst_error() {
   uint32_t later = axil_.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
   tb_.check(later > drops, where + ": no record dropped while halted (" + std::to_string(drops) + " then " +
                                std::to_string(later) + ")");
-  axil_.write_ok(MSL_RING_STATUS(MSL_RING_EPOCH), MSL_RING_STATUS_HALTED_MASK);
+  restart(where);
   axil_.write_ok(MSL_IRQ_STATUS, MSL_IRQ_RING_ERROR_MASK);
   status = read_status(where);
   tb_.check(!(status & MSL_RING_STATUS_HALTED_MASK), where + ": RING_STATUS " + hex(status) + " after the restart");
@@ -409,7 +438,7 @@ void ReenableBench::full_with_old_bursts() {
   run_polling(10000);
 }
 
-// Every record on the bus against the model, and every record not on the bus counted as a drop
+// Every record on the bus against the model, and every record not on the bus or in flight at an error counted as a drop
 void ReenableBench::finish() {
   env_.stream_all({&ring_}, 1500);
   for (const tb::ChannelSetup& setup : plan_.channels) env_.stop_channel(setup.channel);
@@ -443,8 +472,9 @@ void ReenableBench::finish() {
   for (const auto& [channel, count] : produced) records += count;
   tb_.check(produced.size() == plan_.channels.size(), "records of only " + std::to_string(produced.size()) + " channels on the bus");
   uint32_t drops = axil_.read_ok(MSL_RING_DROPS(MSL_RING_EPOCH));
-  tb_.check(drops == records - bursts, "RING_DROPS " + std::to_string(drops) + ", but " + std::to_string(records) +
-                                           " records were posted and " + std::to_string(bursts) + " bursts issued");
+  tb_.check(drops == records - bursts + uncovered_,
+            "RING_DROPS " + std::to_string(drops) + ", but " + std::to_string(records) + " records were posted, " +
+                std::to_string(bursts) + " bursts issued and " + std::to_string(uncovered_) + " in flight at an error");
   std::printf("%llu bursts matched on the bus, %llu records read by the host, %u dropped\n",
               static_cast<unsigned long long>(bus.matched()), static_cast<unsigned long long>(host_->matched()), drops);
   tb_.check(host_->matched() > 100, "the host read only " + std::to_string(host_->matched()) + " records");
