@@ -2,8 +2,9 @@
 // Each source feeds its own record FIFO through a staging register, and the three FIFOs share one
 // single-port RAM. An arbiter visits the rings round-robin and, for the record at the head, either
 // reserves a ring slot and issues one 8-beat burst or drops the record (ring disabled, halted or
-// full). W beats follow AW order, and a write response halts its ring on an error, while an OKAY
-// for a burst issued since the ring's last enable moves the write index.
+// full). W beats follow AW order. An OKAY for a burst issued since the ring's last enable moves the
+// write index, and an error halts the ring, which then holds its write index at the first slot it
+// failed to cover until a restart, which we take only once the ring has nothing in flight.
 `include "msl_assert.svh"
 
 module msl_dma_writer
@@ -210,11 +211,14 @@ module msl_dma_writer
     end
   end
 
-  // Ring syncs
+  // Ring syncs and restarts
   // A sync moves the write index, and the occupancy pipeline takes two more edges to follow it, so
   // the ring is passed over until then. Otherwise a record right behind the sync would go to the
-  // slot of the old write index.
+  // slot of the old write index. A halted ring's responses lower its occupancy, and the second
+  // stage can still hold the last of them in the cycle after a restart, so that cycle is skipped
+  // too.
   logic [NumDmaRings-1:0][1:0] sync_q;
+  logic [NumDmaRings-1:0]      restarted_q;
   logic [NumDmaRings-1:0]      settling;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,7 +233,7 @@ module msl_dma_writer
 
   always_comb begin
     for (int r = 0; r < NumDmaRings; r++) begin
-      settling[r] = ring_ctrl_i.sync[r] || (sync_q[r] != '0);
+      settling[r] = ring_ctrl_i.sync[r] || (sync_q[r] != '0) || restarted_q[r];
     end
   end
 
@@ -456,9 +460,13 @@ module msl_dma_writer
   logic                          ring_full_q;
   logic                          ring_error_q;
   logic [ NumDmaRings-1:0]       busy_ring;
+  logic [ NumDmaRings-1:0]       restart;
 
   assign b_done        = m_axi_bvalid_i && bready_q;
   assign b_error       = b_done && m_axi_bresp_i[1];
+
+  // A restart waits for the ring to drain
+  assign restart       = ring_ctrl_i.restart & ~busy_ring;
 
   // BREADY is high only while a burst is outstanding, which also keeps our clock running, so no
   // response can be taken on an edge that we do not see.
@@ -472,6 +480,7 @@ module msl_dma_writer
       live_q        <= '0;
       stale_q       <= '0;
       halted_q      <= '0;
+      restarted_q   <= '0;
       resp_q        <= '0;
       drops_q       <= '0;
       ring_full_q   <= 1'b0;
@@ -479,6 +488,7 @@ module msl_dma_writer
     end else begin
       bready_q      <= outstanding_d != '0;
       outstanding_q <= outstanding_d;
+      restarted_q   <= restart & halted_q;
       ring_full_q   <= drop_full;
       ring_error_q  <= b_error;
       for (int r = 0; r < NumDmaRings; r++) begin
@@ -486,13 +496,23 @@ module msl_dma_writer
         logic       b_here;
         logic       b_stale;
         logic       b_live;
-        logic [1:0] drop_count;
+        logic       b_uncovered;
+        logic [2:0] drop_count;
         issue_here = issue && (32'(pick) == r);
         b_here = b_done && (32'(m_axi_bid_i) == r);
         b_stale = b_here && (stale_q[r] != '0);
         b_live = b_here && (stale_q[r] == '0);
-        drop_count = 2'(r < NumSources && fifo_overflow[r % NumSources]) +
-            2'(drop && (32'(pick) == r));
+
+        // Records the write index will never cover
+        // From an error until the restart, every live burst is counted as its response comes in,
+        // the failed one included. A sync in that time makes the rest old, so they are counted
+        // at the sync.
+        b_uncovered = b_live && !ring_ctrl_i.sync[r] && (halted_q[r] || m_axi_bresp_i[1]);
+        drop_count = 3'(r < NumSources && fifo_overflow[r % NumSources]) +
+            3'(drop && (32'(pick) == r)) + 3'(b_uncovered);
+        if (ring_ctrl_i.sync[r] && halted_q[r]) begin
+          drop_count = drop_count + 3'(live_q[r]);
+        end
 
         // Enable generations
         // Responses of one ring return in order, so after a sync the next stale_q responses of
@@ -508,14 +528,14 @@ module msl_dma_writer
 
         if (ring_ctrl_i.sync[r]) begin
           write_index_q[r] <= ring_ctrl_i.read_index[r];
-        end else if (b_live && !m_axi_bresp_i[1]) begin
+        end else if (b_live && !m_axi_bresp_i[1] && !halted_q[r]) begin
           write_index_q[r] <= write_index_q[r] + 1'b1;
         end
 
         if (b_here && m_axi_bresp_i[1]) begin
           halted_q[r] <= 1'b1;
           resp_q[r]   <= m_axi_bresp_i;
-        end else if (ring_ctrl_i.restart[r]) begin
+        end else if (restart[r]) begin
           halted_q[r] <= 1'b0;
           resp_q[r]   <= '0;
         end
