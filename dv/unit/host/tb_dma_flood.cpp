@@ -60,7 +60,9 @@ struct Flight {
 // Ring state as seen from the ports. A record stays in its ring's buffer from the cycle it is
 // accepted until the last beat of its burst is taken or the writer drops it for its ring. A burst
 // issued before the ring's last enable is old: it still writes memory, but its OKAY response does
-// not count in the write index.
+// not count in the write index. From an error until the restart no response counts, and each
+// burst of the current generation answered in that time is a drop, as are those still in flight
+// at an enable.
 struct RingModel {
   bool enable = false;
   uint64_t base = 0;
@@ -87,23 +89,31 @@ struct RingModel {
   int size_log2_at[kHistory] = {};
   bool busy_at[kHistory] = {};
 
-  // Record counted in the write index for each slot since the last enable. After an error of a
-  // live burst, the OKAY of a later burst counts the failed burst's slot, and a burst issued after
-  // the restart can reuse a slot still in flight, so slots and memory are compared only until the
-  // next enable.
+  // Record counted in the write index for each slot since the last enable
   std::map<uint32_t, Record> counted;
-  bool slipped = false;
+
+  // Drops of records the write index never covers: answered this cycle, and at an enable while
+  // halted, checked once every burst issued before it has shown its AW request
+  uint32_t uncovered_now = 0;
+  bool enable_halted = false;
+  uint64_t enable_halted_at = 0;
+  uint32_t enable_halted_drops = 0;
 
   uint64_t offered = 0;
   uint64_t accepted = 0;
   uint64_t overflows = 0;
   uint64_t ring_drops = 0;
   uint64_t written = 0;
+  uint64_t halted_written = 0;
+  uint64_t uncovered = 0;
   uint64_t errors = 0;
   uint64_t old_written = 0;
   uint64_t old_errors = 0;
   uint64_t busy_enables = 0;
   uint64_t sync_responses = 0;
+  uint64_t restarts_ignored = 0;
+  uint64_t restarts_taken = 0;
+  uint64_t enabled_halted_live = 0;
 
   uint32_t size() const { return 1u << size_log2; }
 
@@ -195,7 +205,11 @@ class Bench {
     m.synced = true;
     m.syncs.push_back(cycle_);
     m.counted.clear();
-    m.slipped = false;
+    if (m.halted) {
+      check(!m.enable_halted, "enables of a halted ring at least three cycles apart");
+      m.enable_halted = true;
+      m.enable_halted_at = cycle_;
+    }
     sync_[ring] = true;
     if (answer_at_sync) answer_ring_ = ring;
   }
@@ -295,12 +309,12 @@ class Bench {
     return false;
   }
 
-  // A ring is restarted only once the AW request of any burst issued before its error is out,
-  // which takes at most three cycles after the error plus the AW handshake
+  // A halted ring is restarted whether or not it is busy. The restart waits three cycles after
+  // the error, by which time any burst issued in the error's cycle has shown its AW request, so
+  // that the model knows whether the restart is taken.
   void restart_halted() {
     for (int r = 0; r < kRings; r++) {
-      bool aw_waiting = dut_->m_axi_awvalid_o && int(dut_->m_axi_awid_o) == r;
-      if (getf(dut_->ring_status_o, ring_fields::kHalted + r, 1) && !aw_waiting && cycle_ >= ring_[r].halted_at + 3)
+      if (getf(dut_->ring_status_o, ring_fields::kHalted + r, 1) && cycle_ >= ring_[r].halted_at + 3)
         restart_[r] = true;
     }
   }
@@ -310,10 +324,10 @@ class Bench {
       const RingModel& m = ring_[r];
       std::printf(
           "after %s, ring %d: offered %llu accepted %llu buffer-full %llu ring drops %llu written %llu "
-          "errors %llu\n",
+          "errors %llu uncovered %llu\n",
           phase, r, (unsigned long long)m.offered, (unsigned long long)m.accepted,
           (unsigned long long)m.overflows, (unsigned long long)m.ring_drops,
-          (unsigned long long)m.written, (unsigned long long)m.errors);
+          (unsigned long long)m.written, (unsigned long long)m.errors, (unsigned long long)m.uncovered);
     }
   }
 
@@ -322,14 +336,15 @@ class Bench {
       RingModel& m = ring_[r];
       check(m.buffer.empty() && m.unanswered() == 0, "every accepted record has left its buffer");
       check(!busy(r), "BUSY 0 once every burst is answered");
-      check(m.accepted == m.written + m.old_written + m.errors + m.ring_drops,
+      check(m.accepted == m.written + m.halted_written + m.old_written + m.errors + m.ring_drops,
             "every accepted record is written, answered with an error or dropped for its ring");
+      check(!m.enable_halted, "drops at an enable while halted checked");
       check(m.offered == m.accepted + m.overflows, "every offered record accepted or counted");
       check(uint32_t(getf(dut_->ring_status_o, ring_fields::kWriteIndex + 32 * r, 32)) == m.write_index,
             "write index counts the OKAY responses");
       // Records the host has not read yet are still in memory
       uint32_t mask = m.size() - 1;
-      for (uint32_t i = m.read_index; i != m.write_index && !m.slipped; i++) {
+      for (uint32_t i = m.read_index; i != m.write_index; i++) {
         auto counted = m.counted.find(i & mask);
         auto stored = memory_.find(m.base + 64ull * (i & mask));
         if (counted == m.counted.end() || stored == memory_.end() ||
@@ -567,28 +582,32 @@ class Bench {
         check(false, "write response for the oldest burst of its ring in flight");
       } else {
         bool old = m.old(*flight);
+        bool error = b_current_.resp != MSL_RESP_OKAY;
         flight->answer = cycle_;
         if (m.synced && m.last_sync == cycle_) m.sync_responses++;
-        if (b_current_.resp == MSL_RESP_OKAY && !old) {
+        if (!error && !old && !m.halted) {
           uint32_t slot = m.write_index & (m.size() - 1);
-          if (!m.slipped) {
-            auto stored = memory_.find(b_current_.addr);
-            check(stored != memory_.end() && same(stored->second, b_current_.data),
-                  "memory holds the record when its OKAY is counted");
-            check(b_current_.addr == m.base + 64ull * slot, "OKAY counts the slot the burst wrote");
-            m.counted[slot] = b_current_.data;
-          }
+          auto stored = memory_.find(b_current_.addr);
+          check(stored != memory_.end() && same(stored->second, b_current_.data),
+                "memory holds the record when its OKAY is counted");
+          check(b_current_.addr == m.base + 64ull * slot, "OKAY counts the slot the burst wrote");
+          m.counted[slot] = b_current_.data;
           m.write_index++;
           m.written++;
-        } else if (b_current_.resp == MSL_RESP_OKAY) {
+        } else if (!error && !old) {
+          m.halted_written++;
+        } else if (!error) {
           m.old_written++;
         } else {
           // An error halts the ring whether or not the burst is old
+          if (!m.halted) m.halted_at = cycle_;
           m.halted = true;
-          m.halted_at = cycle_;
           m.errors++;
           if (old) m.old_errors++;
-          if (!old) m.slipped = true;
+        }
+        if (!old && (error || m.halted)) {
+          m.uncovered_now++;
+          m.uncovered++;
         }
       }
       b_presenting_ = false;
@@ -619,20 +638,40 @@ class Bench {
         Response{burst.ring, resp, cycle_ + delay, burst.issue, burst.addr, burst.data});
   }
 
-  // Drops seen after the edge: buffer-full drops as the model predicted, the rest for the ring
+  // Drops seen after the edge: buffer-full drops and records never covered as the model
+  // predicted, the rest for the ring. At an enable while halted the bursts still in flight are
+  // counted too, and are checked three cycles later, once they have all shown their AW requests.
   void account_drops() {
     int ring_drops_this_cycle = 0;
+    uint64_t edge = cycle_ - 1;
     for (int r = 0; r < kRings; r++) {
       RingModel& m = ring_[r];
       uint32_t now = uint32_t(getf(dut_->ring_status_o, ring_fields::kDrops + 32 * r, 32));
       uint32_t delta = now - m.drops_seen;
       m.drops_seen = now;
-      uint32_t expected_overflow = overflow_now_[r] ? 1 : 0;
-      if (delta < expected_overflow || delta > expected_overflow + 1) {
-        check(false, "drop count rises by the buffer-full drops plus at most one ring drop");
+      uint32_t expected = (overflow_now_[r] ? 1 : 0) + m.uncovered_now;
+      m.uncovered_now = 0;
+      if (m.enable_halted && m.enable_halted_at == edge) {
+        if (delta < expected) {
+          check(false, "drop count at an enable while halted");
+          continue;
+        }
+        m.enable_halted_drops = delta - expected;
         continue;
       }
-      if (delta == expected_overflow) continue;
+      if (m.enable_halted && edge >= m.enable_halted_at + 3) {
+        uint32_t live = uint32_t(m.live_after(m.enable_halted_at - 1));
+        check(m.enable_halted_drops == live, "enable while halted: the bursts in flight are drops");
+        m.uncovered += live;
+        m.enabled_halted_live += live;
+        m.enable_halted = false;
+      }
+      if (delta < expected || delta > expected + 1) {
+        check(false,
+              "drop count rises by the buffer-full drops and uncovered records plus at most one ring drop");
+        continue;
+      }
+      if (delta == expected) continue;
 
       ring_drops_this_cycle++;
       bool full = false;
@@ -645,9 +684,17 @@ class Bench {
     }
     check(ring_drops_this_cycle <= 1, "at most one ring drop per cycle");
 
+    // A restart is taken only while no burst of the ring is in flight
     for (int r = 0; r < kRings; r++) {
       RingModel& m = ring_[r];
-      if (restart_[r]) m.halted = false;
+      if (restart_[r] && m.halted) {
+        if (m.busy_after(edge - 1)) {
+          m.restarts_ignored++;
+        } else {
+          m.halted = false;
+          m.restarts_taken++;
+        }
+      }
       sync_[r] = false;
       restart_[r] = false;
       for (int k = kReadIndexLag - 1; k > 0; k--) m.read_history[k] = m.read_history[k - 1];
@@ -780,8 +827,14 @@ int main(int argc, char** argv) {
   for (int r = 0; r < kRings; r++)
     tb.check(tb.ring(r).ring_drops > before[r], "disabled rings: ring drops seen");
 
-  // Error responses halt rings, which are restarted while the records keep coming
-  for (int r = 0; r < kRings; r++) before[r] = tb.ring(r).errors;
+  // Error responses halt rings, which are restarted while the records keep coming. A restart
+  // while bursts of the ring are in flight is ignored.
+  uint64_t restarts_before[2] = {};
+  for (int r = 0; r < kRings; r++) {
+    before[r] = tb.ring(r).errors;
+    restarts_before[0] += tb.ring(r).restarts_ignored;
+    restarts_before[1] += tb.ring(r).restarts_taken;
+  }
   tb.error_pct = 10;
   tb.line_up(kAll, 0);
   for (int i = 0; i < 100; i++) {
@@ -789,11 +842,25 @@ int main(int argc, char** argv) {
     tb.paced(50);
   }
   tb.error_pct = 0;
-  tb.restart_halted();
   tb.check(tb.drain(20000), "error phase drains");
+  tb.restart_halted();
+  tb.paced(4);
   tb.final_checks("errors");
-  for (int r = 0; r < kRings; r++)
-    tb.check(tb.ring(r).errors > before[r], "errors: error responses seen");
+  {
+    uint64_t ignored = 0;
+    uint64_t taken = 0;
+    for (int r = 0; r < kRings; r++) {
+      tb.check(tb.ring(r).errors > before[r], "errors: error responses seen");
+      tb.check(!tb.ring(r).halted, "errors: every ring restarted at the end");
+      ignored += tb.ring(r).restarts_ignored;
+      taken += tb.ring(r).restarts_taken;
+    }
+    std::printf("restarts ignored while busy %llu, taken %llu\n",
+                (unsigned long long)(ignored - restarts_before[0]),
+                (unsigned long long)(taken - restarts_before[1]));
+    tb.check(ignored > restarts_before[0], "errors: restarts while busy");
+    tb.check(taken > restarts_before[1], "errors: restarts taken");
+  }
 
   // Ring syncs while the write index is ahead of the read index, with records in the cycle of the
   // sync and in each of the three cycles after it. Here the bursts before a sync have their
@@ -873,7 +940,11 @@ int main(int argc, char** argv) {
   // The same with error responses, which halt the ring also when they answer an old burst
   tb.error_pct = 10;
   uint64_t old_errors = 0;
-  for (int r = 0; r < kRings; r++) old_errors += tb.ring(r).old_errors;
+  uint64_t live_at_halt = 0;
+  for (int r = 0; r < kRings; r++) {
+    old_errors += tb.ring(r).old_errors;
+    live_at_halt += tb.ring(r).enabled_halted_live;
+  }
   for (int i = 0; i < 150; i++) {
     int r = int(tb.pick(kRings));
     tb.line_up(kAll, 0);
@@ -886,18 +957,23 @@ int main(int argc, char** argv) {
     tb.configure(r, true, base[r], 6);
   }
   tb.error_pct = 0;
-  tb.restart_halted();
   tb.check(tb.drain(40000), "re-enables with errors drain");
+  tb.restart_halted();
+  tb.paced(4);
   tb.final_checks("re-enables with errors");
   {
     uint64_t now_old = 0;
-    for (int r = 0; r < kRings; r++) now_old += tb.ring(r).old_errors;
-    std::printf("old bursts answered with an error %llu\n",
-                (unsigned long long)(now_old - old_errors));
+    uint64_t now_live = 0;
+    for (int r = 0; r < kRings; r++) {
+      now_old += tb.ring(r).old_errors;
+      now_live += tb.ring(r).enabled_halted_live;
+      tb.check(!tb.ring(r).halted, "re-enables with errors: every ring restarted at the end");
+    }
+    std::printf("old bursts answered with an error %llu, bursts in flight at an enable while halted %llu\n",
+                (unsigned long long)(now_old - old_errors), (unsigned long long)(now_live - live_at_halt));
     tb.check(now_old > old_errors, "re-enables with errors: old bursts answered with an error");
+    tb.check(now_live > live_at_halt, "re-enables with errors: enables while halted with bursts in flight");
   }
-  tb.restart_halted();
-  tb.paced(4);
 
   // The documented way: disable, wait for BUSY 0, then move base and size and enable. The write
   // index then counts every record that reached memory before the enable.

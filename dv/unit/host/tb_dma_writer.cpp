@@ -35,6 +35,8 @@ struct Response {
   int id;
   int resp;
   uint64_t ready_cycle;
+  uint64_t addr;
+  Record data;
 };
 
 class Bench {
@@ -67,6 +69,8 @@ class Bench {
   int force_error_resp = MSL_RESP_SLVERR;
   bool host_consumes = true;
   int host_consume_pct = 5;
+  // While set, a response is given only for each one released
+  bool hold_responses = false;
 
   // Protocol observations
   int max_outstanding = 0;
@@ -102,8 +106,18 @@ class Bench {
     }
   }
 
-  void restart(int ring) { restart_[ring] = true; }
+  // A restart waits three cycles after an error, until any burst issued in the error's cycle
+  // shows its AW request, so that the model knows whether the ring is busy. Without the wait it is
+  // driven in the next cycle, for a test that knows no burst was issued.
+  void restart(int ring, bool wait = true) {
+    restart_wanted_[ring] = true;
+    restart_now_[ring] = !wait;
+  }
   void clear_drops(int ring) { drops_clear_[ring] = true; }
+  void release(int responses) { released_ += responses; }
+
+  // The host's RING_READ_INDEX write, ahead of an enable
+  void set_read_index(int ring, uint32_t index) { read_index_[ring] = consumed_upto_[ring] = index; }
 
   // Queue a record for a source ring; returns its sequence number
   void send(int ring) {
@@ -139,8 +153,11 @@ class Bench {
   uint32_t drops(int ring) { return uint32_t(getf(dut_->ring_status_o, ring_fields::kDrops + 32 * ring, 32)); }
   bool halted(int ring) { return getf(dut_->ring_status_o, ring_fields::kHalted + ring, 1); }
   int resp(int ring) { return int(getf(dut_->ring_status_o, ring_fields::kResp + 2 * ring, 2)); }
+  bool busy(int ring) { return getf(dut_->ring_status_o, ring_fields::kBusy + ring, 1); }
   uint32_t read_index(int ring) { return read_index_[ring]; }
   uint32_t wi_model(int ring) { return wi_model_[ring]; }
+  bool halted_model(int ring) { return halted_model_[ring]; }
+  size_t covered(int ring) { return covered_[ring]; }
   size_t sent_count(int ring) { return sent_[ring].size(); }
   size_t written_ok(int ring) { return written_ok_[ring]; }
   size_t errors(int ring) { return error_bursts_[ring]; }
@@ -166,8 +183,14 @@ class Bench {
   uint32_t read_index_[kRings] = {};
   bool sync_[kRings] = {};
   bool restart_[kRings] = {};
+  bool restart_wanted_[kRings] = {};
+  bool restart_now_[kRings] = {};
   bool drops_clear_[kRings] = {};
+  int released_ = 0;
   uint32_t wi_model_[kRings] = {};
+  bool halted_model_[kRings] = {};
+  uint64_t halted_at_[kRings] = {};
+  size_t covered_[kRings] = {};
   int inflight_[kRings] = {};
   bool exact_addr_[kRings] = {};
   uint32_t consumed_upto_[kRings] = {};
@@ -268,6 +291,19 @@ class Bench {
       }
       pending_send_[r].pop_front();
     }
+    // The restart is taken only while no burst of the ring is in flight
+    for (int r = 0; r < kRings; r++) {
+      if (!restart_wanted_[r]) continue;
+      if (halted_model_[r] && cycle_ < halted_at_[r] + 3 && !restart_now_[r]) continue;
+      restart_wanted_[r] = false;
+      restart_now_[r] = false;
+      restart_[r] = true;
+      bool aw_waiting = dut_->m_axi_awvalid_o && int(dut_->m_axi_awid_o) == r;
+      if (halted_model_[r] && inflight_[r] == 0 && !aw_waiting) {
+        halted_model_[r] = false;
+        exact_addr_[r] = true;
+      }
+    }
     for (int r = 0; r < kRings; r++) {
       setf(dut_->ring_ctrl_i, ring_fields::kEnable + r, 1, enable_[r]);
       setf(dut_->ring_ctrl_i, ring_fields::kBase + 40 * r, 40, base_[r]);
@@ -282,7 +318,7 @@ class Bench {
     dut_->m_axi_wready_i = chance(w_ready_pct);
 
     // B channel: pick a ready response from a random ring, hold it until taken
-    if (!b_presenting_) {
+    if (!b_presenting_ && (!hold_responses || released_ > 0)) {
       int start = int(rng_() % kRings);
       for (int k = 0; k < kRings; k++) {
         int r = (start + k) % kRings;
@@ -290,6 +326,7 @@ class Bench {
           b_current_ = b_queue_[r].front();
           b_queue_[r].pop_front();
           b_presenting_ = true;
+          if (hold_responses) released_--;
           break;
         }
       }
@@ -343,7 +380,7 @@ class Bench {
         uint64_t offset = awaddr - base_[awid];
         bool in_ring = awaddr >= base_[awid] && offset % 64 == 0 && offset / 64 < size(awid);
         if (!in_ring) check(false, "AW address inside its ring");
-        if (exact_addr_[awid]) {
+        if (exact_addr_[awid] && !halted_model_[awid]) {
           uint32_t expect = (wi_model_[awid] + inflight_[awid]) & (size(awid) - 1);
           if (offset / 64 != expect) check(false, "AW address at write index plus in flight");
         }
@@ -375,12 +412,21 @@ class Bench {
       }
     }
 
+    // From an error until the restart the write index stays, and every record answered is one
+    // that it never covers
     if (b_presenting_ && dut_->m_axi_bready_o) {
       int r = b_current_.id;
       inflight_[r]--;
-      if (b_current_.resp == MSL_RESP_OKAY) {
+      if (b_current_.resp == MSL_RESP_OKAY && !halted_model_[r]) {
+        uint32_t slot = wi_model_[r] & (size(r) - 1);
+        if (b_current_.addr != base_[r] + 64ull * slot) check(false, "OKAY counts the slot its burst wrote");
+        slots_[r][slot] = b_current_.data;
         wi_model_[r]++;
-      } else {
+        covered_[r]++;
+      }
+      if (b_current_.resp != MSL_RESP_OKAY && !halted_model_[r]) {
+        halted_model_[r] = true;
+        halted_at_[r] = cycle_;
         exact_addr_[r] = false;
       }
       b_presenting_ = false;
@@ -415,17 +461,16 @@ class Bench {
     } else if (chance(error_pct)) {
       resp = chance(50) ? MSL_RESP_SLVERR : MSL_RESP_DECERR;
     }
+    uint32_t slot = uint32_t((burst.addr - base_[r]) / 64);
+    if (slots_[r].count(slot)) check(false, "no overwrite of an unconsumed record");
     if (resp == MSL_RESP_OKAY) {
-      uint32_t slot = uint32_t((burst.addr - base_[r]) / 64);
-      if (slots_[r].count(slot)) check(false, "no overwrite of an unconsumed record");
-      slots_[r][slot] = burst.data;
       for (int b = 0; b < 8; b++) memory_[burst.addr + 8ull * b] = burst.data.beat[b];
       written_ok_[r]++;
     } else {
       error_bursts_[r]++;
     }
     uint64_t delay = b_delay_max ? rng_() % (b_delay_max + 1) : 0;
-    b_queue_[r].push_back(Response{r, resp, cycle_ + delay});
+    b_queue_[r].push_back(Response{r, resp, cycle_ + delay, burst.addr, burst.data});
   }
 
   void step() {
@@ -439,6 +484,114 @@ class Bench {
     idle_count_ = quiet() ? idle_count_ + 1 : 0;
   }
 };
+
+// Records on slots 32 and 33, then an error response for slot 34 with `behind` bursts of the same
+// generation in flight behind it. The write index stops at the failed slot, each record it never
+// covers is counted as a drop, a restart while BUSY is 1 is ignored, and the first record after the
+// restart takes the failed slot.
+void error_with_bursts_behind(Bench& tb, int behind) {
+  constexpr int kRing = 0;
+  constexpr uint32_t kReadIndex = 32;
+  constexpr uint32_t kFailedIndex = kReadIndex + 2;
+  tb.host_consumes = false;
+  tb.aw_ready_pct = 100;
+  tb.w_ready_pct = 100;
+  tb.b_delay_max = 0;
+  tb.set_read_index(kRing, kReadIndex);
+  tb.configure(kRing, true, 0x60000ull, 6);
+  tb.clear_drops(kRing);
+  tb.run(4);
+
+  // Two records written and counted
+  tb.send(kRing);
+  tb.send(kRing);
+  tb.check(tb.drain(5000), "error behind: first records drain");
+  tb.check(tb.write_index(kRing) == kFailedIndex, "error behind: first records counted");
+
+  // The failed burst and the bursts behind it, all written before the first response
+  size_t bursts_before = tb.bursts(kRing);
+  tb.hold_responses = true;
+  tb.force_error_ring = kRing;
+  tb.force_error_resp = MSL_RESP_SLVERR;
+  for (int i = 0; i <= behind; i++) tb.send(kRing);
+  for (int i = 0; i < 2000 && tb.bursts(kRing) - bursts_before < size_t(behind + 1); i++) tb.run(1);
+  tb.check(tb.bursts(kRing) - bursts_before == size_t(behind + 1), "error behind: every burst written");
+  tb.check(tb.busy(kRing), "error behind: BUSY with the bursts in flight");
+
+  // The error first, then a restart while the rest are in flight
+  tb.release(1);
+  for (int i = 0; i < 200 && !tb.halted(kRing); i++) tb.run(1);
+  tb.check(tb.halted(kRing) && tb.resp(kRing) == MSL_RESP_SLVERR, "error behind: SLVERR halts the ring");
+  tb.restart(kRing);
+  tb.run(8);
+  tb.check(tb.halted(kRing) && tb.busy(kRing), "error behind: restart ignored while BUSY is 1");
+  tb.hold_responses = false;
+  tb.check(tb.drain(5000), "error behind: responses drain");
+  tb.check(!tb.busy(kRing), "error behind: BUSY falls after the last response");
+  tb.check(tb.halted(kRing), "error behind: still halted once drained");
+
+  // The index range holds exactly the records written OKAY before the error
+  tb.check(tb.write_index(kRing) == tb.wi_model(kRing) && tb.wi_model(kRing) == kFailedIndex,
+           "error behind: write index stops at the failed slot");
+  tb.check(tb.drops(kRing) == uint32_t(behind + 1),
+           "error behind: every record in flight at the error dropped");
+  tb.consume_all(kRing);
+  tb.check(tb.read_index(kRing) == kFailedIndex, "error behind: host reads up to the failed slot");
+
+  // After the restart the records go on from the failed slot
+  tb.restart(kRing);
+  tb.run(8);
+  tb.check(!tb.halted(kRing) && tb.resp(kRing) == 0, "error behind: restart taken once BUSY reads 0");
+  for (int i = 0; i < behind + 2; i++) tb.send(kRing);
+  tb.check(tb.drain(5000), "error behind: records after the restart drain");
+  tb.check(tb.write_index(kRing) == tb.wi_model(kRing) &&
+               tb.wi_model(kRing) == kFailedIndex + uint32_t(behind + 2),
+           "error behind: write index counts the records after the restart");
+  tb.consume_all(kRing);
+  tb.check(tb.drops(kRing) == uint32_t(behind + 1), "error behind: no drop after the restart");
+
+  tb.host_consumes = true;
+  tb.aw_ready_pct = 70;
+  tb.w_ready_pct = 70;
+  tb.b_delay_max = 8;
+}
+
+// A ring of four with three records counted and the fourth failed. The restart comes in the first
+// cycle in which BUSY reads 0, together with a record, which must take the one free slot.
+void restart_at_once(Bench& tb) {
+  constexpr int kRing = 1;
+  constexpr uint32_t kReadIndex = 100;
+  tb.host_consumes = false;
+  tb.aw_ready_pct = 100;
+  tb.w_ready_pct = 100;
+  tb.b_delay_max = 0;
+  tb.set_read_index(kRing, kReadIndex);
+  tb.configure(kRing, true, 0x70000ull, 2);
+  tb.clear_drops(kRing);
+  tb.run(4);
+  for (int i = 0; i < 3; i++) tb.send(kRing);
+  tb.check(tb.drain(5000), "restart at once: first records drain");
+
+  int full_before = tb.ring_full_strobes;
+  tb.force_error_ring = kRing;
+  tb.force_error_resp = MSL_RESP_DECERR;
+  tb.send(kRing);
+  for (int i = 0; i < 2000 && !tb.halted_model(kRing); i++) tb.run(1);
+  tb.restart(kRing, false);
+  tb.send(kRing);
+  tb.check(tb.drain(5000), "restart at once: drains");
+  tb.check(!tb.halted(kRing), "restart at once: restart taken");
+  tb.check(tb.write_index(kRing) == tb.wi_model(kRing) && tb.wi_model(kRing) == kReadIndex + 4,
+           "restart at once: the record takes the failed slot");
+  tb.check(tb.drops(kRing) == 1, "restart at once: only the failed record dropped");
+  tb.check(tb.ring_full_strobes == full_before, "restart at once: no RING_FULL");
+  tb.consume_all(kRing);
+
+  tb.host_consumes = true;
+  tb.aw_ready_pct = 70;
+  tb.w_ready_pct = 70;
+  tb.b_delay_max = 8;
+}
 
 }  // namespace
 
@@ -539,7 +692,7 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 3; i++) tb.send(1), tb.run(20);
   tb.check(tb.drain(5000), "halted phase drains");
   tb.check(tb.bursts(1) == bursts_before, "halted: no burst issued");
-  tb.check(tb.drops(1) == 3, "halted: records dropped and counted");
+  tb.check(tb.drops(1) == 1 + 3, "halted: the failed record and the later ones dropped and counted");
   tb.restart(1);
   tb.run(4);
   tb.check(!tb.halted(1) && tb.resp(1) == 0, "restart clears HALTED");
@@ -554,6 +707,10 @@ int main(int argc, char** argv) {
   tb.check(tb.halted(0) && tb.resp(0) == MSL_RESP_DECERR, "DECERR halts with its code");
   tb.restart(0);
   tb.run(4);
+
+  error_with_bursts_behind(tb, 2);
+  error_with_bursts_behind(tb, 3);
+  restart_at_once(tb);
 
   // Disabled ring drops without RING_FULL
   tb.configure(0, false, 0x8000ull, 5);
@@ -597,9 +754,19 @@ int main(int argc, char** argv) {
   tb.check(tb.drain(5000), "nav overflow phase drains");
   tb.check(tb.written_ok(2) - ok_before2 == 8, "nav overflow: the buffered records written");
 
-  // Random errors and backpressure, then accounting
+  // Random errors and backpressure, then accounting: every record is counted by the write index or
+  // as a drop
   tb.error_pct = 10;
   tb.configure(0, true, 0x30000ull, 4);
+  size_t sent_at[kRings];
+  size_t covered_at[kRings];
+  size_t errors_at[kRings];
+  for (int r = 0; r < kSources; r++) {
+    tb.clear_drops(r);
+    sent_at[r] = tb.sent_count(r);
+    covered_at[r] = tb.covered(r);
+    errors_at[r] = tb.errors(r);
+  }
   for (int i = 0; i < 300; i++) {
     for (int r = 0; r < kSources; r++)
       if (tb.halted(r)) tb.restart(r);
@@ -608,6 +775,13 @@ int main(int argc, char** argv) {
   }
   tb.error_pct = 0;
   tb.check(tb.drain(20000), "random error phase drains");
+  for (int r = 0; r < kSources; r++) {
+    tb.check(tb.write_index(r) == tb.wi_model(r), "random errors: write index as the model");
+    tb.check(tb.sent_count(r) - sent_at[r] == tb.covered(r) - covered_at[r] + tb.drops(r),
+             "random errors: every record counted by the write index or as a drop");
+    tb.check(tb.errors(r) > errors_at[r], "random errors: error responses seen");
+    tb.consume_all(r);
+  }
   tb.check(tb.in_order(), "records of a ring stay in order");
   tb.check(tb.protocol_errors == 0, "no protocol error seen");
 
