@@ -441,12 +441,6 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The ``prn_sweep`` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- After an error response to a burst of the current enable generation, the
-  DMA writer's write index no longer follows the slots: the next OKAY counts
-  the failed burst's slot, and after a restart a new burst can be given a slot
-  whose earlier burst is still in flight. ``doc/design/host.rst`` describes it,
-  and the flood testbench compares slots and memory only up to the next enable
-  in that case.
 - A unit that has timed out on a register access stays refused, and keeps the
   host front's clock gate open, until its late answer arrives or a core reset.
   Software cannot clear ``UNIT_TIMEOUT.OWED``, and a timed-out write may still be

@@ -396,9 +396,10 @@ record right behind the sync would be written to the slot of the old write
 index.
 
 W beats follow AW order through a four-entry queue of ring numbers. Write
-responses are matched by ``bid``. OKAY advances the ring's write index. SLVERR
-or DECERR sets HALTED and the response code and raises RING_ERROR, and later
-records for the ring are dropped until HALTED is written with one.
+responses are matched by ``bid``. OKAY advances the ring's write index unless
+the ring is halted. SLVERR or DECERR sets HALTED and the response code and
+raises RING_ERROR, and later records for the ring are dropped until HALTED is
+written with one.
 
 Each ring keeps two counts of bursts in flight, from the issue decision to the
 write response: ``live_q`` for bursts of the current enable generation and
@@ -413,11 +414,22 @@ RING_STATUS.BUSY is the OR of the two counts being non-zero. The arbiter never
 issues for a ring in the cycle of its sync (the ring is settling), so a sync
 and an issue never meet on the counts.
 
-Note that an error response of a live burst parts the write index from the
-slots. The failed record's slot is counted by the OKAY of the next burst, whose
-record lies one slot further on, and after a restart a new burst can be sent to
-a slot whose burst is still in flight. An enable after BUSY has fallen brings
-index and slots together again.
+While a ring is halted no response moves its write index, so the index stops
+at the slot of the first record that failed, and the slots below it hold only
+records whose OKAY was counted. A live burst answered while halted, and the
+failed one itself, adds one to RING_DROPS as its response is taken. An enable
+while halted turns the live bursts still in flight into old ones, so they are
+added to RING_DROPS all at once in the cycle of the sync. Once BUSY reads 0 the
+drops therefore hold every record of the generation that was in flight at the
+error. For example, with read index 32, bursts for slots 32 to 35 in flight and
+a SLVERR for slot 32, the write index stays at 32 and RING_DROPS grows by one
+at each of the four responses.
+
+A restart strobe is taken only while the ring's BUSY is 0, otherwise it is
+ignored. Then ``live_q`` is zero, and the next burst gets the slot of the write
+index, which is the failed slot. The second occupancy stage can still hold the
+last response of the halt in the cycle after the restart, and would count one
+slot too many, so the ring is passed over in that cycle as after a sync.
 
 The writer sits behind its own clock gate. ``busy_o`` is high while a record
 waits in a FIFO or staging register, a burst is being issued, written or
@@ -545,6 +557,11 @@ and injected SLVERR and DECERR responses. It checks memory contents against
 the records sent, the slot of every burst, no overwrite of an unconsumed
 record, drops when full, disabled or halted, the restart, the four-burst
 limit and the 4 KB rule. Its records keep the spacing of the writer's inputs.
+Directed cases hold the responses back until an error burst and two or three
+later bursts have been written, and check the write index, RING_DROPS and the
+memory between read and write index before and after the restart, as well as
+a restart ignored while BUSY is 1 and one taken in the first cycle BUSY reads 0
+with a record right behind it.
 
 The flood testbench (``tb_dma_flood.cpp``) offers every source at its closest
 spacing, with all three starting in the same cycle, and then at random slower
@@ -560,9 +577,9 @@ counted OKAY, that memory holds the record. The last phases disable and
 re-enable rings under a B channel that waits up to 150 cycles. Two of them do
 not wait for BUSY, one with responses forced into the cycle of the enable and
 one with 10% error responses, and the third keeps the documented order, which
-waits for BUSY 0 and then moves base and size. After an error response of a
-live burst the write index no longer matches the slots (see above), so slots
-and memory are compared only until the next enable. ``+spacing=E,M,N`` brings
+waits for BUSY 0 and then moves base and size. The error phases restart a
+halted ring whether or not it is busy, and the model takes the restart only
+when no burst of the ring is in flight. ``+spacing=E,M,N`` brings
 the sources closer than the rules allow. The spacing assertions then fail, and
 with assertions off (``+verilator+noassert``) the ring models report lost
 records from a spacing of 2 down.

@@ -131,7 +131,6 @@ item.
 - `ring_latency` reports upper bounds that include up to one register read.
 - The `prn_sweep` power ratio check has about 1.5 times of headroom.
 - `msl_top` has 652 lines of logic against the limit of 600 after two rounds of reduction; it holds only connections.
-- After an error response, the DMA writer's write index no longer follows the slots, and a restart can reuse a slot still in flight.
 - A unit that timed out stays refused until its late answer or a core reset, and a timed-out write may still be applied late.
 - `MEAS_PERIOD_INT` must be written before `MEAS_PERIOD_FRAC` while the latch runs.
 - An abort that meets a capture word adds one cycle to the acquisition engine's enable count.
