@@ -224,6 +224,10 @@ repository. The targets are the requirements' figures.
      - write index and every record as ``doc/interface.rst`` states
      - ``ring_reenable``; the flood testbench of ``dv/unit/host`` with 150 re-enables without waiting, 150 with error responses and 90 with base and size moved
      - ``make test``
+   * - error response with two and with three later bursts of the ring in flight
+     - write index held at the failed slot, every record in flight at the error counted in ``RING_DROPS``, a restart ignored while BUSY reads 1, the next record in the failed slot
+     - ``ring_error_inflight`` (SLVERR at index 32 with three later bursts, then DECERR with two and with three, write responses 5,000 cycles after their bursts, every slot up to the write index against the bus and every record against the model) and ``tb_dma_writer`` of ``dv/unit/host`` pass
+     - ``make test``
    * - register access to a unit that never answers
      - SLVERR after 64 cycles, counted, interrupt, late answer dropped
      - checked cycle by cycle with silent bench units in ``dv/unit/host``

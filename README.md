@@ -83,7 +83,7 @@ one in full.
 | cold acquisition, 64 bins at 1 ms | at most 560,000 core cycles | 528,437 cycles (`acq_cold_64ch`) | `make test` |
 | use case 2, 40 trials at 40 dB-Hz | at least 38 in the right bin within half a chip | 39 of 40, 40 within one bin, every trial bit-exact; the miss is 12 Hz from a bin edge (revision 1342df1) | `make uc2` |
 | use case 3, records and bits by DMA, frame sync in both polarities | field for field | frame sync in both polarities, across off intervals and after carrier slips, every record of the nine long tests bit-exact (revision 1342df1) | `make test-long` |
-| ring re-enabled with bursts in flight, register access to a silent unit, period written while the latch runs, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `dv/unit/host`, `meas_period_live`, `acq_abort_capture` | `make test` |
+| ring re-enabled with bursts in flight, error response with later bursts in flight, register access to a silent unit, period written while the latch runs, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `ring_error_inflight`, `dv/unit/host`, `meas_period_live`, `acq_abort_capture` | `make test` |
 | loop-engine grant bound | 8N cycles plus latency | proved at 8 and 64 channels (arbiter) and 4 and 8 (engine) | `make formal` |
 | scheduler pick and ring reader | oldest eligible block; no word used twice or skipped | proved at 4 channels and a 16-word ring | `make formal` |
 | core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 754,487 cells (revision cec4cc3) | `make synth` |
