@@ -224,6 +224,10 @@ repository. The targets are the requirements' figures.
      - write index and every record as ``doc/interface.rst`` states
      - ``ring_reenable``; the flood testbench of ``dv/unit/host`` with 150 re-enables without waiting, 150 with error responses and 90 with base and size moved
      - ``make test``
+   * - error response with two and with three later bursts of the ring in flight
+     - write index held at the failed slot, every record in flight at the error counted in ``RING_DROPS``, a restart ignored while BUSY reads 1, the next record in the failed slot
+     - ``ring_error_inflight`` (SLVERR at index 32 with three later bursts, then DECERR with two and with three, write responses 5,000 cycles after their bursts, every slot up to the write index against the bus and every record against the model) and ``tb_dma_writer`` of ``dv/unit/host`` pass
+     - ``make test``
    * - register access to a unit that never answers
      - SLVERR after 64 cycles, counted, interrupt, late answer dropped
      - checked cycle by cycle with silent bench units in ``dv/unit/host``
@@ -441,12 +445,6 @@ weakness found by a test, a proof or by reading the design.
   the delay line waits for samples and the bound does not apply.
 - The ``prn_sweep`` check that a present PRN has eight times the prompt power of
   an absent one has only about 1.5 times of headroom on the seeds tried.
-- After an error response to a burst of the current enable generation, the
-  DMA writer's write index no longer follows the slots: the next OKAY counts
-  the failed burst's slot, and after a restart a new burst can be given a slot
-  whose earlier burst is still in flight. ``doc/design/host.rst`` describes it,
-  and the flood testbench compares slots and memory only up to the next enable
-  in that case.
 - A unit that has timed out on a register access stays refused, and keeps the
   host front's clock gate open, until its late answer arrives or a core reset.
   Software cannot clear ``UNIT_TIMEOUT.OWED``, and a timed-out write may still be
