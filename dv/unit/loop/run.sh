@@ -5,7 +5,7 @@ set -euo pipefail
 root=$(git -C "$(dirname "$0")" rev-parse --show-toplevel)
 build=${TEST_BUILD:-$root/build/loop}
 seeds=${LOOP_SEEDS:-"1 2 3 4"}
-benches=${LOOP_BENCHES:-"msl_loop_engine msl_meas msl_loop_race msl_meas_switch"}
+benches=${LOOP_BENCHES:-"msl_loop_engine msl_meas msl_meas_load msl_loop_race msl_meas_switch"}
 mkdir -p "$build"
 cd "$root"
 
