@@ -953,7 +953,8 @@ Unit testbenches
        stale record arriving the cycle after a record posts. The latch
        conversion of a rate switch runs on the measurement unit alone
        (``tb_msl_meas_switch``), with the host's period load after the latch
-       advances
+       advances. Loads while slots of an earlier latch are pending run on the
+       measurement unit alone too (``tb_msl_meas_load``)
    * - ``dv/unit/host``
      - register access rules and the DMA writer against an AXI slave model,
        and the DMA writer with every source at its closest spacing, the three

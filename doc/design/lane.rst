@@ -147,7 +147,10 @@ take effect at the next block's first sample.
 
 When the latch sample lies in the block, the slot is written from S3 with the
 prompt phase, prompt epoch, carrier phase and cycles and both increments of that
-sample. The marker goes to the first boundary strictly after it.
+sample. The marker goes to the first boundary strictly after it. The slot also
+carries the latch id that the front took with the latch at the start of the
+job, so the measurement unit can tell which latch it belongs to when a load
+arrives while the job runs.
 
 Context fields
 --------------

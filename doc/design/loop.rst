@@ -505,12 +505,15 @@ Measurement latch
 
 ``msl_meas`` holds two modules. ``msl_meas_latch`` keeps the latch sequence,
 its rate-switch conversion, the nearness towards the lane and the latch after
-the current one. ``msl_meas_slots`` holds the slots, the join queue, the record
-assembly and the completion count. Each reports its own work, and
+the current one. ``msl_meas_slots`` holds the slots, the latch table, the join
+queue, the record assembly and the completion count. Each reports its own work, and
 ``msl_meas`` raises ``busy_o`` when either does.
 
 ``enable_set_i`` loads the latch with ``MEAS_FIRST`` and sequence 0, and
-``latch_o.valid`` stays high while ``MEAS_CTRL.ENABLE`` is set. The latch is
+``latch_o.valid`` stays high while ``MEAS_CTRL.ENABLE`` is set. Besides the
+sequence number, which restarts at every load, each latch gets a 16-bit id that
+steps by one at every load and every advance. The lane sees only the id
+(``latch_o.id``) and hands it back with the slot. The latch is
 kept as 64 integer and 16 fraction bits. Every load or advance copies
 ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` into the unit in that cycle, and
 we then build the next latch from the copy and the advance threshold (latch
@@ -530,25 +533,57 @@ Slots and records
 -----------------
 
 Slot writes of the current generation are registered and written into a
-64 x 256 ``msl_ram_1p``. Per channel we keep a valid flag, a live flag and the
-generation in flops. A valid slot is discarded when its channel becomes idle or
+64 x 256 ``msl_ram_1p``. Per channel we keep a valid flag, a live flag, the
+generation and the latch table entry in flops. A valid slot is discarded when its channel becomes idle or
 changes generation, because its marked record can no longer come, unless a
 record of the channel is still in data extraction (``in_flight_i``).
 
 An output record of the loop engine with ``latch_marker`` set claims the slot of
 its channel when the slot is valid and of the same generation. The claim goes
 into a two-entry queue, because a slot write has the RAM port first. The record
-is assembled from the slot, the marked record and the latch sample of the
-slot's sequence (the current or the previous latch), and is encoded as in the
-measurement record of the interface document. The marked record arrives as
-``data_out_t`` from data extraction, and its data-extraction fields fill beats
-6 and 7.
+is assembled from the slot, the marked record and the sample and sequence number
+of the latch that the slot took, and is encoded as in the measurement record of
+the interface document. The marked record arrives as ``data_out_t`` from data
+extraction, and its data-extraction fields fill beats 6 and 7.
 
-A latch completes once it has advanced and every slot that was live at the
-advance has been joined or discarded. The record count counts every record
-of that sequence, including the ones joined before the advance. ``done_o.done``
-is a strobe, and ``done_o.seq`` and ``done_o.count`` hold until the next
-completion.
+A load can come while slots of the current latch, or of a latch that has
+advanced, still wait for their marked records. Their records must keep their own
+latch, so every slot points to one of the four entries of a latch table. An
+entry holds the sample and sequence number of one latch for as long as a live
+slot points to it. The current latch owns an entry too, but it is read from the
+latch registers, and its entry is written when the next latch starts. At every load or advance the new latch takes the lowest entry that
+is neither the current one nor pointed to by a live slot.
+
+A slot write looks up its entry by the id it carries. A slot with the current
+id goes to the current entry. A slot with the id before it goes to the previous
+entry, which only happens when a lane job took the latch before a load and
+wrote its slot after it. Any other slot is refused. For example, suppose latch
+7 (id 12) has slots pending in channels 3 and 5 when the host loads a new
+first latch. The new latch gets sequence 0, id 13 and a free entry, while
+channels 3 and 5 keep pointing to the entry of id 12. Their records later carry
+sequence 7 and the sample of latch 7, and the new latch counts neither.
+
+The table is exact as long as at most three latches besides the current one
+have live slots at any load or advance. Each load that meets pending slots
+uses up to two entries (the current latch and one that has advanced), so in
+practice the host can load once more while the slots of an earlier load are
+still pending. A load or advance that finds no free entry leaves the new latch
+without one (assertion ``LatchTableRoom``). Its slots are then refused until
+the next load or advance, so those channels write no record for it and it
+completes with a lower count. No record ever takes the sample of another
+latch.
+
+A channel holds one slot. When a load puts the new latch before the marked
+record of a slot that the channel still holds, the new slot is refused, so the
+older latch keeps its record and the channel writes none for the new one.
+Without a load this never happens (assertion ``SlotHeldOnlyAcrossLoad``).
+
+A latch completes once it has advanced and every slot that took it has been
+joined or discarded. The record count counts every record of that latch,
+including the ones joined before the advance, and only those. A load clears the
+completion state, so slots taken before it, and a latch that had advanced but
+not completed, are counted by no latch. ``done_o.done`` is a strobe, and
+``done_o.seq`` and ``done_o.count`` hold until the next completion.
 
 The latch after the current one (S', the integer part of the running sum
 plus the period) is shown on ``latch_o.after`` for the power controller. It is
@@ -558,8 +593,9 @@ load or advance it still shows the previous value.
 The unit relies on three rules of the lane and scheduler, all checked by
 assertions:
 
-- A channel has at most one live slot, and its next slot is written at least a
-  few cycles after the marked record of the previous one.
+- Without a load in between, a channel's next slot is written at least a few
+  cycles after the marked record of the previous one, and a slot of a latch is
+  written before that latch advances.
 - Every slot of a latch is resolved before the next latch advances, which the
   minimum period of 131,072 samples provides.
 - Marked records arrive at most every other cycle, as the loop engine sends
@@ -657,6 +693,12 @@ Verification
    * - latch sequence with fractional periods, joins before and after the
        advance, discards, stale slots, completion count and order
      - ``dv/unit/loop`` (``tb_msl_meas``)
+   * - loads while slots of an unadvanced latch are pending, a clear followed by
+       a set, a load while an advanced latch has slots pending, a slot written
+       after the load that its lane job straddled, old records before and after
+       the new latch advances, every record and completion against the bench's
+       latch list
+     - ``dv/unit/loop`` (``tb_msl_meas_load``)
    * - rescale of rate-table entries against the scale formula, switched
        channels filtered and started with ``RS_RATE_K``, commit
      - ``dv/unit/loop`` (``tb_msl_loop_engine``)
