@@ -69,6 +69,25 @@ bool ol_update_lands(uint16_t update_epoch, uint64_t record_epoch) {
   return static_cast<uint16_t>(static_cast<uint16_t>(record_epoch) - target) < 0x8000;
 }
 
+// Latch settings of span n, the settings at the start and then one span per MEAS_CTRL write
+const MeasConfig& meas_span(const Scenario& scenario, size_t span) {
+  return span == 0 ? scenario.meas : scenario.meas_writes[span - 1].meas;
+}
+
+// First sample of span n, the first block that was not readable when its write landed
+uint64_t meas_span_start(const Scenario& scenario, size_t span) {
+  if (span == 0) return 0;
+  if (span > scenario.meas_writes.size()) return UINT64_MAX;
+  return scenario.meas_writes[span - 1].index / kSamplesPerBlock * kSamplesPerBlock;
+}
+
+// Two writes in one block leave only the later one in force
+size_t meas_span_at(const Scenario& scenario, uint64_t sample) {
+  size_t span = 0;
+  while (span < scenario.meas_writes.size() && meas_span_start(scenario, span + 1) <= sample) ++span;
+  return span;
+}
+
 template <typename Sum>
 struct EpochSums {
   int64_t epoch = INT64_MIN;
@@ -143,7 +162,7 @@ class Engine {
     info_[0].epoch = 0;
     info_[0].sample = start;
     info_[0].track = track_;
-    setup_latches(start);
+    find_latch(start);
     init_taps();
 
     for (uint64_t block = run_.start_block; block < run_.stop_block; ++block) {
@@ -183,6 +202,11 @@ class Engine {
   uint32_t carried_rescales() const { return carried_rescales_; }
   uint32_t dead_boundaries() const { return dead_boundaries_; }
   std::vector<MeasRecord>& meas_records() { return meas_records_; }
+  std::vector<MeasRecord> unwritten_latches() const {
+    std::vector<MeasRecord> records;
+    for (const PendingLatch& latch : latches_) records.push_back(latch.record);
+    return records;
+  }
   RateEntry* table() { return &table_; }
   bool open_loop() const { return open_loop_; }
 
@@ -197,11 +221,12 @@ class Engine {
   }
 
   // Turns the latches marked on this epoch into measurement records
-  void complete_latches(int64_t epoch, const LoopStatus& loop) {
+  void complete_latches(int64_t epoch, uint64_t post_sample, const LoopStatus& loop) {
     for (auto latch = latches_.begin(); latch != latches_.end();) {
       if (latch->target == epoch) {
         latch->record.loop = loop;
         latch->record.marked_epoch = static_cast<uint16_t>(epoch);
+        latch->record.post_sample = post_sample;
         meas_records_.push_back(latch->record);
         latch = latches_.erase(latch);
       } else {
@@ -258,17 +283,19 @@ class Engine {
     for (auto& slots : finished_)
       for (EpochSums<Sum>& sums : slots) sums = EpochSums<Sum>();
     latches_.clear();
-    if (scenario_.meas.enable) {
-      while (next_latch_ < wake_block * kSamplesPerBlock) next_latch_ = latch_sample(scenario_.meas, ++latch_count_);
-    }
+    find_latch(wake_block * kSamplesPerBlock);
     init_taps();
   }
 
-  void setup_latches(uint64_t start) {
+  // First latch at or after sample in the span that holds it, or none before the span ends
+  void find_latch(uint64_t sample) {
+    span_ = meas_span_at(scenario_, sample);
+    span_end_ = meas_span_start(scenario_, span_ + 1);
     next_latch_ = UINT64_MAX;
-    if (!scenario_.meas.enable) return;
+    const MeasConfig& meas = meas_span(scenario_, span_);
+    if (!meas.enable) return;
     latch_count_ = 0;
-    while ((next_latch_ = latch_sample(scenario_.meas, latch_count_)) < start) ++latch_count_;
+    while ((next_latch_ = latch_sample(meas, latch_count_)) < sample) ++latch_count_;
   }
 
   uint64_t spacing_frac() const { return (static_cast<uint64_t>(track_.spacing) + 1) << 28; }
@@ -346,6 +373,7 @@ class Engine {
       carr_inc_ = pending_rates_.carr_inc;
       rates_at_ = UINT64_MAX;
     }
+    if (sample == span_end_) find_latch(sample);
     if (sample == next_latch_) latch(sample);
 
     // Taps and epoch changes
@@ -452,11 +480,12 @@ class Engine {
     latch.record.carr_cycles = static_cast<uint32_t>(carr_ >> 32);
     latch.record.rates.code_inc = code_inc_;
     latch.record.rates.carr_inc = carr_inc_;
+    latch.record.meas_span = span_;
     latch.target = epoch_ + 1;
     latches_.push_back(latch);
 
     ++latch_count_;
-    next_latch_ = latch_sample(scenario_.meas, latch_count_);
+    next_latch_ = latch_sample(meas_span(scenario_, span_), latch_count_);
   }
 
   template <typename OnEpoch>
@@ -527,6 +556,8 @@ class Engine {
   EpochInfo info_[kEpochSlots];
 
   // Measurement latch
+  size_t span_ = 0;
+  uint64_t span_end_ = UINT64_MAX;
   uint64_t next_latch_ = UINT64_MAX;
   uint64_t latch_count_ = 0;
   std::vector<PendingLatch> latches_;
@@ -642,7 +673,7 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
       scenario.loop(channel_run, &record, engine.table());
     }
     record.rates = *engine.table();
-    engine.complete_latches(posted.epoch, record.loop);
+    engine.complete_latches(posted.epoch, posted.sample, record.loop);
     result.records.push_back(record);
   };
 
@@ -651,6 +682,7 @@ ChannelResult run_channel(const Scenario& scenario, int run, const SampleStore& 
   result.sleep_blocks = engine.sleep_blocks();
   result.spacing_refused = engine.spacing_refused();
   result.meas_records = engine.meas_records();
+  result.unwritten_latches = engine.unwritten_latches();
   result.rescales = engine.rescales();
   result.carried_rescales = engine.carried_rescales();
   result.dead_boundaries = engine.dead_boundaries();
@@ -689,12 +721,61 @@ DoubleResult run_channel_double(const Scenario& scenario, int run, const SampleS
   return result;
 }
 
+namespace {
+
+// A latch advances only while its span lasts, and a clear stops it. One that has advanced completes once its
+// records are written, unless a later load abandons it first. Records taken in another span never count.
+std::vector<LatchCompletion> latch_completions(const Scenario& scenario, const std::vector<ChannelResult>& channels,
+                                               uint64_t end_index) {
+  std::vector<LatchCompletion> completions;
+  const size_t spans = scenario.meas_writes.size() + 1;
+  for (size_t span = 0; span < spans; ++span) {
+    const MeasConfig& meas = meas_span(scenario, span);
+    if (!meas.enable) continue;
+    const uint64_t stop = span + 1 < spans ? scenario.meas_writes[span].index : end_index;
+    uint64_t abandon = end_index;
+    for (size_t later = span + 1; later < spans; ++later) {
+      if (scenario.meas_writes[later - 1].meas.enable) {
+        abandon = scenario.meas_writes[later - 1].index;
+        break;
+      }
+    }
+
+    for (uint64_t k = 0;; ++k) {
+      LatchCompletion completion;
+      completion.meas_span = span;
+      completion.seq = static_cast<uint16_t>(k);
+      completion.sample = latch_sample(meas, k);
+      completion.index = completion.sample + kLatchAdvanceSamples;
+      if (completion.index > stop) break;
+      bool written = true;
+      for (const ChannelResult& channel : channels) {
+        for (const MeasRecord& record : channel.unwritten_latches)
+          if (record.meas_span == span && record.latch_seq == completion.seq) written = false;
+        for (const MeasRecord& record : channel.meas_records) {
+          if (record.meas_span != span || record.latch_seq != completion.seq) continue;
+          ++completion.records;
+          const uint64_t readable = (record.post_sample / kSamplesPerBlock + 1) * kSamplesPerBlock;
+          completion.index = std::max(completion.index, readable);
+        }
+      }
+      if (written && completion.index <= abandon) completions.push_back(completion);
+    }
+  }
+  std::stable_sort(completions.begin(), completions.end(),
+                   [](const LatchCompletion& a, const LatchCompletion& b) { return a.index < b.index; });
+  return completions;
+}
+
+}  // namespace
+
 Result run(const Scenario& input, const FrontEnd& front_end) {
   // A FIFO clear raises a stream break, which stops every channel started before it. We take the lane to
   // finish every readable block before the writer completes the next one, so only a start can be overrun.
   // Overruns from lane load depend on scheduling and are not modeled.
   Scenario scenario = input;
   scenario.meas = convert_latches(input.meas, input.switches);
+  for (MeasWrite& write : scenario.meas_writes) write.meas = convert_latches(write.meas, input.switches);
   const std::vector<uint64_t> clears = front_end.clear_words();
   std::vector<uint32_t> causes(scenario.runs.size(), kCauseNone);
   for (size_t index = 0; index < scenario.runs.size(); ++index) {
@@ -738,11 +819,14 @@ Result run(const Scenario& input, const FrontEnd& front_end) {
   result.agc = front_end.agc_windows();
   const SampleStore store(result.words);
 
-  if (scenario.meas.enable) {
-    for (uint64_t k = 0;; ++k) {
-      const uint64_t sample = latch_sample(scenario.meas, k);
-      if (sample >= store.end_sample()) break;
-      result.latches.push_back(sample);
+  for (size_t span = 0; span <= scenario.meas_writes.size(); ++span) {
+    const MeasConfig& meas = meas_span(scenario, span);
+    const uint64_t begin = meas_span_start(scenario, span);
+    const uint64_t end = std::min(meas_span_start(scenario, span + 1), store.end_sample());
+    for (uint64_t k = 0; meas.enable; ++k) {
+      const uint64_t sample = latch_sample(meas, k);
+      if (sample >= end) break;
+      if (sample >= begin) result.latches.push_back(sample);
     }
   }
 
@@ -770,6 +854,7 @@ Result run(const Scenario& input, const FrontEnd& front_end) {
     }
     result.channels.push_back(channel_result);
   }
+  result.completions = latch_completions(scenario, result.channels, store.end_sample());
   return result;
 }
 

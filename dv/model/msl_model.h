@@ -284,6 +284,8 @@ struct MeasRecord {
   uint32_t carr_phase = 0;
   uint32_t carr_cycles = 0;
   RateEntry rates;
+  size_t meas_span = 0;       // span of the MEAS_CTRL settings whose latch the channel took (not encoded)
+  uint64_t post_sample = 0;   // post_sample of the marked record (not encoded)
   bool operator==(const MeasRecord& other) const;
 };
 
@@ -400,6 +402,7 @@ struct ChannelResult {
   bool stopped() const { return cause == kCauseOverrun || cause == kCauseStreamBreak; }  // CH_STOPPED, CHAN_STOP
   std::vector<EpochRecord> records;
   std::vector<MeasRecord> meas_records;
+  std::vector<MeasRecord> unwritten_latches;  // latches taken whose marked record never posted
   uint32_t rescales = 0;          // rate switches applied to the channel
   uint32_t carried_rescales = 0;  // of them with a carried rate copy (rates_next) pending
   uint32_t dead_boundaries = 0;   // prompt boundaries that fell inside a dead interval
@@ -427,9 +430,18 @@ struct SleepInterval {
   uint64_t wake_block = 0;  // W
 };
 
+// MEAS_CTRL write after the settings of Scenario::meas, placed by SAMPLE_INDEX when it landed. A write with
+// meas.enable set loads the latch from meas.first, a write with it clear stops the latch. Channels keep up with
+// the writer, so a write reaches every channel at the first block that was not readable when it landed.
+struct MeasWrite {
+  uint64_t index = 0;
+  MeasConfig meas;
+};
+
 struct Scenario {
   GlobalConfig global;
   MeasConfig meas;
+  std::vector<MeasWrite> meas_writes;  // in host order; span n + 1 starts at write n, span 0 is meas
   std::vector<RateSwitch> switches;  // in block order
   std::vector<ChannelRun> runs;  // in host order; a run of a channel with an earlier run lacking a stop is refused
   std::vector<SleepInterval> sleeps;  // in block order
@@ -437,11 +449,25 @@ struct Scenario {
   DoubleLoopEngine loop_double;
 };
 
+// A latch that completes and sets MEAS_STATUS and MEAS_DONE. It advances at writer index sample + 67,584 and
+// completes when the last of its records has been written. A record is taken as written once the block in which
+// its marked record posted is readable, so index is the earliest writer index of the completion. Ring drops and
+// channels stopped with a latch pending are not modelled.
+struct LatchCompletion {
+  size_t meas_span = 0;
+  uint16_t seq = 0;
+  uint64_t sample = 0;
+  uint32_t records = 0;
+  uint64_t index = 0;
+  uint32_t status() const { return seq | records << 16; }  // MEAS_STATUS
+};
+
 struct Result {
   std::vector<RingWord> words;
   std::vector<AgcWindow> agc;
   std::vector<ChannelResult> channels;  // one per run, same order
-  std::vector<uint64_t> latches;        // latch samples inside the stream
+  std::vector<uint64_t> latches;        // latch samples inside the stream, over every span
+  std::vector<LatchCompletion> completions;  // in index order
   std::vector<RecordImage> epoch_images(int run) const;
   std::vector<RecordImage> meas_images(int run) const;
 };

@@ -904,6 +904,56 @@ void test_measurement() {
   check(markers_ok && markers == 3, "markers on the first boundary after each latch");
 }
 
+// Latch loads and clears: latch 0 is taken before a load, span 1 loses latch 1 to a clear, a set loads again
+void test_measurement_loads() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.05;
+  model::Scenario scenario = setup.scenario();
+  scenario.meas.enable = true;
+  scenario.meas.first = 20000;
+  scenario.meas.period_int = 131072;
+  model::MeasConfig load = scenario.meas;
+  load.first = 60000;
+  model::MeasConfig clear = load;
+  clear.enable = false;
+  model::MeasConfig set = load;
+  set.first = 270000;
+  scenario.meas_writes = {{26000, load}, {200000, clear}, {250000, set}};
+
+  const std::vector<model::PinSample> pins = setup.pins();
+  model::FrontEnd front_end(scenario.global);
+  front_end.push(pins.data(), pins.size());
+  const model::SampleStore store(front_end.words());
+  std::vector<model::SampleTrace> trace;
+  const model::ChannelResult channel =
+      model::run_channel(scenario, 0, store, 1, [&](const model::SampleTrace& row) { trace.push_back(row); });
+
+  const struct {
+    uint64_t sample;
+    uint16_t seq;
+    size_t span;
+  } expected[] = {{20000, 0, 0}, {60000, 0, 1}, {191072, 1, 1}, {270000, 0, 3}};
+  bool records_ok = channel.meas_records.size() == 4;
+  for (size_t n = 0; records_ok && n < 4; ++n) {
+    const model::MeasRecord& meas = channel.meas_records[n];
+    const model::SampleTrace& row = trace[meas.sample];
+    records_ok &= meas.sample == expected[n].sample && meas.latch_seq == expected[n].seq &&
+                  meas.meas_span == expected[n].span;
+    records_ok &= meas.code_chip == row.code_chip && meas.code_frac == row.code_frac &&
+                  meas.prompt_epoch == static_cast<uint16_t>(row.prompt_epoch);
+  }
+  check(records_ok, "latch taken before a load keeps its sample and sequence number, a clear takes none");
+
+  // Span 0 is loaded over before it advances and span 1 is cleared before latch 1 advances
+  const model::Result result = model::run(scenario, pins);
+  const std::vector<model::LatchCompletion>& done = result.completions;
+  check(done.size() == 2 && done[0].meas_span == 1 && done[0].seq == 0 && done[0].sample == 60000 &&
+            done[0].records == 1 && done[0].index == 127584 && done[1].meas_span == 3 && done[1].seq == 0 &&
+            done[1].records == 1 && done[1].status() == (0u | 1u << 16),
+        format("latch completions %lld", static_cast<long long>(done.size())));
+  check(result.latches == std::vector<uint64_t>({20000, 60000, 191072, 270000}), "latches over the spans");
+}
+
 // Navigation data
 
 void test_navigation() {
@@ -1158,6 +1208,7 @@ int main() {
   test_at_epoch();
   test_taps_and_sums();
   test_measurement();
+  test_measurement_loads();
   test_navigation();
   test_synth_levels();
   test_rate_switch();
