@@ -63,6 +63,13 @@ was waiting for that copy is never copied. With both writes after it, the
 advance copies what the registers held before the change. In the last two
 cases the new period is copied at the following advance.
 
+A ``MEAS_CTRL`` write while the latch runs enters the model as the settings it
+loads and ``SAMPLE_INDEX`` when it landed. The test writes with the samples
+paused and the lane drained, at least 64 samples into a block, so that the
+channels have processed every readable block and the write reaches them at the
+next one. The model then gives each channel's latches span by span and the
+latches that complete, with the ``MEAS_STATUS`` each one leaves.
+
 Data extraction has its own model in ``dv/model/msl_data.*``, written from
 :doc:`navigation` alone. It takes a channel's epoch records in the order they
 leave the loop engine and gives the data-extraction fields of every record,
@@ -145,6 +152,16 @@ a settled design.
        period, and five changes swept over 20 cycles up to the one in which
        ``irq_o`` is due to show the advance. ``MEAS_NEXT`` at every advance,
        ``MEAS_STATUS`` at every completion, and epoch and measurement records
+       against the model
+   * - ``meas_reload``
+     - ``MEAS_CTRL`` loads while channels hold slots of the latch they took:
+       seven loads 100 to 6,300 samples after latches 0 and 1 with the new
+       latch 20,000 to 30,000 samples ahead (one of them before any channel
+       reached the latch), a clear and a set in one action, a clear followed
+       by a set once the old records are written and the advance point has
+       passed, and a load after an advance while a channel at a fifth of the
+       code rate still holds its slot. Every measurement record, and
+       ``MEAS_STATUS``, ``MEAS_DONE`` and ``MEAS_NEXT`` at each action,
        against the model
    * - ``stop_restart``
      - stop and restart in the same block slot with a record pending
