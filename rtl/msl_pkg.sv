@@ -429,7 +429,7 @@ package msl_pkg;
   typedef struct packed {
     chan_t chan;
     gen_t gen;
-    logic [15:0] latch_seq;
+    logic [15:0] latch_id;
     code_phase_t code_phase;
     logic [EpochCountW-1:0] epoch_count;
     logic [NcoW-1:0] carr_phase;
@@ -561,14 +561,16 @@ package msl_pkg;
     sample_index_t first;
   } meas_cfg_t;
 
-  // Latch sequence number, channels done at one latch, the distance the writer must be past a
-  // latch before it advances, and the smallest legal MEAS_PERIOD_INT
+  // Latch sequence number, latch id, channels done at one latch, the distance the writer must be
+  // past a latch before it advances, and the smallest legal MEAS_PERIOD_INT
   localparam int unsigned LatchSeqW = 16;
+  localparam int unsigned LatchIdW = 16;
   localparam int unsigned LatchDoneCountW = $clog2(NumChannels + 1);
   localparam int unsigned LatchLeadSamples = 67_584;
   localparam int unsigned MinLatchPeriod = 131_072;
 
   typedef logic [LatchSeqW-1:0] latch_seq_t;
+  typedef logic [LatchIdW-1:0] latch_id_t;
 
   // Latch completion report from the measurement unit to the host
   typedef struct packed {
@@ -577,12 +579,12 @@ package msl_pkg;
     logic                       done;
   } meas_done_t;
 
-  // Measurement latch: strobe, latch sample, the writer position it waits for, and sequence
+  // Measurement latch: strobe, latch sample, the writer position it waits for, and latch id
   typedef struct packed {
     logic                  valid;
     sample_index_t sample;
     sample_index_t         after;
-    latch_seq_t            seq;
+    latch_id_t             id;
   } meas_latch_t;
 
   // Fixed read latency of the ring ports, request cycle to data

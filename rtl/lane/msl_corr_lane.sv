@@ -56,7 +56,7 @@ module msl_corr_lane
       .ring_data_i           (ring_rsp_i.data),
       .latch_valid_i         (latch_i.valid),
       .latch_sample_i        (latch_i.sample),
-      .latch_seq_i           (latch_i.seq),
+      .latch_id_i            (latch_i.id),
       .cm_req_i              (cm_req_i.req),
       .cm_we_i               (cm_req_i.we),
       .cm_addr_i             (cm_req_i.addr),

@@ -206,7 +206,7 @@ module msl_lane_datapath
       if (s3_latch) begin
         slot_o.chan <= s3_q.chan;
         slot_o.gen <= s3_q.gen;
-        slot_o.latch_seq <= s3_q.latch_seq;
+        slot_o.latch_id <= s3_q.latch_id;
         slot_o.code_phase.chip <= prompt_wrap[s3_q.latch_sample] ? ChipW'(latch_chip - length)
             : latch_chip[ChipW-1:0];
         slot_o.code_phase.frac <= latch_phase[PhaseFracW-1:0];

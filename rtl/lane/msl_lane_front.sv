@@ -22,7 +22,7 @@ module msl_lane_front
     input  ring_word_t                         ring_data_i,
     input  logic                               latch_valid_i,
     input  sample_index_t                      latch_sample_i,
-    input  latch_seq_t                         latch_seq_i,
+    input  latch_id_t                          latch_id_i,
     input  logic                               cm_req_i,
     input  logic                               cm_we_i,
     input  logic            [CodeMemAddrW-1:0] cm_addr_i,
@@ -73,18 +73,18 @@ module msl_lane_front
   assign job_take    = job_valid_i && job_ready_o;
 
   // Prep: increments in force, multiples and the latch hit
-  logic       [         NcoW-1:0] inc_start;
-  logic       [         NcoW-1:0] carr_inc_start;
-  logic       [         NcoW-1:0] prep_inc_q              [2];
-  logic       [         NcoW-1:0] prep_carr_inc_q         [2];
-  logic       [       Inc15W-1:0] prep_inc15_q            [2];
-  logic       [        Inc3W-1:0] prep_inc3_q             [2];
-  logic                           prep_latch_q;
-  logic       [ WordInBlockW-1:0] prep_latch_word_q;
-  logic       [SampleInWordW-1:0] prep_latch_sample_q;
-  latch_seq_t                     latch_seq_q;
-  block_t                         latch_block;
-  logic                           unused_latch_block_high;
+  logic      [         NcoW-1:0] inc_start;
+  logic      [         NcoW-1:0] carr_inc_start;
+  logic      [         NcoW-1:0] prep_inc_q              [2];
+  logic      [         NcoW-1:0] prep_carr_inc_q         [2];
+  logic      [       Inc15W-1:0] prep_inc15_q            [2];
+  logic      [        Inc3W-1:0] prep_inc3_q             [2];
+  logic                          prep_latch_q;
+  logic      [ WordInBlockW-1:0] prep_latch_word_q;
+  logic      [SampleInWordW-1:0] prep_latch_sample_q;
+  latch_id_t                     latch_id_q;
+  block_t                        latch_block;
+  logic                          unused_latch_block_high;
 
   // Only the low 32 bits of the block number are compared, the width the scheduler keeps.
   // A latch sample set 2^42 or more samples away from the stream would alias.
@@ -105,7 +105,7 @@ module msl_lane_front
       prep_latch_q        <= 1'b0;
       prep_latch_word_q   <= '0;
       prep_latch_sample_q <= '0;
-      latch_seq_q         <= '0;
+      latch_id_q          <= '0;
     end else begin
       if (job_take) begin
         job_q <= job_i;
@@ -122,7 +122,7 @@ module msl_lane_front
         prep_latch_q        <= latch_valid_i && (latch_block == job_q.block);
         prep_latch_word_q   <= latch_sample_i[BlockShift-1:SampleInWordW];
         prep_latch_sample_q <= latch_sample_i[SampleInWordW-1:0];
-        latch_seq_q         <= latch_seq_i;
+        latch_id_q          <= latch_id_i;
       end
     end
   end
@@ -385,7 +385,7 @@ module msl_lane_front
         s1_q.gen <= job_q.gen;
         s1_q.latch <= prep_latch_q && (word_count_q[WordInBlockW-1:0] == prep_latch_word_q);
         s1_q.latch_sample <= prep_latch_sample_q;
-        s1_q.latch_seq <= latch_seq_q;
+        s1_q.latch_id <= latch_id_q;
       end
     end
   end

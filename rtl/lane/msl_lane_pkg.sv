@@ -32,7 +32,7 @@ package msl_lane_pkg;
     gen_t gen;
     logic latch;
     logic [SampleInWordW-1:0] latch_sample;
-    latch_seq_t latch_seq;
+    latch_id_t latch_id;
   } word_info_t;
 
   // Carrier NCO outputs of one word

@@ -2,7 +2,8 @@
 //
 // msl_meas_latch keeps the latch sample and advances it once the writer is far enough past it.
 // msl_meas_slots holds the NCO state that the lane leaves at the latch, joins it with the marked
-// epoch record into a measurement record, and reports each latch complete.
+// epoch record into a measurement record, and reports each latch complete. The lane hands back the
+// latch id with each slot, so the slots know the latch a slot took across loads.
 `include "msl_assert.svh"
 
 module msl_meas
@@ -29,9 +30,9 @@ module msl_meas
 );
 
   // Latch sequence
-  sample_index_t prev_latch;
-  logic          advance;
-  logic          latch_busy;
+  latch_seq_t seq;
+  logic       advance;
+  logic       latch_busy;
 
   msl_meas_latch u_latch (
       .clk_i         (clk_i),
@@ -43,8 +44,8 @@ module msl_meas
       .latch_valid_o (latch_o.valid),
       .latch_sample_o(latch_o.sample),
       .latch_after_o (latch_o.after),
-      .latch_seq_o   (latch_o.seq),
-      .prev_latch_o  (prev_latch),
+      .latch_seq_o   (seq),
+      .latch_id_o    (latch_o.id),
       .advance_o     (advance),
       .busy_o        (latch_busy)
   );
@@ -58,9 +59,9 @@ module msl_meas
       .mem_sleep_i   (mem_sleep_i),
       .enable_set_i  (enable_set_i),
       .advance_i     (advance),
-      .seq_i         (latch_o.seq),
+      .seq_i         (seq),
+      .id_i          (latch_o.id),
       .latch_sample_i(latch_o.sample),
-      .prev_latch_i  (prev_latch),
       .slot_valid_i  (slot_i.valid),
       .slot_i        (slot_i.slot),
       .out_valid_i   (out_valid_i),
@@ -77,11 +78,19 @@ module msl_meas
 
   assign busy_o = latch_busy || slots_busy;
 
+  // Assertions
+  logic new_latch;
+
+  assign new_latch = enable_set_i || advance;
+
   `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, slot_i.valid, out_valid_i}, clk_i, rst_ni)
-  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> latch_o.seq == '0, clk_i, rst_ni)
-  `MSL_ASSERT(SeqStepsOnAdvance, $changed(latch_o.seq) && !$past(enable_set_i) |-> $past(advance),
+  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> seq == '0, clk_i, rst_ni)
+  `MSL_ASSERT(SeqStepsOnAdvance, $changed(seq) && !$past(enable_set_i) |-> $past(advance), clk_i,
+              rst_ni)
+  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> seq - $past(seq) <= latch_seq_t'(1), clk_i,
+              rst_ni)
+  `MSL_ASSERT(IdStepsOnNewLatch, $past(new_latch) |-> latch_o.id == $past(latch_o.id) + 1'b1,
               clk_i, rst_ni)
-  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> latch_o.seq - $past(latch_o.seq)
-                             <= latch_seq_t'(1), clk_i, rst_ni)
+  `MSL_ASSERT(IdHeldOtherwise, !$past(new_latch) |-> $stable(latch_o.id), clk_i, rst_ni)
 
 endmodule

@@ -4,7 +4,7 @@
 // LatchDistance samples past it. Every load or advance copies the period whole, and the next latch
 // and its threshold are then prepared from the copy in 32-bit slices. A rate switch converts the
 // running sum to the new time line. We also tell the lane whether the latch block is near enough to
-// be offered.
+// be offered, and under which latch id, which steps at every load and advance.
 `include "msl_assert.svh"
 
 module msl_meas_latch
@@ -23,7 +23,7 @@ module msl_meas_latch
     output sample_index_t latch_sample_o,
     output sample_index_t latch_after_o,
     output latch_seq_t    latch_seq_o,
-    output sample_index_t prev_latch_o,
+    output latch_id_t     latch_id_o,
     output logic          advance_o,
     output logic          busy_o
 );
@@ -38,7 +38,7 @@ module msl_meas_latch
   sample_index_t                 latch_q;
   logic          [    FracW-1:0] latch_frac_q;
   logic          [LatchSeqW-1:0] seq_q;
-  sample_index_t                 prev_latch_q;
+  latch_id_t                     id_q;
   latch_prep_e                   prep_q;
   logic                          armed_q;
   sample_index_t                 threshold_q;
@@ -278,7 +278,7 @@ module msl_meas_latch
       latch_q      <= '0;
       latch_frac_q <= '0;
       seq_q        <= '0;
-      prev_latch_q <= '0;
+      id_q         <= '0;
       prep_q       <= PrepIdle;
       armed_q      <= 1'b0;
     end else if (enable_set_i) begin
@@ -286,6 +286,7 @@ module msl_meas_latch
       latch_q      <= cfg_i.first;
       latch_frac_q <= '0;
       seq_q        <= '0;
+      id_q         <= id_q + 1'b1;
       prep_q       <= PrepLow;
       armed_q      <= 1'b0;
     end else begin
@@ -307,10 +308,10 @@ module msl_meas_latch
         prep_q  <= PrepLow;
         armed_q <= 1'b0;
       end else if (advance) begin
-        prev_latch_q <= latch_q;
         latch_q      <= {next_high_q, next_middle_q[WordW-1:0], next_low_q[WordW-1:FracW]};
         latch_frac_q <= next_low_q[FracW-1:0];
         seq_q        <= seq_q + 1'b1;
+        id_q         <= id_q + 1'b1;
         prep_q       <= PrepLow;
         armed_q      <= 1'b0;
       end else begin
@@ -422,7 +423,7 @@ module msl_meas_latch
   assign latch_valid_o  = enabled_q && near_q && !converting;
   assign latch_sample_o = latch_q;
   assign latch_seq_o    = seq_q;
-  assign prev_latch_o   = prev_latch_q;
+  assign latch_id_o     = id_q;
   assign advance_o      = advance;
 
   // Work inside the latch sequence

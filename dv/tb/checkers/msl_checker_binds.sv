@@ -197,7 +197,7 @@ bind msl_top msl_top_checker u_top_checker (
     .latch_valid_i       (latch.valid),
     .latch_sample_i      (latch.sample),
     .latch_after_i       (latch.after),
-    .latch_seq_i         (latch.seq),
+    .latch_id_i          (latch.id),
     .meas_rec_valid_i    (meas_rec_valid),
     .meas_rec_i          (meas_rec),
     .meas_done_seq_i     (meas_done.seq),

@@ -139,7 +139,7 @@ module msl_top_checker
     input logic latch_valid_i,
     input sample_index_t latch_sample_i,
     input sample_index_t latch_after_i,
-    input latch_seq_t latch_seq_i,
+    input latch_id_t latch_id_i,
     input logic meas_rec_valid_i,
     input record_t meas_rec_i,
     input latch_seq_t meas_done_seq_i,
@@ -225,7 +225,7 @@ module msl_top_checker
   `MSL_ASSERT(DmaReadyOnlyWhenOpen, axi_bready_i |-> clk_en_i[PwrDma], clk_i, rst_ni)
   `MSL_ASSERT(MeasQuietWhenClosed,
               !clk_en_i[PwrMeas] && !test_mode_i |-> !meas_arrivals ##1 $stable
-              ({latch_valid_i, latch_sample_i, latch_after_i, latch_seq_i, meas_rec_valid_i,
+              ({latch_valid_i, latch_sample_i, latch_after_i, latch_id_i, meas_rec_valid_i,
                 meas_rec_i, meas_done_seq_i, meas_done_count_i, meas_done_i}), clk_i, rst_ni)
 
   // Front-end core side, stream monitor and rate switch

@@ -294,7 +294,7 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
   top.length_i = g.length;
   top.latch_valid_i = g.latch;
   top.latch_sample_i = g.latch_sample;
-  top.latch_seq_i = 0x1234;
+  top.latch_id_i = 0x1234;
   for (int i = 0; i < 4; i++) bench.tick();
   top.rst_ni = 1;
   bench.tick();

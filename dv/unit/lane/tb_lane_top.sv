@@ -41,7 +41,7 @@ module tb_lane_top
     // latch
     input  logic                    latch_valid_i,
     input  logic [            63:0] latch_sample_i,
-    input  logic [            15:0] latch_seq_i,
+    input  logic [            15:0] latch_id_i,
     // results
     output logic                    rec_valid_o,
     output logic [       ChanW-1:0] rec_chan_o,
@@ -68,7 +68,7 @@ module tb_lane_top
     output logic [            31:0] slot_carr_cycles_o,
     output logic [            31:0] slot_code_inc_o,
     output logic [            31:0] slot_carr_inc_o,
-    output logic [            15:0] slot_seq_o,
+    output logic [            15:0] slot_id_o,
     output logic                    refused_o,
     output logic                    busy_o,
     // code memory
@@ -137,7 +137,7 @@ module tb_lane_top
 
   meas_latch_t latch;
 
-  assign latch = '{valid: latch_valid_i, sample : latch_sample_i, after: '0, seq: latch_seq_i};
+  assign latch = '{valid: latch_valid_i, sample : latch_sample_i, after: '0, id: latch_id_i};
 
   meas_slot_write_t slot_write;
 
@@ -198,6 +198,6 @@ module tb_lane_top
   assign slot_carr_cycles_o = slot.carr_cycles;
   assign slot_code_inc_o    = slot.code_inc;
   assign slot_carr_inc_o    = slot.carr_inc;
-  assign slot_seq_o         = slot.latch_seq;
+  assign slot_id_o          = slot.latch_id;
 
 endmodule

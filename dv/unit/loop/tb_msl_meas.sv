@@ -32,7 +32,7 @@ module tb_msl_meas;
   sample_index_t                   sample_index;
   logic                            latch_valid;
   sample_index_t                   latch_sample;
-  logic          [           15:0] latch_seq;
+  logic          [           15:0] latch_id;
   logic                            slot_valid;
   meas_slot_t                      slot;
   logic                            out_valid;
@@ -57,7 +57,7 @@ module tb_msl_meas;
   assign latch_valid  = latch.valid;
   assign latch_sample = latch.sample;
   assign latch_after  = latch.after;
-  assign latch_seq    = latch.seq;
+  assign latch_id     = latch.id;
 
   msl_meas u_dut (
       .clk_i         (clk),
@@ -130,7 +130,7 @@ module tb_msl_meas;
   endfunction
 
   // Expected image, field by field from the record table of the interface document
-  function automatic record_t meas_image(meas_slot_t data, data_out_t marked_out,
+  function automatic record_t meas_image(meas_slot_t data, data_out_t marked_out, int unsigned seq,
                                          longint unsigned s);
     epoch_out_t marked;
     record_t    image;
@@ -141,7 +141,7 @@ module tb_msl_meas;
     image[17:16]   = data.gen;
     image[21:20]   = marked.loop.mode;
     image[22]      = marked.loop.lock;
-    image[47:32]   = data.latch_seq;
+    image[47:32]   = 16'(seq);
     image[63:48]   = marked.loop.cn0;
     image[127:64]  = s;
     image[137:128] = data.code_phase.chip;
@@ -242,12 +242,11 @@ module tb_msl_meas;
       if (latch_valid) begin
         if (!enabled) begin
           enabled = 1'b1;
-          check(latch_seq == 0, "first latch has sequence 0");
+          check(latch_id == 1, "the load after reset starts latch 1");
         end
-        if (latch_seq != 16'(model_seq)) begin
+        if (latch_id != 16'(model_seq + 1)) begin
           threshold = latch_at[model_seq] + LatchDistance;
-          check(latch_seq == 16'(model_seq + 1), $sformatf("latch sequence jumped to %0d", latch_seq
-                ));
+          check(latch_id == 16'(model_seq + 2), $sformatf("latch id jumped to %0d", latch_id));
           check(index_history[2] >= threshold, $sformatf(
                 "latch %0d advanced early at index %0d", model_seq, index_history[2]));
           model_seq++;
@@ -324,7 +323,7 @@ module tb_msl_meas;
           tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random()
         };
         slot_data[c].chan = chan_t'(c);
-        slot_data[c].latch_seq = 16'(model_seq);
+        slot_data[c].latch_id = 16'(model_seq + 1);
         if (chance(10)) begin
           slot_data[c].gen = gen[c] + gen_t'(1 + pick(3));
           stale_slots++;
@@ -365,7 +364,8 @@ module tb_msl_meas;
         // The record that was in flight at the stop arrives with the slot's generation
         marked = random_out(c, slot_data[c].gen, 1'b1);
         out <= marked;
-        expected_queue.push_back(meas_image(slot_data[c], marked, latch_at[slot_latch[c]]));
+        expected_queue.push_back(meas_image(
+                                 slot_data[c], marked, slot_latch[c], latch_at[slot_latch[c]]));
         if (slot_latch[c] < model_seq) late_joins++;
         expected_count[slot_latch[c]]++;
         slot_live[c]      = 1'b0;
@@ -380,7 +380,8 @@ module tb_msl_meas;
                 ) begin
           marked = random_out(c, gen[c], 1'b1);
           out <= marked;
-          expected_queue.push_back(meas_image(slot_data[c], marked, latch_at[slot_latch[c]]));
+          expected_queue.push_back(meas_image(
+                                   slot_data[c], marked, slot_latch[c], latch_at[slot_latch[c]]));
           if (slot_latch[c] < model_seq) late_joins++;
           expected_count[slot_latch[c]]++;
           slot_live[c]  = 1'b0;

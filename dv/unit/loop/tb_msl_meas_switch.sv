@@ -16,18 +16,16 @@ module tb_msl_meas_switch;
 
   always #1 clk = !clk;
 
-  meas_cfg_t            cfg;
-  logic                 enable_set;
-  rs_meas_t             rs;
-  sample_index_t        sample_index;
-  logic                 latch_valid;
-  sample_index_t        latch_sample;
-  logic          [15:0] latch_seq;
-  meas_latch_t          latch;
+  meas_cfg_t     cfg;
+  logic          enable_set;
+  rs_meas_t      rs;
+  sample_index_t sample_index;
+  logic          latch_valid;
+  sample_index_t latch_sample;
+  meas_latch_t   latch;
 
   assign latch_valid  = latch.valid;
   assign latch_sample = latch.sample;
-  assign latch_seq    = latch.seq;
   chan_status_t [NumChannels-1:0] status;
 
   msl_meas u_dut (
