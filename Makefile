@@ -59,12 +59,16 @@ formal-long:
 uc1:
 	@dv/tests/uc1/run.sh
 
-# Use case 2: 40 seeded acquisition trials over 64 bins at 40 dB-Hz, 1 ms x 20 dwells, outside CI.
-# UC2_JOBS trials run side by side, each in its own process.
+# Use case 2: seeded acquisition trials over 64 bins at 40 dB-Hz and 1 ms coherent, outside CI.
+# The default of 20 dwells reaches the detection rate, and UC2_DWELLS=1 is the search that fits the
+# cycle budget. UC2_JOBS trials run side by side, each in its own process.
+UC2_DWELLS ?= 20
+UC2_TRIALS ?= 40
 UC2_JOBS ?= 2
 .PHONY: uc2
 uc2:
-	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=40 +bins=64 +jobs=$(UC2_JOBS)
+	@TEST_BUILD=$(CURDIR)/$(BUILD)/uc2 dv/unit/acq_trials/run.sh +trials=$(UC2_TRIALS) +bins=64 \
+	  +dwells=$(UC2_DWELLS) +jobs=$(UC2_JOBS)
 
 # Merges the data that make test leaves, and runs the top-level tests itself when there is none
 .PHONY: coverage
