@@ -34,6 +34,12 @@ if [[ -z "$summary" ]] || ! grep -q 'slack' "$MSL_TIMING_RPT"; then
   echo "sta.sh: no timing report for $unit" >&2
   exit 1
 fi
+bound=$(sed -n 's/^BOUND //p' "$dir/sta.log")
+if ! [[ "$bound" == none || "$bound" =~ ^-?[0-9]+\.[0-9]\ [0-9]+$ ]]; then
+  grep '^ERROR' "$dir/sta.log" >&2 || tail -20 "$dir/sta.log" >&2
+  echo "sta.sh: no clock-crossing bound summary for $unit" >&2
+  exit 1
+fi
 free=$(sed -n "s/^FREE_RUNNING $unit \([0-9][0-9]*\)\$/\1/p" "$dir/sta.log")
 if [[ -z "$free" ]]; then
   grep '^ERROR' "$dir/sta.log" >&2 || tail -20 "$dir/sta.log" >&2
@@ -44,3 +50,9 @@ fi
 grep -E '^(Warning|Error)' "$dir/sta.log" | grep -v '\.lib' | sort | uniq -c | sort -rn | head -5 || true
 echo "$summary" | sed 's/^SUMMARY //'
 echo "$unit flops on the free-running core clock: $free"
+
+# Every crossing must meet its one-core-period bound
+if [[ "$bound" != none && ( "${bound%% *}" == -* || "${bound##* }" != 0 ) ]]; then
+  echo "sta.sh: $unit breaks the clock-crossing bound, worst slack ${bound%% *} ps, ${bound##* } failing endpoints" >&2
+  exit 1
+fi

@@ -40,6 +40,10 @@ foreach clock [get_clocks *] {
     $top $name $worst [llength $failing] $reg_worst $cell_count]
 }
 
+if {![crossing_bound $top $cell_count]} {
+  exit 1
+}
+
 # Flops on the free-running core clock
 set free [free_running_flops [get_ports -quiet {clk_i core_clk_i}] $top]
 if {$free eq ""} {

@@ -72,3 +72,34 @@ proc free_running_flops {port top} {
   }
   return $counts
 }
+
+# Clock-crossing bound
+# OpenSTA puts the set_max_delay paths of the crossings into a group of their own, "path delay",
+# and leaves them out of the groups of both clocks. An unknown group name only warns and returns
+# the paths of every group, so the name is checked before the search. A design with the sample
+# clock must have paths in the group. Prints the summary and a BOUND line with the worst slack and
+# the failing endpoints (or BOUND none), or returns 0 with the reason printed as ERROR.
+proc crossing_bound {top cell_count} {
+  set group "path delay"
+  set two_clocks [expr {[llength [get_clocks -quiet fe_clk]] > 0}]
+  set paths {}
+  if {[sta::is_path_group_name $group]} {
+    set paths [find_timing_paths -path_delay max -path_group [list $group] -group_path_count 1]
+  }
+  if {[llength $paths] == 0} {
+    if {$two_clocks} {
+      puts "ERROR no path in the \"$group\" group of the clock-crossing bound"
+      return 0
+    }
+    puts "SUMMARY $top clock-crossing bound: no constrained path, cells $cell_count"
+    puts "BOUND none"
+    return 1
+  }
+  set worst [get_property [lindex $paths 0] slack]
+  set failing [find_timing_paths -path_delay max -path_group [list $group] \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001]
+  puts [format "SUMMARY %s clock-crossing bound (group %s): worst setup slack %.1f ps, failing endpoints %d, cells %d" \
+    $top $group $worst [llength $failing] $cell_count]
+  puts [format "BOUND %.1f %d" $worst [llength $failing]]
+  return 1
+}

@@ -72,6 +72,8 @@ grep -q '^SUMMARY' "$log" || fail "no timing summary in $log"
 grep -q 'slack' "$MSL_TIMING_RPT" || fail "no slack in $MSL_TIMING_RPT"
 grep -q '^CROSSING' "$log" || fail "no path between instances in $log"
 grep -q '^FREE_RUNNING_TOTAL [0-9]' "$log" || fail "no free-running flop count in $log"
+bound=$(sed -n 's/^BOUND //p' "$log")
+[[ "$bound" =~ ^-?[0-9]+\.[0-9]\ [0-9]+$ ]] || fail "no clock-crossing bound summary in $log"
 [[ -s "$MSL_PATHS_RPT" ]] || fail "no worst paths in $MSL_PATHS_RPT"
 for unit in "${units[@]}"; do
   grep -q "^INSTANCE [^ ]* $unit " "$log" || fail "$unit is not instantiated in the linked $top"
@@ -120,3 +122,8 @@ column -t -s $'\t' "$table"
 grep '^SUMMARY' "$log" | sed 's/^SUMMARY //'
 grep '^CROSSING' "$log" | sed 's/^CROSSING /worst path between instances: /'
 echo "flops on the free-running core clock: $(sed -n 's/^FREE_RUNNING_TOTAL //p' "$log")"
+
+# Every crossing must meet its one-core-period bound
+if [[ "${bound%% *}" == -* || "${bound##* }" != 0 ]]; then
+  fail "$top breaks the clock-crossing bound, worst slack ${bound%% *} ps, ${bound##* } failing endpoints"
+fi

@@ -118,6 +118,9 @@ foreach clock [get_clocks *] {
   puts [format "SUMMARY %s clock %s: worst setup slack %.1f ps, failing endpoints %d, reg-to-reg %s ps, cells %d" \
     $top $name $worst [llength $failing] [slack_text $internal] $leaf_count]
 }
+if {![crossing_bound $top $leaf_count]} {
+  exit 1
+}
 
 # Per instance
 # Inside counts paths that end in the instance, wherever they start. Leaving counts paths that
