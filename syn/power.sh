@@ -221,11 +221,29 @@ awk -v floor="$floor" -v target="$target" -v on="$weight_on" -v off="$weight_off
       1e3 * dynamic["off"], 1e3 * dynamic["wake"]
     printf "leakage, continuous window: %.4f mW\n", 1e3 * leakage["continuous"]
     continuous = dynamic["continuous"]
+    if (!(continuous > 0)) {
+      print "power: FAIL, no continuous dynamic power to compare against"
+      exit 1
+    }
     duty = (on * dynamic["on"] + off * dynamic["off"] + wake * dynamic["wake"]) / (on + off + wake)
     printf "continuous tracking (%s): dynamic %.4f mW\n", scope, 1e3 * continuous
     printf "duty-cycled tracking (%d on, %d off, %d wake blocks, %s): dynamic %.4f mW\n", on, off, wake, scope,
       1e3 * duty
     ratio = 100 * duty / continuous
-    printf "duty-cycled over continuous (%s): %.1f %% (target below %d %%, %s)\n", scope, ratio, target,
-      ratio < target ? (scope == "whole design" ? "met" : "met for these units only") : "not met"
+    printf "duty-cycled over continuous (%s): %.1f %% (target below %d %%)\n", scope, ratio, target
   }' "$report/power.txt" | tee -a "$report/summary.txt"
+
+# The target holds only for a ratio below it over the whole design
+ratio=$(sed -nE 's/^duty-cycled over continuous \(.*\): ([0-9]+\.[0-9]) % \(target below [0-9]+ %\)$/\1/p' \
+  "$report/summary.txt")
+[[ $(wc -w <<< "$ratio") == 1 ]] || fail "could not read the duty-cycled over continuous ratio in $report/summary.txt"
+verdict=()
+awk -v ratio="$ratio" -v target="$target" 'BEGIN { exit !(ratio < target) }' ||
+  verdict+=("ratio $ratio % is not below $target %")
+[[ ${#left_out[@]} == 0 ]] || verdict+=("the figure leaves out ${left_out[*]}")
+if [[ ${#verdict[@]} -gt 0 ]]; then
+  message=$(printf '%s, ' "${verdict[@]}")
+  echo "power: FAIL, ${message%, }" | tee -a "$report/summary.txt"
+  exit 1
+fi
+echo "power: PASS, duty-cycled tracking is $ratio % of continuous over the whole design" | tee -a "$report/summary.txt"
