@@ -376,5 +376,6 @@ from start to ``DONE`` while 64 channels track. The terms are:
    * - total
      - at most 532,832
 
-The search term scales with C × D. The acceptance trials at 1 ms × 20 dwells
+The search term scales with C × D, so only the search at 1 ms × 1 dwell fits
+the budget of 560,000 core cycles. The acceptance trials at 1 ms × 20 dwells
 take 10,475,520 search cycles each.

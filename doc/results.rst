@@ -70,7 +70,7 @@ those it may use, so six mutants shared two cores and one test ran past 600 s.
    * - ``make uc1``
      - use case 1 at full length, outside CI
    * - ``make uc2``
-     - 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI
+     - 40 seeded acquisition trials at 40 dB-Hz over 64 bins and 1 ms coherent, 20 dwells (``UC2_DWELLS=1`` for the search that fits the cycle budget), on the engine's own testbench against the model, with each trial's cycles from START to done, outside CI
    * - ``make synth``
      - ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (``doc/synthesis.rst``)
    * - ``make pnr``
@@ -150,7 +150,7 @@ repository. The targets are the requirements' figures.
      - ``make test``
    * - cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz
      - at most 560,000 core cycles from start to done
-     - 528,437 cycles from the START write response to ``irq_o`` (``ACQ_CYCLES`` 528,438) in ``acq_cold_64ch``, results and 200 tracking records bit-exact
+     - 528,437 cycles at 1 ms x 1 dwell from the START write response to ``irq_o`` (``ACQ_CYCLES`` 528,438) in ``acq_cold_64ch``, results and 200 tracking records bit-exact
      - ``make test``
    * - acquisition results against the reference model
      - bit-exact
@@ -160,9 +160,13 @@ repository. The targets are the requirements' figures.
      - no sum wraps
      - peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (``acq_full_scale``, ``dv/unit/acq_trials``)
      - ``make test``
-   * - use case 2: 40 seeded trials at 40 dB-Hz
+   * - use case 2 with the search that fits the cycle budget: 40 seeded trials at 40 dB-Hz, 64 bins at 1 ms x 1 dwell
      - at least 38 of 40 in the right bin within half a chip
-     - 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase; on revision 1342df1 (32 min 1 s, four trials at a time beside CI and the other long runs)
+     - not met: 4 of 40 in the right bin within half a chip (seeds 18, 19, 22 and 32), 5 of 40 within one bin, every trial bit-exact with the model, 527,097 cycles from the START write to ``done_o`` in every trial; on revision 6f77ba6
+     - ``make uc2 UC2_DWELLS=1``
+   * - use case 2 with the search that reaches the detection rate: one PRN over 64 bins at 1 ms x 20 dwells
+     - at most 560,000 core cycles from start to done
+     - not met: 10,514,182 cycles from the START write to ``done_o`` in every trial; 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model, the miss (seed 22) 12 Hz from a bin edge and in the neighbouring bin with the right phase; on revision 7f9c252 (19 min 57 s, three trials at a time)
      - ``make uc2``
    * - use case 3: records and navigation bits by DMA, frame sync in both polarities
      - field for field with the model
@@ -337,9 +341,14 @@ weakness found by a test, a proof or by reading the design.
 - ``loop_restart`` stops a channel while its last block may be in the lane or
   its record in the loop engine and accepts either outcome. Whether a stop met
   a record inside the loop engine is not observed.
-- With 500 Hz bins and 1 ms coherent sums a Doppler near a bin edge goes to the
-  neighbouring bin a few percent of the time, so the use-case-2 result of 39
-  of 40 has a margin of one trial.
+- Use case 2 is not met, because no one search meets both of its figures. The
+  search that fits 560,000 core cycles (1 ms x 1 dwell over 64 bins, 527,097
+  cycles on the engine's testbench and 528,437 in ``acq_cold_64ch``) finds 4
+  of 40 trials in the right bin within half a chip. The search that finds 39
+  of 40 (1 ms x 20 dwells) takes 10,514,182 cycles. A second dwell would
+  already double the search term past the budget. With 500 Hz bins and 1 ms
+  coherent sums a Doppler near a bin edge goes to the neighbouring bin a few
+  percent of the time, so the 20-dwell result has a margin of one trial.
 - An abort of an acquisition that arrives after the hand-off has been offered
   is ignored, as specified. The capture compares the low 32 bits of the word
   index, so a snapshot start more than about 1,070 s ahead of the writer is
@@ -350,7 +359,7 @@ weakness found by a test, a proof or by reading the design.
   each, so the frame-sync tests are in ``make test-long``, outside CI.
   ``nav_bits``, ``nav_duty`` and ``nav_resets`` run in CI, and ``nav_ring_full``
   moved to ``make test-long`` because shorter CI tests reach its case
-  (``doc/test_plan.rst``). ``make uc1``, ``make uc2`` and ``make test-long`` ran on
+  (``doc/test_plan.rst``). ``make uc1`` and ``make test-long`` ran on
   revision 1342df1, whose RTL and testbench are those of this revision.
 - ``make pnr`` does not pass. Routed clean: ``msl_rate_switch``, ``msl_fe_port``
   and three small parts (``msl_acq_rotator``, ``msl_acq_code_fill``,
