@@ -190,11 +190,11 @@ repository. The targets are the requirements' figures.
      - ``make formal``
    * - core clock
      - 450 MHz (2,220 ps) at the slow corner
-     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision cec4cc3 (the RTL of 1342df1): 397.5 ps of slack, 754,487 cells; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
+     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision 7f9c252 (the RTL of 1342df1): 397.5 ps of slack, 754,487 cells; every clock crossing within its bound of one core period, 1,829.6 ps of slack and no failing endpoint in the ``path delay`` group; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
      - ``make synth``
    * - flops on the free-running core clock
      - at most 100 in the whole design
-     - 49 in the netlist of the linked top on revision cec4cc3: front-end port 31, glue 10, host 4, power controller 4
+     - 49 in the netlist of the linked top on revision 7f9c252: front-end port 31, glue 10, host 4, power controller 4
      - ``make synth``
    * - placed and routed units
      - no negative slack at WC and BC, no DRC violation, every net routed
@@ -291,7 +291,7 @@ weakness found by a test, a proof or by reading the design.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
-- The whole top was synthesized and timed on revision cec4cc3, whose RTL is
+- The whole top was synthesized and timed on revision 7f9c252, whose RTL is
   that of 1342df1, and no layout or gate-level run covers that RTL. The core
   reset is unbuffered until placement, so the top's timing treats it as ideal.
   The scheduler alone misses its own port budget by 48.9 ps on
@@ -371,10 +371,13 @@ weakness found by a test, a proof or by reading the design.
   minutes each at the machine's load, so one unit at a time leaves most of
   them for later. Some logic is in no part: the top levels of the three
   large units, ``msl_sched_store`` and the loop datapath's delay rings.
-- The clock crossings are now bounded to one core period without the clock
-  latencies instead of cut (``syn/constraint.sdc``). ``msl_fe_port`` was routed
-  while they were still cut, and no synthesis has been timed with the bound
-  in the linked top.
+- The clock crossings are bounded to one core period without the clock
+  latencies instead of cut (``syn/constraint.sdc``). The linked top of
+  revision 7f9c252 meets the bound with 1,829.6 ps of slack. The synthesis of
+  revision cec4cc3 was timed with the same bound but did not report the
+  ``path delay`` group that holds those paths. ``msl_fe_port`` was routed
+  while the crossings were still cut, so no routed unit has been timed
+  against the bound.
 - A fakeram macro drives its read word only in the cycle after the read: a
   write loads the old word and a cycle without select leaves the output
   unknown. The RAM wrapper's macro build relied on the word holding, which

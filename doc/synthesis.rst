@@ -41,14 +41,19 @@ unit run would not apply it. Such a unit needs the values in
 be added to ``SYN_UNITS`` or it is flattened into the glue.
 
 ``make synth UNIT=<top module>`` runs one unit alone and prints one line per
-clock, for example::
+clock and one for the clock-crossing bound, for example::
 
-   msl_sched clock core_clk: worst setup slack 524.3 ps, failing endpoints 0, reg-to-reg 1069.6 ps, cells 66436
+   msl_fe_port clock core_clk: worst setup slack 744.7 ps, failing endpoints 0, reg-to-reg 1688.1 ps, cells 9388
+   msl_fe_port clock fe_clk: worst setup slack 21562.8 ps, failing endpoints 0, reg-to-reg 29591.1 ps, cells 9388
+   msl_fe_port clock-crossing bound (group path delay): worst setup slack 1304.3 ps, failing endpoints 0, cells 9388
+   msl_fe_port flops on the free-running core clock: 31
 
-   msl_pwr flops on the free-running core clock: 4
-
-The first slack covers every path including the ports, with the port budgets
-of ``syn/constraint.sdc``. The reg-to-reg figure leaves them out.
+The first slack of a clock covers every path captured on that clock,
+including the ports, with the port budgets of ``syn/constraint.sdc``. The
+reg-to-reg figure leaves the ports out. OpenSTA puts the crossings, which
+``set_max_delay`` bounds, into a path group of their own named ``path delay``
+and leaves them out of both clock groups, so they get a line of their own. A
+unit without ``fe_clk_i`` prints no constrained path there.
 
 The last line counts the flops whose clock pin sits on the net of the core
 clock port itself rather than behind a clock gate. OpenSTA follows the port's
@@ -71,8 +76,10 @@ target fails on a failed synthesis run, a missing netlist or synthesis
 report, a link error, an instance that is left as a black box after linking
 (OpenSTA only warns about these), a unit of ``SYN_UNITS`` that is missing
 from the linked top, a timing report that cannot be read, or a free-running
-flop count that cannot be made. Negative slack
-is printed but does not fail it.
+flop count that cannot be made. It also fails, in a unit run and in the top,
+on negative slack in the ``path delay`` group, and when a design with
+``fe_clk_i`` has no path in that group. Negative slack on a clock is printed
+but does not fail it.
 
 Everything is written under ``build/syn/<unit>/``, and the top's files are
 in ``build/syn/msl_top/``:
@@ -242,16 +249,27 @@ Results
 Run on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` of the whole top ran on revision cec4cc3 (``SYN_JOBS=4``,
-``SYN_CORES=2``), whose RTL is that of revision 1342df1, and took 13 minutes
-of wall time. The linked top has 754,487 cells and meets the core clock with
-397.5 ps of slack at WC with ideal clocks. Its worst path between two
-instances runs from the loop engine's update stage into the scheduler's
-``asleep_o`` flop. The sample clock has 21,562.8 ps of slack. The linked top
-has 49 flops on the free-running core clock (front-end port 31, glue 10, host
-4, power controller 4). The per-unit counts of ``make synth UNIT=...`` count
-every flop of a unit that is clocked from outside as free-running, so only the
-linked count is meaningful.
+``make synth`` of the whole top ran on revision 7f9c252 (``SYN_JOBS=3``,
+``SYN_CORES=2``), whose RTL and SDC are those of revision cec4cc3. The RTL
+is also that of revision 1342df1. The run took 33 minutes 44 seconds of wall
+time on a machine loaded by other jobs. The linked top has 754,487 cells and
+meets the core clock with 397.5 ps of slack at WC with ideal clocks. Its
+worst path between two instances runs from the loop engine's update stage
+into the scheduler's ``asleep_o`` flop. The sample clock has 21,562.8 ps of
+slack. Every clock crossing meets its bound of one core period, with
+1,829.6 ps of slack and no failing endpoint in the ``path delay`` group. The
+worst crossing runs from the write state of the sample FIFO in the front-end
+port into its acknowledge synchronizer. The linked top has 49 flops on the
+free-running core clock (front-end port 31, glue 10, host 4, power controller
+4). The per-unit counts of ``make synth UNIT=...`` count every flop of a unit
+that is clocked from outside as free-running, so only the linked count is
+meaningful.
+
+The run of revision cec4cc3 gave the same figures for the clocks and the
+units. Its SDC already bounded the crossings, but its scripts reported only
+the two clock groups, so it gave no figure for the bound. In the front-end
+port's own run the worst crossing is the FIFO storage to the ``word_o``
+port, with 1,304.3 ps of slack against its output budget.
 
 The scheduler alone misses its own port budget by 48.9 ps on a path from
 ``write_block_i`` through the sleep hold to ``clk_req_o``. The path meets in
