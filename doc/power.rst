@@ -290,34 +290,41 @@ that and well above the share of the smallest unit in a group (the sample
 ring, about 3 % of its group), so a netlist whose names do not match the
 simulation fails the run instead of taking default activity.
 
+The run prints the ratio of the duty-cycled to the continuous dynamic power
+and passes only when that ratio is below 40 % and every unit and the glue
+were simulated as gates. A run that leaves a unit as RTL prints its figure
+for the units it covers and then fails, as it does on a ratio of 40 % or
+more or on a summary it cannot read back.
+
 Results
 ~~~~~~~
 
-The figures below come from ``make power`` on the synthesis netlists of
-revision 9ccc121 in three groups: the glue with the power controller, the
-front-end port, the rate switch, the sample ring and the DMA writer (about
-50,000 cells), the correlator lane (51,656 cells) and the host (30,895 cells).
-All three ``uc4_power`` runs passed with 56 epoch records matched over
-5,146,535 core cycles, their windows started and ended at the same times, and
-every pin of the three designs took its activity from the simulation in every
-window. The RTL of several of these units has changed since that revision, and
-the run has not been repeated.
+The figures below come from ``make power`` on revision 35cca87 with the
+netlists of ``make synth`` on revision 7f9c252, in three groups: the glue
+with the power controller, the front-end port, the rate switch, the sample
+ring and the DMA writer (about 52,000 cells), the correlator lane (51,907
+cells) and the host (31,722 cells). All three ``uc4_power`` runs passed with
+56 epoch records matched over 5,146,535 core cycles, their windows started
+and ended at the same times, and every pin of the three designs took its
+activity from the simulation in every window. The run took 13 minutes 42
+seconds with the three groups side by side and one compile job each, and
+failed because five units ran as RTL.
 
 ===============  ==========  =========  =========  =========
 Dynamic (mW)     continuous  on         off        wake
 ===============  ==========  =========  =========  =========
-glue group       0.1493      0.1342     0.0720     0.0713
-correlator lane  0.1171      0.1210     0.0027     0.0005
-host             0.0237      0.0130     0.0237     0.0089
-total            0.2901      0.2682     0.0984     0.0807
+glue group       0.1519      0.1362     0.0706     0.0698
+correlator lane  0.1173      0.1214     0.0027     0.0005
+host             0.0263      0.0136     0.0265     0.0089
+total            0.2955      0.2712     0.0998     0.0792
 ===============  ==========  =========  =========  =========
 
 =================================  ============  =======================
 Figure (these three groups)        Value         Target
 =================================  ============  =======================
-continuous tracking, dynamic       0.2901 mW
-duty-cycled tracking, dynamic      0.1150 mW
-duty-cycled over continuous        39.7 %        below 40 %
+continuous tracking, dynamic       0.2955 mW
+duty-cycled tracking, dynamic      0.1165 mW
+duty-cycled over continuous        39.4 %        below 40 %
 =================================  ============  =======================
 
 The other units (``msl_data``, ``msl_meas``, ``msl_sched``,
@@ -328,7 +335,7 @@ inlining step on the loop engine netlist (160,072 cells) and on a group of
 186,000 cells without finishing, and the acquisition engine (345,970 cells)
 was not attempted. The data-extraction, measurement and scheduler netlists
 have not been simulated as gates either. ``make power`` therefore runs only the
-three groups above and prints the units it leaves out, and
+three groups above, prints the units it leaves out and fails, and
 ``make power POWER_UNITS=all`` runs every group.
 
 Off interval
@@ -339,8 +346,8 @@ off window still takes a third of the continuous power. ``syn/power_detail.tcl``
 splits one window by unit, by cell kind and by clock domain. It finds the
 share of the clock pins by setting the clock pin of every flop, clock gate and
 macro to no activity and taking the power again. ``make power`` writes it for
-the off window of every design. The table gives the off window of the run
-above.
+the off window of every design. The table gives the off window of an earlier
+run, on the netlists of revision 9ccc121.
 
 =========================================================  ============  ====
 Term                                                       Kind          uW

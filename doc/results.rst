@@ -118,7 +118,7 @@ repository. The targets are the requirements' figures.
      - ``make test``
    * - duty-cycled against continuous dynamic power, same scenario
      - below 40%
-     - 39.7% (0.1150 mW duty-cycled against 0.2901 mW continuous) for the netlists simulated as gates: glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL and are not counted. OpenSTA ``report_power`` on the synthesis netlists of revision 9ccc121, every cell pin annotated from SAIF windows of the gate-level ``uc4_power`` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; the first run, with 3-block windows scaled to those lengths, gave 50.6%. The counter estimate of ``uc4_power`` (83.6% to 93.7%) is an estimate only
+     - not met, no figure for the whole design, and ``make power`` fails because five units ran as RTL. Best figure: 39.4% (0.1165 mW duty-cycled against 0.2955 mW continuous) for the netlists simulated as gates, which are the glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine are not counted. OpenSTA ``report_power`` on the synthesis netlists of revision 7f9c252, every cell pin annotated from SAIF windows of the gate-level ``uc4_power`` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; on revision 35cca87 (13 min 42 s). The counter estimate of ``uc4_power`` (83.6% to 93.7%) is an estimate only
      - ``make power``
    * - duty cycle, 12 channels at 8 MHz complex over several off intervals
      - records bit-exact, no overrun
@@ -268,16 +268,19 @@ weakness found by a test, a proof or by reading the design.
   source. A front-end reset in the core cycle after the strobe, or a stall
   that cancels the switch less than three sample clocks before the last old
   sample, can leave ``STROBED`` clear although the strobe went out.
-- Use case 4's power figure (39.7%, target below 40%) covers only the part of
-  the design that ``make power`` can simulate as gates: the glue, power
-  controller, front-end port, rate switch, sample ring, DMA writer, lane and
-  host. Data extraction, measurement, scheduler, loop engine and acquisition
-  engine ran as RTL and are not counted, because Verilator 5.052 stalls for
-  more than ten minutes in its inlining step on netlists of 160,000 cells and
-  more. In the off interval the largest terms are the front-end port's 32
-  free-running synchronizers (17.4 µW) and its 1,708 flops on ``fe_clk_i``,
-  which keep capturing samples that are thrown away (16.1 µW), and the sample
-  ring's macros, whose clock toggles for every packed word (12.0 µW). The
+- Use case 4's power target (below 40%) is not met, because no figure covers
+  the whole design, and ``make power`` (so also a whole-top ``make pnr``)
+  fails on it. The best figure, 39.4%, covers only the part of the design
+  that ``make power`` can simulate as gates: the glue, power controller,
+  front-end port, rate switch, sample ring, DMA writer, lane and host. Data
+  extraction, measurement, scheduler, loop engine and acquisition engine ran
+  as RTL and are not counted, because Verilator 5.052 stalls for more than
+  ten minutes in its inlining step on netlists of 160,000 cells and more. In
+  the off interval of the run on revision 9ccc121 the largest terms were the
+  front-end port's 32 free-running synchronizers (17.4 µW) and its 1,708
+  flops on ``fe_clk_i``, which keep capturing samples that are thrown away
+  (16.1 µW), and the sample ring's macros, whose clock toggles for every
+  packed word (12.0 µW). The
   fakeram Liberty charges every clock edge whether the macro is selected or
   not. The testbench keeps driving noise on ``fe_data_i`` during off
   intervals, which a switched-off front end would not (3.5 µW).
@@ -385,7 +388,9 @@ weakness found by a test, a proof or by reading the design.
   of every synthesis before revision c338482 could send wrong record data.
   The wrapper now holds the word in a register of its own, and the DMA
   benches run on the macro build with models that behave like the macros.
-  No synthesis, layout or gate-level run has been made since that change.
+  The netlists of ``make synth`` on revision 7f9c252 have the register, and
+  the gate-level runs of ``make power`` on them pass. No layout has been made
+  since that change.
 - ``make gate-reset`` passes on the whole top (glue and twelve unit netlists of
   an older synthesis, revision acdb58c, before the hold register above) in
   Icarus: 12 named control outputs known from the last reset cycle to 256
@@ -393,10 +398,11 @@ weakness found by a test, a proof or by reading the design.
   top: Verilator's conversion of the flattened whole top used 10 minutes of
   CPU and 5.4 GB (44 minutes of wall time at low priority on a loaded
   machine) and was stopped unfinished. ``track_4ch`` passes with the glue,
-  rate switch and power controller as flattened netlists, and the groups of the power run passed before the cell
-  models were rewritten, which they have not been run with since. A gate-level
-  run with the old netlists needs the macro models of before the wrapper
-  change, because those netlists lack the hold register.
+  rate switch and power controller as flattened netlists, and the three
+  groups of the power run pass with the present models on the netlists of
+  revision 7f9c252. A gate-level run with netlists from before revision
+  c338482 needs the macro models of before the wrapper change, because those
+  netlists lack the hold register.
 - Coverage is measured from the top-level tests only. The unit testbenches
   build their own models without counters, and the frame-sync paths of data
   extraction are reached only by ``make test-long``. Several clamp arms of the

@@ -923,7 +923,11 @@ inner signals the bind reads (``msl_host``, ``msl_pwr``, ``msl_fe_port`` or
 netlists. ``POWER_GROUPS`` splits ``GATE_UNITS`` into groups separated by
 commas, each built and simulated on its own with the other units as RTL
 (``POWER_JOBS`` builds at a time, in ``build/gate/tb_<first unit>``), because
-the whole top could not be built in one Verilator run (below).
+the whole top could not be built in one Verilator run (below). It prints the
+ratio of duty-cycled to continuous dynamic power and fails when that ratio
+is not below 40 % or when any unit ran as RTL, so with the default
+``POWER_UNITS``, which leave five units as RTL, it fails and a whole-top
+``make pnr`` fails with it.
 
 ``make gate-reset`` compiles the netlist of ``GATE_RESET_TOP`` (default
 ``msl_top``, linked from the glue and every unit netlist) in Icarus with its
@@ -956,10 +960,10 @@ so their models are in ``dv/gate/asap7_extra.v``. The RAM models behave as
 the ORFS fakeram models do: every selected cycle loads the output with the
 word at the address, a write included, and the output goes unknown in a
 cycle without select. ``msl_ram_1p`` keeps the read word in a register of
-its own in the macro build. The netlists of every synthesis so far predate
-that register and were run with an earlier model, whose word held through
-writes and idle cycles, so a gate-level run of those netlists needs that
-model back. The clock-gate model gave the same gated clock as the RTL latch
+its own in the macro build. Netlists from before revision c338482 lack that
+register and were run with an earlier model, whose word held through writes
+and idle cycles, so a gate-level run of those netlists needs that model
+back. The clock-gate model gave the same gated clock as the RTL latch
 over 200 random enable cycles (Verilator and Icarus).
 
 The first runs were on the rate switch, and the later ones on the netlists of
@@ -990,11 +994,14 @@ Verilator build took 29 minutes on a loaded machine with two compile jobs, its
 largest process used 2.1 GB, and ``uc4_power`` ran in 126 seconds.
 
 These runs used the cell models that Yosys wrote before ``dv/gate/cells.py``
-replaced them, and none has been repeated since. With the present models
-and flattened netlists, ``track_4ch`` passes with the glue, ``msl_pwr`` and
-``msl_rate_switch`` as gates (28 epoch records matched, 591,597 core cycles,
-built in 277 s with its largest process at 536 MB), on the netlists of
-revision acdb58c.
+replaced them. With the present models and flattened netlists, ``track_4ch``
+passes with the glue, ``msl_pwr`` and ``msl_rate_switch`` as gates (28 epoch
+records matched, 591,597 core cycles, built in 277 s with its largest process
+at 536 MB), on the netlists of revision acdb58c. The ``uc4_power`` runs of
+``make power`` on revision 35cca87 pass in the three groups above with the
+present models and the netlists of revision 7f9c252, each with 56 epoch
+records matched over 5,146,535 core cycles. Their builds took 403 to 563 s
+with one compile job each, the largest process at 1.5 GB.
 
 ``make gate-reset`` passes on the whole top, the glue and the twelve unit
 netlists of revision acdb58c: every checked output is known from the last
