@@ -72,11 +72,11 @@ those it may use, so six mutants shared two cores and one test ran past 600 s.
    * - ``make uc2``
      - 40 seeded acquisition trials at 40 dB-Hz over 64 bins and 1 ms coherent, 20 dwells (``UC2_DWELLS=1`` for the search that fits the cycle budget), on the engine's own testbench against the model, with each trial's cycles from START to done, outside CI
    * - ``make synth``
-     - ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (``doc/synthesis.rst``)
+     - ASAP7 synthesis and slow-corner timing of a unit or the top, failing on negative slack in the clock-crossing bound, outside CI (``doc/synthesis.rst``)
    * - ``make pnr``
      - the OpenROAD flow to routing for every unit of ``msl_top`` in turn (or ``UNIT=`` one, ``PNR_UNITS=`` a list; the lane goes as its three sub-units), with cells, area, DRC count, unrouted nets, slack at WC and BC, wall time and peak memory, then ``make power``, outside CI (``doc/synthesis.rst``)
    * - ``make power``
-     - use-case-4 dynamic power in OpenSTA ``report_power`` on the synthesized netlists, every cell pin annotated from SAIF windows of a gate-level ``uc4_power`` run, continuous against duty-cycled, outside CI (``doc/power.rst``)
+     - use-case-4 dynamic power in OpenSTA ``report_power`` on the synthesized netlists, every cell pin annotated from SAIF windows of a gate-level ``uc4_power`` run, continuous against duty-cycled, failing unless the ratio is below 40% with every unit simulated as gates, outside CI (``doc/power.rst``)
    * - ``make gate-test``
      - one top-level test (``GATE_TEST``, default ``track_4ch``) in Verilator with the synthesized netlists of ``GATE_UNITS`` (default the glue and every unit) against the reference model, outside CI
    * - ``make gate-reset``
@@ -295,8 +295,9 @@ weakness found by a test, a proof or by reading the design.
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
 - The whole top was synthesized and timed on revision 7f9c252, whose RTL is
-  that of 1342df1, and no layout or gate-level run covers that RTL. The core
-  reset is unbuffered until placement, so the top's timing treats it as ideal.
+  that of 1342df1. No layout covers that RTL, and the only gate-level runs on
+  it are the three ``uc4_power`` groups of ``make power``. The core reset is
+  unbuffered until placement, so the top's timing treats it as ideal.
   The scheduler alone misses its own port budget by 48.9 ps on
   ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top.
 - The loop engine is 96,016 cells against the architecture's estimate of
