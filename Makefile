@@ -215,7 +215,8 @@ export GATE_SYN
 # The whole top could not be built in one Verilator run, so the power run simulates the units in groups.
 # By default it takes only the groups whose gate-level build has finished on the 23 GB machine, and
 # leaves msl_data, msl_meas, msl_sched, msl_loop_engine and msl_acq as RTL with no figure, so that a
-# whole-top make pnr does not stall in Verilator. POWER_UNITS=all runs every unit of GATE_UNITS.
+# whole-top make pnr does not stall in Verilator. The run then fails, because its figure does not
+# cover the whole design. POWER_UNITS=all runs every unit of GATE_UNITS.
 POWER_UNITS ?= msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer msl_corr_lane msl_host
 POWER_GROUPS_ALL = msl_top msl_pwr msl_fe_port msl_rate_switch msl_sample_ring msl_dma_writer,msl_corr_lane,\
   msl_data msl_meas,msl_host,msl_sched,msl_loop_engine,msl_acq
