@@ -390,8 +390,8 @@ weakness found by a test, a proof or by reading the design.
   The wrapper now holds the word in a register of its own, and the DMA
   benches run on the macro build with models that behave like the macros.
   The netlists of ``make synth`` on revision 7f9c252 have the register, and
-  the gate-level runs of ``make power`` on them pass. No layout has been made
-  since that change.
+  the gate-level ``uc4_power`` runs of ``make power`` on them pass. No layout
+  has been made since that change.
 - ``make gate-reset`` passes on the whole top (glue and twelve unit netlists of
   an older synthesis, revision acdb58c, before the hold register above) in
   Icarus: 12 named control outputs known from the last reset cycle to 256
