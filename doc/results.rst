@@ -70,13 +70,13 @@ those it may use, so six mutants shared two cores and one test ran past 600 s.
    * - ``make uc1``
      - use case 1 at full length, outside CI
    * - ``make uc2``
-     - 40 seeded acquisition trials at 40 dB-Hz over 64 bins, 1 ms x 20 dwells, on the engine's own testbench against the model, outside CI
+     - 40 seeded acquisition trials at 40 dB-Hz over 64 bins and 1 ms coherent, 20 dwells (``UC2_DWELLS=1`` for the search that fits the cycle budget), on the engine's own testbench against the model, with each trial's cycles from START to done, outside CI
    * - ``make synth``
-     - ASAP7 synthesis and slow-corner timing of a unit or the top, outside CI (``doc/synthesis.rst``)
+     - ASAP7 synthesis and slow-corner timing of a unit or the top, failing on negative slack in the clock-crossing bound, outside CI (``doc/synthesis.rst``)
    * - ``make pnr``
      - the OpenROAD flow to routing for every unit of ``msl_top`` in turn (or ``UNIT=`` one, ``PNR_UNITS=`` a list; the lane goes as its three sub-units), with cells, area, DRC count, unrouted nets, slack at WC and BC, wall time and peak memory, then ``make power``, outside CI (``doc/synthesis.rst``)
    * - ``make power``
-     - use-case-4 dynamic power in OpenSTA ``report_power`` on the synthesized netlists, every cell pin annotated from SAIF windows of a gate-level ``uc4_power`` run, continuous against duty-cycled, outside CI (``doc/power.rst``)
+     - use-case-4 dynamic power in OpenSTA ``report_power`` on the synthesized netlists, every cell pin annotated from SAIF windows of a gate-level ``uc4_power`` run, continuous against duty-cycled, failing unless the ratio is below 40% with every unit simulated as gates, outside CI (``doc/power.rst``)
    * - ``make gate-test``
      - one top-level test (``GATE_TEST``, default ``track_4ch``) in Verilator with the synthesized netlists of ``GATE_UNITS`` (default the glue and every unit) against the reference model, outside CI
    * - ``make gate-reset``
@@ -118,7 +118,7 @@ repository. The targets are the requirements' figures.
      - ``make test``
    * - duty-cycled against continuous dynamic power, same scenario
      - below 40%
-     - 39.7% (0.1150 mW duty-cycled against 0.2901 mW continuous) for the netlists simulated as gates: glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL and are not counted. OpenSTA ``report_power`` on the synthesis netlists of revision 9ccc121, every cell pin annotated from SAIF windows of the gate-level ``uc4_power`` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; the first run, with 3-block windows scaled to those lengths, gave 50.6%. The counter estimate of ``uc4_power`` (83.6% to 93.7%) is an estimate only
+     - not met, no figure for the whole design, and ``make power`` fails because five units ran as RTL. Best figure: 39.4% (0.1165 mW duty-cycled against 0.2955 mW continuous) for the netlists simulated as gates, which are the glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine are not counted. OpenSTA ``report_power`` on the synthesis netlists of revision 7f9c252, every cell pin annotated from SAIF windows of the gate-level ``uc4_power`` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; on revision 35cca87 (13 min 42 s). The counter estimate of ``uc4_power`` (83.6% to 93.7%) is an estimate only
      - ``make power``
    * - duty cycle, 12 channels at 8 MHz complex over several off intervals
      - records bit-exact, no overrun
@@ -150,7 +150,7 @@ repository. The targets are the requirements' figures.
      - ``make test``
    * - cold acquisition, one PRN over 64 bins at 1 ms, 64 channels tracking at 32 MHz
      - at most 560,000 core cycles from start to done
-     - 528,437 cycles from the START write response to ``irq_o`` (``ACQ_CYCLES`` 528,438) in ``acq_cold_64ch``, results and 200 tracking records bit-exact
+     - 528,437 cycles at 1 ms x 1 dwell from the START write response to ``irq_o`` (``ACQ_CYCLES`` 528,438) in ``acq_cold_64ch``, results and 200 tracking records bit-exact
      - ``make test``
    * - acquisition results against the reference model
      - bit-exact
@@ -160,9 +160,13 @@ repository. The targets are the requirements' figures.
      - no sum wraps
      - peaks of 150,700,176,000 (the bound of the width table, below 2^38) and 7,535,008,800, bit-exact (``acq_full_scale``, ``dv/unit/acq_trials``)
      - ``make test``
-   * - use case 2: 40 seeded trials at 40 dB-Hz
+   * - use case 2 with the search that fits the cycle budget: 40 seeded trials at 40 dB-Hz, 64 bins at 1 ms x 1 dwell
      - at least 38 of 40 in the right bin within half a chip
-     - 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model; the miss (seed 22) is 12 Hz from a bin edge and lands in the neighbouring bin with the right phase; on revision 1342df1 (32 min 1 s, four trials at a time beside CI and the other long runs)
+     - not met: 4 of 40 in the right bin within half a chip (seeds 18, 19, 22 and 32), 5 of 40 within one bin, every trial bit-exact with the model, 527,097 cycles from the START write to ``done_o`` in every trial; on revision 6f77ba6
+     - ``make uc2 UC2_DWELLS=1``
+   * - use case 2 with the search that reaches the detection rate: one PRN over 64 bins at 1 ms x 20 dwells
+     - at most 560,000 core cycles from start to done
+     - not met: 10,514,182 cycles from the START write to ``done_o`` in every trial; 39 of 40 in the right bin within half a chip, 40 of 40 within one bin, every trial bit-exact with the model, the miss (seed 22) 12 Hz from a bin edge and in the neighbouring bin with the right phase; on revision 7f9c252 (19 min 57 s, three trials at a time)
      - ``make uc2``
    * - use case 3: records and navigation bits by DMA, frame sync in both polarities
      - field for field with the model
@@ -186,11 +190,11 @@ repository. The targets are the requirements' figures.
      - ``make formal``
    * - core clock
      - 450 MHz (2,220 ps) at the slow corner
-     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision cec4cc3 (the RTL of 1342df1): 397.5 ps of slack, 754,487 cells; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
+     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision 7f9c252 (the RTL of 1342df1): 397.5 ps of slack, 754,487 cells; every clock crossing within its bound of one core period, 1,829.6 ps of slack and no failing endpoint in the ``path delay`` group; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
      - ``make synth``
    * - flops on the free-running core clock
      - at most 100 in the whole design
-     - 49 in the netlist of the linked top on revision cec4cc3: front-end port 31, glue 10, host 4, power controller 4
+     - 49 in the netlist of the linked top on revision 7f9c252: front-end port 31, glue 10, host 4, power controller 4
      - ``make synth``
    * - placed and routed units
      - no negative slack at WC and BC, no DRC violation, every net routed
@@ -268,16 +272,19 @@ weakness found by a test, a proof or by reading the design.
   source. A front-end reset in the core cycle after the strobe, or a stall
   that cancels the switch less than three sample clocks before the last old
   sample, can leave ``STROBED`` clear although the strobe went out.
-- Use case 4's power figure (39.7%, target below 40%) covers only the part of
-  the design that ``make power`` can simulate as gates: the glue, power
-  controller, front-end port, rate switch, sample ring, DMA writer, lane and
-  host. Data extraction, measurement, scheduler, loop engine and acquisition
-  engine ran as RTL and are not counted, because Verilator 5.052 stalls for
-  more than ten minutes in its inlining step on netlists of 160,000 cells and
-  more. In the off interval the largest terms are the front-end port's 32
-  free-running synchronizers (17.4 µW) and its 1,708 flops on ``fe_clk_i``,
-  which keep capturing samples that are thrown away (16.1 µW), and the sample
-  ring's macros, whose clock toggles for every packed word (12.0 µW). The
+- Use case 4's power target (below 40%) is not met, because no figure covers
+  the whole design, and ``make power`` (so also a whole-top ``make pnr``)
+  fails on it. The best figure, 39.4%, covers only the part of the design
+  that ``make power`` can simulate as gates: the glue, power controller,
+  front-end port, rate switch, sample ring, DMA writer, lane and host. Data
+  extraction, measurement, scheduler, loop engine and acquisition engine ran
+  as RTL and are not counted, because Verilator 5.052 stalls for more than
+  ten minutes in its inlining step on netlists of 160,000 cells and more. In
+  the off interval of the run on revision 9ccc121 the largest terms were the
+  front-end port's 32 free-running synchronizers (17.4 µW) and its 1,708
+  flops on ``fe_clk_i``, which keep capturing samples that are thrown away
+  (16.1 µW), and the sample ring's macros, whose clock toggles for every
+  packed word (12.0 µW). The
   fakeram Liberty charges every clock edge whether the macro is selected or
   not. The testbench keeps driving noise on ``fe_data_i`` during off
   intervals, which a switched-off front end would not (3.5 µW).
@@ -291,9 +298,10 @@ weakness found by a test, a proof or by reading the design.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
-- The whole top was synthesized and timed on revision cec4cc3, whose RTL is
-  that of 1342df1, and no layout or gate-level run covers that RTL. The core
-  reset is unbuffered until placement, so the top's timing treats it as ideal.
+- The whole top was synthesized and timed on revision 7f9c252, whose RTL is
+  that of 1342df1. No layout covers that RTL, and the only gate-level runs on
+  it are the three ``uc4_power`` groups of ``make power``. The core reset is
+  unbuffered until placement, so the top's timing treats it as ideal.
   The scheduler alone misses its own port budget by 48.9 ps on
   ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top.
 - The loop engine is 96,016 cells against the architecture's estimate of
@@ -341,9 +349,14 @@ weakness found by a test, a proof or by reading the design.
 - ``loop_restart`` stops a channel while its last block may be in the lane or
   its record in the loop engine and accepts either outcome. Whether a stop met
   a record inside the loop engine is not observed.
-- With 500 Hz bins and 1 ms coherent sums a Doppler near a bin edge goes to the
-  neighbouring bin a few percent of the time, so the use-case-2 result of 39
-  of 40 has a margin of one trial.
+- Use case 2 is not met, because no one search meets both of its figures. The
+  search that fits 560,000 core cycles (1 ms x 1 dwell over 64 bins, 527,097
+  cycles on the engine's testbench and 528,437 in ``acq_cold_64ch``) finds 4
+  of 40 trials in the right bin within half a chip. The search that finds 39
+  of 40 (1 ms x 20 dwells) takes 10,514,182 cycles. A second dwell would
+  already double the search term past the budget. With 500 Hz bins and 1 ms
+  coherent sums a Doppler near a bin edge goes to the neighbouring bin a few
+  percent of the time, so the 20-dwell result has a margin of one trial.
 - An abort of an acquisition that arrives after the hand-off has been offered
   is ignored, as specified. The capture compares the low 32 bits of the word
   index, so a snapshot start more than about 1,070 s ahead of the writer is
@@ -354,7 +367,7 @@ weakness found by a test, a proof or by reading the design.
   each, so the frame-sync tests are in ``make test-long``, outside CI.
   ``nav_bits``, ``nav_duty`` and ``nav_resets`` run in CI, and ``nav_ring_full``
   moved to ``make test-long`` because shorter CI tests reach its case
-  (``doc/test_plan.rst``). ``make uc1``, ``make uc2`` and ``make test-long`` ran on
+  (``doc/test_plan.rst``). ``make uc1`` and ``make test-long`` ran on
   revision 1342df1, whose RTL and testbench are those of this revision.
 - ``make pnr`` does not pass. Routed clean: ``msl_rate_switch``, ``msl_fe_port``
   and three small parts (``msl_acq_rotator``, ``msl_acq_code_fill``,
@@ -366,10 +379,13 @@ weakness found by a test, a proof or by reading the design.
   minutes each at the machine's load, so one unit at a time leaves most of
   them for later. Some logic is in no part: the top levels of the three
   large units, ``msl_sched_store`` and the loop datapath's delay rings.
-- The clock crossings are now bounded to one core period without the clock
-  latencies instead of cut (``syn/constraint.sdc``). ``msl_fe_port`` was routed
-  while they were still cut, and no synthesis has been timed with the bound
-  in the linked top.
+- The clock crossings are bounded to one core period without the clock
+  latencies instead of cut (``syn/constraint.sdc``). The linked top of
+  revision 7f9c252 meets the bound with 1,829.6 ps of slack. The synthesis of
+  revision cec4cc3 was timed with the same bound but did not report the
+  ``path delay`` group that holds those paths. ``msl_fe_port`` was routed
+  while the crossings were still cut, so no routed unit has been timed
+  against the bound.
 - A fakeram macro drives its read word only in the cycle after the read: a
   write loads the old word and a cycle without select leaves the output
   unknown. The RAM wrapper's macro build relied on the word holding, which
@@ -377,7 +393,9 @@ weakness found by a test, a proof or by reading the design.
   of every synthesis before revision c338482 could send wrong record data.
   The wrapper now holds the word in a register of its own, and the DMA
   benches run on the macro build with models that behave like the macros.
-  No synthesis, layout or gate-level run has been made since that change.
+  The netlists of ``make synth`` on revision 7f9c252 have the register, and
+  the gate-level ``uc4_power`` runs of ``make power`` on them pass. No layout
+  has been made since that change.
 - ``make gate-reset`` passes on the whole top (glue and twelve unit netlists of
   an older synthesis, revision acdb58c, before the hold register above) in
   Icarus: 12 named control outputs known from the last reset cycle to 256
@@ -385,10 +403,11 @@ weakness found by a test, a proof or by reading the design.
   top: Verilator's conversion of the flattened whole top used 10 minutes of
   CPU and 5.4 GB (44 minutes of wall time at low priority on a loaded
   machine) and was stopped unfinished. ``track_4ch`` passes with the glue,
-  rate switch and power controller as flattened netlists, and the groups of the power run passed before the cell
-  models were rewritten, which they have not been run with since. A gate-level
-  run with the old netlists needs the macro models of before the wrapper
-  change, because those netlists lack the hold register.
+  rate switch and power controller as flattened netlists, and the three
+  groups of the power run pass with the present models on the netlists of
+  revision 7f9c252. A gate-level run with netlists from before revision
+  c338482 needs the macro models of before the wrapper change, because those
+  netlists lack the hold register.
 - Coverage is measured from the top-level tests only. The unit testbenches
   build their own models without counters, and the frame-sync paths of data
   extraction are reached only by ``make test-long``. Several clamp arms of the
