@@ -28,6 +28,7 @@ module msl_common_lint_top #(
     output logic [SmallWordW-1:0] small_rdata_o,
     output logic                  fifo_ready_o,
     output logic                  fifo_wr_clearing_o,
+    output logic [           5:0] fifo_wr_dropped_o,
     output logic                  fifo_valid_o,
     output logic [ RingWordW-1:0] fifo_data_o,
     output logic                  fifo_rd_clearing_o,
@@ -96,6 +97,7 @@ module msl_common_lint_top #(
       .wr_data_i    (fifo_data_i),
       .wr_ready_o   (fifo_ready_o),
       .wr_clearing_o(fifo_wr_clearing_o),
+      .wr_dropped_o (fifo_wr_dropped_o),
       .rd_clk_i     (core_clk_i),
       .rd_gated_clk_i(1'b0),
       .rd_rst_ni    (core_rst_ni),
@@ -103,7 +105,8 @@ module msl_common_lint_top #(
       .rd_valid_o   (fifo_valid_o),
       .rd_data_o    (fifo_data_o),
       .rd_ready_i   (fifo_ready_i),
-      .rd_clearing_o(fifo_rd_clearing_o)
+      .rd_clearing_o(fifo_rd_clearing_o),
+      .test_mode_i  (test_mode_i)
   );
 
 endmodule

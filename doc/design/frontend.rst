@@ -78,8 +78,34 @@ Lost samples
 the FIFO (half pair, delay line, packer and the finished word). On the first
 cycle of a clear this count and the sample being judged are added to the lost
 counter, and every later sample in the clear adds one. A finished word that
-finds the FIFO full adds 16. The counter saturates at 2^32-1 and is cleared
+the FIFO does not take adds 16. The counter saturates at 2^32-1 and is cleared
 only by the front-end reset.
+
+A clear also empties the FIFO, and the words it finds there are counted as
+well. The write side counts the words it pushes against a count of the words
+the read side has taken, and in the cycle after it closes it reports the
+difference on ``wr_dropped_o``. That cycle lies inside the clear, so the port
+adds 16 samples per word there together with the flush. The taken count lives
+on the read side and crosses in Gray code through two stages, the same as the
+request number, so it has settled one cycle after the request that closed the
+write side. Only the front-end reset clears it, through its own synchronizer
+on the core clock, because it must outlive a core reset. A word counts as
+taken one core cycle after its pop. The ring registers the word and writes it
+in the next cycle, and a core reset in between loses it there, so the FIFO
+counts such a word as dropped.
+
+The write side takes no word while the read side is in reset. The read side
+publishes an up level, low from its reset until it leaves its boot state, and
+the write side's ready needs it. The level crosses in two stages, so up to two
+words (three with a metastable stage) can still be taken after a core reset
+asserts, and the clear counts them with the others. A clear can therefore
+find up to 20 words (16 in the FIFO, one in the ring's register and three
+taken after the reset), more than the pointers can count, so the counts are
+one bit wider.
+
+For example, a core reset that finds one word in the FIFO and one in the
+ring's input register adds 32 samples for the two words to the pipeline's
+samples, and the first sample after all of them is sample index 0.
 
 The count crosses to the core as a snapshot with a toggle handshake, because a
 clear can add up to 64 in one cycle, which a Gray-coded counter cannot carry.
@@ -109,6 +135,7 @@ their outputs and the gated flops, which hold still while the gate is shut.
 The port asks for its clock while:
 
 * the synchronized write pointer differs from the read pointer (a word waits),
+* a word was popped in the last cycle, so that the taken count follows it,
 * the read side is not running or the write side is no longer serving it
   (closed, another acknowledgement, or another serve count), which covers the
   whole clear handshake from either reset,
@@ -119,8 +146,8 @@ The port asks for its clock while:
 The request opens the gate in the cycle it rises, so a word is offered to the
 ring in the same cycle as without gating and the latency table below is
 unchanged. ``word_o.valid`` and the FIFO's pop are qualified by the enable.
-In steady flow the gate opens once per word, that is for one core cycle in
-every 16 samples. Each gated flop group carries an assertion, on the
+In steady flow the gate opens for two core cycles per word (the pop and the
+taken count), that is in every 16 samples. Each gated flop group carries an assertion, on the
 free-running clock, that it would not change in a cycle without a request,
 so a missing term shows up whenever the gate is held open for another reason
 (``FORCE_CLOCKS``, the reset or another term). ``msl_async_fifo`` has the
@@ -258,7 +285,18 @@ samples itself from the specification and checks every written word, every
 lane and capture read, the sample index, the AGC windows, the monitor outputs
 and the lost count. Each seed draws a clock ratio between 1.5 and 3.5 (every
 third seed runs at 1.5) and resets one or both domains in mid-traffic between
-phases.
+phases. After a core reset alone the stream number of the first sample of the
+new segment, less the samples written to the ring before it and the lost
+count, must be the same as before the reset. Every run ends with core resets
+alone from handshake number 0 and from another number. Number 0 follows only
+some releases of both resets, so the testbench releases both with the front
+end 0 to 7 sample clocks first until it finds 0.
+
+``dv/unit/fifo`` keeps the word accounts of every write epoch. Its reader
+registers every word it pops, as the ring does, and keeps it if the next read
+edge is out of reset. When the write side closes, the words it pushed in the
+epoch must equal the words kept plus ``wr_dropped_o``, and no word may be
+written from the third write edge inside a read reset.
 
 ``formal/ring`` proves by k-induction (depth 12, a few seconds) that a reader
 following the readiness rule reads only words that are written and not
@@ -278,7 +316,12 @@ clear generation it was written in and a sequence number. After each of its
 own clears the reader must take the first word of a write epoch that began no
 earlier than that clear, and then every following word in order. Each side
 must also start from address zero after a clear. In every task the read side
-must also stay still in a step without its clock request. The ``gated`` task
+must also stay still in a step without its clock request. When the write side
+closes without a reset, it must report as dropped exactly the words of its
+epoch that the reader has not kept, where the reader keeps a word it takes if
+its next edge comes no later than the step in which a read reset asserts. No
+word may be written from the third write edge inside a read reset, because
+the model has no metastable stage. The ``gated`` task
 builds the FIFO with ``RD_GATED`` and clocks the read side through a gate that
 the harness opens on the request, or at any step the solver forces it open,
 and the reader pops only while it is open. A copy whose request left out the

@@ -93,6 +93,14 @@ running_start: connect -nounset -set dut_wr_ptr_stages u_dut.u_sync_wr_ptr.stage
 running_start: connect -nounset -set dut_rd_fresh u_dut.rd_fresh_q
 running_start: connect -nounset -set wr_reset_stages u_wr_reset.stage_q
 running_start: connect -nounset -set rd_reset_stages u_rd_reset.stage_q
+running_start: connect -nounset -set dut_rd_up u_dut.rd_up_q
+running_start: connect -nounset -set dut_rd_pop u_dut.rd_pop_q
+running_start: connect -nounset -set dut_taken_bin u_dut.taken_bin_q
+running_start: connect -nounset -set dut_taken_gray u_dut.taken_gray_q
+running_start: connect -nounset -set dut_taken_stages u_dut.u_sync_taken.stage_q
+running_start: connect -nounset -set dut_pushed u_dut.pushed_q
+running_start: connect -nounset -set dut_closing u_dut.closing_q
+running_start: connect -nounset -set dut_taken_reset_stages u_dut.taken_rst_q
 running_start: cd ..
 
 prep -top msl_async_fifo_formal

@@ -14,6 +14,7 @@ module msl_async_fifo_formal (
   localparam integer Width = GenW + 1 + SeqW;
   localparam integer MaxHold = 3;
   localparam integer HoldW = $clog2(MaxHold + 1);
+  localparam integer DroppedW = 4;
 
 `ifdef RUNNING_START
   localparam bit Running = 1'b1;
@@ -33,6 +34,7 @@ module msl_async_fifo_formal (
   logic  rd_rst_n;
   logic  wr_ready;
   logic  wr_clearing;
+  logic [DroppedW-1:0] wr_dropped;
   logic  rd_valid;
   logic [Width-1:0] rd_data;
   logic  rd_clearing;
@@ -65,6 +67,7 @@ module msl_async_fifo_formal (
       .wr_data_i    (wr_data),
       .wr_ready_o   (wr_ready),
       .wr_clearing_o(wr_clearing),
+      .wr_dropped_o (wr_dropped),
       .rd_clk_i     (rd_clk_i),
       .rd_gated_clk_i(rd_gated_clk),
       .rd_rst_ni    (rd_rst_n),
@@ -72,7 +75,8 @@ module msl_async_fifo_formal (
       .rd_valid_o   (rd_valid),
       .rd_data_o    (rd_data),
       .rd_ready_i   (rd_ready),
-      .rd_clearing_o(rd_clearing)
+      .rd_clearing_o(rd_clearing),
+      .test_mode_i  (1'b0)
   );
 
   assign wr_push = wr_valid_i && wr_ready;
@@ -200,6 +204,14 @@ module msl_async_fifo_formal (
   logic        dut_rd_fresh;
   logic [ 1:0] wr_reset_stages;
   logic [ 1:0] rd_reset_stages;
+  logic        dut_rd_up;
+  logic        dut_rd_pop;
+  logic [ 3:0] dut_taken_bin;
+  logic [ 3:0] dut_taken_gray;
+  logic [ 9:0] dut_taken_stages;
+  logic [ 3:0] dut_pushed;
+  logic        dut_closing;
+  logic [ 1:0] dut_taken_reset_stages;
   logic [ 2:0] start_gray;
   logic [ 4:0] start_ack_word;
 
@@ -227,6 +239,12 @@ module msl_async_fifo_formal (
       assume (dut_rd_bin == dut_wr_bin && dut_rd_gray == start_gray);
       assume (dut_ack_stages == {2{start_ack_word}});
       assume (dut_wr_ptr_stages == {3{start_gray}});
+
+      // Any taken count, with every word pushed so far taken
+      assume (dut_rd_up && !dut_rd_pop && !dut_closing && dut_taken_reset_stages == 2'b11);
+      assume (dut_taken_gray == (dut_taken_bin ^ (dut_taken_bin >> 1)));
+      assume (dut_taken_stages == {2{1'b1, dut_taken_gray}});
+      assume (dut_pushed == dut_taken_bin);
     end
   end
 
@@ -426,6 +444,65 @@ module msl_async_fifo_formal (
     end
   end
 
+  // Dropped words
+  // The reader registers every word it takes, as the ring does, and keeps it if the next read
+  // edge comes no later than the step in which a read reset asserts. In the step that the
+  // write side closes without a reset, it must report as dropped exactly the words of its
+  // epoch that were not kept. The words of that epoch carry a generation no older than the one
+  // in which it opened.
+  logic            rd_keep_q;
+  logic [GenW-1:0] rd_keep_gen_q;
+  logic [GenW-1:0] wr_epoch_gen_q;
+  logic [SeqW-1:0] epoch_kept_q;
+  logic [SeqW-1:0] epoch_pushed;
+  logic            wr_close;
+
+  initial rd_keep_q = 1'b0;
+  initial wr_epoch_gen_q = '0;
+  initial epoch_kept_q = '0;
+
+  always_ff @(posedge formal_clk) begin
+    if (rd_edge) begin
+      if (rd_keep_q && (GenW'(rd_keep_gen_q - wr_epoch_gen_q) < GenW'(1 << (GenW - 1)))) begin
+        epoch_kept_q <= epoch_kept_q + 1'b1;
+      end
+      rd_keep_q     <= rd_take;
+      rd_keep_gen_q <= rd_word_gen;
+    end
+    if (!rd_rst_n) begin
+      rd_keep_q <= 1'b0;
+    end
+    if (wr_clearing) begin
+      wr_epoch_gen_q <= gen;
+      epoch_kept_q   <= '0;
+    end
+  end
+
+  assign epoch_pushed = wr_seq_now - wr_open_seq_q;
+  assign wr_close     = wr_clearing && !wr_clearing_q && wr_rst_n && wr_rst_n_q;
+
+  always_comb begin
+    if (wr_close) assert (SeqW'(wr_dropped) == SeqW'(epoch_pushed - epoch_kept_q));
+  end
+
+  // No write from the third write edge inside a read reset. In this model the reset reaches the
+  // write side's ready through two stages and no metastable one.
+  logic [1:0] rd_down_edges_q;
+
+  initial rd_down_edges_q = '0;
+
+  always_ff @(posedge formal_clk) begin
+    if (rd_rst_n) begin
+      rd_down_edges_q <= '0;
+    end else if (wr_edge && !rd_rst_n_q && (rd_down_edges_q != 2'd3)) begin
+      rd_down_edges_q <= rd_down_edges_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (wr_edge && wr_push_q && wr_rst_n) assert (rd_down_edges_q < 2'd2);
+  end
+
   // Fresh reads after each kind of reset
   // The reader may still take a word written before the reset if it has not yet seen the
   // other side close, so these do not show a completed handshake. single_end does.
@@ -467,6 +544,7 @@ module msl_async_fifo_formal (
     cover (single_end && single_wr_q);
     cover (single_end && !single_wr_q);
     cover (single_end && rd_valid);
+    cover (wr_close && wr_dropped != '0);
   end
 
 endmodule

@@ -7,6 +7,8 @@
 // side sees every zeroing even when the write side reopens within one read cycle. With RD_GATED
 // the read side's state runs on a gated clock and asks for it while the FIFO holds a word or
 // the clear handshake runs, and only its synchronizers stay on the free-running read clock.
+// The write side takes no word while it sees the read side in reset, and when it closes it
+// reports how many of its words the read side never took, so that its user can count them.
 `include "msl_assert.svh"
 
 module msl_async_fifo #(
@@ -15,12 +17,13 @@ module msl_async_fifo #(
     parameter bit          RD_GATED = 1'b0
 ) (
     // Write side
-    input  logic             wr_clk_i,
-    input  logic             wr_rst_ni,
-    input  logic             wr_valid_i,
-    input  logic [WIDTH-1:0] wr_data_i,
-    output logic             wr_ready_o,
-    output logic             wr_clearing_o,
+    input  logic                     wr_clk_i,
+    input  logic                     wr_rst_ni,
+    input  logic                     wr_valid_i,
+    input  logic [        WIDTH-1:0] wr_data_i,
+    output logic                     wr_ready_o,
+    output logic                     wr_clearing_o,
+    output logic [$clog2(DEPTH)+1:0] wr_dropped_o,
 
     // Read side
     input  logic             rd_clk_i,
@@ -30,11 +33,16 @@ module msl_async_fifo #(
     output logic             rd_valid_o,
     output logic [WIDTH-1:0] rd_data_o,
     input  logic             rd_ready_i,
-    output logic             rd_clearing_o
+    output logic             rd_clearing_o,
+
+    // Scan
+    input logic test_mode_i
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
   localparam int unsigned PtrW = AddrW + 1;
+  // A clear can find a little more than DEPTH words, so the counts behind it take one bit more
+  localparam int unsigned TakenW = PtrW + 1;
   localparam int unsigned SeqW = 2;
   localparam int unsigned SyncStages = 2;
   // The pointers take one stage more than the handshake, so that the read side sees the
@@ -70,6 +78,19 @@ module msl_async_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
+  function automatic logic [TakenW-1:0] taken_to_gray(logic [TakenW-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [TakenW-1:0] taken_from_gray(logic [TakenW-1:0] gray);
+    logic [TakenW-1:0] bin;
+    bin[TakenW-1] = gray[TakenW-1];
+    for (int i = TakenW - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
   // One Gray step forward (00, 01, 11, 10)
   function automatic logic [SeqW-1:0] seq_next(logic [SeqW-1:0] seq);
     return {seq[0], ~seq[1]};
@@ -102,6 +123,12 @@ module msl_async_fifo #(
   logic [    SeqW-1:0] req_wr_sync;
   logic                wr_full;
   logic                wr_push;
+  logic                rd_up_wr_sync;
+  logic [  TakenW-1:0] taken_gray_wr_sync;
+  logic [  TakenW-1:0] taken_wr;
+  logic [  TakenW-1:0] pushed_q;
+  logic [  TakenW-1:0] pushed_d;
+  logic                closing_q;
 
   logic [RdStateW-1:0] rd_state_q;
   logic [RdStateW-1:0] rd_state_d;
@@ -125,6 +152,11 @@ module msl_async_fifo #(
   logic                rd_active;
   logic                rd_empty;
   logic                rd_pop;
+  logic                rd_up_q;
+  logic                rd_pop_q;
+  logic                taken_rst_n;
+  logic [  TakenW-1:0] taken_bin_q;
+  logic [  TakenW-1:0] taken_gray_q;
 
   // Read-side state clock
   logic                rd_state_clk;
@@ -159,6 +191,20 @@ module msl_async_fifo #(
       .rst_ni(wr_rst_ni),
       .d_i   (rd_gray_q),
       .q_o   (rd_gray_wr_sync)
+  );
+
+  // The taken count has the request's stages, so a close sees it final one cycle after the
+  // request that caused it. The up level shuts the write side within two cycles of a read
+  // reset, and the words it takes before then are counted at the clear.
+  msl_sync_bit #(
+      .WIDTH      (TakenW + 1),
+      .STAGES     (SyncStages),
+      .RESET_VALUE('0)
+  ) u_sync_taken (
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   ({rd_up_q, taken_gray_q}),
+      .q_o   ({rd_up_wr_sync, taken_gray_wr_sync})
   );
 
   // Write clear handshake
@@ -229,7 +275,7 @@ module msl_async_fifo #(
   // Write pointer
   assign wr_open       = wr_state_q == WrOpen;
   assign wr_full       = wr_gray_q == {~rd_gray_wr_sync[PtrW-1-:2], rd_gray_wr_sync[PtrW-3:0]};
-  assign wr_ready_o    = wr_open && (req_wr_sync == ack_q) && !wr_full;
+  assign wr_ready_o    = wr_open && (req_wr_sync == ack_q) && rd_up_wr_sync && !wr_full;
   assign wr_push       = wr_valid_i && wr_ready_o;
   assign wr_clearing_o = !wr_open;
 
@@ -248,6 +294,32 @@ module msl_async_fifo #(
     end else begin
       wr_bin_q  <= wr_bin_d;
       wr_gray_q <= bin_to_gray(wr_bin_d);
+    end
+  end
+
+  // Dropped words
+  // We count our pushes on the read side's taken count, and follow that count while closed.
+  // One cycle after we close from open the count has settled, and our words beyond it are
+  // the ones the clear drops.
+  assign taken_wr = taken_from_gray(taken_gray_wr_sync);
+
+  always_comb begin
+    if (!wr_open) begin
+      pushed_d = taken_wr;
+    end else begin
+      pushed_d = pushed_q + TakenW'(wr_push);
+    end
+  end
+
+  assign wr_dropped_o = closing_q ? pushed_q - taken_wr : '0;
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      pushed_q  <= '0;
+      closing_q <= 1'b0;
+    end else begin
+      pushed_q  <= pushed_d;
+      closing_q <= wr_open && (wr_state_d != WrOpen);
     end
   end
 
@@ -361,9 +433,9 @@ module msl_async_fifo #(
 
   // Read clock request
   // Only the synchronizers and these compares run while the read side is stopped. A word in
-  // the FIFO, a write side that closes or serves, and every state of the handshake keep the
-  // gated clock open, so the state never lags an edge of the write side.
-  assign rd_clk_req_o  = (rd_state_q != RdRun) || !rd_served || !rd_empty;
+  // the FIFO, a pop not yet taken, a write side that closes or serves, and every state of the
+  // handshake keep the gated clock open, so the state never lags an edge of the write side.
+  assign rd_clk_req_o  = (rd_state_q != RdRun) || !rd_served || !rd_empty || rd_pop_q;
 
   always_comb begin
     if (rd_state_d != RdRun) begin
@@ -383,6 +455,44 @@ module msl_async_fifo #(
     end
   end
 
+  // Taken count
+  // A word counts as taken one read cycle after its pop, once a consumer that registers it
+  // has kept it, because a read reset in that cycle loses the word there too. The count must
+  // outlive a read reset, so only the write reset clears it, through its own two stages on the
+  // read clock. They are written out here because the pin check of msl_sync_reset fails at the
+  // first read edge when the write reset starts low in simulation.
+  logic [SyncStages-1:0] taken_rst_q;
+
+  always_ff @(posedge rd_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      taken_rst_q <= '0;
+    end else begin
+      taken_rst_q <= {taken_rst_q[SyncStages-2:0], 1'b1};
+    end
+  end
+
+  assign taken_rst_n = test_mode_i ? wr_rst_ni : taken_rst_q[SyncStages-1];
+
+  always_ff @(posedge rd_state_clk or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      rd_up_q  <= 1'b0;
+      rd_pop_q <= 1'b0;
+    end else begin
+      rd_up_q  <= rd_state_d != RdBoot;
+      rd_pop_q <= rd_pop;
+    end
+  end
+
+  always_ff @(posedge rd_state_clk or negedge taken_rst_n) begin
+    if (!taken_rst_n) begin
+      taken_bin_q  <= '0;
+      taken_gray_q <= '0;
+    end else if (rd_pop_q) begin
+      taken_bin_q  <= taken_bin_q + 1'b1;
+      taken_gray_q <= taken_to_gray(taken_bin_q + 1'b1);
+    end
+  end
+
   // Write-side checks
   `MSL_ASSERT(WrNoPushWhenFull, wr_push |-> !wr_full, wr_clk_i, wr_rst_ni)
   `MSL_ASSERT(WrNoPushWhileClearing, wr_clearing_o |-> !wr_ready_o, wr_clk_i, wr_rst_ni)
@@ -391,6 +501,7 @@ module msl_async_fifo #(
   `MSL_ASSERT(WrGrayOneBit, !wr_clearing_o |-> $onehot0(wr_gray_q ^ $past(wr_gray_q)), wr_clk_i,
               wr_rst_ni)
   `MSL_ASSERT(WrGrayMatchesBin, wr_gray_q == bin_to_gray(wr_bin_q), wr_clk_i, wr_rst_ni)
+  `MSL_ASSERT(WrDroppedOnlyAtClose, wr_dropped_o != '0 |-> wr_clearing_o, wr_clk_i, wr_rst_ni)
   `MSL_ASSERT(WrOpenOnlyWhenServed, $rose(wr_open) |-> $past(req_wr_sync) == ack_q, wr_clk_i,
               wr_rst_ni)
   `MSL_ASSERT_KNOWN(WrControlKnown, {wr_valid_i, wr_ready_o, wr_state_q, ack_q}, wr_clk_i,
@@ -409,9 +520,11 @@ module msl_async_fifo #(
   `MSL_ASSERT(RdRequestSkipsAck, rd_state_q inside {RdWait, RdSettle} |-> req_q == seq_skip(base_q),
               rd_clk_i, rd_rst_ni)
   `MSL_ASSERT(RdRunOnlyWhenServed, rd_state_q == RdRun |-> $past(rd_served), rd_clk_i, rd_rst_ni)
-  `MSL_ASSERT(RdStillWithoutRequest, !rd_clk_req_o |=> $stable({rd_state_q, rd_count_q, req_q,
-                                                                base_q, serve_base_q, rd_bin_q}),
-              rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(RdStillWithoutRequest,
+              !rd_clk_req_o |=> $stable({rd_state_q, rd_count_q, req_q, base_q, serve_base_q,
+                                         rd_bin_q, rd_up_q, rd_pop_q}), rd_clk_i, rd_rst_ni)
+  `MSL_ASSERT(TakenStillWithoutRequest, !rd_clk_req_o |=> $stable(taken_bin_q), rd_clk_i,
+              taken_rst_n)
   `MSL_ASSERT_KNOWN(RdValidKnown, rd_valid_o, rd_clk_i, rd_rst_ni)
 
   `MSL_ASSERT(RdValidOnlyOpen, rd_valid_o |-> !rd_clearing_o, rd_clk_i, rd_rst_ni)
@@ -469,6 +582,9 @@ module msl_async_fifo #(
       if (wr_push && wr_fresh_q) begin
         assert (wr_bin_q == '0);
       end
+      if (wr_dropped_o != '0) begin
+        assert (wr_clearing_o);
+      end
     end
   end
 
@@ -490,6 +606,7 @@ module msl_async_fifo #(
         assert (rd_state_q == $past(rd_state_q) && rd_count_q == $past(rd_count_q));
         assert (req_q == $past(req_q) && base_q == $past(base_q));
         assert (serve_base_q == $past(serve_base_q) && rd_bin_q == $past(rd_bin_q));
+        assert (rd_up_q == $past(rd_up_q) && rd_pop_q == $past(rd_pop_q));
       end
     end
   end

@@ -38,6 +38,7 @@ module msl_fe_port
   localparam int unsigned WindowSumW = 7;
   localparam int unsigned PairIndexW = $clog2(PairsPerWord);
   localparam int unsigned LostW = 32;
+  localparam int unsigned DroppedW = $clog2(FifoDepth) + 2;
   // Accepted samples not yet pushed: half pair, delay line, packer and the word register
   localparam int unsigned InFlightMax = 1 + 2 * LineDepth + 2 * (PairsPerWord - 1) + SamplesPerWord;
   localparam int unsigned InFlightW = $clog2(InFlightMax + 1);
@@ -87,15 +88,16 @@ module msl_fe_port
   // FIFO write side
   // Every FIFO clear flushes the whole sample pipeline and restarts packing, parity and the
   // detector at the first sample after the clear.
-  logic         wr_valid;
-  logic         wr_ready;
-  logic         wr_clearing;
-  ring_word_t   wr_word;
+  logic                        wr_valid;
+  logic                        wr_ready;
+  logic                        wr_clearing;
+  logic         [DroppedW-1:0] wr_dropped;
+  ring_word_t                  wr_word;
 
   // Pin capture
-  logic         capture_valid_q;
-  logic         capture_blank_q;
-  sample_slot_t capture_slot_q;
+  logic                        capture_valid_q;
+  logic                        capture_blank_q;
+  sample_slot_t                capture_slot_q;
 
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
@@ -292,7 +294,8 @@ module msl_fe_port
 
   // Lost samples
   // A clear drops every sample the pipeline holds. We count the accepted samples that
-  // have not yet been offered to the FIFO, so the whole flush is counted in one add.
+  // have not yet been offered to the FIFO, so the whole flush is counted in one add. The
+  // words that the clear finds in the FIFO follow one cycle later, still inside the clear.
   logic [InFlightW-1:0] in_flight_q;
   logic [InFlightW-1:0] in_flight_d;
   logic [    LostW-1:0] lost_add;
@@ -304,7 +307,8 @@ module msl_fe_port
     in_flight_d = in_flight_q;
     if (wr_clearing) begin
       in_flight_d = '0;
-      lost_add    = LostW'(in_flight_q) + LostW'(capture_valid_q);
+      lost_add = LostW'(in_flight_q) + LostW'(capture_valid_q)
+          + LostW'({wr_dropped, SampleInWordW'(0)});
     end else begin
       in_flight_d = in_flight_q + InFlightW'(accept);
       if (word_valid_q) begin
@@ -461,6 +465,7 @@ module msl_fe_port
       .wr_data_i     (wr_word),
       .wr_ready_o    (wr_ready),
       .wr_clearing_o (wr_clearing),
+      .wr_dropped_o  (wr_dropped),
       .rd_clk_i      (clk_i),
       .rd_gated_clk_i(core_clk),
       .rd_rst_ni     (rst_ni),
@@ -468,7 +473,8 @@ module msl_fe_port
       .rd_valid_o    (rd_valid),
       .rd_data_o     (word_o.word),
       .rd_ready_i    (core_clk_en),
-      .rd_clearing_o (rd_clearing)
+      .rd_clearing_o (rd_clearing),
+      .test_mode_i   (test_mode_i)
   );
 
   assign word_o.valid = rd_valid && core_clk_en;

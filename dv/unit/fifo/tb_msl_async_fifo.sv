@@ -1,4 +1,4 @@
-// Unit testbench for msl_async_fifo: unrelated clocks, backpressure and one-sided resets
+// Unit testbench for msl_async_fifo: unrelated clocks, backpressure, one-sided resets and drops
 `timescale 1ps / 1ps
 
 module tb_msl_async_fifo;
@@ -14,6 +14,9 @@ module tb_msl_async_fifo;
   localparam int unsigned MinPops = 2000;
   localparam int unsigned MinResets = 10;
   localparam int unsigned ResumePeriods = 25;
+  localparam int unsigned DroppedW = $clog2(Depth) + 2;
+  // Write edges the read reset needs to reach the write side's ready
+  localparam int unsigned ReadDownEdges = 3;
 
   // Run settings
   int unsigned                 seed;
@@ -35,6 +38,7 @@ module tb_msl_async_fifo;
   logic            [Width-1:0] wr_data;
   logic                        wr_ready;
   logic                        wr_clearing;
+  logic         [DroppedW-1:0] wr_dropped;
   logic                        rd_valid;
   logic            [Width-1:0] rd_data;
   logic                        rd_ready;
@@ -61,6 +65,21 @@ module tb_msl_async_fifo;
   bit                          rd_after_reset;
   longint unsigned             last_pop_time;
 
+  // Word accounts per write epoch
+  // The reader registers every word it pops, as the ring does, and keeps it only if the next
+  // read edge comes out of reset. A write epoch that a close ends must have every word it
+  // pushed either kept or reported dropped.
+  int unsigned                 epoch_pushed      [int unsigned];
+  int unsigned                 epoch_kept        [int unsigned];
+  int unsigned                 epoch_dropped     [int unsigned];
+  bit                          epoch_abandoned   [int unsigned];
+  bit                          rd_held;
+  int unsigned                 rd_held_epoch;
+  int unsigned                 rd_down_edges;
+  int unsigned                 epochs_checked;
+  int unsigned                 epochs_with_drops;
+  int unsigned                 kept_in_reset;
+
   msl_sync_reset u_wr_reset (
       .clk_i      (wr_clk),
       .rst_ni     (wr_rst_pin_n),
@@ -85,13 +104,15 @@ module tb_msl_async_fifo;
       .wr_data_i    (wr_data),
       .wr_ready_o   (wr_ready),
       .wr_clearing_o(wr_clearing),
+      .wr_dropped_o (wr_dropped),
       .rd_clk_i     (rd_clk),
       .rd_gated_clk_i(1'b0),
       .rd_rst_ni    (rd_rst_n),
       .rd_valid_o   (rd_valid),
       .rd_data_o    (rd_data),
       .rd_ready_i   (rd_ready),
-      .rd_clearing_o(rd_clearing)
+      .rd_clearing_o(rd_clearing),
+      .test_mode_i  (1'b0)
   );
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
@@ -134,9 +155,43 @@ module tb_msl_async_fifo;
   // Epoch starts when the write side leaves its clear
   always @(negedge wr_clearing) begin
     if (wr_rst_n) begin
+      check_epoch(wr_epoch);
       wr_epoch++;
       epoch_first[wr_epoch] = next_seq;
     end
+  end
+
+  function automatic int unsigned account(ref int unsigned counts[int unsigned],
+                                          input int unsigned epoch);
+    return counts.exists(epoch) ? counts[epoch] : 0;
+  endfunction
+
+  task automatic check_epoch(int unsigned epoch);
+    int unsigned pushed, kept, dropped;
+    if (epoch_abandoned.exists(epoch)) return;
+    pushed  = account(epoch_pushed, epoch);
+    kept    = account(epoch_kept, epoch);
+    dropped = account(epoch_dropped, epoch);
+    if (pushed != kept + dropped) begin
+      fail($sformatf("epoch %0d: %0d words pushed, %0d kept by the reader, %0d reported dropped",
+                     epoch, pushed, kept, dropped));
+    end
+    epochs_checked++;
+    if (dropped != 0) epochs_with_drops++;
+  endtask
+
+  // Drops, and no write once the read reset has reached the write side
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      epoch_abandoned[wr_epoch] = 1'b1;
+    end else if (wr_dropped != 0) begin
+      if (!wr_clearing) fail("drop reported outside a clear");
+      epoch_dropped[wr_epoch] = account(epoch_dropped, wr_epoch) + int'(wr_dropped);
+    end
+    if (wr_rst_n && wr_valid && wr_ready && rd_down_edges >= ReadDownEdges) begin
+      fail($sformatf("write accepted %0d write edges into a read reset", rd_down_edges));
+    end
+    rd_down_edges = rd_rst_n ? 0 : rd_down_edges + 1;
   end
 
   // Writer with a counter payload
@@ -144,6 +199,7 @@ module tb_msl_async_fifo;
     if (wr_valid && wr_ready) begin
       if (!wr_rst_n || wr_clearing) fail("write accepted in reset or clear");
       epoch_of[next_seq] = wr_epoch;
+      epoch_pushed[wr_epoch] = account(epoch_pushed, wr_epoch) + 1;
       next_seq++;
       pushes++;
     end
@@ -162,6 +218,12 @@ module tb_msl_async_fifo;
 
   // Reader and scoreboard
   always @(posedge rd_clk) begin
+    if (rd_held && rd_rst_n) begin
+      epoch_kept[rd_held_epoch] = account(epoch_kept, rd_held_epoch) + 1;
+    end else if (rd_held) begin
+      kept_in_reset++;
+    end
+    rd_held = 1'b0;
     if (rd_valid && rd_clearing) fail("valid while clearing");
     if (rd_clearing) begin
       expect_reload    = 1'b1;
@@ -182,6 +244,10 @@ module tb_msl_async_fifo;
              ));
       end else if (!epoch_of.exists(expect_seq) || epoch_of[expect_seq] != expect_epoch) begin
         fail($sformatf("word %0d was not written in epoch %0d", expect_seq, expect_epoch));
+      end
+      if (epoch_of.exists(rd_data[SeqW-1:0])) begin
+        rd_held       = 1'b1;
+        rd_held_epoch = epoch_of[rd_data[SeqW-1:0]];
       end
       expect_seq++;
       pops++;
@@ -252,9 +318,12 @@ module tb_msl_async_fifo;
     if (wr_resets + rd_resets < MinResets) fail("too few resets");
     if (wr_resets == 0 || rd_resets == 0) fail("a domain was never reset alone");
     if (wr_first_attempts == 0 || rd_first_attempts == 0) fail("no access right after a reset");
+    if (epochs_checked < MinResets) fail($sformatf("only %0d epochs checked", epochs_checked));
     $display(
         "seed %0d: %0d pushed, %0d read, %0d write resets, %0d read resets, %0d resumes, %0d errors",
         seed, pushes, pops, wr_resets, rd_resets, resumes, errors);
+    $display("seed %0d: %0d epochs accounted, %0d with drops, %0d pops lost to a read reset",
+             seed, epochs_checked, epochs_with_drops, kept_in_reset);
     if (errors == 0) begin
       $display("PASS seed %0d", seed);
       $finish;
