@@ -7,7 +7,12 @@ module tb_msl_fe_ring;
   localparam int unsigned MaxFePeriod = 80000;
   localparam int unsigned MinFePeriod = 31250;
   localparam int unsigned SettleFeCycles = 60;
-  localparam int unsigned MaxInFlight = 63;
+  // Every run closes with core-only resets from handshake number 0 and from another number.
+  // Number 0 follows only some releases of both resets, so we try those with the front end
+  // released 0 to 7 sample clocks first, within a few extra phases.
+  localparam int unsigned LastCoreResets = 2;
+  localparam int unsigned ExtraPhases = 16;
+  localparam int unsigned MaxReleaseGap = 7;
   localparam int unsigned PipelineWords = 2;
   localparam int unsigned FlushSlackWords = 20;
 
@@ -299,9 +304,11 @@ module tb_msl_fe_ring;
   bit              last_pin_blank;
   int unsigned     lost_expected;
   int unsigned     accepted_in_segment;
-  int unsigned     accepted_at_clear;
   int unsigned     words_refused;
   longint unsigned fe_cycles;
+  // Judged samples since the front-end reset, and the number of the first one of each segment
+  longint unsigned stream_taken;
+  longint unsigned seg_first_stream[$];
 
   always @(posedge fe_clk) begin
     bit rst_now;
@@ -310,22 +317,23 @@ module tb_msl_fe_ring;
     rst_now   = u_fe.fe_rst_n;
     clear_now = u_fe.wr_clearing;
 
-    if (!rst_now) lost_expected = 0;
+    if (!rst_now) begin
+      lost_expected = 0;
+      stream_taken  = 0;
+    end
     // A segment shorter than the first word has pushed nothing, so the clear drops exactly
     // what it accepted. This happens when the write side opens for a request the read side
     // has already replaced.
-    if (clear_now && !fe_clearing_seen) begin
-      if (accepted_in_segment < SamplesPerWord * (1 + PipelineWords)) begin
-        lost_expected += accepted_in_segment;
-      end else begin
-        accepted_at_clear = accepted_in_segment;
-      end
+    if (clear_now && !fe_clearing_seen &&
+        accepted_in_segment < SamplesPerWord * (1 + PipelineWords)) begin
+      lost_expected += accepted_in_segment;
     end
     if (fe_clearing_seen && !clear_now && rst_now) begin
       fe_segments++;
       seg_first_sample.push_back(ref_slot.size());
       seg_first_pair.push_back(ref_pin.size());
       seg_cfg.push_back(u_fe.cfg_fe);
+      seg_first_stream.push_back(stream_taken);
       accepted_in_segment = 0;
     end
     fe_clearing_seen = clear_now || !rst_now;
@@ -342,6 +350,7 @@ module tb_msl_fe_ring;
 
     // The sample captured at the last edge is judged against this cycle's clearing
     if (stage_two.valid && stage_two.reset_clear && rst_now) begin
+      stream_taken++;
       if (clear_now) begin
         lost_expected++;
       end else begin
@@ -399,6 +408,7 @@ module tb_msl_fe_ring;
   int unsigned     core_segments;
   int unsigned     seg_delivered      [$];
   int              seg_source         [$];
+  longint unsigned seg_words_before   [$];
   longint unsigned model_index;
   longint unsigned core_cycles;
   longint unsigned words_total;
@@ -444,6 +454,7 @@ module tb_msl_fe_ring;
         core_segments++;
         seg_delivered.push_back(0);
         seg_source.push_back(int'(fe_segments) - 1);
+        seg_words_before.push_back(words_total);
         model_index = (model_index + BlockSamples - 1) / BlockSamples * BlockSamples;
       end
       check(clear_start == expect_clear_start, "clear_start_o");
@@ -657,14 +668,32 @@ module tb_msl_fe_ring;
     host_clear <= 1'b0;
   endtask
 
+  // Stream account
+  // Every judged sample since the front-end reset either reached the ring in a word or is in
+  // the lost count. So the stream number of a segment's first sample, less the ring samples
+  // before it and the lost count, stays the same across a core reset.
+  function automatic longint stream_offset(int unsigned lost);
+    int unsigned s;
+    int          source;
+    s      = core_segments - 1;
+    source = seg_source[s];
+    if (source < 0) return -1;
+    return longint'(seg_first_stream[source]) - longint'(SamplesPerWord * seg_words_before[s]) -
+        longint'(lost);
+  endfunction
+
   // Phases
   initial begin
     int unsigned lost_before;
     int unsigned lost_after;
     int unsigned lost_expected_before;
-    int unsigned accepted_before;
     int unsigned ratio_milli;
     int unsigned kind;
+    longint      offset;
+    longint      offset_before;
+    int unsigned core_resets_from_zero;
+    int unsigned core_resets_from_other;
+    int unsigned release_gap;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("phases=%d", phases)) phases = 12;
@@ -713,25 +742,22 @@ module tb_msl_fe_ring;
       end
     join
 
-    for (int phase = 0; phase < phases; phase++) begin
+    for (int phase = 0; ; phase++) begin
       wait_segment_start();
       fe_wait(SettleFeCycles);
       lost_before = lost_count;
+      offset      = stream_offset(lost_before);
       if (phase != 0) begin
         if (kind == 1) begin
-          int unsigned flushed;
-          accepted_before = accepted_at_clear;
-          flushed         = lost_before - lost_after - (lost_expected - lost_expected_before);
-          check(
-              lost_before - lost_after >= lost_expected - lost_expected_before &&
-                    flushed <= MaxInFlight && flushed % 16 == accepted_before % 16,
-              $sformatf(
-              "core reset: lost %0d -> %0d, %0d known, %0d accepted",
-              lost_after,
-              lost_before,
-              lost_expected - lost_expected_before,
-              accepted_before
-              ));
+          check(lost_before - lost_after >= lost_expected - lost_expected_before, $sformatf(
+                "core reset: lost %0d -> %0d, %0d known", lost_after, lost_before,
+                lost_expected - lost_expected_before));
+          check(offset == offset_before, $sformatf(
+                "core reset: first ring sample is stream sample %0d, the lost count accounts for %0d",
+                offset + longint'(SamplesPerWord * seg_words_before[core_segments-1]) +
+                    longint'(lost_before),
+                offset_before + longint'(SamplesPerWord * seg_words_before[core_segments-1]) +
+                    longint'(lost_before)));
         end else begin
           check(lost_before == lost_expected, $sformatf(
                 "front-end reset: lost %0d expected %0d", lost_before, lost_expected));
@@ -756,11 +782,24 @@ module tb_msl_fe_ring;
       lost_after = lost_count;
       check(lost_after == lost_before, $sformatf(
             "samples lost in steady flow: %0d -> %0d", lost_before, lost_after));
-      if (phase + 1 == phases) break;
+      if (phase + 1 >= phases && core_resets_from_zero != 0 && core_resets_from_other != 0) break;
+      if (phase + 1 >= phases + ExtraPhases) break;
 
-      // Reset one side, or both, in mid-traffic
-      kind                 = pick(0, 2);
+      // Reset one side, or both, in mid-traffic. Kind 3 resets both and releases the front
+      // end first.
+      offset_before        = offset;
       lost_expected_before = lost_expected;
+      if (phase + 1 + LastCoreResets < phases) begin
+        kind = pick(0, 2);
+      end else if (core_resets_from_zero == 0 && u_fe.u_fifo.ack_q != '0) begin
+        kind = 3;
+      end else begin
+        kind = 1;
+      end
+      if (kind == 1) begin
+        if (u_fe.u_fifo.ack_q == '0) core_resets_from_zero++;
+        else core_resets_from_other++;
+      end
       #(pick(1, fe_period));
       if (kind != 1) fe_rst_pin_n = 1'b0;
       if (kind != 0) core_rst_pin_n = 1'b0;
@@ -769,7 +808,11 @@ module tb_msl_fe_ring;
       if (kind != 1) fe_wait(pick(1, 30));
       else core_wait(pick(1, 30));
       #(pick(1, fe_period));
-      fe_rst_pin_n   = 1'b1;
+      fe_rst_pin_n = 1'b1;
+      if (kind == 3) begin
+        fe_wait(release_gap);
+        release_gap = (release_gap + 1) % (MaxReleaseGap + 1);
+      end
       core_rst_pin_n = 1'b1;
     end
 
@@ -781,9 +824,14 @@ module tb_msl_fe_ring;
     check(words_total > 1000, "too few words");
     check(straddles > 0, "no blanking pulse straddled a word boundary");
     check(fe_rate_switch == 1'b0, "rate switch");
+    check(core_resets_from_zero != 0 && core_resets_from_other != 0, $sformatf(
+          "core resets from handshake number 0: %0d, from another: %0d", core_resets_from_zero,
+          core_resets_from_other));
     $display("seed %0d: %0d words, %0d segments, %0d straddles, %0d detector pairs, %0d breaks",
              seed, words_total, core_segments, straddles, det_blanks, breaks);
     $display("seed %0d: %0d words refused by the FIFO", seed, words_refused);
+    $display("seed %0d: %0d core resets from handshake number 0, %0d from another", seed,
+             core_resets_from_zero, core_resets_from_other);
     $display("%0d passed, %0d failed", passes, errors);
     if (errors == 0) $display("PASS seed %0d", seed);
     $finish;
