@@ -936,10 +936,14 @@ Unit testbenches
      - what it covers
    * - ``dv/unit/fifo``
      - sample FIFO under random resets of either side, backpressure and clock
-       ratios, with a scoreboard that rejects stale, lost or repeated words
+       ratios, with a scoreboard that rejects stale, lost or repeated words,
+       and the words of every write epoch kept by the reader or reported
+       dropped
    * - ``dv/unit/ring``
      - front-end port, ring and AGC against a front-end model written in the
-       testbench, read back through the lane and capture ports
+       testbench, read back through the lane and capture ports, and after
+       core resets alone from handshake number 0 and from another, the first
+       ring sample against the lost count
    * - ``dv/unit/lane``
      - every tap crossing at every offset in a word, rate carry across a block,
        refused spacing, latch slots, code memory, against a per-sample
@@ -985,7 +989,9 @@ Proofs
      - after a reset of either side, no word written before the clear is read,
        and words are read in order without loss or repetition. The handshake
        that a reset of one side starts ends with the reader at the first word
-       written after it.
+       written after it. A close of the write side reports as dropped exactly
+       the words of its epoch that the reader did not keep, and no word is
+       written from the third write edge inside a read reset.
    * - ``formal/ring``
      - a reader that follows the readiness rule never reads a word that is
        overwritten or not yet written, and reads its stream in order
@@ -1037,7 +1043,8 @@ they carry no coverage points.
      - ``formal/fifo``
      - ``FreshReadStartsEpoch``, ``FreshReadAfterClear``, ``ReadInOrder``,
        ``ReadSameEpoch``, ``ReadDataAsWritten``, ``HandshakeEndsUnread``,
-       ``HandshakeEndsAtNewWord``
+       ``HandshakeEndsAtNewWord``, ``DropsMatchWords``,
+       ``NoPushIntoReadReset``
    * - ``msl_ring_read_checker``, ``msl_top``
      - ``formal/ring``
      - ``LaneReadsWritten``, ``LaneReadsNotOverwritten``,
@@ -1058,8 +1065,11 @@ The samples of a top-level test cannot carry the tags of the FIFO harness, so
 the FIFO checker keeps each tag beside the FIFO word, written at the FIFO's own
 write address. A tag holds the clear generation of each side at the push, a
 first-of-epoch flag and the push count, and every pop is checked against the
-tag at the read address. The one-side reset handshake is followed on the read
-clock, which in the top is the faster one. The ring checker mirrors the ring
+tag at the read address. The write generation of each popped word also tells
+which epoch a kept word belongs to, so the checker can match every close
+against the words pushed, kept and reported dropped in its epoch. The one-side
+reset handshake is followed on the read clock, which in the top is the faster
+one. The ring checker mirrors the ring
 RAM with the word index of the word last written at each address. A lane read
 names its word by the job's block and the lane's word count, and a capture read
 by the capture's word counter, so a read that the readiness rule should not

@@ -1,4 +1,5 @@
-// Sample FIFO checker: clear epochs, word order and the end of a one-side reset handshake
+// Sample FIFO checker: clear epochs, word order, dropped words and the end of a one-side reset
+// handshake
 //
 // We keep a tag beside every FIFO word, written at the FIFO's own write address, holding the
 // clear generations of both sides at the push, a first-of-epoch flag and a push count. The read
@@ -20,6 +21,7 @@ module msl_async_fifo_checker #(
     input logic [WIDTH-1:0] wr_data_i,
     input logic [ PtrW-1:0] wr_ptr_i,
     input logic             wr_clearing_i,
+    input logic [   PtrW:0] wr_dropped_i,
     input logic             rd_clk_i,
     input logic             rd_rst_ni,
     input logic             rd_valid_i,
@@ -185,6 +187,52 @@ module msl_async_fifo_checker #(
       single_rd_closed_q <= single_rd_closed_q || rd_clearing_i;
     end
   end
+
+  // Dropped words
+  // The consumer registers every word it pops and keeps it only if the next read edge is out
+  // of reset, as the ring does. When the write side closes, every word pushed in its epoch must
+  // be kept or reported dropped. An epoch into which a write reset falls is not counted.
+  localparam int unsigned ReadDownEdges = 3;
+
+  count_t      gen_pushed_q = '0;
+  logic        gen_whole_q = 1'b0;
+  count_t      kept_of_gen                 [count_t];
+  logic        rd_held_q = 1'b0;
+  count_t      rd_held_gen_q = '0;
+  int unsigned rd_down_edges_q = 0;
+  logic        drop_wrong_q = 1'b0;
+  logic        push_in_read_reset_q = 1'b0;
+  count_t      kept_now;
+
+  always @(posedge rd_clk_i) begin
+    if (rd_held_q && rd_rst_ni) begin
+      kept_of_gen[rd_held_gen_q] = (kept_of_gen.exists(rd_held_gen_q) ? kept_of_gen[rd_held_gen_q] :
+                                    '0) + 1'b1;
+    end
+    rd_held_q     = rd_rst_ni && rd_take;
+    rd_held_gen_q = rd_tag.wr_gen;
+  end
+
+  assign kept_now = kept_of_gen.exists(wr_gen_q) ? kept_of_gen[wr_gen_q] : '0;
+
+  always_ff @(posedge wr_clk_i) begin
+    drop_wrong_q         <= 1'b0;
+    push_in_read_reset_q <= wr_rst_ni && wr_push && (rd_down_edges_q >= ReadDownEdges);
+    rd_down_edges_q      <= rd_rst_ni ? 0 : rd_down_edges_q + 1;
+    if (wr_gen_step) begin
+      drop_wrong_q <= wr_rst_ni && gen_whole_q
+          && (gen_pushed_q != kept_now + count_t'(wr_dropped_i));
+      gen_pushed_q <= '0;
+      gen_whole_q <= 1'b1;
+    end else begin
+      if (!wr_rst_ni && (gen_pushed_q != '0)) gen_whole_q <= 1'b0;
+      if (wr_push) gen_pushed_q <= gen_pushed_q + 1'b1;
+      if (wr_dropped_i != '0) drop_wrong_q <= 1'b1;
+    end
+  end
+
+  `MSL_ASSERT(DropsMatchWords, !drop_wrong_q, wr_clk_i, wr_rst_ni)
+  `MSL_ASSERT(NoPushIntoReadReset, !push_in_read_reset_q, wr_clk_i, wr_rst_ni)
 
   `MSL_ASSERT(HandshakeEndsUnread, single_end |-> rd_fresh_q, rd_clk_i, rd_rst_ni)
   `MSL_ASSERT(HandshakeEndsAtNewWord, single_end && rd_valid_i |-> wr_seq_q != wr_open_seq_q,

@@ -11,6 +11,7 @@ bind msl_async_fifo msl_async_fifo_checker #(
     .wr_data_i    (wr_data_i),
     .wr_ptr_i     (wr_bin_q),
     .wr_clearing_i(wr_clearing_o),
+    .wr_dropped_i (wr_dropped_o),
     .rd_clk_i     (rd_clk_i),
     .rd_rst_ni    (rd_rst_ni),
     .rd_valid_i   (rd_valid_o),
