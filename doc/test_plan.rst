@@ -170,6 +170,15 @@ a settled design.
      - each reset alone in mid-traffic from one core cycle to three sample
        periods, staggered releases, an access in the first cycle after each
        reset, stream break, stopped sample clock
+   * - ``fe_core_reset``
+     - core resets alone of 4 to 43 core cycles with a sample on every sample
+       clock (300 MHz against a 450 MHz core), each asserted fewer than 16
+       samples after a 200-cycle pause that empties the FIFO. Five power-ups
+       release the front end three sample clocks before the core, and three
+       core resets follow each one. After each reset, sample index 0 must be
+       the first pin sample after those written before it and those counted
+       in ``FE_LOST``, which ``SAMPLE_INDEX`` at the next pause and the
+       records of a channel started at block 0 check against the model
    * - ``reset_dma``
      - a core reset with DMA bursts in flight on every AXI channel, reset
        values after it, rings and channels restarted bit-exact
