@@ -308,7 +308,7 @@ module tb_msl_fe_ring;
   longint unsigned fe_cycles;
   // Judged samples since the front-end reset, and the number of the first one of each segment
   longint unsigned stream_taken;
-  longint unsigned seg_first_stream[$];
+  longint unsigned seg_first_stream    [$];
 
   always @(posedge fe_clk) begin
     bit rst_now;
@@ -742,7 +742,7 @@ module tb_msl_fe_ring;
       end
     join
 
-    for (int phase = 0; ; phase++) begin
+    for (int phase = 0;; phase++) begin
       wait_segment_start();
       fe_wait(SettleFeCycles);
       lost_before = lost_count;
@@ -750,14 +750,18 @@ module tb_msl_fe_ring;
       if (phase != 0) begin
         if (kind == 1) begin
           check(lost_before - lost_after >= lost_expected - lost_expected_before, $sformatf(
-                "core reset: lost %0d -> %0d, %0d known", lost_after, lost_before,
-                lost_expected - lost_expected_before));
+                "core reset: lost %0d -> %0d, %0d known",
+                lost_after,
+                lost_before,
+                lost_expected - lost_expected_before
+                ));
           check(offset == offset_before, $sformatf(
                 "core reset: first ring sample is stream sample %0d, the lost count accounts for %0d",
                 offset + longint'(SamplesPerWord * seg_words_before[core_segments-1]) +
                     longint'(lost_before),
                 offset_before + longint'(SamplesPerWord * seg_words_before[core_segments-1]) +
-                    longint'(lost_before)));
+                    longint'(lost_before)
+                ));
         end else begin
           check(lost_before == lost_expected, $sformatf(
                 "front-end reset: lost %0d expected %0d", lost_before, lost_expected));
@@ -825,8 +829,10 @@ module tb_msl_fe_ring;
     check(straddles > 0, "no blanking pulse straddled a word boundary");
     check(fe_rate_switch == 1'b0, "rate switch");
     check(core_resets_from_zero != 0 && core_resets_from_other != 0, $sformatf(
-          "core resets from handshake number 0: %0d, from another: %0d", core_resets_from_zero,
-          core_resets_from_other));
+          "core resets from handshake number 0: %0d, from another: %0d",
+          core_resets_from_zero,
+          core_resets_from_other
+          ));
     $display("seed %0d: %0d words, %0d segments, %0d straddles, %0d detector pairs, %0d breaks",
              seed, words_total, core_segments, straddles, det_blanks, breaks);
     $display("seed %0d: %0d words refused by the FIFO", seed, words_refused);
