@@ -677,7 +677,11 @@ module tb_msl_fe_ring;
     int          source;
     s      = core_segments - 1;
     source = seg_source[s];
-    if (source < 0) return -1;
+    if (source < 0) begin
+      errors++;
+      $display("ERROR @%0t seed %0d: core segment %0d has no front-end segment", $time, seed, s);
+      return 0;
+    end
     return longint'(seg_first_stream[source]) - longint'(SamplesPerWord * seg_words_before[s]) -
         longint'(lost);
   endfunction
