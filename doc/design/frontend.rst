@@ -408,19 +408,20 @@ running tasks, and ``bmc`` and ``gated`` check it from reset.
 
 A depth of N holds steps 0 to N - 1. In the running tasks a write-side
 handshake therefore completes only if its reset asserts by step 4, and a
-read-side one by step 10. ``running`` and ``running_gated`` passed in 35 and
-38 minutes (22 and 25 minutes of CPU) on a shared machine. The copy whose
+read-side one by step 10. ``running`` and ``running_gated`` pass in 72 and
+94 minutes (70 and 92 minutes of CPU) on a shared machine. The copy whose
 request left out the states before ``RdRun`` fails ``running_gated`` at step
 13.
 
 The cover tasks (``cover`` to depth 64 and ``running_cover`` to depth 40, both
 in ``make formal``) check that every case above stays reachable. From reset
 the cover task also reaches the first read after both resets (step 33) and a
-read after a reset in the middle of a handshake (step 35). Every task is
-bounded, not a proof. A k-induction proof would need invariants over the
-synchronizer contents, the Gray pointers, the request and acknowledge numbers
-of both sides and the tagged words in the memory, and these have not been
-written. An IC3 run (``abc pdr``) on the free-clock harness without them was
+read after a reset in the middle of a handshake (step 35). A close of the
+write side that drops words comes at step 22 from reset and at step 6 from a
+running FIFO. Every task is bounded, not a proof. A k-induction proof would
+need invariants over the synchronizer contents, the Gray pointers, the request
+and acknowledge numbers of both sides and the tagged words in the memory, and
+these have not been written. An IC3 run (``abc pdr``) on the free-clock harness without them was
 stopped after 45 minutes with no result.
 
 Blocks before a clear
