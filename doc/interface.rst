@@ -123,9 +123,10 @@ domain is in reset or clearing, is counted in ``FE_LOST`` and dropped. Packing
 restarts at sample 0 of a fresh word when the FIFO leaves its clear, so every
 sample that has not yet entered the FIFO in a word at that time (the partial
 word and the blanking delay line) is dropped and counted too. A clear also
-empties the FIFO, and the samples of the words it finds there are counted. The
-write side takes no word while the core is in reset, so the sample taken after
-all those counted is sample index 0.
+empties the FIFO, and the samples of the words it finds there are counted.
+The write side stops taking words within three sample clocks of a core reset,
+and the words that enter before then are counted at the clear too, so the
+sample taken after all those counted is sample index 0.
 
 AGC statistics
 ~~~~~~~~~~~~~~

@@ -299,7 +299,10 @@ weakness found by a test, a proof or by reading the design.
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
 - The whole top was synthesized and timed on revision 7f9c252, whose RTL is
-  that of 1342df1. No layout covers that RTL, and the only gate-level runs on
+  that of 1342df1. The sample FIFO (its taken count and the reset synchronizer
+  behind it), the measurement slots (the latch table) and the DMA writer
+  changed after it, and no synthesis covers the current RTL. No layout covers
+  that RTL, and the only gate-level runs on
   it are the three ``uc4_power`` groups of ``make power``. The core reset is
   unbuffered until placement, so the top's timing treats it as ideal.
   The scheduler alone misses its own port budget by 48.9 ps on

@@ -73,21 +73,22 @@ one in full.
 | records against the reference model | bit-exact | every epoch, measurement and navigation-bit record of every top-level test | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact (`track_64ch`), 448 closed-loop records (`loop_64ch`) | `make test` |
 | lane enable, use case 4 | at most 3% of core cycles | 1.38% continuous, 0.17% duty-cycled (`uc4_power`) | `make test` |
-| duty-cycled against continuous dynamic power, use case 4 | below 40% | 39.7% for the eight units simulated as gates on revision 9ccc121; the whole design is not measured | `make power` |
+| duty-cycled against continuous dynamic power, use case 4 | below 40% | not met: `make power` fails because five units ran as RTL; best figure 39.4% for the eight units simulated as gates (revision 35cca87, netlists of 7f9c252) | `make power` |
 | duty cycle over several off intervals | records bit-exact, no overrun | `duty_12ch`, `nav_duty`, `duty_latch`, and starts near an off interval (`duty_start_wake_end`, `duty_start_off_early`) | `make test` |
 | sample-rate switch with 12 channels tracking | records bit-exact, PLL lock held | 948 epoch and 36 measurement records over three switches, lock held (`rs_switch`) | `make test` |
 | use case 5, run-time changes | untouched channels bit-exact | 5,081 records over 117 commands (`uc5_mixed`) and three directed tests | `make test` |
 | sample-to-ring latency | at most 40 sample plus 10 core clocks | at most 94.1% of the bound (`ring_latency`) | `make test` |
 | lane cycles per block | at most 72 | every block within 72 (`dv/unit/lane`) | `make test` |
 | use case 1, four channels, 2 s after handoff | PLL lock held, code-phase rms within 10% of double precision | every channel in PLL lock from the handoff at 1,501 ms, largest excursion 0.083 cycle, code-phase ratio 1.098, 14,998 records bit-exact (revision 1342df1) | `make uc1` |
-| cold acquisition, 64 bins at 1 ms | at most 560,000 core cycles | 528,437 cycles (`acq_cold_64ch`) | `make test` |
-| use case 2, 40 trials at 40 dB-Hz | at least 38 in the right bin within half a chip | 39 of 40, 40 within one bin, every trial bit-exact; the miss is 12 Hz from a bin edge (revision 1342df1) | `make uc2` |
+| cold acquisition, 64 bins at 1 ms | at most 560,000 core cycles | 528,437 cycles at 1 ms x 1 dwell (`acq_cold_64ch`) | `make test` |
+| use case 2 with the search that fits the cycle budget (1 ms x 1 dwell) | at least 38 of 40 in the right bin within half a chip | not met: 4 of 40, 5 within one bin, every trial bit-exact, 527,097 cycles each (revision 6f77ba6) | `make uc2 UC2_DWELLS=1` |
+| use case 2 with the search that reaches the rate (1 ms x 20 dwells) | at most 560,000 core cycles | not met: 10,514,182 cycles; 39 of 40 in the right bin within half a chip, 40 within one bin, every trial bit-exact (revision 7f9c252) | `make uc2` |
 | use case 3, records and bits by DMA, frame sync in both polarities | field for field | frame sync in both polarities, across off intervals and after carrier slips, every record of the nine long tests bit-exact (revision 1342df1) | `make test-long` |
-| ring re-enabled with bursts in flight, error response with later bursts in flight, register access to a silent unit, period written while the latch runs, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `ring_error_inflight`, `dv/unit/host`, `meas_period_live`, `acq_abort_capture` | `make test` |
+| ring re-enabled with bursts in flight, error response with later bursts in flight, register access to a silent unit, period written while the latch runs, latch loaded with records pending, core reset with samples flowing, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `ring_error_inflight`, `dv/unit/host`, `meas_period_live`, `meas_reload`, `fe_core_reset`, `acq_abort_capture` | `make test` |
 | loop-engine grant bound | 8N cycles plus latency | proved at 8 and 64 channels (arbiter) and 4 and 8 (engine) | `make formal` |
 | scheduler pick and ring reader | oldest eligible block; no word used twice or skipped | proved at 4 channels and a 16-word ring | `make formal` |
-| core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 754,487 cells (revision cec4cc3) | `make synth` |
-| flops on the free-running core clock | at most 100 | 49 (revision cec4cc3) | `make synth` |
+| core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 754,487 cells; clock crossings within one core period with 1,829.6 ps of slack, no failing endpoint (revision 7f9c252, RTL before the FIFO, latch-slot and DMA-writer changes) | `make synth` |
+| flops on the free-running core clock | at most 100 | 49 (revision 7f9c252); the FIFO change since adds two reset-synchronizer flops on the core clock, not yet counted by a run | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | five units or parts routed clean, the rest not routed | `make pnr` |
 | line and branch coverage | 90% each | 97.8% of lines, 96.0% of branches (revision 1342df1) | `make coverage` |
 | mutants | 30, at most two waived | 29 killed, M01 waived | `make mutants` |
@@ -98,12 +99,13 @@ One line each; `doc/results.rst` gives the reason and the detail of every
 item.
 
 - `make pnr` does not pass: five units or parts are routed clean, the others are not routed, and the large units' top levels are in no layout.
-- Use-case-4 power (39.7% against below 40%) counts only the units that `make power` simulates as gates; data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL.
+- Use-case-4 power is not met: `make power` (and so a whole-top `make pnr`) fails because data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL; the best figure is 39.4% for the units simulated as gates.
+- No one search meets use case 2: 1 ms x 1 dwell fits 560,000 cycles but finds 4 of 40, and 1 ms x 20 dwells finds 39 of 40 in 10,514,182 cycles.
 - In an off interval the front-end port keeps capturing on `fe_clk_i`, 32 synchronizers stay on the free-running clock, and the ring macros are clocked for every word.
-- No layout or gate-level run covers the current RTL, and the scheduler alone misses its own port budget by 48.9 ps on a path that meets in the linked top.
+- No layout or gate-level run and no synthesis covers the current RTL (the sample FIFO, measurement slots and DMA writer changed after the last `make synth`), and the scheduler alone misses its own port budget by 48.9 ps on a path that meets in the linked top.
 - `make gate-test` has not run on the whole top as gates, and `make gate-reset` ran on netlists from before the RAM wrapper's hold register.
 - The gate checks do not cover outputs that a gated unit forms from its inputs, and the formal harnesses leave `clk_req_o` open.
-- The clock crossings are bounded to one core period in the SDC, and no synthesis of the linked top has been timed with that bound.
+- The linked top met the one-core-period bound on the clock crossings (1,829.6 ps, revision 7f9c252) before the sample FIFO gained its taken count, and no routed unit has been timed against the bound.
 - The loop engine is 96,016 cells against the architecture's estimate of about 50,000.
 - Software rules that the hardware does not check remain from the power review (rows P1 to P13 of `doc/design_review.rst`).
 - An `AT_EPOCH` setting must be written before the block holding its boundary is picked, up to about 60 cycles before the lane starts it.
@@ -115,12 +117,14 @@ item.
 - The use-case-1 code-phase ratio is judged over the four channels together and is close to its limit.
 - The C/N0 field carries the narrow-wide power ratio, converted to dB-Hz by software.
 - Whether a stop met a record inside the loop engine is not observed by `loop_restart`.
-- A Doppler near a 500 Hz bin edge lands in the neighbouring bin a few percent of the time, so use case 2 has a margin of one trial.
+- A Doppler near a 500 Hz bin edge lands in the neighbouring bin a few percent of the time, so the 20-dwell search has a margin of one trial.
 - A snapshot start more than about 1,070 s ahead of the writer is not supported.
 - Data extraction follows one frame-sync candidate at a time, and a gap of 6,000 epochs or more drops frame sync.
 - Frame sync needs at least 7 s of signal, so its tests run in `make test-long`, outside CI.
 - Coverage is measured from the top-level tests only; several clamp arms of the loop functions show no hits and are not excluded.
 - The sample-FIFO check is bounded, not a proof, and skew between the bits of a crossing vector is not modelled.
+- The long FIFO proof tasks (`running`, `running_gated` of `make formal-long`) last passed before the taken count's reset synchronizer moved into its wrapper, and the words a clear finds in the FIFO are counted by the unit benches (`dv/unit/fifo`, `dv/unit/ring`), not by a top-level test.
+- A channel holding a measurement record does not take a new latch that a load puts close behind, and a fifth latch with records pending is taken by no channel (a software rule, asserted); no top-level test reaches either.
 - Two checker rules (the scheduler's wait for a block in the lane, the loop rule for a stopping channel with records in flight) are stressed by no test.
 - The scheduler's earliest-deadline pick is proved at 4 channels only.
 - M01 is waived on a Yosys `equiv_induct` proof whose script is not committed.
