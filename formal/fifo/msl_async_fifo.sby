@@ -100,7 +100,7 @@ running_start: connect -nounset -set dut_taken_gray u_dut.taken_gray_q
 running_start: connect -nounset -set dut_taken_stages u_dut.u_sync_taken.stage_q
 running_start: connect -nounset -set dut_pushed u_dut.pushed_q
 running_start: connect -nounset -set dut_closing u_dut.closing_q
-running_start: connect -nounset -set dut_taken_reset_stages u_dut.u_sync_taken_reset.stage_q
+running_start: connect -nounset -set dut_taken_reset_stages u_dut.taken_rst_q
 running_start: cd ..
 
 prep -top msl_async_fifo_formal

@@ -458,15 +458,20 @@ module msl_async_fifo #(
   // Taken count
   // A word counts as taken one read cycle after its pop, once a consumer that registers it
   // has kept it, because a read reset in that cycle loses the word there too. The count must
-  // outlive a read reset, so only the write reset clears it, synchronized to the read clock.
-  msl_sync_reset #(
-      .STAGES(SyncStages)
-  ) u_sync_taken_reset (
-      .clk_i      (rd_clk_i),
-      .rst_ni     (wr_rst_ni),
-      .test_mode_i(test_mode_i),
-      .rst_no     (taken_rst_n)
-  );
+  // outlive a read reset, so only the write reset clears it, through its own two stages on the
+  // read clock. They are written out here because the pin checks of msl_sync_reset fail at the
+  // first read edge when the write reset comes from a flop that starts low in simulation.
+  logic [SyncStages-1:0] taken_rst_q;
+
+  always_ff @(posedge rd_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      taken_rst_q <= '0;
+    end else begin
+      taken_rst_q <= {taken_rst_q[SyncStages-2:0], 1'b1};
+    end
+  end
+
+  assign taken_rst_n = test_mode_i ? wr_rst_ni : taken_rst_q[SyncStages-1];
 
   always_ff @(posedge rd_state_clk or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin

@@ -29,9 +29,7 @@ module msl_sync_reset #(
     $error("msl_sync_reset needs at least two stages");
   end
 
-  // A reset pin driven by a flop that starts low in simulation gives no falling edge, so the
-  // stages take it only at the first clock edge. The check therefore looks one edge later.
-  `MSL_ASSERT(ResetFollowsPin, !rst_ni |=> !rst_no, clk_i, 1'b1)
+  `MSL_ASSERT(ResetFollowsPin, !rst_ni |-> !rst_no, clk_i, 1'b1)
   `MSL_ASSERT(ReleaseAfterStages, $rose(rst_no) && !test_mode_i |-> $past(rst_ni, STAGES - 1),
               clk_i, 1'b1)
 
