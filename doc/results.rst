@@ -302,9 +302,9 @@ weakness found by a test, a proof or by reading the design.
   that of 1342df1. The sample FIFO (its taken count and the reset synchronizer
   behind it), the measurement slots (the latch table) and the DMA writer
   changed after it, and no synthesis covers the current RTL. No layout covers
-  that RTL, and the only gate-level runs on
-  it are the three ``uc4_power`` groups of ``make power``. The core reset is
-  unbuffered until placement, so the top's timing treats it as ideal.
+  that RTL, and the only gate-level runs on it are the three ``uc4_power``
+  groups of ``make power``. The core reset is unbuffered until placement, so
+  the top's timing treats it as ideal.
   The scheduler alone misses its own port budget by 48.9 ps on
   ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top.
 - The loop engine is 96,016 cells against the architecture's estimate of

@@ -124,7 +124,7 @@ item.
 - Coverage is measured from the top-level tests only; several clamp arms of the loop functions show no hits and are not excluded.
 - The sample-FIFO check is bounded, not a proof, and skew between the bits of a crossing vector is not modelled.
 - The reset stages of the sample FIFO's taken count are written out in `msl_async_fifo` instead of `msl_sync_reset`, whose pin checks fail at the first edge when the pin comes from a flop that starts low in simulation.
-- The long FIFO proof tasks (`running`, `running_gated` of `make formal-long`) take 72 and 94 minutes, and the words a clear finds in the FIFO are counted by the unit benches (`dv/unit/fifo`, `dv/unit/ring`), not by a top-level test.
+- The words a clear finds in the sample FIFO are counted by the unit benches (`dv/unit/fifo`, `dv/unit/ring`); `fe_core_reset` checks only that no word enters during a core reset.
 - A channel holding a measurement record does not take a new latch that a load puts close behind, and a fifth latch with records pending is taken by no channel (a software rule, asserted); no top-level test reaches either.
 - Two checker rules (the scheduler's wait for a block in the lane, the loop rule for a stopping channel with records in flight) are stressed by no test.
 - The scheduler's earliest-deadline pick is proved at 4 channels only.
