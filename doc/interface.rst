@@ -1392,22 +1392,24 @@ Rate switch, measurement and power
   ``MEAS_STATUS`` or ``MEAS_DONE``, although its records can still reach
   ring 1. Channels that took a latch before the load still write its
   measurement records to ring 1, with that latch's sample and sequence
-  number, and no latch counts them. The one exception is a block that took
-  the old latch in the lane and ends only after the new latch has also
-  advanced, which needs a ``MEAS_FIRST`` more than 67,584 samples behind the
-  writer. Its channel writes no record for the old latch. A load leaves
+  number, and no latch counts them, however many loads and advances come
+  between a channel's latch sample and its record. A load leaves
   ``MEAS_STATUS`` as it is, and a latch that completes in the cycle of the
   load still sets ``MEAS_STATUS`` and ``MEAS_DONE``.
 - A channel holds at most one pending measurement record, from the latch
-  sample it passes until its marked record is made. A channel that passes a
-  new latch sample while it holds one does not take the new latch, which
-  completes without it. Only a load can put a latch sample that close behind
-  the last one.
-- The unit keeps the samples of at most four latches with records pending,
-  the current one included. Software must not load the latch while three
-  earlier latches still have records pending. A latch that finds no room is
-  taken by no channel, so it writes no records and completes with a count of
-  0, and no record is ever given the sample of another latch.
+  sample it passes until its marked record has been joined into the
+  measurement record. Software must not load a ``MEAS_FIRST`` that lies less
+  than 131,072 samples (the minimum period) after the sample of an earlier
+  latch that the writer has reached (``SAMPLE_INDEX``). Then no channel
+  reaches a latch sample while it holds a record. If a load breaks the rule, a channel that reaches
+  the new latch sample while it holds a record does not take the new latch:
+  no epoch record of the channel carries ``LATCH_MARKER`` for it, the channel
+  writes no measurement record of it, and the latch completes without it.
+  That is always so when the channel reaches the new latch sample in or
+  before the block in which the lane posts the marked record of the latch it
+  holds. In a later block it depends on how long that record takes through
+  the loop engine and data extraction. An epoch record carries
+  ``LATCH_MARKER`` exactly when a measurement record is joined from it.
 - Clearing ``MEAS_CTRL.ENABLE`` stops the latch where it is. It no longer
   advances and no further channel takes it. A latch that has already advanced
   still completes and sets ``MEAS_STATUS`` and ``MEAS_DONE``. Channels that

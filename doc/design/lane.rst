@@ -148,9 +148,12 @@ take effect at the next block's first sample.
 When the latch sample lies in the block, the slot is written from S3 with the
 prompt phase, prompt epoch, carrier phase and cycles and both increments of that
 sample. The marker goes to the first boundary strictly after it. The slot also
-carries the latch id that the front took with the latch at the start of the
-job, so the measurement unit can tell which latch it belongs to when a load
-arrives while the job runs.
+carries the low 32 bits of the latch sample, its sequence number and its id,
+which the front took with the latch at the start of the job, so the record
+keeps its latch when a load or advance arrives while the job runs. The front
+takes the latch only when the measurement unit shows no slot held for the
+job's channel and generation (``hold_i``), so a block whose channel still holds
+an earlier latch's slot neither marks a record nor writes a slot.
 
 Context fields
 --------------

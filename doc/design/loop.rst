@@ -505,15 +505,17 @@ Measurement latch
 
 ``msl_meas`` holds two modules. ``msl_meas_latch`` keeps the latch sequence,
 its rate-switch conversion, the nearness towards the lane and the latch after
-the current one. ``msl_meas_slots`` holds the slots, the latch table, the join
+the current one. ``msl_meas_slots`` holds the slots, the join
 queue, the record assembly and the completion count. Each reports its own work, and
 ``msl_meas`` raises ``busy_o`` when either does.
 
 ``enable_set_i`` loads the latch with ``MEAS_FIRST`` and sequence 0, and
 ``latch_o.valid`` stays high while ``MEAS_CTRL.ENABLE`` is set. Besides the
 sequence number, which restarts at every load, each latch gets a 16-bit id that
-steps by one at every load and every advance. The lane sees only the id
-(``latch_o.id``) and hands it back with the slot. The latch is
+steps by one at every load and every advance. The lane takes the sample,
+sequence number and id of the latch together at the start of a job
+(``latch_o``) and hands the low 32 bits of the sample, the sequence number and
+the id back with the slot. The latch is
 kept as 64 integer and 16 fraction bits. Every load or advance copies
 ``MEAS_PERIOD_INT`` and ``MEAS_PERIOD_FRAC`` into the unit in that cycle, and
 we then build the next latch from the copy and the advance threshold (latch
@@ -534,49 +536,53 @@ Slots and records
 
 Slot writes of the current generation are registered and written into a
 64 x 256 ``msl_ram_1p``. Per channel we keep a valid flag, a live flag, the
-generation and the latch table entry in flops. A valid slot is discarded when its channel becomes idle or
-changes generation, because its marked record can no longer come, unless a
-record of the channel is still in data extraction (``in_flight_i``).
+generation and a flag for a slot of the current latch in flops. A valid slot is
+discarded when its channel becomes idle or changes generation, because its
+marked record can no longer come, unless a record of the channel is still in
+data extraction (``in_flight_i``).
 
 An output record of the loop engine with ``latch_marker`` set claims the slot of
 its channel when the slot is valid and of the same generation. The claim goes
 into a two-entry queue, because a slot write has the RAM port first. The record
-is assembled from the slot, the marked record and the sample and sequence number
-of the latch that the slot took, and is encoded as in the measurement record of
-the interface document. The marked record arrives as ``data_out_t`` from data
-extraction, and its data-extraction fields fill beats 6 and 7.
+is assembled from the slot and the marked record, and is encoded as in the
+measurement record of the interface document. The marked record arrives as
+``data_out_t`` from data extraction, and its data-extraction fields fill beats
+6 and 7.
 
-A load can come while slots of the current latch, or of a latch that has
-advanced, still wait for their marked records. Their records must keep their own
-latch, so every slot points to one of the four entries of a latch table. An
-entry holds the sample and sequence number of one latch for as long as a live
-slot points to it. The current latch owns an entry too, but it is read from the
-latch registers, and its entry is written when the next latch starts. At every load or advance the new latch takes the lowest entry that
-is neither the current one nor pointed to by a live slot.
+Every slot carries its own latch: the low 32 bits of the latch sample and the
+sequence number, which the lane took with the latch at the start of its job.
+So a slot is never refused because loads or advances came while its job ran,
+and its record keeps its latch across any number of them. The upper 32 bits of
+the sample are rebuilt when the record is assembled, from the writer index: the
+lane takes a latch only in a block the writer has completed, and the record is
+joined about two epochs later, so the sample lies less than 2^32 samples behind
+the writer and the upper half is the writer's, less one when the low half of the
+sample is above the writer's low half. The slot's 256 bits hold exactly the
+lane's ``meas_slot_t``. The id serves the count alone: a slot whose id is the
+current one counts towards the current latch. A slot of an older id comes only
+from a job that took its latch before a load (assertion
+``LateSlotOnlyAcrossLoad``), and no latch counts it.
 
-A slot write looks up its entry by the id it carries. A slot with the current
-id goes to the current entry. A slot with the id before it goes to the previous
-entry, which only happens when a lane job took the latch before a load and
-wrote its slot after it. Any other slot is refused. For example, suppose latch
-7 (id 12) has slots pending in channels 3 and 5 when the host loads a new
-first latch. The new latch gets sequence 0, id 13 and a free entry, while
-channels 3 and 5 keep pointing to the entry of id 12. Their records later carry
-sequence 7 and the sample of latch 7, and the new latch counts neither.
+A channel holds one slot, from the slot write until its record is assembled.
+``hold_o`` shows the live flag and generation of every channel's slot to the
+lane, and the lane does not take a latch for a job whose channel holds a slot
+of the job's generation. The lane's marker and the slot therefore always go
+together: an epoch record carries ``latch_marker`` exactly when a slot waits
+for it. A slot reaches the unit at least two cycles before the next job of its
+channel starts, because that job waits for the write-back of the job that
+wrote it, so the flag is in place in time (assertion ``SlotNeverHeld``).
 
-The table is exact as long as at most three latches besides the current one
-have live slots at any load or advance. Each load that meets pending slots
-uses up to two entries (the current latch and one that has advanced), so in
-practice the host can load once more while the slots of an earlier load are
-still pending. A load or advance that finds no free entry leaves the new latch
-without one (assertion ``LatchTableRoom``). Its slots are then refused until
-the next load or advance, so those channels write no record for it and it
-completes with a lower count. No record ever takes the sample of another
-latch.
-
-A channel holds one slot. When a load puts the new latch before the marked
-record of a slot that the channel still holds, the new slot is refused, so the
-older latch keeps its record and the channel writes none for the new one.
-Without a load this never happens (assertion ``SlotHeldOnlyAcrossLoad``).
+Under the interface rule that a load stays 131,072 samples clear of every
+latch sample the writer has reached, a channel never meets a latch while it
+holds a slot. The marked record of a latch at S is the record of the epoch
+that begins at the first boundary after S, and the lane posts it at the late
+crossing at the end of that epoch, less than two code periods and one block
+after S: under 66,560 samples (65 blocks) at 32 MHz, with a margin of over
+1,000 samples for the code Doppler. The
+remaining 64,512 samples or more are at least 63 blocks of the same channel,
+at least 63 x 64 lane cycles, before the lane reaches the new latch, against
+the 8N + 64 cycles (576 at 64 channels) that the loop engine takes to
+acknowledge the record and the few cycles of data extraction and the join.
 
 A latch completes once it has advanced and every slot that took it has been
 joined or discarded. The record count counts every record of that latch,
