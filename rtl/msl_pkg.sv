@@ -425,11 +425,16 @@ package msl_pkg;
     logic        open_loop;
   } host_loop_t;
 
-  // Measurement latch slot, written by the lane at the latch sample
+  // Measurement latch slot, written by the lane at the latch sample. It carries the low half of
+  // the latch sample and the sequence number of the latch that the job took.
+  localparam int unsigned LatchLowW = 32;
+
   typedef struct packed {
     chan_t chan;
     gen_t gen;
     logic [15:0] latch_id;
+    logic [LatchLowW-1:0] latch_low;
+    logic [15:0] latch_seq;
     code_phase_t code_phase;
     logic [EpochCountW-1:0] epoch_count;
     logic [NcoW-1:0] carr_phase;
@@ -579,13 +584,20 @@ package msl_pkg;
     logic                       done;
   } meas_done_t;
 
-  // Measurement latch: strobe, latch sample, the writer position it waits for, and latch id
+  // Measurement latch: strobe, latch sample, the writer position it waits for, id and sequence
   typedef struct packed {
-    logic                  valid;
+    logic          valid;
     sample_index_t sample;
-    sample_index_t         after;
-    latch_id_t             id;
+    sample_index_t after;
+    latch_id_t     id;
+    latch_seq_t    seq;
   } meas_latch_t;
+
+  // Slot held by a channel in the measurement unit, shown to the lane
+  typedef struct packed {
+    logic held;
+    gen_t gen;
+  } meas_hold_t;
 
   // Fixed read latency of the ring ports, request cycle to data
   localparam int unsigned RingReadLatency = 2;

@@ -244,7 +244,8 @@ module msl_top
   spacing_refusal_t spacing_refused;
   epoch_ack_write_t ack;
   sched_status_t    sched_status;
-  meas_latch_t      latch;
+  meas_latch_t                        latch;
+  meas_hold_t       [NumChannels-1:0] meas_hold;
   meas_slot_write_t slot;
   logic             lane_busy;
   loop_out_write_t  out;
@@ -326,6 +327,7 @@ module msl_top
       .wb_o             (wb),
       .rec_o            (rec),
       .latch_i          (latch),
+      .hold_i           (meas_hold),
       .slot_o           (slot),
       .spacing_refused_o(spacing_refused),
       .busy_o           (lane_busy),
@@ -452,6 +454,7 @@ module msl_top
       .rs_i          (rs_meas),
       .sample_index_i(sample_index),
       .latch_o       (latch),
+      .hold_o        (meas_hold),
       .slot_i        (slot),
       .out_valid_i   (data_valid),
       .out_i         (data_out),

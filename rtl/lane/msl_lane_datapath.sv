@@ -121,8 +121,8 @@ module msl_lane_datapath
           s3_phase_q[k] <= s2_low_q[k%QuarterSamples] + quad[k/QuarterSamples];
         end
         // Carrier state of the latch sample only
-        s3_carr_phase_q  <= carr_i.sample_phase[s2_q.latch_sample];
-        s3_carr_delta_q  <= carr_i.cycle_delta[s2_q.latch_sample];
+        s3_carr_phase_q  <= carr_i.sample_phase[s2_q.latch_low[SampleInWordW-1:0]];
+        s3_carr_delta_q  <= carr_i.cycle_delta[s2_q.latch_low[SampleInWordW-1:0]];
         s3_carr_cycles_q <= carr_i.word_cycles;
         s3_carr_inc_q    <= carr_i.word_inc;
       end
@@ -193,8 +193,8 @@ module msl_lane_datapath
     end
   end
 
-  assign latch_before_boundary = s3_q.boundary && (s3_q.latch_sample < boundary_sample);
-  assign latch_phase = s3_phase_q[s3_q.latch_sample];
+  assign latch_before_boundary = s3_q.boundary && (s3_q.latch_low[SampleInWordW-1:0] < boundary_sample);
+  assign latch_phase = s3_phase_q[s3_q.latch_low[SampleInWordW-1:0]];
   assign latch_chip = {1'b0, s3_q.chip} + (ChipW + 1)'(latch_phase[SampleSumW-1:PhaseFracW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,10 +207,12 @@ module msl_lane_datapath
         slot_o.chan <= s3_q.chan;
         slot_o.gen <= s3_q.gen;
         slot_o.latch_id <= s3_q.latch_id;
-        slot_o.code_phase.chip <= prompt_wrap[s3_q.latch_sample] ? ChipW'(latch_chip - length)
+        slot_o.latch_low <= s3_q.latch_low;
+        slot_o.latch_seq <= s3_q.latch_seq;
+        slot_o.code_phase.chip <= prompt_wrap[s3_q.latch_low[SampleInWordW-1:0]] ? ChipW'(latch_chip - length)
             : latch_chip[ChipW-1:0];
         slot_o.code_phase.frac <= latch_phase[PhaseFracW-1:0];
-        slot_o.epoch_count     <= s3_q.epoch + EpochCountW'(prompt_wrap[s3_q.latch_sample]
+        slot_o.epoch_count     <= s3_q.epoch + EpochCountW'(prompt_wrap[s3_q.latch_low[SampleInWordW-1:0]]
             && !s3_q.bstart);
         slot_o.carr_phase <= s3_carr_phase_q;
         slot_o.carr_cycles <= s3_carr_cycles_q + NcoW'(signed'(s3_carr_delta_q));

@@ -23,6 +23,8 @@ module msl_lane_front
     input  logic                               latch_valid_i,
     input  sample_index_t                      latch_sample_i,
     input  latch_id_t                          latch_id_i,
+    input  latch_seq_t                         latch_seq_i,
+    input  meas_hold_t      [ NumChannels-1:0] hold_i,
     input  logic                               cm_req_i,
     input  logic                               cm_we_i,
     input  logic            [CodeMemAddrW-1:0] cm_addr_i,
@@ -80,16 +82,21 @@ module msl_lane_front
   logic      [       Inc15W-1:0] prep_inc15_q            [2];
   logic      [        Inc3W-1:0] prep_inc3_q             [2];
   logic                          prep_latch_q;
-  logic      [ WordInBlockW-1:0] prep_latch_word_q;
-  logic      [SampleInWordW-1:0] prep_latch_sample_q;
+  logic      [    LatchLowW-1:0] latch_low_q;
+  latch_seq_t                    latch_seq_q;
   latch_id_t                     latch_id_q;
   block_t                        latch_block;
+  logic                          slot_held;
   logic                          unused_latch_block_high;
 
   // Only the low 32 bits of the block number are compared, the width the scheduler keeps.
   // A latch sample set 2^42 or more samples away from the stream would alias.
   assign latch_block = latch_sample_i[BlockShift+:BlockW];
   assign unused_latch_block_high = ^latch_sample_i[SampleIndexW-1:BlockShift+BlockW];
+
+  // A channel whose slot still waits for its marked record takes no new latch, so that the marker
+  // and the slot always go together.
+  assign slot_held = hold_i[job_q.chan].held && (hold_i[job_q.chan].gen == job_q.gen);
 
   assign inc_start = job_q.ctx.rates_pending ? job_q.ctx.rates_next.code_inc : job_q.ctx.code_inc;
   assign carr_inc_start = job_q.ctx.rates_pending ? job_q.ctx.rates_next.carr_inc
@@ -103,8 +110,8 @@ module msl_lane_front
       prep_inc15_q        <= '{default: '0};
       prep_inc3_q         <= '{default: '0};
       prep_latch_q        <= 1'b0;
-      prep_latch_word_q   <= '0;
-      prep_latch_sample_q <= '0;
+      latch_low_q         <= '0;
+      latch_seq_q         <= '0;
       latch_id_q          <= '0;
     end else begin
       if (job_take) begin
@@ -119,9 +126,9 @@ module msl_lane_front
         prep_inc15_q[1]     <= times15(job_q.rates.code_inc);
         prep_inc3_q[0]      <= {inc_start, 1'b0} + Inc3W'(inc_start);
         prep_inc3_q[1]      <= {job_q.rates.code_inc, 1'b0} + Inc3W'(job_q.rates.code_inc);
-        prep_latch_q        <= latch_valid_i && (latch_block == job_q.block);
-        prep_latch_word_q   <= latch_sample_i[BlockShift-1:SampleInWordW];
-        prep_latch_sample_q <= latch_sample_i[SampleInWordW-1:0];
+        prep_latch_q        <= latch_valid_i && (latch_block == job_q.block) && !slot_held;
+        latch_low_q         <= latch_sample_i[LatchLowW-1:0];
+        latch_seq_q         <= latch_seq_i;
         latch_id_q          <= latch_id_i;
       end
     end
@@ -383,8 +390,10 @@ module msl_lane_front
         s1_q.cfg_changed <= has_boundary && cfg_legal && cfg_differs;
         s1_q.chan <= job_q.chan;
         s1_q.gen <= job_q.gen;
-        s1_q.latch <= prep_latch_q && (word_count_q[WordInBlockW-1:0] == prep_latch_word_q);
-        s1_q.latch_sample <= prep_latch_sample_q;
+        s1_q.latch <= prep_latch_q
+            && (word_count_q[WordInBlockW-1:0] == latch_low_q[BlockShift-1:SampleInWordW]);
+        s1_q.latch_low <= latch_low_q;
+        s1_q.latch_seq <= latch_seq_q;
         s1_q.latch_id <= latch_id_q;
       end
     end

@@ -31,7 +31,8 @@ package msl_lane_pkg;
     chan_t chan;
     gen_t gen;
     logic latch;
-    logic [SampleInWordW-1:0] latch_sample;
+    logic [LatchLowW-1:0] latch_low;
+    latch_seq_t latch_seq;
     latch_id_t latch_id;
   } word_info_t;
 

@@ -3,7 +3,7 @@
 // msl_meas_latch keeps the latch sample and advances it once the writer is far enough past it.
 // msl_meas_slots holds the NCO state that the lane leaves at the latch, joins it with the marked
 // epoch record into a measurement record, and reports each latch complete. The lane hands back the
-// latch id with each slot, so the slots know the latch a slot took across loads.
+// latch with each slot, so a record keeps the latch it took across loads and advances.
 `include "msl_assert.svh"
 
 module msl_meas
@@ -18,6 +18,7 @@ module msl_meas
     input  rs_meas_t                           rs_i,
     input  sample_index_t                      sample_index_i,
     output meas_latch_t                        latch_o,
+    output meas_hold_t       [NumChannels-1:0] hold_o,
     input  meas_slot_write_t                   slot_i,
     input  logic                               out_valid_i,
     input  data_out_t                          out_i,
@@ -30,7 +31,6 @@ module msl_meas
 );
 
   // Latch sequence
-  latch_seq_t seq;
   logic       advance;
   logic       latch_busy;
 
@@ -44,7 +44,7 @@ module msl_meas
       .latch_valid_o (latch_o.valid),
       .latch_sample_o(latch_o.sample),
       .latch_after_o (latch_o.after),
-      .latch_seq_o   (seq),
+      .latch_seq_o   (latch_o.seq),
       .latch_id_o    (latch_o.id),
       .advance_o     (advance),
       .busy_o        (latch_busy)
@@ -59,15 +59,16 @@ module msl_meas
       .mem_sleep_i   (mem_sleep_i),
       .enable_set_i  (enable_set_i),
       .advance_i     (advance),
-      .seq_i         (seq),
+      .seq_i         (latch_o.seq),
       .id_i          (latch_o.id),
-      .latch_sample_i(latch_o.sample),
+      .sample_index_i(sample_index_i),
       .slot_valid_i  (slot_i.valid),
       .slot_i        (slot_i.slot),
       .out_valid_i   (out_valid_i),
       .out_i         (out_i),
       .status_i      (status_i),
       .in_flight_i   (in_flight_i),
+      .hold_o        (hold_o),
       .rec_valid_o   (rec_valid_o),
       .rec_o         (rec_o),
       .done_seq_o    (done_o.seq),
@@ -84,10 +85,11 @@ module msl_meas
   assign new_latch = enable_set_i || advance;
 
   `MSL_ASSERT_KNOWN(StrobesKnown, {enable_set_i, slot_i.valid, out_valid_i}, clk_i, rst_ni)
-  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> seq == '0, clk_i, rst_ni)
-  `MSL_ASSERT(SeqStepsOnAdvance, $changed(seq) && !$past(enable_set_i) |-> $past(advance), clk_i,
+  `MSL_ASSERT(SeqClearedOnEnable, $past(enable_set_i) |-> latch_o.seq == '0, clk_i, rst_ni)
+  `MSL_ASSERT(SeqStepsOnAdvance, $changed(latch_o.seq) && !$past(enable_set_i) |-> $past(advance),
+              clk_i,
               rst_ni)
-  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> seq - $past(seq) <= latch_seq_t'(1), clk_i,
+  `MSL_ASSERT(SeqStepsByOne, !$past(enable_set_i) |-> latch_o.seq - $past(latch_o.seq) <= latch_seq_t'(1), clk_i,
               rst_ni)
   `MSL_ASSERT(IdStepsOnNewLatch, $past(new_latch) |-> latch_o.id == $past(latch_o.id) + 1'b1,
               clk_i, rst_ni)
