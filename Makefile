@@ -188,8 +188,8 @@ $(PNR_SINGLE): pnr-unit-%:
 	  { tail -30 $(call pnr_dir,$*)/orfs_pnr.log; exit 1; }
 	@$(call pnr_orfs,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	  RUN_LOG_NAME_STEM=msl_pnr_report > $(call pnr_dir,$*)/pnr_report.log 2>&1; \
-	  status=$$?; grep -E '^PNR(_ERROR|_FAIL)? ' $(call pnr_dir,$*)/pnr_report.log | \
-	  sed 's/^PNR /$* /' | tee $(call pnr_dir,$*)/summary.txt; \
+	  status=$$?; grep -E '^PNR(_BOUND|_ERROR|_FAIL)? ' $(call pnr_dir,$*)/pnr_report.log | \
+	  sed -e 's/^PNR /$* /' -e 's/^PNR_BOUND /$* bound /' | tee $(call pnr_dir,$*)/summary.txt; \
 	  grep -q '^PNR WC ' $(call pnr_dir,$*)/pnr_report.log || tail -20 $(call pnr_dir,$*)/pnr_report.log; \
 	  exit $$status
 

@@ -623,9 +623,18 @@ that ORFS reuses the synthesis in ``build/pnr/<part>`` when only
 
 After routing, ``syn/pnr_report.tcl`` loads ``5_route.odb`` in OpenROAD,
 extracts the routed parasitics with the platform's OpenRCX rules and prints
-one line per corner in this form::
+two lines per corner in this form::
 
    <unit> <corner> cells <count> area <µm²> utilization <%> setup <ps> hold <ps> drc <count> unrouted <count> wall <min> min peak <GB> GB
+   <unit> bound <corner> slack <ps> failing <count>
+
+Setup and hold are the worst slack over every path group, so the recovery
+and removal checks of the resets and the clock crossings count too. The
+second line is the clock-crossing bound of ``make synth`` on the routed
+design, the worst slack and the number of failing endpoints of the
+``path delay`` group. A unit without ``fe_clk`` prints
+``<unit> bound <corner> none``, and a unit with ``fe_clk`` but no path in
+that group is an error.
 
 The cell count leaves out fillers and tap cells. Area (µm²) and utilization
 (%) come from the router's own log (``5_2_route.log``), and the DRC count
@@ -636,8 +645,8 @@ closing line of every stage log (``1_1`` to ``5_3``), so a stage that was run
 again counts with its last run. The script fails on a missing report or
 stage log, a missing area line, a stage log without its closing line, or a
 line of the DRC report or a closing line it cannot read, and the target fails
-on any DRC violation, unrouted net or negative slack. The lines are kept in
-``build/pnr/<unit>/summary.txt``.
+on any DRC violation, unrouted net or negative slack, the bound's included.
+The lines are kept in ``build/pnr/<unit>/summary.txt``.
 
 Results
 ~~~~~~~

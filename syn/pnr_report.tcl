@@ -1,8 +1,9 @@
-# Routed-design summary of one unit, one PNR line per corner
+# Routed-design summary of one unit, a PNR and a PNR_BOUND line per corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 source [file join [file dirname [info script]] pnr_resets.tcl]
+source [file join [file dirname [info script]] sta_common.tcl]
 
 proc fail {message} {
   puts "PNR_ERROR $message"
@@ -91,12 +92,17 @@ extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/msl_pnr_report.spef
 read_spef $::env(RESULTS_DIR)/msl_pnr_report.spef
 
+# The search returns the worst path of each group in group order, not by slack
 proc worst_slack {corner delay} {
   set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
   if {[llength $paths] == 0} {
     fail "no $delay path at corner $corner"
   }
-  return [get_property [lindex $paths 0] slack]
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr {min($worst, [get_property $path slack])}]
+  }
+  return $worst
 }
 
 set failed 0
@@ -109,9 +115,23 @@ foreach corner $::env(CORNERS) {
   if {$setup < 0 || $hold < 0} {
     set failed 1
   }
+
+  set bound [crossing_slack -scenes $corner]
+  if {$bound eq ""} {
+    fail "no path in the \"path delay\" group of the clock-crossing bound at corner $corner"
+  }
+  if {$bound eq "none"} {
+    puts "PNR_BOUND $corner none"
+    continue
+  }
+  lassign $bound worst failing
+  puts [format "PNR_BOUND %s slack %.1f failing %d" $corner $worst $failing]
+  if {$worst < 0} {
+    set failed 1
+  }
 }
 if {$failed || $drc_count > 0 || $unrouted > 0} {
-  puts "PNR_FAIL negative slack, DRC violations or unrouted nets"
+  puts "PNR_FAIL negative slack, clock-crossing bound broken, DRC violations or unrouted nets"
   exit 1
 }
 exit 0

@@ -76,30 +76,47 @@ proc free_running_flops {port top} {
 # Clock-crossing bound
 # OpenSTA puts the set_max_delay paths of the crossings into a group of their own, "path delay",
 # and leaves them out of the groups of both clocks. An unknown group name only warns and returns
-# the paths of every group, so the name is checked before the search. A design with the sample
-# clock must have paths in the group. Prints the summary and a BOUND line with the worst slack and
-# the failing endpoints (or BOUND none), or returns 0 with the reason printed as ERROR.
-proc crossing_bound {top cell_count} {
+# the paths of every group, so the name is checked before the search. Returns the worst slack
+# and the count of failing endpoints, "none" for a design without the sample clock, or an empty
+# list when a design with the sample clock has no path in the group. Further options (-scenes)
+# go to find_timing_paths.
+proc crossing_slack {args} {
   set group "path delay"
-  set two_clocks [expr {[llength [get_clocks -quiet fe_clk]] > 0}]
   set paths {}
   if {[sta::is_path_group_name $group]} {
-    set paths [find_timing_paths -path_delay max -path_group [list $group] -group_path_count 1]
+    set paths [find_timing_paths -path_delay max -path_group [list $group] -group_path_count 1 {*}$args]
   }
   if {[llength $paths] == 0} {
-    if {$two_clocks} {
-      puts "ERROR no path in the \"$group\" group of the clock-crossing bound"
-      return 0
+    if {[llength [get_clocks -quiet fe_clk]] > 0} {
+      return {}
     }
+    return none
+  }
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr {min($worst, [get_property $path slack])}]
+  }
+  set failing [find_timing_paths -path_delay max -path_group [list $group] \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001 {*}$args]
+  return [list $worst [llength $failing]]
+}
+
+# Prints the summary and a BOUND line with the worst slack and the failing endpoints (or BOUND
+# none), or returns 0 with the reason printed as ERROR
+proc crossing_bound {top cell_count} {
+  set bound [crossing_slack]
+  if {$bound eq ""} {
+    puts "ERROR no path in the \"path delay\" group of the clock-crossing bound"
+    return 0
+  }
+  if {$bound eq "none"} {
     puts "SUMMARY $top clock-crossing bound: no constrained path, cells $cell_count"
     puts "BOUND none"
     return 1
   }
-  set worst [get_property [lindex $paths 0] slack]
-  set failing [find_timing_paths -path_delay max -path_group [list $group] \
-    -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001]
-  puts [format "SUMMARY %s clock-crossing bound (group %s): worst setup slack %.1f ps, failing endpoints %d, cells %d" \
-    $top $group $worst [llength $failing] $cell_count]
-  puts [format "BOUND %.1f %d" $worst [llength $failing]]
+  lassign $bound worst failing
+  puts [format "SUMMARY %s clock-crossing bound (group path delay): worst setup slack %.1f ps, failing endpoints %d, cells %d" \
+    $top $worst $failing $cell_count]
+  puts [format "BOUND %.1f %d" $worst $failing]
   return 1
 }
