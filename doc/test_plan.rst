@@ -982,8 +982,9 @@ Unit testbenches
        ring sample against the lost count
    * - ``dv/unit/lane``
      - every tap crossing at every offset in a word, rate carry across a block,
-       refused spacing, latch slots, code memory, against a per-sample
-       reference in the testbench
+       refused spacing, code memory, latch slots taken at job start while the
+       latch bus moves, and held slots of the job's and of another generation,
+       against a per-sample reference in the testbench
    * - ``dv/unit/sched``
      - earliest-deadline order, forwarding, record rule, overrun, stream break,
        stop and restart with stale events

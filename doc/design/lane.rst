@@ -206,5 +206,12 @@ and throughput with immediate grants. A directed case places the crossings of
 early alone, early and prompt, prompt and late, all three taps, and late alone on
 the first sample of a block, at sample rates from 4.092 to 16 MHz and spacings
 0 to 2 wherever the pattern can occur. The testbench also checks that every tap
-crosses at every sample of a word somewhere in the run. Run it with
-``dv/unit/lane/run.sh``.
+crosses at every sample of a word somewhere in the run.
+
+The latch cases change the latch bus and ``hold_i`` while jobs run, between a
+job's first and last ring word, and one of them runs above 2^32 samples so that
+the low half differs from the sample. Every slot must carry the low half of the
+sample, the sequence number and the id of the latch on the bus when its job
+started. A channel held with the job's generation must write no slot and post
+no marked record for that latch, while a hold of another generation must not
+stop it. Run the testbench with ``dv/unit/lane/run.sh``.

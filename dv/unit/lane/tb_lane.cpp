@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vtb_lane_top.h"
@@ -16,6 +17,7 @@ constexpr int kWordsPerBlock = 64;
 constexpr int kSamplesPerBlock = 1024;
 constexpr int kRingWords = 4096;
 constexpr int kReadLatency = 2;
+constexpr int kHoldChannels = 64;
 
 struct Cfg {
   uint32_t spacing = 0, int_len = 0, profile = 0;
@@ -23,7 +25,7 @@ struct Cfg {
 };
 
 struct Record {
-  uint32_t epoch = 0;
+  uint32_t epoch = 0, gen = 0;
   int32_t sums[6] = {0, 0, 0, 0, 0, 0};
   uint32_t cfg = 0;
   bool changed = false, marker = false;
@@ -31,13 +33,30 @@ struct Record {
 
 struct Slot {
   uint32_t chip = 0, frac = 0, epoch = 0, carr_phase = 0, carr_cycles = 0, code_inc = 0, carr_inc = 0;
+  uint32_t gen = 0, id = 0, low = 0, seq = 0;
+};
+
+// Latch bus and slot holds as driven by the bench
+struct Bus {
+  bool latch = false;
+  uint64_t sample = 0;
+  uint32_t id = 0, seq = 0;
+  uint64_t held = 0;
+  uint8_t hold_gen[kHoldChannels] = {};
+};
+
+// The bus takes `state` once `word` words of job `job` have arrived (job -1 is the state from reset).
+// A change never falls between a job's take and its first word, so every job sees one bus.
+struct BusStep {
+  int job = -1, word = 0;
+  Bus state;
 };
 
 struct Channel {
   uint32_t chip = 0, frac = 0, code_inc = 0, carr_phase = 0, carr_inc = 0;
   Cfg cfg;
   bool memory = false;
-  uint32_t slot = 0, seed1 = 0, seed2 = 0;
+  uint32_t slot = 0, seed1 = 0, seed2 = 0, gen = 0;
   std::vector<Cfg> cfg_host;         // per block of the run
   std::vector<uint32_t> rate_code;   // per block
   std::vector<uint32_t> rate_carr;   // per block
@@ -51,9 +70,22 @@ struct Global {
   std::vector<uint64_t> slots;  // per stream word
   std::vector<uint8_t> blank;
   std::vector<uint64_t> memory = std::vector<uint64_t>(256);
-  bool latch = false;
-  uint64_t latch_sample = 0;
+  std::vector<BusStep> bus;  // in job order
 };
+
+// Bus seen by job `job` at its start
+Bus bus_at_job(const Global& g, int job) {
+  Bus bus;
+  for (const BusStep& step : g.bus)
+    if (step.job < job) bus = step.state;
+  return bus;
+}
+
+bool bus_moves_during(const Global& g, int job) {
+  for (const BusStep& step : g.bus)
+    if (step.job == job) return true;
+  return false;
+}
 
 int32_t wrap20(int64_t value) {
   int64_t masked = value & 0xFFFFF;
@@ -99,14 +131,17 @@ struct RefResult {
   std::vector<int> has_boundary;  // per block
   std::vector<int> boundary_word;  // per block, -1 when none
   int refused = 0;
-  bool slot_valid = false;
-  Slot slot;
+  std::vector<Slot> slots;
+  int slots_bus_moved = 0;             // slots of jobs whose bus changed while they ran
+  int taken_other_gen = 0;             // latches taken while a slot of another generation was held
+  std::vector<Slot> held_latches;      // latches refused because the channel held a slot
+  std::vector<uint32_t> held_epochs;   // records those latches would have marked
   int crossings[3][16] = {};
   std::vector<int> block_start_taps;  // per block, taps crossing on its first sample
 };
 
 // Per-sample channel straight from the numerics rules
-RefResult reference(const Global& g, const Channel& ch) {
+RefResult reference(const Global& g, const Channel& ch, int chan, int channels) {
   RefResult out;
   const auto code = make_code(g, ch);
   const int64_t L = g.length;
@@ -122,7 +157,7 @@ RefResult reference(const Global& g, const Channel& ch) {
   int64_t dump[2][2] = {};
   uint32_t cur_cfg = cfg.pack(), dump_cfg = 0;
   bool cur_changed = false, dump_changed = false, cur_marker = false, dump_marker = false;
-  bool latch_pending = false;
+  bool latch_pending = false, held_pending = false;
   bool first = true;
   int64_t prev_epoch = 0;
   for (int b = 0; b < g.blocks; b++) {
@@ -133,6 +168,19 @@ RefResult reference(const Global& g, const Channel& ch) {
     }
     const Cfg host = ch.cfg_host[b];
     const bool host_legal = legal(inc, host.spacing);
+    const int job = b * channels + chan;
+    const Bus bus = bus_at_job(g, job);
+    const bool latch_here = bus.latch && bus.sample / kSamplesPerBlock == g.first_block + b;
+    const bool held = ((bus.held >> chan) & 1) && bus.hold_gen[chan] == ch.gen;
+    const bool taken = latch_here && !held;
+    if (latch_here && held) {
+      Slot h;
+      h.id = bus.id;
+      h.low = uint32_t(bus.sample);
+      h.seq = bus.seq;
+      out.held_latches.push_back(h);
+    }
+    if (taken && ((bus.held >> chan) & 1)) out.taken_other_gen++;
     bool armed = true;
     int apply_word = -1;
     out.has_boundary.push_back(0);
@@ -173,18 +221,30 @@ RefResult reference(const Global& g, const Channel& ch) {
         cur_cfg = cfg.pack();
         cur_changed = host_legal && differs;
         cur_marker = marker_now;
+        if (held_pending && !marker_now) out.held_epochs.push_back(uint32_t(epoch) & 0xFFFF);
         latch_pending = false;
+        held_pending = false;
       }
-      if (g.latch && sample == g.latch_sample) {
-        out.slot_valid = true;
-        out.slot.chip = uint32_t(pos / unit);
-        out.slot.frac = uint32_t(pos % unit);
-        out.slot.epoch = uint32_t(epoch) & 0xFFFF;
-        out.slot.carr_phase = uint32_t(carr);
-        out.slot.carr_cycles = uint32_t(carr >> 32);
-        out.slot.code_inc = inc;
-        out.slot.carr_inc = cinc;
-        latch_pending = true;
+      if (latch_here && sample == bus.sample) {
+        if (taken) {
+          Slot s;
+          s.chip = uint32_t(pos / unit);
+          s.frac = uint32_t(pos % unit);
+          s.epoch = uint32_t(epoch) & 0xFFFF;
+          s.carr_phase = uint32_t(carr);
+          s.carr_cycles = uint32_t(carr >> 32);
+          s.code_inc = inc;
+          s.carr_inc = cinc;
+          s.gen = ch.gen;
+          s.id = bus.id;
+          s.low = uint32_t(bus.sample);
+          s.seq = bus.seq;
+          out.slots.push_back(s);
+          out.slots_bus_moved += bus_moves_during(g, job);
+          latch_pending = true;
+        } else {
+          held_pending = true;
+        }
       }
       const int64_t d = int64_t(cfg.spacing + 1) << 28;
       const int64_t tap_pos[3] = {pos + d, pos, pos - d};
@@ -214,6 +274,7 @@ RefResult reference(const Global& g, const Channel& ch) {
           } else if (tap_epoch[t] >= 0) {
             Record r;
             r.epoch = uint32_t(tap_epoch[t]) & 0xFFFF;
+            r.gen = ch.gen;
             r.sums[0] = wrap20(dump[0][0]);
             r.sums[1] = wrap20(dump[0][1]);
             r.sums[2] = wrap20(dump[1][0]);
@@ -240,15 +301,21 @@ RefResult reference(const Global& g, const Channel& ch) {
       carr += uint64_t(int64_t(int32_t(cinc)));
     }
   }
+  // Only records the run posted can be looked at
+  auto unposted = [&](uint32_t epoch) {
+    return std::none_of(out.records.begin(), out.records.end(), [&](const Record& r) { return r.epoch == epoch; });
+  };
+  out.held_epochs.erase(std::remove_if(out.held_epochs.begin(), out.held_epochs.end(), unposted),
+                        out.held_epochs.end());
   return out;
 }
 
 struct RtlChannel {
   std::vector<Record> records;
   std::vector<std::pair<int, uint32_t>> wbs;  // has_epoch, epoch
+  std::vector<uint32_t> wb_gens;
   int refused = 0;
-  bool slot_valid = false;
-  Slot slot;
+  std::vector<Slot> slots;
 };
 
 struct Bench {
@@ -267,6 +334,7 @@ struct Bench {
 int g_passed = 0, g_failed = 0;
 int g_crossings[3][16] = {};
 int g_word63_carry = 0;
+int g_slots_bus_moved = 0, g_taken_other_gen = 0, g_held = 0;
 
 void check(bool ok, const char* name, const char* what) {
   if (ok) {
@@ -275,6 +343,29 @@ void check(bool ok, const char* name, const char* what) {
     g_failed++;
     std::printf("FAIL %s: %s\n", name, what);
   }
+}
+
+void drive_bus(Vtb_lane_top& top, const Bus& bus) {
+  top.latch_valid_i = bus.latch;
+  top.latch_sample_i = bus.sample;
+  top.latch_id_i = bus.id;
+  top.latch_seq_i = bus.seq;
+  top.hold_held_i = bus.held;
+  for (int w = 0; w < kHoldChannels * 2 / 32; w++) top.hold_gen_i[w] = 0;
+  for (int c = 0; c < kHoldChannels; c++) top.hold_gen_i[c / 16] |= uint32_t(bus.hold_gen[c] & 3) << (c % 16 * 2);
+}
+
+std::string describe(const Slot& s) {
+  char text[160];
+  std::snprintf(text, sizeof text, "%u.%08x ep %u carr %08x:%08x gen %u id %04x low %08x seq %04x", s.chip, s.frac,
+                s.epoch, s.carr_cycles, s.carr_phase, s.gen, s.id, s.low, s.seq);
+  return text;
+}
+
+bool same_slot(const Slot& a, const Slot& e) {
+  return a.chip == e.chip && a.frac == e.frac && a.epoch == e.epoch && a.carr_phase == e.carr_phase &&
+         a.carr_cycles == e.carr_cycles && a.code_inc == e.code_inc && a.carr_inc == e.carr_inc &&
+         a.gen == e.gen && a.id == e.id && a.low == e.low && a.seq == e.seq;
 }
 
 // Runs one scenario with several channels sharing the lane, round robin per block
@@ -292,9 +383,7 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
   top.stages1_i = g.stages1;
   top.stages2_i = g.stages2;
   top.length_i = g.length;
-  top.latch_valid_i = g.latch;
-  top.latch_sample_i = g.latch_sample;
-  top.latch_id_i = 0x1234;
+  drive_bus(top, bus_at_job(g, 0));
   for (int i = 0; i < 4; i++) bench.tick();
   top.rst_ni = 1;
   bench.tick();
@@ -336,10 +425,19 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
   int job_index = 0;
   const int total_jobs = nch * g.blocks;
   int wbs = 0;
+  uint64_t words_in = 0;
+  size_t next_step = 0;
+  while (next_step < g.bus.size() && g.bus[next_step].job < 0) next_step++;
   uint64_t last_take = 0;
   int max_gap = 0;
   uint64_t guard = 0;
   while (wbs < total_jobs && guard++ < 400000) {
+    // Latch bus and holds
+    while (next_step < g.bus.size() &&
+           words_in >= uint64_t(g.bus[next_step].job) * kWordsPerBlock + g.bus[next_step].word) {
+      drive_bus(top, g.bus[next_step].state);
+      next_step++;
+    }
     // Job driver
     const int b = job_index / nch, c = job_index % nch;
     if (job_index < total_jobs) {
@@ -347,6 +445,7 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
       top.job_valid_i = 1;
       top.job_fresh_i = (b == 0);
       top.job_chan_i = c;
+      top.job_gen_i = ch.gen;
       top.job_block_i = uint32_t(g.first_block + b);
       top.start_chip_i = ch.chip;
       top.start_frac_i = ch.frac;
@@ -372,6 +471,7 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
       top.ring_slots_i = ring[returns.front().second];
       top.ring_blank_i = ring_blank[returns.front().second];
       returns.pop_front();
+      words_in++;
     }
     top.clk_i = 0;
     top.eval();
@@ -389,6 +489,7 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
     if (top.rec_valid_o) {
       Record r;
       r.epoch = top.rec_epoch_o;
+      r.gen = top.rec_gen_o;
       const uint32_t raw[6] = {top.rec_ei_o, top.rec_eq_o, top.rec_pi_o, top.rec_pq_o, top.rec_li_o, top.rec_lq_o};
       for (int i = 0; i < 6; i++) r.sums[i] = wrap20(raw[i]);
       r.cfg = top.rec_cfg_o;
@@ -398,18 +499,20 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
     }
     if (top.wb_valid_o) {
       rtl[top.wb_chan_o].wbs.push_back({top.wb_has_epoch_o, top.wb_epoch_o});
+      rtl[top.wb_chan_o].wb_gens.push_back(top.wb_gen_o);
       wbs++;
     }
     if (top.refused_o) rtl[job_index % nch].refused++;
     if (top.slot_valid_o) {
-      RtlChannel& r = rtl[top.slot_chan_o];
-      r.slot_valid = true;
-      r.slot = {top.slot_chip_o, top.slot_frac_o, top.slot_epoch_o, top.slot_carr_phase_o,
-                top.slot_carr_cycles_o, top.slot_code_inc_o, top.slot_carr_inc_o};
+      rtl[top.slot_chan_o].slots.push_back({top.slot_chip_o, top.slot_frac_o, top.slot_epoch_o,
+                                            top.slot_carr_phase_o, top.slot_carr_cycles_o, top.slot_code_inc_o,
+                                            top.slot_carr_inc_o, top.slot_gen_o, top.slot_id_o, top.slot_low_o,
+                                            top.slot_seq_o});
     }
   }
   for (int i = 0; i < 4; i++) bench.tick();
   check(wbs == total_jobs, name, "all jobs written back");
+  check(next_step == g.bus.size(), name, "every latch bus change driven");
   check(!top.busy_o && !top.rec_valid_o && !top.wb_valid_o, name, "idle at the end");
   if (max_block_cycles > 0) {
     char msg[96];
@@ -418,7 +521,7 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
   }
 
   for (int c = 0; c < nch; c++) {
-    const RefResult ref = reference(g, chans[c]);
+    const RefResult ref = reference(g, chans[c], c, nch);
     const RtlChannel& got = rtl[c];
     for (int t = 0; t < 3; t++)
       for (int k = 0; k < 16; k++) g_crossings[t][k] |= ref.crossings[t][k];
@@ -432,7 +535,8 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
     for (size_t i = 0; i < std::min(got.records.size(), ref.records.size()); i++) {
       const Record& a = got.records[i];
       const Record& e = ref.records[i];
-      bool same = a.epoch == e.epoch && a.cfg == e.cfg && a.changed == e.changed && a.marker == e.marker;
+      bool same = a.epoch == e.epoch && a.gen == e.gen && a.cfg == e.cfg && a.changed == e.changed &&
+                  a.marker == e.marker;
       for (int s = 0; s < 6; s++) same = same && a.sums[s] == e.sums[s];
       if (!same && bad++ < 3) {
         std::printf("  ch %d rec %zu rtl ep %u E %d %d P %d %d L %d %d cfg %x ch %d mk %d\n", c, i, a.epoch,
@@ -457,23 +561,47 @@ void run_case(const char* name, Global g, std::vector<Channel> chans, uint64_t s
     }
     std::snprintf(msg, sizeof msg, "channel %d next_has_epoch (%d differ)", c, wb_bad);
     check(wb_bad == 0, name, msg);
+    const bool wb_gens_ok = std::all_of(got.wb_gens.begin(), got.wb_gens.end(),
+                                        [&](uint32_t gen) { return gen == chans[c].gen; });
+    std::snprintf(msg, sizeof msg, "channel %d write-back generation", c);
+    check(wb_gens_ok, name, msg);
     std::snprintf(msg, sizeof msg, "channel %d spacing refusals rtl %d ref %d", c, got.refused, ref.refused);
     check(got.refused == ref.refused, name, msg);
-    if (g.latch) {
-      bool slot_ok = got.slot_valid == ref.slot_valid;
-      if (slot_ok && ref.slot_valid) {
-        const Slot& a = got.slot;
-        const Slot& e = ref.slot;
-        slot_ok = a.chip == e.chip && a.frac == e.frac && a.epoch == e.epoch && a.carr_phase == e.carr_phase &&
-                  a.carr_cycles == e.carr_cycles && a.code_inc == e.code_inc && a.carr_inc == e.carr_inc;
-        if (!slot_ok)
-          std::printf("  slot rtl %u.%08x ep %u carr %08x:%08x | ref %u.%08x ep %u carr %08x:%08x\n", a.chip,
-                      a.frac, a.epoch, a.carr_cycles, a.carr_phase, e.chip, e.frac, e.epoch, e.carr_cycles,
-                      e.carr_phase);
-      }
-      std::snprintf(msg, sizeof msg, "channel %d latch slot", c);
-      check(slot_ok, name, msg);
+    // Measurement slots, in order
+    std::snprintf(msg, sizeof msg, "channel %d slot count rtl %zu ref %zu", c, got.slots.size(), ref.slots.size());
+    check(got.slots.size() == ref.slots.size(), name, msg);
+    int slot_bad = 0;
+    for (size_t i = 0; i < std::min(got.slots.size(), ref.slots.size()); i++) {
+      if (same_slot(got.slots[i], ref.slots[i])) continue;
+      slot_bad++;
+      std::printf("  ch %d slot %zu rtl %s\n", c, i, describe(got.slots[i]).c_str());
+      std::printf("  ch %d slot %zu ref %s\n", c, i, describe(ref.slots[i]).c_str());
     }
+    std::snprintf(msg, sizeof msg, "channel %d slots match (%d differ)", c, slot_bad);
+    check(slot_bad == 0, name, msg);
+
+    // Latches refused for a held slot leave neither a slot nor a marker
+    for (const Slot& h : ref.held_latches) {
+      const bool slot_seen = std::any_of(got.slots.begin(), got.slots.end(), [&](const Slot& s) {
+        return s.low == h.low || (s.seq == h.seq && s.id == h.id);
+      });
+      std::snprintf(msg, sizeof msg, "channel %d held, no slot for latch %04x at %08x", c, h.seq, h.low);
+      check(!slot_seen, name, msg);
+    }
+    for (uint32_t epoch : ref.held_epochs) {
+      int found = 0;
+      bool marked = false;
+      for (const Record& r : got.records) {
+        if (r.epoch != epoch) continue;
+        found++;
+        marked = marked || r.marker;
+      }
+      std::snprintf(msg, sizeof msg, "channel %d held, record of epoch %u posted once and unmarked", c, epoch);
+      check(found == 1 && !marked, name, msg);
+    }
+    g_slots_bus_moved += ref.slots_bus_moved;
+    g_taken_other_gen += ref.taken_other_gen;
+    g_held += int(ref.held_epochs.size());
   }
 }
 
@@ -676,13 +804,151 @@ int main(int argc, char** argv) {
   // Measurement latch
   for (int t = 0; t < 3; t++) {
     Global g = make_global(rng, 2, 8, 0.0);
-    g.latch = true;
-    g.latch_sample = g.first_block * kSamplesPerBlock + 2500 + uint64_t(rng() % 3000);
+    BusStep step;
+    step.state.latch = true;
+    step.state.sample = g.first_block * kSamplesPerBlock + 2500 + uint64_t(rng() % 3000);
+    step.state.id = 0x1234 + t;
+    step.state.seq = 0x8000 + t;
+    g.bus.push_back(step);
     std::vector<Channel> chans;
-    for (int c = 0; c < 3; c++) chans.push_back(make_channel(rng, g, 0.2 + 0.02 * c, 2));
+    for (int c = 0; c < 3; c++) {
+      chans.push_back(make_channel(rng, g, 0.2 + 0.02 * c, 2));
+      chans.back().gen = uint32_t(c + t) % 4;
+    }
     char name[32];
     std::snprintf(name, sizeof name, "latch%d", t);
     run_case(name, g, chans, rng(), 0.8);
+  }
+
+  // Latch bus moving while jobs run, above 2^32 samples so the low half differs from the sample
+  {
+    Global g = make_global(rng, 2, 18, 0.0);
+    g.first_block = (uint64_t(3) << 22) + 40;
+    g.length = 127;
+    g.taps1 = 0x41;
+    g.stages1 = 7;
+    g.taps2 = 0x48;
+    g.stages2 = 7;
+    std::vector<Channel> chans;
+    for (int c = 0; c < 3; c++) {
+      Channel ch = make_channel(rng, g, 0.1, uint32_t(c));
+      ch.seed2 = uint32_t(c + 9);
+      ch.gen = uint32_t(c + 1);
+      chans.push_back(ch);
+    }
+    Bus bus;
+    for (int c = 0; c < 3; c++) bus.hold_gen[c] = uint8_t(chans[c].gen);
+    auto at = [&](int job, int word, bool latch, int block, uint32_t offset, uint32_t id, uint32_t seq) {
+      bus.latch = latch;
+      bus.sample = (g.first_block + block) * kSamplesPerBlock + offset;
+      bus.id = id;
+      bus.seq = seq;
+      g.bus.push_back({job, word, bus});
+    };
+    at(-1, 0, true, 3, 517, 0x1101, 0x0011);
+    at(3 * 3 + 1, 20, true, 3, 900, 0x1102, 0x0012);    // before the latch word of channel 1
+    at(4 * 3 + 2, 50, true, 7, 3, 0x1103, 0x0013);
+    at(7 * 3 + 1, 1, false, 7, 600, 0x1104, 0x0014);    // withdrawn after channel 1 took it
+    at(9 * 3 + 2, 40, true, 9, 1000, 0x1105, 0x0015);   // every block 9 job has started
+    at(11 * 3 + 0, 63, true, 14, 1023, 0x1106, 0xFFFF);
+    at(15 * 3 + 0, 30, true, 15, 64, 0x1107, 0x0000);
+    run_case("latch_moves", g, chans, rng(), 0.8);
+  }
+
+  // Held slots: the same generation blocks the latch, another generation does not
+  {
+    Global g = make_global(rng, 1, 14, 0.0);
+    g.length = 127;
+    g.taps1 = 0x41;
+    g.stages1 = 7;
+    g.taps2 = 0x48;
+    g.stages2 = 7;
+    const uint32_t gens[6] = {1, 2, 3, 0, 1, 2};
+    std::vector<Channel> chans;
+    for (int c = 0; c < 6; c++) {
+      Channel ch = make_channel(rng, g, 0.09, uint32_t(c % 3));
+      ch.seed2 = uint32_t(c + 3);
+      ch.gen = gens[c];
+      chans.push_back(ch);
+    }
+    Bus bus;
+    // Channels the bench does not run hold slots at random
+    for (int c = 6; c < kHoldChannels; c++) {
+      bus.held |= (rng() & 1) << c;
+      bus.hold_gen[c] = uint8_t(rng() % 4);
+    }
+    auto hold = [&](int chan, bool held, uint32_t gen_flip) {
+      bus.held = (bus.held & ~(uint64_t(1) << chan)) | (uint64_t(held) << chan);
+      bus.hold_gen[chan] = uint8_t(gens[chan] ^ gen_flip);
+    };
+    auto latch = [&](int block, uint32_t offset, uint32_t id, uint32_t seq) {
+      bus.latch = true;
+      bus.sample = (g.first_block + block) * kSamplesPerBlock + offset;
+      bus.id = id;
+      bus.seq = seq;
+    };
+
+    latch(2, 300, 0x2201, 0x0101);
+    hold(0, true, 0);
+    hold(1, true, 1);
+    hold(2, false, 0);
+    hold(3, false, 0);
+    hold(4, true, 0);
+    hold(5, true, 3);
+    g.bus.push_back({-1, 0, bus});
+    hold(3, true, 0);  // after channel 3 took the latch
+    g.bus.push_back({2 * 6 + 3, 5, bus});
+    hold(4, false, 0);  // after channel 4 was refused it
+    g.bus.push_back({2 * 6 + 4, 5, bus});
+
+    latch(6, 777, 0x2202, 0x0102);
+    hold(0, true, 2);
+    hold(1, true, 0);
+    hold(2, true, 0);
+    hold(3, false, 0);
+    hold(4, true, 1);
+    hold(5, true, 0);
+    g.bus.push_back({4 * 6 + 0, 30, bus});
+
+    latch(10, 5, 0x2203, 0x0103);
+    for (int c = 0; c < 6; c++) hold(c, true, 0);
+    hold(2, true, 1);
+    g.bus.push_back({8 * 6 + 5, 10, bus});
+    for (int c = 0; c < 6; c++) hold(c, false, 0);  // released within block 10
+    g.bus.push_back({10 * 6 + 2, 33, bus});
+    run_case("latch_hold", g, chans, rng(), 0.8);
+  }
+
+  // Random latches and holds
+  for (int t = 0; t < 2; t++) {
+    Global g = make_global(rng, uint32_t(t + 1), 16, 0.02);
+    g.length = 127;
+    g.taps1 = 0x41;
+    g.stages1 = 7;
+    g.taps2 = 0x48;
+    g.stages2 = 7;
+    const int nch = 8;
+    std::vector<Channel> chans;
+    for (int c = 0; c < nch; c++) {
+      Channel ch = make_channel(rng, g, 0.06 + 0.007 * c, uint32_t(c % 4));
+      ch.seed2 = uint32_t(c + 17);
+      ch.gen = uint32_t(rng() % 4);
+      chans.push_back(ch);
+    }
+    Bus bus;
+    for (int job = -1; job < nch * g.blocks; job += 1 + int(rng() % 6)) {
+      const int round = std::max(job, 0) / nch;
+      bus.latch = rng() % 5 != 0;
+      bus.sample = (g.first_block + round + rng() % 3) * kSamplesPerBlock + rng() % kSamplesPerBlock;
+      bus.id = uint32_t(rng()) & 0xFFFF;
+      bus.seq = uint32_t(rng()) & 0xFFFF;
+      bus.held = rng();
+      for (int c = 0; c < kHoldChannels; c++) bus.hold_gen[c] = uint8_t(rng() % 4);
+      g.bus.push_back({job, 1 + int(rng() % 63), bus});
+    }
+    char name[32];
+    std::snprintf(name, sizeof name, "latch_random%d", t);
+    run_case(name, g, chans, rng(), 0.75);
   }
 
   // Taps crossing on a block's first sample, at the listed settings that allow each pattern
@@ -720,6 +986,9 @@ int main(int argc, char** argv) {
   std::snprintf(msg, sizeof msg, "tap crossing offsets covered %d of 48", covered);
   check(covered == 48, "coverage", msg);
   check(g_word63_carry > 0, "coverage", "prompt boundary in word 63");
+  check(g_slots_bus_moved > 0, "coverage", "slot of a job whose latch bus changed while it ran");
+  check(g_taken_other_gen > 0, "coverage", "latch taken with a slot of another generation held");
+  check(g_held > 0, "coverage", "latch refused with a slot of the job's generation held");
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }
