@@ -21,6 +21,8 @@ module tb_msl_meas;
   localparam longint unsigned ResolveAfter = 20_000;
   localparam int unsigned AdvanceLatency = 6;
   localparam int unsigned SlotSpacing = 8;
+  // Edges from a slot write or a discard on the bench side until hold_o shows it
+  localparam int unsigned HoldSettle = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,9 +52,10 @@ module tb_msl_meas;
   assign done_count = done_report.count;
   assign done       = done_report.done;
 
-  logic          meas_busy;
-  sample_index_t latch_after;
-  meas_latch_t   latch;
+  logic                            meas_busy;
+  sample_index_t                   latch_after;
+  meas_latch_t                     latch;
+  meas_hold_t    [NumChannels-1:0] hold;
 
   assign latch_valid  = latch.valid;
   assign latch_sample = latch.sample;
@@ -68,6 +71,7 @@ module tb_msl_meas;
       .rs_i          ('0),
       .sample_index_i(sample_index),
       .latch_o       (latch),
+      .hold_o        (hold),
       .slot_i        ('{valid: slot_valid, slot: slot}),
       .out_valid_i   (out_valid),
       .out_i         (out),
@@ -86,6 +90,8 @@ module tb_msl_meas;
   meas_slot_t      slot_data       [       NumChannels];
   int unsigned     slot_latch      [       NumChannels];
   longint unsigned slot_cycle      [       NumChannels];
+  // Marked record sent, measurement record not yet seen
+  bit              record_due      [       NumChannels];
 
   // Latch and record bookkeeping
   longint unsigned latch_at        [    NumLatches + 2];
@@ -111,6 +117,10 @@ module tb_msl_meas;
   // A stop while the marked record is still in data extraction keeps the slot for that record
   bit              flight_pending  [       NumChannels];
   int unsigned     flight_joins;
+  // No new slots or records at the end of the run, so that the last records can arrive
+  bit              draining;
+  int unsigned     held_checks;
+  int unsigned     wrapped_records;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -192,6 +202,7 @@ module tb_msl_meas;
     cfg.period_held = 1'b0;
     // First latches near a 2^32 boundary in half of the runs, to carry across the halves
     cfg.first = chance(50) ? 64'h1_0000_0000 - 64'(pick(600_000)) : 64'(100_000 + pick(1 << 30));
+    cfg.first += 64'(pick(1 << 16)) << 32;
     if (seed == 1) begin
       cfg.period_int  = 32'd131_072;
       cfg.period_frac = 16'hFFFF;
@@ -251,8 +262,8 @@ module tb_msl_meas;
                 "latch %0d advanced early at index %0d", model_seq, index_history[2]));
           model_seq++;
         end
-        check(latch_sample == latch_at[model_seq], $sformatf(
-              "latch %0d at %0d, expected %0d", model_seq, latch_sample, latch_at[model_seq]));
+        check(latch_sample == latch_at[model_seq] && latch.seq == 16'(model_seq), $sformatf(
+              "latch %0d at %0d, expected %0d", latch.seq, latch_sample, latch_at[model_seq]));
         threshold = latch_at[model_seq] + LatchDistance;
         check(index_history[AdvanceLatency] < threshold, $sformatf(
               "latch %0d missed its advance", model_seq));
@@ -266,6 +277,10 @@ module tb_msl_meas;
         end else begin
           check(rec == expected_queue[0], $sformatf("record %h, expected %h", rec, expected_queue[0]
                 ));
+          check(!hold[rec[13:8]].held, $sformatf(
+                "channel %0d still holds its slot when its record is out", rec[13:8]));
+          record_due[rec[13:8]] = 1'b0;
+          if (expected_queue[0][95:64] > index_history[1][31:0]) wrapped_records++;
           received_count[rec[47:32]]++;
           void'(expected_queue.pop_front());
         end
@@ -285,6 +300,17 @@ module tb_msl_meas;
         check(received_count[next_done] == expected_count[next_done], $sformatf(
               "latch %0d done before its last record", next_done));
         next_done++;
+      end
+
+      // Held slots as the lane sees them
+      for (int i = 0; i < NumChannels; i++) begin
+        if (record_due[i] || (slot_live[i] && cycle - slot_cycle[i] >= HoldSettle)) begin
+          check(hold[i].held && hold[i].gen == slot_data[i].gen, $sformatf(
+                "channel %0d slot of generation %0d not shown held", i, slot_data[i].gen));
+          held_checks++;
+        end else if (!slot_live[i] && cycle - slot_cycle[i] >= HoldSettle) begin
+          check(!hold[i].held, $sformatf("channel %0d shown held without a slot", i));
+        end
       end
 
       // Stops and restarts
@@ -314,8 +340,9 @@ module tb_msl_meas;
       // Slots of the current latch
       slot_driven = 1'b0;
       c           = pick(NumChannels);
-      if (enabled && cycle - last_slot_cycle >= SlotSpacing && state[c] == ChActive
-          && !slot_live[c] && cycle - slot_cycle[c] > SlotSpacing && chance(
+      if (enabled && !draining && cycle - last_slot_cycle >= SlotSpacing && state[c] == ChActive
+          && !slot_live[c] && !(hold[c].held && hold[c].gen == gen[c])
+          && cycle - slot_cycle[c] > SlotSpacing && chance(
               40
           ) && sample_index + SlotMargin < latch_at[model_seq] + LatchDistance &&
               sample_index >= latch_at[model_seq]) begin
@@ -324,6 +351,8 @@ module tb_msl_meas;
         };
         slot_data[c].chan = chan_t'(c);
         slot_data[c].latch_id = 16'(model_seq + 1);
+        slot_data[c].latch_low = latch_at[model_seq][31:0];
+        slot_data[c].latch_seq = 16'(model_seq);
         if (chance(10)) begin
           slot_data[c].gen = gen[c] + gen_t'(1 + pick(3));
           stale_slots++;
@@ -360,7 +389,7 @@ module tb_msl_meas;
       for (int i = 0; i < NumChannels; i++) begin
         if (flight_pending[i] && in_flight[i]) c = i;
       end
-      if (!last_out && flight_pending[c] && in_flight[c]) begin
+      if (!draining && !last_out && flight_pending[c] && in_flight[c]) begin
         // The record that was in flight at the stop arrives with the slot's generation
         marked = random_out(c, slot_data[c].gen, 1'b1);
         out <= marked;
@@ -368,12 +397,13 @@ module tb_msl_meas;
                                  slot_data[c], marked, slot_latch[c], latch_at[slot_latch[c]]));
         if (slot_latch[c] < model_seq) late_joins++;
         expected_count[slot_latch[c]]++;
+        record_due[c]     = 1'b1;
         slot_live[c]      = 1'b0;
         slot_cycle[c]     = cycle;
         flight_pending[c] = 1'b0;
         flight_joins++;
         out_driven = 1'b1;
-      end else if (!last_out && chance(60)) begin
+      end else if (!draining && !last_out && chance(60)) begin
         if (slot_live[c] && state[c] == ChActive && cycle - slot_cycle[c] > SlotSpacing && (chance(
                 2
             ) || (slot_latch[c] < model_seq && sample_index > latch_at[model_seq] + ResolveAfter))
@@ -384,6 +414,7 @@ module tb_msl_meas;
                                    slot_data[c], marked, slot_latch[c], latch_at[slot_latch[c]]));
           if (slot_latch[c] < model_seq) late_joins++;
           expected_count[slot_latch[c]]++;
+          record_due[c] = 1'b1;
           slot_live[c]  = 1'b0;
           slot_cycle[c] = cycle;
           out_driven    = 1'b1;
@@ -419,6 +450,8 @@ module tb_msl_meas;
   // End of run
   initial begin
     wait (next_done >= NumLatches || cycle > 64'd400_000);
+    draining = 1'b1;
+    repeat (16) @(posedge clk);
     check(next_done >= NumLatches, $sformatf("only %0d latches completed", next_done));
     check(expected_queue.size() == 0, $sformatf("%0d records missing", expected_queue.size()));
     check(
@@ -430,6 +463,9 @@ module tb_msl_meas;
     $display("seed %0d: %0d stale slots, %0d joins after a stop, period %0d + %0d/65536", seed,
              stale_slots, flight_joins, cfg.period_int, cfg.period_frac);
     check(flight_joins > 2, $sformatf("only %0d joins after a stop", flight_joins));
+    $display("seed %0d: %0d held slot checks, %0d records with the writer's low half wrapped", seed,
+             held_checks, wrapped_records);
+    check(held_checks > 1000, $sformatf("only %0d held slot checks", held_checks));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;

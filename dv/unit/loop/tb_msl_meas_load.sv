@@ -1,4 +1,4 @@
-// Unit testbench for msl_meas: latch loads while slots of earlier latches are pending
+// Unit testbench for msl_meas: latch loads and advances while slots of earlier latches are pending
 `timescale 1ns / 1ps
 
 module tb_msl_meas_load;
@@ -13,18 +13,33 @@ module tb_msl_meas_load;
     int unsigned     k
   );
 
-  localparam int unsigned Rounds = 24;
+  localparam int unsigned Rounds = 32;
   localparam int unsigned Channels = 12;
   localparam longint unsigned LatchDistance = 67_584;
+  localparam longint unsigned MinPeriod = 131_072;
   localparam int unsigned AdvanceWait = 20;
   // Cycles after the last join or discard before a load, so that the unit has settled
   localparam int unsigned QuietCycles = 12;
+  localparam int unsigned MaxFlights = 3;
 
   typedef enum int unsigned {
     LoadPending,
     ClearThenSet,
     LoadAdvanced
   } round_e;
+
+  // What comes between a lane job taking its latch and handing back its slot
+  typedef enum int unsigned {
+    FlightLoad,
+    FlightLoadAdvance,
+    FlightTwoLoads,
+    FlightLoadAdvanceTwice
+  } flight_e;
+
+  typedef enum int unsigned {
+    StepLoad,
+    StepAdvance
+  } step_e;
 
   // Latch as the bench expects it, numbered from the load
   typedef struct {
@@ -57,6 +72,7 @@ module tb_msl_meas_load;
   record_t                         rec;
   meas_done_t                      done_report;
   meas_latch_t                     latch;
+  meas_hold_t    [NumChannels-1:0] hold;
   logic                            meas_busy;
 
   msl_meas u_dut (
@@ -68,6 +84,7 @@ module tb_msl_meas_load;
       .rs_i          ('0),
       .sample_index_i(sample_index),
       .latch_o       (latch),
+      .hold_o        (hold),
       .slot_i        ('{valid: slot_valid, slot: slot}),
       .out_valid_i   (out_valid),
       .out_i         (out),
@@ -85,6 +102,9 @@ module tb_msl_meas_load;
   int unsigned            loads;
   logic            [15:0] next_id;
   bit                     live        [Channels];
+  bit                     live_flight [Channels];
+  // Flight kind of a slot that came after the last step, or -1
+  int                     live_through[Channels];
   latch_t                 live_latch  [Channels];
   meas_slot_t             live_data   [Channels];
   gen_t                   gen         [Channels];
@@ -93,15 +113,31 @@ module tb_msl_meas_load;
   record_t                expected    [       $];
   int unsigned            quiet;
 
+  // Slot held in the unit from its write until its record, as the lane must see it on hold_o
+  bit                     held        [Channels];
+  gen_t                   held_gen    [Channels];
+  // A slot write or a stop on its way, when hold_o may show either
+  bit                     settling    [Channels];
+  // A lane job has taken the latch and not yet handed back its slot
+  bit                     flying      [Channels];
+
   int unsigned            passed;
   int unsigned            failed;
   int unsigned            seed;
   int unsigned            old_records;
   int unsigned            late_slots;
+  int unsigned            late_after_many;
+  int unsigned            late_records;
+  int unsigned            wrapped_records;
+  int unsigned            wrapped_late;
   int unsigned            abandoned;
   int unsigned            reports;
-  int unsigned            held_offers;
+  int unsigned            held_passes;
+  int unsigned            held_checks;
   int unsigned            round_count [       3];
+  int unsigned            flight_count[       4];
+  // Wrapped records of slots that came after the last step, by flight kind
+  int unsigned            wrapped_through[    4];
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -187,12 +223,15 @@ module tb_msl_meas_load;
   endtask
 
   task automatic check_latch(string where);
-    check(latch.id == current.id && latch.sample == current.sample, $sformatf(
-          "%s: latch id %0d sample %0d, expected id %0d sample %0d",
+    check(latch.id == current.id && latch.sample == current.sample
+          && latch.seq == 16'(current.seq), $sformatf(
+          "%s: latch id %0d seq %0d sample %0d, expected id %0d seq %0d sample %0d",
           where,
           latch.id,
+          latch.seq,
           latch.sample,
           current.id,
+          current.seq,
           current.sample
           ));
   endtask
@@ -240,47 +279,58 @@ module tb_msl_meas_load;
     check_latch("advance");
   endtask
 
-  // The lane takes the latch at the start of the block and hands its id back with the slot
+  // The lane takes the latch at the start of the block and hands back with the slot its id, its
+  // sequence number and the low half of its sample
   function automatic meas_slot_t take(int c);
-    meas_slot_t data;
-    data = {
-      tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random(), tb_random()
-    };
+    logic       [9*32-1:0] bits;
+    meas_slot_t            data;
+    for (int w = 0; w < 9; w++) bits[32*w+:32] = tb_random();
+    data = bits[$bits(meas_slot_t)-1:0];
     data.chan = chan_t'(c);
     data.gen = gen[c];
     data.latch_id = latch.id;
+    data.latch_low = latch.sample[LatchLowW-1:0];
+    data.latch_seq = latch.seq;
     return data;
   endfunction
 
-  task automatic deliver(int c, meas_slot_t data, latch_t taken);
-    check(!live[c], "bench sent a second slot to a channel");
+  task automatic deliver(int c, meas_slot_t data, latch_t taken, bit late, int through = -1);
+    check(!live[c] && !held[c], "bench sent a second slot to a channel");
+    settling[c] = 1'b1;
     slot       <= data;
     slot_valid <= 1'b1;
     tick();
     slot_valid <= 1'b0;
-    live[c]       = 1'b1;
-    live_latch[c] = taken;
-    live_data[c]  = data;
+    live[c]         = 1'b1;
+    live_flight[c]  = late;
+    live_through[c] = through;
+    live_latch[c]   = taken;
+    live_data[c]    = data;
+    flying[c]       = 1'b0;
     tick();
+    held[c]     = 1'b1;
+    held_gen[c] = data.gen;
+    settling[c] = 1'b0;
   endtask
 
-  // The new latch reaches a channel that still holds a slot of an earlier latch. The unit refuses
-  // the new slot, so the old one must come out whole.
-  task automatic offer_held(int c);
-    meas_slot_t data;
+  // A load that close behind the last latch breaks the host rule, so the new latch can reach a
+  // channel that still holds a slot of an earlier latch. The lane sees the slot on hold_o and takes
+  // no latch for that channel, so the new latch completes without it.
+  task automatic pass_held(int c);
     check_latch("held slot");
-    data = take(c);
-    slot       <= data;
-    slot_valid <= 1'b1;
-    tick();
-    slot_valid <= 1'b0;
-    held_offers++;
-    tick();
+    check(hold[c].held && hold[c].gen == gen[c], $sformatf(
+          "channel %0d holds a slot of latch %0d, hold_o shows held %0b gen %0d",
+          c,
+          live_latch[c].seq,
+          hold[c].held,
+          hold[c].gen
+          ));
+    held_passes++;
   endtask
 
   task automatic take_now(int c);
     check_latch("slot");
-    deliver(c, take(c), current);
+    deliver(c, take(c), current, 1'b0);
   endtask
 
   function automatic int find_advanced(logic [15:0] id);
@@ -295,6 +345,12 @@ module tb_msl_meas_load;
     marked = random_out(c, 1'b1);
     expected.push_back(meas_image(live_data[c], marked, live_latch[c]));
     if (live_latch[c].load != loads) old_records++;
+    if (live_flight[c]) late_records++;
+    if (sample_index[31:0] < live_latch[c].sample[31:0]) begin
+      wrapped_records++;
+      if (live_flight[c]) wrapped_late++;
+      if (live_through[c] >= 0) wrapped_through[live_through[c]]++;
+    end
     records_of[live_latch[c].load*65536+live_latch[c].seq]++;
     waiting = find_advanced(live_latch[c].id);
     if (waiting >= 0) advanced[waiting].open--;
@@ -312,10 +368,13 @@ module tb_msl_meas_load;
     int waiting;
     waiting = find_advanced(live_latch[c].id);
     if (waiting >= 0) advanced[waiting].open--;
-    live[c] = 1'b0;
+    live[c]     = 1'b0;
+    settling[c] = 1'b1;
     status[c].state <= ChIdle;
     tick(3);
-    gen[c] = gen[c] + 1'b1;
+    held[c]     = 1'b0;
+    settling[c] = 1'b0;
+    gen[c]      = gen[c] + 1'b1;
     status[c] <= '{
         state: ChActive,
         gen: gen[c],
@@ -343,7 +402,10 @@ module tb_msl_meas_load;
     int c;
     c = pick(Channels);
     for (int i = 0; i < Channels; i++) begin
-      if (!live[(c+i)%Channels]) return (c + i) % Channels;
+      if (!live[(c+i)%Channels] && !held[(c+i)%Channels] && !flying[(c+i)%Channels]
+          && !settling[(c+i)%Channels]) begin
+        return (c + i) % Channels;
+      end
     end
     return -1;
   endfunction
@@ -392,15 +454,88 @@ module tb_msl_meas_load;
     resolve(1'b0, Channels);
   endtask
 
-  task automatic run_round(round_e kind);
-    int         c;
-    int         flight_channel;
-    meas_slot_t flight_data;
-    latch_t     flight_latch;
+  // Lane jobs in flight: the latch they took, their slots and the step after which each comes
+  flight_e     flight_kind;
+  step_e       steps         [$];
+  latch_t      flight_latch;
+  int          flight_chan   [$];
+  meas_slot_t  flight_data   [$];
+  int unsigned flight_after  [$];
+
+  // Lane jobs take the current latch. The first one hands its slot back after the last step.
+  task automatic flight_take(flight_e kind);
+    int c;
+
+    unique case (kind)
+      FlightLoad:             steps = '{StepLoad};
+      FlightLoadAdvance:      steps = '{StepLoad, StepAdvance};
+      FlightTwoLoads:         steps = '{StepLoad, StepLoad};
+      FlightLoadAdvanceTwice: steps = '{StepLoad, StepAdvance, StepLoad, StepAdvance};
+      default:                steps = '{StepLoad};
+    endcase
+    flight_count[kind]++;
+    flight_kind = kind;
+
+    check_latch("flight");
+    flight_latch = current;
+    flight_chan.delete();
+    flight_data.delete();
+    flight_after.delete();
+    for (int n = 0; n < 1 + pick(MaxFlights); n++) begin
+      c = free_channel();
+      if (c < 0) break;
+      flying[c] = 1'b1;
+      flight_chan.push_back(c);
+      flight_data.push_back(take(c));
+      flight_after.push_back(n == 0 ? steps.size() - 1 : pick(steps.size()));
+    end
+  endtask
+
+  // A close load breaks the host rule. Every other load keeps the minimum period clear of the
+  // latches that the writer has reached, which all lie behind it.
+  task automatic flight_steps(bit close);
+    longint unsigned first;
+
+    foreach (steps[i]) begin
+      if (steps[i] == StepAdvance) begin
+        advance_latch();
+      end else begin
+        first = sample_index + (close && i == 0 ? 64'(20_000 + pick(10_001))
+            : MinPeriod + 64'(pick(50_000)));
+        load(first);
+      end
+      foreach (flight_chan[j]) begin
+        if (flight_after[j] == i) begin
+          tick(pick(4));
+          deliver(flight_chan[j], flight_data[j], flight_latch, 1'b1,
+                  i == steps.size() - 1 ? int'(flight_kind) : -1);
+          late_slots++;
+          if (i > 0) late_after_many++;
+        end
+      end
+    end
+  endtask
+
+  task automatic run_round(round_e kind, flight_e flight, bit wrap);
+    int              c;
+    int unsigned     plain;
+    longint unsigned first;
+    longint unsigned boundary;
 
     round_count[kind]++;
-    load(sample_index + 64'(20_000 + pick(10_001)));
-    for (int n = pick(3); n > 0; n--) plain_latch();
+    plain = pick(3);
+    first = sample_index + 64'(20_000 + pick(10_001));
+
+    // Put the latch that the flight jobs take just below a 2^32 boundary, so that their records
+    // come with the writer's low half below the latch's. No slot is pending at this point.
+    if (wrap) begin
+      boundary = (sample_index + 64'd4_000_000 | 64'hFFFF_FFFF) + 1;
+      first = boundary - 64'(1 + pick(60_000))
+          - tb_latch_sample(0, cfg.period_int, cfg.period_frac, plain + (kind == LoadAdvanced));
+    end
+
+    load(first);
+    for (int n = plain; n > 0; n--) plain_latch();
 
     // Channels pass S, and some of their marked records come before the load
     move_writer(current.sample + 64'(100 + pick(6201)));
@@ -410,14 +545,10 @@ module tb_msl_meas_load;
     if (kind == LoadAdvanced) begin
       advance_latch();
       if (chance(50)) resolve(1'b0, 1);
+      move_writer(current.sample + 64'(pick(2000)));
     end
 
-    // A lane job that took the latch before the load and hands its slot back after it
-    flight_channel = chance(50) ? free_channel() : -1;
-    if (flight_channel >= 0) begin
-      flight_data  = take(flight_channel);
-      flight_latch = current;
-    end
+    flight_take(flight);
 
     if (kind == ClearThenSet) begin
       cfg.enable <= 1'b0;
@@ -426,19 +557,14 @@ module tb_msl_meas_load;
       tick(10);
       check_latch("clear");
     end
-    load(sample_index + 64'(20_000 + pick(10_001)));
 
-    if (flight_channel >= 0) begin
-      tick(pick(4));
-      deliver(flight_channel, flight_data, flight_latch);
-      late_slots++;
-    end
+    flight_steps(flight == FlightLoad);
 
     // Old records before, while and after the new latch runs
     resolve(1'b1, pick(3));
     move_writer(current.sample + 64'(pick(4000)));
     c = live_channel(1'b1);
-    if (c >= 0 && chance(50)) offer_held(c);
+    if (c >= 0 && flight == FlightLoad) pass_held(c);
     take_some(1 + pick(4));
     resolve(1'b1, pick(3));
     if (chance(50)) resolve(1'b0, 1);
@@ -490,6 +616,32 @@ module tb_msl_meas_load;
     end
   end
 
+  // Held slots, checked away from the clock edge. A channel's slot is released in the cycle in
+  // which its record comes out.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (c < Channels && settling[c]) continue;
+        if (rec_valid && rec[13:8] == 6'(c)) begin
+          check(c < Channels && held[c], $sformatf("record of channel %0d, which holds no slot", c));
+          check(!hold[c].held, $sformatf("channel %0d still held with its record out", c));
+          if (c < Channels) held[c] = 1'b0;
+        end else if (c < Channels && held[c]) begin
+          check(hold[c].held && hold[c].gen == held_gen[c], $sformatf(
+                "channel %0d holds a slot of generation %0d, hold_o shows held %0b gen %0d",
+                c,
+                held_gen[c],
+                hold[c].held,
+                hold[c].gen
+                ));
+          held_checks++;
+        end else begin
+          check(!hold[c].held, $sformatf("channel %0d shown held without a slot", c));
+        end
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(int'(seed));
@@ -499,6 +651,7 @@ module tb_msl_meas_load;
     cfg.period_held = 1'b0;
     cfg.first       = '0;
     sample_index    = chance(50) ? 64'h1_0000_0000 - 64'(pick(4_000_000)) : 64'(pick(1 << 30));
+    sample_index += 64'(pick(1 << 20)) << 32;
     enable_set      = 1'b0;
     slot_valid      = 1'b0;
     slot            = '0;
@@ -506,8 +659,11 @@ module tb_msl_meas_load;
     out             = '0;
     next_id         = '0;
     for (int c = 0; c < Channels; c++) begin
-      live[c] = 1'b0;
-      gen[c]  = '0;
+      live[c]     = 1'b0;
+      held[c]     = 1'b0;
+      settling[c] = 1'b0;
+      flying[c]   = 1'b0;
+      gen[c]      = '0;
     end
     for (int c = 0; c < NumChannels; c++) begin
       status[c] = '{
@@ -522,25 +678,44 @@ module tb_msl_meas_load;
     rst_n = 1'b1;
     tick(3);
 
-    for (int r = 0; r < Rounds; r++) run_round(round_e'(pick(3)));
+    for (int r = 0; r < Rounds; r++) run_round(round_e'(pick(3)), flight_e'(r % 4), r % 8 < 4);
     tick(QuietCycles);
 
     check(expected.size() == 0, $sformatf("%0d records missing", expected.size()));
     check(advanced.size() == 0, $sformatf("%0d latches not reported", advanced.size()));
-    check(old_records > 10 && late_slots > 2 && abandoned > 2 && reports > 20 && held_offers > 2,
-          $sformatf(
-          "mix: %0d old records, %0d late slots, %0d abandoned, %0d reports, %0d held",
+    foreach (held[c]) check(!held[c], $sformatf("channel %0d still holds a slot", c));
+    check(old_records > 10 && late_records > 20 && late_after_many > 5 && wrapped_late > 5
+          && abandoned > 2 && reports > 20 && held_passes > 1 && held_checks > 1000, $sformatf(
+          {"mix: %0d old records, %0d late records, %0d late after two steps, %0d late wrapped, ",
+           "%0d abandoned, %0d reports, %0d held passed, %0d held checks"},
           old_records,
-          late_slots,
+          late_records,
+          late_after_many,
+          wrapped_late,
           abandoned,
           reports,
-          held_offers
+          held_passes,
+          held_checks
           ));
     check(round_count[0] > 0 && round_count[1] > 0 && round_count[2] > 0,
           "a kind of round missing");
+    check(flight_count[0] > 0 && flight_count[1] > 0 && flight_count[2] > 0 && flight_count[3] > 0,
+          "a kind of flight missing");
+    check(wrapped_through[1] > 0 && wrapped_through[2] > 0 && wrapped_through[3] > 0, $sformatf(
+          "wrapped records after the whole flight: %0d load and advance, %0d two loads, %0d twice",
+          wrapped_through[1],
+          wrapped_through[2],
+          wrapped_through[3]
+          ));
     $display("seed %0d: %0d loads, %0d old records, %0d late slots, %0d abandoned, %0d reports,",
              seed, loads, old_records, late_slots, abandoned, reports);
-    $display("seed %0d: %0d new slots refused for a held one", seed, held_offers);
+    $display("seed %0d: %0d late records, %0d of them after two steps or more, %0d wrapped,", seed,
+             late_records, late_after_many, wrapped_late);
+    $display("seed %0d: %0d records wrapped in all, %0d held channels passed, %0d held checks",
+             seed, wrapped_records, held_passes, held_checks);
+    $display("seed %0d: wrapped after the whole flight: %0d load, %0d load and advance, %0d two loads,",
+             seed, wrapped_through[0], wrapped_through[1], wrapped_through[2]);
+    $display("seed %0d: %0d load and advance twice", seed, wrapped_through[3]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS seed %0d", seed);
     $finish;
