@@ -234,14 +234,29 @@ In a place and route run the reset ports are timed once the design is
 placed. ``syn/pnr_resets.tcl`` lifts their false path before the resizer
 that follows global placement and again before CTS (``PRE_RESIZE_TCL`` and
 ``PRE_CTS_TCL``), so the timing repairs from there on see their recovery and
-removal checks, and the SDC that CTS writes carries no reset exception into
-routing or the routed-design report. Note that the timing-driven global
-placement has already buffered the reset nets by then, with the path still
-cut. ``test_mode_i`` stays a
-false path, because it is static in operation. In the reproduced lane run,
-with the reset still cut, the resizer had buffered ``rst_ni`` as a chain of
-15 buffers about 2 ns deep at WC, which fails recovery by 472 ps once it is
-timed with the present port delays (OpenSTA on the lane's CTS database).
+removal checks. Note that the timing-driven global placement has already
+buffered the reset nets by then, with the path still cut. In the reproduced
+lane run, with the reset still cut, the resizer had buffered ``rst_ni`` as a
+chain of 15 buffers about 2 ns deep at WC, which fails recovery by 472 ps
+once it is timed with the present port delays (OpenSTA on the lane's CTS
+database).
+
+The same script sets ``test_mode_i`` to 0 by case analysis, so the placed
+design is timed in operation with the scan bypass of every reset
+synchronizer off, and a reset pin behind a synchronizer is timed from its
+last stage. It adds one exception as well. The taken count of the sample
+FIFO has its own two reset stages (``taken_rst_q``) on the core clock,
+cleared by the write reset, which in ``msl_fe_port`` comes from the
+``fe_clk`` synchronizer. Their release is what these stages resynchronize,
+so their recovery and removal from ``fe_clk`` are false paths. The taken
+count behind them is reset from the second stage on the core clock and stays
+timed. The stages are found by name among the core-clock flops, and the
+script stops with an error when a design with ``fe_clk`` has none. Every
+other reset check stays as it is. CTS writes these constraints into
+``4_cts.sdc`` for routing, and the routed-design report sources the script
+again. Without them, ``fe_rst_ni`` (input delay 9,375 ps on ``fe_clk``)
+reached both stages and the taken count through the bypass muxes, and those
+13 endpoints failed the clock-crossing bound by about 7.4 ns.
 
 Results
 -------
