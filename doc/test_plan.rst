@@ -114,6 +114,19 @@ at any phase, answers the DMA master from a memory model with random
 backpressure and injected SLVERR and DECERR, and reads the record rings as
 software would. Each record is compared field for field with the model.
 
+At the end of every top-level test the harness also pairs latch markers with
+measurement records, without the model (``dv/tb/marker_check.cpp``). Every
+epoch record on ring 0 with ``LATCH_MARKER`` set must have exactly one
+measurement record on ring 1 with the same channel, generation and marked
+epoch, and every measurement record must have its marked epoch record. We take
+the records from the bursts the DMA master wrote, so the pairing holds whether
+or not the test reads the rings. A record without its partner is accepted only
+where the interface lets the partner go: a core reset or a restart of the
+channel while it was in flight, a disabled ring, or a drop that ``RING_DROPS``
+counts. The test output lists such records by channel and epoch and says so
+when the drop count cannot settle the case, because the test or a core reset
+cleared it. Any other unpaired record fails the test.
+
 Every evaluation of the Verilated design copies all sampled values for the
 assertions, so the harness evaluates once per clock edge. The inputs that the
 agents drive after a rising edge are settled by the next evaluation, at the

@@ -49,6 +49,7 @@ class AxilDriver : public Agent {
 
   // Leaves the slave port to another agent, which then drives every s_axil input
   void set_detached(bool detached) { detached_ = detached; }
+  bool detached() const { return detached_; }
 
   void before_edge(Tb& tb) override;
   void after_edge(Tb& tb) override;

@@ -149,7 +149,7 @@ unsigned RingReader::poll() {
 }
 
 Env::Env(VerilatedContext* context, const Options& options)
-    : tb(context, options), reset_monitor(tb), axil(tb), memory(tb), fe(tb) {}
+    : tb(context, options), reset_monitor(tb), axil(tb), memory(tb), fe(tb), latch_markers(tb) {}
 
 void Env::wait_fifo_ready() {
   uint64_t end = tb.core_cycles() + 20000;

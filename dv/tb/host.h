@@ -11,6 +11,7 @@
 #include "axi_mem.h"
 #include "axil.h"
 #include "fe_driver.h"
+#include "marker_check.h"
 #include "msl_model.h"
 #include "msl_regs.h"
 #include "reset_monitor.h"
@@ -118,6 +119,7 @@ class Env {
   AxilDriver axil;
   AxiMemory memory;
   FeDriver fe;
+  LatchMarkerCheck latch_markers;
   RingReader* epoch_ring = nullptr;  // the epoch ring the running test reads, if any
 
   // Resets released (front end first), FIFO out of clear, status clean

@@ -59,6 +59,7 @@ int main(int argc, char** argv) {
   try {
     env = new tb::Env(context.get(), options);
     entry->function(*env);
+    env->latch_markers.finish(*env);
     passed = env->tb.error_count() == 0;
   } catch (const tb::TestFailure&) {
     passed = false;
