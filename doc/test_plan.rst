@@ -68,7 +68,14 @@ loads and ``SAMPLE_INDEX`` when it landed. The test writes with the samples
 paused and the lane drained, at least 64 samples into a block, so that the
 channels have processed every readable block and the write reaches them at the
 next one. The model then gives each channel's latches span by span and the
-latches that complete, with the ``MEAS_STATUS`` each one leaves.
+latches that complete, with the ``MEAS_STATUS`` each one leaves. A channel
+holds one latch at a time. It passes over any latch that it reaches in or
+before the block in which the marked record of the held latch posts, and takes
+a latch in any later block. The interface leaves the few blocks after that post
+to timing, so tests keep every latch out of them. ``meas_load_close`` also
+loads while the lane is still on the block that holds the old latch. It writes
+only once the last job of that block has started, so every channel has taken
+the old latch when the load lands, as the model assumes.
 
 Data extraction has its own model in ``dv/model/msl_data.*``, written from
 :doc:`navigation` alone. It takes a channel's epoch records in the order they
@@ -163,6 +170,18 @@ a settled design.
        code rate still holds its slot. Every measurement record, and
        ``MEAS_STATUS``, ``MEAS_DONE`` and ``MEAS_NEXT`` at each action,
        against the model
+   * - ``meas_load_close``
+     - sixteen loads while the lane runs the three jobs of the block that
+       holds latch A, with ``MEAS_FIRST`` 100,000 to 120,000 samples behind
+       the writer so that the loaded latch advances at once. The loads are
+       timed by ``LANE_CYCLES`` from just after the last job starts until
+       after the lane is done. Besides, B loaded while every channel holds its
+       record of A: on the marked boundary, and just after the last marked
+       record of A in the same block, with no channel taking B, and 131,072
+       samples after A, where every channel takes it. Every epoch and
+       measurement record against the model, every ``LATCH_MARKER`` paired
+       with a measurement record, and ``MEAS_STATUS``, ``MEAS_DONE`` and
+       ``MEAS_NEXT`` at each drained action
    * - ``stop_restart``
      - stop and restart in the same block slot with a record pending
    * - ``overrun``

@@ -4,6 +4,7 @@
 // because the increments are exact in 2^-32 units and the fixed-point phase is exact.
 #include <algorithm>
 #include <cmath>
+#include <optional>
 
 #include "msl_model.h"
 #include "msl_power.h"
@@ -204,7 +205,7 @@ class Engine {
   std::vector<MeasRecord>& meas_records() { return meas_records_; }
   std::vector<MeasRecord> unwritten_latches() const {
     std::vector<MeasRecord> records;
-    for (const PendingLatch& latch : latches_) records.push_back(latch.record);
+    if (held_) records.push_back(held_->record);
     return records;
   }
   RateEntry* table() { return &table_; }
@@ -220,19 +221,15 @@ class Engine {
     }
   }
 
-  // Turns the latches marked on this epoch into measurement records
+  // Turns the latch marked on this epoch into a measurement record
   void complete_latches(int64_t epoch, uint64_t post_sample, const LoopStatus& loop) {
-    for (auto latch = latches_.begin(); latch != latches_.end();) {
-      if (latch->target == epoch) {
-        latch->record.loop = loop;
-        latch->record.marked_epoch = static_cast<uint16_t>(epoch);
-        latch->record.post_sample = post_sample;
-        meas_records_.push_back(latch->record);
-        latch = latches_.erase(latch);
-      } else {
-        ++latch;
-      }
-    }
+    if (!held_ || held_->target != epoch) return;
+    held_->record.loop = loop;
+    held_->record.marked_epoch = static_cast<uint16_t>(epoch);
+    held_->record.post_sample = post_sample;
+    meas_records_.push_back(held_->record);
+    held_.reset();
+    marked_post_ = post_sample;
   }
 
  private:
@@ -282,7 +279,8 @@ class Engine {
     info_[epoch_ & (kEpochSlots - 1)].track = track_;
     for (auto& slots : finished_)
       for (EpochSums<Sum>& sums : slots) sums = EpochSums<Sum>();
-    latches_.clear();
+    held_.reset();
+    marked_post_ = UINT64_MAX;
     find_latch(wake_block * kSamplesPerBlock);
     init_taps();
   }
@@ -352,9 +350,7 @@ class Engine {
       }
     }
     info.track = track_;
-    for (const PendingLatch& latch : latches_) {
-      if (latch.target == epoch_) info.marker = true;
-    }
+    info.marker = held_ && held_->target == epoch_;
     info_[epoch_ & (kEpochSlots - 1)] = info;
 
     pending_rates_ = block_entry_;
@@ -467,7 +463,16 @@ class Engine {
     if (rates_at_ != UINT64_MAX) ++carried_rescales_;
   }
 
+  // A channel holds one latch and passes over any new one up to the block in which the marked record of the held
+  // latch posts. The interface leaves a later block to timing, and there we take the new latch.
   void latch(uint64_t sample) {
+    const bool posted_here = marked_post_ != UINT64_MAX && marked_post_ / kSamplesPerBlock == sample / kSamplesPerBlock;
+    if (!held_ && !posted_here) take_latch(sample);
+    ++latch_count_;
+    next_latch_ = latch_sample(meas_span(scenario_, span_), latch_count_);
+  }
+
+  void take_latch(uint64_t sample) {
     PendingLatch latch;
     latch.record.channel = static_cast<uint32_t>(run_.channel);
     latch.record.generation = generation_;
@@ -482,10 +487,7 @@ class Engine {
     latch.record.rates.carr_inc = carr_inc_;
     latch.record.meas_span = span_;
     latch.target = epoch_ + 1;
-    latches_.push_back(latch);
-
-    ++latch_count_;
-    next_latch_ = latch_sample(meas_span(scenario_, span_), latch_count_);
+    held_ = latch;
   }
 
   template <typename OnEpoch>
@@ -560,7 +562,8 @@ class Engine {
   uint64_t span_end_ = UINT64_MAX;
   uint64_t next_latch_ = UINT64_MAX;
   uint64_t latch_count_ = 0;
-  std::vector<PendingLatch> latches_;
+  std::optional<PendingLatch> held_;
+  uint64_t marked_post_ = UINT64_MAX;  // post sample of the last marked record
   std::vector<MeasRecord> meas_records_;
 
   uint64_t end_sample_ = 0;
@@ -747,6 +750,7 @@ std::vector<LatchCompletion> latch_completions(const Scenario& scenario, const s
       completion.seq = static_cast<uint16_t>(k);
       completion.sample = latch_sample(meas, k);
       completion.index = completion.sample + kLatchAdvanceSamples;
+      if (span > 0) completion.index = std::max(completion.index, scenario.meas_writes[span - 1].index);
       if (completion.index > stop) break;
       bool written = true;
       for (const ChannelResult& channel : channels) {

@@ -449,10 +449,10 @@ struct Scenario {
   DoubleLoopEngine loop_double;
 };
 
-// A latch that completes and sets MEAS_STATUS and MEAS_DONE. It advances at writer index sample + 67,584 and
-// completes when the last of its records has been written. A record is taken as written once the block in which
-// its marked record posted is readable, so index is the earliest writer index of the completion. Ring drops and
-// channels stopped with a latch pending are not modelled.
+// A latch that completes and sets MEAS_STATUS and MEAS_DONE. It advances at writer index sample + 67,584, or at its
+// load when that comes later, and completes when the last of its records has been written. A record is taken as
+// written once the block in which its marked record posted is readable, so index is the earliest writer index of the
+// completion. Ring drops and channels stopped with a latch pending are not modelled.
 struct LatchCompletion {
   size_t meas_span = 0;
   uint16_t seq = 0;

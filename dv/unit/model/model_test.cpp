@@ -954,6 +954,52 @@ void test_measurement_loads() {
   check(result.latches == std::vector<uint64_t>({20000, 60000, 191072, 270000}), "latches over the spans");
 }
 
+// A channel that holds a record passes over a latch loaded close behind it, up to the block in which the marked
+// record posts, and takes one in a later block
+void test_measurement_held() {
+  SingleSatellite setup;
+  setup.samples = 8e6 * 0.014;
+  model::Scenario scenario = setup.scenario();
+  scenario.meas.enable = true;
+  scenario.meas.first = 20000;
+  scenario.meas.period_int = 131072;
+  const std::vector<model::PinSample> pins = setup.pins();
+  const model::Result alone = model::run(scenario, pins);
+  if (alone.channels[0].meas_records.size() != 1) {
+    check(false, "one record of latch 20000 without a load");
+    return;
+  }
+  const model::MeasRecord held = alone.channels[0].meas_records[0];
+  const uint64_t boundary = alone.channels[0].records.at(held.marked_epoch).boundary_sample;
+  const uint64_t post_block = held.post_sample / model::kSamplesPerBlock;
+  check((held.post_sample + 1) / model::kSamplesPerBlock == post_block, "marked record posts before a block's end");
+
+  const struct {
+    uint64_t first;
+    bool taken;
+    const char* name;
+  } cases[] = {{boundary, false, "at the marked boundary"},
+               {held.post_sample + 1, false, "after the marked record in its block"},
+               {(post_block + 1) * model::kSamplesPerBlock, true, "in the block after the marked record"}};
+  for (const auto& entry : cases) {
+    model::Scenario loaded = scenario;
+    model::MeasConfig load = scenario.meas;
+    load.first = entry.first;
+    loaded.meas_writes = {{21000, load}};
+    const model::Result result = model::run(loaded, pins);
+    const model::ChannelResult& channel = result.channels[0];
+    size_t markers = 0;
+    for (const model::EpochRecord& record : channel.records) markers += record.latch_marker ? 1 : 0;
+    bool records_ok = channel.meas_records.size() == (entry.taken ? 2u : 1u) && channel.meas_records[0] == held &&
+                      markers == channel.meas_records.size();
+    if (entry.taken && records_ok) records_ok = channel.meas_records[1].sample == entry.first;
+    check(records_ok, std::string("latch loaded ") + entry.name + ": records and markers");
+    check(result.completions.size() == 1 && result.completions[0].meas_span == 1 &&
+              result.completions[0].records == (entry.taken ? 1u : 0u),
+          std::string("latch loaded ") + entry.name + ": completion count");
+  }
+}
+
 // Navigation data
 
 void test_navigation() {
@@ -1209,6 +1255,7 @@ int main() {
   test_taps_and_sums();
   test_measurement();
   test_measurement_loads();
+  test_measurement_held();
   test_navigation();
   test_synth_levels();
   test_rate_switch();

@@ -84,7 +84,7 @@ one in full.
 | use case 2 with the search that fits the cycle budget (1 ms x 1 dwell) | at least 38 of 40 in the right bin within half a chip | not met: 4 of 40, 5 within one bin, every trial bit-exact, 527,097 cycles each (revision 6f77ba6) | `make uc2 UC2_DWELLS=1` |
 | use case 2 with the search that reaches the rate (1 ms x 20 dwells) | at most 560,000 core cycles | not met: 10,514,182 cycles; 39 of 40 in the right bin within half a chip, 40 within one bin, every trial bit-exact (revision 7f9c252) | `make uc2` |
 | use case 3, records and bits by DMA, frame sync in both polarities | field for field | frame sync in both polarities, across off intervals and after carrier slips, every record of the nine long tests bit-exact (revision 1342df1) | `make test-long` |
-| ring re-enabled with bursts in flight, error response with later bursts in flight, register access to a silent unit, period written while the latch runs, latch loaded with records pending, core reset with samples flowing, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `ring_error_inflight`, `dv/unit/host`, `meas_period_live`, `meas_reload`, `fe_core_reset`, `acq_abort_capture` | `make test` |
+| ring re-enabled with bursts in flight, error response with later bursts in flight, register access to a silent unit, period written while the latch runs, latch loaded with records pending or while the lane takes it, core reset with samples flowing, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `ring_error_inflight`, `dv/unit/host`, `meas_period_live`, `meas_reload`, `meas_load_close`, `fe_core_reset`, `acq_abort_capture` | `make test` |
 | loop-engine grant bound | 8N cycles plus latency | proved at 8 and 64 channels (arbiter) and 4 and 8 (engine) | `make formal` |
 | scheduler pick and ring reader | oldest eligible block; no word used twice or skipped | proved at 4 channels and a 16-word ring | `make formal` |
 | core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 754,487 cells; clock crossings within one core period with 1,829.6 ps of slack, no failing endpoint (revision 7f9c252, RTL before the FIFO, latch-slot and DMA-writer changes) | `make synth` |
