@@ -499,7 +499,7 @@ void LoadCloseBench::act_lane(const Step& step) {
 
   env_.fe.run_to(step.block_end + kLookAhead);
   uint64_t limit = tb_.core_cycles() + 2000 +
-                   2 * kLookAhead * tb_.fe_clock().period_ps / tb_.core_clock().period_ps;
+                   (kBlockGuard + 2 * kLookAhead) * tb_.fe_clock().period_ps / tb_.core_clock().period_ps;
   uint32_t count = idle;
   while ((count = lane_count()) == idle)
     if (tb_.core_cycles() > limit) tb_.fail(where + "the lane does not start on the block");
