@@ -118,7 +118,7 @@ repository. The targets are the requirements' figures.
      - ``make test``
    * - duty-cycled against continuous dynamic power, same scenario
      - below 40%
-     - not met, no figure for the whole design, and ``make power`` fails because five units ran as RTL. Best figure: 39.4% (0.1165 mW duty-cycled against 0.2955 mW continuous) for the netlists simulated as gates, which are the glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine are not counted. OpenSTA ``report_power`` on the synthesis netlists of revision 7f9c252, every cell pin annotated from SAIF windows of the gate-level ``uc4_power`` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; on revision 35cca87 (13 min 42 s). The counter estimate of ``uc4_power`` (83.6% to 93.7%) is an estimate only
+     - not met, no figure for the whole design, and ``make power`` fails because five units ran as RTL. Best figure: 39.5% (0.1182 mW duty-cycled against 0.2993 mW continuous) for the netlists simulated as gates, which are the glue, power controller, front-end port, rate switch, sample ring, DMA writer, lane and host. Data extraction, measurement, scheduler, loop engine and acquisition engine are not counted. OpenSTA ``report_power`` on the synthesis netlists of revision a5e095c, every cell pin annotated from SAIF windows of the gate-level ``uc4_power`` run (100%), off, wake and on windows over one whole period of 44, 1 and 5 blocks; on revision a5e095c (about 20 min beside two layouts). The counter estimate of ``uc4_power`` (83.6% to 93.7%) is an estimate only
      - ``make power``
    * - duty cycle, 12 channels at 8 MHz complex over several off intervals
      - records bit-exact, no overrun
@@ -190,11 +190,11 @@ repository. The targets are the requirements' figures.
      - ``make formal``
    * - core clock
      - 450 MHz (2,220 ps) at the slow corner
-     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision 7f9c252 (the RTL of 1342df1): 397.5 ps of slack, 754,487 cells; every clock crossing within its bound of one core period, 1,829.6 ps of slack and no failing endpoint in the ``path delay`` group; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
+     - met by the whole top, synthesized unit by unit and timed linked in OpenSTA with ideal clocks, on revision a5e095c (the current RTL): 397.5 ps of slack, 756,895 cells; every clock crossing within its bound of one core period, 1,835.7 ps of slack and no failing endpoint in the ``path delay`` group; the scheduler alone misses its own port budget by 48.9 ps on ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top (``doc/synthesis.rst``)
      - ``make synth``
    * - flops on the free-running core clock
      - at most 100 in the whole design
-     - 49 in the netlist of the linked top on revision 7f9c252: front-end port 31, glue 10, host 4, power controller 4
+     - 51 in the netlist of the linked top on revision a5e095c: front-end port 33, glue 10, host 4, power controller 4
      - ``make synth``
    * - placed and routed units
      - no negative slack at WC and BC, no DRC violation, every net routed
@@ -274,7 +274,7 @@ weakness found by a test, a proof or by reading the design.
   sample, can leave ``STROBED`` clear although the strobe went out.
 - Use case 4's power target (below 40%) is not met, because no figure covers
   the whole design, and ``make power`` (so also a whole-top ``make pnr``)
-  fails on it. The best figure, 39.4%, covers only the part of the design
+  fails on it. The best figure, 39.5%, covers only the part of the design
   that ``make power`` can simulate as gates: the glue, power controller,
   front-end port, rate switch, sample ring, DMA writer, lane and host. Data
   extraction, measurement, scheduler, loop engine and acquisition engine ran
@@ -298,13 +298,10 @@ weakness found by a test, a proof or by reading the design.
   The RAM wrappers' four-cycle wake check also checks little for the lane,
   loop engine, data extraction, measurement and acquisition memories, whose
   clocks are usually stopped when their memories go to sleep.
-- The whole top was synthesized and timed on revision 7f9c252, whose RTL is
-  that of 1342df1. The sample FIFO (its taken count and the reset synchronizer
-  behind it), the measurement slots (the latch table) and the DMA writer
-  changed after it, and no synthesis covers the current RTL. No layout covers
-  that RTL, and the only gate-level runs on it are the three ``uc4_power``
-  groups of ``make power``. The core reset is unbuffered until placement, so
-  the top's timing treats it as ideal.
+- The whole top was synthesized and timed on revision a5e095c, whose RTL is
+  the current one. The only gate-level runs on that RTL are the three
+  ``uc4_power`` groups of ``make power``. The core reset is unbuffered until
+  placement, so the top's timing treats it as ideal.
   The scheduler alone misses its own port budget by 48.9 ps on
   ``write_block_i`` to ``clk_req_o``, a path that meets in the linked top.
 - The loop engine is 96,016 cells against the architecture's estimate of
@@ -384,11 +381,9 @@ weakness found by a test, a proof or by reading the design.
   large units, ``msl_sched_store`` and the loop datapath's delay rings.
 - The clock crossings are bounded to one core period without the clock
   latencies instead of cut (``syn/constraint.sdc``). The linked top of
-  revision 7f9c252 meets the bound with 1,829.6 ps of slack. The synthesis of
-  revision cec4cc3 was timed with the same bound but did not report the
-  ``path delay`` group that holds those paths. ``msl_fe_port`` was routed
-  while the crossings were still cut, so no routed unit has been timed
-  against the bound.
+  revision a5e095c meets the bound with 1,835.7 ps of slack. No layout of
+  the linked top exists, so among routed designs only ``msl_fe_port`` has
+  crossings to time against the bound.
 - A fakeram macro drives its read word only in the cycle after the read: a
   write loads the old word and a cycle without select leaves the output
   unknown. The RAM wrapper's macro build relied on the word holding, which
@@ -396,9 +391,9 @@ weakness found by a test, a proof or by reading the design.
   of every synthesis before revision c338482 could send wrong record data.
   The wrapper now holds the word in a register of its own, and the DMA
   benches run on the macro build with models that behave like the macros.
-  The netlists of ``make synth`` on revision 7f9c252 have the register, and
-  the gate-level ``uc4_power`` runs of ``make power`` on them pass. No layout
-  has been made since that change.
+  The netlists of ``make synth`` on revision a5e095c have the register, and
+  the gate-level ``uc4_power`` runs of ``make power`` on them pass. Of the
+  routed units only ``msl_meas`` and ``msl_dma_writer`` contain a RAM.
 - ``make gate-reset`` passes on the whole top (glue and twelve unit netlists of
   an older synthesis, revision acdb58c, before the hold register above) in
   Icarus: 12 named control outputs known from the last reset cycle to 256
@@ -408,7 +403,7 @@ weakness found by a test, a proof or by reading the design.
   machine) and was stopped unfinished. ``track_4ch`` passes with the glue,
   rate switch and power controller as flattened netlists, and the three
   groups of the power run pass with the present models on the netlists of
-  revision 7f9c252. A gate-level run with netlists from before revision
+  revision a5e095c. A gate-level run with netlists from before revision
   c338482 needs the macro models of before the wrapper change, because those
   netlists lack the hold register.
 - Coverage is measured from the top-level tests only. The unit testbenches

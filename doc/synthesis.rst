@@ -264,27 +264,23 @@ Results
 Run on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` of the whole top ran on revision 7f9c252 (``SYN_JOBS=3``,
-``SYN_CORES=2``), whose RTL and SDC are those of revision cec4cc3. The RTL
-is also that of revision 1342df1. The run took 33 minutes 44 seconds of wall
-time on a machine loaded by other jobs. The linked top has 754,487 cells and
-meets the core clock with 397.5 ps of slack at WC with ideal clocks. Its
-worst path between two instances runs from the loop engine's update stage
-into the scheduler's ``asleep_o`` flop. The sample clock has 21,562.8 ps of
-slack. Every clock crossing meets its bound of one core period, with
-1,829.6 ps of slack and no failing endpoint in the ``path delay`` group. The
-worst crossing runs from the write state of the sample FIFO in the front-end
-port into its acknowledge synchronizer. The linked top has 49 flops on the
-free-running core clock (front-end port 31, glue 10, host 4, power controller
-4). The per-unit counts of ``make synth UNIT=...`` count every flop of a unit
-that is clocked from outside as free-running, so only the linked count is
-meaningful.
-
-The run of revision cec4cc3 gave the same figures for the clocks and the
-units. Its SDC already bounded the crossings, but its scripts reported only
-the two clock groups, so it gave no figure for the bound. In the front-end
-port's own run the worst crossing is the FIFO storage to the ``word_o``
-port, with 1,304.3 ps of slack against its output budget.
+``make synth`` of the whole top ran on revision a5e095c (``SYN_JOBS=3``,
+``SYN_CORES=2``), whose RTL and SDC are those of the current revision. The
+run took about 35 minutes of wall time beside two layouts. The linked top
+has 756,895 cells and meets the core clock with 397.5 ps of slack at WC with
+ideal clocks. Its worst path between two instances runs from the loop
+engine's update stage into the scheduler's ``asleep_o`` flop. The sample
+clock has 21,493.0 ps of slack. Every clock crossing meets its bound of one
+core period, with 1,835.7 ps of slack and no failing endpoint in the ``path
+delay`` group. The worst crossing runs from the write state of the sample
+FIFO in the front-end port into its acknowledge synchronizer. The linked top
+has 51 flops on the free-running core clock (front-end port 33, glue 10, host
+4, power controller 4). The two more than on revision 7f9c252 are the reset
+stages of the sample FIFO's taken count. The per-unit counts of ``make synth
+UNIT=...`` count every flop of a unit that is clocked from outside as
+free-running, so only the linked count is meaningful. In the front-end port's
+own run the worst crossing is the FIFO storage to the ``word_o`` port, with
+1,304.3 ps of slack against its output budget.
 
 The scheduler alone misses its own port budget by 48.9 ps on a path from
 ``write_block_i`` through the sleep hold to ``clk_req_o``. The path meets in
@@ -308,14 +304,14 @@ clock.
      - 342,251
      - 62,111
      - 218.6
-     - 672.9
+     - 669.8
      - 1496.5
      - 0
    * - ``msl_corr_lane``
-     - 51,907
-     - 7,672
-     - 462.5
-     - 867.4
+     - 53,156
+     - 7,852
+     - 364.3
+     - 863.1
      - 756.6
      - 0
    * - ``msl_data``
@@ -323,28 +319,28 @@ clock.
      - 6,496
      - 591.0
      - 1111.9
-     - 1238.2
+     - 1210.5
      - 0
    * - ``msl_dma_writer``
-     - 14,152
-     - 5,081
-     - 442.2
-     - 599.8
+     - 14,143
+     - 5,086
+     - 506.0
+     - 669.1
      - 1183.5
      - 0
    * - ``msl_fe_port``
-     - 9,388
-     - 1,342
-     - 744.7
-     - 1688.1
-     - 966.2
-     - 31
+     - 9,534
+     - 1,364
+     - 770.2
+     - 1676.6
+     - 957.3
+     - 33
    * - ``msl_host``
      - 31,722
      - 7,234
      - 461.3
      - 898.5
-     - 987.3
+     - 901.6
      - 4
    * - ``msl_loop_engine``
      - 104,798
@@ -354,11 +350,11 @@ clock.
      - 397.5
      - 0
    * - ``msl_meas``
-     - 20,530
-     - 4,438
-     - 439.5
-     - 968.3
-     - 1173.6
+     - 21,552
+     - 4,552
+     - 385.9
+     - 781.3
+     - 1138.8
      - 0
    * - ``msl_pwr``
      - 11,912
@@ -378,15 +374,15 @@ clock.
      - 1,956
      - 13,681
      - 724.1
-     - 788.6
-     - 496.0
+     - 784.9
+     - 504.5
      - 0
    * - ``msl_sched``
      - 117,674
      - 17,089
      - -48.9
      - 397.5
-     - 443.0
+     - 443.3
      - 0
    * - glue
      - 3,743

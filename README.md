@@ -73,7 +73,7 @@ one in full.
 | records against the reference model | bit-exact | every epoch, measurement and navigation-bit record of every top-level test | `make test` |
 | 64 channels at 32 MHz, 450 MHz core | no overrun | 256 records bit-exact (`track_64ch`), 448 closed-loop records (`loop_64ch`) | `make test` |
 | lane enable, use case 4 | at most 3% of core cycles | 1.38% continuous, 0.17% duty-cycled (`uc4_power`) | `make test` |
-| duty-cycled against continuous dynamic power, use case 4 | below 40% | not met: `make power` fails because five units ran as RTL; best figure 39.4% for the eight units simulated as gates (revision 35cca87, netlists of 7f9c252) | `make power` |
+| duty-cycled against continuous dynamic power, use case 4 | below 40% | not met: `make power` fails because five units ran as RTL; best figure 39.5% for the eight units simulated as gates (netlists of revision a5e095c) | `make power` |
 | duty cycle over several off intervals | records bit-exact, no overrun | `duty_12ch`, `nav_duty`, `duty_latch`, and starts near an off interval (`duty_start_wake_end`, `duty_start_off_early`) | `make test` |
 | sample-rate switch with 12 channels tracking | records bit-exact, PLL lock held | 948 epoch and 36 measurement records over three switches, lock held (`rs_switch`) | `make test` |
 | use case 5, run-time changes | untouched channels bit-exact | 5,081 records over 117 commands (`uc5_mixed`) and three directed tests | `make test` |
@@ -87,8 +87,8 @@ one in full.
 | ring re-enabled with bursts in flight, error response with later bursts in flight, register access to a silent unit, period written while the latch runs, latch loaded with records pending or while the lane takes it, core reset with samples flowing, abort meeting a capture word | as `doc/interface.rst` states | `ring_reenable`, `ring_error_inflight`, `dv/unit/host`, `meas_period_live`, `meas_reload`, `meas_load_close`, `fe_core_reset`, `acq_abort_capture` | `make test` |
 | loop-engine grant bound | 8N cycles plus latency | proved at 8 and 64 channels (arbiter) and 4 and 8 (engine) | `make formal` |
 | scheduler pick and ring reader | oldest eligible block; no word used twice or skipped | proved at 4 channels and a 16-word ring | `make formal` |
-| core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 754,487 cells; clock crossings within one core period with 1,829.6 ps of slack, no failing endpoint (revision 7f9c252, RTL before the FIFO, latch-slot and DMA-writer changes) | `make synth` |
-| flops on the free-running core clock | at most 100 | 49 (revision 7f9c252); the FIFO change since adds two reset-synchronizer flops on the core clock, not yet counted by a run | `make synth` |
+| core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 756,895 cells; clock crossings within one core period with 1,835.7 ps of slack, no failing endpoint (revision a5e095c, the current RTL) | `make synth` |
+| flops on the free-running core clock | at most 100 | 51 (revision a5e095c) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | five units or parts routed clean, the rest not routed | `make pnr` |
 | line and branch coverage | 90% each | 97.8% of lines, 96.0% of branches (revision 1342df1) | `make coverage` |
 | mutants | 30, at most two waived | 29 killed, M01 waived | `make mutants` |
@@ -99,13 +99,13 @@ One line each; `doc/results.rst` gives the reason and the detail of every
 item.
 
 - `make pnr` does not pass: five units or parts are routed clean, the others are not routed, and the large units' top levels are in no layout.
-- Use-case-4 power is not met: `make power` (and so a whole-top `make pnr`) fails because data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL; the best figure is 39.4% for the units simulated as gates.
+- Use-case-4 power is not met: `make power` (and so a whole-top `make pnr`) fails because data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL; the best figure is 39.5% for the units simulated as gates.
 - No one search meets use case 2: 1 ms x 1 dwell fits 560,000 cycles but finds 4 of 40, and 1 ms x 20 dwells finds 39 of 40 in 10,514,182 cycles.
 - In an off interval the front-end port keeps capturing on `fe_clk_i`, 32 synchronizers stay on the free-running clock, and the ring macros are clocked for every word.
-- No layout or gate-level run and no synthesis covers the current RTL (the sample FIFO, measurement slots and DMA writer changed after the last `make synth`), and the scheduler alone misses its own port budget by 48.9 ps on a path that meets in the linked top.
+- The scheduler alone misses its own port budget by 48.9 ps on a path that meets in the linked top.
 - `make gate-test` has not run on the whole top as gates, and `make gate-reset` ran on netlists from before the RAM wrapper's hold register.
 - The gate checks do not cover outputs that a gated unit forms from its inputs, and the formal harnesses leave `clk_req_o` open.
-- The linked top met the one-core-period bound on the clock crossings (1,829.6 ps, revision 7f9c252) before the sample FIFO gained its taken count, and no routed unit has been timed against the bound.
+- No layout of the linked top exists, so the clock crossings are timed against their bound in the linked synthesis and in the routed front-end port only.
 - The loop engine is 96,016 cells against the architecture's estimate of about 50,000.
 - Software rules that the hardware does not check remain from the power review (rows P1 to P13 of `doc/design_review.rst`).
 - An `AT_EPOCH` setting must be written before the block holding its boundary is picked, up to about 60 cycles before the lane starts it.
@@ -125,7 +125,9 @@ item.
 - The sample-FIFO check is bounded, not a proof, and skew between the bits of a crossing vector is not modelled.
 - The reset stages of the sample FIFO's taken count are written out in `msl_async_fifo` instead of `msl_sync_reset`, whose pin checks fail at the first edge when the pin comes from a flop that starts low in simulation.
 - The words a clear finds in the sample FIFO are counted by the unit benches (`dv/unit/fifo`, `dv/unit/ring`); `fe_core_reset` checks only that no word enters during a core reset.
-- A channel holding a measurement record does not take a new latch that a load puts close behind, and a fifth latch with records pending is taken by no channel (a software rule, asserted); no top-level test reaches either.
+- A load less than 131,072 samples after a latch sample that the writer has reached breaks a software rule that the hardware does not check. A channel holding a record then skips the new latch, and in the few blocks after the marked record of its held latch posts, whether it takes the new latch depends on timing; `meas_load_close` keeps its latches out of those blocks.
+- A channel restarted while its old slot waits for a record still in data extraction could take a latch in its new generation and overwrite that slot. A restart takes far longer than data extraction, which is argued and not proved.
+- The testbench's marker check accepts a missing partner record after a restart only when it saw the restart as a `CH_CMD` write, so a channel started by an acquisition hand-off is not treated as restarted.
 - Two checker rules (the scheduler's wait for a block in the lane, the loop rule for a stopping channel with records in flight) are stressed by no test.
 - The scheduler's earliest-deadline pick is proved at 4 channels only.
 - M01 is waived on a Yosys `equiv_induct` proof whose script is not committed.
