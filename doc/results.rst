@@ -198,7 +198,7 @@ repository. The targets are the requirements' figures.
      - ``make synth``
    * - placed and routed units
      - no negative slack at WC and BC, no DRC violation, every net routed
-     - routed clean (0 DRC, 0 unrouted, setup and hold met at WC and BC): ``msl_rate_switch`` (11,901 cells, hold 50.1 and 22.7 ps), ``msl_fe_port`` (9,826 cells, setup 1312.3 and 1440.7 ps, hold 37.0 and 17.7 ps, 148 min, 3.9 GB, revision 615c822), and three parts of the large units, ``msl_acq_rotator``, ``msl_acq_code_fill`` and ``msl_sched_power`` (1,088 to 2,127 cells). The other units and parts were not routed (``doc/synthesis.rst`` lists each with its size)
+     - routed clean on revision 17c35cf, whose RTL is that of a5e095c (0 DRC, 0 unrouted, setup, hold and the clock-crossing bound met at WC and BC, slacks as worst over every path group): ``msl_fe_port`` (10,009 cells, setup 399.3 and 665.3 ps, hold 47.7 and 20.2 ps, bound 1,180.7 and 1,386.6 ps), ``msl_rate_switch`` (11,687 cells, setup 258.3 and 584.5 ps, hold 44.0 and 18.2 ps), ``msl_meas`` (24,373 cells, setup 54.6 and 503.7 ps, hold 41.4 and 7.2 ps), ``msl_dma_writer`` (19,215 cells, setup 264.5 and 639.9 ps, hold 35.5 and 14.3 ps), and three parts of the large units, ``msl_acq_rotator``, ``msl_acq_code_fill`` and ``msl_sched_power``. The other units and parts were not routed (``doc/synthesis.rst`` lists each with its size and gives every figure)
      - ``make pnr UNIT=...``
    * - line and branch coverage of the RTL
      - 90% each
@@ -369,15 +369,14 @@ weakness found by a test, a proof or by reading the design.
   moved to ``make test-long`` because shorter CI tests reach its case
   (``doc/test_plan.rst``). ``make uc1`` and ``make test-long`` ran on
   revision 1342df1, whose RTL and testbench are those of this revision.
-- ``make pnr`` does not pass. Routed clean: ``msl_rate_switch``, ``msl_fe_port``
-  and three small parts (``msl_acq_rotator``, ``msl_acq_code_fill``,
-  ``msl_sched_power``). Not routed: ``msl_pwr``, ``msl_dma_writer``, ``msl_meas``,
-  ``msl_data``, ``msl_host``, the lane's three parts, and the other parts of
-  the scheduler (at 32 channels where needed), loop engine and acquisition
-  engine (``msl_acq_corr`` at 32 correlators). ``msl_sample_ring`` stopped in
-  detailed routing on an earlier run. The routed units took 29 to 148
-  minutes each at the machine's load, so one unit at a time leaves most of
-  them for later. Some logic is in no part: the top levels of the three
+- ``make pnr`` does not pass. Routed clean on the current RTL:
+  ``msl_fe_port``, ``msl_rate_switch``, ``msl_meas``, ``msl_dma_writer`` and
+  three small parts (``msl_acq_rotator``, ``msl_acq_code_fill``,
+  ``msl_sched_power``). Not routed: ``msl_pwr``, ``msl_data``, ``msl_host``,
+  the lane's three parts, and the other parts of the scheduler (at 32
+  channels where needed), loop engine and acquisition engine
+  (``msl_acq_corr`` at 32 correlators). ``msl_sample_ring`` stopped in
+  detailed routing on an earlier run. Some logic is in no part: the top levels of the three
   large units, ``msl_sched_store`` and the loop datapath's delay rings.
 - The clock crossings are bounded to one core period without the clock
   latencies instead of cut (``syn/constraint.sdc``). The linked top of

@@ -611,8 +611,8 @@ Unit                         Size                       Core (µm)    Status
 ``msl_pwr``                  full (12,009)              70 x 70      not run
 ``msl_sample_ring``          full (1,736 and four       120 x 190    stopped at 20 % of the
                              2048x39 macros)                         first routing iteration
-``msl_dma_writer``           full (12,438)              100 x 100    not run
-``msl_meas``                 full (19,703)              110 x 110    not run
+``msl_dma_writer``           full (12,438)              100 x 100    routed, meets every check
+``msl_meas``                 full (19,703)              110 x 110    routed, meets every check
 ``msl_data``                 full (32,997)              130 x 130    not run
 ``msl_host``                 full (31,114)              140 x 140    not run
 ``msl_corr_lane``            three parts, full size     see below    ``msl_lane_*`` not run
@@ -662,17 +662,20 @@ The lines are kept in ``build/pnr/<unit>/summary.txt``.
 Results
 ~~~~~~~
 
-Each row is the summary of ``make pnr UNIT=<unit>`` (or the part's name), on
-the machine shared with simulations at a load of 15 to 28 on eight cores, so
-the wall times are long for the sizes. ``msl_rate_switch`` ran with
-``PNR_CORES=2`` up to global routing and ``PNR_CORES=4`` in detailed routing,
-on an earlier revision. The other rows ran with ``PNR_CORES=2`` on revision
-615c822 with the part lists that followed it. Every row ran with the 20 ps
-hold margin. ``msl_fe_port`` ran while the clock crossings were still cut,
-so its crossing paths have not been timed against the bound of one core
-period. None of the routed units contains a RAM, so the wrapper's hold
-register leaves them as they were. The earlier run of ``msl_fe_port`` with a
-margin of zero had -4.1 ps of hold at BC.
+Each row is the summary of ``make pnr UNIT=<unit>`` (or the part's name) on
+revision 17c35cf, whose RTL is that of a5e095c, with ``PNR_CORES=3``, two
+or three layouts at a time beside other jobs (``msl_dma_writer`` alone with
+``PNR_CORES=8``). Every
+row ran with the 20 ps hold margin and the constraints of
+``syn/pnr_resets.tcl``. Bound is the clock-crossing bound, worst slack in ps
+and failing endpoints, or none for a unit without ``fe_clk``.
+
+The reports of earlier layouts took the first path group that OpenSTA
+returned, which holds the reset recovery and removal checks, so the setup and
+hold they gave were those of the resets. Read
+again with the present script, the layouts of revision bdb4386 had 177.2 to
+766.0 ps of core-clock setup at WC, and ``msl_fe_port`` failed the bound
+until the constraints above were added.
 
 .. list-table::
    :header-rows: 1
@@ -684,134 +687,191 @@ margin of zero had -4.1 ps of hold at BC.
      - Util. (%)
      - Setup (ps)
      - Hold (ps)
+     - Bound (ps / failing)
      - DRC
      - Unrouted
      - Wall (min)
      - Peak (GB)
    * - ``msl_fe_port``
      - WC
-     - 9,826
-     - 1,427
-     - 34
-     - 1312.3
-     - 37.0
+     - 10,009
+     - 1,453
+     - 35
+     - 399.3
+     - 47.7
+     - 1180.7 / 0
      - 0
      - 0
-     - 148
-     - 3.9
+     - 16
+     - 4.2
    * - ``msl_fe_port``
      - BC
-     - 9,826
-     - 1,427
-     - 34
-     - 1440.7
-     - 17.7
+     - 10,009
+     - 1,453
+     - 35
+     - 665.3
+     - 20.2
+     - 1386.6 / 0
      - 0
      - 0
-     - 148
-     - 3.9
+     - 16
+     - 4.2
    * - ``msl_rate_switch``
      - WC
-     - 11,901
-     - 1,622
+     - 11,687
+     - 1,604
      - 33
-     - 843.1
-     - 50.1
+     - 258.3
+     - 44.0
+     - none
      - 0
      - 0
-     - 54
-     - 4.8
+     - 20
+     - 4.3
    * - ``msl_rate_switch``
      - BC
-     - 11,901
-     - 1,622
+     - 11,687
+     - 1,604
      - 33
-     - 1222.3
-     - 22.7
+     - 584.5
+     - 18.2
+     - none
      - 0
      - 0
-     - 54
-     - 4.8
+     - 20
+     - 4.3
+   * - ``msl_meas``
+     - WC
+     - 24,373
+     - 4,905
+     - 41
+     - 54.6
+     - 41.4
+     - none
+     - 0
+     - 0
+     - 45
+     - 9.0
+   * - ``msl_meas``
+     - BC
+     - 24,373
+     - 4,905
+     - 41
+     - 503.7
+     - 7.2
+     - none
+     - 0
+     - 0
+     - 45
+     - 9.0
+   * - ``msl_dma_writer``
+     - WC
+     - 19,215
+     - 5,614
+     - 56
+     - 264.5
+     - 35.5
+     - none
+     - 0
+     - 0
+     - 15
+     - 8.6
+   * - ``msl_dma_writer``
+     - BC
+     - 19,215
+     - 5,614
+     - 56
+     - 639.9
+     - 14.3
+     - none
+     - 0
+     - 0
+     - 15
+     - 8.6
    * - ``msl_acq_rotator``
      - WC
      - 1,088
      - 137
      - 15
-     - 1339.8
-     - 53.7
+     - 766.0
+     - 38.3
+     - none
      - 0
      - 0
-     - 47
-     - 3.1
+     - 3
+     - 3.3
    * - ``msl_acq_rotator``
      - BC
      - 1,088
      - 137
      - 15
-     - 1458.5
-     - 23.8
+     - 1196.5
+     - 18.1
+     - none
      - 0
      - 0
-     - 47
-     - 3.1
+     - 3
+     - 3.3
    * - ``msl_acq_code_fill``
      - WC
-     - 1,237
-     - 156
-     - 18
-     - 1275.9
-     - 56.1
+     - 1,150
+     - 147
+     - 17
+     - 177.2
+     - 32.0
+     - none
      - 0
      - 0
-     - 35
-     - 1.7
+     - 3
+     - 1.9
    * - ``msl_acq_code_fill``
      - BC
-     - 1,237
-     - 156
-     - 18
-     - 1429.3
-     - 24.5
+     - 1,150
+     - 147
+     - 17
+     - 564.7
+     - 14.4
+     - none
      - 0
      - 0
-     - 35
-     - 1.7
+     - 3
+     - 1.9
    * - ``msl_sched_power``
      - WC
-     - 2,127
-     - 204
-     - 13
-     - 1315.1
-     - 45.2
+     - 2,317
+     - 219
+     - 14
+     - 297.2
+     - 46.8
+     - none
      - 0
      - 0
-     - 29
-     - 3.0
+     - 5
+     - 2.3
    * - ``msl_sched_power``
      - BC
-     - 2,127
-     - 204
-     - 13
-     - 1449.8
-     - 22.5
+     - 2,317
+     - 219
+     - 14
+     - 620.7
+     - 18.6
+     - none
      - 0
      - 0
-     - 29
-     - 3.0
+     - 5
+     - 2.3
 
 ``msl_sample_ring`` (``PNR_CORES=4``) was stopped for time in its first
-detailed routing iteration, at 20 % of the work with no violation open and
-3.9 GB in use. Its floorplan has 61 % utilization with the four macros, its
-global route has no overflow, and CTS and the repair after global routing
-added 381 and 66 hold buffers.
+detailed routing iteration on an earlier revision, at 20 % of the work with
+no violation open and 3.9 GB in use. Its floorplan has 61 % utilization with
+the four macros, its global route has no overflow, and CTS and the repair
+after global routing added 381 and 66 hold buffers.
 
-The detailed router of ``msl_fe_port`` left 1,969, 112, 31 and 0 violations
-after its successive iterations, that of ``msl_rate_switch`` 2,213, 103, 44, 1
-and 0, and those of the three parts 317 to 608 after the first and 0 after the
-fourth to sixth. ``msl_fe_port`` came out of routing with 17.7 ps of hold at
-BC, 2.3 ps under the repair margin. CTS added 23 hold buffers there, and 46,
-23 and 83 in the parts. ``msl_sched_power`` grew from 967 cells to 2,127, most
-of them buffers behind its 1,054 port bits.
+The detailed router of ``msl_fe_port`` left 2,039, 183, 50 and 0 violations
+after its successive iterations, that of ``msl_rate_switch`` 1,817, 143, 50
+and 0, and that of ``msl_meas`` 5,132, 558, 330, 2, 1, 1 and 0.
+``msl_meas`` has the least margin of the routed units: 54.6 ps of setup at
+WC and 7.2 ps of hold at BC, under the repair margin.
 
 The correlator lane
 ~~~~~~~~~~~~~~~~~~~

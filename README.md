@@ -89,7 +89,7 @@ one in full.
 | scheduler pick and ring reader | oldest eligible block; no word used twice or skipped | proved at 4 channels and a 16-word ring | `make formal` |
 | core clock | 450 MHz at the slow corner | 397.5 ps of slack in the linked top, 756,895 cells; clock crossings within one core period with 1,835.7 ps of slack, no failing endpoint (revision a5e095c, the current RTL) | `make synth` |
 | flops on the free-running core clock | at most 100 | 51 (revision a5e095c) | `make synth` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | five units or parts routed clean, the rest not routed | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | seven units or parts routed clean, clock-crossing bound included (revision 17c35cf, the current RTL), the rest not routed | `make pnr` |
 | line and branch coverage | 90% each | 97.8% of lines, 96.0% of branches (revision 1342df1) | `make coverage` |
 | mutants | 30, at most two waived | 29 killed, M01 waived | `make mutants` |
 
@@ -98,7 +98,7 @@ one in full.
 One line each; `doc/results.rst` gives the reason and the detail of every
 item.
 
-- `make pnr` does not pass: five units or parts are routed clean, the others are not routed, and the large units' top levels are in no layout.
+- `make pnr` does not pass: seven units or parts are routed clean (front-end port, rate switch, measurement, DMA writer and three small parts), the others are not routed, and the large units' top levels are in no layout.
 - Use-case-4 power is not met: `make power` (and so a whole-top `make pnr`) fails because data extraction, measurement, scheduler, loop engine and acquisition engine ran as RTL; the best figure is 39.5% for the units simulated as gates.
 - No one search meets use case 2: 1 ms x 1 dwell fits 560,000 cycles but finds 4 of 40, and 1 ms x 20 dwells finds 39 of 40 in 10,514,182 cycles.
 - In an off interval the front-end port keeps capturing on `fe_clk_i`, 32 synchronizers stay on the free-running clock, and the ring macros are clocked for every word.
