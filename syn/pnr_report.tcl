@@ -92,17 +92,12 @@ extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/msl_pnr_report.spef
 read_spef $::env(RESULTS_DIR)/msl_pnr_report.spef
 
-# The search returns the worst path of each group in group order, not by slack
 proc worst_slack {corner delay} {
   set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
   if {[llength $paths] == 0} {
     fail "no $delay path at corner $corner"
   }
-  set worst [get_property [lindex $paths 0] slack]
-  foreach path $paths {
-    set worst [expr {min($worst, [get_property $path slack])}]
-  }
-  return $worst
+  return [worst_slack_of $paths]
 }
 
 set failed 0

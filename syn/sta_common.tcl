@@ -73,6 +73,16 @@ proc free_running_flops {port top} {
   return $counts
 }
 
+# Worst slack of a path list
+# find_timing_paths returns the worst path of each group in group order, not by slack.
+proc worst_slack_of {paths} {
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr {min($worst, [get_property $path slack])}]
+  }
+  return $worst
+}
+
 # Clock-crossing bound
 # OpenSTA puts the set_max_delay paths of the crossings into a group of their own, "path delay",
 # and leaves them out of the groups of both clocks. An unknown group name only warns and returns
@@ -92,10 +102,7 @@ proc crossing_slack {args} {
     }
     return none
   }
-  set worst [get_property [lindex $paths 0] slack]
-  foreach path $paths {
-    set worst [expr {min($worst, [get_property $path slack])}]
-  }
+  set worst [worst_slack_of $paths]
   set failing [find_timing_paths -path_delay max -path_group [list $group] \
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001 {*}$args]
   return [list $worst [llength $failing]]
