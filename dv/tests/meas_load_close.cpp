@@ -6,6 +6,7 @@
 #include <set>
 #include <tuple>
 
+#include "meas_latch.h"
 #include "track.h"
 
 namespace {
@@ -13,7 +14,7 @@ namespace {
 using msl::model::kSamplesPerBlock;
 using tb::hex;
 
-constexpr uint64_t kAdvanceSamples = 67584;
+constexpr uint64_t kAdvanceSamples = msl::model::kLatchAdvanceSamples;
 constexpr uint32_t kPeriod = 140000;
 constexpr uint32_t kRateK = 788129935;
 constexpr size_t kChannels = 3;
@@ -22,7 +23,7 @@ constexpr size_t kChannels = 3;
 constexpr uint64_t kLookAhead = 32;
 
 // A drained action keeps this far from a block start, an advance or a completion
-constexpr uint64_t kBlockGuard = 64;
+using tb::meas::kBlockGuard;
 constexpr uint64_t kGuard = 256;
 
 // A channel meets no latch in the blocks just after one of its marked records posts, where the interface leaves
@@ -183,10 +184,7 @@ msl::model::Result LoadCloseBench::model(size_t samples) const {
 }
 
 // Drained actions sit far enough into a block that SAMPLE_INDEX shows the same block as the pins
-uint64_t LoadCloseBench::place(uint64_t sample) const {
-  uint64_t offset = sample % kSamplesPerBlock;
-  return offset < kBlockGuard ? sample + kBlockGuard - offset : sample;
-}
+uint64_t LoadCloseBench::place(uint64_t sample) const { return tb::meas::place(sample); }
 
 // Record of the epoch that begins at the first prompt boundary strictly after a sample
 const msl::model::EpochRecord& LoadCloseBench::marked(size_t run, uint64_t sample) const {
@@ -203,9 +201,7 @@ uint64_t LoadCloseBench::last_post(uint64_t latch) const {
 }
 
 const msl::model::LatchCompletion* LoadCloseBench::completion_of(size_t span, uint16_t seq) const {
-  for (const msl::model::LatchCompletion& completion : result_.completions)
-    if (completion.meas_span == span && completion.seq == seq) return &completion;
-  return nullptr;
+  return tb::meas::completion_of(result_, span, seq);
 }
 
 const msl::model::MeasRecord* LoadCloseBench::record_of(size_t run, size_t span, uint16_t seq) const {
@@ -215,21 +211,9 @@ const msl::model::MeasRecord* LoadCloseBench::record_of(size_t run, size_t span,
 }
 
 // MEAS_NEXT: the latch of the last load that has not advanced
-uint64_t LoadCloseBench::shown_latch(uint64_t sample) const {
-  msl::model::MeasConfig meas = scenario_.meas;
-  for (const msl::model::MeasWrite& write : scenario_.meas_writes)
-    if (write.index <= sample) meas = write.meas;
-  uint64_t k = 0;
-  while (msl::model::latch_sample(meas, k) + kAdvanceSamples <= sample) k++;
-  return msl::model::latch_sample(meas, k);
-}
+uint64_t LoadCloseBench::shown_latch(uint64_t sample) const { return tb::meas::shown_latch(scenario_, sample); }
 
-uint32_t LoadCloseBench::status_at(uint64_t sample) const {
-  uint32_t status = 0;
-  for (const msl::model::LatchCompletion& completion : result_.completions)
-    if (completion.index <= sample) status = completion.status();
-  return status;
-}
+uint32_t LoadCloseBench::status_at(uint64_t sample) const { return tb::meas::status_at(result_, sample); }
 
 void LoadCloseBench::add_load(uint64_t sample, uint64_t first, const std::string& name) {
   msl::model::MeasWrite write;

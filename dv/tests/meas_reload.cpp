@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <memory>
 
+#include "meas_latch.h"
 #include "track.h"
 
 namespace {
@@ -10,14 +11,14 @@ namespace {
 using msl::model::kSamplesPerBlock;
 using tb::hex;
 
-constexpr uint64_t kAdvanceSamples = 67584;
+constexpr uint64_t kAdvanceSamples = msl::model::kLatchAdvanceSamples;
 constexpr uint32_t kPeriod = 140000;
 constexpr int kChannels = 3;
 constexpr int kSlowRun = 2;
 
 // An action sees the writer at most one word and the delay line behind the pins, so it keeps at least this many
 // samples from a block start, an advance or a completion
-constexpr uint64_t kBlockGuard = 64;
+using tb::meas::kBlockGuard;
 constexpr uint64_t kGuard = 256;
 
 enum class Kind {
@@ -143,10 +144,7 @@ msl::model::Result ReloadBench::model(size_t samples) const {
 }
 
 // Host actions sit far enough into a block that SAMPLE_INDEX shows the same block as the pins
-uint64_t ReloadBench::place(uint64_t sample) const {
-  uint64_t offset = sample % kSamplesPerBlock;
-  return offset < kBlockGuard ? sample + kBlockGuard - offset : sample;
-}
+uint64_t ReloadBench::place(uint64_t sample) const { return tb::meas::place(sample); }
 
 // First prompt boundary of the slow channel at or after a sample
 uint64_t ReloadBench::slow_boundary_after(uint64_t sample) const {
@@ -156,35 +154,13 @@ uint64_t ReloadBench::slow_boundary_after(uint64_t sample) const {
 }
 
 const msl::model::LatchCompletion* ReloadBench::completion_of(size_t span, uint16_t seq) const {
-  for (const msl::model::LatchCompletion& completion : result_.completions)
-    if (completion.meas_span == span && completion.seq == seq) return &completion;
-  return nullptr;
+  return tb::meas::completion_of(result_, span, seq);
 }
 
 // MEAS_NEXT: the latch of the last load that has not advanced, where a clear stops it
-uint64_t ReloadBench::shown_latch(uint64_t sample) const {
-  msl::model::MeasConfig meas = scenario_.meas;
-  uint64_t stop = sample;
-  for (const msl::model::MeasWrite& write : scenario_.meas_writes) {
-    if (write.index > sample) break;
-    if (write.meas.enable) {
-      meas = write.meas;
-      stop = sample;
-    } else if (stop == sample) {
-      stop = write.index;
-    }
-  }
-  uint64_t k = 0;
-  while (msl::model::latch_sample(meas, k) + kAdvanceSamples <= stop) k++;
-  return msl::model::latch_sample(meas, k);
-}
+uint64_t ReloadBench::shown_latch(uint64_t sample) const { return tb::meas::shown_latch(scenario_, sample); }
 
-uint32_t ReloadBench::status_at(uint64_t sample) const {
-  uint32_t status = 0;
-  for (const msl::model::LatchCompletion& completion : result_.completions)
-    if (completion.index <= sample) status = completion.status();
-  return status;
-}
+uint32_t ReloadBench::status_at(uint64_t sample) const { return tb::meas::status_at(result_, sample); }
 
 // Trials in stream order. Each works on the latch that the trial before it left, so the stop points and leads sweep
 // latches of sequence 0 and 1 at varied offsets against the channels' epochs.
