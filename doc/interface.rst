@@ -1396,20 +1396,26 @@ Rate switch, measurement and power
   between a channel's latch sample and its record. A load leaves
   ``MEAS_STATUS`` as it is, and a latch that completes in the cycle of the
   load still sets ``MEAS_STATUS`` and ``MEAS_DONE``.
-- A channel holds at most one pending measurement record, from the latch
-  sample it passes until its marked record has been joined into the
-  measurement record. Software must not load a ``MEAS_FIRST`` that lies less
-  than 131,072 samples (the minimum period) after the sample of an earlier
-  latch that the writer has reached (``SAMPLE_INDEX``). Then no channel
-  reaches a latch sample while it holds a record. If a load breaks the rule, a channel that reaches
-  the new latch sample while it holds a record does not take the new latch:
-  no epoch record of the channel carries ``LATCH_MARKER`` for it, the channel
-  writes no measurement record of it, and the latch completes without it.
-  That is always so when the channel reaches the new latch sample in or
-  before the block in which the lane posts the marked record of the latch it
-  holds. In a later block it depends on how long that record takes through
-  the loop engine and data extraction. An epoch record carries
-  ``LATCH_MARKER`` exactly when a measurement record is joined from it.
+- A channel holds at most one pending measurement record, from the latch sample
+  it passes until its marked record has been joined into the measurement
+  record. Software must not load the latch so that any of its latch samples,
+  ``MEAS_FIRST`` or one that it advances to, lies less than 131,072 samples
+  (the minimum period) after the sample of an earlier latch that the writer has
+  reached (``SAMPLE_INDEX``). This matters also when ``MEAS_FIRST`` lies before
+  such a sample: a ``MEAS_FIRST`` that the writer is already 67,584 samples
+  past advances at once, so the first latch sample that channels can take is a
+  later one. The latch samples of one load lie at least the minimum period
+  apart, so only the first of them at or after an earlier latch sample can
+  break the rule. Then no channel reaches a latch sample while it holds a
+  record. If a load breaks the rule, a channel that reaches the new latch
+  sample while it holds a record does not take the new latch: no epoch record
+  of the channel carries ``LATCH_MARKER`` for it, the channel writes no
+  measurement record of it, and the latch completes without it. That is always
+  so when the channel reaches the new latch sample in or before the block in
+  which the lane posts the marked record of the latch it holds. In a later
+  block it depends on how long that record takes through the loop engine and
+  data extraction. An epoch record carries ``LATCH_MARKER`` exactly when a
+  measurement record is joined from it.
 - Clearing ``MEAS_CTRL.ENABLE`` stops the latch where it is. It no longer
   advances and no further channel takes it. A latch that has already advanced
   still completes and sets ``MEAS_STATUS`` and ``MEAS_DONE``. Channels that

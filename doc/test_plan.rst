@@ -186,7 +186,9 @@ a settled design.
    * - ``meas_load_close``
      - sixteen loads while the lane runs the three jobs of the block that
        holds latch A, with ``MEAS_FIRST`` 100,000 to 120,000 samples behind
-       the writer so that the loaded latch advances at once. The loads are
+       the writer so that the loaded latch advances at once, to about 20,000
+       to 40,000 samples after A, which breaks the load rule of "Where
+       requests meet" in :doc:`interface`. The loads are
        timed by ``LANE_CYCLES`` from just after the last job starts until
        after the lane is done. Besides, B loaded while every channel holds its
        record of A: on the marked boundary, and just after the last marked

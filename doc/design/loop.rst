@@ -572,17 +572,22 @@ for it. A slot reaches the unit at least two cycles before the next job of its
 channel starts, because that job waits for the write-back of the job that
 wrote it, so the flag is in place in time (assertion ``SlotNeverHeld``).
 
-Under the interface rule that a load stays 131,072 samples clear of every
-latch sample the writer has reached, a channel never meets a latch while it
-holds a slot. The marked record of a latch at S is the record of the epoch
-that begins at the first boundary after S, and the lane posts it at the late
-crossing at the end of that epoch, less than two code periods and one block
-after S: under 66,560 samples (65 blocks) at 32 MHz, with a margin of over
-1,000 samples for the code Doppler. The
-remaining 64,512 samples or more are at least 63 blocks of the same channel,
-at least 63 x 64 lane cycles, before the lane reaches the new latch, against
-the 8N + 64 cycles (576 at 64 channels) that the loop engine takes to
-acknowledge the record and the few cycles of data extraction and the join.
+Under the interface rule that no latch sample of a load, ``MEAS_FIRST`` or one
+that it advances to, lies less than 131,072 samples after a latch sample the
+writer has reached, a channel never meets a latch while it holds a slot. The
+latch S of a held slot is one the writer has reached, because the lane takes a
+latch only in a block the writer has completed. Every latch sample the channel
+can meet afterwards, of the same load (one period or more after S) or of a
+later one, lies either in or before the block of S, which the channel has
+already run, or at least 131,072 samples after S. The marked record of a latch
+at S is the record of the epoch that begins at the first boundary after S, and
+the lane posts it at the late crossing at the end of that epoch, less than two
+code periods and one block after S: under 66,560 samples (65 blocks) at 32 MHz,
+with a margin of over 1,000 samples for the code Doppler. The remaining 64,512
+samples or more are at least 63 blocks of the same channel, at least 63 x 64
+lane cycles, before the lane reaches the new latch, against the 8N + 64 cycles
+(576 at 64 channels) that the loop engine takes to acknowledge the record and
+the few cycles of data extraction and the join.
 
 A latch completes once it has advanced and every slot that took it has been
 joined or discarded. The record count counts every record of that latch,

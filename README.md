@@ -125,7 +125,7 @@ item.
 - The sample-FIFO check is bounded, not a proof, and skew between the bits of a crossing vector is not modelled.
 - The reset stages of the sample FIFO's taken count are written out in `msl_async_fifo` instead of `msl_sync_reset`, whose pin checks fail at the first edge when the pin comes from a flop that starts low in simulation.
 - The words a clear finds in the sample FIFO are counted by the unit benches (`dv/unit/fifo`, `dv/unit/ring`); `fe_core_reset` checks only that no word enters during a core reset.
-- A load less than 131,072 samples after a latch sample that the writer has reached breaks a software rule that the hardware does not check. A channel holding a record then skips the new latch, and in the few blocks after the marked record of its held latch posts, whether it takes the new latch depends on timing; `meas_load_close` keeps its latches out of those blocks.
+- A load with a latch sample, `MEAS_FIRST` or one that it advances to, less than 131,072 samples after a latch sample that the writer has reached breaks a software rule that the hardware does not check. A channel holding a record then skips the new latch, and in the few blocks after the marked record of its held latch posts, whether it takes the new latch depends on timing; `meas_load_close` keeps its latches out of those blocks.
 - A channel restarted while its old slot waits for a record still in data extraction could take a latch in its new generation and overwrite that slot. A restart takes far longer than data extraction, which is argued and not proved.
 - The testbench's marker check accepts a missing partner record after a restart only when it saw the restart as a `CH_CMD` write, so a channel started by an acquisition hand-off is not treated as restarted.
 - Two checker rules (the scheduler's wait for a block in the lane, the loop rule for a stopping channel with records in flight) are stressed by no test.
