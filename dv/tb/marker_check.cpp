@@ -20,10 +20,6 @@ constexpr uint64_t kDrainStep = 2000;
 constexpr uint64_t kDrainLimit = 60000;
 constexpr size_t kListed = 8;
 
-uint32_t bits(uint64_t beat, int lsb, int width) {
-  return static_cast<uint32_t>((beat >> lsb) & ((uint64_t{1} << width) - 1));
-}
-
 }  // namespace
 
 void LatchMarkerCheck::before_edge(Tb& tb) {
@@ -99,24 +95,24 @@ std::string LatchMarkerCheck::name(const Record& record) {
 void LatchMarkerCheck::collect(const Env& env, std::vector<Record>& records) const {
   records.clear();
   for (const AxiBurst& burst : env.memory.log()) {
-    uint64_t head = burst.data[0];
-    uint32_t type = bits(head, 0, 8);
-    bool epoch = burst.id == MSL_RING_EPOCH && type == 1;
-    bool measurement = burst.id == MSL_RING_MEAS && type == 2;
+    const RecordImage image = image_from_beats(burst.data);
+    uint64_t type = record_bits(image, 0, 0, 8);
+    bool epoch = burst.id == MSL_RING_EPOCH && type == MSL_REC_TYPE_EPOCH;
+    bool measurement = burst.id == MSL_RING_MEAS && type == MSL_REC_TYPE_MEAS;
     if (!epoch && !measurement) continue;
     Record record;
     record.measurement = measurement;
-    record.channel = static_cast<int>(bits(head, 8, 6));
-    record.generation = static_cast<int>(bits(head, 16, 2));
+    record.channel = static_cast<int>(record_bits(image, 0, 8, 6));
+    record.generation = static_cast<int>(record_bits(image, 0, 16, 2));
     record.cycle = burst.b_cycle;
     record.segment = segment_of(burst.b_cycle);
     if (measurement) {
-      record.seq = bits(head, 32, 16);
-      record.sample = burst.data[1];
-      record.epoch = bits(burst.data[3], 32, 16);
+      record.seq = static_cast<uint32_t>(record_bits(image, 0, 32, 16));
+      record.sample = record_bits(image, 1, 0, 64);
+      record.epoch = static_cast<uint32_t>(record_bits(image, 3, 32, 16));
     } else {
-      record.marker = bits(head, 19, 1);
-      record.epoch = bits(head, 32, 16);
+      record.marker = record_bits(image, 0, 19, 1) != 0;
+      record.epoch = static_cast<uint32_t>(record_bits(image, 0, 32, 16));
     }
     records.push_back(record);
   }
