@@ -2,7 +2,10 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
+#include <string>
 
+#include "host.h"
 #include "msl_model.h"
 #include "msl_power.h"
 
@@ -48,6 +51,35 @@ inline uint32_t status_at(const msl::model::Result& result, uint64_t sample) {
   for (const msl::model::LatchCompletion& completion : result.completions)
     if (completion.index <= sample) status = completion.status();
   return status;
+}
+
+// Expects every measurement record of the model on ring 1. A record is required when the block after its marked
+// record is complete before the run ends; the rest may still be in flight. Returns the number required.
+inline size_t expect_meas_records(tb::RecordChecker& checker, const msl::model::Result& result, uint64_t samples) {
+  uint64_t complete = (samples - 64) / msl::model::kSamplesPerBlock * msl::model::kSamplesPerBlock;
+  size_t required = 0;
+  for (const msl::model::ChannelResult& channel : result.channels) {
+    for (const msl::model::MeasRecord& record : channel.meas_records) {
+      bool needed = record.post_sample + msl::model::kSamplesPerBlock <= complete;
+      required += needed;
+      checker.expect(channel.channel, msl::model::encode_meas_record(record), needed);
+    }
+  }
+  return required;
+}
+
+// End of a run: every required measurement record matched, none dropped on ring 1, MEAS_STATUS as the model has it
+inline void check_meas_end(tb::Env& env, tb::RecordChecker& checker, size_t required, uint32_t expected_status) {
+  tb::Tb& tb = env.tb;
+  checker.finish();
+  tb.check(checker.matched() >= required,
+           "measurement records matched " + std::to_string(checker.matched()) + " of " + std::to_string(required));
+  uint32_t drops = env.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));
+  tb.check(drops == 0, "RING_DROPS(1) = " + std::to_string(drops));
+  uint32_t status = env.axil.read_ok(MSL_MEAS_STATUS);
+  tb.check(status == expected_status,
+           "MEAS_STATUS at the end " + tb::hex(status) + ", expected " + tb::hex(expected_status));
+  std::printf("%llu measurement records matched\n", static_cast<unsigned long long>(checker.matched()));
 }
 
 }  // namespace tb::meas

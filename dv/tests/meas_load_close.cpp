@@ -597,15 +597,7 @@ void LoadCloseBench::run() {
 
   // Every measurement record whose marked record posts well before the end
   checker_ = std::make_unique<tb::RecordChecker>(tb_, "meas", tb::kMeasFields, 8);
-  uint64_t complete = (plan_.samples - 64) / kSamplesPerBlock * kSamplesPerBlock;
-  size_t required = 0;
-  for (const msl::model::ChannelResult& channel : result_.channels) {
-    for (const msl::model::MeasRecord& record : channel.meas_records) {
-      bool needed = record.post_sample + kSamplesPerBlock <= complete;
-      required += needed;
-      checker_->expect(channel.channel, msl::model::encode_meas_record(record), needed);
-    }
-  }
+  size_t required = tb::meas::expect_meas_records(*checker_, result_, plan_.samples);
   std::printf("%zu steps, %zu samples, %zu measurement records expected, %zu latch completions\n", steps_.size(),
               plan_.samples, required, result_.completions.size());
 
@@ -642,16 +634,8 @@ void LoadCloseBench::run() {
   // Records, markers and the last completion
   ring_->poll();
   report_trials();
-  checker_->finish();
-  tb_.check(checker_->matched() >= required, "measurement records matched " + std::to_string(checker_->matched()) +
-                                                 " of " + std::to_string(required));
   check_markers();
-  uint32_t drops = env_.axil.read_ok(MSL_RING_DROPS(MSL_RING_MEAS));
-  tb_.check(drops == 0, "RING_DROPS(1) = " + std::to_string(drops));
-  uint32_t status = env_.axil.read_ok(MSL_MEAS_STATUS);
-  uint32_t expected = status_at(plan_.samples - kGuard);
-  tb_.check(status == expected, "MEAS_STATUS at the end " + hex(status) + ", expected " + hex(expected));
-  std::printf("%llu measurement records matched\n", static_cast<unsigned long long>(checker_->matched()));
+  tb::meas::check_meas_end(env_, *checker_, required, status_at(plan_.samples - kGuard));
 }
 
 }  // namespace
