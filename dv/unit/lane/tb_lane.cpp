@@ -622,6 +622,15 @@ Global make_global(std::mt19937_64& rng, uint32_t format, int blocks, double bla
   return g;
 }
 
+// Programmable LFSRs of seven stages each, with the 127-chip code they make
+void use_short_lfsrs(Global& g) {
+  g.length = 127;
+  g.taps1 = 0x41;
+  g.stages1 = 7;
+  g.taps2 = 0x48;
+  g.stages2 = 7;
+}
+
 Channel make_channel(std::mt19937_64& rng, const Global& g, double chips_per_sample, uint32_t spacing) {
   Channel ch;
   ch.chip = uint32_t(rng() % g.length);
@@ -787,11 +796,7 @@ int main(int argc, char** argv) {
   // Programmable LFSRs with a short code
   {
     Global g = make_global(rng, 1, 10, 0.0);
-    g.length = 127;
-    g.taps1 = 0x41;
-    g.stages1 = 7;
-    g.taps2 = 0x48;
-    g.stages2 = 7;
+    use_short_lfsrs(g);
     std::vector<Channel> chans;
     for (int c = 0; c < 3; c++) {
       Channel ch = make_channel(rng, g, 0.06, uint32_t(c));
@@ -824,11 +829,7 @@ int main(int argc, char** argv) {
   {
     Global g = make_global(rng, 2, 18, 0.0);
     g.first_block = (uint64_t(3) << 22) + 40;
-    g.length = 127;
-    g.taps1 = 0x41;
-    g.stages1 = 7;
-    g.taps2 = 0x48;
-    g.stages2 = 7;
+    use_short_lfsrs(g);
     std::vector<Channel> chans;
     for (int c = 0; c < 3; c++) {
       Channel ch = make_channel(rng, g, 0.1, uint32_t(c));
@@ -858,11 +859,7 @@ int main(int argc, char** argv) {
   // Held slots: the same generation blocks the latch, another generation does not
   {
     Global g = make_global(rng, 1, 14, 0.0);
-    g.length = 127;
-    g.taps1 = 0x41;
-    g.stages1 = 7;
-    g.taps2 = 0x48;
-    g.stages2 = 7;
+    use_short_lfsrs(g);
     const uint32_t gens[6] = {1, 2, 3, 0, 1, 2};
     std::vector<Channel> chans;
     for (int c = 0; c < 6; c++) {
@@ -922,11 +919,7 @@ int main(int argc, char** argv) {
   // Random latches and holds
   for (int t = 0; t < 2; t++) {
     Global g = make_global(rng, uint32_t(t + 1), 16, 0.02);
-    g.length = 127;
-    g.taps1 = 0x41;
-    g.stages1 = 7;
-    g.taps2 = 0x48;
-    g.stages2 = 7;
+    use_short_lfsrs(g);
     const int nch = 8;
     std::vector<Channel> chans;
     for (int c = 0; c < nch; c++) {
